@@ -1,0 +1,444 @@
+Interface specification
+=======================
+
+This document describes everything that can be seen at the ports of the payload
+top level, ``ith_payload_top``: the sensor streams, the memory master, the
+register port, the interrupt, the packets in memory, and what happens on errors
+and resets. The algorithm that produces the packet contents is specified in
+``algorithm.rst``. A verification engineer should be able to build the reference
+model and every top-level test from these two documents alone.
+
+The block runs in one clock domain, ``clk_i``, at 575 MHz. Every port is
+synchronous to it.
+
+Ports
+-----
+
+================== ====== ============ ==============================================
+port               dir    width        description
+================== ====== ============ ==============================================
+clk_i              in     1            clock
+rst_ni             in     1            asynchronous reset, active low, released
+                                       synchronously inside the block
+s_sensor_tvalid_i  in     4            AXI4-Stream, one bit per sensor port
+s_sensor_tready_o  out    4
+s_sensor_tdata_i   in     4 x 32       two samples per beat
+s_sensor_tuser_i   in     4 x 2        bit 0 start of line, bit 1 start of segment
+m_axi_*            \-     \-           AXI4 master, 256-bit data, 40-bit address,
+                                       6-bit ID (AW, W, B, AR, R channels, full set
+                                       of signals below)
+s_axil_*           \-     \-           AXI4-Lite slave, 32-bit data, 16-bit address
+irq_o              out    1            level interrupt, OR of enabled pending bits
+================== ====== ============ ==============================================
+
+AXI4 master signals: ``awid awaddr awlen awsize awburst awcache awprot awvalid
+awready``, ``wdata wstrb wlast wvalid wready``, ``bid bresp bvalid bready``,
+``arid araddr arlen arsize arburst arcache arprot arvalid arready``, ``rid rdata
+rresp rlast rvalid rready``, each prefixed ``m_axi_`` and suffixed ``_o`` or
+``_i``. AXI4-Lite signals: ``awaddr awprot awvalid awready wdata wstrb wvalid
+wready bresp bvalid bready araddr arprot arvalid arready rdata rresp rvalid
+rready`` with the prefix ``s_axil_``.
+
+Sensor streams
+--------------
+
+Each port carries one stream (context ``i`` on port ``i``). A beat holds two
+16-bit samples, the earlier one in bits 15:0. In BIP order a line is ``W``
+pixels, each pixel all ``NB`` bands in band order, so a line is ``W * NB / 2``
+beats (always whole, because W is a multiple of 8). BIL input is reserved; a
+context configured for it is refused at enable (configuration invalid).
+
+``tuser[0]`` marks the first beat of a line and ``tuser[1]`` the first beat of
+a segment; a beat with ``tuser[1]`` set must also have ``tuser[0]`` set, and one
+without is taken as if it had. ``tlast`` is not used.
+
+Readiness. ``tready`` is high whenever the context's input logic is out of
+reset, whatever the context's state. A beat that cannot be buffered is taken and
+dropped, never back-pressured, so a faulty stream cannot stall its sensor. While
+``rst_ni`` is asserted and during the two cycles after its release, every
+``tready`` is low. While a context is disabled its beats are taken and dropped
+without counting.
+
+Segment framing
+~~~~~~~~~~~~~~~
+
+A segment is 64 lines. It opens at a beat with start of segment, or at a start
+of line when no segment is open. It closes complete at the end of its 64th line.
+
+============================================= ==============================================
+event                                         action
+============================================= ==============================================
+start of segment, no free segment slot        the whole segment is dropped, its beats are
+                                              counted as overrun, an error entry is logged
+beat that does not fit the input FIFO         dropped and counted; the segment is closed as
+                                              partial at its last complete line (overrun);
+                                              beats are then dropped until the next start of
+                                              segment
+start of line before the line is complete     the rest of the line is filled with 0x8000,
+(short line)                                  counted and flagged; the segment continues
+beats past the end of a line (long line)      dropped and counted as short line
+no beat for LINE_TIMEOUT cycles inside an     closed as partial at the last complete line
+open segment (dropout)                        (dropout)
+start of segment while a segment is open      the open one is closed as partial at its last
+(early SOS)                                   complete line (dropout), a new one opens
+============================================= ==============================================
+
+A closed segment keeps its true line count H (0 to 64). A segment closed with
+H = 0 gives a header-only packet.
+
+Saturation and stuck columns. Samples at or above the context's ``SAT_LEVEL``
+are counted per segment. A column whose sample in band ``STUCK_BAND`` keeps the
+same value over every line of a segment (two lines at least) is stuck; the
+header carries the count of stuck columns.
+
+Memory master
+-------------
+
+Every transaction is an INCR burst of 32-byte beats (``awsize = arsize = 5``)
+of 1 to 8 beats, aligned to its length in bytes rounded up to a power of two, so
+no burst crosses a 4 KiB boundary. ``awcache`` and ``arcache`` are 0b0011 and
+``awprot`` and ``arprot`` are 0. At most 32 bursts per direction are
+outstanding. The ID names the client (table below); responses of one ID come back
+in order, different IDs in any order.
+
+=== ========================================= ====
+ID  client                                    dir
+=== ========================================= ====
+0   hdwt, segment buffer                      W
+1   vdwt, segment buffer                      R
+2   vdwt, coefficient store                   W
+3   treeprep, coefficient store               R
+4   lanes, coded store                        W
+5   rda, RD table                             R, W
+6   pack, coded store                         R
+7   pack, ring                                W
+8   ingest, BIL staging (reserved)            R, W
+=== ========================================= ====
+
+A read or write response of SLVERR or DECERR puts the context of the burst in
+error (below). The block never issues an access outside a context's work
+region or output window; such a request is stopped inside the block, logged, and
+puts the context in error (firewall).
+
+Reset of the memory side. ``rst_ni`` resets the whole block and forgets every
+outstanding transaction. The integration must reset the AXI path to memory (the
+interconnect port and the controller's port state) together with ``rst_ni``, so
+that no response of a transaction issued before the reset is delivered after
+it, and no partly written burst is continued. The testbench memory model does
+exactly this. A context reset, abort or halt never forgets a transaction: it
+waits for every response (below).
+
+Register map
+------------
+
+All registers are 32 bits. Reserved bits read as zero and ignore writes. An
+access to an unmapped address returns OKAY and reads zero. The AXI4-Lite port
+accepts one read and one write at a time; a read and a write that arrive in the
+same cycle are both accepted, and the read returns the value before the write.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+====== ============== ==== ======================================================
+offset name           type fields
+====== ============== ==== ======================================================
+0x000  ID             RO   0x4948_5343
+0x004  VERSION        RO   0x0001_0000
+0x008  CONFIG         RO   [3:0] contexts, [7:4] lanes, [8] archive variant
+0x00C  CTRL           RW   [0] share mode (0 strict share, 1 lending)
+0x010  LINE_TIMEOUT   RW   cycles without a beat before dropout closure, reset
+                           0x0010_0000; 0 disables the timeout
+0x014  IRQ_PENDING    W1C  [3:0] packet written by context i, [11:8] context i
+                           in error or halted, [16] error log not empty (read
+                           only, follows the log), [17] error log overflow
+0x018  IRQ_ENABLE     RW   same bit positions as IRQ_PENDING
+0x01C  ERRLOG_STATUS  RO   [5:0] entries held (0 to 32), [8] overflow seen
+0x020  ERRLOG_DATA0   RO   head entry word 0, see below
+0x024  ERRLOG_DATA1   RO   head entry word 1; reading it pops the entry
+====== ============== ==== ======================================================
+
+Context registers
+~~~~~~~~~~~~~~~~~
+
+Context ``i`` (0 to 3) has its registers at ``0x100 * (i + 1)``. Offsets 0x1000 and
+above are reserved for the archive job queues.
+
+====== =============== ==== =====================================================
+offset name            type fields
+====== =============== ==== =====================================================
+0x00   CTRL            RW   [0] ENABLE, [1] RESET (write 1 to drain the context;
+                            reads 1 until the drain completes), [2] RESUME (write
+                            1 to leave the halted state; reads 0)
+0x04   STATUS          RO   [1:0] state (0 disabled, 1 running, 2 draining,
+                            3 halted), [2] configuration invalid, [3] waiting for
+                            ring space, [7:4] epoch, [8] committed set not yet
+                            latched
+0x08   GEOMETRY        RW   [7:0] W/8 - 1, [15:8] NB - 1, [18:16] Ls, [21:20]
+                            Lxy, [24] input order (0 BIP, 1 BIL), [25]
+                            progression (0 resolution, 1 quality); latched at
+                            enable
+0x0C   WEIGHT          RW   [7:0] scheduling weight (1 to 255), latched at enable
+0x10   WORK_BASE_LO    RW   [31:12] work region base, 4 KiB aligned
+0x14   WORK_BASE_HI    RW   [7:0] address bits 39:32
+0x18   WORK_SIZE       RW   [31:12] work region size in bytes
+0x1C   RING_BASE_LO    RW   [31:8] ring base, 256-byte aligned
+0x20   RING_BASE_HI    RW   [7:0] address bits 39:32
+0x24   RING_SIZE       RW   [31:8] ring size in bytes
+0x28   RING_WRITE      RO   byte offset of the next packet, a multiple of 32
+0x2C   RING_READ       RW   byte offset up to which software has consumed
+0x30   SEG_MODE        RW   shadow: [0] filter (0 5/3, 1 9/7), [1] lossless,
+                            [3:2] layers - 1, [4] ROI enable
+0x34   BUDGET          RW   shadow: segment budget in bytes; a write below 8 is
+                            refused with SLVERR and leaves the register unchanged
+0x38   BIN_CAP         RW   shadow: [11:0] bins per coefficient, 8.4 fixed point
+0x3C   ROI_COLS        RW   shadow: [7:0] first group column, [15:8] last
+0x40   ROI_ROWS        RW   shadow: [2:0] first group row, [10:8] last
+0x44   SAT_LEVEL       RW   shadow: [15:0] saturation level
+0x48   STUCK_BAND      RW   shadow: [7:0] monitored band
+0x4C   COMMIT          WO   write 1: the shadow set becomes the committed set
+0x50   SEGMENTS        RO   segments opened
+0x54   PACKETS         RO   packets written to the ring
+0x58   OVERRUN_BEATS   RO   beats dropped
+0x5C   SHORT_LINES     RO   lines filled or cut
+0x60   DROPOUTS        RO   segments closed early by timeout or early SOS
+0x64   ERRORS          RO   error entries raised by the context
+0x68   LAST_BYTES      RO   length of the last packet in bytes
+0x6C   WORK_NEEDED     RO   work region size needed by the latched geometry
+====== =============== ==== =====================================================
+
+Latching. GEOMETRY, WEIGHT, WORK_* and RING_BASE/SIZE are latched when ENABLE
+goes from 0 to 1, and writes to them while the context is enabled or draining
+have no effect until the next enable. The per-segment fields (SEG_MODE to
+STUCK_BAND) are written to a shadow set. A write of 1 to COMMIT copies the whole
+shadow set to the committed set in one cycle, and every segment latches the
+committed set, as a whole, at its first beat. A segment therefore never sees half
+of an update. Enabling a context also commits the shadow set.
+
+Configuration check at enable. The context enters the halted state with
+"configuration invalid" set and an error entry when: W/8 - 1 or NB - 1 is out of
+range for the variant, ``Ls > min(5, floor(log2 NB))``, ``Lxy > 3``, the input
+order is BIL, WEIGHT is 0, WORK_SIZE is below WORK_NEEDED, or RING_SIZE is below
+512 bytes.
+
+Error log
+~~~~~~~~~
+
+The log is a 32-entry FIFO. When it is full, new entries are dropped and the
+overflow bit is set until IRQ_PENDING[17] is written with 1.
+
+========== ==================================================================
+word       fields
+========== ==================================================================
+DATA0      [31:28] code, [26:24] context, [23:0] segment number (low bits)
+DATA1      code specific detail (burst offset, response, line count)
+========== ==================================================================
+
+==== =================== ==============================================
+code name                action
+==== =================== ==============================================
+1    OVERRUN             segment dropped or closed as partial
+2    DROPOUT             segment closed as partial
+3    FIREWALL            context halted
+4    AXI_RESPONSE        context halted
+5    CONFIG_INVALID      context halted
+6    BUDGET_STUB         stub packet written
+7    PACKET_TOO_LARGE    stub packet written (packet can never fit the ring)
+8    CODED_AREA_FULL     group coded only to where its area ended
+9    RESET_DRAIN         context drained on software request
+==== =================== ==============================================
+
+Interrupt
+~~~~~~~~~
+
+``irq_o`` is the OR of ``IRQ_PENDING & IRQ_ENABLE``, registered. Bit ``i`` of
+IRQ_PENDING is set once per packet written to context ``i``'s ring, after its
+RING_WRITE update is visible.
+
+Work region
+-----------
+
+Each context's work region holds its stores, each with two slots, at offsets
+fixed at enable from the geometry. Sizes below use ``W8 = W / 8``,
+``NBB = ceil(NB / 8)``, ``G = 8 * W8`` groups, ``R`` classes and
+``K = 26 R`` chunks; every slot starts on a 4 KiB boundary.
+
+============== ===================================================== ===========
+store          slot size (bytes)                                     order
+============== ===================================================== ===========
+segment buffer ``64 * NBB * W8 * 256``                               1
+coefficient    ``G * 256 * NB``                                      2
+coded          ``G * (256 * NB + LT)``, ``LT = ceil(4 K / 256) * 256`` 3
+RD table       ``G * RT``, ``RT = ceil(8 (K + 1) / 256) * 256``       4
+============== ===================================================== ===========
+
+Store ``s`` slot ``j`` begins at ``sum of both slots of stores before s`` plus
+``j`` times its slot size, each slot rounded up to 4 KiB. WORK_NEEDED is the
+total.
+
+Segment buffer. Holds the level-1 horizontal output of a segment. Line ``y``,
+band block ``bb``, column block ``cb`` is one 256-byte unit at
+``((y * NBB + bb) * W8 + cb) * 256``; inside it the word for column ``c`` (0 to
+7) and band ``j`` (0 to 7) is at ``(c * 8 + j) * 4``. Columns are in Mallat order
+after H1 (low half first). Bands past NB in the last block are written as zero.
+
+Coefficient store. Group ``g`` occupies ``256 * NB`` bytes at ``g * 256 * NB``,
+in group address order (``algorithm.rst``): spectral index ``k`` is one 256-byte
+unit.
+
+Coded store. Group ``g`` has a codeword area of ``256 * NB`` bytes followed by
+its length table of ``LT`` bytes. In resolution order the area is split by class,
+class ``r`` getting ``4 n_r`` bytes in class order; in quality order the group's
+codeword uses all of it. The length table holds one 32-bit word per chunk ``k``:
+[19:0] terminated length in bytes of the chunk's codeword at that cutoff,
+[31] last cutoff of the group. The first word of the table's last 256 bytes is
+unused by the table and holds the group's top bitplane in [4:0].
+
+RD table. Hull points of group ``g``, 8 bytes each: [9:0] chunk index, [18:10]
+slope bin, [63:32] rate in bits.
+
+Packets
+-------
+
+A packet is a header, a group table, then the portions. Fields are little-endian.
+
+Header (32 bytes)
+~~~~~~~~~~~~~~~~~
+
+====== ====== ===================================================================
+offset size   field
+====== ====== ===================================================================
+0      2      sync 0x4849
+2      1      flags: [0] partial, [1] overrun, [2] dropout, [3] reset, [4] stub,
+              [5] error, [6] short line, [7] truncated
+3      1      line count H (0 to 64)
+4      4      segment number, counted per context from 0 at enable
+8      1      context
+9      1      W/8 - 1
+10     1      NB - 1
+11     1      [2:0] Ls, [4:3] Lxy, [5] filter, [6] lossless, [7] progression
+12     1      [1:0] layers - 1, [2] ROI enable
+13     1      ROI first group column
+14     1      ROI last group column
+15     1      [2:0] ROI first group row, [6:4] last group row
+16     4      packet length in bytes, header included
+20     4      group table length in bytes
+24     4      saturated sample count
+28     2      stuck column count
+30     2      bin cap (8.4)
+====== ====== ===================================================================
+
+The first 8 bytes alone form the stub.
+
+Group table
+~~~~~~~~~~~
+
+Bit-packed, most significant bit of each field first, starting at the MSB of the
+first byte, groups in index order, zero-padded to a whole byte at the end.
+
+* 5 bits: top bitplane ``T``, or 31 for an all-zero group, which has no more
+  fields.
+* Resolution order: for each class ``r`` in order, one presence bit, then, if
+  set, ``L_r`` in ``w_r = clog2(n_r) + 8`` bits, where ``n_r`` is the number of
+  coefficients of class ``r`` in a full group.
+* Quality order: one presence bit, then, if set, the ``NL`` cumulative layer
+  lengths, each in ``w = clog2(64 NB) + 8`` bits.
+
+A presence bit is 1 when the length is not zero.
+
+Portions
+~~~~~~~~
+
+Groups whose group row and column lie inside the ROI rectangle (when ROI is
+enabled) form the first tier, the others the second. Within each tier:
+
+* Resolution order: for ``r`` from 0 to ``R - 1``, for every group of the tier in
+  index order, the first ``L_r`` bytes of codeword ``r``.
+* Quality order: for each layer ``l``, for every group of the tier in index
+  order, bytes ``[L_(l-1), L_l)`` of the group's codeword.
+
+Special packets
+~~~~~~~~~~~~~~~
+
+* H = 0: the 32-byte header with partial set, group table length 0.
+* Budget below the header, the fixed table bits and the padding (rda's
+  available rate is negative): the 8-byte stub with the stub flag, and a
+  BUDGET_STUB entry.
+* A packet whose length rounded up to 32 bytes exceeds ``RING_SIZE - 32``: the
+  stub with the stub and truncated flags, and a PACKET_TOO_LARGE entry. Its slots
+  are freed.
+
+Ring
+----
+
+Packets are written one after another starting at byte offset RING_WRITE, each
+padded with zero bytes to a multiple of 32, wrapping from the end of the ring to
+its start. The ring holds at most ``RING_SIZE - 32`` bytes, so
+``RING_WRITE == RING_READ`` means empty. A packet is written only when it fits
+whole in the free space; until then it waits in the coded store and the context
+draws no new work. RING_WRITE moves past the packet only after the B response of
+its last burst, and only forward (modulo the ring). Software consumes packets
+and then writes RING_READ.
+
+Errors and drains
+-----------------
+
+A segment's packet depends only on its samples and its committed set. A fault in
+one context never changes another context's packets.
+
+============================== ====================================================
+event                          action
+============================== ====================================================
+firewall violation, AXI error  entry logged, the segment flagged (error), the
+response, invalid configuration context halted through a drain until RESUME
+ring lacks room for a packet   the packet waits, the context draws no new work;
+                               upstream overrun then closes its segments as partial
+packet can never fit the ring  stub, entry logged, slots freed
+context RESET                  drain (below), entry logged
+============================== ====================================================
+
+A drain (context reset, or halt) is not a clear. The context stops drawing new
+work and its port drops beats. Segments that were received completely before the
+drain started are transformed, coded and written normally. The segment being
+received is discarded and written as a header-only packet with H = 0 and the
+partial and reset flags (for a reset) or the partial and error flags (for a
+halt). Bursts and lane jobs already issued retire, and their results are
+discarded when they belong to the discarded segment (each carries the context's
+epoch, which increments at the start of every drain). Counters stay consistent
+and ring pointers are kept. A halted context waits for RESUME; a reset context
+returns to the running state when its drain completes, and CTRL[1] reads 0 from
+then on. A register access in the first cycle after the drain completes is served
+normally.
+
+rst_ni resets every register, counter and pointer. No port accepts a transfer
+while it is asserted, nor in the two cycles after its release, and the first
+transfer after that is accepted normally.
+
+Meeting requests
+----------------
+
+============================================ ===================================================
+requests that meet                           outcome
+============================================ ===================================================
+software writes RING_READ while pack checks  pack uses the value before the write; the new value
+free space                                   counts from the next check
+RING_WRITE update and a read of RING_WRITE   the read returns the old or the new value, each a
+in the same cycle                            consistent offset; the packet's IRQ bit is set after
+                                             the new value is visible
+COMMIT and a segment's first beat in the     the segment latches the set committed before that
+same cycle                                   cycle; the new set applies from the next segment
+write to a shadow field during a segment     no effect on the segment until COMMIT and a later
+                                             segment start
+GEOMETRY write while enabled                 no effect until the next enable
+RESET and a segment close in the same cycle  the close wins: the segment is complete or partial
+                                             as framed, and the drain applies to the next one
+two contexts at a shared engine (vdwt, a     served in deficit-weighted order; in strict-share
+lane, the memory channels)                   mode each draws only its own share; the order
+                                             between contexts is free and never changes a packet
+a store written by one unit, read by another the consumer starts only after the producer's last
+                                             B response for that slot
+a slot freed and reused                      the producer reuses a slot only after the
+                                             consumer's last read data has returned
+error log push and pop in the same cycle     both take effect; a pop of an empty log reads zero
+IRQ_PENDING write-1-to-clear and a new event the event wins: the bit stays set
+in the same cycle
+============================================ ===================================================

@@ -1,0 +1,499 @@
+// Shared parameters, types and unit interface records of Ithaca-HSIC.
+
+package ith_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned MaxCtx = 8;
+  localparam int unsigned CtxW = 3;
+  localparam int unsigned NumLanes = 8;
+  localparam int unsigned LaneW = 3;
+  localparam int unsigned NumPorts = 4;
+
+  localparam int unsigned SampleW = 16;
+  localparam int unsigned WordW = 32;
+  localparam int unsigned FracW = 5;
+  localparam int unsigned SampleOffset = 32768;
+
+  localparam int unsigned MaxWidth = 2048;
+  localparam int unsigned ColW = 11;
+  localparam int unsigned ColBlkW = 8;
+  localparam int unsigned MaxBands = 256;
+  localparam int unsigned BandW = 8;
+  localparam int unsigned BandCntW = 9;
+  localparam int unsigned BandBlkW = 5;
+  localparam int unsigned SegLines = 64;
+  localparam int unsigned LineW = 6;
+  localparam int unsigned LineCntW = 7;
+  localparam int unsigned MaxLs = 5;
+  localparam int unsigned LsW = 3;
+  localparam int unsigned MaxLxy = 3;
+  localparam int unsigned LxyW = 2;
+
+  localparam int unsigned MaxGroups = 2048;
+  localparam int unsigned GroupW = 11;
+  localparam int unsigned GroupCoefs = 16384;
+  localparam int unsigned GaddrW = 14;
+  localparam int unsigned MagW = 26;
+  localparam int unsigned NbitsW = 5;
+  localparam int unsigned MaxClasses = 24;
+  localparam int unsigned ClassW = 5;
+  localparam int unsigned BitplaneW = 5;
+  localparam logic [BitplaneW-1:0] TopEmpty = 5'd31;
+  localparam int unsigned MqCtxNum = 19;
+  localparam int unsigned MqCtxW = 5;
+  localparam int unsigned MaxBitplanes = 26;
+  localparam int unsigned MaxChunks = MaxBitplanes * MaxClasses;
+  localparam int unsigned ChunkW = 10;
+  localparam logic [ChunkW-1:0] ChunkNone = '1;
+  localparam int unsigned CwLenW = 20;
+  localparam int unsigned BinCapW = 12;
+  localparam int unsigned BinCountW = 24;
+  localparam int unsigned RateW = 32;
+  localparam int unsigned DistW = 64;
+  localparam int unsigned SlopeBins = 512;
+  localparam int unsigned SlopeW = 9;
+  localparam int unsigned SlopeOffset = 64;
+  localparam int unsigned MaxLayers = 4;
+  localparam int unsigned LayerW = 2;
+
+  localparam int unsigned SegNumW = 32;
+  localparam int unsigned EpochW = 4;
+  localparam int unsigned SlotW = 1;
+  localparam int unsigned CountW = 32;
+  localparam int unsigned CycleW = 24;
+
+  localparam int unsigned HeaderBytes = 32;
+  localparam int unsigned StubBytes = 8;
+  localparam logic [15:0] PacketSync = 16'h4849;
+
+  // AXI
+  localparam int unsigned AxiAddrW = 40;
+  localparam int unsigned AxiDataW = 256;
+  localparam int unsigned AxiStrbW = AxiDataW / 8;
+  localparam int unsigned AxiIdW = 6;
+  localparam int unsigned AxiLenW = 8;
+  localparam int unsigned BeatBytes = 32;
+  localparam int unsigned BurstBeats = 8;
+  localparam int unsigned BeatsW = 3;
+  localparam int unsigned MaxOutstanding = 32;
+  localparam int unsigned OffsetW = 32;
+  localparam int unsigned LiteAddrW = 16;
+  localparam int unsigned LiteDataW = 32;
+
+  localparam logic [1:0] AxiRespOkay = 2'b00;
+  localparam logic [1:0] AxiRespSlvErr = 2'b10;
+  localparam logic [1:0] AxiRespDecErr = 2'b11;
+
+  // ---------------------------------------------------------------------------
+  // Enums
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic {
+    FILTER_53 = 1'b0,
+    FILTER_97 = 1'b1
+  } filter_e;
+
+  typedef enum logic {
+    ORDER_BIP = 1'b0,
+    ORDER_BIL = 1'b1
+  } order_e;
+
+  typedef enum logic {
+    PROG_RES  = 1'b0,
+    PROG_QUAL = 1'b1
+  } prog_e;
+
+  typedef enum logic [1:0] {
+    CTX_DISABLED = 2'd0,
+    CTX_RUNNING  = 2'd1,
+    CTX_DRAINING = 2'd2,
+    CTX_HALTED   = 2'd3
+  } ctx_state_e;
+
+  typedef enum logic [2:0] {
+    STORE_SEGBUF = 3'd0,
+    STORE_COEF   = 3'd1,
+    STORE_CODED  = 3'd2,
+    STORE_RDTAB  = 3'd3,
+    STORE_RING   = 3'd4,
+    STORE_STAGE  = 3'd5
+  } store_e;
+
+  // memory clients, read side
+  typedef enum logic [2:0] {
+    RC_VDWT     = 3'd0,
+    RC_TREEPREP = 3'd1,
+    RC_RDA      = 3'd2,
+    RC_PACK     = 3'd3,
+    RC_STAGE    = 3'd4
+  } rd_client_e;
+  localparam int unsigned NumRdClients = 5;
+
+  // memory clients, write side
+  typedef enum logic [2:0] {
+    WC_HDWT  = 3'd0,
+    WC_VDWT  = 3'd1,
+    WC_LANES = 3'd2,
+    WC_RDA   = 3'd3,
+    WC_PACK  = 3'd4,
+    WC_STAGE = 3'd5
+  } wr_client_e;
+  localparam int unsigned NumWrClients = 6;
+
+  // AXI ID of each client (interface specification)
+  localparam logic [AxiIdW-1:0] RdClientId[NumRdClients] = '{6'd1, 6'd3, 6'd5, 6'd6, 6'd8};
+  localparam logic [AxiIdW-1:0] WrClientId[NumWrClients] = '{6'd0, 6'd2, 6'd4, 6'd5, 6'd7, 6'd8};
+
+  typedef enum logic [3:0] {
+    ERR_NONE             = 4'd0,
+    ERR_OVERRUN          = 4'd1,
+    ERR_DROPOUT          = 4'd2,
+    ERR_FIREWALL         = 4'd3,
+    ERR_AXI_RESPONSE     = 4'd4,
+    ERR_CONFIG_INVALID   = 4'd5,
+    ERR_BUDGET_STUB      = 4'd6,
+    ERR_PACKET_TOO_LARGE = 4'd7,
+    ERR_CODED_AREA_FULL  = 4'd8,
+    ERR_RESET_DRAIN      = 4'd9
+  } err_code_e;
+
+  typedef enum logic [1:0] {
+    MQ_START = 2'd0,
+    MQ_BIN   = 2'd1,
+    MQ_CUT   = 2'd2,
+    MQ_FLUSH = 2'd3
+  } mq_op_e;
+
+  // ---------------------------------------------------------------------------
+  // Configuration records
+  // ---------------------------------------------------------------------------
+
+  // latched at context enable
+  typedef struct packed {
+    logic [7:0]     w8_m1;
+    logic [7:0]     nb_m1;
+    logic [LsW-1:0] ls;
+    logic [LxyW-1:0] lxy;
+    order_e         order;
+    prog_e          prog;
+  } geom_t;
+
+  // committed per-segment set, latched at each segment's first beat
+  typedef struct packed {
+    filter_e             filter;
+    logic                lossless;
+    logic [LayerW-1:0]   layers_m1;
+    logic                roi_en;
+    logic [31:0]         budget;
+    logic [BinCapW-1:0]  bin_cap;
+    logic [7:0]          roi_gc0;
+    logic [7:0]          roi_gc1;
+    logic [2:0]          roi_gr0;
+    logic [2:0]          roi_gr1;
+    logic [SampleW-1:0]  sat_level;
+    logic [BandW-1:0]    stuck_band;
+  } segcfg_t;
+
+  // work region layout, computed at enable (byte offsets from the region base)
+  typedef struct packed {
+    logic [OffsetW-1:0] segbuf_base;
+    logic [OffsetW-1:0] segbuf_slot;
+    logic [OffsetW-1:0] coef_base;
+    logic [OffsetW-1:0] coef_slot;
+    logic [OffsetW-1:0] coded_base;
+    logic [OffsetW-1:0] coded_slot;
+    logic [OffsetW-1:0] rdtab_base;
+    logic [OffsetW-1:0] rdtab_slot;
+    logic [OffsetW-1:0] needed;
+  } layout_t;
+
+  typedef struct packed {
+    logic [AxiAddrW-1:0] work_base;
+    logic [OffsetW-1:0]  work_size;
+    logic [AxiAddrW-1:0] ring_base;
+    logic [OffsetW-1:0]  ring_size;
+  } region_t;
+
+  // packet header flags byte
+  typedef struct packed {
+    logic truncated;
+    logic short_line;
+    logic error;
+    logic stub;
+    logic reset;
+    logic dropout;
+    logic overrun;
+    logic partial;
+  } seg_flags_t;
+
+  // ---------------------------------------------------------------------------
+  // Sample and coefficient streams
+  // ---------------------------------------------------------------------------
+
+  // ingest to specdwt: BIP samples of one context, never spanning two pixels.
+  // A beat with seg_end set carries no samples and ends the segment in flight.
+  typedef struct packed {
+    logic [CtxW-1:0]    ctx;
+    logic [SlotW-1:0]   slot;
+    filter_e            filter;
+    logic               seg_end;
+    logic [LineW-1:0]   line;
+    logic [ColW-1:0]    col;
+    logic [BandW-1:0]   band;
+    logic               two;
+    logic               pix_last;
+    logic [SampleW-1:0] smp1;
+    logic [SampleW-1:0] smp0;
+  } smp_beat_t;
+
+  // specdwt to hdwt: one pixel's spectral coefficients in index order
+  typedef struct packed {
+    logic [CtxW-1:0]  ctx;
+    logic [SlotW-1:0] slot;
+    filter_e          filter;
+    logic             seg_end;
+    logic [LineW-1:0] line;
+    logic [ColW-1:0]  col;
+    logic [BandW-1:0] band;
+    logic             two;
+    logic             pix_last;
+    logic [WordW-1:0] coef1;
+    logic [WordW-1:0] coef0;
+  } coef_beat_t;
+
+  // ---------------------------------------------------------------------------
+  // Segment lifecycle (ingest, hdwt, vdwt, sched)
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [CtxW-1:0]     ctx;
+    logic [SlotW-1:0]    slot;
+    logic [SegNumW-1:0]  seg_num;
+    segcfg_t             cfg;
+  } seg_open_t;
+
+  typedef struct packed {
+    logic [CtxW-1:0]     ctx;
+    logic [SlotW-1:0]    slot;
+    logic [LineCntW-1:0] lines;
+    seg_flags_t          flags;
+    logic [CountW-1:0]   sat_count;
+    logic [15:0]         stuck_count;
+  } seg_close_t;
+
+  // hdwt: every write of the segment has its B response
+  typedef struct packed {
+    logic [CtxW-1:0]  ctx;
+    logic [SlotW-1:0] slot;
+  } seg_flushed_t;
+
+  // one band block of one segment for vdwt
+  typedef struct packed {
+    logic [CtxW-1:0]     ctx;
+    logic [EpochW-1:0]   epoch;
+    logic [SlotW-1:0]    seg_slot;
+    logic [SlotW-1:0]    coef_slot;
+    logic [BandBlkW-1:0] band_blk;
+    logic                last_blk;
+    logic [LineCntW-1:0] lines;
+    filter_e             filter;
+    geom_t               geom;
+  } vdwt_job_t;
+
+  typedef struct packed {
+    logic [CtxW-1:0]     ctx;
+    logic [EpochW-1:0]   epoch;
+    logic [SlotW-1:0]    coef_slot;
+    logic [BandBlkW-1:0] band_blk;
+    logic                last_blk;
+  } vdwt_done_t;
+
+  // ---------------------------------------------------------------------------
+  // Lane jobs (sched, treeprep, bpc)
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [CtxW-1:0]      ctx;
+    logic [EpochW-1:0]    epoch;
+    logic [SlotW-1:0]     slot;
+    logic [GroupW-1:0]    group;
+    logic [3:0]           rows;
+    logic [BinCountW-1:0] bin_cap;
+    logic                 lossless;
+    filter_e              filter;
+    logic [7:0]           nb_m1;
+    logic [LsW-1:0]       ls;
+    logic [LxyW-1:0]      lxy;
+    prog_e                prog;
+    logic [LaneW-1:0]     lane;
+  } lane_job_t;
+
+  // treeprep to a lane's idle bank, one node
+  typedef struct packed {
+    logic [GaddrW-1:0] addr;
+    logic              sign;
+    logic [MagW-1:0]   mag;
+    logic [NbitsW-1:0] dnb;
+    logic [NbitsW-1:0] gnb;
+  } node_t;
+
+  typedef struct packed {
+    lane_job_t            job;
+    logic [BitplaneW-1:0] top;
+  } bank_ready_t;
+
+  typedef struct packed {
+    logic [LaneW-1:0]  lane;
+    logic [CtxW-1:0]   ctx;
+    logic [EpochW-1:0] epoch;
+    logic [SlotW-1:0]  slot;
+    logic [GroupW-1:0] group;
+    logic [CycleW-1:0] cycles;
+    logic              area_full;
+  } lane_done_t;
+
+  // ---------------------------------------------------------------------------
+  // Arithmetic coder (bpc to mqc, one per lane)
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    mq_op_e            op;
+    logic [ClassW-1:0] cw;
+    logic [MqCtxW-1:0] cx;
+    logic              bin;
+    logic [ChunkW-1:0] chunk;
+  } mq_op_t;
+
+  typedef struct packed {
+    logic [ClassW-1:0] cw;
+    logic [CwLenW-1:0] pos;
+    logic [7:0]        data;
+  } mq_byte_t;
+
+  typedef struct packed {
+    logic [ClassW-1:0] cw;
+    logic [ChunkW-1:0] chunk;
+    logic [CwLenW-1:0] len;
+  } mq_len_t;
+
+  // ---------------------------------------------------------------------------
+  // Rate allocation and packing
+  // ---------------------------------------------------------------------------
+
+  // one cutoff of a group, in chunk order; an all-zero group sends one record
+  // with empty set
+  typedef struct packed {
+    logic [CtxW-1:0]      ctx;
+    logic [EpochW-1:0]    epoch;
+    logic [SlotW-1:0]     slot;
+    logic [GroupW-1:0]    group;
+    logic [BitplaneW-1:0] top;
+    logic                 empty;
+    logic [ChunkW-1:0]    chunk;
+    logic [RateW-1:0]     rate;
+    logic [DistW-1:0]     distortion;
+    logic                 last;
+  } cutoff_t;
+
+  // rda to pack: one record per group in index order
+  typedef struct packed {
+    logic [CtxW-1:0]      ctx;
+    logic [SlotW-1:0]     slot;
+    logic [GroupW-1:0]    group;
+    logic [BitplaneW-1:0] top;
+    logic [MaxLayers-1:0][ChunkW-1:0] layer_cut;
+    logic                 last;
+  } alloc_t;
+
+  // sched to rda: a segment to allocate once its last group has reported
+  typedef struct packed {
+    logic [CtxW-1:0]     ctx;
+    logic [EpochW-1:0]   epoch;
+    logic [SlotW-1:0]    slot;
+    logic [GroupW:0]     groups;
+    geom_t               geom;
+    segcfg_t             cfg;
+  } rda_job_t;
+
+  // sched to pack: one packet
+  typedef struct packed {
+    logic [CtxW-1:0]     ctx;
+    logic [EpochW-1:0]   epoch;
+    logic [SlotW-1:0]    slot;
+    logic [SegNumW-1:0]  seg_num;
+    logic [LineCntW-1:0] lines;
+    seg_flags_t          flags;
+    logic [CountW-1:0]   sat_count;
+    logic [15:0]         stuck_count;
+    geom_t               geom;
+    segcfg_t             cfg;
+  } pack_job_t;
+
+  typedef struct packed {
+    logic [CtxW-1:0]  ctx;
+    logic [SlotW-1:0] slot;
+    logic [31:0]      bytes;
+    logic             stub;
+  } pack_done_t;
+
+  // ---------------------------------------------------------------------------
+  // Memory clients
+  // ---------------------------------------------------------------------------
+
+  // A request names a store slot and a byte offset inside it. The client
+  // raises a read only when it can take the whole burst without stalling.
+  typedef struct packed {
+    logic [CtxW-1:0]    ctx;
+    store_e             store;
+    logic [SlotW-1:0]   slot;
+    logic [OffsetW-1:0] offset;
+    logic [BeatsW-1:0]  beats_m1;
+  } mem_req_t;
+
+  typedef struct packed {
+    logic [AxiDataW-1:0] data;
+    logic [AxiStrbW-1:0] strb;
+    logic                last;
+  } mem_wdata_t;
+
+  typedef struct packed {
+    logic [AxiDataW-1:0] data;
+    logic                last;
+    logic                err;
+  } mem_rdata_t;
+
+  // ---------------------------------------------------------------------------
+  // Errors and events
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    err_code_e          code;
+    logic [CtxW-1:0]    ctx;
+    logic [23:0]        seg_num;
+    logic [31:0]        detail;
+  } err_evt_t;
+
+  // per-context counter increments from ingest
+  typedef struct packed {
+    logic segment;
+    logic overrun_beat;
+    logic short_line;
+    logic dropout;
+  } ingest_evt_t;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+
+  // number of significant bits: 0 for 0, floor(log2 x) + 1 otherwise
+  function automatic logic [NbitsW-1:0] nbits(input logic [MagW-1:0] x);
+    nbits = '0;
+    for (int i = 0; i < MagW; i++) begin
+      if (x[i]) nbits = NbitsW'(i + 1);
+    end
+  endfunction
+
+endpackage

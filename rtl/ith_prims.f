@@ -1,0 +1,4 @@
+ith_pkg.sv
+ith_ram_1r1w.sv
+ith_fifo.sv
+ith_fifo_ram.sv

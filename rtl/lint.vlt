@@ -1,0 +1,6 @@
+`verilator_config
+// The package holds parameters for every unit; each unit uses a subset.
+lint_off -rule UNUSEDPARAM -file "*/ith_pkg.sv"
+// Assertions read the reset through disable iff, which Verilator sees as a
+// synchronous use of an asynchronous reset.
+lint_off -rule SYNCASYNCNET

@@ -1,0 +1,43 @@
+#!/usr/bin/env bash
+# Build and run one testbench: run_unit.sh NAME [SEED]
+# Sources: rtl/ith_NAME.f (or dv/unit/NAME/rtl.f) and dv/unit/NAME/tb.f, top tb_NAME.
+# An optional dv/unit/NAME/gen.py writes its vectors into the build folder first.
+set -euo pipefail
+name=$1
+seed=${2:-1}
+root=$(cd "$(dirname "$0")/.." && pwd)
+dir=$root/dv/unit/$name
+out=${BUILD_DIR:-$root/build}/unit/$name
+mkdir -p "$out"
+
+if [ -f "$dir/gen.py" ]; then
+  python3 "$dir/gen.py" --out "$out" --seed "$seed"
+fi
+
+rtl_list=$root/rtl/ith_$name.f
+[ -f "$dir/rtl.f" ] && rtl_list=$dir/rtl.f
+extra=()
+[ -f "$dir/verilator.args" ] && read -r -a extra < "$dir/verilator.args"
+
+verilator --binary --timing --assert -j "$(nproc)" -O1 \
+  -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique \
+  -I"$root/rtl" -F "$rtl_list" -F "$dir/tb.f" "${extra[@]}" \
+  --top-module "tb_$name" -Mdir "$out/obj" >"$out/build.log" 2>&1 || {
+  tail -40 "$out/build.log"
+  echo "BUILD FAILED: $name"
+  exit 1
+}
+
+cd "$out"
+set +e
+"$out/obj/Vtb_$name" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" +dir="$out" >"$out/run.log" 2>&1
+rc=$?
+set -e
+tail -20 "$out/run.log"
+if [ $rc -eq 0 ] && grep -q "^TEST PASSED" "$out/run.log" && ! grep -q "^TEST FAILED\|%Error\|Assertion failed\|assertion .* failed" "$out/run.log"; then
+  echo "PASS: $name seed $seed"
+else
+  echo "FAIL: $name seed $seed"
+  exit 1
+fi
