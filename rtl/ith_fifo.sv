@@ -1,8 +1,8 @@
 // Synchronous FIFO in flops, first word fall-through
 
 module ith_fifo #(
-    parameter int unsigned Width = 32,
-    parameter int unsigned Depth = 4,
+    parameter  int unsigned Width  = 32,
+    parameter  int unsigned Depth  = 4,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
     input  logic              clk_i,
@@ -10,10 +10,10 @@ module ith_fifo #(
     input  logic              flush_i,
     input  logic              in_valid_i,
     output logic              in_ready_o,
-    input  logic [Width-1:0]  in_data_i,
+    input  logic [ Width-1:0] in_data_i,
     output logic              out_valid_o,
     input  logic              out_ready_i,
-    output logic [Width-1:0]  out_data_o,
+    output logic [ Width-1:0] out_data_o,
     output logic [CountW-1:0] count_o
 );
 
@@ -45,11 +45,11 @@ module ith_fifo #(
     if (!rst_ni) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
-      count_q <= '0;
+      count_q  <= '0;
     end else if (flush_i) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
-      count_q <= '0;
+      count_q  <= '0;
     end else begin
       if (push) wr_ptr_q <= next_ptr(wr_ptr_q);
       if (pop) rd_ptr_q <= next_ptr(rd_ptr_q);

@@ -3,8 +3,8 @@
 // happen every cycle.
 
 module ith_fifo_ram #(
-    parameter int unsigned Width = 32,
-    parameter int unsigned Depth = 1024,
+    parameter  int unsigned Width  = 32,
+    parameter  int unsigned Depth  = 1024,
     localparam int unsigned CountW = $clog2(Depth + 3)
 ) (
     input  logic              clk_i,
@@ -12,10 +12,10 @@ module ith_fifo_ram #(
     input  logic              flush_i,
     input  logic              in_valid_i,
     output logic              in_ready_o,
-    input  logic [Width-1:0]  in_data_i,
+    input  logic [ Width-1:0] in_data_i,
     output logic              out_valid_o,
     input  logic              out_ready_i,
-    output logic [Width-1:0]  out_data_o,
+    output logic [ Width-1:0] out_data_o,
     output logic [CountW-1:0] count_o
 );
 

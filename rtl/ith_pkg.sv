@@ -173,28 +173,28 @@ package ith_pkg;
 
   // latched at context enable
   typedef struct packed {
-    logic [7:0]     w8_m1;
-    logic [7:0]     nb_m1;
-    logic [LsW-1:0] ls;
+    logic [7:0]      w8_m1;
+    logic [7:0]      nb_m1;
+    logic [LsW-1:0]  ls;
     logic [LxyW-1:0] lxy;
-    order_e         order;
-    prog_e          prog;
+    order_e          order;
+    prog_e           prog;
   } geom_t;
 
   // committed per-segment set, latched at each segment's first beat
   typedef struct packed {
-    filter_e             filter;
-    logic                lossless;
-    logic [LayerW-1:0]   layers_m1;
-    logic                roi_en;
-    logic [31:0]         budget;
-    logic [BinCapW-1:0]  bin_cap;
-    logic [7:0]          roi_gc0;
-    logic [7:0]          roi_gc1;
-    logic [2:0]          roi_gr0;
-    logic [2:0]          roi_gr1;
-    logic [SampleW-1:0]  sat_level;
-    logic [BandW-1:0]    stuck_band;
+    filter_e            filter;
+    logic               lossless;
+    logic [LayerW-1:0]  layers_m1;
+    logic               roi_en;
+    logic [31:0]        budget;
+    logic [BinCapW-1:0] bin_cap;
+    logic [7:0]         roi_gc0;
+    logic [7:0]         roi_gc1;
+    logic [2:0]         roi_gr0;
+    logic [2:0]         roi_gr1;
+    logic [SampleW-1:0] sat_level;
+    logic [BandW-1:0]   stuck_band;
   } segcfg_t;
 
   // work region layout, computed at enable (byte offsets from the region base)
@@ -269,10 +269,10 @@ package ith_pkg;
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    logic [CtxW-1:0]     ctx;
-    logic [SlotW-1:0]    slot;
-    logic [SegNumW-1:0]  seg_num;
-    segcfg_t             cfg;
+    logic [CtxW-1:0]    ctx;
+    logic [SlotW-1:0]   slot;
+    logic [SegNumW-1:0] seg_num;
+    segcfg_t            cfg;
   } seg_open_t;
 
   typedef struct packed {
@@ -400,22 +400,22 @@ package ith_pkg;
 
   // rda to pack: one record per group in index order
   typedef struct packed {
-    logic [CtxW-1:0]      ctx;
-    logic [SlotW-1:0]     slot;
-    logic [GroupW-1:0]    group;
-    logic [BitplaneW-1:0] top;
+    logic [CtxW-1:0]                  ctx;
+    logic [SlotW-1:0]                 slot;
+    logic [GroupW-1:0]                group;
+    logic [BitplaneW-1:0]             top;
     logic [MaxLayers-1:0][ChunkW-1:0] layer_cut;
-    logic                 last;
+    logic                             last;
   } alloc_t;
 
   // sched to rda: a segment to allocate once its last group has reported
   typedef struct packed {
-    logic [CtxW-1:0]     ctx;
-    logic [EpochW-1:0]   epoch;
-    logic [SlotW-1:0]    slot;
-    logic [GroupW:0]     groups;
-    geom_t               geom;
-    segcfg_t             cfg;
+    logic [CtxW-1:0]   ctx;
+    logic [EpochW-1:0] epoch;
+    logic [SlotW-1:0]  slot;
+    logic [GroupW:0]   groups;
+    geom_t             geom;
+    segcfg_t           cfg;
   } rda_job_t;
 
   // sched to pack: one packet
@@ -470,10 +470,10 @@ package ith_pkg;
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    err_code_e          code;
-    logic [CtxW-1:0]    ctx;
-    logic [23:0]        seg_num;
-    logic [31:0]        detail;
+    err_code_e       code;
+    logic [CtxW-1:0] ctx;
+    logic [23:0]     seg_num;
+    logic [31:0]     detail;
   } err_evt_t;
 
   // per-context counter increments from ingest

@@ -1,8 +1,8 @@
 // One-port RAM, one cycle read latency, simulation model behind the wrapper
 
 module ith_ram_1p #(
-    parameter int unsigned Depth = 1024,
-    parameter int unsigned Width = 32,
+    parameter  int unsigned Depth = 1024,
+    parameter  int unsigned Width = 32,
     localparam int unsigned AddrW = $clog2(Depth)
 ) (
     input  logic             clk_i,

@@ -2,8 +2,8 @@
 // written in the same cycle returns the old word.
 
 module ith_ram_1r1w #(
-    parameter int unsigned Depth = 1024,
-    parameter int unsigned Width = 32,
+    parameter  int unsigned Depth = 1024,
+    parameter  int unsigned Width = 32,
     localparam int unsigned AddrW = $clog2(Depth)
 ) (
     input  logic             clk_i,

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Build and run one testbench: run_unit.sh NAME [SEED]
-# Sources: rtl/ith_NAME.f (or dv/unit/NAME/rtl.f) and dv/unit/NAME/tb.f, top tb_NAME.
+# Sources: rtl/ith_NAME.f (or the lists named in dv/unit/NAME/rtl.lists) and dv/unit/NAME/tb.f, top tb_NAME.
 # An optional dv/unit/NAME/gen.py writes its vectors into the build folder first.
 set -euo pipefail
 name=$1
@@ -14,15 +14,21 @@ if [ -f "$dir/gen.py" ]; then
   python3 "$dir/gen.py" --out "$out" --seed "$seed"
 fi
 
-rtl_list=$root/rtl/ith_$name.f
-[ -f "$dir/rtl.f" ] && rtl_list=$dir/rtl.f
+rtl_dir=${RTL_DIR:-$root/rtl}
+rtl_args=(-F "$rtl_dir/ith_$name.f")
+if [ -f "$dir/rtl.lists" ]; then
+  rtl_args=()
+  while read -r list; do
+    [ -n "$list" ] && rtl_args+=(-F "$rtl_dir/$list")
+  done < <(grep -v '^#' "$dir/rtl.lists")
+fi
 extra=()
 [ -f "$dir/verilator.args" ] && read -r -a extra < "$dir/verilator.args"
 
 verilator --binary --timing --assert -j "$(nproc)" -O1 \
   -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique \
-  -I"$root/rtl" -F "$rtl_list" -F "$dir/tb.f" "${extra[@]}" \
+  -I"$rtl_dir" "${rtl_args[@]}" -F "$dir/tb.f" "${extra[@]}" \
   --top-module "tb_$name" -Mdir "$out/obj" >"$out/build.log" 2>&1 || {
   tail -40 "$out/build.log"
   echo "BUILD FAILED: $name"

@@ -1,0 +1,40 @@
+# Ithaca-HSIC build and verification targets
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+TOP_LIST := rtl/ith_payload_top.f
+LIST_FILES := $(sort $(wildcard rtl/ith_*.f))
+
+.PHONY: all lint test test-unit test-model test-regs elab mutants mutants-draw clean
+
+all: lint test elab
+
+# Verilator -Wall and slang on every shipped file list
+lint:
+	scripts/lint.sh $(LIST_FILES)
+
+# unit and top-level benches from dv/tests.list, the model's own tests, the
+# register header check
+test:
+	scripts/run_tests.sh -j $(JOBS)
+
+test-unit-%:
+	scripts/run_unit.sh $* $(or $(SEED),1)
+
+test-model:
+	cd dv/model && python3 -m pytest -q tests
+
+test-regs:
+	python3 dv/regs/check_regs.py
+
+# Yosys with read_slang on the whole design
+elab:
+	scripts/elab.sh $(TOP_LIST) ith_payload_top
+
+# one-line RTL faults of dv/mutants/table.tsv, each against its test
+mutants:
+	python3 scripts/mutants.py run -j $(JOBS)
+
+clean:
+	rm -rf $(BUILD)

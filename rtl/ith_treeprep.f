@@ -1,0 +1,5 @@
+ith_pkg.sv
+ith_fifo.sv
+ith_ram_1r1w.sv
+ith_fifo_ram.sv
+ith_treeprep.sv

@@ -1,0 +1,163 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL faults (dv/mutants/table.tsv)."""
+
+import argparse
+import concurrent.futures
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv/mutants/table.tsv"
+UNITS = ROOT / "dv/mutants/units.list"
+FIELDS = ["id", "unit", "file", "line", "kind", "test", "seed", "old", "new", "waiver"]
+
+# fixed operator list: (pattern, replacement)
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"(?<![<>=!])<=(?=\s*[^=])", "<"),
+    (r"(?<![<])<(?![<=])", "<="),
+    (r"(?<![>-])>=", ">"),
+    (r"(?<![>-])>(?![>=])", ">="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![+])\+(?![+:])", "-"),
+    (r"(?<![-:])-(?![-:>])", "+"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!(?!=)", ""),
+    (r"<<", ">>"),
+    (r"'0\b", "'1"),
+]
+CONTROL = re.compile(r"\b(if|case|else)\b|valid|ready|state|done|busy|last|full|empty|count|ptr")
+SKIP = re.compile(r"^\s*(//|`|localparam|parameter|typedef|import|input|output|logic|module|end|function|for\s*\()"
+                  r"|ITH_ASSERT|ITH_COVER|\$error|\$fatal|\$display")
+
+
+def read_table():
+    rows = []
+    if TABLE.exists():
+        for line in TABLE.read_text().splitlines()[1:]:
+            if line.strip():
+                rows.append(dict(zip(FIELDS, line.split("\t"))))
+    return rows
+
+
+def write_table(rows):
+    lines = ["\t".join(FIELDS)] + ["\t".join(r.get(f, "") for f in FIELDS) for r in rows]
+    TABLE.write_text("\n".join(lines) + "\n")
+
+
+def candidates(unit):
+    files = sorted((ROOT / "rtl").glob(f"ith_{unit}*.sv"))
+    out = []
+    for path in files:
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            if SKIP.search(text) or "=" not in text and "if" not in text:
+                continue
+            if any(re.search(p, text) for p, _ in OPERATORS):
+                kind = "control" if CONTROL.search(text) else "data"
+                out.append(f"{path.relative_to(ROOT)}:{number}:{kind}")
+    return out
+
+
+def shuf(lines, count, seed):
+    # shuf draws the lines; its random source is a fixed stream from the seed
+    source = ROOT / "build" / "mutants" / f"random.{seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes(random.Random(seed).randbytes(1 << 16))
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                            input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
+    return [x for x in result.stdout.splitlines() if x]
+
+
+def draw(args):
+    rows = read_table()
+    next_id = max([int(r["id"][1:]) for r in rows] + [0]) + 1
+    chooser = random.Random(args.seed)
+    for unit, test in zip(args.units, args.tests):
+        pool = candidates(unit)
+        taken = {(r["file"], r["line"]) for r in rows}
+        pool = [p for p in pool if tuple(p.split(":")[:2]) not in taken]
+        control = [p for p in pool if p.endswith(":control")]
+        data = [p for p in pool if p.endswith(":data")]
+        half = args.count // 2
+        picked = shuf(control, half, args.seed) + shuf(data, args.count - half, args.seed + 1)
+        for pick in picked:
+            file, number, kind = pick.split(":")
+            text = (ROOT / file).read_text().splitlines()[int(number) - 1]
+            options = [(p, r) for p, r in OPERATORS if re.search(p, text)]
+            pattern, repl = chooser.choice(options)
+            new = re.sub(pattern, repl, text, count=1)
+            name, seed = test.split(":")
+            rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": file, "line": number,
+                         "kind": kind, "test": name, "seed": seed, "old": text.strip(),
+                         "new": new.strip(), "waiver": ""})
+            next_id += 1
+    write_table(rows)
+    print(f"table: {len(rows)} rows")
+
+
+def run_one(row):
+    work = ROOT / "build" / "mutants" / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    target = work / row["file"]
+    lines = target.read_text().splitlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line gone"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    target.write_text("\n".join(lines) + "\n")
+    env = dict(os.environ, RTL_DIR=str(work / "rtl"), BUILD_DIR=str(work / "build"))
+    result = subprocess.run([str(ROOT / "scripts/run_unit.sh"), row["test"], row["seed"]],
+                            cwd=ROOT, env=env, capture_output=True, text=True)
+    if "BUILD FAILED" in result.stdout:
+        return row, "no build"
+    return row, "killed" if result.returncode != 0 else "survived"
+
+
+def run(args):
+    enabled = set()
+    if UNITS.exists():
+        enabled = {x.split()[0] for x in UNITS.read_text().splitlines() if x.strip() and not x.startswith("#")}
+    rows = [r for r in read_table() if r["unit"] in enabled]
+    counts = {"killed": 0, "survived": 0, "waived": 0, "no build": 0, "line gone": 0}
+    with concurrent.futures.ThreadPoolExecutor(args.j) as pool:
+        for row, status in pool.map(run_one, rows):
+            if status == "survived" and row["waiver"]:
+                status = "waived"
+            counts[status] += 1
+            print(f"{row['id']} {row['unit']:9} {row['test']:10} {status}"
+                  + (f" ({row['waiver']})" if status == "waived" else ""))
+    bad = counts["survived"] + counts["no build"] + counts["line gone"]
+    print("mutants: " + ", ".join(f"{v} {k}" for k, v in counts.items()))
+    print(f"mutants: {counts['killed'] + counts['waived']} passed, {bad} failed")
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    d = sub.add_parser("draw")
+    d.add_argument("--seed", type=int, required=True)
+    d.add_argument("--count", type=int, required=True, help="rows per unit")
+    d.add_argument("--units", nargs="+", required=True)
+    d.add_argument("--tests", nargs="+", required=True, help="bench:seed per unit")
+    r = sub.add_parser("run")
+    r.add_argument("-j", type=int, default=4)
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

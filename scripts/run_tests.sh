@@ -1,0 +1,74 @@
+#!/usr/bin/env bash
+# Runs every bench of dv/tests.list in parallel, the model's pytest suite and the
+# register header check, and prints one "N passed, N failed" line. A bench listed
+# in dv/known_failures.list is still run; its failure is reported as a known
+# issue and does not count as failed, and its unexpected pass is reported too.
+set -uo pipefail
+jobs=4
+[ "${1:-}" = "-j" ] && jobs=$2
+root=$(cd "$(dirname "$0")/.." && pwd)
+cd "$root"
+out=${BUILD_DIR:-$root/build}/results
+rm -rf "$out"
+mkdir -p "$out"
+
+grep -v '^\s*#' dv/tests.list | awk 'NF >= 2 {print $1, $2}' >"$out/list"
+export out root
+xargs -P "$jobs" -L 1 bash -c '
+  name=$0 seed=$1
+  if scripts/run_unit.sh "$name" "$seed" >"$out/$name.$seed.log" 2>&1; then
+    echo pass >"$out/$name.$seed.result"
+  else
+    echo fail >"$out/$name.$seed.result"
+  fi' <"$out/list"
+
+passed=0
+failed=0
+known=0
+while read -r name seed; do
+  result=$(cat "$out/$name.$seed.result" 2>/dev/null || echo fail)
+  reason=$(awk -v n="$name" -v s="$seed" '$1 == n && $2 == s {$1 = ""; $2 = ""; print}' dv/known_failures.list 2>/dev/null)
+  if [ "$result" = pass ]; then
+    passed=$((passed + 1))
+    echo "PASS $name seed $seed${reason:+ (listed as a known issue, now passes)}"
+  elif [ -n "$reason" ]; then
+    known=$((known + 1))
+    echo "KNOWN ISSUE $name seed $seed:$reason"
+  else
+    failed=$((failed + 1))
+    echo "FAIL $name seed $seed"
+    tail -15 "$out/$name.$seed.log" | sed 's/^/    /'
+  fi
+done <"$out/list"
+
+# model tests
+if [ -d dv/model/tests ]; then
+  (cd dv/model && python3 -m pytest -q -p no:cacheprovider tests) >"$out/model.log" 2>&1
+  summary=$(tail -1 "$out/model.log")
+  mp=$(grep -o '[0-9]* passed' <<<"$summary" | awk '{print $1}')
+  mf=$(grep -o '[0-9]* failed\|[0-9]* error' <<<"$summary" | awk '{s += $1} END {print s + 0}')
+  mx=$(grep -o '[0-9]* xfailed' <<<"$summary" | awk '{print $1}')
+  if [ -z "$mp" ] && [ "$mf" = 0 ]; then
+    echo "FAIL model tests: no result line"
+    tail -20 "$out/model.log"
+    mf=1
+  fi
+  echo "model tests: $summary"
+  passed=$((passed + ${mp:-0}))
+  failed=$((failed + mf))
+  known=$((known + ${mx:-0}))
+fi
+
+# register header against the specification
+if python3 dv/regs/check_regs.py >"$out/regs.log" 2>&1; then
+  passed=$((passed + 1))
+  echo "PASS register header: $(tail -1 "$out/regs.log")"
+else
+  failed=$((failed + 1))
+  echo "FAIL register header"
+  cat "$out/regs.log"
+fi
+
+echo "known issues: $known failing cases, listed in the README"
+echo "test: $passed passed, $failed failed"
+[ $failed -eq 0 ]

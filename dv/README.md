@@ -1,0 +1,19 @@
+# Verification
+
+Unit testbenches live in `unit/<name>/`. Each folder holds `tb.f` (its SystemVerilog
+files, relative to the folder), `tb_<name>.sv` with the top module `tb_<name>`, and
+optionally `gen.py`, which writes the stimulus and the expected values into the build
+folder (`--out DIR --seed N`, Python 3 with NumPy only), and `verilator.args` with one
+line of extra Verilator options. The unit's sources come from `rtl/ith_<name>.f`; a bench
+that covers several units names their file lists in `unit/<name>/rtl.lists`, one per
+line.
+
+`scripts/run_unit.sh <name> <seed>` builds the bench into `build/unit/<name>/` and
+runs it with `+dir=` pointing at that folder and `+seed=`. A run passes when it prints
+a line starting with `TEST PASSED` and no `TEST FAILED`, error or failed assertion.
+Every bench has a cycle watchdog and prints a short failing case (stimulus, expected,
+seen) on its first mismatch. Expected values come from the reference model in
+`model/` or from an independent implementation in `gen.py`, never from the RTL.
+
+Test inputs that the project writes are kept in `tests/cases/`, files taken from
+elsewhere in `tests/fixtures/`.
