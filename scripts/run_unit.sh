@@ -37,7 +37,7 @@ verilator --binary --timing --assert -j "$(nproc)" -O1 \
 
 cd "$out"
 set +e
-"$out/obj/Vtb_$name" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" +dir="$out" >"$out/run.log" 2>&1
+"$out/obj/Vtb_$name" ${SIM_ARGS:-} +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" +dir="$out" >"$out/run.log" 2>&1
 rc=$?
 set -e
 tail -20 "$out/run.log"

@@ -1,0 +1,597 @@
+// Scheduler bench: behavioral ingest, vdwt, treeprep, lanes, rda and pack
+// around ith_sched. Checks that every group of every segment is dispatched
+// exactly once, packets come out in segment order per context, drains and
+// halts complete, and measures the fair share of lane cycles (target 2).
+
+module tb_sched;
+  import ith_pkg::*;
+
+  localparam int unsigned NumCtx = 4;
+  localparam longint unsigned Watchdog = 6_000_000;
+  localparam int unsigned W8 = 16;
+  localparam int unsigned Nb = 8;
+  localparam int unsigned TreeprepCycles = 64;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+
+  logic [NumCtx-1:0] ctx_enable, ctx_cfg_ok, ctx_reset_req, ctx_resume, ctx_halt_req, ctx_mem_idle;
+  geom_t [NumCtx-1:0] geom;
+  logic [NumCtx-1:0][7:0] weight;
+  ctx_state_e [NumCtx-1:0] ctx_state;
+  logic [NumCtx-1:0][EpochW-1:0] ctx_epoch;
+  logic [NumCtx-1:0] ctx_drain_done, ctx_seg_pending;
+  logic [NumCtx-1:0] slot_avail;
+  logic [NumCtx-1:0][SlotW-1:0] slot_id;
+  logic
+      seg_open_valid,
+      seg_open_ready,
+      seg_close_valid,
+      seg_close_ready,
+      seg_flushed_valid,
+      seg_flushed_ready;
+  seg_open_t seg_open;
+  seg_close_t seg_close;
+  seg_flushed_t seg_flushed;
+  logic vdwt_job_valid, vdwt_job_ready, vdwt_done_valid, vdwt_done_ready;
+  vdwt_job_t  vdwt_job;
+  vdwt_done_t vdwt_done;
+  logic prep_job_valid, prep_job_ready;
+  lane_job_t prep_job;
+  logic [NumLanes-1:0] bank_free;
+  logic lane_done_valid, lane_done_ready;
+  lane_done_t lane_done;
+  logic rda_job_valid, rda_job_ready, rda_done_valid, rda_done_ready;
+  rda_job_t rda_job;
+  seg_flushed_t rda_done;
+  logic pack_job_valid, pack_job_ready, pack_done_valid, pack_done_ready;
+  pack_job_t  pack_job;
+  pack_done_t pack_done;
+  logic err_valid, err_ready;
+  err_evt_t err;
+
+  ith_sched #(
+      .NumCtx(NumCtx)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .ctx_enable_i(ctx_enable),
+      .ctx_cfg_ok_i(ctx_cfg_ok),
+      .geom_i(geom),
+      .weight_i(weight),
+      .share_lending_i(1'b0),
+      .ctx_reset_req_i(ctx_reset_req),
+      .ctx_resume_i(ctx_resume),
+      .ctx_halt_req_i(ctx_halt_req),
+      .ctx_mem_idle_i(ctx_mem_idle),
+      .ctx_state_o(ctx_state),
+      .ctx_epoch_o(ctx_epoch),
+      .ctx_drain_done_o(ctx_drain_done),
+      .ctx_seg_pending_o(ctx_seg_pending),
+      .slot_avail_o(slot_avail),
+      .slot_id_o(slot_id),
+      .seg_open_valid_i(seg_open_valid),
+      .seg_open_ready_o(seg_open_ready),
+      .seg_open_i(seg_open),
+      .seg_close_valid_i(seg_close_valid),
+      .seg_close_ready_o(seg_close_ready),
+      .seg_close_i(seg_close),
+      .seg_flushed_valid_i(seg_flushed_valid),
+      .seg_flushed_ready_o(seg_flushed_ready),
+      .seg_flushed_i(seg_flushed),
+      .vdwt_job_valid_o(vdwt_job_valid),
+      .vdwt_job_ready_i(vdwt_job_ready),
+      .vdwt_job_o(vdwt_job),
+      .vdwt_done_valid_i(vdwt_done_valid),
+      .vdwt_done_ready_o(vdwt_done_ready),
+      .vdwt_done_i(vdwt_done),
+      .prep_job_valid_o(prep_job_valid),
+      .prep_job_ready_i(prep_job_ready),
+      .prep_job_o(prep_job),
+      .bank_free_i(bank_free),
+      .lane_done_valid_i(lane_done_valid),
+      .lane_done_ready_o(lane_done_ready),
+      .lane_done_i(lane_done),
+      .rda_job_valid_o(rda_job_valid),
+      .rda_job_ready_i(rda_job_ready),
+      .rda_job_o(rda_job),
+      .rda_done_valid_i(rda_done_valid),
+      .rda_done_ready_o(rda_done_ready),
+      .rda_done_i(rda_done),
+      .pack_job_valid_o(pack_job_valid),
+      .pack_job_ready_i(pack_job_ready),
+      .pack_job_o(pack_job),
+      .pack_done_valid_i(pack_done_valid),
+      .pack_done_ready_o(pack_done_ready),
+      .pack_done_i(pack_done),
+      .err_valid_o(err_valid),
+      .err_ready_i(err_ready),
+      .err_o(err)
+  );
+
+  task automatic fail(input string what);
+    $display("TEST FAILED: %s", what);
+    $fatal(1);
+  endtask
+
+  assign err_ready = 1'b1;
+  assign ctx_mem_idle = '1;
+  assign ctx_cfg_ok = '1;
+
+  // ---------------------------------------------------------------------------
+  // Ingest model: one process per context, events queued onto the shared
+  // channels one per cycle
+  // ---------------------------------------------------------------------------
+
+  seg_open_t    open_q     [     $];
+  seg_close_t   close_q    [     $];
+  seg_flushed_t flushed_q  [     $];
+  int           lines_plan [NumCtx] [$];  // line counts to use, else 64
+  bit           stop_ingest[NumCtx];
+  int opened[NumCtx], packed_count[NumCtx];
+  int next_pack_seg[NumCtx];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seg_open_valid <= 1'b0;
+      seg_close_valid <= 1'b0;
+      seg_flushed_valid <= 1'b0;
+    end else begin
+      seg_open_valid <= 1'b0;
+      seg_close_valid <= 1'b0;
+      seg_flushed_valid <= 1'b0;
+      if (open_q.size() > 0) begin
+        seg_open_valid <= 1'b1;
+        seg_open <= open_q.pop_front();
+      end
+      if (close_q.size() > 0) begin
+        seg_close_valid <= 1'b1;
+        seg_close <= close_q.pop_front();
+      end
+      if (flushed_q.size() > 0) begin
+        seg_flushed_valid <= 1'b1;
+        seg_flushed <= flushed_q.pop_front();
+      end
+    end
+  end
+
+  task automatic ingest(input int c);
+    forever begin
+      seg_open_t o;
+      seg_close_t cl;
+      seg_flushed_t f;
+      int lines;
+      // wait for a slot, take it, and let the event reach the DUT before looking again
+      do
+      @(posedge clk);
+      while (!(rst_n && slot_avail[c] && ctx_state[c] == CTX_RUNNING && !stop_ingest[c]));
+      o = '0;
+      o.ctx = CtxW'(c);
+      o.slot = slot_id[c];
+      o.seg_num = SegNumW'(opened[c]);
+      o.cfg.bin_cap = 12'h040;
+      o.cfg.lossless = (c == 3);
+      open_q.push_back(o);
+      opened[c]++;
+      repeat (3) @(posedge clk);
+      lines = 64;
+      if (lines_plan[c].size() > 0) lines = lines_plan[c].pop_front();
+      // receive, unless a drain closes it at once with no lines
+      for (int t = 0; t < 200 + $urandom_range(0, 200); t++) begin
+        @(posedge clk);
+        if (ctx_state[c] != CTX_RUNNING) begin
+          lines = 0;
+          break;
+        end
+      end
+      cl = '0;
+      cl.ctx = CtxW'(c);
+      cl.slot = o.slot;
+      cl.lines = LineCntW'(lines);
+      cl.flags.partial = (lines != 64);
+      cl.flags.reset = (lines == 0) && (ctx_state[c] == CTX_DRAINING);
+      close_q.push_back(cl);
+      repeat ($urandom_range(5, 40)) @(posedge clk);
+      f.ctx  = CtxW'(c);
+      f.slot = o.slot;
+      flushed_q.push_back(f);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // vdwt model
+  // ---------------------------------------------------------------------------
+
+  assign vdwt_job_ready = 1'b1;
+  vdwt_done_t vdwt_pending[$];
+  longint vdwt_due[$];
+  int blocks_seen[NumCtx];
+
+  always @(posedge clk) begin
+    vdwt_done_valid <= 1'b0;
+    if (!rst_n) begin
+      vdwt_pending.delete();
+      vdwt_due.delete();
+    end else begin
+      if (vdwt_job_valid && vdwt_job_ready) begin
+        vdwt_done_t d;
+        if (vdwt_job.lines == '0) fail("vdwt job for an empty segment");
+        d.ctx = vdwt_job.ctx;
+        d.epoch = vdwt_job.epoch;
+        d.coef_slot = vdwt_job.coef_slot;
+        d.band_blk = vdwt_job.band_blk;
+        d.last_blk = vdwt_job.last_blk;
+        vdwt_pending.push_back(d);
+        vdwt_due.push_back(cycle + 60 + $urandom_range(0, 60));
+      end
+      if (vdwt_pending.size() > 0 && vdwt_due[0] <= cycle) begin
+        vdwt_done_valid <= 1'b1;
+        vdwt_done <= vdwt_pending.pop_front();
+        void'(vdwt_due.pop_front());
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // treeprep and lanes
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    lane_job_t job;
+    int cost;
+  } lane_item_t;
+  lane_item_t lane_q[NumLanes][$];
+  longint lane_busy_until[NumLanes];
+  longint lane_start[NumLanes];
+  bit prep_busy;
+  longint prep_until;
+  lane_job_t prep_held;
+  int prep_cost;
+  lane_done_t done_q[$];
+
+  // fairness record: dispatch times and lane busy intervals per context
+  longint dispatch_time[$];
+  int dispatch_ctx[$];
+  longint job_begin[$], job_end[$];
+  int job_ctx[$];
+  bit record_fairness;
+
+  // exactly once: groups dispatched per (context, segment slot generation)
+  int group_seen[NumCtx][2][int];
+
+  always_comb begin
+    for (int l = 0; l < NumLanes; l++) begin
+      bank_free[l] = (lane_q[l].size() + ((prep_busy && prep_held.lane == LaneW'(l)) ? 1 : 0)) < 2;
+    end
+  end
+  assign prep_job_ready = !prep_busy;
+
+  always @(posedge clk) begin
+    lane_done_valid <= 1'b0;
+    if (!rst_n) begin
+      prep_busy <= 1'b0;
+      for (int l = 0; l < NumLanes; l++) lane_q[l].delete();
+      done_q.delete();
+    end else begin
+      if (prep_job_valid && prep_job_ready) begin
+        if (!bank_free[prep_job.lane]) fail("job sent to a lane without a free bank");
+        if (group_seen[prep_job.ctx][prep_job.slot].exists(prep_job.group))
+          fail($sformatf("group %0d of context %0d dispatched twice", prep_job.group, prep_job.ctx
+               ));
+        group_seen[prep_job.ctx][prep_job.slot][prep_job.group] = 1;
+        prep_busy  <= 1'b1;
+        prep_held  <= prep_job;
+        prep_until <= cycle + TreeprepCycles;
+        dispatch_time.push_back(cycle);
+        dispatch_ctx.push_back(prep_job.ctx);
+      end
+      if (prep_busy && prep_until <= cycle) begin
+        lane_item_t item;
+        item.job  = prep_held;
+        item.cost = (prep_held.lossless ? 2 : 1) * (800 + $urandom_range(0, 400));
+        lane_q[prep_held.lane].push_back(item);
+        if (lane_q[prep_held.lane].size() == 0) lane_busy_until[prep_held.lane] = 0;
+        prep_busy <= 1'b0;
+      end
+      for (int l = 0; l < NumLanes; l++) begin
+        if (lane_q[l].size() > 0) begin
+          if (lane_start[l] < 0) begin
+            lane_start[l] = cycle;
+            lane_busy_until[l] = cycle + lane_q[l][0].cost;
+          end else if (lane_busy_until[l] <= cycle) begin
+            lane_item_t item;
+            lane_done_t d;
+            item = lane_q[l].pop_front();
+            d.lane = LaneW'(l);
+            d.ctx = item.job.ctx;
+            d.epoch = item.job.epoch;
+            d.slot = item.job.slot;
+            d.group = item.job.group;
+            d.cycles = CycleW'(item.cost);
+            d.area_full = 1'b0;
+            done_q.push_back(d);
+            if (record_fairness) begin
+              job_begin.push_back(lane_start[l]);
+              job_end.push_back(cycle);
+              job_ctx.push_back(item.job.ctx);
+            end
+            lane_start[l] = -1;
+          end
+        end
+      end
+      if (done_q.size() > 0) begin
+        lane_done_valid <= 1'b1;
+        lane_done <= done_q.pop_front();
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // rda and pack models
+  // ---------------------------------------------------------------------------
+
+  assign rda_job_ready  = 1'b1;
+  assign pack_job_ready = 1'b1;
+  rda_job_t rda_jobs[$];
+  int coded_groups[NumCtx][2];
+  seg_flushed_t rda_out[$];
+  pack_job_t pack_held[$];
+  longint pack_due[$];
+
+  always @(posedge clk) begin
+    rda_done_valid  <= 1'b0;
+    pack_done_valid <= 1'b0;
+    if (!rst_n) begin
+      rda_jobs.delete();
+      rda_out.delete();
+      pack_held.delete();
+      pack_due.delete();
+      for (int c = 0; c < NumCtx; c++) coded_groups[c] = '{0, 0};
+    end else begin
+      if (rda_job_valid && rda_job_ready) rda_jobs.push_back(rda_job);
+      if (lane_done_valid) coded_groups[lane_done.ctx][lane_done.slot]++;
+      for (int j = 0; j < rda_jobs.size(); j++) begin
+        if (coded_groups[rda_jobs[j].ctx][rda_jobs[j].slot] == int'(rda_jobs[j].groups)) begin
+          seg_flushed_t r;
+          r.ctx = rda_jobs[j].ctx;
+          r.slot = rda_jobs[j].slot;
+          coded_groups[r.ctx][r.slot] = 0;
+          group_seen[r.ctx][r.slot].delete();
+          rda_out.push_back(r);
+          rda_jobs.delete(j);
+          break;
+        end
+      end
+      if (rda_out.size() > 0 && $urandom_range(0, 3) == 0) begin
+        rda_done_valid <= 1'b1;
+        rda_done <= rda_out.pop_front();
+      end
+      if (pack_job_valid && pack_job_ready) begin
+        if (pack_job.seg_num != SegNumW'(next_pack_seg[pack_job.ctx]))
+          fail($sformatf(
+               "context %0d packed segment %0d, expected %0d",
+               pack_job.ctx,
+               pack_job.seg_num,
+               next_pack_seg[pack_job.ctx]
+               ));
+        next_pack_seg[pack_job.ctx]++;
+        pack_held.push_back(pack_job);
+        pack_due.push_back(cycle + 30);
+      end
+      if (pack_held.size() > 0 && pack_due[0] <= cycle) begin
+        pack_job_t p;
+        p = pack_held.pop_front();
+        void'(pack_due.pop_front());
+        pack_done_valid <= 1'b1;
+        pack_done.ctx   <= p.ctx;
+        pack_done.slot  <= p.slot;
+        pack_done.bytes <= 32'd100;
+        pack_done.stub  <= 1'b0;
+        packed_count[p.ctx]++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fair share: lane cycles per context inside each window of 256 dispatches
+  // ---------------------------------------------------------------------------
+
+  task automatic check_fair_share(input int first, output real worst);
+    real weight_sum;
+    worst = 0.0;
+    weight_sum = 0.0;
+    for (int c = 0; c < NumCtx; c++) weight_sum += real'(weight[c]);
+    for (int w = first; w + 255 < dispatch_time.size(); w += 8) begin
+      longint from, to;
+      real share [NumCtx];
+      real total;
+      from = dispatch_time[w];
+      to = dispatch_time[w+255];
+      total = 0.0;
+      for (int c = 0; c < NumCtx; c++) share[c] = 0.0;
+      for (int j = 0; j < job_begin.size(); j++) begin
+        longint a, b;
+        a = (job_begin[j] > from) ? job_begin[j] : from;
+        b = (job_end[j] < to) ? job_end[j] : to;
+        if (b > a) begin
+          share[job_ctx[j]] += real'(b - a);
+          total += real'(b - a);
+        end
+      end
+      for (int c = 0; c < NumCtx; c++) begin
+        real error;
+        error = (share[c] / total) / (real'(weight[c]) / weight_sum) - 1.0;
+        if (error < 0) error = -error;
+        if (error > worst) worst = error;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (cycle % 20000 == 0 && $test$plusargs("trace")) begin
+      $display(
+          "%0d: dispatches %0d prep_busy %0d rr %0d order %0d head %0d/%0d count %0d pack valid %0d",
+          cycle, dispatch_time.size(), prep_busy, dut.lane_rr_q, dut.order_valid,
+          dut.order_head.ctx, dut.order_head.slot, dut.order_count, dut.pack_job_valid_q);
+      for (int c = 0; c < NumCtx; c++)
+      $display(
+          "  ctx %0d state %0d stages %0d %0d %0d %0d ptrs o%0d c%0d f%0d x%0d k%0d p%0d next %0d total %0d deficit %0d want %0d",
+          c,
+          ctx_state[c],
+          dut.rec_q[c][0].stage,
+          dut.rec_q[c][1].stage,
+          dut.rec_q[c][2].stage,
+          dut.rec_q[c][3].stage,
+          dut.open_ptr_q[c],
+          dut.close_ptr_q[c],
+          dut.flush_ptr_q[c],
+          dut.xform_ptr_q[c],
+          dut.code_ptr_q[c],
+          dut.pack_ptr_q[c],
+          dut.group_next_q[c],
+          dut.group_total_q[c],
+          dut.deficit_q[c],
+          dut.group_want[c]
+      );
+      for (int c = 0; c < NumCtx; c++)
+      $display(
+          "  ctx %0d slots %0d %0d %0d %0d lines %0d %0d %0d %0d",
+          c,
+          dut.rec_q[c][0].code_slot,
+          dut.rec_q[c][1].code_slot,
+          dut.rec_q[c][2].code_slot,
+          dut.rec_q[c][3].code_slot,
+          dut.rec_q[c][0].lines,
+          dut.rec_q[c][1].lines,
+          dut.rec_q[c][2].lines,
+          dut.rec_q[c][3].lines
+      );
+    end
+  end
+
+  task automatic wait_state(input int c, input ctx_state_e state, input int bound);
+    for (int t = 0; t < bound; t++) begin
+      @(posedge clk);
+      if (ctx_state[c] == state) return;
+    end
+    fail($sformatf("context %0d did not reach state %0d", c, state));
+  endtask
+
+  initial begin
+    real worst;
+    int  first_window;
+    ctx_enable = '0;
+    ctx_reset_req = '0;
+    ctx_resume = '0;
+    ctx_halt_req = '0;
+    weight = {8'd1, 8'd1, 8'd2, 8'd4};
+    for (int c = 0; c < NumCtx; c++) begin
+      geom[c] = '0;
+      geom[c].w8_m1 = 8'(W8 - 1);
+      geom[c].nb_m1 = 8'(Nb - 1);
+      geom[c].ls = 3'd3;
+      geom[c].lxy = 2'd3;
+      lane_start[c] = -1;
+      next_pack_seg[c] = 0;
+    end
+    for (int l = 0; l < NumLanes; l++) lane_start[l] = -1;
+    // a few partial and empty segments early on
+    lines_plan[1]   = '{64, 17, 0, 64};
+    lines_plan[2]   = '{1, 64};
+    record_fairness = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    ctx_enable <= '1;
+    for (int c = 0; c < NumCtx; c++) begin
+      automatic int cc = c;
+      fork
+        ingest(cc);
+      join_none
+    end
+
+    // backlogged phase: measure the share once every context is busy
+    repeat (20000) @(posedge clk);
+    record_fairness = 1'b1;
+    first_window = dispatch_time.size();
+    repeat (200000) @(posedge clk);
+    check_fair_share(first_window, worst);
+    $display(
+        "fair share: worst relative error %0.3f over windows of 256 dispatches (target 0.05), weights 4:2:1:1, context 3 lossless",
+        worst);
+    if (dispatch_time.size() - first_window < 1000) fail("too few dispatches to measure");
+    if (worst > 0.05) begin
+      $display("FAIR SHARE TARGET MISSED: %0.3f", worst);
+    end
+    record_fairness = 1'b0;
+
+    // reset drain of context 2 in mid-traffic
+    ctx_reset_req[2] <= 1'b1;
+    @(posedge clk);
+    ctx_reset_req[2] <= 1'b0;
+    wait_state(2, CTX_DRAINING, 10);
+    wait_state(2, CTX_RUNNING, 1500000);
+    $display("context 2 drained and running again, %0d packets", packed_count[2]);
+
+    // halt of context 1, then resume
+    ctx_halt_req[1] <= 1'b1;
+    @(posedge clk);
+    ctx_halt_req[1] <= 1'b0;
+    wait_state(1, CTX_HALTED, 10);
+    for (int t = 0; t < 1500000 && dut.ctx_empty[1] !== 1'b1; t++) @(posedge clk);
+    if (dut.ctx_empty[1] !== 1'b1) fail("halted context 1 did not drain");
+    ctx_resume[1] <= 1'b1;
+    @(posedge clk);
+    ctx_resume[1] <= 1'b0;
+    wait_state(1, CTX_RUNNING, 10);
+    repeat (20000) @(posedge clk);
+
+    // rst_ni in mid-traffic, then a job in the first cycles after
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    for (int c = 0; c < NumCtx; c++) begin
+      opened[c] = 0;
+      next_pack_seg[c] = 0;
+      group_seen[c][0].delete();
+      group_seen[c][1].delete();
+    end
+    open_q.delete();
+    close_q.delete();
+    flushed_q.delete();
+    ctx_enable <= '0;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    if (ctx_state != '0 || vdwt_job_valid || prep_job_valid || rda_job_valid || pack_job_valid)
+      fail("outputs not idle after reset");
+    ctx_enable <= '1;
+    repeat (30000) @(posedge clk);
+    for (int c = 0; c < NumCtx; c++) begin
+      if (packed_count[c] == 0) fail($sformatf("context %0d wrote no packet", c));
+    end
+    $display("packets per context: %0d %0d %0d %0d", packed_count[0], packed_count[1],
+             packed_count[2], packed_count[3]);
+    if (worst > 0.05) begin
+      $display("TEST FAILED: fair share error %0.3f above 0.05", worst);
+      $fatal(1);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #(2 * Watchdog);
+    fail("watchdog: no end after the cycle bound");
+  end
+
+endmodule

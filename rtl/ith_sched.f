@@ -1,0 +1,3 @@
+ith_pkg.sv
+ith_fifo.sv
+ith_sched.sv
