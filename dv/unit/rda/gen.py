@@ -1,0 +1,141 @@
+#!/usr/bin/env python3
+"""Cutoff streams and expected allocations for the rda bench."""
+
+import argparse
+import numpy as np
+
+CHUNK_NONE = 0x3FF
+HEADER_BYTES = 32
+
+
+def lq(x):
+    e = x.bit_length() - 1
+    m = ((x << (63 - e)) >> 60) & 7
+    return 8 * e + m
+
+
+def slope_bin(d_rate, d_dist):
+    if d_rate == 0:
+        return 511
+    return min(511, max(0, lq(d_dist) - lq(d_rate) + 64))
+
+
+def hull(cuts):
+    stack = [(0, 0, CHUNK_NONE, 511)]
+    for rate, dist, chunk in cuts:
+        if dist <= stack[-1][1]:
+            continue
+        while True:
+            top = stack[-1]
+            b = slope_bin(rate - top[0], dist - top[1])
+            if len(stack) > 1 and (rate == top[0] or b >= top[3]):
+                stack.pop()
+                continue
+            stack.append((rate, dist, chunk, b))
+            break
+    return stack[1:]
+
+
+def allocate(groups, budget, layers, classes, prog):
+    fixed = sum(5 + (0 if g["empty"] else (classes if prog == 0 else 1)) for g in groups)
+    avail = 8 * budget - 8 * HEADER_BYTES - fixed - 7
+    hist = [0] * 512
+    for g in groups:
+        prev = 0
+        for rate, _, _, b in g["hull"]:
+            hist[b] += rate - prev
+            prev = rate
+
+    def threshold(target):
+        total, best = 0, 512
+        for b in range(511, -1, -1):
+            if total + hist[b] > target:
+                break
+            total += hist[b]
+            best = b
+        return best, total
+
+    nl = layers if prog == 1 else 1
+    cuts = [[CHUNK_NONE] * 4 for _ in groups]
+    if avail < 0:
+        return cuts
+    final, used = threshold(avail)
+    layer_bins = [threshold(avail >> (nl - 1 - l))[0] for l in range(nl - 1)]
+    left = avail - used
+    for gi, g in enumerate(groups):
+        prev = 0
+        filling = True
+        for rate, _, chunk, b in g["hull"]:
+            for l in range(nl - 1):
+                if b >= layer_bins[l]:
+                    cuts[gi][l] = chunk
+            if b >= final:
+                cuts[gi][nl - 1] = chunk
+            elif filling and b == final - 1 and rate - prev <= left:
+                cuts[gi][nl - 1] = chunk
+                left -= rate - prev
+            else:
+                break
+            prev = rate
+    return cuts
+
+
+def random_group(rng, k_max):
+    kind = rng.integers(0, 6)
+    if kind == 0:
+        return {"empty": True, "top": 31, "cuts": []}
+    k = int(rng.integers(1, k_max + 1))
+    rate, dist = 0, 0
+    cuts = []
+    scale = float(rng.uniform(10, 40))
+    for chunk in range(k):
+        rate += int(rng.integers(0, 3) * 8 + rng.integers(0, 40)) if kind != 1 else int(rng.integers(1, 200))
+        gain = int(2 ** max(0.0, scale - chunk * rng.uniform(0.02, 0.6)) * rng.uniform(0, 1))
+        if kind == 2 and chunk % 3 == 0:
+            gain = 0
+        dist += gain
+        cuts.append((rate, dist, chunk))
+    return {"empty": False, "top": int(rng.integers(0, 26)), "cuts": cuts}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+
+    lines_seg, lines_cut, lines_alloc = [], [], []
+    segments = [(0, 0, 12, 2, 1, 1, 3, 60), (1, 1, 30, 1, 2, 0, 0, 200), (2, 0, 7, 3, 3, 1, 1, 700),
+                (3, 1, 25, 0, 0, 1, 2, 40), (0, 1, 40, 2, 3, 0, 0, 30), (1, 0, 9, 1, 1, 1, 3, 90)]
+    for index, (ctx, slot, ngroups, ls, lxy, prog, layers_m1, k_max) in enumerate(segments):
+        classes = (ls + 1) * (lxy + 1)
+        groups = [random_group(rng, min(k_max, 26 * classes)) for _ in range(ngroups)]
+        for g in groups:
+            g["hull"] = hull(g["cuts"])
+        total = sum(g["hull"][-1][0] if g["hull"] else 0 for g in groups) // 8
+        budget = int(total * rng.uniform(0.2, 0.9)) + 40
+        if index == 3:
+            budget = 8
+        cuts = allocate(groups, budget, layers_m1 + 1, classes, prog)
+        lines_seg.append(f"{ctx} {slot} {ngroups} {ls} {lxy} {prog} {layers_m1} {budget}")
+        for gi in rng.permutation(ngroups):
+            g = groups[gi]
+            if g["empty"]:
+                lines_cut.append(f"{index} {gi} {g['top']} 1 0 0 0 1")
+            for j, (rate, dist, chunk) in enumerate(g["cuts"]):
+                last = 1 if j == len(g["cuts"]) - 1 else 0
+                lines_cut.append(f"{index} {gi} {g['top']} 0 {chunk} {rate} {dist} {last}")
+        for gi, g in enumerate(groups):
+            lines_alloc.append(f"{index} {gi} {g['top']} " + " ".join(str(c) for c in cuts[gi]))
+
+    with open(f"{args.out}/segments.txt", "w") as f:
+        f.write(f"{len(lines_seg)}\n" + "\n".join(lines_seg) + "\n")
+    with open(f"{args.out}/cuts.txt", "w") as f:
+        f.write("\n".join(lines_cut) + "\n")
+    with open(f"{args.out}/alloc.txt", "w") as f:
+        f.write("\n".join(lines_alloc) + "\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,353 @@
+// Rate allocation bench: cutoff records in, allocation records checked against
+// the hull, threshold and fill of gen.py.
+
+module tb_rda;
+  import ith_pkg::*;
+
+  localparam longint unsigned Watchdog = 4_000_000;
+  localparam int unsigned Latency = 30;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  logic
+      cut_valid, cut_ready, job_valid, job_ready, done_valid, done_ready, alloc_valid, alloc_ready;
+  cutoff_t cut;
+  rda_job_t job;
+  seg_flushed_t done;
+  alloc_t alloc;
+  logic rd_req_valid, rd_req_ready, rd_data_valid;
+  mem_req_t   rd_req;
+  mem_rdata_t rd_data;
+  logic wr_req_valid, wr_req_ready, wr_data_valid, wr_data_ready, wr_done;
+  mem_req_t wr_req;
+  mem_wdata_t wr_data;
+  logic err_valid;
+  err_evt_t err;
+
+  ith_rda dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .cut_valid_i(cut_valid),
+      .cut_ready_o(cut_ready),
+      .cut_i(cut),
+      .job_valid_i(job_valid),
+      .job_ready_o(job_ready),
+      .job_i(job),
+      .done_valid_o(done_valid),
+      .done_ready_i(done_ready),
+      .done_o(done),
+      .alloc_valid_o(alloc_valid),
+      .alloc_ready_i(alloc_ready),
+      .alloc_o(alloc),
+      .rd_req_valid_o(rd_req_valid),
+      .rd_req_ready_i(rd_req_ready),
+      .rd_req_o(rd_req),
+      .rd_data_valid_i(rd_data_valid),
+      .rd_data_i(rd_data),
+      .wr_req_valid_o(wr_req_valid),
+      .wr_req_ready_i(wr_req_ready),
+      .wr_req_o(wr_req),
+      .wr_data_valid_o(wr_data_valid),
+      .wr_data_ready_i(wr_data_ready),
+      .wr_data_o(wr_data),
+      .wr_done_i(wr_done),
+      .wr_err_i(1'b0),
+      .err_valid_o(err_valid),
+      .err_ready_i(1'b1),
+      .err_o(err)
+  );
+
+  task automatic fail(input string what);
+    $display("TEST FAILED: %s", what);
+    $fatal(1);
+  endtask
+
+  // test data
+  int num_segs;
+  int
+      seg_ctx[16],
+      seg_slot[16],
+      seg_groups[16],
+      seg_ls[16],
+      seg_lxy[16],
+      seg_prog[16],
+      seg_layers[16];
+  longint seg_budget[16];
+  typedef struct {
+    int seg, group, top, empty, chunk, last;
+    longint rate, distortion;
+  } cut_line_t;
+  cut_line_t cut_lines[$];
+  int exp_top[16][$];
+  int exp_cut[16][$][4];
+
+  initial begin
+    int fd, s, g, t, e, c, l, c0, c1, c2, c3;
+    longint r, d;
+    string dir;
+    if (!$value$plusargs("dir=%s", dir)) dir = ".";
+    fd = $fopen({dir, "/segments.txt"}, "r");
+    void'($fscanf(fd, "%d", num_segs));
+    for (int i = 0; i < num_segs; i++)
+    void'($fscanf(
+        fd,
+        "%d %d %d %d %d %d %d %d",
+        seg_ctx[i],
+        seg_slot[i],
+        seg_groups[i],
+        seg_ls[i],
+        seg_lxy[i],
+        seg_prog[i],
+        seg_layers[i],
+        seg_budget[i]
+    ));
+    $fclose(fd);
+    fd = $fopen({dir, "/cuts.txt"}, "r");
+    while ($fscanf(
+        fd, "%d %d %d %d %d %d %d %d", s, g, t, e, c, r, d, l
+    ) == 8) begin
+      cut_line_t x;
+      x.seg = s;
+      x.group = g;
+      x.top = t;
+      x.empty = e;
+      x.chunk = c;
+      x.rate = r;
+      x.distortion = d;
+      x.last = l;
+      cut_lines.push_back(x);
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/alloc.txt"}, "r");
+    while ($fscanf(
+        fd, "%d %d %d %d %d %d %d", s, g, t, c0, c1, c2, c3
+    ) == 7) begin
+      exp_top[s].push_back(t);
+      exp_cut[s].push_back('{c0, c1, c2, c3});
+    end
+    $fclose(fd);
+  end
+
+  // RD table memory: 32-byte beats per (context, slot, beat offset)
+  logic [AxiDataW-1:0] memory[longint];
+  typedef struct {
+    longint due;
+    longint key;
+  } read_t;
+  read_t reads[$];
+  int read_beat;
+  int writes_pending;
+  longint write_done_due[$];
+  mem_req_t wr_held[$];
+
+  function automatic longint mem_key(input mem_req_t req, input int beat);
+    return (longint'(req.ctx) << 40) | (longint'(req.slot) << 36) | longint'((req.offset >> 5) + beat);
+  endfunction
+
+  always @(posedge clk) begin
+    rd_req_ready <= ($urandom_range(0, 2) != 0);
+    wr_req_ready <= ($urandom_range(0, 2) != 0);
+    wr_data_ready <= ($urandom_range(0, 2) != 0);
+    rd_data_valid <= 1'b0;
+    wr_done <= 1'b0;
+    if (!rst_n) begin
+      reads.delete();
+      read_beat <= 0;
+      wr_held.delete();
+      write_done_due.delete();
+    end else begin
+      if (rd_req_valid && rd_req_ready) begin
+        read_t x;
+        if (rd_req.store != STORE_RDTAB || rd_req.beats_m1 != 3'd7) fail("bad RD table read");
+        x.due = cycle + Latency;
+        x.key = mem_key(rd_req, 0);
+        reads.push_back(x);
+      end
+      if (reads.size() > 0 && reads[0].due <= cycle) begin
+        rd_data_valid <= 1'b1;
+        rd_data.data <= memory.exists(
+            reads[0].key + read_beat
+        ) ? memory[reads[0].key+read_beat] : '0;
+        rd_data.last <= (read_beat == 7);
+        rd_data.err <= 1'b0;
+        if (read_beat == 7) begin
+          read_beat <= 0;
+          void'(reads.pop_front());
+        end else begin
+          read_beat <= read_beat + 1;
+        end
+      end
+      if (wr_req_valid && wr_req_ready) begin
+        if (wr_req.store != STORE_RDTAB || wr_req.beats_m1 != 3'd0) fail("bad RD table write");
+        wr_held.push_back(wr_req);
+      end
+      if (wr_data_valid && wr_data_ready) begin
+        mem_req_t req;
+        if (wr_held.size() == 0) fail("write data before its request");
+        req = wr_held.pop_front();
+        memory[mem_key(req, 0)] = wr_data.data;
+        write_done_due.push_back(cycle + Latency);
+      end
+      if (write_done_due.size() > 0 && write_done_due[0] <= cycle) begin
+        wr_done <= 1'b1;
+        void'(write_done_due.pop_front());
+      end
+    end
+  end
+
+  always @(posedge clk)
+    if (rst_n && done_valid && done_ready && $test$plusargs("trace"))
+      $display(
+          "%0d done seg ctx %0d slot %0d threshold %0d layers %0d %0d %0d %0d avail %0d sum %0d left targets %0d %0d %0d",
+          cycle,
+          done.ctx,
+          done.slot,
+          dut.threshold_q,
+          dut.layer_threshold_q[0],
+          dut.layer_threshold_q[1],
+          dut.layer_threshold_q[2],
+          dut.layer_threshold_q[3],
+          dut.avail_q,
+          dut.sum_q,
+          dut.target_q[0],
+          dut.target_q[1],
+          dut.target_q[2]
+      );
+  // allocation checks
+  int seg_of[8];
+  int next_group[16];
+  int done_seen[16];
+  int allocs_seen;
+
+  always @(posedge clk) begin
+    alloc_ready <= ($urandom_range(0, 3) != 0);
+    done_ready  <= ($urandom_range(0, 3) != 0);
+    if (rst_n && done_valid && done_ready) begin
+      int s;
+      s = seg_of[{done.ctx[1:0], done.slot}];
+      if (next_group[s] != 0) fail("done after allocation records");
+      done_seen[s] = 1;
+    end
+    if (rst_n && alloc_valid && alloc_ready) begin
+      int s, g;
+      s = seg_of[{alloc.ctx[1:0], alloc.slot}];
+      g = next_group[s];
+      if (!done_seen[s]) fail("allocation before done");
+      if (alloc.group != GroupW'(g))
+        fail($sformatf("segment %0d: group %0d out of order (expected %0d)", s, alloc.group, g));
+      if (alloc.top != BitplaneW'(exp_top[s][g]))
+        fail($sformatf(
+             "segment %0d group %0d: top %0d, expected %0d", s, g, alloc.top, exp_top[s][g]));
+      for (int l = 0; l < 4; l++) begin
+        if (alloc.layer_cut[l] != ChunkW'(exp_cut[s][g][l]))
+          fail($sformatf(
+               "segment %0d group %0d layer %0d: cut %0d, expected %0d",
+               s,
+               g,
+               l,
+               alloc.layer_cut[l],
+               exp_cut[s][g][l]
+               ));
+      end
+      if (alloc.last != (g == seg_groups[s] - 1)) fail("last flag");
+      next_group[s]++;
+      allocs_seen++;
+    end
+  end
+
+  task automatic send_jobs();
+    for (int s = 0; s < num_segs; s++) begin
+      rda_job_t j;
+      j = '0;
+      j.ctx = CtxW'(seg_ctx[s]);
+      j.slot = SlotW'(seg_slot[s]);
+      j.groups = (GroupW + 1)'(seg_groups[s]);
+      j.geom.ls = LsW'(seg_ls[s]);
+      j.geom.lxy = LxyW'(seg_lxy[s]);
+      j.geom.prog = prog_e'(seg_prog[s]);
+      j.cfg.layers_m1 = LayerW'(seg_layers[s]);
+      j.cfg.budget = 32'(seg_budget[s]);
+      job <= j;
+      seg_of[{seg_ctx[s][1:0], seg_slot[s][0]}] = s;
+      next_group[s] = 0;
+      done_seen[s] = 0;
+      job_valid <= 1'b1;
+      @(posedge clk);
+    end
+    job_valid <= 1'b0;
+  endtask
+
+  task automatic send_cuts(input int limit);
+    for (int i = 0; i < cut_lines.size() && i < limit; i++) begin
+      cut_line_t x;
+      cutoff_t   c;
+      x = cut_lines[i];
+      c = '0;
+      c.ctx = CtxW'(seg_ctx[x.seg]);
+      c.slot = SlotW'(seg_slot[x.seg]);
+      c.group = GroupW'(x.group);
+      c.top = BitplaneW'(x.top);
+      c.empty = x.empty[0];
+      c.chunk = ChunkW'(x.chunk);
+      c.rate = RateW'(x.rate);
+      c.distortion = DistW'(x.distortion);
+      c.last = x.last[0];
+      // drive at the falling edge and sample ready there, which is the value
+      // the next rising edge sees
+      @(negedge clk);
+      cut = c;
+      cut_valid = 1'b1;
+      forever begin
+        #0.5;
+        if (cut_ready) break;
+        @(negedge clk);
+      end
+      @(negedge clk);
+      cut_valid = 1'b0;
+      repeat ($urandom_range(0, 2)) @(negedge clk);
+    end
+  endtask
+
+  initial begin
+    int total;
+    cut_valid   = 1'b0;
+    job_valid   = 1'b0;
+    allocs_seen = 0;
+    #1;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // a first pass cut short by rst_ni in mid-traffic
+    send_jobs();
+    send_cuts(150);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    memory.delete();
+    allocs_seen = 0;
+
+    send_jobs();
+    send_cuts(1 << 30);
+    total = 0;
+    for (int s = 0; s < num_segs; s++) total += seg_groups[s];
+    while (allocs_seen < total) begin
+      @(posedge clk);
+      if (cycle > Watchdog)
+        fail($sformatf("only %0d of %0d allocation records", allocs_seen, total));
+    end
+    $display("TEST PASSED: %0d segments, %0d groups, %0d cutoffs", num_segs, total,
+             cut_lines.size());
+    $finish;
+  end
+
+  initial begin
+    #(2 * Watchdog + 1000);
+    fail("watchdog: no end after the cycle bound");
+  end
+
+endmodule

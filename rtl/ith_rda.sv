@@ -1,0 +1,855 @@
+// Rate allocation. The hull stage takes each group's cutoffs (the records of a
+// group arrive together), keeps the upper convex hull on a stack, then adds its
+// steps to the segment's slope histogram and writes the hull to the RD table.
+// Once every group of a segment is in, the walk stage scans the histogram for
+// the threshold and the layer thresholds, reports the segment to sched, and
+// walks the groups in index order through the RD table to emit one allocation
+// record per group, filling the leftover rate from the bin below the threshold.
+
+module ith_rda
+  import ith_pkg::*;
+#(
+    parameter int unsigned NumCtx = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic    cut_valid_i,
+    output logic    cut_ready_o,
+    input  cutoff_t cut_i,
+
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic     job_valid_i,
+    output logic     job_ready_o,
+    input  rda_job_t job_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output logic         done_valid_o,
+    input  logic         done_ready_i,
+    output seg_flushed_t done_o,
+
+    output logic   alloc_valid_o,
+    input  logic   alloc_ready_i,
+    output alloc_t alloc_o,
+
+    output logic       rd_req_valid_o,
+    input  logic       rd_req_ready_i,
+    output mem_req_t   rd_req_o,
+    input  logic       rd_data_valid_i,
+    // A read error halts the context through the memory unit's error event.
+    // verilator lint_off UNUSEDSIGNAL
+    input  mem_rdata_t rd_data_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output logic       wr_req_valid_o,
+    input  logic       wr_req_ready_i,
+    output mem_req_t   wr_req_o,
+    output logic       wr_data_valid_o,
+    input  logic       wr_data_ready_i,
+    output mem_wdata_t wr_data_o,
+    input  logic       wr_done_i,
+    // A write error halts the context through the memory unit's error event.
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic       wr_err_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output logic     err_valid_o,
+    input  logic     err_ready_i,
+    output err_evt_t err_o
+);
+
+  `include "ith_assert.svh"
+
+  localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
+  localparam int unsigned Segs = 2 * NumCtx;
+  localparam int unsigned SegIdxW = CtxIdxW + 1;
+  localparam int unsigned StackDepth = 1024;
+  localparam int unsigned StackW = $clog2(StackDepth);
+  localparam int unsigned AvailW = 40;
+  localparam int unsigned EntriesPerBurst = 32;
+  localparam logic [SlopeW-1:0] BinMax = '1;
+
+  // Records and words below are read in part.
+  // verilator lint_off UNUSEDSIGNAL
+
+  typedef struct packed {
+    logic [RateW-1:0]  rate;
+    logic [DistW-1:0]  distortion;
+    logic [ChunkW-1:0] chunk;
+    logic [SlopeW-1:0] bin;
+  } point_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [GroupW:0]    groups;
+    logic [GroupW:0]    groups_done;
+    logic [AvailW-1:0]  fixed_bits;
+    logic [31:0]        budget;
+    logic [LayerW-1:0]  layers_m1;
+    prog_e              prog;
+    logic [ClassW-1:0]  classes;
+    logic [OffsetW-1:0] group_stride;
+  } seg_t;
+
+  // log-domain size: eight times the leading-one position plus three bits
+  function automatic logic [9:0] log_q(input logic [DistW-1:0] x);
+    logic [5:0] lead;
+    logic [DistW-1:0] shifted;
+    lead = '0;
+    for (int i = 0; i < DistW; i++) begin
+      if (x[i]) lead = 6'(i);
+    end
+    shifted = x << (6'(DistW - 1) - lead);
+    return {1'b0, lead, shifted[DistW-2-:3]};
+  endfunction
+
+  function automatic logic [SlopeW-1:0] slope_bin(input logic [DistW-1:0] d_dist,
+                                                  input logic [RateW-1:0] d_rate);
+    logic signed [11:0] value;
+    if (d_rate == '0) return BinMax;
+    value = $signed({2'b00, log_q(d_dist)}) - $signed({2'b00, log_q(DistW'(d_rate))}) + 12'sd64;
+    if (value < 0) return '0;
+    if (value > 12'sd511) return BinMax;
+    return SlopeW'(value);
+  endfunction
+
+  function automatic logic [SegIdxW-1:0] seg_index(input logic [CtxW-1:0] ctx,
+                                                   input logic [SlotW-1:0] slot);
+    return {ctx[CtxIdxW-1:0], slot};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Segment table
+  // ---------------------------------------------------------------------------
+
+  seg_t [Segs-1:0] seg_q;
+  logic [SegIdxW-1:0] cut_seg;
+  assign cut_seg = seg_index(cut_i.ctx, cut_i.slot);
+
+  // group stride of the RD table: ceil(8 (26 R + 1) / 256) * 256
+  function automatic logic [OffsetW-1:0] rd_stride(input logic [ClassW-1:0] classes);
+    logic [OffsetW-1:0] bytes;
+    bytes = (OffsetW'(classes) * OffsetW'(208)) + OffsetW'(8) + OffsetW'(255);
+    return {bytes[OffsetW-1:8], 8'h00};
+  endfunction
+
+  logic [ClassW-1:0] job_classes;
+  assign job_classes = ClassW'((LsW + 1)'(job_i.geom.ls) + 1'b1) *
+      ClassW'((LxyW + 1)'(job_i.geom.lxy) + 1'b1);
+  assign job_ready_o = 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Hull stage
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [3:0] {
+    HULL_IDLE,
+    HULL_DIFF,
+    HULL_DECIDE,
+    HULL_POP_WAIT,
+    HULL_FIN_READ,
+    HULL_FIN_WAIT,
+    HULL_FIN_ADD,
+    HULL_FIN_WRITE,
+    HULL_FIN_LAST,
+    HULL_FIN_DONE
+  } hull_state_e;
+
+  hull_state_e hull_state_q;
+  cutoff_t rec_q;
+  point_t top_q;
+  logic [StackW-1:0] depth_q;
+  logic [DistW-1:0] diff_dist_q;
+  logic [RateW-1:0] diff_rate_q;
+  logic drop_q;
+  logic group_open_q;
+  logic [GroupW-1:0] group_q;
+  logic [SegIdxW-1:0] group_seg_q;
+
+  logic stack_we, stack_re;
+  logic [StackW-1:0] stack_waddr, stack_raddr;
+  point_t stack_wdata, stack_rdata;
+
+  ith_ram_1r1w #(
+      .Depth(StackDepth),
+      .Width($bits(point_t))
+  ) u_stack (
+      .clk_i  (clk_i),
+      .we_i   (stack_we),
+      .waddr_i(stack_waddr),
+      .wdata_i(stack_wdata),
+      .re_i   (stack_re),
+      .raddr_i(stack_raddr),
+      .rdata_o(stack_rdata)
+  );
+
+  // finalize: walk the stack bottom to top
+  logic   [   StackW-1:0] fin_index_q;
+  point_t                 fin_point_q;
+  logic   [    RateW-1:0] fin_prev_rate_q;
+  logic   [          1:0] fin_lane_q;  // entry position inside the 32-byte beat
+  logic   [ AxiDataW-1:0] beat_q;
+  logic   [  OffsetW-1:0] beat_offset_q;
+  logic   [  OffsetW-1:0] group_base_q;
+  logic   [  OffsetW-1:0] mult_acc_q;
+  logic   [  OffsetW-1:0] mult_a_q;
+  logic   [   GroupW-1:0] mult_b_q;
+  logic                   mult_busy_q;
+  logic   [BitplaneW-1:0] group_top_q;
+  logic                   group_empty_q;
+  logic   [ AxiDataW-1:0] beat_next;
+
+  // histogram banks, one per segment
+  logic [Segs-1:0] hist_re, hist_we;
+  logic [Segs-1:0][SlopeW-1:0] hist_raddr, hist_waddr;
+  logic [Segs-1:0][RateW-1:0] hist_wdata, hist_rdata;
+
+  for (genvar s = 0; s < Segs; s++) begin : g_hist
+    ith_ram_1r1w #(
+        .Depth(SlopeBins),
+        .Width(RateW)
+    ) u_bank (
+        .clk_i  (clk_i),
+        .we_i   (hist_we[s]),
+        .waddr_i(hist_waddr[s]),
+        .wdata_i(hist_wdata[s]),
+        .re_i   (hist_re[s]),
+        .raddr_i(hist_raddr[s]),
+        .rdata_o(hist_rdata[s])
+    );
+  end
+
+  // write stream to the RD table: single-beat bursts
+  logic wr_req_pending_q, wr_data_pending_q;
+  mem_req_t wr_req_q;
+  logic [AxiDataW-1:0] wr_beat_q;
+  logic [7:0] writes_outstanding_q;
+
+  assign wr_req_valid_o = wr_req_pending_q;
+  assign wr_req_o = wr_req_q;
+  assign wr_data_valid_o = wr_data_pending_q && !wr_req_pending_q;
+  assign wr_data_o.data = wr_beat_q;
+  assign wr_data_o.strb = '1;
+  assign wr_data_o.last = 1'b1;
+
+  logic beat_emit;
+  logic writer_free;
+  assign writer_free = !wr_req_pending_q && !wr_data_pending_q;
+
+  // After reset every histogram bank is swept to zero; later the scan clears
+  // each bin as it reads it.
+  logic init_q;
+  logic [SlopeW-1:0] init_bin_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_q <= 1'b1;
+      init_bin_q <= '0;
+    end else if (init_q) begin
+      init_bin_q <= init_bin_q + 1'b1;
+      if (init_bin_q == BinMax) init_q <= 1'b0;
+    end
+  end
+
+  assign cut_ready_o = (hull_state_q == HULL_IDLE) && !mult_busy_q && !init_q;
+
+  point_t new_point;
+  always_comb begin
+    new_point.rate = rec_q.rate;
+    new_point.distortion = rec_q.distortion;
+    new_point.chunk = rec_q.chunk;
+    new_point.bin = slope_bin(diff_dist_q, diff_rate_q);
+  end
+
+  logic seg_complete;
+  logic [SegIdxW-1:0] seg_complete_index;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hull_state_q <= HULL_IDLE;
+      rec_q <= '0;
+      top_q <= '0;
+      depth_q <= '0;
+      diff_dist_q <= '0;
+      diff_rate_q <= '0;
+      drop_q <= 1'b0;
+      group_open_q <= 1'b0;
+      group_q <= '0;
+      group_seg_q <= '0;
+      fin_index_q <= '0;
+      fin_point_q <= '0;
+      fin_prev_rate_q <= '0;
+      fin_lane_q <= '0;
+      beat_q <= '0;
+      beat_offset_q <= '0;
+      group_base_q <= '0;
+      mult_acc_q <= '0;
+      mult_a_q <= '0;
+      mult_b_q <= '0;
+      mult_busy_q <= 1'b0;
+      group_top_q <= '0;
+      group_empty_q <= 1'b0;
+      seg_q <= '0;
+      wr_req_pending_q <= 1'b0;
+      wr_data_pending_q <= 1'b0;
+      wr_req_q <= '0;
+      wr_beat_q <= '0;
+      writes_outstanding_q <= '0;
+    end else begin
+      // segment registration
+      if (job_valid_i) begin
+        logic [SegIdxW-1:0] s;
+        s = seg_index(job_i.ctx, job_i.slot);
+        seg_q[s].valid <= 1'b1;
+        seg_q[s].groups <= job_i.groups;
+        seg_q[s].groups_done <= '0;
+        seg_q[s].fixed_bits <= '0;
+        seg_q[s].budget <= job_i.cfg.budget;
+        seg_q[s].layers_m1 <= (job_i.geom.prog == PROG_QUAL) ? job_i.cfg.layers_m1 : '0;
+        seg_q[s].prog <= job_i.geom.prog;
+        seg_q[s].classes <= job_classes;
+        seg_q[s].group_stride <= rd_stride(job_classes);
+      end
+
+      // group base in the RD table: g * stride by shift and add
+      if (mult_busy_q) begin
+        if (mult_b_q[0]) mult_acc_q <= mult_acc_q + mult_a_q;
+        mult_a_q <= mult_a_q << 1;
+        mult_b_q <= mult_b_q >> 1;
+        if (mult_b_q == '0) begin
+          mult_busy_q  <= 1'b0;
+          group_base_q <= mult_acc_q;
+        end
+      end
+
+      // memory writer
+      if (wr_req_valid_o && wr_req_ready_i) wr_req_pending_q <= 1'b0;
+      if (wr_data_valid_o && wr_data_ready_i) wr_data_pending_q <= 1'b0;
+      writes_outstanding_q <= writes_outstanding_q +
+          8'(wr_req_valid_o && wr_req_ready_i) - 8'(wr_done_i);
+      if (beat_emit) begin
+        wr_req_pending_q <= 1'b1;
+        wr_data_pending_q <= 1'b1;
+        wr_req_q.ctx <= CtxW'(group_seg_q[SegIdxW-1:1]);
+        wr_req_q.store <= STORE_RDTAB;
+        wr_req_q.slot <= group_seg_q[0];
+        wr_req_q.offset <= group_base_q + beat_offset_q;
+        wr_req_q.beats_m1 <= '0;
+        wr_beat_q <= (hull_state_q == HULL_FIN_WRITE) ? beat_next : beat_q;
+      end
+
+      unique case (hull_state_q)
+        HULL_IDLE: begin
+          if (cut_valid_i && cut_ready_o) begin
+            rec_q <= cut_i;
+            if (!group_open_q) begin
+              // a new group starts from the origin
+              group_open_q <= 1'b1;
+              group_q <= cut_i.group;
+              group_seg_q <= cut_seg;
+              group_top_q <= cut_i.top;
+              group_empty_q <= cut_i.empty;
+              depth_q <= '0;
+              top_q <= '0;
+              mult_busy_q <= 1'b1;
+              mult_acc_q <= '0;
+              mult_a_q <= seg_q[cut_seg].group_stride;
+              mult_b_q <= cut_i.group;
+              diff_dist_q <= cut_i.distortion;
+              diff_rate_q <= cut_i.rate;
+              drop_q <= cut_i.empty || (cut_i.distortion == '0);
+            end else begin
+              diff_dist_q <= cut_i.distortion - top_q.distortion;
+              diff_rate_q <= cut_i.rate - top_q.rate;
+              drop_q <= (cut_i.distortion <= top_q.distortion);
+            end
+            hull_state_q <= HULL_DIFF;
+          end
+        end
+
+        HULL_DIFF: begin
+          hull_state_q <= HULL_DECIDE;
+        end
+
+        HULL_DECIDE: begin
+          if (drop_q) begin
+            hull_state_q <= rec_q.last ? HULL_FIN_READ : HULL_IDLE;
+          end else if (depth_q != '0 && (diff_rate_q == '0 || new_point.bin >= top_q.bin)) begin
+            // pop, then compare against the new top
+            depth_q <= depth_q - 1'b1;
+            hull_state_q <= HULL_POP_WAIT;
+          end else begin
+            top_q <= new_point;
+            depth_q <= depth_q + 1'b1;
+            hull_state_q <= rec_q.last ? HULL_FIN_READ : HULL_IDLE;
+          end
+        end
+
+        HULL_POP_WAIT: begin
+          top_q <= (depth_q == '0) ? '0 : stack_rdata;
+          diff_dist_q <= rec_q.distortion - ((depth_q == '0) ? '0 : stack_rdata.distortion);
+          diff_rate_q <= rec_q.rate - ((depth_q == '0) ? '0 : stack_rdata.rate);
+          hull_state_q <= HULL_DIFF;
+        end
+
+        // Finalize: histogram add and RD table entry per hull point, entry 0
+        // holding the point count and top bitplane.
+        HULL_FIN_READ: begin
+          if (!mult_busy_q) begin
+            fin_index_q <= StackW'(1);
+            fin_prev_rate_q <= '0;
+            fin_lane_q <= 2'd1;
+            beat_q <= {192'd0, 49'd0, group_top_q, 10'(depth_q)};
+            beat_offset_q <= '0;
+            hull_state_q <= (depth_q == '0) ? HULL_FIN_LAST : HULL_FIN_WAIT;
+          end
+        end
+
+        HULL_FIN_WAIT: begin
+          hull_state_q <= HULL_FIN_ADD;
+        end
+
+        HULL_FIN_ADD: begin
+          fin_point_q  <= (fin_index_q == depth_q) ? top_q : stack_rdata;
+          hull_state_q <= HULL_FIN_WRITE;
+        end
+
+        HULL_FIN_WRITE: begin
+          if (writer_free || fin_lane_q != 2'd3) begin
+            beat_q <= beat_next;
+            fin_prev_rate_q <= fin_point_q.rate;
+            fin_lane_q <= fin_lane_q + 1'b1;
+            if (fin_lane_q == 2'd3) begin
+              beat_offset_q <= beat_offset_q + OffsetW'(BeatBytes);
+              beat_q <= '0;
+            end
+            if (fin_index_q == depth_q) begin
+              hull_state_q <= HULL_FIN_LAST;
+            end else begin
+              fin_index_q  <= fin_index_q + 1'b1;
+              hull_state_q <= HULL_FIN_WAIT;
+            end
+          end
+        end
+
+        // the last partial beat
+        HULL_FIN_LAST: begin
+          if (writer_free) begin
+            hull_state_q <= HULL_FIN_DONE;
+          end
+        end
+
+        HULL_FIN_DONE: begin
+          if (writer_free) begin
+            seg_q[group_seg_q].groups_done <= seg_q[group_seg_q].groups_done + 1'b1;
+            seg_q[group_seg_q].fixed_bits <= seg_q[group_seg_q].fixed_bits + AvailW'(BitplaneW) +
+                (group_empty_q ? '0 :
+                 (seg_q[group_seg_q].prog == PROG_RES) ? AvailW'(seg_q[group_seg_q].classes) :
+                 AvailW'(1));
+            group_open_q <= 1'b0;
+            hull_state_q <= HULL_IDLE;
+          end
+        end
+
+        default: hull_state_q <= HULL_IDLE;
+      endcase
+
+      if (seg_complete) begin
+        seg_q[seg_complete_index].valid <= 1'b0;
+      end
+    end
+  end
+
+  // Stack RAM: a push stores the old top at its index, a pop reads the entry
+  // that becomes the top, the finalize walk reads entries from the bottom.
+  always_comb begin
+    stack_we = 1'b0;
+    stack_waddr = depth_q;
+    stack_wdata = top_q;
+    stack_re = 1'b0;
+    stack_raddr = '0;
+    if (hull_state_q == HULL_DECIDE && !drop_q &&
+        !(depth_q != '0 && (diff_rate_q == '0 || new_point.bin >= top_q.bin)) && depth_q != '0) begin
+      stack_we = 1'b1;
+    end
+    if (hull_state_q == HULL_DECIDE && !drop_q && depth_q != '0 &&
+        (diff_rate_q == '0 || new_point.bin >= top_q.bin)) begin
+      stack_re = 1'b1;
+      stack_raddr = depth_q - 1'b1;
+    end
+    if (hull_state_q == HULL_FIN_WAIT) begin
+      stack_re = 1'b1;
+      stack_raddr = fin_index_q;
+    end
+  end
+
+  // histogram add of a finalized step, read then write
+  logic hist_add_q;
+  logic [SlopeW-1:0] hist_bin_q;
+  logic [RateW-1:0] hist_step_q;
+  logic [SegIdxW-1:0] hist_seg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_add_q  <= 1'b0;
+      hist_bin_q  <= '0;
+      hist_step_q <= '0;
+      hist_seg_q  <= '0;
+    end else begin
+      hist_add_q  <= (hull_state_q == HULL_FIN_WRITE) && (writer_free || fin_lane_q != 2'd3);
+      hist_bin_q  <= fin_point_q.bin;
+      hist_step_q <= fin_point_q.rate - fin_prev_rate_q;
+      hist_seg_q  <= group_seg_q;
+    end
+  end
+
+  // A full beat leaves from the write state, the last partial beat from the
+  // last state. Entry 0 of the first beat is the header (count, top).
+  always_comb begin
+    beat_next = beat_q;
+    beat_next[64*fin_lane_q+:64] = {fin_point_q.rate, 13'd0, fin_point_q.bin, fin_point_q.chunk};
+    beat_emit = 1'b0;
+    if (hull_state_q == HULL_FIN_WRITE && fin_lane_q == 2'd3 && writer_free) beat_emit = 1'b1;
+    if (hull_state_q == HULL_FIN_LAST && writer_free && fin_lane_q != 2'd0) beat_emit = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Walk stage
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [3:0] {
+    WALK_IDLE,
+    WALK_SCAN,
+    WALK_SCAN_LAST,
+    WALK_DONE,
+    WALK_READ,
+    WALK_WAIT,
+    WALK_POINT,
+    WALK_EMIT
+  } walk_state_e;
+
+  walk_state_e walk_state_q;
+  logic [SegIdxW-1:0] walk_seg_q;
+  logic [SlopeW:0] scan_bin_q;
+  logic scan_read_q;
+  logic [SlopeW:0] scan_data_bin;
+  logic signed [AvailW:0] avail_q;
+  logic [MaxLayers-1:0][AvailW:0] target_q;
+  logic [AvailW:0] sum_q;
+  logic [SlopeW:0] threshold_q;
+  logic [MaxLayers-1:0][SlopeW:0] layer_threshold_q;
+  logic [AvailW:0] left_q;
+  logic [GroupW:0] walk_group_q;
+  logic [OffsetW-1:0] walk_base_q;
+  logic [BurstBeats-1:0][AxiDataW-1:0] burst_q;
+  logic [BeatsW:0] burst_beats_q;
+  logic [OffsetW-1:0] burst_offset_q;
+  logic [5:0] entry_q;
+  logic [9:0] point_count_q;
+  logic [9:0] points_seen_q;
+  logic [RateW-1:0] walk_prev_rate_q;
+  logic filling_q;
+  logic [MaxLayers-1:0][ChunkW-1:0] cut_q;
+  logic [BitplaneW-1:0] walk_top_q;
+  logic walk_stop_q;
+
+  // the bin whose count arrives in this cycle
+  assign scan_data_bin = scan_bin_q + ((walk_state_q == WALK_SCAN_LAST) ? (SlopeW + 1)'(0) :
+                                       (SlopeW + 1)'(1));
+
+  // completion: every group in and every write answered
+  always_comb begin
+    seg_complete = 1'b0;
+    seg_complete_index = '0;
+    for (int s = Segs - 1; s >= 0; s--) begin
+      if (seg_q[s].valid && seg_q[s].groups_done == seg_q[s].groups && seg_q[s].groups != '0 &&
+          writes_outstanding_q == '0 && writer_free && walk_state_q == WALK_IDLE) begin
+        seg_complete = 1'b1;
+        seg_complete_index = SegIdxW'(s);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < Segs; s++) begin
+      hist_re[s] = 1'b0;
+      hist_raddr[s] = hist_bin_q;
+      hist_we[s] = 1'b0;
+      hist_waddr[s] = hist_bin_q;
+      hist_wdata[s] = '0;
+    end
+    // the hull stage owns the segment it adds to, the walk the one it scans
+    hist_re[group_seg_q] = (hull_state_q == HULL_FIN_WRITE);
+    hist_raddr[group_seg_q] = fin_point_q.bin;
+    if (hist_add_q) begin
+      hist_we[hist_seg_q] = 1'b1;
+      hist_waddr[hist_seg_q] = hist_bin_q;
+      hist_wdata[hist_seg_q] = hist_rdata[hist_seg_q] + hist_step_q;
+    end
+    if (walk_state_q == WALK_SCAN) begin
+      hist_re[walk_seg_q] = 1'b1;
+      hist_raddr[walk_seg_q] = scan_bin_q[SlopeW-1:0];
+    end
+    if (scan_read_q) begin
+      hist_we[walk_seg_q] = 1'b1;
+      hist_waddr[walk_seg_q] = scan_data_bin[SlopeW-1:0];
+      hist_wdata[walk_seg_q] = '0;
+    end
+    if (init_q) begin
+      for (int s = 0; s < Segs; s++) begin
+        hist_we[s] = 1'b1;
+        hist_waddr[s] = init_bin_q;
+        hist_wdata[s] = '0;
+      end
+    end
+  end
+
+  assign done_valid_o = (walk_state_q == WALK_DONE);
+  assign done_o.ctx = CtxW'(walk_seg_q[SegIdxW-1:1]);
+  assign done_o.slot = walk_seg_q[0];
+
+  assign rd_req_valid_o = (walk_state_q == WALK_READ);
+  assign rd_req_o.ctx = CtxW'(walk_seg_q[SegIdxW-1:1]);
+  assign rd_req_o.store = STORE_RDTAB;
+  assign rd_req_o.slot = walk_seg_q[0];
+  assign rd_req_o.offset = walk_base_q + burst_offset_q;
+  assign rd_req_o.beats_m1 = BeatsW'(BurstBeats - 1);
+
+  assign alloc_valid_o = (walk_state_q == WALK_EMIT);
+  assign alloc_o.ctx = CtxW'(walk_seg_q[SegIdxW-1:1]);
+  assign alloc_o.slot = walk_seg_q[0];
+  assign alloc_o.group = GroupW'(walk_group_q);
+  assign alloc_o.top = walk_top_q;
+  assign alloc_o.layer_cut = cut_q;
+  assign alloc_o.last = (walk_group_q + 1'b1 == seg_q[walk_seg_q].groups);
+
+  // the current RD entry
+  logic [63:0] entry;
+  assign entry = burst_q[entry_q[4:2]][64*entry_q[1:0]+:64];
+
+  logic [SlopeW:0] entry_bin;
+  logic [RateW-1:0] entry_rate, entry_step;
+  assign entry_bin  = (SlopeW + 1)'(entry[18:10]);
+  assign entry_rate = entry[63:32];
+  assign entry_step = entry_rate - walk_prev_rate_q;
+
+  logic [1:0] layer_last;
+  assign layer_last = seg_q[walk_seg_q].layers_m1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_state_q <= WALK_IDLE;
+      walk_seg_q <= '0;
+      scan_bin_q <= '0;
+      scan_read_q <= 1'b0;
+      avail_q <= '0;
+      target_q <= '0;
+      sum_q <= '0;
+      threshold_q <= '0;
+      layer_threshold_q <= '0;
+      left_q <= '0;
+      walk_group_q <= '0;
+      walk_base_q <= '0;
+      burst_q <= '0;
+      burst_beats_q <= '0;
+      burst_offset_q <= '0;
+      entry_q <= '0;
+      point_count_q <= '0;
+      points_seen_q <= '0;
+      walk_prev_rate_q <= '0;
+      filling_q <= 1'b0;
+      cut_q <= '0;
+      walk_top_q <= '0;
+      walk_stop_q <= 1'b0;
+    end else begin
+      scan_read_q <= 1'b0;
+      unique case (walk_state_q)
+        WALK_IDLE: begin
+          if (seg_complete) begin
+            logic signed [AvailW:0] avail;
+            walk_seg_q <= seg_complete_index;
+            avail = $signed({1'b0, AvailW'(seg_q[seg_complete_index].budget) << 3}) -
+                $signed((AvailW + 1)'(8 * HeaderBytes)) -
+                $signed({1'b0, seg_q[seg_complete_index].fixed_bits}) - $signed((AvailW + 1)'(7));
+            avail_q <= avail;
+            for (int l = 0; l < MaxLayers; l++) begin
+              logic [AvailW:0] positive;
+              positive = (avail < 0) ? '0 : (AvailW + 1)'(avail);
+              target_q[l] <= '0;
+              // layer l of NL uses fraction 1 / 2^(NL-1-l)
+              if (l <= int'(seg_q[seg_complete_index].layers_m1)) begin
+                target_q[l] <= positive >> (int'(seg_q[seg_complete_index].layers_m1) - l);
+              end
+            end
+            sum_q <= '0;
+            scan_bin_q <= (SlopeW + 1)'(SlopeBins - 1);
+            threshold_q <= (SlopeW + 1)'(SlopeBins);
+            layer_threshold_q <= {MaxLayers{(SlopeW + 1)'(SlopeBins)}};
+            walk_state_q <= WALK_SCAN;
+          end
+        end
+
+        // one bin per cycle from the top, reading and clearing the bank
+        WALK_SCAN: begin
+          scan_read_q <= 1'b1;
+          if (scan_bin_q == '0) begin
+            walk_state_q <= WALK_SCAN_LAST;
+          end else begin
+            scan_bin_q <= scan_bin_q - 1'b1;
+          end
+        end
+
+        WALK_SCAN_LAST: begin
+          walk_state_q <= WALK_DONE;
+        end
+
+        WALK_DONE: begin
+          if (done_ready_i) begin
+            walk_group_q <= '0;
+            walk_base_q <= '0;
+            left_q <= (avail_q < 0) ? '0 : (AvailW + 1)'(avail_q) - sum_q;
+            walk_state_q <= WALK_READ;
+            burst_offset_q <= '0;
+          end
+        end
+
+        WALK_READ: begin
+          if (rd_req_ready_i) begin
+            burst_beats_q <= '0;
+            walk_state_q  <= WALK_WAIT;
+          end
+        end
+
+        WALK_WAIT: begin
+          if (burst_beats_q == (BeatsW + 1)'(BurstBeats)) begin
+            walk_state_q <= WALK_POINT;
+            if (burst_offset_q == '0) begin
+              entry_q <= 6'd1;
+              point_count_q <= burst_q[0][9:0];
+              walk_top_q <= burst_q[0][14:10];
+              points_seen_q <= '0;
+              walk_prev_rate_q <= '0;
+              filling_q <= (avail_q >= 0);
+              cut_q <= {MaxLayers{ChunkNone}};
+              walk_stop_q <= (avail_q < 0);
+            end else begin
+              entry_q <= '0;
+            end
+          end
+        end
+
+        // one hull point per cycle: layers from their thresholds, the last
+        // layer from the threshold plus the fill of the bin below it
+        WALK_POINT: begin
+          if (points_seen_q == point_count_q || walk_stop_q) begin
+            walk_state_q <= WALK_EMIT;
+          end else begin
+            points_seen_q <= points_seen_q + 1'b1;
+            walk_prev_rate_q <= entry_rate;
+            for (int l = 0; l < MaxLayers; l++) begin
+              if (l < int'(layer_last) && entry_bin >= layer_threshold_q[l]) begin
+                cut_q[l] <= entry[ChunkW-1:0];
+              end
+            end
+            if (entry_bin >= threshold_q) begin
+              cut_q[layer_last] <= entry[ChunkW-1:0];
+            end else if (filling_q && entry_bin + 1'b1 == threshold_q &&
+                         (AvailW + 1)'(entry_step) <= left_q) begin
+              cut_q[layer_last] <= entry[ChunkW-1:0];
+              left_q <= left_q - (AvailW + 1)'(entry_step);
+            end else begin
+              walk_stop_q <= 1'b1;
+            end
+            if (entry_q == 6'(EntriesPerBurst - 1) && points_seen_q + 1'b1 != point_count_q) begin
+              burst_offset_q <= burst_offset_q + OffsetW'(EntriesPerBurst * 8);
+              walk_state_q   <= WALK_READ;
+            end else begin
+              entry_q <= entry_q + 1'b1;
+            end
+          end
+        end
+
+        WALK_EMIT: begin
+          if (alloc_ready_i) begin
+            if (alloc_o.last) begin
+              walk_state_q <= WALK_IDLE;
+            end else begin
+              walk_group_q <= walk_group_q + 1'b1;
+              walk_base_q <= walk_base_q + seg_q[walk_seg_q].group_stride;
+              burst_offset_q <= '0;
+              walk_state_q <= WALK_READ;
+            end
+          end
+        end
+
+        default: walk_state_q <= WALK_IDLE;
+      endcase
+
+      if (rd_data_valid_i) begin
+        burst_q[burst_beats_q[BeatsW-1:0]] <= rd_data_i.data;
+        burst_beats_q <= burst_beats_q + 1'b1;
+      end
+
+      // scan: the read of bin b returns a cycle later
+      if (scan_read_q) begin
+        logic [AvailW:0] sum;
+        logic [SlopeW:0] bin;
+        bin = scan_data_bin;
+        sum = sum_q + (AvailW + 1)'(hist_rdata[walk_seg_q]);
+        if (avail_q >= 0 && sum <= (AvailW + 1)'(avail_q) && threshold_q == bin + 1'b1) begin
+          threshold_q <= bin;
+          sum_q <= sum;
+        end
+        for (int l = 0; l < MaxLayers; l++) begin
+          if (sum <= target_q[l] && layer_threshold_q[l] == bin + 1'b1 && avail_q >= 0) begin
+            layer_threshold_q[l] <= bin;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Budget below the headers
+  // ---------------------------------------------------------------------------
+
+  logic stub_log_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stub_log_q <= 1'b0;
+    end else if (walk_state_q == WALK_SCAN_LAST && avail_q < 0) begin
+      stub_log_q <= 1'b1;
+    end else if (err_ready_i) begin
+      stub_log_q <= 1'b0;
+    end
+  end
+
+  assign err_valid_o = stub_log_q;
+  assign err_o.code = ERR_BUDGET_STUB;
+  assign err_o.ctx = CtxW'(walk_seg_q[SegIdxW-1:1]);
+  assign err_o.seg_num = '0;
+  assign err_o.detail = seg_q[walk_seg_q].budget;
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  `ITH_ASSERT_HANDSHAKE(done, done_valid_o, done_ready_i, done_o)
+  `ITH_ASSERT_HANDSHAKE(alloc, alloc_valid_o, alloc_ready_i, alloc_o)
+  `ITH_ASSERT_HANDSHAKE(rd_req, rd_req_valid_o, rd_req_ready_i, rd_req_o)
+  `ITH_ASSERT_HANDSHAKE(wr_req, wr_req_valid_o, wr_req_ready_i, wr_req_o)
+  `ITH_ASSERT(cut_for_known_segment, cut_valid_i |-> seg_q[cut_seg].valid)
+  `ITH_ASSERT(
+      cut_records_of_one_group_together,
+      (cut_valid_i && cut_ready_o && group_open_q) |-> (cut_i.group == group_q && cut_seg == group_seg_q))
+  `ITH_ASSERT(no_segment_before_init, init_q |-> !seg_complete)
+  `ITH_ASSERT(stack_in_range, depth_q < StackW'(StackDepth - 1))
+  `ITH_ASSERT(
+      burst_ends_on_eighth_beat,
+      rd_data_valid_i |-> (rd_data_i.last == (burst_beats_q == (BeatsW + 1)'(BurstBeats - 1))))
+  `ITH_ASSERT(read_only_when_waiting, rd_data_valid_i |-> (walk_state_q == WALK_WAIT))
+  `ITH_ASSERT(writes_never_underflow, wr_done_i |-> (writes_outstanding_q != '0))
+
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule
