@@ -57,32 +57,36 @@ with ``d[-1] = d[0]`` and, when N is odd, ``d[N/2] = d[N/2 - 1]`` by the same
 reflection.
 
 Irreversible 9/7 in fixed point. Each lifting step multiplies a sum of two
-neighbours by a 13-bit signed constant with 12 fraction bits and rounds:
+neighbours by an 18-bit signed constant with 16 fraction bits and rounds:
 
 .. code-block:: none
 
-   step(c, a, b) = (c * (a + b) + 2048) >> 12
+   step(c, a, b) = (c * (a + b) + 32768) >> 16
 
    y[2n+1] += step(ALPHA, y[2n],   y[2n+2])      all odd  n
    y[2n]   += step(BETA,  y[2n-1], y[2n+1])      all even n
    y[2n+1] += step(GAMMA, y[2n],   y[2n+2])
    y[2n]   += step(DELTA, y[2n-1], y[2n+1])
-   low[n]  = (ZETA_L * y[2n]   + 2048) >> 12
-   high[n] = (ZETA_H * y[2n+1] + 2048) >> 12
+   low[n]  = (ZETA_L * y[2n]   + 32768) >> 16
+   high[n] = (ZETA_H * y[2n+1] + 32768) >> 16
 
 Each step reads the reflected neighbours of the previous step's output. The
-constants are the usual 9/7 lifting factors rounded to 12 fraction bits:
+constants are the usual 9/7 lifting factors rounded to 16 fraction bits:
 
 ======== =========== ================
 name     value       real value
 ======== =========== ================
-ALPHA    -6497       -1.586134342
-BETA     -217        -0.052980118
-GAMMA    3616        0.882911075
-DELTA    1817        0.443506852
-ZETA_L   4709        sqrt(2) / K
-ZETA_H   3563        K / sqrt(2)
+ALPHA    -103949     -1.586134342
+BETA     -3472       -0.052980118
+GAMMA    57862       0.882911075
+DELTA    29066       0.443506852
+ZETA_L   75340       sqrt(2) / K
+ZETA_H   57007       K / sqrt(2)
 ======== =========== ================
+
+With 12 fraction bits the rounded constants pass about 3e-4 of the DC level
+into the high bands, which is enough to move the allocation away from the
+float64 filter; with 16 bits the leak is below 2e-5.
 
 with K = 1.230174105. The final scaling makes the low band's DC gain and the high
 band's Nyquist gain both sqrt(2), so the transform is close to orthonormal and
@@ -93,13 +97,13 @@ Word growth
 
 The largest L1 norm of the equivalent analysis filter of any subband bounds the
 coefficient magnitude. Computed over the cascade for 5 spectral and 3 spatial
-levels (``make -C dv model-bounds`` prints them):
+levels (``python3 -m ith_model bounds`` in ``dv/model`` prints them):
 
 ====== ======================= ====================== =========================
 filter spectral (worst band)   spatial, per direction worst 3D gain, magnitude
 ====== ======================= ====================== =========================
 5/3    2.82 (H5)               2.75 (H3)              21.3, below 2^20
-9/7    7.36 (L5)               3.70 (L3)              100.5, below 2^22
+9/7    7.35 (L5)               3.70 (L3)              100.5, below 2^22
 ====== ======================= ====================== =========================
 
 A 9/7 coefficient therefore fits in 22 integer bits plus 5 fraction bits plus
@@ -111,14 +115,14 @@ Fixed-point error of the 9/7 path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each lifting or scaling step adds a rounding error of at most half an LSB
-(2^-6) and a constant error of at most 2^-13 times the magnitude of its input
+(2^-6) and a constant error of at most 2^-17 times the magnitude of its input
 sum. Propagating these through the filter gains above bounds the absolute
 difference between the fixed-point and float64 transforms of one coefficient by
-``E = 2^-6 * G_r + 2^-13 * G_c * |x|max``, where ``G_r`` and ``G_c`` are sums of
-subband gains over the 11 one-dimensional passes. The model measures the actual
-difference on generated cubes (``make -C dv model-error``), and the figures are
-recorded in the README. The error stays far below one integer step of the coder,
-so it cannot move the accuracy figures of target 4 by a measurable amount.
+``E = 2^-6 * G_r + 2^-17 * G_c * |x|max``, where ``G_r`` and ``G_c`` are sums of
+subband gains over the 11 one-dimensional passes. The rounding part alone stays
+below half an integer step. The constant part grows with the signal, so the model
+measures the whole difference on generated cubes (``python3 -m ith_model error``
+in ``dv/model``), and the README records the figures and their effect on target 4.
 
 Spectral decomposition
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -273,9 +277,15 @@ to ``cap = (C * 8 * h * NB) >> 4`` bins, where ``h`` is the number of real lines
 in the group row (8, or ``H - 8 gr`` in the last row of a partial segment). Coding
 stops right after the bin that reaches the cap, and that point closes the current
 chunk as the group's last cutoff. A decoder counts bins and stops at the same
-point. A codeword that would pass its coded-store area (4 bytes per coefficient
-of its class, or of the group in quality order) stops the group the same way,
-and the segment header flags it.
+point. A cap of 0 codes no bin: the group has one cutoff, chunk 0, with nothing
+in it.
+
+Each codeword has an area in the coded store (``4 n_r + 64`` bytes for class
+``r`` with ``n_r`` coefficients, ``256 NB + 64`` bytes for the one codeword of
+quality order). When the bytes a codeword has emitted plus 3 exceed its area,
+coding stops after that bin, and the group's last cutoff is the end of the last
+whole chunk before it. The bins coded after that cutoff are not part of any
+portion. The header flags the segment as truncated.
 
 Distortion decrement
 ~~~~~~~~~~~~~~~~~~~~
@@ -328,8 +338,8 @@ Coding a bin ``d`` with context state ``(i, mps)``, ``q = Qe[i]``:
 
    byteout:
        if B == 0xFF:             emit B; B = C >> 20; C &= 0xFFFFF; CT = 7
-       elif C >= 0x8000000:      B = B + 1
-                                 if B == 0xFF: C &= 0x7FFFFFF; emit B;
+       elif C >= 0x8000000:      B = B + 1; C &= 0x7FFFFFF
+                                 if B == 0xFF: emit B;
                                                B = C >> 20; C &= 0xFFFFF; CT = 7
                                  else: emit B; B = C >> 19; C &= 0x7FFFF; CT = 8
        else:                     emit B; B = C >> 19; C &= 0x7FFFF; CT = 8
@@ -385,6 +395,10 @@ prefix decodes every bin before the cutoff, which is:
     first bit at which ``F`` is below ``hi_k`` (``F`` has a 0 where ``hi_k``
     has a 1).
 
+This prefix always decodes every bin before the cutoff, and it is the shortest
+such prefix except after a carry into a stuffed bit, where one byte less can
+also decode. The rule above, not the shortest prefix, defines the length.
+
 ``L_k = 0`` when ``hi_k = 1``, that is when no bin has moved the top of the
 interval. The length of a whole codeword is the terminated length of its last
 cutoff; flush bytes past it are not stored. The mqc keeps ``hi_k`` and the byte
@@ -402,8 +416,8 @@ take when the group is cut at ``k``:
   after ``k`` and ``w_c`` the width of its length field.
 * Quality order: ``R_k = 8 L_k + (L_k > 0 ? NL * w : 0)``.
 
-The table's fixed fields (top bitplane and presence bits) are charged to the
-segment, not to the cutoffs.
+The table's fixed fields (top bitplane, cut fields and presence bits) are charged
+to the segment, not to the cutoffs.
 
 Rate allocation
 ---------------
@@ -416,7 +430,7 @@ upper convex hull. Slopes are compared in the log domain. For ``x >= 1`` let
 ``lq(x) = 8 e + m`` where ``e`` is the position of the leading one and ``m`` the
 three bits below it (``lq(1) = 0``, ``lq(12) = 8*3 + 4 = 28``). The slope bin of a
 step ``(dR, dD)`` with ``dR > 0``, ``dD > 0`` is
-``clamp(lq(dD) - lq(dR) + 64, 0, 511)``.
+``clamp(lq(dD) - lq(dR) + 64, 0, 511)``, and a step with ``dR = 0`` has bin 511.
 
 The hull is built in cutoff order on a stack that starts with ``(0, 0)``. A cutoff
 with ``D_k`` not above the top's ``D`` is dropped. Otherwise, while the stack
@@ -432,6 +446,9 @@ bin. The available rate is
 
     ``A = 8 * budget - 8 * header_bytes - fixed_table_bits - 7``
 
+where the fixed table bits of a group are 5 for an empty group, and otherwise 5
+plus the cut fields plus the presence bits (interface specification, group table).
+
 (7 bits for the table's byte padding). After the segment's last group the scan
 finds the threshold ``b*``, the lowest bin for which the rate of all bins at or
 above it is at most ``A``. Every group is cut after its last hull step with a bin
@@ -444,9 +461,9 @@ runs. The result is independent of completion order.
 Quality layers
 ~~~~~~~~~~~~~~
 
-With ``NL`` layers (1 to 4) the same scan runs against ``A * f`` for the fractions
-``f`` of the last ``NL`` entries of (1/8, 1/4, 1/2, 1), without fill except for the
-last layer, which is the full allocation above. Layer cutoffs are nested.
+With ``NL`` layers (1 to 4, quality order only) the same scan runs against
+``A >> (NL - 1 - l)`` for layer ``l``, without fill except for the last layer,
+which is the full allocation above. Layer cutoffs are nested.
 
 ROI
 ~~~

@@ -267,7 +267,8 @@ store          slot size (bytes)                                     order
 ============== ===================================================== ===========
 segment buffer ``64 * NBB * W8 * 256``                               1
 coefficient    ``G * 256 * NB``                                      2
-coded          ``G * (256 * NB + LT)``, ``LT = ceil(4 K / 256) * 256`` 3
+coded          ``G * (256 * NB + 64 R + LT)``,                       3
+               ``LT = ceil(4 (K + 1) / 256) * 256``
 RD table       ``G * RT``, ``RT = ceil(8 (K + 1) / 256) * 256``       4
 ============== ===================================================== ===========
 
@@ -285,13 +286,13 @@ Coefficient store. Group ``g`` occupies ``256 * NB`` bytes at ``g * 256 * NB``,
 in group address order (``algorithm.rst``): spectral index ``k`` is one 256-byte
 unit.
 
-Coded store. Group ``g`` has a codeword area of ``256 * NB`` bytes followed by
-its length table of ``LT`` bytes. In resolution order the area is split by class,
-class ``r`` getting ``4 n_r`` bytes in class order; in quality order the group's
-codeword uses all of it. The length table holds one 32-bit word per chunk ``k``:
-[19:0] terminated length in bytes of the chunk's codeword at that cutoff,
-[31] last cutoff of the group. The first word of the table's last 256 bytes is
-unused by the table and holds the group's top bitplane in [4:0].
+Coded store. Group ``g`` has a codeword area of ``256 NB + 64 R`` bytes followed
+by its length table of ``LT`` bytes. In resolution order the area is split by
+class, class ``r`` getting ``4 n_r + 64`` bytes in class order; in quality order
+the group's codeword starts at the area's first byte. The length table holds one
+32-bit word per chunk ``k``: [19:0] terminated length in bytes of the chunk's
+codeword at that cutoff, [31] last cutoff of the group. Word ``K = 26 R`` holds the
+group's top bitplane in [4:0].
 
 RD table. Hull points of group ``g``, 8 bytes each: [9:0] chunk index, [18:10]
 slope bin, [63:32] rate in bits.
@@ -309,7 +310,8 @@ offset size   field
 ====== ====== ===================================================================
 0      2      sync 0x4849
 2      1      flags: [0] partial, [1] overrun, [2] dropout, [3] reset, [4] stub,
-              [5] error, [6] short line, [7] truncated
+              [5] error, [6] short line, [7] truncated (a codeword reached its
+              coded-store area, or the packet could never fit the ring)
 3      1      line count H (0 to 64)
 4      4      segment number, counted per context from 0 at enable
 8      1      context
@@ -337,13 +339,18 @@ first byte, groups in index order, zero-padded to a whole byte at the end.
 
 * 5 bits: top bitplane ``T``, or 31 for an all-zero group, which has no more
   fields.
+* Cut fields: the number of chunks the group keeps (its cut chunk plus one, 0 for
+  none) in ``c = clog2(R (T + 1) + 1)`` bits, once in resolution order and once
+  per layer in quality order. The decoder decodes exactly these chunks.
 * Resolution order: for each class ``r`` in order, one presence bit, then, if
   set, ``L_r`` in ``w_r = clog2(n_r) + 8`` bits, where ``n_r`` is the number of
   coefficients of class ``r`` in a full group.
 * Quality order: one presence bit, then, if set, the ``NL`` cumulative layer
   lengths, each in ``w = clog2(64 NB) + 8`` bits.
 
-A presence bit is 1 when the length is not zero.
+A presence bit is 1 when the length is not zero. The fixed bits of a group (top,
+cut fields, presence bits) do not depend on the allocation, so rda subtracts them
+from the budget before it allocates.
 
 Portions
 ~~~~~~~~

@@ -443,9 +443,7 @@ module ith_rda
           if (writer_free) begin
             seg_q[group_seg_q].groups_done <= seg_q[group_seg_q].groups_done + 1'b1;
             seg_q[group_seg_q].fixed_bits <= seg_q[group_seg_q].fixed_bits + AvailW'(BitplaneW) +
-                (group_empty_q ? '0 :
-                 (seg_q[group_seg_q].prog == PROG_RES) ? AvailW'(seg_q[group_seg_q].classes) :
-                 AvailW'(1));
+                (group_empty_q ? '0 : group_fixed_bits);
             group_open_q <= 1'b0;
             hull_state_q <= HULL_IDLE;
           end
@@ -480,6 +478,27 @@ module ith_rda
     if (hull_state_q == HULL_FIN_WAIT) begin
       stack_re = 1'b1;
       stack_raddr = fin_index_q;
+    end
+  end
+
+  // Fixed table bits of a non-empty group: the cut fields, clog2(R (T + 1) + 1)
+  // bits each (one per layer in quality order), and the presence bits.
+  logic [9:0] cut_span;
+  logic [3:0] cut_width;
+  logic [AvailW-1:0] group_fixed_bits;
+
+  always_comb begin
+    seg_t seg;
+    seg = seg_q[group_seg_q];
+    cut_span = 10'(seg.classes) * (10'(group_top_q) + 10'd1);
+    cut_width = '0;
+    for (int b = 0; b < 10; b++) begin
+      if (cut_span[b]) cut_width = 4'(b + 1);
+    end
+    if (seg.prog == PROG_RES) begin
+      group_fixed_bits = AvailW'(cut_width) + AvailW'(seg.classes);
+    end else begin
+      group_fixed_bits = AvailW'(cut_width) * (AvailW'(seg.layers_m1) + 1'b1) + AvailW'(1);
     end
   end
 

@@ -37,7 +37,12 @@ def hull(cuts):
 
 
 def allocate(groups, budget, layers, classes, prog):
-    fixed = sum(5 + (0 if g["empty"] else (classes if prog == 0 else 1)) for g in groups)
+    def cut_width(top):
+        return (classes * (top + 1)).bit_length()
+
+    nl_cuts = 1 if prog == 0 else layers
+    fixed = sum(5 + (0 if g["empty"] else cut_width(g["top"]) * nl_cuts + (classes if prog == 0 else 1))
+                for g in groups)
     avail = 8 * budget - 8 * HEADER_BYTES - fixed - 7
     hist = [0] * 512
     for g in groups:

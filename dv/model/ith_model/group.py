@@ -1,0 +1,145 @@
+"""A whole group coded: codewords, length table, rates and distortions."""
+
+import numpy as np
+
+from . import mq
+from .coder import chunk_bins, top_bitplane
+
+EMPTY_TOP = 31
+DIST_MAX = (1 << 64) - 1
+FLUSH_BYTES = 3
+
+
+class GroupCode:
+    """Result of coding one group.
+
+    chunks[k] = (r, t, codeword); lengths[k] is the vector of L_c(k) over the
+    codewords; rate[k] and distortion[k] are R_k and D_k.
+    """
+
+    def __init__(self):
+        self.top = None
+        self.codewords = []
+        self.chunks = []
+        self.chunk_length = []
+        self.lengths = []
+        self.rate = []
+        self.distortion = []
+        self.chunk_bins = []
+        self.bins = 0
+        self.area_full = False
+        self.capped = False
+        self.events = []
+
+    @property
+    def empty(self):
+        return self.top is None
+
+    @property
+    def table_top(self):
+        return EMPTY_TOP if self.top is None else self.top
+
+    def length_table(self):
+        """32-bit words of the coded-store length table, one per chunk."""
+        words = []
+        for k, length in enumerate(self.chunk_length):
+            last = k == len(self.chunk_length) - 1
+            words.append((length & 0xFFFFF) | (int(last) << 31))
+        return words
+
+
+def bin_cap(cap_register, group_lines, bands):
+    """Bins allowed to a lossy group: (C * 8 * h * NB) >> 4."""
+    return (cap_register * 8 * group_lines * bands) >> 4
+
+
+def code_group(tree, sign, magnitude, resolution=True, lossless=True, cap=None, layers=1,
+               events=False):
+    """Code one group. sign and magnitude are [64 NB] in group address order."""
+    out = GroupCode()
+    magnitude = np.asarray(magnitude, dtype=np.int64)
+    sign = np.asarray(sign, dtype=np.int64)
+    out.top = top_bitplane(magnitude)
+    if out.top is None:
+        return out
+
+    classes = tree.classes
+    count = classes if resolution else 1
+    encoders = [mq.Encoder() for _ in range(count)]
+    states = [mq.new_contexts() for _ in range(count)]
+    if resolution:
+        areas = [4 * n for n in tree.class_count]
+    else:
+        areas = [4 * tree.size]
+    dmax, gmax = tree.max_maps(magnitude)
+    limit = None if lossless else cap
+    if events:
+        out.events += [('start', cw, 0, 0, 0) for cw in range(count)]
+
+    total = 0
+    stop = limit is not None and limit <= 0
+    decrements = []
+    for t in range(out.top, -1, -1):
+        for r in range(classes):
+            k = (out.top - t) * classes + r
+            cw = r if resolution else 0
+            encoder, contexts = encoders[cw], states[cw]
+            decrement = 0
+            coded = 0
+            if not stop:
+                context, value, delta, _ = chunk_bins(tree, magnitude, sign, dmax, gmax, r, t)
+                size = len(context)
+                if limit is not None and total + size >= limit:
+                    size = limit - total
+                    stop = True
+                    out.capped = True
+                context, value = context[:size].tolist(), value[:size].tolist()
+                delta = delta[:size]
+                for i in range(size):
+                    encoder.encode(contexts[context[i]], value[i])
+                    if events:
+                        out.events.append(('bin', cw, context[i], value[i], k))
+                    # stop before the codeword and its flush can pass the area
+                    if len(encoder.data) + FLUSH_BYTES > areas[cw]:
+                        coded = i + 1
+                        stop = True
+                        out.area_full = True
+                        out.capped = False
+                        break
+                else:
+                    coded = size
+                decrement = int(delta[:coded].sum())
+                total += coded
+            encoder.cut(k)
+            if events:
+                out.events.append(('cut', cw, 0, 0, k))
+            out.chunks.append((r, t, cw))
+            out.chunk_bins.append(coded)
+            decrements.append(decrement)
+            if stop:
+                break
+        if stop:
+            break
+    out.bins = total
+
+    for cw, encoder in enumerate(encoders):
+        encoder.flush()
+        if events:
+            out.events.append(('flush', cw, 0, 0, 0))
+        out.codewords.append(bytes(encoder.data))
+
+    # lengths, rates and distortions per cutoff
+    position = [0] * count
+    current = [0] * count
+    distortion = 0
+    widths = tree.class_width if resolution else [tree.quality_width * layers]
+    for k, (r, t, cw) in enumerate(out.chunks):
+        length = encoders[cw].cutoffs[position[cw]].length
+        position[cw] += 1
+        current[cw] = length
+        out.chunk_length.append(length)
+        out.lengths.append(list(current))
+        out.rate.append(sum(8 * n + (widths[c] if n else 0) for c, n in enumerate(current)))
+        distortion = min(distortion + decrements[k], DIST_MAX)
+        out.distortion.append(distortion)
+    return out

@@ -1,0 +1,59 @@
+import json
+
+import numpy as np
+
+from ith_model import cli, packet as pk
+
+
+def test_encode_decode(tmp_path, capsys):
+    cube_path = str(tmp_path / 'cube.npy')
+    packets = str(tmp_path / 'packets.hex')
+    cli.main(['generate', '--seed', '2', '--lines', '70', '--width', '16', '--bands', '6',
+              '--out', cube_path])
+    cli.main(['encode', '--cube', cube_path, '--out', packets, '--lossless', '--lxy', '2'])
+    decoded = str(tmp_path / 'decoded.npy')
+    cli.main(['decode', '--packets', packets, '--cube', cube_path, '--out', decoded])
+    assert np.array_equal(np.load(decoded), np.load(cube_path))
+    text = capsys.readouterr().out
+    assert 'MAD       0' in text
+    assert len(cli.read_packet_hex(packets)) == 2
+
+
+def test_testbench_files(tmp_path):
+    out = tmp_path / 'tb'
+    cli.main(['testbench', '--out', str(out), '--ports', '2', '--lines', '66', '--width', '16',
+              '--bands', '4', '--filter', '97', '--bpppb', '2', '--progression', 'quality',
+              '--layers', '2'])
+    beats = (out / 'sensor_1.hex').read_text().split('\n')
+    assert beats[0].startswith('3 ') and len(beats[0]) == 10
+    assert len([b for b in beats if b]) == 66 * 16 * 4 // 2
+    starts = [i for i, b in enumerate(beats) if b.startswith('3 ')]
+    assert starts == [0, 64 * 32]
+    data = np.load(out / 'cube_1.npy')
+    first = int(beats[0].split()[1], 16)
+    assert first & 0xFFFF == data[0, 0, 0] and first >> 16 == data[0, 0, 1]
+    packets = cli.read_packet_hex(str(out / 'packets_0.hex'))
+    headers = [pk.unpack_header(p) for p in packets]
+    assert [h.lines for h in headers] == [64, 2]
+    assert headers[0].flags == 0
+    assert headers[1].flags == pk.FLAG_PARTIAL | pk.FLAG_DROPOUT
+    cuts = json.load(open(str(out / 'packets_0.hex.cuts.json')))
+    assert len(cuts) == 2
+    regs = (out / 'regs_1.txt').read_text().split('\n')
+    assert regs[0].split()[0] == '0208'
+
+
+def test_bounds_match_the_specification(capsys):
+    cli.main(['bounds'])
+    text = capsys.readouterr().out
+    assert '2.82 (H5)' in text and '2.75 (H3)' in text and '21.3' in text
+    assert '3.70 (L3)' in text and 'below 2^22' in text and 'below 2^20' in text
+
+
+def test_error_command(capsys):
+    cli.main(['error'])
+    rows = capsys.readouterr().out.strip().split('\n')[1:]
+    assert len(rows) == 3
+    for row in rows:
+        rounding_max = float(row.split()[3])
+        assert rounding_max < 1.0

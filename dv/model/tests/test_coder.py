@@ -1,0 +1,131 @@
+import numpy as np
+import pytest
+
+from ith_model import coder, cube, transform as T
+from ith_model.group import bin_cap, code_group
+from ith_model.tree import group_tree
+
+
+def group_of(bands, ls, lxy, filter_name='53', seed=1, index=0, width=16):
+    data = cube.generate(seed, 16, width, bands)
+    words = T.groups(T.forward(data, ls, lxy, filter_name), lxy).reshape(-1, 64 * bands)
+    return T.sign_magnitude(words[index], filter_name)
+
+
+def decode(tree, code, resolution, chunk, **kwargs):
+    truncated = [cw[:n] for cw, n in zip(code.codewords, code.lengths[chunk])]
+    return coder.GroupDecoder(tree, code.top, truncated, resolution, chunk, **kwargs)
+
+
+def squared_error(magnitude, reconstruction):
+    return int(np.sum((magnitude.astype(object) - reconstruction.astype(object)) ** 2))
+
+
+@pytest.mark.parametrize('resolution', [True, False])
+@pytest.mark.parametrize('bands,ls,lxy', [(1, 0, 3), (5, 2, 2), (8, 3, 1), (13, 3, 3),
+                                          (31, 4, 0)])
+def test_lossless_group(bands, ls, lxy, resolution):
+    tree = group_tree(bands, ls, lxy)
+    negative, magnitude = group_of(bands, ls, lxy)
+    code = code_group(tree, negative, magnitude, resolution)
+    assert len(code.chunks) == (code.top + 1) * tree.classes
+    decoder = decode(tree, code, resolution, len(code.chunks) - 1)
+    assert np.array_equal(decoder.magnitudes(), magnitude)
+    assert np.array_equal(np.array(decoder.negative)[magnitude > 0], negative[magnitude > 0])
+    assert code.distortion[-1] == int(np.sum(magnitude.astype(object) ** 2))
+
+
+@pytest.mark.parametrize('resolution', [True, False])
+def test_every_cutoff_decodes_with_its_distortion(resolution):
+    """Truncated at any cutoff, the decoder reaches the encoder's D_k exactly."""
+    bands, ls, lxy = 6, 2, 2
+    tree = group_tree(bands, ls, lxy)
+    negative, magnitude = group_of(bands, ls, lxy, '97', seed=3)
+    code = code_group(tree, negative, magnitude, resolution)
+    energy = int(np.sum(magnitude.astype(object) ** 2))
+    for k in range(len(code.chunks)):
+        decoder = decode(tree, code, resolution, k)
+        assert squared_error(magnitude, decoder.magnitudes()) == energy - code.distortion[k], k
+
+
+def test_rates():
+    bands, ls, lxy = 6, 2, 2
+    tree = group_tree(bands, ls, lxy)
+    negative, magnitude = group_of(bands, ls, lxy, '97', seed=4)
+    code = code_group(tree, negative, magnitude, True)
+    for k, lengths in enumerate(code.lengths):
+        expected = sum(8 * n + tree.class_width[c] for c, n in enumerate(lengths) if n)
+        assert code.rate[k] == expected
+    quality = code_group(tree, negative, magnitude, False, layers=3)
+    for k, lengths in enumerate(quality.lengths):
+        assert quality.rate[k] == 8 * lengths[0] + (3 * tree.quality_width if lengths[0] else 0)
+    assert all(b >= a for a, b in zip(quality.rate, quality.rate[1:]))
+
+
+@pytest.mark.parametrize('cap_register', [0x001, 0x010, 0x028, 0x0F0])
+def test_bin_cap(cap_register):
+    bands, ls, lxy = 6, 2, 3
+    tree = group_tree(bands, ls, lxy)
+    negative, magnitude = group_of(bands, ls, lxy, '97', seed=5)
+    cap = bin_cap(cap_register, 8, bands)
+    code = code_group(tree, negative, magnitude, True, lossless=False, cap=cap)
+    full = code_group(tree, negative, magnitude, True)
+    if full.bins > cap:
+        assert code.bins == cap and code.capped
+    last = len(code.chunks) - 1
+    decoder = decode(tree, code, True, last, bin_limit=cap)
+    assert decoder.bins == code.bins
+    energy = int(np.sum(magnitude.astype(object) ** 2))
+    assert squared_error(magnitude, decoder.magnitudes()) == energy - code.distortion[-1]
+
+
+def test_cap_scales_with_group_lines():
+    assert bin_cap(0x010, 8, 10) == 640
+    assert bin_cap(0x018, 3, 10) == (0x18 * 8 * 3 * 10) >> 4
+
+
+def test_full_scale_top_bitplane():
+    """Magnitudes of 26 bits, the lane maximum, code and decode exactly."""
+    bands, ls, lxy = 4, 2, 3
+    tree = group_tree(bands, ls, lxy)
+    rng = np.random.default_rng(6)
+    magnitude = rng.integers(0, 1 << 25, tree.size)
+    magnitude[::7] = (1 << 26) - 1
+    negative = rng.integers(0, 2, tree.size)
+    code = code_group(tree, negative, magnitude, False)
+    assert code.top == 25
+    decoder = decode(tree, code, False, len(code.chunks) - 1)
+    assert np.array_equal(decoder.magnitudes(), magnitude)
+
+
+def test_all_zero_group():
+    tree = group_tree(3, 1, 2)
+    code = code_group(tree, np.zeros(tree.size), np.zeros(tree.size), True)
+    assert code.empty and code.table_top == 31 and not code.chunks
+
+
+def test_events_and_contexts():
+    bands, ls, lxy = 5, 2, 3
+    tree = group_tree(bands, ls, lxy)
+    negative, magnitude = group_of(bands, ls, lxy)
+    code = code_group(tree, negative, magnitude, True, events=True)
+    kinds = [e[0] for e in code.events]
+    assert kinds[:tree.classes] == ['start'] * tree.classes
+    assert kinds[-tree.classes:] == ['flush'] * tree.classes
+    bins = [e for e in code.events if e[0] == 'bin']
+    cuts = [e for e in code.events if e[0] == 'cut']
+    assert len(bins) == code.bins and len(cuts) == len(code.chunks)
+    assert all(0 <= e[2] < 19 for e in bins)
+    assert [e[4] for e in cuts] == list(range(len(cuts)))
+    # a class codeword only ever carries its own class
+    for _, cw, _, _, k in bins:
+        assert cw == k % tree.classes
+
+
+def test_length_table_words():
+    tree = group_tree(3, 1, 1)
+    negative, magnitude = group_of(3, 1, 1)
+    code = code_group(tree, negative, magnitude, True)
+    words = code.length_table()
+    assert words[-1] >> 31 == 1 and all(w >> 31 == 0 for w in words[:-1])
+    assert [w & 0xFFFFF for w in words] == code.chunk_length

@@ -1,0 +1,168 @@
+# Reference model
+
+The model is a transaction-level Python version of the compressor, written from
+the algorithm and interface specifications alone. It takes a cube of 16-bit
+samples, cuts it into 64-line segments and produces the same packets the block
+writes to its ring, byte for byte. It also decodes packets, so every test can
+close the loop from samples to samples. It needs Python 3.11 with NumPy, and
+pytest for its own tests.
+
+| module | contents |
+| --- | --- |
+| `cube.py` | seeded test cubes: endmember mixtures with smooth spectra, noise, stuck columns, saturated pixels |
+| `transform.py` | level shift, 5/3 and 9/7 lifting (fixed point and float64), row fold, Mallat order, group layout, segment buffer and coefficient store images |
+| `tree.py` | band sizes, resolution classes, parents and children, dmax and gmax maps, lane node records |
+| `coder.py` | bins of a chunk (context, bin, distortion decrement) and the group decoder |
+| `mq.py` | arithmetic encoder with exact interval tops and terminated lengths, and the decoder |
+| `group.py` | one group coded: codewords, length table, rates R_k, distortions D_k, bin events |
+| `rda.py` | hull, slope histogram, threshold, fill, quality layers |
+| `packet.py` | header, group table, portion order, stub |
+| `segment.py` | a segment encoded to its packet, and a packet (or a prefix of it) decoded |
+| `criteria.py` | MAD, MAE, RRMSE, F-lambda and Q(x,y) |
+| `analysis.py` | word growth of the filter cascades, fixed-point 9/7 error |
+
+## Running
+
+The tests run from this folder with `python3 -m pytest -q tests` (or `make
+test-model` at the top) in under two minutes on one core. Everything else goes through
+the command line, also run from this folder.
+
+| command | what it does |
+| --- | --- |
+| `python3 -m ith_model generate --out cube.npy --seed 1 --lines 64 --width 32 --bands 16` | writes a test cube `[lines, W, NB]` as uint16 |
+| `python3 -m ith_model encode --cube cube.npy --out packets.hex [config]` | one packet per 64-line segment, plus `packets.hex.cuts.json` |
+| `python3 -m ith_model decode --packets packets.hex --out decoded.npy --cube cube.npy` | decodes and prints the five criteria against the original |
+| `python3 -m ith_model testbench --out DIR --ports 4 --lines 130 [config]` | sensor stimulus and expected packets for the top-level testbench |
+| `python3 -m ith_model bounds` | word growth of the cascaded analysis filters |
+| `python3 -m ith_model error` | fixed-point 9/7 against float64 on generated cubes |
+
+The configuration options are `--width --bands --ls --lxy --filter 53|97
+--lossless --progression resolution|quality --layers --budget BYTES` (or
+`--bpppb RATE` for a 64-line segment) `--bin-cap 0x080 --roi c0,c1,r0,r1
+--sat-level --stuck-band --context`. Ls defaults to the largest legal value,
+Lxy to 3 and the bin cap to 16 bins per coefficient. `--float-model` on encode
+and decode runs the float64 model described below.
+
+From Python, `segment.encode_segment(samples, Config(...))` returns the packet
+together with every group's codewords, cutoffs and hull, and
+`segment.decode_packet(packet, cuts)` returns the header, the decoded Mallat
+image and the samples. Unit benches can take their expected values from
+`transform.segment_buffer_image`, `transform.coefficient_store_image`,
+`GroupTree.node_records` and `group.code_group(..., events=True)`, whose event
+list holds `('start', cw)`, `('bin', cw, context, bin, chunk)`, `('cut', cw,
+chunk)` and `('flush', cw)` in coding order, as the lane hands them to the mqc.
+
+## Decoding needs the cut of every group
+
+The group table gives each group its top bitplane and portion lengths but not
+the chunk at which rda cut it. A terminated length does not tell the decoder
+where to stop either, because one length can serve several cutoffs and the
+bytes past the end read as ones. So the decoder takes each group's cut chunks
+(one per layer) and, for a group stopped by a full coded area, the bin count of
+its last chunk, from the encoder. `encode` writes them to `*.cuts.json` next to
+the packets. A bin cap stop is found by counting bins, as specified. Until the
+packet carries the cut, the decoder is not a stand-alone ground decoder.
+
+Prefixes decode without extra arguments. A group decodes the classes before its
+first incomplete portion in resolution order, and the layers before its first
+incomplete layer in quality order, so a resolution-order prefix gives a reduced
+resolution and an ROI-tier prefix gives the ROI groups in full.
+
+## Testbench files
+
+`testbench` writes, for every port `p`, a cube from seed `seed + p` and these
+files. Values are hexadecimal without a prefix and tokens are separated by white
+space, so the testbench can read them with `$fscanf` and `%h`.
+
+| file | contents |
+| --- | --- |
+| `sensor_p.hex` | one beat per line: `tuser tdata`, one digit and eight digits; bit 0 of tuser starts a line and bit 1 a segment, the earlier sample is in tdata[15:0], BIP order |
+| `packets_p.hex` | for every packet in order: its length in bytes (eight digits) on one line, then its bytes, 32 per line; ring padding is not included |
+| `regs_p.txt` | register writes `offset value` that configure context `p` and enable it last; work region and ring registers are left to the testbench |
+| `packets_p.hex.cuts.json`, `cube_p.npy` | decoder side information and the original samples |
+
+For example `3 80218034` is the first beat of a segment carrying samples 0x8034
+and 0x8021. The packet files use the same format as `encode`. The stream ends
+inside its last segment when the line count is not a multiple of 64, so that
+segment is expected to be closed by the line timeout, with the partial and
+dropout flags.
+
+## Float64 model
+
+Target 4 compares the fixed-point path with a float64 model at the same rate.
+The float64 model runs the 9/7 transform in float64 with the real lifting
+constants (ALPHA = -1.586134342 and so on, scaling sqrt(2)/K and K/sqrt(2)),
+rounds every coefficient to the nearest transport word, and then runs exactly
+the same rounding to magnitudes, coder and allocation. It decodes with the real
+constants, while the fixed-point path decodes with the float64 inverse of the
+12-bit constants.
+
+## Measured results
+
+Word growth from `bounds`, L1 norms of the equivalent analysis filters at 5
+spectral and 3 spatial levels:
+
+| filter | spectral, worst band | spatial, per direction | worst 2D subband | worst 3D gain | magnitude |
+| --- | --- | --- | --- | --- | --- |
+| 5/3 | 2.82 (H5) | 2.75 (H3) | 7.56 (HH3) | 21.3 | below 2^20 |
+| 9/7 | 7.35 (L5) | 3.70 (L3) | 13.66 (LL3) | 100.4 (100.5 with the real constants) | below 2^22 |
+
+Fixed-point 9/7 error from `error`, per coefficient in sample units, on three
+64 by 64 by 64 cubes at Ls = 5 and Lxy = 3 (largest coefficient about 10^6):
+
+| reference | max | RMS |
+| --- | --- | --- |
+| float64, real constants | 1746 to 2173 | 35 to 39 |
+| float64, the 12-bit constants (rounding only) | 0.36 to 0.39 | 0.047 |
+
+Note that the rounding error is far below one coder step, but the quantized
+constants are not. Their high band passes DC with a gain of -2.9e-4 instead of
+0, so the mean of a smooth scene leaks into the detail bands.
+
+Rate fill (target 3), 9/7, Lxy = 3, bin cap 8.0, one 64-line segment:
+
+| W x NB, order | 2.0 bpppb | 1.0 bpppb |
+| --- | --- | --- |
+| 32 x 16, resolution | 99.63% | 99.98% |
+| 32 x 16, quality | 99.51% | 99.34% |
+| 64 x 1, resolution | 99.80% | 99.80% |
+| 64 x 3, resolution | 99.97% | 99.87% |
+| 64 x 3, quality | 99.90% | 99.93% |
+
+Accuracy (target 4), 64 x 32 x 64 cubes, Ls = 4, Lxy = 3, 1.0 bpppb, resolution
+order, fixed point against the float64 model:
+
+| cube seed | RRMSE | MAD |
+| --- | --- | --- |
+| 7 | +3.4% (missed) | -13.9% (missed) |
+| 8 | +1.9% | -9.3% (missed) |
+| 9 | +1.2% | +5.8% (missed) |
+
+Against a float64 model with the 12-bit constants the RRMSE differs by 0.1% at
+most, and MAD by 0 to 7.9%, because MAD is the error of a single sample.
+
+## Choices where the specification is open
+
+* The carry path of byteout clears C[27] before taking the next byte, on both
+  branches, so B stays a byte.
+* A codeword passes its coded-store area when its emitted bytes plus the three
+  flush bytes would exceed the area. Coding stops right after that bin, the
+  chunk closes as the last cutoff, and the header gets the error flag.
+* A bin cap of 0 gives a single empty cutoff at chunk 0.
+* A hull step with no rate increase gets slope bin 511.
+* The layer budgets are `A >> 3`, `A >> 2` and `A >> 1`. Layers apply to quality
+  order only.
+* Lines past H in the segment buffer image are left zero.
+* RRMSE leaves out samples whose original is 0. F-lambda and Q count 1 for an
+  exact copy where their denominator is 0, and 0 otherwise.
+
+## Known issues
+
+These tests are kept as strict expected failures:
+
+* `test_mq.py::test_cutoffs_around_stuffed_bytes_minimal`: when a carry enters
+  the bit stuffed after 0xFF, the first-differing-bit rule gives a length one
+  byte longer than the shortest prefix that decodes. The length is still safe.
+* `test_targets.py::test_rrmse_against_float_model[7]` and
+  `test_mad_against_float_model[7, 8, 9]`: target 4 is missed against the
+  real-constant float64 model, for the reason given under measured results.
