@@ -328,6 +328,7 @@ package ith_pkg;
     logic [LsW-1:0]       ls;
     logic [LxyW-1:0]      lxy;
     prog_e                prog;
+    logic [LayerW-1:0]    layers_m1;
     logic [LaneW-1:0]     lane;
   } lane_job_t;
 

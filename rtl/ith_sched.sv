@@ -687,6 +687,7 @@ module ith_sched
         prep_job_q.ls <= geom_i[lane_rr_q].ls;
         prep_job_q.lxy <= geom_i[lane_rr_q].lxy;
         prep_job_q.prog <= geom_i[lane_rr_q].prog;
+        prep_job_q.layers_m1 <= rec.cfg.layers_m1;
         prep_job_q.lane <= lane_free;
         prep_ready_q <= 1'b0;
         group_next_q[lane_rr_q] <= group_next_q[lane_rr_q] + 1'b1;
