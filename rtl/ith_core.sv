@@ -1,0 +1,625 @@
+// Core of Ithaca-HSIC, shared by the payload and archive variants. It wires the
+// twelve units: ingest feeds the spectral and spatial transforms, vdwt fills the
+// coefficient store, sched hands groups to treeprep and the eight coder lanes,
+// rda picks each group's cutoffs and pack writes the packets to the rings.
+
+module ith_core
+  import ith_pkg::*;
+#(
+    parameter int unsigned NumCtx = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic [NumCtx-1:0]            s_sensor_tvalid_i,
+    output logic [NumCtx-1:0]            s_sensor_tready_o,
+    input  logic [NumCtx-1:0][WordW-1:0] s_sensor_tdata_i,
+    input  logic [NumCtx-1:0][      1:0] s_sensor_tuser_i,
+
+    output logic [  AxiIdW-1:0] m_axi_awid_o,
+    output logic [AxiAddrW-1:0] m_axi_awaddr_o,
+    output logic [ AxiLenW-1:0] m_axi_awlen_o,
+    output logic [         2:0] m_axi_awsize_o,
+    output logic [         1:0] m_axi_awburst_o,
+    output logic [         3:0] m_axi_awcache_o,
+    output logic [         2:0] m_axi_awprot_o,
+    output logic                m_axi_awvalid_o,
+    input  logic                m_axi_awready_i,
+    output logic [AxiDataW-1:0] m_axi_wdata_o,
+    output logic [AxiStrbW-1:0] m_axi_wstrb_o,
+    output logic                m_axi_wlast_o,
+    output logic                m_axi_wvalid_o,
+    input  logic                m_axi_wready_i,
+    input  logic [  AxiIdW-1:0] m_axi_bid_i,
+    input  logic [         1:0] m_axi_bresp_i,
+    input  logic                m_axi_bvalid_i,
+    output logic                m_axi_bready_o,
+    output logic [  AxiIdW-1:0] m_axi_arid_o,
+    output logic [AxiAddrW-1:0] m_axi_araddr_o,
+    output logic [ AxiLenW-1:0] m_axi_arlen_o,
+    output logic [         2:0] m_axi_arsize_o,
+    output logic [         1:0] m_axi_arburst_o,
+    output logic [         3:0] m_axi_arcache_o,
+    output logic [         2:0] m_axi_arprot_o,
+    output logic                m_axi_arvalid_o,
+    input  logic                m_axi_arready_i,
+    input  logic [  AxiIdW-1:0] m_axi_rid_i,
+    input  logic [AxiDataW-1:0] m_axi_rdata_i,
+    input  logic [         1:0] m_axi_rresp_i,
+    input  logic                m_axi_rlast_i,
+    input  logic                m_axi_rvalid_i,
+    output logic                m_axi_rready_o,
+
+    input  logic [  LiteAddrW-1:0] s_axil_awaddr_i,
+    input  logic [            2:0] s_axil_awprot_i,
+    input  logic                   s_axil_awvalid_i,
+    output logic                   s_axil_awready_o,
+    input  logic [  LiteDataW-1:0] s_axil_wdata_i,
+    input  logic [LiteDataW/8-1:0] s_axil_wstrb_i,
+    input  logic                   s_axil_wvalid_i,
+    output logic                   s_axil_wready_o,
+    output logic [            1:0] s_axil_bresp_o,
+    output logic                   s_axil_bvalid_o,
+    input  logic                   s_axil_bready_i,
+    input  logic [  LiteAddrW-1:0] s_axil_araddr_i,
+    input  logic [            2:0] s_axil_arprot_i,
+    input  logic                   s_axil_arvalid_i,
+    output logic                   s_axil_arready_o,
+    output logic [  LiteDataW-1:0] s_axil_rdata_o,
+    output logic [            1:0] s_axil_rresp_o,
+    output logic                   s_axil_rvalid_o,
+    input  logic                   s_axil_rready_i,
+
+    output logic irq_o
+);
+
+  `include "ith_assert.svh"
+
+  localparam int unsigned ErrIngest = 0;
+  localparam int unsigned ErrMem = 1;
+  localparam int unsigned ErrRda = 2;
+  localparam int unsigned ErrPack = 3;
+  localparam int unsigned ErrSched = 4;
+  localparam int unsigned NumErrSrc = 5;
+
+  // ---------------------------------------------------------------------------
+  // Configuration and context control
+  // ---------------------------------------------------------------------------
+
+  logic        [   NumCtx-1:0]             ctx_enable;
+  logic        [   NumCtx-1:0]             ctx_cfg_ok;
+  geom_t       [   NumCtx-1:0]             geom;
+  logic        [   NumCtx-1:0][       7:0] weight;
+  region_t     [   NumCtx-1:0]             region;
+  layout_t     [   NumCtx-1:0]             layout;
+  segcfg_t     [   NumCtx-1:0]             segcfg;
+  logic                                    share_lending;
+  logic        [         31:0]             line_timeout;
+  logic        [   NumCtx-1:0]             ctx_reset_req;
+  logic        [   NumCtx-1:0]             ctx_resume;
+  ctx_state_e  [   NumCtx-1:0]             ctx_state;
+  logic        [   NumCtx-1:0][EpochW-1:0] ctx_epoch;
+  logic        [   NumCtx-1:0]             ctx_drain_done;
+  logic        [   NumCtx-1:0]             ctx_seg_pending;
+  logic        [   NumCtx-1:0]             ctx_halt_req;
+  logic        [   NumCtx-1:0]             ctx_mem_idle;
+
+  logic        [   NumCtx-1:0][      31:0] ring_write;
+  logic        [   NumCtx-1:0][      31:0] ring_read;
+  logic        [   NumCtx-1:0]             ring_wait;
+
+  ingest_evt_t [   NumCtx-1:0]             ingest_evt;
+
+  logic        [NumErrSrc-1:0]             err_valid;
+  logic        [NumErrSrc-1:0]             err_ready;
+  err_evt_t    [NumErrSrc-1:0]             err;
+
+  // ---------------------------------------------------------------------------
+  // Unit-to-unit channels
+  // ---------------------------------------------------------------------------
+
+  logic        [   NumCtx-1:0]             slot_avail;
+  logic        [   NumCtx-1:0][ SlotW-1:0] slot_id;
+  logic seg_open_valid, seg_open_ready;
+  seg_open_t seg_open;
+  logic seg_close_valid, seg_close_ready;
+  seg_close_t seg_close;
+  logic seg_flushed_valid, seg_flushed_ready;
+  seg_flushed_t seg_flushed;
+
+  logic smp_valid, smp_ready;
+  smp_beat_t smp;
+  logic coef_valid, coef_ready;
+  coef_beat_t coef;
+
+  logic vdwt_job_valid, vdwt_job_ready;
+  vdwt_job_t vdwt_job;
+  logic vdwt_done_valid, vdwt_done_ready;
+  vdwt_done_t vdwt_done;
+
+  logic prep_job_valid, prep_job_ready;
+  lane_job_t             prep_job;
+
+  logic      [      1:0] node_valid;
+  node_t     [      1:0] node;
+  logic      [LaneW-1:0] node_lane;
+  logic bank_ready_valid, bank_ready_ready;
+  bank_ready_t                bank_ready;
+  logic        [NumLanes-1:0] bank_free;
+
+  logic [NumLanes-1:0] mq_op_valid, mq_op_ready;
+  mq_op_t [NumLanes-1:0] mq_op;
+  logic [NumLanes-1:0] mq_byte_valid, mq_byte_ready;
+  mq_byte_t [NumLanes-1:0] mq_byte;
+  logic [NumLanes-1:0] mq_len_valid, mq_len_ready;
+  mq_len_t [NumLanes-1:0] mq_len;
+  logic    [NumLanes-1:0] mq_flush_done;
+
+  logic cut_valid, cut_ready;
+  cutoff_t cut;
+  logic lane_done_valid, lane_done_ready;
+  lane_done_t lane_done;
+
+  logic rda_job_valid, rda_job_ready;
+  rda_job_t rda_job;
+  logic rda_done_valid, rda_done_ready;
+  seg_flushed_t rda_done;
+  logic alloc_valid, alloc_ready;
+  alloc_t alloc;
+
+  logic pack_job_valid, pack_job_ready;
+  pack_job_t pack_job;
+  logic pack_done_valid, pack_done_ready;
+  pack_done_t pack_done;
+
+  // memory clients
+  logic [NumRdClients-1:0] rd_req_valid, rd_req_ready, rd_data_valid;
+  mem_req_t   [NumRdClients-1:0] rd_req;
+  mem_rdata_t                    rd_data;
+  logic [NumWrClients-1:0] wr_req_valid, wr_req_ready;
+  mem_req_t [NumWrClients-1:0] wr_req;
+  logic [NumWrClients-1:0] wr_data_valid, wr_data_ready;
+  mem_wdata_t [NumWrClients-1:0] wr_data;
+  logic [NumWrClients-1:0] wr_done, wr_err;
+
+  // BIL staging is reserved in this variant
+  assign rd_req_valid[RC_STAGE] = 1'b0;
+  assign rd_req[RC_STAGE] = '0;
+  assign wr_req_valid[WC_STAGE] = 1'b0;
+  assign wr_req[WC_STAGE] = '0;
+  assign wr_data_valid[WC_STAGE] = 1'b0;
+  assign wr_data[WC_STAGE] = '0;
+
+  // A memory error halts its context through the same drain as a reset.
+  always_comb begin
+    ctx_halt_req = '0;
+    if (err_valid[ErrMem] && err_ready[ErrMem] &&
+        (err[ErrMem].code inside {ERR_FIREWALL, ERR_AXI_RESPONSE})) begin
+      ctx_halt_req[err[ErrMem].ctx] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Units
+  // ---------------------------------------------------------------------------
+
+  ith_csr #(
+      .NumCtx   (NumCtx),
+      .NumErrSrc(NumErrSrc),
+      .ReadyHold(0)
+  ) u_csr (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .s_axil_awaddr_i  (s_axil_awaddr_i),
+      .s_axil_awprot_i  (s_axil_awprot_i),
+      .s_axil_awvalid_i (s_axil_awvalid_i),
+      .s_axil_awready_o (s_axil_awready_o),
+      .s_axil_wdata_i   (s_axil_wdata_i),
+      .s_axil_wstrb_i   (s_axil_wstrb_i),
+      .s_axil_wvalid_i  (s_axil_wvalid_i),
+      .s_axil_wready_o  (s_axil_wready_o),
+      .s_axil_bresp_o   (s_axil_bresp_o),
+      .s_axil_bvalid_o  (s_axil_bvalid_o),
+      .s_axil_bready_i  (s_axil_bready_i),
+      .s_axil_araddr_i  (s_axil_araddr_i),
+      .s_axil_arprot_i  (s_axil_arprot_i),
+      .s_axil_arvalid_i (s_axil_arvalid_i),
+      .s_axil_arready_o (s_axil_arready_o),
+      .s_axil_rdata_o   (s_axil_rdata_o),
+      .s_axil_rresp_o   (s_axil_rresp_o),
+      .s_axil_rvalid_o  (s_axil_rvalid_o),
+      .s_axil_rready_i  (s_axil_rready_i),
+      .ctx_enable_o     (ctx_enable),
+      .ctx_cfg_ok_o     (ctx_cfg_ok),
+      .geom_o           (geom),
+      .weight_o         (weight),
+      .region_o         (region),
+      .layout_o         (layout),
+      .segcfg_o         (segcfg),
+      .share_lending_o  (share_lending),
+      .line_timeout_o   (line_timeout),
+      .ctx_reset_req_o  (ctx_reset_req),
+      .ctx_resume_o     (ctx_resume),
+      .ctx_state_i      (ctx_state),
+      .ctx_epoch_i      (ctx_epoch),
+      .ctx_drain_done_i (ctx_drain_done),
+      .ctx_seg_pending_i(ctx_seg_pending),
+      .ring_write_i     (ring_write),
+      .ring_wait_i      (ring_wait),
+      .ring_read_o      (ring_read),
+      .ingest_evt_i     (ingest_evt),
+      .packet_valid_i   (pack_done_valid && pack_done_ready),
+      .packet_i         (pack_done),
+      .err_valid_i      (err_valid),
+      .err_ready_o      (err_ready),
+      .err_i            (err),
+      .irq_o            (irq_o)
+  );
+
+  ith_sched #(
+      .NumCtx(NumCtx)
+  ) u_sched (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ctx_enable_i       (ctx_enable),
+      .ctx_cfg_ok_i       (ctx_cfg_ok),
+      .geom_i             (geom),
+      .weight_i           (weight),
+      .share_lending_i    (share_lending),
+      .ctx_reset_req_i    (ctx_reset_req),
+      .ctx_resume_i       (ctx_resume),
+      .ctx_halt_req_i     (ctx_halt_req),
+      .ctx_mem_idle_i     (ctx_mem_idle),
+      .ctx_state_o        (ctx_state),
+      .ctx_epoch_o        (ctx_epoch),
+      .ctx_drain_done_o   (ctx_drain_done),
+      .ctx_seg_pending_o  (ctx_seg_pending),
+      .slot_avail_o       (slot_avail),
+      .slot_id_o          (slot_id),
+      .seg_open_valid_i   (seg_open_valid),
+      .seg_open_ready_o   (seg_open_ready),
+      .seg_open_i         (seg_open),
+      .seg_close_valid_i  (seg_close_valid),
+      .seg_close_ready_o  (seg_close_ready),
+      .seg_close_i        (seg_close),
+      .seg_flushed_valid_i(seg_flushed_valid),
+      .seg_flushed_ready_o(seg_flushed_ready),
+      .seg_flushed_i      (seg_flushed),
+      .vdwt_job_valid_o   (vdwt_job_valid),
+      .vdwt_job_ready_i   (vdwt_job_ready),
+      .vdwt_job_o         (vdwt_job),
+      .vdwt_done_valid_i  (vdwt_done_valid),
+      .vdwt_done_ready_o  (vdwt_done_ready),
+      .vdwt_done_i        (vdwt_done),
+      .prep_job_valid_o   (prep_job_valid),
+      .prep_job_ready_i   (prep_job_ready),
+      .prep_job_o         (prep_job),
+      .bank_free_i        (bank_free),
+      .lane_done_valid_i  (lane_done_valid),
+      .lane_done_ready_o  (lane_done_ready),
+      .lane_done_i        (lane_done),
+      .rda_job_valid_o    (rda_job_valid),
+      .rda_job_ready_i    (rda_job_ready),
+      .rda_job_o          (rda_job),
+      .rda_done_valid_i   (rda_done_valid),
+      .rda_done_ready_o   (rda_done_ready),
+      .rda_done_i         (rda_done),
+      .pack_job_valid_o   (pack_job_valid),
+      .pack_job_ready_i   (pack_job_ready),
+      .pack_job_o         (pack_job),
+      .pack_done_valid_i  (pack_done_valid),
+      .pack_done_ready_o  (pack_done_ready),
+      .pack_done_i        (pack_done),
+      .err_valid_o        (err_valid[ErrSched]),
+      .err_ready_i        (err_ready[ErrSched]),
+      .err_o              (err[ErrSched])
+  );
+
+  ith_ingest #(
+      .NumCtx(NumCtx)
+  ) u_ingest (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .s_tvalid_i       (s_sensor_tvalid_i),
+      .s_tready_o       (s_sensor_tready_o),
+      .s_tdata_i        (s_sensor_tdata_i),
+      .s_tuser_i        (s_sensor_tuser_i),
+      .ctx_state_i      (ctx_state),
+      .geom_i           (geom),
+      .segcfg_i         (segcfg),
+      .line_timeout_i   (line_timeout),
+      .slot_avail_i     (slot_avail),
+      .slot_id_i        (slot_id),
+      .seg_open_valid_o (seg_open_valid),
+      .seg_open_ready_i (seg_open_ready),
+      .seg_open_o       (seg_open),
+      .seg_close_valid_o(seg_close_valid),
+      .seg_close_ready_i(seg_close_ready),
+      .seg_close_o      (seg_close),
+      .out_valid_o      (smp_valid),
+      .out_ready_i      (smp_ready),
+      .out_o            (smp),
+      .evt_o            (ingest_evt),
+      .err_valid_o      (err_valid[ErrIngest]),
+      .err_ready_i      (err_ready[ErrIngest]),
+      .err_o            (err[ErrIngest])
+  );
+
+  ith_specdwt #(
+      .NumCtx(NumCtx)
+  ) u_specdwt (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .geom_i     (geom),
+      .in_valid_i (smp_valid),
+      .in_ready_o (smp_ready),
+      .in_i       (smp),
+      .out_valid_o(coef_valid),
+      .out_ready_i(coef_ready),
+      .out_o      (coef)
+  );
+
+  //STRIP_CHANNELS
+
+  ith_hdwt #(
+      .NumCtx(NumCtx)
+  ) u_hdwt (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .geom_i             (geom),
+      .in_valid_i         (coef_valid),
+      .in_ready_o         (coef_ready),
+      .in_i               (coef),
+      .seg_flushed_valid_o(seg_flushed_valid),
+      .seg_flushed_ready_i(seg_flushed_ready),
+      .seg_flushed_o      (seg_flushed),
+      .wr_req_valid_o     (wr_req_valid[WC_HDWT]),
+      .wr_req_ready_i     (wr_req_ready[WC_HDWT]),
+      .wr_req_o           (wr_req[WC_HDWT]),
+      .wr_data_valid_o    (wr_data_valid[WC_HDWT]),
+      .wr_data_ready_i    (wr_data_ready[WC_HDWT]),
+      .wr_data_o          (wr_data[WC_HDWT]),
+      .wr_done_i          (wr_done[WC_HDWT]),
+      .wr_err_i           (wr_err[WC_HDWT])
+      //HDWT_STRIP_PORTS
+  );
+
+  ith_vdwt #(
+      .NumCtx(NumCtx)
+  ) u_vdwt (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .job_valid_i    (vdwt_job_valid),
+      .job_ready_o    (vdwt_job_ready),
+      .job_i          (vdwt_job),
+      .done_valid_o   (vdwt_done_valid),
+      .done_ready_i   (vdwt_done_ready),
+      .done_o         (vdwt_done),
+      .rd_req_valid_o (rd_req_valid[RC_VDWT]),
+      .rd_req_ready_i (rd_req_ready[RC_VDWT]),
+      .rd_req_o       (rd_req[RC_VDWT]),
+      .rd_data_valid_i(rd_data_valid[RC_VDWT]),
+      .rd_data_i      (rd_data),
+      .wr_req_valid_o (wr_req_valid[WC_VDWT]),
+      .wr_req_ready_i (wr_req_ready[WC_VDWT]),
+      .wr_req_o       (wr_req[WC_VDWT]),
+      .wr_data_valid_o(wr_data_valid[WC_VDWT]),
+      .wr_data_ready_i(wr_data_ready[WC_VDWT]),
+      .wr_data_o      (wr_data[WC_VDWT]),
+      .wr_done_i      (wr_done[WC_VDWT]),
+      .wr_err_i       (wr_err[WC_VDWT])
+      //VDWT_STRIP_PORTS
+  );
+
+  ith_treeprep #(
+      .NumCtx(NumCtx)
+  ) u_treeprep (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .job_valid_i       (prep_job_valid),
+      .job_ready_o       (prep_job_ready),
+      .job_i             (prep_job),
+      .rd_req_valid_o    (rd_req_valid[RC_TREEPREP]),
+      .rd_req_ready_i    (rd_req_ready[RC_TREEPREP]),
+      .rd_req_o          (rd_req[RC_TREEPREP]),
+      .rd_data_valid_i   (rd_data_valid[RC_TREEPREP]),
+      .rd_data_i         (rd_data),
+      .node_valid_o      (node_valid),
+      .node_o            (node),
+      .node_lane_o       (node_lane),
+      .bank_ready_valid_o(bank_ready_valid),
+      .bank_ready_ready_i(bank_ready_ready),
+      .bank_ready_o      (bank_ready),
+      .bank_free_i       (bank_free)
+  );
+
+  ith_bpc #(
+      .NumCtx(NumCtx)
+  ) u_bpc (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .node_valid_i      (node_valid),
+      .node_i            (node),
+      .node_lane_i       (node_lane),
+      .bank_ready_valid_i(bank_ready_valid),
+      .bank_ready_ready_o(bank_ready_ready),
+      .bank_ready_i      (bank_ready),
+      .bank_free_o       (bank_free),
+      .mq_op_valid_o     (mq_op_valid),
+      .mq_op_ready_i     (mq_op_ready),
+      .mq_op_o           (mq_op),
+      .mq_byte_valid_i   (mq_byte_valid),
+      .mq_byte_ready_o   (mq_byte_ready),
+      .mq_byte_i         (mq_byte),
+      .mq_len_valid_i    (mq_len_valid),
+      .mq_len_ready_o    (mq_len_ready),
+      .mq_len_i          (mq_len),
+      .mq_flush_done_i   (mq_flush_done),
+      .wr_req_valid_o    (wr_req_valid[WC_LANES]),
+      .wr_req_ready_i    (wr_req_ready[WC_LANES]),
+      .wr_req_o          (wr_req[WC_LANES]),
+      .wr_data_valid_o   (wr_data_valid[WC_LANES]),
+      .wr_data_ready_i   (wr_data_ready[WC_LANES]),
+      .wr_data_o         (wr_data[WC_LANES]),
+      .wr_done_i         (wr_done[WC_LANES]),
+      .wr_err_i          (wr_err[WC_LANES]),
+      .cut_valid_o       (cut_valid),
+      .cut_ready_i       (cut_ready),
+      .cut_o             (cut),
+      .done_valid_o      (lane_done_valid),
+      .done_ready_i      (lane_done_ready),
+      .done_o            (lane_done)
+  );
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_mqc
+    ith_mqc #(
+        .NumCw(MaxClasses)
+    ) u_mqc (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .op_valid_i  (mq_op_valid[lane]),
+        .op_ready_o  (mq_op_ready[lane]),
+        .op_i        (mq_op[lane]),
+        .byte_valid_o(mq_byte_valid[lane]),
+        .byte_ready_i(mq_byte_ready[lane]),
+        .byte_o      (mq_byte[lane]),
+        .len_valid_o (mq_len_valid[lane]),
+        .len_ready_i (mq_len_ready[lane]),
+        .len_o       (mq_len[lane]),
+        .flush_done_o(mq_flush_done[lane])
+    );
+  end
+
+  ith_rda #(
+      .NumCtx(NumCtx)
+  ) u_rda (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cut_valid_i    (cut_valid),
+      .cut_ready_o    (cut_ready),
+      .cut_i          (cut),
+      .job_valid_i    (rda_job_valid),
+      .job_ready_o    (rda_job_ready),
+      .job_i          (rda_job),
+      .done_valid_o   (rda_done_valid),
+      .done_ready_i   (rda_done_ready),
+      .done_o         (rda_done),
+      .alloc_valid_o  (alloc_valid),
+      .alloc_ready_i  (alloc_ready),
+      .alloc_o        (alloc),
+      .rd_req_valid_o (rd_req_valid[RC_RDA]),
+      .rd_req_ready_i (rd_req_ready[RC_RDA]),
+      .rd_req_o       (rd_req[RC_RDA]),
+      .rd_data_valid_i(rd_data_valid[RC_RDA]),
+      .rd_data_i      (rd_data),
+      .wr_req_valid_o (wr_req_valid[WC_RDA]),
+      .wr_req_ready_i (wr_req_ready[WC_RDA]),
+      .wr_req_o       (wr_req[WC_RDA]),
+      .wr_data_valid_o(wr_data_valid[WC_RDA]),
+      .wr_data_ready_i(wr_data_ready[WC_RDA]),
+      .wr_data_o      (wr_data[WC_RDA]),
+      .wr_done_i      (wr_done[WC_RDA]),
+      .wr_err_i       (wr_err[WC_RDA]),
+      .err_valid_o    (err_valid[ErrRda]),
+      .err_ready_i    (err_ready[ErrRda]),
+      .err_o          (err[ErrRda])
+  );
+
+  ith_pack #(
+      .NumCtx(NumCtx)
+  ) u_pack (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .region_i       (region),
+      .job_valid_i    (pack_job_valid),
+      .job_ready_o    (pack_job_ready),
+      .job_i          (pack_job),
+      .alloc_valid_i  (alloc_valid),
+      .alloc_ready_o  (alloc_ready),
+      .alloc_i        (alloc),
+      .ring_read_i    (ring_read),
+      .ring_write_o   (ring_write),
+      .ring_wait_o    (ring_wait),
+      .done_valid_o   (pack_done_valid),
+      .done_ready_i   (pack_done_ready),
+      .done_o         (pack_done),
+      .rd_req_valid_o (rd_req_valid[RC_PACK]),
+      .rd_req_ready_i (rd_req_ready[RC_PACK]),
+      .rd_req_o       (rd_req[RC_PACK]),
+      .rd_data_valid_i(rd_data_valid[RC_PACK]),
+      .rd_data_i      (rd_data),
+      .wr_req_valid_o (wr_req_valid[WC_PACK]),
+      .wr_req_ready_i (wr_req_ready[WC_PACK]),
+      .wr_req_o       (wr_req[WC_PACK]),
+      .wr_data_valid_o(wr_data_valid[WC_PACK]),
+      .wr_data_ready_i(wr_data_ready[WC_PACK]),
+      .wr_data_o      (wr_data[WC_PACK]),
+      .wr_done_i      (wr_done[WC_PACK]),
+      .wr_err_i       (wr_err[WC_PACK]),
+      .err_valid_o    (err_valid[ErrPack]),
+      .err_ready_i    (err_ready[ErrPack]),
+      .err_o          (err[ErrPack])
+  );
+
+  ith_mem #(
+      .NumCtx(NumCtx)
+  ) u_mem (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .region_i       (region),
+      .layout_i       (layout),
+      .rd_req_valid_i (rd_req_valid),
+      .rd_req_ready_o (rd_req_ready),
+      .rd_req_i       (rd_req),
+      .rd_data_valid_o(rd_data_valid),
+      .rd_data_o      (rd_data),
+      .wr_req_valid_i (wr_req_valid),
+      .wr_req_ready_o (wr_req_ready),
+      .wr_req_i       (wr_req),
+      .wr_data_valid_i(wr_data_valid),
+      .wr_data_ready_o(wr_data_ready),
+      .wr_data_i      (wr_data),
+      .wr_done_o      (wr_done),
+      .wr_err_o       (wr_err),
+      .ctx_idle_o     (ctx_mem_idle),
+      .err_valid_o    (err_valid[ErrMem]),
+      .err_ready_i    (err_ready[ErrMem]),
+      .err_o          (err[ErrMem]),
+      .m_axi_awid_o   (m_axi_awid_o),
+      .m_axi_awaddr_o (m_axi_awaddr_o),
+      .m_axi_awlen_o  (m_axi_awlen_o),
+      .m_axi_awsize_o (m_axi_awsize_o),
+      .m_axi_awburst_o(m_axi_awburst_o),
+      .m_axi_awcache_o(m_axi_awcache_o),
+      .m_axi_awprot_o (m_axi_awprot_o),
+      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_wdata_o  (m_axi_wdata_o),
+      .m_axi_wstrb_o  (m_axi_wstrb_o),
+      .m_axi_wlast_o  (m_axi_wlast_o),
+      .m_axi_wvalid_o (m_axi_wvalid_o),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_bid_i    (m_axi_bid_i),
+      .m_axi_bresp_i  (m_axi_bresp_i),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_o (m_axi_bready_o),
+      .m_axi_arid_o   (m_axi_arid_o),
+      .m_axi_araddr_o (m_axi_araddr_o),
+      .m_axi_arlen_o  (m_axi_arlen_o),
+      .m_axi_arsize_o (m_axi_arsize_o),
+      .m_axi_arburst_o(m_axi_arburst_o),
+      .m_axi_arcache_o(m_axi_arcache_o),
+      .m_axi_arprot_o (m_axi_arprot_o),
+      .m_axi_arvalid_o(m_axi_arvalid_o),
+      .m_axi_arready_i(m_axi_arready_i),
+      .m_axi_rid_i    (m_axi_rid_i),
+      .m_axi_rdata_i  (m_axi_rdata_i),
+      .m_axi_rresp_i  (m_axi_rresp_i),
+      .m_axi_rlast_i  (m_axi_rlast_i),
+      .m_axi_rvalid_i (m_axi_rvalid_i),
+      .m_axi_rready_o (m_axi_rready_o)
+  );
+
+  `ITH_ASSERT(one_halt_source, $onehot0(ctx_halt_req))
+
+endmodule
