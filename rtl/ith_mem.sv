@@ -1,0 +1,253 @@
+// AXI4 memory front end. Clients name a context, store, slot and offset; we
+// check the burst against the context's work region or ring, add the window
+// and store bases, and issue it on the AXI4 master under a per-context quota
+// with weighted arbitration per direction. A refused burst raises a firewall
+// event and is answered locally, so its client never hangs.
+
+module ith_mem
+  import ith_pkg::*;
+#(
+    parameter int unsigned NumCtx = 4,
+    parameter int unsigned QuotaPerCtx = 12,
+    // read weights in bursts, from stage down to vdwt
+    parameter logic [NumRdClients-1:0][3:0] RdWeight = {4'd1, 4'd2, 4'd1, 4'd4, 4'd4},
+    // write weights in bursts, from stage down to hdwt
+    parameter logic [NumWrClients-1:0][3:0] WrWeight = {4'd1, 4'd2, 4'd1, 4'd4, 4'd4, 4'd4}
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  region_t    [      NumCtx-1:0] region_i,
+    input  layout_t    [      NumCtx-1:0] layout_i,
+    // read clients
+    input  logic       [NumRdClients-1:0] rd_req_valid_i,
+    output logic       [NumRdClients-1:0] rd_req_ready_o,
+    input  mem_req_t   [NumRdClients-1:0] rd_req_i,
+    output logic       [NumRdClients-1:0] rd_data_valid_o,
+    output mem_rdata_t                    rd_data_o,
+    // write clients
+    input  logic       [NumWrClients-1:0] wr_req_valid_i,
+    output logic       [NumWrClients-1:0] wr_req_ready_o,
+    input  mem_req_t   [NumWrClients-1:0] wr_req_i,
+    input  logic       [NumWrClients-1:0] wr_data_valid_i,
+    output logic       [NumWrClients-1:0] wr_data_ready_o,
+    input  mem_wdata_t [NumWrClients-1:0] wr_data_i,
+    output logic       [NumWrClients-1:0] wr_done_o,
+    output logic       [NumWrClients-1:0] wr_err_o,
+    output logic       [      NumCtx-1:0] ctx_idle_o,
+    output logic                          err_valid_o,
+    input  logic                          err_ready_i,
+    output err_evt_t                      err_o,
+    // AXI4 master
+    output logic       [      AxiIdW-1:0] m_axi_awid_o,
+    output logic       [    AxiAddrW-1:0] m_axi_awaddr_o,
+    output logic       [     AxiLenW-1:0] m_axi_awlen_o,
+    output logic       [             2:0] m_axi_awsize_o,
+    output logic       [             1:0] m_axi_awburst_o,
+    output logic       [             3:0] m_axi_awcache_o,
+    output logic       [             2:0] m_axi_awprot_o,
+    output logic                          m_axi_awvalid_o,
+    input  logic                          m_axi_awready_i,
+    output logic       [    AxiDataW-1:0] m_axi_wdata_o,
+    output logic       [    AxiStrbW-1:0] m_axi_wstrb_o,
+    output logic                          m_axi_wlast_o,
+    output logic                          m_axi_wvalid_o,
+    input  logic                          m_axi_wready_i,
+    input  logic       [      AxiIdW-1:0] m_axi_bid_i,
+    input  logic       [             1:0] m_axi_bresp_i,
+    input  logic                          m_axi_bvalid_i,
+    output logic                          m_axi_bready_o,
+    output logic       [      AxiIdW-1:0] m_axi_arid_o,
+    output logic       [    AxiAddrW-1:0] m_axi_araddr_o,
+    output logic       [     AxiLenW-1:0] m_axi_arlen_o,
+    output logic       [             2:0] m_axi_arsize_o,
+    output logic       [             1:0] m_axi_arburst_o,
+    output logic       [             3:0] m_axi_arcache_o,
+    output logic       [             2:0] m_axi_arprot_o,
+    output logic                          m_axi_arvalid_o,
+    input  logic                          m_axi_arready_i,
+    input  logic       [      AxiIdW-1:0] m_axi_rid_i,
+    input  logic       [    AxiDataW-1:0] m_axi_rdata_i,
+    input  logic       [             1:0] m_axi_rresp_i,
+    input  logic                          m_axi_rlast_i,
+    input  logic                          m_axi_rvalid_i,
+    output logic                          m_axi_rready_o
+);
+
+  `include "ith_assert.svh"
+
+  localparam int unsigned NumStores = 4;
+  localparam logic [2:0] BeatSize = 3'd5;
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam logic [3:0] CacheModifiable = 4'b0011;
+
+  // Ready outputs rise one cycle after rst_ni is released, so no transfer is
+  // taken while the reset is asserted or in the cycle it is released.
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // firewall limits
+  logic [NumCtx-1:0][NumStores-1:0][1:0][OffsetW-1:0] limit;
+  logic limit_valid;
+
+  ith_mem_window #(
+      .NumCtx(NumCtx)
+  ) u_window (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .region_i(region_i),
+      .layout_i(layout_i),
+      .limit_o (limit),
+      .valid_o (limit_valid)
+  );
+
+  // read side
+  logic [NumCtx-1:0] rd_busy;
+  logic rd_err_valid;
+  logic rd_err_ready;
+  err_evt_t rd_err;
+
+  ith_mem_rd #(
+      .NumCtx     (NumCtx),
+      .QuotaPerCtx(QuotaPerCtx),
+      .Weight     (RdWeight)
+  ) u_rd (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .active_i       (active_q),
+      .region_i       (region_i),
+      .layout_i       (layout_i),
+      .limit_i        (limit),
+      .limit_valid_i  (limit_valid),
+      .rd_req_valid_i (rd_req_valid_i),
+      .rd_req_ready_o (rd_req_ready_o),
+      .rd_req_i       (rd_req_i),
+      .rd_data_valid_o(rd_data_valid_o),
+      .rd_data_o      (rd_data_o),
+      .busy_o         (rd_busy),
+      .err_valid_o    (rd_err_valid),
+      .err_ready_i    (rd_err_ready),
+      .err_o          (rd_err),
+      .m_axi_arid_o   (m_axi_arid_o),
+      .m_axi_araddr_o (m_axi_araddr_o),
+      .m_axi_arlen_o  (m_axi_arlen_o),
+      .m_axi_arvalid_o(m_axi_arvalid_o),
+      .m_axi_arready_i(m_axi_arready_i),
+      .m_axi_rid_i    (m_axi_rid_i),
+      .m_axi_rdata_i  (m_axi_rdata_i),
+      .m_axi_rresp_i  (m_axi_rresp_i),
+      .m_axi_rlast_i  (m_axi_rlast_i),
+      .m_axi_rvalid_i (m_axi_rvalid_i),
+      .m_axi_rready_o (m_axi_rready_o)
+  );
+
+  // write side
+  logic [NumCtx-1:0] wr_busy;
+  logic wr_err_valid;
+  logic wr_err_ready;
+  err_evt_t wr_err;
+
+  ith_mem_wr #(
+      .NumCtx     (NumCtx),
+      .QuotaPerCtx(QuotaPerCtx),
+      .Weight     (WrWeight)
+  ) u_wr (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .active_i       (active_q),
+      .region_i       (region_i),
+      .layout_i       (layout_i),
+      .limit_i        (limit),
+      .limit_valid_i  (limit_valid),
+      .wr_req_valid_i (wr_req_valid_i),
+      .wr_req_ready_o (wr_req_ready_o),
+      .wr_req_i       (wr_req_i),
+      .wr_data_valid_i(wr_data_valid_i),
+      .wr_data_ready_o(wr_data_ready_o),
+      .wr_data_i      (wr_data_i),
+      .wr_done_o      (wr_done_o),
+      .wr_err_o       (wr_err_o),
+      .busy_o         (wr_busy),
+      .err_valid_o    (wr_err_valid),
+      .err_ready_i    (wr_err_ready),
+      .err_o          (wr_err),
+      .m_axi_awid_o   (m_axi_awid_o),
+      .m_axi_awaddr_o (m_axi_awaddr_o),
+      .m_axi_awlen_o  (m_axi_awlen_o),
+      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_wdata_o  (m_axi_wdata_o),
+      .m_axi_wstrb_o  (m_axi_wstrb_o),
+      .m_axi_wlast_o  (m_axi_wlast_o),
+      .m_axi_wvalid_o (m_axi_wvalid_o),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_bid_i    (m_axi_bid_i),
+      .m_axi_bresp_i  (m_axi_bresp_i),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_o (m_axi_bready_o)
+  );
+
+  assign m_axi_awsize_o = BeatSize;
+  assign m_axi_awburst_o = BurstIncr;
+  assign m_axi_awcache_o = CacheModifiable;
+  assign m_axi_awprot_o = 3'd0;
+  assign m_axi_arsize_o = BeatSize;
+  assign m_axi_arburst_o = BurstIncr;
+  assign m_axi_arcache_o = CacheModifiable;
+  assign m_axi_arprot_o = 3'd0;
+
+  assign ctx_idle_o = ~(rd_busy | wr_busy);
+
+  // error events, alternating between the two sides when both wait
+  logic pick_write;
+  logic prefer_write_q;
+  logic out_ready;
+  err_evt_t out_event;
+
+  assign pick_write = wr_err_valid && (!rd_err_valid || prefer_write_q);
+  assign out_event = pick_write ? wr_err : rd_err;
+  assign rd_err_ready = out_ready && !pick_write;
+  assign wr_err_ready = out_ready && pick_write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefer_write_q <= 1'b0;
+    end else if (rd_err_valid && wr_err_valid && out_ready) begin
+      prefer_write_q <= !pick_write;
+    end
+  end
+
+  ith_fifo #(
+      .Width($bits(err_evt_t)),
+      .Depth(2)
+  ) u_err (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (rd_err_valid || wr_err_valid),
+      .in_ready_o (out_ready),
+      .in_data_i  (out_event),
+      .out_valid_o(err_valid_o),
+      .out_ready_i(err_ready_i),
+      .out_data_o (err_o),
+      // verilator lint_off PINCONNECTEMPTY
+      // fill level unused, the ready output is enough
+      .count_o    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  `ITH_ASSERT_HANDSHAKE(err_hs, err_valid_o, err_ready_i, err_o)
+  `ITH_ASSERT(ar_not_idle, !(m_axi_arvalid_o && (ctx_idle_o == '1)))
+  `ITH_ASSERT(aw_not_idle, !(m_axi_awvalid_o && (ctx_idle_o == '1)))
+  `ITH_ASSERT_KNOWN(awvalid_known, m_axi_awvalid_o)
+  `ITH_ASSERT_KNOWN(wvalid_known, m_axi_wvalid_o)
+  `ITH_ASSERT_KNOWN(arvalid_known, m_axi_arvalid_o)
+  `ITH_ASSERT_KNOWN(ready_known, {rd_req_ready_o, wr_req_ready_o, wr_data_ready_o})
+
+endmodule

@@ -1,0 +1,148 @@
+// Firewall limits of the work region stores. We visit one (context, store)
+// pair per cycle and keep, for both slots, the largest burst end offset that
+// stays inside the slot and inside the work region. A sweep takes
+// 4 * NumCtx cycles, so a region or layout change is seen within one sweep
+// plus three cycles; both only change while their context is disabled.
+
+module ith_mem_window
+  import ith_pkg::*;
+#(
+    parameter  int unsigned NumCtx    = 4,
+    localparam int unsigned NumStores = 4
+) (
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
+    input  region_t [NumCtx-1:0]                                  region_i,
+    input  layout_t [NumCtx-1:0]                                  layout_i,
+    output logic    [NumCtx-1:0][NumStores-1:0][1:0][OffsetW-1:0] limit_o,
+    output logic                                                  valid_o
+);
+
+  `include "ith_assert.svh"
+
+  localparam int unsigned NumEntries = NumCtx * NumStores;
+  localparam int unsigned IndexW = $clog2(NumEntries);
+  localparam int unsigned StartW = OffsetW + 1;
+
+  // room left in the region past a slot start, zero when the start is past it
+  function automatic logic [OffsetW-1:0] room(input logic [OffsetW-1:0] size,
+                                              input logic [StartW-1:0] start);
+    logic [StartW:0] diff;
+    diff = {2'b00, size} - {1'b0, start};
+    room = diff[StartW] ? '0 : diff[OffsetW-1:0];
+  endfunction
+
+  logic [IndexW-1:0] index_q;
+
+  logic s1_valid_q;
+  logic [IndexW-1:0] s1_index_q;
+  logic [OffsetW-1:0] s1_base_q;
+  logic [OffsetW-1:0] s1_slot_q;
+  logic [OffsetW-1:0] s1_work_q;
+
+  logic s2_valid_q;
+  logic [IndexW-1:0] s2_index_q;
+  logic [StartW-1:0] s2_start0_q;
+  logic [StartW-1:0] s2_start1_q;
+  logic [OffsetW-1:0] s2_slot_q;
+  logic [OffsetW-1:0] s2_work_q;
+
+  logic s3_valid_q;
+  logic [IndexW-1:0] s3_index_q;
+  logic [OffsetW-1:0] s3_room0_q;
+  logic [OffsetW-1:0] s3_room1_q;
+  logic [OffsetW-1:0] s3_slot_q;
+
+  logic [NumEntries-1:0][1:0][OffsetW-1:0] table_q;
+  logic valid_q;
+
+  logic [IndexW-1:0] sel_ctx;
+  logic [1:0] sel_store;
+
+  logic [NumCtx-1:0][NumStores-1:0][OffsetW-1:0] base;
+  logic [NumCtx-1:0][NumStores-1:0][OffsetW-1:0] slot;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_fields
+    assign base[c] = {
+      layout_i[c].rdtab_base, layout_i[c].coded_base, layout_i[c].coef_base, layout_i[c].segbuf_base
+    };
+    assign slot[c] = {
+      layout_i[c].rdtab_slot, layout_i[c].coded_slot, layout_i[c].coef_slot, layout_i[c].segbuf_slot
+    };
+  end
+
+  assign sel_ctx   = index_q >> 2;
+  assign sel_store = index_q[1:0];
+
+  // sweep and field select
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_q <= '0;
+      s1_valid_q <= 1'b0;
+      s1_index_q <= '0;
+      s1_base_q <= '0;
+      s1_slot_q <= '0;
+      s1_work_q <= '0;
+    end else begin
+      index_q <= (index_q == IndexW'(NumEntries - 1)) ? '0 : index_q + 1'b1;
+      s1_valid_q <= 1'b1;
+      s1_index_q <= index_q;
+      s1_base_q <= base[sel_ctx][sel_store];
+      s1_slot_q <= slot[sel_ctx][sel_store];
+      s1_work_q <= region_i[sel_ctx].work_size;
+    end
+  end
+
+  // slot starts, room in the region, then the limit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q  <= 1'b0;
+      s2_index_q  <= '0;
+      s2_start0_q <= '0;
+      s2_start1_q <= '0;
+      s2_slot_q   <= '0;
+      s2_work_q   <= '0;
+      s3_valid_q  <= 1'b0;
+      s3_index_q  <= '0;
+      s3_room0_q  <= '0;
+      s3_room1_q  <= '0;
+      s3_slot_q   <= '0;
+    end else begin
+      s2_valid_q  <= s1_valid_q;
+      s2_index_q  <= s1_index_q;
+      s2_start0_q <= {1'b0, s1_base_q};
+      s2_start1_q <= {1'b0, s1_base_q} + {1'b0, s1_slot_q};
+      s2_slot_q   <= s1_slot_q;
+      s2_work_q   <= s1_work_q;
+      s3_valid_q  <= s2_valid_q;
+      s3_index_q  <= s2_index_q;
+      s3_room0_q  <= room(s2_work_q, s2_start0_q);
+      s3_room1_q  <= room(s2_work_q, s2_start1_q);
+      s3_slot_q   <= s2_slot_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_q <= '0;
+      valid_q <= 1'b0;
+    end else if (s3_valid_q) begin
+      table_q[s3_index_q][0] <= (s3_room0_q < s3_slot_q) ? s3_room0_q : s3_slot_q;
+      table_q[s3_index_q][1] <= (s3_room1_q < s3_slot_q) ? s3_room1_q : s3_slot_q;
+      if (s3_index_q == IndexW'(NumEntries - 1)) valid_q <= 1'b1;
+    end
+  end
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
+    for (genvar s = 0; s < NumStores; s++) begin : g_store
+      assign limit_o[c][s] = table_q[c*NumStores+s];
+    end
+  end
+
+  assign valid_o = valid_q;
+
+  `ITH_ASSERT_INIT(num_ctx_range, NumCtx >= 2 && NumCtx <= MaxCtx)
+  `ITH_ASSERT(valid_sticky, valid_q |=> valid_q)
+  `ITH_ASSERT(index_in_range, 32'(index_q) < NumEntries)
+
+endmodule
