@@ -117,8 +117,10 @@ ID  client                                    dir
 
 A read or write response of SLVERR or DECERR puts the context of the burst in
 error (below). The block never issues an access outside a context's work
-region or output window; such a request is stopped inside the block, logged, and
-puts the context in error (firewall).
+region or output window; such a request, or one not aligned to its length
+rounded up to a power of two, is stopped inside the block, logged, and puts the
+context in error (firewall). The refused burst is still answered to its unit
+(read beats and a write completion marked as errors), so no unit waits for it.
 
 Reset of the memory side. ``rst_ni`` resets the whole block and forgets every
 outstanding transaction. The integration must reset the AXI path to memory (the
@@ -148,9 +150,10 @@ offset name           type fields
 0x00C  CTRL           RW   [0] share mode (0 strict share, 1 lending)
 0x010  LINE_TIMEOUT   RW   cycles without a beat before dropout closure, reset
                            0x0010_0000; 0 disables the timeout
-0x014  IRQ_PENDING    W1C  [3:0] packet written by context i, [11:8] context i
+0x014  IRQ_PENDING    W1C  [7:0] packet written by context i, [15:8] context i
                            in error or halted, [16] error log not empty (read
-                           only, follows the log), [17] error log overflow
+                           only, follows the log), [17] error log overflow;
+                           bits of absent contexts read 0
 0x018  IRQ_ENABLE     RW   same bit positions as IRQ_PENDING
 0x01C  ERRLOG_STATUS  RO   [5:0] entries held (0 to 32), [8] overflow seen
 0x020  ERRLOG_DATA0   RO   head entry word 0, see below
@@ -215,10 +218,11 @@ committed set, as a whole, at its first beat. A segment therefore never sees hal
 of an update. Enabling a context also commits the shadow set.
 
 Configuration check at enable. The context enters the halted state with
-"configuration invalid" set and an error entry when: W/8 - 1 or NB - 1 is out of
-range for the variant, ``Ls > min(5, floor(log2 NB))``, ``Lxy > 3``, the input
-order is BIL, WEIGHT is 0, WORK_SIZE is below WORK_NEEDED, or RING_SIZE is below
-512 bytes.
+"configuration invalid" set and an error entry when ``Ls > min(5, floor(log2
+NB))``, the input order is BIL, WEIGHT is 0, WORK_SIZE is below WORK_NEEDED, or
+RING_SIZE is below 512 bytes. The W and NB fields cannot hold an out-of-range
+value in the payload variant. An ENABLE written while the context is still
+draining takes effect once it is disabled.
 
 Error log
 ~~~~~~~~~
@@ -229,9 +233,24 @@ overflow bit is set until IRQ_PENDING[17] is written with 1.
 ========== ==================================================================
 word       fields
 ========== ==================================================================
-DATA0      [31:28] code, [26:24] context, [23:0] segment number (low bits)
-DATA1      code specific detail (burst offset, response, line count)
+DATA0      [31:28] code, [26:24] context, [23:0] segment number (low bits, 0
+           for memory errors, which do not know the segment)
+DATA1      code specific detail, below
 ========== ==================================================================
+
+================== =============================================================
+code               DATA1
+================== =============================================================
+OVERRUN, DROPOUT   line count of the segment
+FIREWALL           byte offset of the refused burst
+AXI_RESPONSE       [1:0] response, [4] set for a write; read errors of one
+                   context that meet before the entry is queued share it
+CONFIG_INVALID     failed checks: [2] Ls, [4] input order, [5] weight, [6] work
+                   size, [7] ring size ([0], [1] and [3] are kept for the widths
+                   of the archive variant)
+BUDGET_STUB        the budget in bytes
+RESET_DRAIN        the new epoch
+================== =============================================================
 
 ==== =================== ==============================================
 code name                action
@@ -439,8 +458,10 @@ GEOMETRY write while enabled                 no effect until the next enable
 RESET and a segment close in the same cycle  the close wins: the segment is complete or partial
                                              as framed, and the drain applies to the next one
 two contexts at a shared engine (vdwt, a     served in deficit-weighted order; in strict-share
-lane, the memory channels)                   mode each draws only its own share; the order
+lane)                                        mode each draws only its own share; the order
                                              between contexts is free and never changes a packet
+two units or contexts at the memory          weighted round robin over units, and a quota of
+channels                                     outstanding bursts per context; the order is free
 a store written by one unit, read by another the consumer starts only after the producer's last
                                              B response for that slot
 a slot freed and reused                      the producer reuses a slot only after the
