@@ -150,10 +150,9 @@ offset name           type fields
 0x00C  CTRL           RW   [0] share mode (0 strict share, 1 lending)
 0x010  LINE_TIMEOUT   RW   cycles without a beat before dropout closure, reset
                            0x0010_0000; 0 disables the timeout
-0x014  IRQ_PENDING    W1C  [7:0] packet written by context i, [15:8] context i
+0x014  IRQ_PENDING    W1C  [3:0] packet written by context i, [11:8] context i
                            in error or halted, [16] error log not empty (read
-                           only, follows the log), [17] error log overflow;
-                           bits of absent contexts read 0
+                           only, follows the log), [17] error log overflow
 0x018  IRQ_ENABLE     RW   same bit positions as IRQ_PENDING
 0x01C  ERRLOG_STATUS  RO   [5:0] entries held (0 to 32), [8] overflow seen
 0x020  ERRLOG_DATA0   RO   head entry word 0, see below

@@ -85,7 +85,8 @@ def parse_doc(path):
         m = re.search(r"same bit positions as (\w+)", reg["text"])
         if m:
             reg["fields"] = regs["global"][m.group(1)]["fields"]
-    words, codes = simple_tables(secs["Error log"])
+    log_tables = simple_tables(secs["Error log"])
+    words, codes = log_tables[0], log_tables[-1]
     for word, text in words:
         regs["global"]["ERRLOG_" + word]["fields"] = doc_fields(text)
     errors = {name: int(code) for code, name, _ in codes}
