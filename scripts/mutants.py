@@ -12,15 +12,15 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-TABLE = ROOT / "dv/mutants/table.tsv"
-UNITS = ROOT / "dv/mutants/units.list"
+TABLE = Path(os.environ.get("MUTANT_TABLE", ROOT / "dv/mutants/table.tsv"))
+UNITS = Path(os.environ.get("MUTANT_UNITS", ROOT / "dv/mutants/units.list"))
 FIELDS = ["id", "unit", "file", "line", "kind", "test", "seed", "old", "new", "waiver"]
 
-# fixed operator list: (pattern, replacement)
+# fixed operator list: (pattern, replacement); <= is left alone because it is
+# mostly the nonblocking assignment
 OPERATORS = [
     (r"==", "!="),
     (r"!=", "=="),
-    (r"(?<![<>=!])<=(?=\s*[^=])", "<"),
     (r"(?<![<])<(?![<=])", "<="),
     (r"(?<![>-])>=", ">"),
     (r"(?<![>-])>(?![>=])", ">="),
@@ -36,7 +36,9 @@ OPERATORS = [
 ]
 CONTROL = re.compile(r"\b(if|case|else)\b|valid|ready|state|done|busy|last|full|empty|count|ptr")
 SKIP = re.compile(r"^\s*(//|`|localparam|parameter|typedef|import|input|output|logic|module|end|function|for\s*\()"
-                  r"|ITH_ASSERT|ITH_COVER|\$error|\$fatal|\$display")
+                  r"|ITH_ASSERT|ITH_COVER|\$error|\$fatal|\$display"
+                  # clears to zero are mostly reset values of payload registers
+                  r"|<=\s*'0;\s*$")
 
 
 def read_table():
