@@ -1,17 +1,9 @@
-// One spectral level engine: takes the signals of one level as (even, odd)
-// pairs, one pair a cycle at most, and applies the four lifting steps and the
-// scaling of doc/algorithm.rst (5/3: predict and update, the other steps are
-// identities with these constants).
-//
-// Output side, for a token that this level transforms (rem != 0): its high
-// coefficient goes out on h_*, and its low coefficient is paired with the next
-// low coefficient of the same signal into a token for the next level (rem - 1,
-// the last pair of an odd-length low band alone). A token with rem = 0 passes
-// through unchanged, so every pixel crosses every engine in order.
-//
-// Free running (no stall): the caller makes sure every output has room.
-// Latency 13 cycles (3 + 2 + 3 + 2 lifting, 2 scaling, 1 split) plus the wait
-// of a pending pair for its successor.
+// One spectral level engine. It takes the signals of one level as (even, odd)
+// pairs, at most one pair a cycle, applies the four lifting steps and the
+// scaling, sends the high coefficient out and pairs each low coefficient with
+// the next one of its signal for the next level. A token for a pixel with fewer
+// levels passes through unchanged, so pixels keep their order; the engine never
+// stalls and the caller reserves room for every output.
 
 module ith_specdwt_level
   import ith_pkg::*;

@@ -1,5 +1,4 @@
-// Types, constants and size arithmetic of the spectral transform (ith_specdwt).
-// doc/algorithm.rst, "Transform", is normative for every value here.
+// Types, constants and size arithmetic of the spectral transform
 
 package ith_specdwt_pkg;
 
