@@ -81,6 +81,7 @@ module ith_treeprep
   logic [BandsW-1:0] low_size_q;
 
   logic all_read, all_written;
+  logic run_start;
   logic [BitplaneW-1:0] top_q;
   nb_t max_bits_q;
 
@@ -180,7 +181,6 @@ module ith_treeprep
     end
   end
 
-  logic run_start;
   assign run_start = (job_state_q == JOB_WAIT_BANK) && bank_free_i[job_q.lane] &&
       (base_settle_q == 3'(MaxLs));
 
