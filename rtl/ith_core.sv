@@ -318,7 +318,8 @@ module ith_core
   );
 
   ith_ingest #(
-      .NumCtx(NumCtx)
+      .NumCtx   (NumCtx),
+      .ReadyHold(0)
   ) u_ingest (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -361,7 +362,7 @@ module ith_core
       .out_o      (coef)
   );
 
-    // strip engine channels between vdwt and the hdwt strip engine
+  // strip engine channels between vdwt and the hdwt strip engine
   logic ll1_valid, ll1_ready, h2_valid, h2_ready, ll2_valid, ll2_ready, h3_valid, h3_ready;
   strip_beat_t ll1, h2, ll2, h3;
 
@@ -386,18 +387,18 @@ module ith_core
       .wr_data_o          (wr_data[WC_HDWT]),
       .wr_done_i          (wr_done[WC_HDWT]),
       .wr_err_i           (wr_err[WC_HDWT]),
-      .ll1_valid_i(ll1_valid),
-      .ll1_ready_o(ll1_ready),
-      .ll1_i(ll1),
-      .h2_valid_o(h2_valid),
-      .h2_ready_i(h2_ready),
-      .h2_o(h2),
-      .ll2_valid_i(ll2_valid),
-      .ll2_ready_o(ll2_ready),
-      .ll2_i(ll2),
-      .h3_valid_o(h3_valid),
-      .h3_ready_i(h3_ready),
-      .h3_o(h3)
+      .ll1_valid_i        (ll1_valid),
+      .ll1_ready_o        (ll1_ready),
+      .ll1_i              (ll1),
+      .h2_valid_o         (h2_valid),
+      .h2_ready_i         (h2_ready),
+      .h2_o               (h2),
+      .ll2_valid_i        (ll2_valid),
+      .ll2_ready_o        (ll2_ready),
+      .ll2_i              (ll2),
+      .h3_valid_o         (h3_valid),
+      .h3_ready_i         (h3_ready),
+      .h3_o               (h3)
   );
 
   ith_vdwt #(
@@ -424,18 +425,18 @@ module ith_core
       .wr_data_o      (wr_data[WC_VDWT]),
       .wr_done_i      (wr_done[WC_VDWT]),
       .wr_err_i       (wr_err[WC_VDWT]),
-      .ll1_valid_o(ll1_valid),
-      .ll1_ready_i(ll1_ready),
-      .ll1_o(ll1),
-      .h2_valid_i(h2_valid),
-      .h2_ready_o(h2_ready),
-      .h2_i(h2),
-      .ll2_valid_o(ll2_valid),
-      .ll2_ready_i(ll2_ready),
-      .ll2_o(ll2),
-      .h3_valid_i(h3_valid),
-      .h3_ready_o(h3_ready),
-      .h3_i(h3)
+      .ll1_valid_o    (ll1_valid),
+      .ll1_ready_i    (ll1_ready),
+      .ll1_o          (ll1),
+      .h2_valid_i     (h2_valid),
+      .h2_ready_o     (h2_ready),
+      .h2_i           (h2),
+      .ll2_valid_o    (ll2_valid),
+      .ll2_ready_i    (ll2_ready),
+      .ll2_o          (ll2),
+      .h3_valid_i     (h3_valid),
+      .h3_ready_o     (h3_ready),
+      .h3_i           (h3)
   );
 
   ith_treeprep #(
@@ -648,9 +649,8 @@ module ith_core
   );
 
   `ITH_ASSERT(one_halt_source, $onehot0(ctx_halt_req))
-  `ITH_ASSERT(staging_client_silent, !rd_data_valid[RC_STAGE] && !wr_done[WC_STAGE] &&
-              !wr_err[WC_STAGE] && !wr_data_ready[WC_STAGE] &&
-              !(rd_req_ready[RC_STAGE] && rd_req_valid[RC_STAGE]) &&
-              !(wr_req_ready[WC_STAGE] && wr_req_valid[WC_STAGE]))
+  `ITH_ASSERT(
+      staging_client_silent,
+      !rd_data_valid[RC_STAGE] && !wr_done[WC_STAGE] && !wr_err[WC_STAGE] && !wr_data_ready[WC_STAGE] && !(rd_req_ready[RC_STAGE] && rd_req_valid[RC_STAGE]) && !(wr_req_ready[WC_STAGE] && wr_req_valid[WC_STAGE]))
 
 endmodule

@@ -1,0 +1,8 @@
+-F ith_prims.f
+ith_ingest_pkg.sv
+ith_ingest_arb.sv
+ith_ingest_errq.sv
+ith_ingest_stats.sv
+ith_ingest_port.sv
+ith_ingest_merge.sv
+ith_ingest.sv

@@ -1,0 +1,72 @@
+// Types shared by the ingest port front ends and the merge engine
+
+package ith_ingest_pkg;
+
+  import ith_pkg::*;
+
+  // Input FIFO sizing: two column blocks at the largest band count, plus slack
+  localparam int unsigned InFifoDepth = 2 * ColBlkW * MaxBands / 2 + 64;
+  localparam int unsigned InFifoCntW = $clog2(InFifoDepth + 3);
+  localparam int unsigned SegQueueDepth = 4;
+  localparam int unsigned CloseQueueDepth = 4;
+  localparam int unsigned ErrQueueDepth = 4;
+
+  // output units: a column block or a segment end marker
+  localparam int unsigned UnitIncW = 9;
+  localparam int unsigned UnitCntW = 20;
+
+  // One input FIFO entry. pre_fill and pre_close act before the data word:
+  // pre_fill completes the current line with fill samples, pre_close ends the
+  // segment (completing its current line first). An entry without data carries
+  // only one of the two.
+  typedef struct packed {
+    logic             has_data;
+    logic             pre_fill;
+    logic             pre_close;
+    logic [WordW-1:0] data;
+  } in_entry_t;
+
+  // per-segment record for the merge engine
+  typedef struct packed {
+    logic [SlotW-1:0] slot;
+    filter_e          filter;
+    logic [7:0]       w8_m1;
+    logic [7:0]       nb_m1;
+  } seg_info_t;
+
+  localparam logic [SampleW-1:0] FillSample = 16'h8000;
+
+  // stuck column RAM, even and odd columns in two banks
+  localparam int unsigned StuckDepth = MaxWidth / 2;
+  localparam int unsigned StuckAddrW = $clog2(StuckDepth);
+  localparam int unsigned StuckCntW = 16;
+
+  // framing to statistics: count updates and the close record of one beat
+  typedef struct packed {
+    logic                pre_commit;
+    logic                pre_close;
+    logic                seg_start;
+    logic                line_end;
+    logic                post_close;
+    logic [LineCntW-1:0] lines;
+    seg_flags_t          flags;
+    logic [SlotW-1:0]    slot;
+  } stat_ctl_t;
+
+  typedef struct packed {
+    logic [1:0]                 valid;
+    logic [1:0][StuckAddrW-1:0] addr;
+    logic [1:0][SampleW-1:0]    value;
+    logic [LineW-1:0]           line;
+  } stat_stuck_t;
+
+  typedef struct packed {
+    logic               beat;
+    logic [SampleW-1:0] smp1;
+    logic [SampleW-1:0] smp0;
+    logic [SampleW-1:0] sat_level;
+    stat_stuck_t        stuck;
+    stat_ctl_t          ctl;
+  } stat_op_t;
+
+endpackage
