@@ -84,12 +84,26 @@ start of segment while a segment is open      the open one is closed as partial 
 ============================================= ==============================================
 
 A closed segment keeps its true line count H (0 to 64). A segment closed with
-H = 0 gives a header-only packet.
+H = 0 gives a header-only packet. A line left incomplete by an early close is
+completed with 0x8000 before the segment ends, so the transform always receives
+whole lines and ignores the lines at H and beyond. Disabling a context with a
+segment open closes it as partial with H = 0 and the reset flag, and the segment
+number starts again from 0 at the next enable.
+
+Counters. OVERRUN_BEATS counts every beat dropped while the context is running
+(no slot, FIFO overflow, long lines, beats outside a segment); beats dropped
+while the context is disabled, draining or halted are not counted. SHORT_LINES
+counts each filled or cut line once. A segment whose first beat cannot be
+buffered is handled like a segment with no free slot. The line timeout closes the
+segment in the LINE_TIMEOUT-th cycle without a beat.
 
 Saturation and stuck columns. Samples at or above the context's ``SAT_LEVEL``
 are counted per segment. A column whose sample in band ``STUCK_BAND`` keeps the
 same value over every line of a segment (two lines at least) is stuck; the
-header carries the count of stuck columns.
+header carries the count of stuck columns. Both counts cover the received
+samples of the H complete lines only: fill samples are never saturated, and a
+filled sample in the monitored band makes its column not stuck. A segment with
+H = 0 reports zero for both.
 
 Memory master
 -------------
