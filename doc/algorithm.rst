@@ -347,7 +347,7 @@ Coding a bin ``d`` with context state ``(i, mps)``, ``q = Qe[i]``:
 The first ``emit`` of a codeword emits no byte (there is no byte in waiting yet).
 The flush at the end of coding sets ``C`` to the largest value below ``C + A``
 whose 16 low bits are ones (``C | 0xFFFF``, minus 0x8000 if that reaches
-``C + A``), then shifts and does a byteout twice and emits ``B``.
+``C + A``), then twice shifts ``C`` left by ``CT`` and does a byteout, and emits ``B``.
 
 The state table (``Qe`` in hex, next state after an MPS and after an LPS, and the
 switch flag) is the customary one with 47 states:
@@ -387,21 +387,20 @@ Terminated length of a cutoff
 
 Codewords are never terminated at a cutoff. At cutoff ``k`` of codeword ``c`` the
 interval is ``[lo_k, hi_k)`` with ``hi_k = lo_k + A_k`` in the same fraction
-scale as ``V``. Let ``F`` be the codeword's final bit string, extended with ones.
-The terminated length ``L_k`` is the smallest ``n`` for which the ``n``-byte
-prefix decodes every bin before the cutoff, which is:
+scale as ``V``. Let ``G_n`` be the value that the decoder sees from the first
+``n`` bytes of the final codeword, that is their value plus ``2^-p(n)`` for the
+ones that follow. The terminated length is
 
-    ``L_k`` is the number of bytes up to and including the byte that holds the
-    first bit at which ``F`` is below ``hi_k`` (``F`` has a 0 where ``hi_k``
-    has a 1).
+    ``L_k`` = the smallest ``n`` with ``G_n <= hi_k``.
 
-This prefix always decodes every bin before the cutoff, and it is the shortest
-such prefix except after a carry into a stuffed bit, where one byte less can
-also decode. The rule above, not the shortest prefix, defines the length.
-
-``L_k = 0`` when ``hi_k = 1``, that is when no bin has moved the top of the
-interval. The length of a whole codeword is the terminated length of its last
-cutoff; flush bytes past it are not stored. The mqc keeps ``hi_k`` and the byte
+``G_n`` is always above ``lo_k``, so this prefix decodes every bin before the
+cutoff, and no shorter prefix does. Without a carry into the stuffed bit after
+an 0xFF byte, ``L_k`` is also the number of bytes up to and including the byte
+that holds the first bit at which the final codeword, extended with ones, falls
+below ``hi_k``; the hardware resolves it that way and handles the carry case
+apart. ``L_k = 0`` when ``hi_k = 1``, that is when no bin has moved the top of
+the interval. The length of a whole codeword is the terminated length of its last
+cutoff; flush bytes past it are not stored. The mqc keeps the top and the byte
 count of every open cutoff and resolves each length as soon as the emitted bytes
 decide it, or at the flush.
 
