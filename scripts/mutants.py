@@ -36,9 +36,27 @@ OPERATORS = [
 ]
 CONTROL = re.compile(r"\b(if|case|else)\b|valid|ready|state|done|busy|last|full|empty|count|ptr")
 SKIP = re.compile(r"^\s*(//|`|localparam|parameter|typedef|import|input|output|logic|module|end|function|for\s*\()"
-                  r"|ITH_ASSERT|ITH_COVER|\$error|\$fatal|\$display"
+                  r"|ITH_ASSERT|ITH_COVER|\$error|\$fatal|\$display|\|->|\|=>"
                   # clears to zero are mostly reset values of payload registers
                   r"|<=\s*'0;\s*$")
+
+
+def outside_brackets(text, pattern):
+    """Matches of pattern that are not inside a bit or array select."""
+    depth = [0] * (len(text) + 1)
+    level = 0
+    for i, ch in enumerate(text):
+        if ch == "[":
+            level += 1
+        depth[i] = level
+        if ch == "]":
+            level -= 1
+    return [m for m in re.finditer(pattern, text) if depth[m.start()] == 0]
+
+
+def mutate(text, pattern, repl):
+    match = outside_brackets(text, pattern)[0]
+    return text[:match.start()] + repl + text[match.end():]
 
 
 def read_table():
@@ -62,7 +80,7 @@ def candidates(unit):
         for number, text in enumerate(path.read_text().splitlines(), 1):
             if SKIP.search(text) or "=" not in text and "if" not in text:
                 continue
-            if any(re.search(p, text) for p, _ in OPERATORS):
+            if any(outside_brackets(text, p) for p, _ in OPERATORS):
                 kind = "control" if CONTROL.search(text) else "data"
                 out.append(f"{path.relative_to(ROOT)}:{number}:{kind}")
     return out
@@ -88,14 +106,14 @@ def draw(args):
         pool = [p for p in pool if tuple(p.split(":")[:2]) not in taken]
         control = [p for p in pool if p.endswith(":control")]
         data = [p for p in pool if p.endswith(":data")]
-        half = args.count // 2
+        half = (args.count + 1) // 2 if args.control_first else args.count // 2
         picked = shuf(control, half, args.seed) + shuf(data, args.count - half, args.seed + 1)
         for pick in picked:
             file, number, kind = pick.split(":")
             text = (ROOT / file).read_text().splitlines()[int(number) - 1]
-            options = [(p, r) for p, r in OPERATORS if re.search(p, text)]
+            options = [(p, r) for p, r in OPERATORS if outside_brackets(text, p)]
             pattern, repl = chooser.choice(options)
-            new = re.sub(pattern, repl, text, count=1)
+            new = mutate(text, pattern, repl)
             name, seed = test.split(":")
             rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": file, "line": number,
                          "kind": kind, "test": name, "seed": seed, "old": text.strip(),
@@ -152,6 +170,7 @@ def main():
     d.add_argument("--count", type=int, required=True, help="rows per unit")
     d.add_argument("--units", nargs="+", required=True)
     d.add_argument("--tests", nargs="+", required=True, help="bench:seed per unit")
+    d.add_argument("--control-first", action="store_true", help="an odd row goes to control logic")
     r = sub.add_parser("run")
     r.add_argument("-j", type=int, default=4)
     args = parser.parse_args()
