@@ -1,0 +1,730 @@
+// Packet writer bench: jobs and allocation records in, a client-level memory
+// model for the coded store and the rings, and software that checks every
+// packet in the ring before it moves RING_READ.
+
+module tb_pack;
+  import ith_pkg::*;
+
+  localparam int unsigned NumCtx = 4;
+  // a run of 48 jobs takes about 130,000 cycles
+  localparam longint unsigned Watchdog = 3_000_000;
+  localparam int unsigned MaxCoded = 1 << 18;
+  localparam int unsigned MaxExpect = 1 << 16;
+  localparam int unsigned MaxRing = 1 << 18;
+  localparam int unsigned NumFields = 32;
+
+  // job fields as written by gen.py
+  localparam int unsigned FCtx = 0, FSlot = 1, FSeg = 2, FLines = 3, FFlags = 4, FSat = 5;
+  localparam int unsigned FStuck = 6, FW8 = 7, FNb = 8, FLs = 9, FLxy = 10, FProg = 11;
+  localparam int unsigned FFilter = 12, FLossless = 13, FLayers = 14, FRoi = 15, FBudget = 16;
+  localparam int unsigned FBinCap = 17, FGc0 = 18, FGc1 = 19, FGr0 = 20, FGr1 = 21;
+  localparam int unsigned FGroups = 22, FAlloc = 23, FImage = 24, FImageBeats = 25;
+  localparam int unsigned FExpect = 26, FExpectBeats = 27, FBytes = 28, FKind = 29;
+  localparam int unsigned FStride = 30, FTable = 31;
+  localparam int unsigned KindFull = 0, KindHead = 1, KindStub = 2, KindLarge = 3;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+  longint unsigned cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT ports
+  region_t [NumCtx-1:0] region;
+  logic job_valid, job_ready;
+  pack_job_t job;
+  logic alloc_valid, alloc_ready;
+  alloc_t alloc;
+  logic [NumCtx-1:0][31:0] ring_read, ring_write;
+  logic [NumCtx-1:0] ring_wait;
+  logic done_valid, done_ready;
+  pack_done_t done;
+  logic rd_req_valid, rd_req_ready, rd_data_valid;
+  mem_req_t   rd_req;
+  mem_rdata_t rd_data;
+  logic wr_req_valid, wr_req_ready, wr_data_valid, wr_data_ready, wr_done;
+  mem_req_t   wr_req;
+  mem_wdata_t wr_data;
+  logic err_valid, err_ready;
+  err_evt_t err;
+
+  ith_pack #(
+      .NumCtx(NumCtx)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .region_i       (region),
+      .job_valid_i    (job_valid),
+      .job_ready_o    (job_ready),
+      .job_i          (job),
+      .alloc_valid_i  (alloc_valid),
+      .alloc_ready_o  (alloc_ready),
+      .alloc_i        (alloc),
+      .ring_read_i    (ring_read),
+      .ring_write_o   (ring_write),
+      .ring_wait_o    (ring_wait),
+      .done_valid_o   (done_valid),
+      .done_ready_i   (done_ready),
+      .done_o         (done),
+      .rd_req_valid_o (rd_req_valid),
+      .rd_req_ready_i (rd_req_ready),
+      .rd_req_o       (rd_req),
+      .rd_data_valid_i(rd_data_valid),
+      .rd_data_i      (rd_data),
+      .wr_req_valid_o (wr_req_valid),
+      .wr_req_ready_i (wr_req_ready),
+      .wr_req_o       (wr_req),
+      .wr_data_valid_o(wr_data_valid),
+      .wr_data_ready_i(wr_data_ready),
+      .wr_data_o      (wr_data),
+      .wr_done_i      (wr_done),
+      .wr_err_i       (1'b0),
+      .err_valid_o    (err_valid),
+      .err_ready_i    (err_ready),
+      .err_o          (err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Vectors
+  // ---------------------------------------------------------------------------
+
+  logic [255:0] coded_mem[MaxCoded];
+  logic [255:0] expect_mem[MaxExpect];
+  int unsigned jobs[][NumFields];
+  int unsigned allocs[][9];
+  int unsigned ring_size[NumCtx];
+  int num_jobs, num_allocs;
+  string dir;
+  int seed;
+
+  logic failed = 1'b0;
+
+  task automatic fail(input string what);
+    if (failed) return;
+    failed = 1'b1;
+    $display("TEST FAILED at cycle %0d: %s", cycle, what);
+    $finish;
+  endtask
+
+  task automatic load();
+    int fd, r, n_coded, n_expect;
+    if (!$value$plusargs("dir=%s", dir)) dir = ".";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    fd = $fopen({dir, "/jobs.txt"}, "r");
+    if (fd == 0) fail("cannot open jobs.txt");
+    r = $fscanf(fd, "%d %d %d", num_jobs, n_coded, n_expect);
+    if (n_coded > int'(MaxCoded) || n_expect > int'(MaxExpect)) fail("vectors too large");
+    for (int c = 0; c < int'(NumCtx); c++) r = $fscanf(fd, "%h", ring_size[c]);
+    jobs = new[num_jobs];
+    for (int j = 0; j < num_jobs; j++) begin
+      for (int f = 0; f < int'(NumFields); f++) r = $fscanf(fd, "%h", jobs[j][f]);
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/alloc.txt"}, "r");
+    r = $fscanf(fd, "%d", num_allocs);
+    allocs = new[num_allocs];
+    for (int i = 0; i < num_allocs; i++) begin
+      for (int f = 0; f < 9; f++) r = $fscanf(fd, "%h", allocs[i][f]);
+    end
+    $fclose(fd);
+    if (n_coded > 0) $readmemh({dir, "/coded.hex"}, coded_mem, 0, n_coded - 1);
+    $readmemh({dir, "/expect.hex"}, expect_mem, 0, n_expect - 1);
+  endtask
+
+  function automatic pack_job_t job_record(input int j);
+    pack_job_t p;
+    p = '0;
+    p.ctx = CtxW'(jobs[j][FCtx]);
+    p.epoch = EpochW'(j);
+    p.slot = SlotW'(jobs[j][FSlot]);
+    p.seg_num = jobs[j][FSeg];
+    p.lines = LineCntW'(jobs[j][FLines]);
+    p.flags = seg_flags_t'(jobs[j][FFlags]);
+    p.sat_count = jobs[j][FSat];
+    p.stuck_count = 16'(jobs[j][FStuck]);
+    p.geom.w8_m1 = 8'(jobs[j][FW8] - 1);
+    p.geom.nb_m1 = 8'(jobs[j][FNb] - 1);
+    p.geom.ls = LsW'(jobs[j][FLs]);
+    p.geom.lxy = LxyW'(jobs[j][FLxy]);
+    p.geom.order = ORDER_BIP;
+    p.geom.prog = prog_e'(jobs[j][FProg]);
+    p.cfg.filter = filter_e'(jobs[j][FFilter]);
+    p.cfg.lossless = jobs[j][FLossless][0];
+    p.cfg.layers_m1 = LayerW'(jobs[j][FLayers]);
+    p.cfg.roi_en = jobs[j][FRoi][0];
+    p.cfg.budget = jobs[j][FBudget];
+    p.cfg.bin_cap = BinCapW'(jobs[j][FBinCap]);
+    p.cfg.roi_gc0 = 8'(jobs[j][FGc0]);
+    p.cfg.roi_gc1 = 8'(jobs[j][FGc1]);
+    p.cfg.roi_gr0 = 3'(jobs[j][FGr0]);
+    p.cfg.roi_gr1 = 3'(jobs[j][FGr1]);
+    p.cfg.sat_level = 16'hFFFF;
+    p.cfg.stuck_band = '0;
+    return p;
+  endfunction
+
+  function automatic alloc_t alloc_record(input int i);
+    alloc_t a;
+    a.ctx   = CtxW'(allocs[i][0]);
+    a.slot  = SlotW'(allocs[i][1]);
+    a.group = GroupW'(allocs[i][2]);
+    a.top   = BitplaneW'(allocs[i][3]);
+    for (int l = 0; l < 4; l++) a.layer_cut[l] = ChunkW'(allocs[i][4+l]);
+    a.last = allocs[i][8][0];
+    return a;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Bench state
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int unsigned ctx;
+    int unsigned slot;
+    int unsigned offset;
+    int unsigned beats;
+    int unsigned sent;
+    longint unsigned due;
+  } burst_t;
+
+  burst_t reads[$];
+  burst_t writes[$];
+  longint unsigned b_due[$];
+  int unsigned b_outstanding;
+
+  logic [7:0] ring_mem[NumCtx][MaxRing];
+  int unsigned write_seen[NumCtx];
+  int unsigned read_next[NumCtx];
+  longint unsigned read_due[NumCtx];
+  logic read_pending[NumCtx];
+
+  int next_job;  // next job to present
+  int cur_job;  // job accepted by the DUT, -1 when none
+  int alloc_next, alloc_end;
+  logic published;
+  int   jobs_done;
+  int errors_expected, errors_seen;
+  longint unsigned job_start;
+  longint unsigned busy_cycles;
+  longint unsigned wait_cycles;
+  int waits_seen;
+  int resets_done;
+  int reset_job[2];
+  int reset_delay[2];
+  longint unsigned reset_at;
+  int reset_left;
+  int ring_bytes_checked;
+  logic wait_before;
+  int error_job;
+  logic error_armed;
+  logic error_burst;
+  logic writes_started;
+  logic error_of_job;
+  logic just_released;
+
+  // handshakes seen at the last rising edge
+  logic job_hs, alloc_hs, rd_hs, wr_hs, wd_hs, done_hs, err_hs;
+  always @(posedge clk) begin
+    job_hs   <= rst_n && job_valid && job_ready;
+    alloc_hs <= rst_n && alloc_valid && alloc_ready;
+    rd_hs    <= rst_n && rd_req_valid && rd_req_ready;
+    wr_hs    <= rst_n && wr_req_valid && wr_req_ready;
+    wd_hs    <= rst_n && wr_data_valid && wr_data_ready;
+    done_hs  <= rst_n && done_valid && done_ready;
+    err_hs   <= rst_n && err_valid && err_ready;
+  end
+
+  // the request and data seen at the last rising edge
+  mem_req_t rd_req_q, wr_req_q;
+  mem_wdata_t wr_data_q;
+  pack_done_t done_q;
+  err_evt_t   err_q;
+  always @(posedge clk) begin
+    rd_req_q  <= rd_req;
+    wr_req_q  <= wr_req;
+    wr_data_q <= wr_data;
+    done_q    <= done;
+    err_q     <= err;
+  end
+
+  function automatic int unsigned urand(input int unsigned n);
+    return $urandom % n;
+  endfunction
+
+  task automatic clear_inputs();
+    job_valid = 1'b0;
+    job = '0;
+    alloc_valid = 1'b0;
+    alloc = '0;
+    rd_req_ready = 1'b0;
+    rd_data_valid = 1'b0;
+    rd_data = '0;
+    wr_req_ready = 1'b0;
+    wr_data_ready = 1'b0;
+    wr_done = 1'b0;
+    done_ready = 1'b0;
+    err_ready = 1'b0;
+  endtask
+
+  // state after rst_ni: every pointer back to 0, outstanding work forgotten
+  task automatic restart();
+    reads.delete();
+    writes.delete();
+    b_due.delete();
+    b_outstanding = 0;
+    for (int c = 0; c < int'(NumCtx); c++) begin
+      write_seen[c] = 0;
+      read_pending[c] = 1'b0;
+      ring_read[c] = 0;
+    end
+    if (cur_job >= 0) begin
+      if (jobs[cur_job][FKind] == KindLarge && !error_of_job) errors_expected--;
+      next_job = cur_job;
+    end
+    cur_job = -1;
+    alloc_next = 0;
+    alloc_end = 0;
+    published = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Checks of one packet in the ring
+  // ---------------------------------------------------------------------------
+
+  task automatic check_packet(input int c, input int unsigned old_write,
+                              input int unsigned new_write);
+    int j;
+    int unsigned beats, expect_at, position;
+    j = cur_job;
+    if (j < 0 || int'(jobs[j][FCtx]) != c) begin
+      fail($sformatf(
+           "RING_WRITE of context %0d moved from %0d to %0d with no packet of it",
+           c,
+           old_write,
+           new_write
+           ));
+    end
+    if (published) fail($sformatf("RING_WRITE of context %0d moved twice for job %0d", c, j));
+    beats = jobs[j][FExpectBeats];
+    if (new_write != (old_write + 32 * beats) % ring_size[c]) begin
+      fail($sformatf(
+           "job %0d: RING_WRITE moved from %0d to %0d, expected %0d (%0d beats)",
+           j,
+           old_write,
+           new_write,
+           (old_write + 32 * beats) % ring_size[c],
+           beats
+           ));
+    end
+    if (b_outstanding != 0 || writes.size() != 0) begin
+      fail($sformatf("job %0d: RING_WRITE moved with %0d bursts unanswered", j, b_outstanding));
+    end
+    expect_at = jobs[j][FExpect];
+    position  = old_write;
+    if (debug) $display("%0d: job %0d published, %0d beats at %0d", cycle, j, beats, old_write);
+    // after a read error only the header is known
+    if (j == error_job && !error_armed) beats = 1;
+    for (int b = 0; b < int'(beats); b++) begin
+      for (int i = 0; i < 32; i++) begin
+        logic [7:0] seen, want;
+        seen = ring_mem[c][position];
+        want = expect_mem[expect_at+b][8*i+:8];
+        if (seen !== want) begin
+          fail($sformatf(
+               "job %0d (ctx %0d seg %0d kind %0d): packet byte %0d is %02x, expected %02x",
+               j,
+               c,
+               jobs[j][FSeg],
+               jobs[j][FKind],
+               32 * b + i,
+               seen,
+               want
+               ));
+        end
+        position = (position + 1) % ring_size[c];
+        ring_bytes_checked++;
+      end
+    end
+    published = 1'b1;
+  endtask
+
+  int pads_seen = 0, drops_seen = 0;
+  longint unsigned full_cycles = 0, full_groups = 0, full_bytes = 0, job_wait = 0;
+  logic debug;
+  initial debug = $test$plusargs("debug");
+
+  // Probe of the ring writer: beats padded or dropped after the read error.
+  always @(posedge clk) begin
+    if (rst_n && dut.u_ring.pad_beat && dut.u_ring.buf_in_ready) pads_seen++;
+    if (rst_n && dut.u_ring.drop_beat) drops_seen++;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Main loop, at the falling edge
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    load();
+    for (int c = 0; c < int'(NumCtx); c++) begin
+      region[c] = '0;
+      region[c].ring_size = ring_size[c];
+      region[c].ring_base = 40'(c) << 24;
+      region[c].work_size = 32'hFFFF_F000;
+      for (int i = 0; i < int'(MaxRing); i++) ring_mem[c][i] = 8'hEE;
+    end
+    void'($urandom(seed));
+    clear_inputs();
+    next_job = 0;
+    cur_job = -1;
+    jobs_done = 0;
+    errors_expected = 0;
+    errors_seen = 0;
+    busy_cycles = 0;
+    wait_cycles = 0;
+    waits_seen = 0;
+    resets_done = 0;
+    reset_left = 0;
+    ring_bytes_checked = 0;
+    wait_before = 1'b0;
+    // a read error in the writing pass of one full packet
+    // Read errors with junk data on every length-table burst of the writing
+    // pass of one packet (resolution order, 20 classes, so the lengths are
+    // read again), so that it reads back shorter (even seeds) or longer (odd
+    // seeds) than it was sized.
+    error_job = num_jobs / 2;
+    error_armed = 1'b1;
+    error_burst = 1'b0;
+    writes_started = 1'b0;
+    error_of_job = 1'b0;
+    just_released = 1'b0;
+    restart();
+    // one reset while a packet is written, one at a random point of a job
+    reset_job[0] = num_jobs / 3;
+    reset_delay[0] = -1;
+    reset_job[1] = (2 * num_jobs) / 3;
+    reset_delay[1] = 20 + int'(urand(3000));
+    reset_at = 0;
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    forever begin
+      @(negedge clk);
+      if (cycle > Watchdog) begin
+        $display("TEST FAILED at cycle %0d: watchdog, %0d of %0d jobs done", cycle, jobs_done,
+                 num_jobs);
+        $fatal(1, "watchdog");
+      end
+
+      // reset in progress
+      if (reset_left > 0) begin
+        if (job_ready || alloc_ready || done_valid || err_valid || rd_req_valid ||
+            wr_req_valid || wr_data_valid) begin
+          fail("a port is active while rst_ni is asserted");
+        end
+        reset_left--;
+        if (reset_left == 0) begin
+          rst_n = 1'b1;
+          just_released = 1'b1;
+        end
+        continue;
+      end
+
+      // --- handshakes of the last rising edge ---
+      if (job_hs) begin
+        cur_job = next_job;
+        next_job++;
+        alloc_next = int'(jobs[cur_job][FAlloc]);
+        alloc_end = alloc_next + int'(jobs[cur_job][FLines] == 0 ? 0 : jobs[cur_job][FGroups]);
+        published = 1'b0;
+        error_of_job = 1'b0;
+        writes_started = 1'b0;
+        job_wait = 0;
+        job_start = cycle;
+        if (jobs[cur_job][FKind] == KindLarge) errors_expected++;
+        if (resets_done < 2 && cur_job == reset_job[resets_done] && reset_delay[resets_done] >= 0)
+          reset_at = cycle + longint'(reset_delay[resets_done]);
+      end
+      job_valid = job_valid && !job_hs;
+
+      if (alloc_hs) alloc_next++;
+      alloc_valid = alloc_valid && !alloc_hs;
+
+      if (rd_hs) begin
+        burst_t r;
+        int j;
+        j = cur_job;
+        if (j < 0) fail("read with no job");
+        if (rd_req_q.store != STORE_CODED || int'(rd_req_q.ctx) != int'(jobs[j][FCtx]) ||
+            int'(rd_req_q.slot) != int'(jobs[j][FSlot])) begin
+          fail($sformatf(
+               "job %0d: read of store %0d ctx %0d slot %0d",
+               j,
+               rd_req_q.store,
+               rd_req_q.ctx,
+               rd_req_q.slot
+               ));
+        end
+        if (rd_req_q.offset[4:0] != 0 || int'(rd_req_q.offset[7:5]) + int'(rd_req_q.beats_m1) > 7)
+          fail($sformatf(
+               "read burst at %0h of %0d beats leaves its block",
+               rd_req_q.offset,
+               rd_req_q.beats_m1 + 1
+               ));
+        if ((rd_req_q.offset >> 5) + rd_req_q.beats_m1 + 1 > jobs[j][FImageBeats])
+          fail($sformatf("job %0d: read at %0h past the coded slot", j, rd_req_q.offset));
+        r.ctx = rd_req_q.ctx;
+        r.slot = rd_req_q.slot;
+        r.offset = rd_req_q.offset;
+        r.beats = rd_req_q.beats_m1 + 1;
+        r.sent = 0;
+        r.due = cycle + 100 + longint'(urand(30));
+        reads.push_back(r);
+      end
+
+      if (wr_hs) begin
+        burst_t w;
+        int j;
+        j = cur_job;
+        if (j < 0) fail("ring write with no job");
+        if (wr_req_q.store != STORE_RING || int'(wr_req_q.ctx) != int'(jobs[j][FCtx]))
+          fail($sformatf("job %0d: write to store %0d ctx %0d", j, wr_req_q.store, wr_req_q.ctx));
+        if (wr_req_q.offset[4:0] != 0 || int'(wr_req_q.offset[7:5]) + int'(wr_req_q.beats_m1) > 7)
+          fail($sformatf(
+               "write burst at %0h of %0d beats leaves its block",
+               wr_req_q.offset,
+               wr_req_q.beats_m1 + 1
+               ));
+        w.ctx = wr_req_q.ctx;
+        w.slot = 0;
+        w.offset = wr_req_q.offset;
+        w.beats = wr_req_q.beats_m1 + 1;
+        w.sent = 0;
+        w.due = 0;
+        writes.push_back(w);
+        b_outstanding++;
+      end
+
+      if (wd_hs) begin
+        int c, j;
+        int unsigned at, used, start, size, beats, distance;
+        j = cur_job;
+        if (writes.size() == 0) fail("write data before its request");
+        c = writes[0].ctx;
+        size = ring_size[c];
+        at = writes[0].offset + 32 * writes[0].sent;
+        if (at + 32 > size) fail($sformatf("ring write at %0d past the ring end %0d", at, size));
+        // distance this packet, and the packet distance the free space
+        start = write_seen[c];
+        beats = jobs[j][FExpectBeats];
+        distance = (at + size - start) % size;
+        if (distance >= 32 * beats)
+          fail($sformatf(
+               "job %0d: ring write at %0d outside the packet at %0d (%0d beats)",
+               j,
+               at,
+               start,
+               beats
+               ));
+        used = (start + size - ring_read[c]) % size;
+        if (32 * beats > size - 32 - used)
+          fail($sformatf(
+               "job %0d: packet of %0d beats written with %0d bytes used of %0d",
+               j,
+               beats,
+               used,
+               size
+               ));
+        if (wr_data_q.strb != '1) fail("ring write with partial strobes");
+        writes_started = 1'b1;
+        for (int i = 0; i < 32; i++) ring_mem[c][at+i] = wr_data_q.data[8*i+:8];
+        if (debug) $display("%0d: ring %0d write at %0d: %h", cycle, c, at, wr_data_q.data);
+        writes[0].sent++;
+        if (wr_data_q.last != (writes[0].sent == writes[0].beats))
+          fail("write last flag misplaced");
+        if (writes[0].sent == writes[0].beats) begin
+          void'(writes.pop_front());
+          b_due.push_back(cycle + 10 + longint'(urand(100)));
+        end
+        if (resets_done < 2 && j == reset_job[resets_done] && reset_delay[resets_done] < 0 &&
+            reset_at == 0)
+          reset_at = cycle + 1 + longint'(urand(8));
+      end
+
+      if (done_hs) begin
+        int j;
+        int unsigned want_bytes;
+        logic want_stub;
+        j = cur_job;
+        if (j < 0) fail("done with no job");
+        if (!published) fail($sformatf("job %0d: done before RING_WRITE moved", j));
+        want_stub  = (jobs[j][FKind] == KindStub || jobs[j][FKind] == KindLarge);
+        want_bytes = want_stub ? 8 : (jobs[j][FKind] == KindHead ? 32 : jobs[j][FBytes]);
+        if (int'(done_q.ctx) != int'(jobs[j][FCtx]) || int'(done_q.slot) != int'(jobs[j][FSlot]) ||
+            done_q.bytes != want_bytes || done_q.stub != want_stub) begin
+          fail($sformatf(
+               "job %0d: done ctx %0d slot %0d bytes %0d stub %0d, expected %0d %0d %0d %0d",
+               j,
+               done_q.ctx,
+               done_q.slot,
+               done_q.bytes,
+               done_q.stub,
+               jobs[j][FCtx],
+               jobs[j][FSlot],
+               want_bytes,
+               want_stub
+               ));
+        end
+        busy_cycles += cycle - job_start;
+        if (jobs[j][FKind] == KindFull && jobs[j][FGroups] >= 64) begin
+          $display(
+              "job %0d: %0d groups, %0d classes or layers, %0d bytes in %0d cycles, %0d cycles per group",
+              j, jobs[j][FGroups],
+              jobs[j][FProg] != 0 ? jobs[j][FLayers] + 1 : (jobs[j][FLs] + 1) * (jobs[j][FLxy] + 1),
+              jobs[j][FBytes], cycle - job_start - job_wait,
+              (cycle - job_start - job_wait) / jobs[j][FGroups]);
+        end
+        if (jobs[j][FKind] == KindFull) begin
+          full_cycles += cycle - job_start - job_wait;
+          full_groups += jobs[j][FGroups];
+          full_bytes += jobs[j][FBytes];
+        end
+        jobs_done++;
+        cur_job = -1;
+      end
+
+      if (err_hs) begin
+        int j;
+        j = cur_job;
+        if (j < 0 || jobs[j][FKind] != KindLarge)
+          fail($sformatf("unexpected error entry code %0d", err_q.code));
+        if (err_q.code != ERR_PACKET_TOO_LARGE || int'(err_q.ctx) != int'(jobs[j][FCtx]) ||
+            err_q.seg_num != jobs[j][FSeg][23:0] || err_q.detail != jobs[j][FBytes]) begin
+          fail($sformatf(
+               "job %0d: error entry %0d ctx %0d seg %0d detail %0d",
+               j,
+               err_q.code,
+               err_q.ctx,
+               err_q.seg_num,
+               err_q.detail
+               ));
+        end
+        errors_seen++;
+        error_of_job = 1'b1;
+      end
+
+      // --- software: check published packets, then consume them later ---
+      for (int c = 0; c < int'(NumCtx); c++) begin
+        if (ring_write[c] != write_seen[c]) begin
+          check_packet(c, write_seen[c], ring_write[c]);
+          write_seen[c] = ring_write[c];
+          read_pending[c] = 1'b1;
+          read_next[c] = ring_write[c];
+          // software is sometimes late, long enough for the next packet to wait
+          // software is sometimes late, long enough for the next packet to
+          // wait, and always late on context 2
+          read_due[c] = cycle +
+              (urand(3) == 0 || c == 2 ? 1000 + longint'(urand(8000)) : longint'(urand(200)));
+        end
+        if (read_pending[c] && cycle >= read_due[c]) begin
+          ring_read[c] = read_next[c];
+          read_pending[c] = 1'b0;
+        end
+        if (ring_wait[c]) begin
+          if (cur_job < 0 || int'(jobs[cur_job][FCtx]) != c) fail("ring wait of an idle context");
+          wait_cycles++;
+          job_wait++;
+        end
+      end
+      if (ring_wait != '0 && !wait_before) waits_seen++;
+      wait_before = (ring_wait != '0);
+
+      // --- reset in mid-packet ---
+      if (reset_at != 0 && cycle >= reset_at) begin
+        $display("reset at cycle %0d during job %0d", cycle, cur_job);
+        reset_at = 0;
+        resets_done++;
+        rst_n = 1'b0;
+        reset_left = 3;
+        clear_inputs();
+        restart();
+        continue;
+      end
+
+      // --- drive ---
+      if (!job_valid && next_job < num_jobs && cur_job < 0 && (urand(
+              4
+          ) == 0 || just_released)) begin
+        job_valid = 1'b1;
+        job = job_record(next_job);
+      end
+      if (!job_valid && next_job < num_jobs && cur_job >= 0 && urand(8) == 0) begin
+        // the next job may wait at the port while this one is packed
+        job_valid = 1'b1;
+        job = job_record(next_job);
+      end
+      if (!alloc_valid && cur_job >= 0 && alloc_next < alloc_end && urand(3) != 0) begin
+        alloc_valid = 1'b1;
+        alloc = alloc_record(alloc_next);
+      end
+
+      just_released = 1'b0;
+      rd_req_ready  = urand(4) != 0;
+      rd_data_valid = 1'b0;
+      if (reads.size() != 0 && cycle >= reads[0].due && urand(10) != 0) begin
+        int j;
+        int unsigned beat;
+        j = cur_job;
+        beat = jobs[j][FImage] + (reads[0].offset >> 5) + reads[0].sent;
+        rd_data_valid = 1'b1;
+        rd_data.data = coded_mem[beat];
+        rd_data.err = 1'b0;
+        if (reads[0].sent == 0 && j == error_job && writes_started &&
+            reads[0].offset % jobs[j][FStride] >= jobs[j][FTable]) begin
+          if (error_armed) $display("read errors injected from cycle %0d in job %0d", cycle, j);
+          error_armed = 1'b0;
+          error_burst = 1'b1;
+        end
+        if (error_burst) begin
+          for (int w = 0; w < 8; w++) rd_data.data[32*w+:32] = 32'(urand(seed % 2 == 0 ? 4 : 256));
+          rd_data.err = 1'b1;
+        end
+        reads[0].sent++;
+        rd_data.last = (reads[0].sent == reads[0].beats);
+        if (rd_data.last) begin
+          void'(reads.pop_front());
+          error_burst = 1'b0;
+        end
+      end
+
+      wr_req_ready = urand(4) != 0;
+      wr_data_ready = writes.size() != 0 && urand(5) != 0;
+      wr_done = 1'b0;
+      if (b_due.size() != 0 && cycle >= b_due[0]) begin
+        wr_done = 1'b1;
+        void'(b_due.pop_front());
+        b_outstanding--;
+      end
+      done_ready = urand(3) != 0;
+      err_ready  = urand(3) != 0;
+
+      if (next_job == num_jobs && cur_job < 0 && !job_valid) begin
+        if (waits_seen == 0) fail("no packet ever waited for ring space");
+        if (errors_seen != errors_expected)
+          fail($sformatf("%0d error entries seen, %0d expected", errors_seen, errors_expected));
+        $display("jobs %0d, resets %0d, ring bytes checked %0d, ring waits %0d (%0d cycles)",
+                 jobs_done, resets_done, ring_bytes_checked, waits_seen, wait_cycles);
+        $display("after the read error: %0d beats padded, %0d dropped", pads_seen, drops_seen);
+        $display("cycles %0d, busy cycles per job %0d", cycle, busy_cycles / longint'(jobs_done));
+        $display(
+            "full packets: %0d groups, %0d bytes, %0d cycles without ring waits (%0d.%02d cycles per group, %0d.%02d bytes per cycle)",
+            full_groups, full_bytes, full_cycles, full_cycles / full_groups,
+            (100 * full_cycles / full_groups) % 100, full_bytes / full_cycles,
+            (100 * full_bytes / full_cycles) % 100);
+        $display("TEST PASSED");
+        $finish;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,708 @@
+// Packet writer. A job is packed in two passes over the segment's groups: the
+// sizing pass takes rda's allocation records and the length tables to find
+// the table and packet lengths, then, once the ring has room for the whole
+// packet, the writing pass sends the header, replays the table and copies the
+// portions from the coded store into the ring. RING_WRITE moves past the
+// packet after the B response of its last burst.
+
+module ith_pack
+  import ith_pkg::*;
+  import ith_pack_pkg::*;
+#(
+    parameter int unsigned NumCtx = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input region_t [NumCtx-1:0] region_i,
+
+    input  logic      job_valid_i,
+    output logic      job_ready_o,
+    input  pack_job_t job_i,
+
+    input  logic   alloc_valid_i,
+    output logic   alloc_ready_o,
+    input  alloc_t alloc_i,
+
+    input  logic [NumCtx-1:0][31:0] ring_read_i,
+    output logic [NumCtx-1:0][31:0] ring_write_o,
+    output logic [NumCtx-1:0]       ring_wait_o,
+
+    output logic       done_valid_o,
+    input  logic       done_ready_i,
+    output pack_done_t done_o,
+
+    output logic       rd_req_valid_o,
+    input  logic       rd_req_ready_i,
+    output mem_req_t   rd_req_o,
+    input  logic       rd_data_valid_i,
+    input  mem_rdata_t rd_data_i,
+
+    output logic       wr_req_valid_o,
+    input  logic       wr_req_ready_i,
+    output mem_req_t   wr_req_o,
+    output logic       wr_data_valid_o,
+    input  logic       wr_data_ready_i,
+    output mem_wdata_t wr_data_o,
+    input  logic       wr_done_i,
+    // The memory unit logs a write error and halts the context.
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic       wr_err_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output logic     err_valid_o,
+    input  logic     err_ready_i,
+    output err_evt_t err_o
+);
+
+  `include "ith_assert.svh"
+
+  localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
+  localparam int unsigned ItemDepth = 32;
+  localparam int unsigned PortionDepth = DataBeats + 1;
+  localparam logic [31:0] FixedSlack = 32'(8 * HeaderBytes + 7);
+  localparam logic [2:0] RoomSteps = 3'd5;
+
+  typedef enum logic [2:0] {
+    S_IDLE   = 3'd0,
+    S_SETUP  = 3'd1,
+    S_SIZE   = 3'd2,
+    S_DECIDE = 3'd3,
+    S_ROOM   = 3'd4,
+    S_WRITE  = 3'd5,
+    S_DONE   = 3'd6,
+    S_SHOW   = 3'd7
+  } pack_state_e;
+
+  typedef enum logic [1:0] {
+    KIND_FULL  = 2'd0,
+    KIND_HEAD  = 2'd1,
+    KIND_STUB  = 2'd2,
+    KIND_LARGE = 2'd3
+  } packet_kind_e;
+
+  pack_state_e state_q;
+  pack_job_t job_q;
+  logic [CtxIdxW-1:0] ctx_q;
+  logic [2:0] step_q;
+  logic read_error_q;
+
+  // sizes
+  logic [31:0] table_bytes_q, body_bytes_q, packet_bytes_q, padded_q, write_bytes_q, need_q;
+  logic [32:0] fixed_limit_q;
+  logic stub_budget_q, too_large_q;
+  packet_kind_e kind_q;
+
+  // ring pointers and free space
+  logic [NumCtx-1:0][31:0] ring_write_q;
+  logic [31:0] ring_read_q, ring_size_q, ring_limit_q, ring_used_q, ring_free_q;
+  logic signed [32:0] ring_diff_q;
+  logic fits_q;
+
+  logic err_valid_q;
+  logic done_valid_q;
+
+  // stage controls
+  logic setup_start, setup_done;
+  logic walk_size_start, walk_write_start, walk_busy;
+  logic table_start, table_writing, table_done;
+  logic ring_start, ring_finished;
+  logic [OffsetW-1:0] ring_end;
+  logic head_valid_q, head_ready;
+  span_t head;
+  job_param_t param;
+
+  logic [31:0] table_bits, fixed_bits, portion_bytes;
+
+  // No job is taken in the cycle rst_ni is released.
+  logic active_q;
+  logic job_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  assign job_take = (state_q == S_IDLE) && active_q && job_valid_i;
+  assign setup_start = job_take && (job_i.lines != '0);
+  assign walk_size_start = (state_q == S_SETUP) && setup_done;
+  assign table_start = walk_size_start || walk_write_start;
+  assign ring_start = (state_q == S_ROOM) && fits_q && (step_q == RoomSteps);
+  assign walk_write_start = ring_start && (kind_q == KIND_FULL);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_writing <= 1'b0;
+    end else if (table_start) begin
+      table_writing <= walk_write_start;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Job sequence
+  // ---------------------------------------------------------------------------
+
+  logic [34:0] budget_bits;
+  assign budget_bits = {job_q.cfg.budget, 3'b0};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= S_IDLE;
+      job_q <= '0;
+      ctx_q <= '0;
+      step_q <= '0;
+      read_error_q <= 1'b0;
+      table_bytes_q <= '0;
+      body_bytes_q <= '0;
+      fixed_limit_q <= '0;
+      need_q <= '0;
+      ring_limit_q <= '0;
+      ring_free_q <= '0;
+      packet_bytes_q <= '0;
+      padded_q <= '0;
+      write_bytes_q <= '0;
+      stub_budget_q <= 1'b0;
+      too_large_q <= 1'b0;
+      kind_q <= KIND_FULL;
+      ring_write_q <= '0;
+      ring_read_q <= '0;
+      ring_size_q <= '0;
+      ring_used_q <= '0;
+      ring_diff_q <= '0;
+      fits_q <= 1'b0;
+      err_valid_q <= 1'b0;
+      done_valid_q <= 1'b0;
+      head_valid_q <= 1'b0;
+    end else begin
+      if (err_valid_q && err_ready_i) err_valid_q <= 1'b0;
+      if (head_valid_q && head_ready) head_valid_q <= 1'b0;
+      if (rd_data_valid_i && rd_data_i.err && state_q == S_SIZE) read_error_q <= 1'b1;
+
+      unique case (state_q)
+        S_IDLE: begin
+          step_q <= '0;
+          if (job_take) begin
+            job_q <= job_i;
+            ctx_q <= CtxIdxW'(job_i.ctx);
+            read_error_q <= 1'b0;
+            ring_size_q <= region_i[CtxIdxW'(job_i.ctx)].ring_size;
+            ring_limit_q <= region_i[CtxIdxW'(job_i.ctx)].ring_size - 32'(HeaderBytes);
+            if (job_i.lines == '0) begin
+              kind_q <= KIND_HEAD;
+              table_bytes_q <= '0;
+              packet_bytes_q <= 32'(HeaderBytes);
+              write_bytes_q <= 32'(HeaderBytes);
+              need_q <= 32'(2 * HeaderBytes);
+              state_q <= S_ROOM;
+            end else begin
+              state_q <= S_SETUP;
+            end
+          end
+        end
+
+        S_SETUP: begin
+          if (setup_done) state_q <= S_SIZE;
+        end
+
+        S_SIZE: begin
+          if (table_done) state_q <= S_DECIDE;
+        end
+
+        // table and packet lengths, then the stub checks
+        S_DECIDE: begin
+          step_q <= step_q + 1'b1;
+          unique case (step_q)
+            3'd0: begin
+              table_bytes_q <= (table_bits + 32'd7) >> 3;
+              fixed_limit_q <= {1'b0, fixed_bits} + {1'b0, FixedSlack};
+            end
+            3'd1: begin
+              stub_budget_q <= budget_bits < {2'b0, fixed_limit_q};
+              body_bytes_q  <= 32'(HeaderBytes) + table_bytes_q;
+            end
+            3'd2: packet_bytes_q <= body_bytes_q + portion_bytes;
+            3'd3: padded_q <= (packet_bytes_q + 32'd31) & ~32'd31;
+            3'd4: too_large_q <= padded_q > ring_limit_q;
+            default: begin
+              step_q  <= '0;
+              state_q <= S_ROOM;
+              if (stub_budget_q) begin
+                kind_q <= KIND_STUB;
+                write_bytes_q <= 32'(HeaderBytes);
+                need_q <= 32'(2 * HeaderBytes);
+              end else if (too_large_q) begin
+                kind_q <= KIND_LARGE;
+                write_bytes_q <= 32'(HeaderBytes);
+                need_q <= 32'(2 * HeaderBytes);
+              end else begin
+                kind_q <= KIND_FULL;
+                write_bytes_q <= padded_q;
+                need_q <= padded_q + 32'(HeaderBytes);
+              end
+            end
+          endcase
+        end
+
+        // The packet fits when its padded length plus 32 is at most the ring
+        // size less the bytes in use, (write - read) mod RING_SIZE. One add
+        // or compare per stage, so the answer is valid from the fifth cycle.
+        S_ROOM: begin
+          if (step_q != RoomSteps) step_q <= step_q + 1'b1;
+          ring_read_q <= ring_read_i[ctx_q];
+          ring_diff_q <= $signed({1'b0, ring_write_q[ctx_q]}) - $signed({1'b0, ring_read_q});
+          ring_used_q <= ring_diff_q[32] ? 32'(ring_diff_q) + ring_size_q : 32'(ring_diff_q);
+          ring_free_q <= ring_size_q - ring_used_q;
+          fits_q <= need_q <= ring_free_q;
+          if (ring_start) begin
+            state_q <= S_WRITE;
+            head_valid_q <= 1'b1;
+            if (kind_q == KIND_LARGE) err_valid_q <= 1'b1;
+          end
+        end
+
+        S_WRITE: begin
+          if (ring_finished) begin
+            ring_write_q[ctx_q] <= ring_end;
+            state_q <= S_SHOW;
+          end
+        end
+
+        // done follows the RING_WRITE update by a cycle, so the packet is
+        // visible to software before it is counted
+        S_SHOW: begin
+          done_valid_q <= 1'b1;
+          state_q <= S_DONE;
+        end
+
+        S_DONE: begin
+          if (done_ready_i && !err_valid_q) begin
+            done_valid_q <= 1'b0;
+            state_q <= S_IDLE;
+          end
+        end
+
+        default: state_q <= S_IDLE;
+      endcase
+    end
+  end
+
+  assign job_ready_o = (state_q == S_IDLE) && active_q;
+
+  always_comb begin
+    ring_wait_o = '0;
+    ring_wait_o[ctx_q] = (state_q == S_ROOM) && (step_q == RoomSteps) && !fits_q;
+  end
+  assign ring_write_o = ring_write_q;
+
+  // ---------------------------------------------------------------------------
+  // Header
+  // ---------------------------------------------------------------------------
+
+  seg_flags_t flags;
+  logic [HeaderBytes-1:0][7:0] header;
+  logic [31:0] length_field;
+
+  always_comb begin
+    flags = job_q.flags;
+    if (job_q.lines < LineCntW'(SegLines)) flags.partial = 1'b1;
+    if (read_error_q) flags.error = 1'b1;
+    if (kind_q == KIND_STUB || kind_q == KIND_LARGE) flags.stub = 1'b1;
+    if (kind_q == KIND_LARGE) flags.truncated = 1'b1;
+    length_field = packet_bytes_q;
+
+    header = '0;
+    header[0] = PacketSync[7:0];
+    header[1] = PacketSync[15:8];
+    header[2] = flags;
+    header[3] = 8'(job_q.lines);
+    {header[7], header[6], header[5], header[4]} = job_q.seg_num;
+    if (kind_q == KIND_FULL || kind_q == KIND_HEAD) begin
+      header[8] = 8'(job_q.ctx);
+      header[9] = job_q.geom.w8_m1;
+      header[10] = job_q.geom.nb_m1;
+      header[11] = {
+        job_q.geom.prog, job_q.cfg.lossless, job_q.cfg.filter, job_q.geom.lxy, job_q.geom.ls
+      };
+      header[12] = {5'b0, job_q.cfg.roi_en, job_q.cfg.layers_m1};
+      if (job_q.cfg.roi_en) begin
+        header[13] = job_q.cfg.roi_gc0;
+        header[14] = job_q.cfg.roi_gc1;
+        header[15] = {1'b0, job_q.cfg.roi_gr1, 1'b0, job_q.cfg.roi_gr0};
+      end
+      {header[19], header[18], header[17], header[16]} = length_field;
+      {header[23], header[22], header[21], header[20]} = table_bytes_q;
+      {header[27], header[26], header[25], header[24]} = job_q.sat_count;
+      {header[29], header[28]} = job_q.stuck_count;
+      {header[31], header[30]} = 16'(job_q.cfg.bin_cap);
+    end
+  end
+
+  assign head.data = header;
+  assign head.bytes = (kind_q == KIND_FULL || kind_q == KIND_HEAD) ? SpanBytesW'(HeaderBytes) :
+      SpanBytesW'(StubBytes);
+  assign head.last = (kind_q != KIND_FULL);
+
+  // ---------------------------------------------------------------------------
+  // Stages
+  // ---------------------------------------------------------------------------
+
+  ith_pack_setup u_setup (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(setup_start),
+      .geom_i (job_i.geom),
+      .cfg_i  (job_i.cfg),
+      .done_o (setup_done),
+      .param_o(param)
+  );
+
+  logic len_we;
+  logic [GroupW-1:0] len_waddr;
+  logic [CachedLens-1:0][CwLenW-1:0] len_wdata;
+  logic walk_item_valid, walk_item_ready;
+  item_t walk_item;
+  logic fetch_req_valid, fetch_req_ready;
+  fetch_req_t fetch_req;
+
+  ith_pack_walk u_walk (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_size_i (walk_size_start),
+      .start_write_i(walk_write_start),
+      .param_i      (param),
+      .alloc_valid_i(alloc_valid_i),
+      .alloc_ready_o(alloc_ready_o),
+      .alloc_i      (alloc_i),
+      .len_we_i     (len_we),
+      .len_waddr_i  (len_waddr),
+      .len_wdata_i  (len_wdata),
+      .item_valid_o (walk_item_valid),
+      .item_ready_i (walk_item_ready),
+      .item_o       (walk_item),
+      .req_valid_o  (fetch_req_valid),
+      .req_ready_i  (fetch_req_ready),
+      .req_o        (fetch_req),
+      .busy_o       (walk_busy)
+  );
+
+  // items wait here while their length words are read
+  logic item_valid, item_pop;
+  item_t item;
+  logic [$clog2(ItemDepth+1)-1:0] item_count;
+
+  ith_fifo #(
+      .Width($bits(item_t)),
+      .Depth(ItemDepth)
+  ) u_items (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (walk_item_valid),
+      .in_ready_o (walk_item_ready),
+      .in_data_i  (walk_item),
+      .out_valid_o(item_valid),
+      .out_ready_i(item_pop),
+      .out_data_o (item),
+      .count_o    (item_count)
+  );
+
+  logic len_rd_valid, len_rd_ready;
+  logic [OffsetW-1:0] len_rd_offset;
+  logic [BeatsW-1:0] len_rd_beats_m1;
+  logic len_beat_valid;
+  logic word_valid, word_ready;
+  logic [CwLenW-1:0] word;
+
+  ith_pack_fetch u_fetch (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_valid_i  (fetch_req_valid),
+      .req_ready_o  (fetch_req_ready),
+      .req_i        (fetch_req),
+      .rd_valid_o   (len_rd_valid),
+      .rd_ready_i   (len_rd_ready),
+      .rd_offset_o  (len_rd_offset),
+      .rd_beats_m1_o(len_rd_beats_m1),
+      .beat_valid_i (len_beat_valid),
+      .beat_i       (rd_data_i.data),
+      .word_valid_o (word_valid),
+      .word_ready_i (word_ready),
+      .word_o       (word)
+  );
+
+  logic table_item_ready, table_word_ready;
+  logic field_valid, field_ready;
+  field_t field;
+
+  ith_pack_table u_table (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (table_start),
+      .writing_i      (table_writing),
+      .param_i        (param),
+      .item_valid_i   (item_valid),
+      .item_ready_o   (table_item_ready),
+      .item_i         (item),
+      .word_valid_i   (word_valid),
+      .word_ready_o   (table_word_ready),
+      .word_i         (word),
+      .field_valid_o  (field_valid),
+      .field_ready_i  (field_ready),
+      .field_o        (field),
+      .len_we_o       (len_we),
+      .len_waddr_o    (len_waddr),
+      .len_wdata_o    (len_wdata),
+      .done_o         (table_done),
+      .table_bits_o   (table_bits),
+      .fixed_bits_o   (fixed_bits),
+      .portion_bytes_o(portion_bytes)
+  );
+
+  logic table_beat_valid, table_beat_ready;
+  span_t table_beat;
+
+  // register slice: the field mux and the bit packer shifts would not fit
+  // in one cycle
+  logic slice_valid, slice_ready;
+  field_t slice;
+  logic [1:0] slice_count;
+
+  ith_fifo #(
+      .Width($bits(field_t)),
+      .Depth(2)
+  ) u_field_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (field_valid),
+      .in_ready_o (field_ready),
+      .in_data_i  (field),
+      .out_valid_o(slice_valid),
+      .out_ready_i(slice_ready),
+      .out_data_o (slice),
+      .count_o    (slice_count)
+  );
+
+  ith_pack_bits u_bits (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .field_valid_i(slice_valid),
+      .field_ready_o(slice_ready),
+      .field_i      (slice),
+      .beat_valid_o (table_beat_valid),
+      .beat_ready_i (table_beat_ready),
+      .beat_o       (table_beat)
+  );
+
+  logic plan_item_ready, plan_word_ready;
+  logic plan_portion_valid, plan_portion_ready;
+  portion_t plan_portion;
+  logic portion_valid, portion_ready;
+  portion_t portion;
+  logic data_rd_valid, data_rd_ready;
+  logic [OffsetW-1:0] data_rd_offset;
+  logic [BeatsW-1:0] data_rd_beats_m1;
+  logic data_pop;
+
+  ith_pack_plan u_plan (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .param_i        (param),
+      .item_valid_i   (item_valid),
+      .item_ready_o   (plan_item_ready),
+      .item_i         (item),
+      .word_valid_i   (word_valid),
+      .word_ready_o   (plan_word_ready),
+      .word_i         (word),
+      .portion_valid_o(plan_portion_valid),
+      .portion_ready_i(plan_portion_ready),
+      .portion_o      (plan_portion),
+      .rd_valid_o     (data_rd_valid),
+      .rd_ready_i     (data_rd_ready),
+      .rd_offset_o    (data_rd_offset),
+      .rd_beats_m1_o  (data_rd_beats_m1),
+      .data_pop_i     (data_pop)
+  );
+
+  // portions wait here until the aligner has taken their bytes
+  logic [$clog2(PortionDepth+1)-1:0] portion_count;
+
+  ith_fifo #(
+      .Width($bits(portion_t)),
+      .Depth(PortionDepth)
+  ) u_portions (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (plan_portion_valid),
+      .in_ready_o (plan_portion_ready),
+      .in_data_i  (plan_portion),
+      .out_valid_o(portion_valid),
+      .out_ready_i(portion_ready),
+      .out_data_o (portion),
+      .count_o    (portion_count)
+  );
+
+  assign item_pop   = table_item_ready || plan_item_ready;
+  assign word_ready = table_word_ready || plan_word_ready;
+
+  // ---------------------------------------------------------------------------
+  // Read port
+  // ---------------------------------------------------------------------------
+
+  logic data_valid;
+  logic [AxiDataW-1:0] data;
+
+  ith_pack_read u_read (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .ctx_i             (job_q.ctx),
+      .slot_i            (job_q.slot),
+      .data_rd_valid_i   (data_rd_valid),
+      .data_rd_ready_o   (data_rd_ready),
+      .data_rd_offset_i  (data_rd_offset),
+      .data_rd_beats_m1_i(data_rd_beats_m1),
+      .len_rd_valid_i    (len_rd_valid),
+      .len_rd_ready_o    (len_rd_ready),
+      .len_rd_offset_i   (len_rd_offset),
+      .len_rd_beats_m1_i (len_rd_beats_m1),
+      .rd_req_valid_o    (rd_req_valid_o),
+      .rd_req_ready_i    (rd_req_ready_i),
+      .rd_req_o          (rd_req_o),
+      .rd_data_valid_i   (rd_data_valid_i),
+      .rd_data_i         (rd_data_i),
+      .len_beat_valid_o  (len_beat_valid),
+      .data_valid_o      (data_valid),
+      .data_ready_i      (data_pop),
+      .data_o            (data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Alignment and ring writes
+  // ---------------------------------------------------------------------------
+
+  logic beat_valid, beat_ready, beat_last, align_idle;
+  logic [AxiDataW-1:0] beat;
+
+  ith_pack_align u_align (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .head_valid_i   (head_valid_q),
+      .head_ready_o   (head_ready),
+      .head_i         (head),
+      .table_valid_i  (table_beat_valid),
+      .table_ready_o  (table_beat_ready),
+      .table_i        (table_beat),
+      .portion_valid_i(portion_valid),
+      .portion_ready_o(portion_ready),
+      .portion_i      (portion),
+      .data_valid_i   (data_valid),
+      .data_ready_o   (data_pop),
+      .data_i         (data),
+      .out_valid_o    (beat_valid),
+      .out_ready_i    (beat_ready),
+      .out_data_o     (beat),
+      .out_last_o     (beat_last),
+      .idle_o         (align_idle)
+  );
+
+  logic wr_valid;
+  logic [OffsetW-1:0] wr_offset;
+  logic [BeatsW-1:0] wr_beats_m1;
+  logic [AxiDataW-1:0] wr_data;
+  logic wr_data_last;
+
+  ith_pack_ring u_ring (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (ring_start),
+      .start_offset_i (ring_write_q[ctx_q]),
+      .ring_size_i    (ring_size_q),
+      .beats_i        (write_bytes_q >> 5),
+      .beat_valid_i   (beat_valid),
+      .beat_ready_o   (beat_ready),
+      .beat_i         (beat),
+      .source_idle_i  (align_idle),
+      .wr_valid_o     (wr_valid),
+      .wr_ready_i     (wr_req_ready_i),
+      .wr_offset_o    (wr_offset),
+      .wr_beats_m1_o  (wr_beats_m1),
+      .wr_data_valid_o(wr_data_valid_o),
+      .wr_data_ready_i(wr_data_ready_i),
+      .wr_data_o      (wr_data),
+      .wr_data_last_o (wr_data_last),
+      .wr_done_i      (wr_done_i),
+      .finished_o     (ring_finished),
+      .end_offset_o   (ring_end)
+  );
+
+  assign wr_req_valid_o = wr_valid;
+  always_comb begin
+    wr_req_o = '0;
+    wr_req_o.ctx = job_q.ctx;
+    wr_req_o.store = STORE_RING;
+    wr_req_o.offset = wr_offset;
+    wr_req_o.beats_m1 = wr_beats_m1;
+  end
+  assign wr_data_o = '{data: wr_data, strb: '1, last: wr_data_last};
+
+  // ---------------------------------------------------------------------------
+  // Done and error records
+  // ---------------------------------------------------------------------------
+
+  assign done_valid_o = done_valid_q && !err_valid_q;
+  always_comb begin
+    done_o = '0;
+    done_o.ctx = job_q.ctx;
+    done_o.slot = job_q.slot;
+    done_o.stub = (kind_q == KIND_STUB) || (kind_q == KIND_LARGE);
+    done_o.bytes = done_o.stub ? 32'(StubBytes) : packet_bytes_q;
+  end
+
+  assign err_valid_o = err_valid_q;
+  always_comb begin
+    err_o = '0;
+    err_o.code = ERR_PACKET_TOO_LARGE;
+    err_o.ctx = job_q.ctx;
+    err_o.seg_num = job_q.seg_num[23:0];
+    err_o.detail = packet_bytes_q;
+  end
+
+  logic unused;
+  assign unused = ^{job_q.epoch, job_q.geom.order, job_q.cfg.sat_level, job_q.cfg.stuck_band,
+                    beat_last, walk_busy, item_count, portion_count, slice_count, region_i};
+
+  // the offset past the packet, for the checks only
+  logic [32:0] expected_sum;
+  logic [31:0] expected_end;
+  assign expected_sum = {1'b0, ring_write_q[ctx_q]} + {1'b0, write_bytes_q};
+  assign expected_end = (expected_sum >= {1'b0, ring_size_q}) ? 32'(expected_sum - {1'b0, ring_size_q}) :
+      32'(expected_sum);
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  `ITH_ASSERT_HANDSHAKE(job, job_valid_i, job_ready_o, job_i)
+  `ITH_ASSERT_HANDSHAKE(alloc, alloc_valid_i, alloc_ready_o, alloc_i)
+  `ITH_ASSERT_HANDSHAKE(done, done_valid_o, done_ready_i, done_o)
+  `ITH_ASSERT_HANDSHAKE(err, err_valid_o, err_ready_i, err_o)
+  `ITH_ASSERT_HANDSHAKE(wr_req, wr_req_valid_o, wr_req_ready_i, wr_req_o)
+  `ITH_ASSERT_HANDSHAKE(wr_data, wr_data_valid_o, wr_data_ready_i, wr_data_o)
+  `ITH_ASSERT(job_ctx_in_range, job_valid_i |-> 32'(job_i.ctx) < NumCtx)
+  `ITH_ASSERT(
+      alloc_of_job,
+      alloc_valid_i && alloc_ready_o |-> alloc_i.ctx == job_q.ctx && alloc_i.slot == job_q.slot)
+  `ITH_ASSERT(ring_write_aligned, ring_write_q[ctx_q][4:0] == '0)
+  `ITH_ASSERT(packet_fits_ring, ring_start |-> fits_q)
+  `ITH_ASSERT(ring_write_after_finish, $changed(ring_write_q) |-> $past(ring_finished))
+  `ITH_ASSERT(ring_write_moves_by_packet, ring_finished |-> ring_end == expected_end)
+  `ITH_ASSERT(one_packet_per_job, ring_finished |-> state_q == S_WRITE)
+  `ITH_COVER(waited_for_room, ring_wait_o != '0)
+  `ITH_COVER(stub_for_budget, ring_start && kind_q == KIND_STUB)
+  `ITH_COVER(packet_too_large, ring_start && kind_q == KIND_LARGE)
+
+endmodule

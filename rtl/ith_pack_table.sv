@@ -1,0 +1,262 @@
+// Group table fields. For each table item we turn the group record and its
+// length words into the fields of the group table, one field a cycle. In the
+// sizing pass the fields are only counted (table bits, fixed bits and portion
+// bytes) and the lengths of small groups are kept for the walker; in the
+// writing pass the fields go to the bit packer, and a final field flushes it.
+
+module ith_pack_table
+  import ith_pkg::*;
+  import ith_pack_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic       start_i,
+    input logic       writing_i,
+    // The table needs the field widths only.
+    // verilator lint_off UNUSEDSIGNAL
+    input job_param_t param_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input  logic  item_valid_i,
+    output logic  item_ready_o,
+    // Table items carry the record; base and index are for portions.
+    // verilator lint_off UNUSEDSIGNAL
+    input  item_t item_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input  logic              word_valid_i,
+    output logic              word_ready_o,
+    input  logic [CwLenW-1:0] word_i,
+
+    output logic   field_valid_o,
+    input  logic   field_ready_i,
+    output field_t field_o,
+
+    // lengths kept for the writing pass when they fit
+    output logic                              len_we_o,
+    output logic [    GroupW-1:0]             len_waddr_o,
+    output logic [CachedLens-1:0][CwLenW-1:0] len_wdata_o,
+
+    output logic        done_o,
+    output logic [31:0] table_bits_o,
+    output logic [31:0] fixed_bits_o,
+    output logic [31:0] portion_bytes_o
+);
+
+  `include "ith_assert.svh"
+
+  typedef enum logic [2:0] {
+    T_IDLE  = 3'd0,
+    T_TOP   = 3'd1,
+    T_CUT   = 3'd2,
+    T_RES   = 3'd3,
+    T_QLOAD = 3'd4,
+    T_QPRES = 3'd5,
+    T_QLEN  = 3'd6,
+    T_FLUSH = 3'd7
+  } table_state_e;
+
+  table_state_e state_q;
+  logic [ClassW-1:0] index_q;
+  logic [MaxLayers-1:0][CwLenW-1:0] layer_len_q;
+  logic [31:0] table_bits_q, fixed_bits_q, portion_bytes_q;
+  logic done_q;
+  logic [GroupW-1:0] group_q;
+
+  logic is_table;
+  assign is_table = item_valid_i && (item_i.kind == ITEM_TABLE);
+
+  logic resolution;
+  logic [ClassW-1:0] last_class;
+  logic [1:0] last_layer;
+  assign resolution = (param_i.prog == PROG_RES);
+  assign last_class = param_i.classes - 1'b1;
+  assign last_layer = param_i.layers_m1;
+
+  // field of the current state
+  logic field_valid;
+  field_t field;
+  logic [FieldLenW-1:0] class_width;
+  logic [CwLenW-1:0] previous_len;
+  assign class_width  = param_i.class_width[index_q];
+  assign previous_len = (index_q[1:0] == 2'd0) ? '0 : layer_len_q[index_q[1:0]-2'd1];
+
+  always_comb begin
+    field_valid = 1'b0;
+    field = '0;
+    unique case (state_q)
+      T_TOP: begin
+        field_valid = is_table;
+        field.value = FieldW'(item_i.rec.top);
+        field.width = FieldLenW'(BitplaneW);
+        field.fixed = FieldLenW'(BitplaneW);
+      end
+      T_CUT: begin
+        field_valid = 1'b1;
+        field.value = FieldW'(item_i.rec.cut_count[index_q[1:0]]);
+        field.width = FieldLenW'(item_i.rec.cut_width);
+        field.fixed = FieldLenW'(item_i.rec.cut_width);
+      end
+      T_RES: begin
+        field_valid = word_valid_i;
+        field.fixed = FieldLenW'(1);
+        if (word_i != '0) begin
+          field.value = FieldW'(word_i) | (FieldW'(1) << class_width);
+          field.width = class_width + 1'b1;
+        end else begin
+          field.width = FieldLenW'(1);
+        end
+      end
+      T_QPRES: begin
+        field_valid = 1'b1;
+        field.value = FieldW'(layer_len_q[last_layer] != '0);
+        field.width = FieldLenW'(1);
+        field.fixed = FieldLenW'(1);
+      end
+      T_QLEN: begin
+        field_valid = 1'b1;
+        field.value = FieldW'(layer_len_q[index_q[1:0]]);
+        field.width = param_i.quality_width;
+      end
+      T_FLUSH: begin
+        field_valid = writing_i;
+        field.final_field = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  logic take;
+  assign take = field_valid && (field_ready_i || !writing_i);
+  assign field_valid_o = writing_i && field_valid;
+  assign field_o = field;
+
+  // next state at the end of a group
+  logic group_end;
+  table_state_e after_group;
+  assign after_group = item_i.last ? T_FLUSH : T_TOP;
+
+  always_comb begin
+    group_end = 1'b0;
+    unique case (state_q)
+      T_TOP:   group_end = take && (item_i.rec.top == TopEmpty);
+      T_RES:   group_end = take && (index_q == last_class);
+      T_QPRES: group_end = take && (layer_len_q[last_layer] == '0);
+      T_QLEN:  group_end = take && (index_q[1:0] == last_layer);
+      default: group_end = 1'b0;
+    endcase
+  end
+
+  assign item_ready_o = group_end;
+  assign word_ready_o = ((state_q == T_RES) && take) || (state_q == T_QLOAD);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= T_IDLE;
+      index_q <= '0;
+      layer_len_q <= '0;
+      table_bits_q <= '0;
+      fixed_bits_q <= '0;
+      portion_bytes_q <= '0;
+      done_q <= 1'b0;
+      group_q <= '0;
+    end else begin
+      done_q <= 1'b0;
+      if (take) begin
+        table_bits_q <= table_bits_q + 32'(field.width);
+        fixed_bits_q <= fixed_bits_q + 32'(field.fixed);
+      end
+      unique case (state_q)
+        T_IDLE: begin
+          if (start_i) begin
+            state_q <= T_TOP;
+            group_q <= '0;
+            table_bits_q <= '0;
+            fixed_bits_q <= '0;
+            portion_bytes_q <= '0;
+          end
+        end
+        T_TOP: begin
+          if (take) begin
+            index_q <= '0;
+            state_q <= T_CUT;
+          end
+        end
+        T_CUT: begin
+          if (take) begin
+            if (resolution || index_q[1:0] == last_layer) begin
+              index_q <= '0;
+              state_q <= resolution ? T_RES : T_QLOAD;
+            end else begin
+              index_q <= index_q + 1'b1;
+            end
+          end
+        end
+        T_RES: begin
+          if (take) begin
+            index_q <= index_q + 1'b1;
+            for (int l = 0; l < int'(CachedLens); l++) begin
+              if (index_q == ClassW'(l)) layer_len_q[l] <= word_i;
+            end
+            portion_bytes_q <= portion_bytes_q + 32'(word_i);
+          end
+        end
+        T_QLOAD: begin
+          if (word_valid_i) begin
+            for (int l = 0; l < int'(MaxLayers); l++) begin
+              if (index_q[1:0] == 2'(l)) layer_len_q[l] <= word_i;
+            end
+            if (word_i > previous_len) begin
+              portion_bytes_q <= portion_bytes_q + 32'(word_i - previous_len);
+            end
+            if (index_q[1:0] == last_layer) begin
+              index_q <= '0;
+              state_q <= T_QPRES;
+            end else begin
+              index_q <= index_q + 1'b1;
+            end
+          end
+        end
+        T_QPRES: begin
+          if (take) state_q <= T_QLEN;
+        end
+        T_QLEN: begin
+          if (take) index_q <= index_q + 1'b1;
+        end
+        T_FLUSH: begin
+          if (!writing_i || field_ready_i) begin
+            state_q <= T_IDLE;
+            done_q  <= 1'b1;
+          end
+        end
+        default: state_q <= T_IDLE;
+      endcase
+      if (group_end) begin
+        state_q <= after_group;
+        group_q <= group_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    len_wdata_o = layer_len_q;
+    if (state_q == T_RES) begin
+      for (int l = 0; l < int'(CachedLens); l++) begin
+        if (index_q == ClassW'(l)) len_wdata_o[l] = word_i;
+      end
+    end
+  end
+  assign len_we_o = group_end && !writing_i && param_i.cached;
+  assign len_waddr_o = group_q;
+
+  assign done_o = done_q;
+  assign table_bits_o = table_bits_q;
+  assign fixed_bits_o = fixed_bits_q;
+  assign portion_bytes_o = portion_bytes_q;
+
+  `ITH_ASSERT_HANDSHAKE(field, field_valid_o, field_ready_i, field_o)
+  `ITH_ASSERT(words_only_for_table_items, word_ready_o |-> is_table)
+  `ITH_ASSERT(no_start_while_busy, start_i |-> state_q == T_IDLE)
+
+endmodule

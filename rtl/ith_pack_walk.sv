@@ -1,0 +1,436 @@
+// Group walker of the packet writer. In the sizing pass it takes rda's
+// allocation records, works out each group's cut class and base chunk, keeps
+// the record in a RAM and asks for the length words of the group table. In the
+// writing pass it replays the table from the RAM, then walks the portions tier
+// by tier, class or layer, group by group. Each item goes out with its length
+// requests: table reads, or the lengths kept from the sizing pass when they
+// fit (quality order, or at most four classes).
+
+module ith_pack_walk
+  import ith_pkg::*;
+  import ith_pack_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic       start_size_i,
+    input logic       start_write_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The walker needs the layout and ROI constants only.
+    input job_param_t param_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input  logic   alloc_valid_i,
+    output logic   alloc_ready_o,
+    // Context and slot are checked at the top.
+    // verilator lint_off UNUSEDSIGNAL
+    input  alloc_t alloc_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input logic                              len_we_i,
+    input logic [    GroupW-1:0]             len_waddr_i,
+    input logic [CachedLens-1:0][CwLenW-1:0] len_wdata_i,
+
+    output logic  item_valid_o,
+    input  logic  item_ready_i,
+    output item_t item_o,
+
+    output logic       req_valid_o,
+    input  logic       req_ready_i,
+    output fetch_req_t req_o,
+
+    output logic busy_o
+);
+
+  `include "ith_assert.svh"
+
+  localparam int unsigned RecW = $bits(group_rec_t);
+  localparam int unsigned MaxReqs = MaxLayers;
+
+  typedef enum logic [2:0] {
+    W_IDLE  = 3'd0,
+    W_TAKE  = 3'd1,
+    W_MOD   = 3'd2,
+    W_SCAN  = 3'd3,
+    W_RAMRD = 3'd4,
+    W_ITEM  = 3'd5,
+    W_REQ   = 3'd6,
+    W_END   = 3'd7
+  } walk_state_e;
+
+  walk_state_e state_q;
+  logic writing_q;
+  logic portions_q;
+  logic tier_q;
+  logic [ClassW-1:0] index_q;
+  logic [GroupW:0] group_q;
+  logic [GroupW:0] groups_q;
+  logic [2:0] row_q;
+  logic [7:0] col_q;
+  logic [OffsetW-1:0] base_q;
+  logic last_q;
+  group_rec_t rec_q;
+
+  // cut class by restoring division
+  logic [ChunkW-1:0] cut_q;
+  logic [ChunkW-1:0] rem_q;
+  logic [2:0] bit_q;
+
+  // portion lookups
+  logic [ChunkW-1:0] chunk_q;
+  logic [ChunkW-1:0] prev_q;
+
+  fetch_req_t [MaxReqs-1:0] reqs_q;
+  logic [2:0] req_count_q;
+  logic [1:0] req_index_q;
+
+  // record RAM
+  logic ram_we, ram_re;
+  group_rec_t ram_wdata, ram_rdata;
+  logic [GroupW-1:0] ram_raddr;
+  logic [  RecW-1:0] ram_rdata_raw;
+
+  ith_ram_1r1w #(
+      .Depth(MaxGroups),
+      .Width(RecW)
+  ) u_records (
+      .clk_i  (clk_i),
+      .we_i   (ram_we),
+      .waddr_i(group_q[GroupW-1:0]),
+      .wdata_i(ram_wdata),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata_raw)
+  );
+
+  assign ram_rdata = group_rec_t'(ram_rdata_raw);
+
+  // lengths of the sizing pass, read with the record
+  logic [CachedLens-1:0][CwLenW-1:0] lens_rdata, lens_q;
+
+  ith_ram_1r1w #(
+      .Depth(MaxGroups),
+      .Width(CachedLens * CwLenW)
+  ) u_lengths (
+      .clk_i  (clk_i),
+      .we_i   (len_we_i),
+      .waddr_i(len_waddr_i),
+      .wdata_i(len_wdata_i),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(lens_rdata)
+  );
+  assign ram_raddr = group_q[GroupW-1:0];
+
+  // division step
+  logic [ChunkW+4:0] divisor;
+  logic [ChunkW-1:0] rem_next;
+  assign divisor  = (ChunkW + 5)'(param_i.classes) << bit_q;
+  assign rem_next = ((ChunkW + 5)'(rem_q) >= divisor) ? rem_q - ChunkW'(divisor) : rem_q;
+
+  always_comb begin
+    ram_wdata = rec_q;
+    ram_wdata.cut_class = ClassW'(rem_next);
+    ram_wdata.base_chunk = cut_q - rem_next;
+  end
+  assign ram_we = (state_q == W_MOD) && (bit_q == '0);
+
+  // tier membership
+  logic in_roi, selected;
+  assign in_roi = param_i.roi_en && (col_q >= param_i.roi_gc0) && (col_q <= param_i.roi_gc1) &&
+      (row_q >= param_i.roi_gr0) && (row_q <= param_i.roi_gr1);
+  assign selected = !portions_q || (tier_q ? !in_roi : in_roi);
+  assign ram_re = (state_q == W_SCAN) && selected;
+
+  // portion decision on the record read back
+  logic resolution;
+  logic [ChunkW-1:0] classes_chunk;
+  logic [ChunkW-1:0] layer_count, layer_prev;
+  logic portion_keep;
+  logic [ChunkW-1:0] portion_chunk;
+  assign resolution = (param_i.prog == PROG_RES);
+  assign classes_chunk = ChunkW'(param_i.classes);
+
+  logic [CwLenW-1:0] len_cur, len_prev;
+  assign len_cur  = lens_rdata[index_q[1:0]];
+  assign len_prev = (index_q[1:0] == 2'd0) ? '0 : lens_rdata[index_q[1:0]-2'd1];
+
+  always_comb begin
+    layer_count = ram_rdata.cut_count[index_q[1:0]];
+    layer_prev = (index_q[1:0] == 2'd0) ? '0 : ram_rdata.cut_count[index_q[1:0]-2'd1];
+    portion_keep = 1'b0;
+    portion_chunk = '0;
+    if (param_i.cached) begin
+      portion_keep = (ram_rdata.top != TopEmpty) &&
+          (resolution ? (len_cur != '0) : (len_cur > len_prev));
+    end else if (ram_rdata.top != TopEmpty) begin
+      if (resolution) begin
+        if (ram_rdata.cut_count[0] != '0) begin
+          if (index_q <= ram_rdata.cut_class) begin
+            portion_keep  = 1'b1;
+            portion_chunk = ram_rdata.base_chunk + ChunkW'(index_q);
+          end else if (ram_rdata.base_chunk >= classes_chunk) begin
+            portion_keep  = 1'b1;
+            portion_chunk = ram_rdata.base_chunk - classes_chunk + ChunkW'(index_q);
+          end
+        end
+      end else begin
+        portion_keep = (layer_count != '0) && (layer_count != layer_prev);
+      end
+    end
+  end
+
+  // requests of the current item
+  logic [OffsetW-1:0] table_base;
+  fetch_req_t [MaxReqs-1:0] reqs;
+  logic [2:0] req_count;
+  assign table_base = base_q + param_i.table_offset;
+
+  always_comb begin
+    logic [ClassW-1:0] upper;
+    reqs = '0;
+    req_count = '0;
+    for (int i = 0; i < int'(MaxReqs); i++) begin
+      reqs[i].table_offset = table_base;
+    end
+    upper = param_i.classes - ClassW'(2) - rec_q.cut_class;
+    if (param_i.cached && writing_q) begin
+      // lengths from the sizing pass
+      for (int i = 0; i < int'(MaxReqs); i++) begin
+        reqs[i].literal = 1'b1;
+        reqs[i].value   = lens_q[i];
+      end
+      if (!portions_q) begin
+        if (rec_q.top != TopEmpty) begin
+          req_count = resolution ? 3'(param_i.classes) : 3'(param_i.layers_m1) + 3'd1;
+        end
+      end else begin
+        reqs[0].value = resolution ? lens_q[index_q[1:0]] :
+            ((index_q[1:0] == 2'd0) ? '0 : lens_q[index_q[1:0]-2'd1]);
+        reqs[1].value = lens_q[index_q[1:0]];
+        req_count = resolution ? 3'd1 : 3'd2;
+      end
+    end else if (!portions_q) begin
+      if (rec_q.top == TopEmpty) begin
+        req_count = '0;
+      end else if (resolution) begin
+        if (rec_q.cut_count[0] == '0) begin
+          reqs[0].literal = 1'b1;
+          reqs[0].count_m1 = param_i.classes - 1'b1;
+          req_count = 3'd1;
+        end else begin
+          reqs[0].first = rec_q.base_chunk;
+          reqs[0].count_m1 = rec_q.cut_class;
+          req_count = 3'd1;
+          if (rec_q.cut_class + 1'b1 < param_i.classes) begin
+            req_count = 3'd2;
+            reqs[1].count_m1 = upper;
+            if (rec_q.base_chunk >= classes_chunk) begin
+              reqs[1].first = rec_q.base_chunk - classes_chunk + ChunkW'(rec_q.cut_class) + 1'b1;
+            end else begin
+              reqs[1].literal = 1'b1;
+            end
+          end
+        end
+      end else begin
+        req_count = 3'(param_i.layers_m1) + 3'd1;
+        for (int l = 0; l < int'(MaxLayers); l++) begin
+          reqs[l].literal = (rec_q.cut_count[l] == '0);
+          reqs[l].first   = rec_q.cut_count[l] - 1'b1;
+        end
+      end
+    end else if (resolution) begin
+      reqs[0].first = chunk_q;
+      req_count = 3'd1;
+    end else begin
+      reqs[0].literal = (prev_q == '0);
+      reqs[0].first = prev_q - 1'b1;
+      reqs[1].first = chunk_q - 1'b1;
+      req_count = 3'd2;
+    end
+  end
+
+  // the next group of the walk
+  logic at_last_group;
+  logic [ClassW-1:0] last_index;
+  assign at_last_group = (group_q + 1'b1 == groups_q);
+  assign last_index = resolution ? param_i.classes - 1'b1 : ClassW'(param_i.layers_m1);
+
+  logic advance;
+  always_comb begin
+    advance = 1'b0;
+    unique case (state_q)
+      W_SCAN:  advance = !selected;
+      W_RAMRD: advance = portions_q && !portion_keep;
+      W_ITEM:  advance = item_ready_i && (req_count == '0);
+      W_REQ:   advance = req_ready_i && (3'(req_index_q) + 3'd1 == req_count_q);
+      default: advance = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= W_IDLE;
+      writing_q <= 1'b0;
+      portions_q <= 1'b0;
+      tier_q <= 1'b0;
+      index_q <= '0;
+      group_q <= '0;
+      groups_q <= '0;
+      row_q <= '0;
+      col_q <= '0;
+      base_q <= '0;
+      last_q <= 1'b0;
+      rec_q <= '0;
+      lens_q <= '0;
+      cut_q <= '0;
+      rem_q <= '0;
+      bit_q <= '0;
+      chunk_q <= '0;
+      prev_q <= '0;
+      reqs_q <= '0;
+      req_count_q <= '0;
+      req_index_q <= '0;
+    end else begin
+      unique case (state_q)
+        W_IDLE: begin
+          group_q <= '0;
+          row_q <= '0;
+          col_q <= '0;
+          base_q <= '0;
+          portions_q <= 1'b0;
+          if (start_size_i) begin
+            writing_q <= 1'b0;
+            groups_q  <= '0;
+            state_q   <= W_TAKE;
+          end else if (start_write_i) begin
+            writing_q <= 1'b1;
+            state_q   <= W_SCAN;
+          end
+        end
+
+        W_TAKE: begin
+          if (alloc_valid_i) begin
+            rec_q.top <= alloc_i.top;
+            rec_q.cut_width <= (32'(alloc_i.top) >= MaxTops) ? '0 : param_i.cut_width[alloc_i.top];
+            for (int l = 0; l < int'(MaxLayers); l++) begin
+              rec_q.cut_count[l] <= (alloc_i.layer_cut[l] == ChunkNone ||
+                                     l > int'(param_i.layers_m1)) ? '0 :
+                  alloc_i.layer_cut[l] + 1'b1;
+            end
+            cut_q   <= alloc_i.layer_cut[0];
+            rem_q   <= alloc_i.layer_cut[0];
+            bit_q   <= 3'd4;
+            last_q  <= alloc_i.last;
+            state_q <= W_MOD;
+          end
+        end
+
+        W_MOD: begin
+          rem_q <= rem_next;
+          if (bit_q == '0) begin
+            rec_q <= ram_wdata;
+            groups_q <= group_q + 1'b1;
+            state_q <= W_ITEM;
+          end else begin
+            bit_q <= bit_q - 1'b1;
+          end
+        end
+
+        W_SCAN: begin
+          if (selected) state_q <= W_RAMRD;
+        end
+
+        W_RAMRD: begin
+          rec_q   <= ram_rdata;
+          lens_q  <= lens_rdata;
+          chunk_q <= resolution ? portion_chunk : layer_count;
+          prev_q  <= layer_prev;
+          last_q  <= at_last_group;
+          if (!portions_q || portion_keep) state_q <= W_ITEM;
+        end
+
+        W_ITEM: begin
+          if (item_ready_i) begin
+            reqs_q <= reqs;
+            req_count_q <= req_count;
+            req_index_q <= '0;
+            if (req_count != '0) state_q <= W_REQ;
+          end
+        end
+
+        W_REQ: begin
+          if (req_ready_i) req_index_q <= req_index_q + 1'b1;
+        end
+
+        W_END: begin
+          if (item_ready_i) state_q <= W_IDLE;
+        end
+
+        default: state_q <= W_IDLE;
+      endcase
+
+      if (advance) begin
+        if (!writing_q) begin
+          group_q <= group_q + 1'b1;
+          base_q  <= base_q + param_i.stride;
+          state_q <= last_q ? W_IDLE : W_TAKE;
+        end else if (!at_last_group) begin
+          group_q <= group_q + 1'b1;
+          base_q  <= base_q + param_i.stride;
+          if (col_q == param_i.w8_m1) begin
+            col_q <= '0;
+            row_q <= row_q + 1'b1;
+          end else begin
+            col_q <= col_q + 1'b1;
+          end
+          state_q <= W_SCAN;
+        end else begin
+          group_q <= '0;
+          base_q  <= '0;
+          row_q   <= '0;
+          col_q   <= '0;
+          state_q <= W_SCAN;
+          if (!portions_q) begin
+            portions_q <= 1'b1;
+            index_q <= '0;
+            tier_q <= !param_i.roi_en;
+          end else if (index_q != last_index) begin
+            index_q <= index_q + 1'b1;
+          end else if (!tier_q) begin
+            index_q <= '0;
+            tier_q  <= 1'b1;
+          end else begin
+            state_q <= W_END;
+          end
+        end
+      end
+    end
+  end
+
+  assign alloc_ready_o = (state_q == W_TAKE);
+
+  always_comb begin
+    item_o = '0;
+    item_o.kind = portions_q ? ITEM_PORTION : ITEM_TABLE;
+    item_o.rec = rec_q;
+    item_o.index = index_q;
+    item_o.base = base_q;
+    item_o.last = writing_q ? at_last_group : last_q;
+    if (state_q == W_END) item_o.kind = ITEM_END;
+  end
+  assign item_valid_o = (state_q == W_ITEM) || (state_q == W_END);
+
+  assign req_valid_o = (state_q == W_REQ);
+  assign req_o = reqs_q[req_index_q];
+
+  assign busy_o = (state_q != W_IDLE);
+
+  `ITH_ASSERT_HANDSHAKE(item, item_valid_o, item_ready_i, item_o)
+  `ITH_ASSERT_HANDSHAKE(req, req_valid_o, req_ready_i, req_o)
+  `ITH_ASSERT(alloc_in_group_order,
+              alloc_valid_i && alloc_ready_o |-> alloc_i.group == group_q[GroupW-1:0])
+  `ITH_ASSERT(groups_in_range, group_q <= (GroupW + 1)'(MaxGroups))
+  `ITH_ASSERT(requests_fit, (state_q == W_ITEM) |-> req_count <= 3'(MaxReqs))
+
+endmodule
