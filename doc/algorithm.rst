@@ -281,8 +281,8 @@ point. A cap of 0 codes no bin: the group has one cutoff, chunk 0, with nothing
 in it.
 
 Each codeword has an area in the coded store (``4 n_r + 64`` bytes for class
-``r`` with ``n_r`` coefficients, ``256 NB + 64`` bytes for the one codeword of
-quality order). When the bytes a codeword has emitted plus 3 exceed its area,
+``r`` with ``n_r`` coefficients, and the whole group area of ``256 NB + 64 R``
+bytes for the one codeword of quality order). When the bytes a codeword has emitted plus 3 exceed its area,
 coding stops after that bin, and the group's last cutoff is the end of the last
 whole chunk before it. The bins coded after that cutoff are not part of any
 portion. The header flags the segment as truncated.

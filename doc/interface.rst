@@ -262,6 +262,7 @@ CONFIG_INVALID     failed checks: [2] Ls, [4] input order, [5] weight, [6] work
                    size, [7] ring size ([0], [1] and [3] are kept for the widths
                    of the archive variant)
 BUDGET_STUB        the budget in bytes
+PACKET_TOO_LARGE   the packet length in bytes
 RESET_DRAIN        the new epoch
 ================== =============================================================
 
@@ -350,8 +351,9 @@ offset size   field
 9      1      W/8 - 1
 10     1      NB - 1
 11     1      [2:0] Ls, [4:3] Lxy, [5] filter, [6] lossless, [7] progression
-12     1      [1:0] layers - 1, [2] ROI enable
-13     1      ROI first group column
+12     1      [1:0] layers - 1 (as committed, also in resolution order), [2] ROI
+              enable
+13     1      ROI first group column (bytes 13 to 15 are 0 when ROI is off)
 14     1      ROI last group column
 15     1      [2:0] ROI first group row, [6:4] last group row
 16     4      packet length in bytes, header included
@@ -373,7 +375,8 @@ first byte, groups in index order, zero-padded to a whole byte at the end.
   fields.
 * Cut fields: the number of chunks the group keeps (its cut chunk plus one, 0 for
   none) in ``c = clog2(R (T + 1) + 1)`` bits, once in resolution order and once
-  per layer in quality order. The decoder decodes exactly these chunks.
+  per layer in quality order, all of them right after ``T`` and before any
+  presence bit. The decoder decodes exactly these chunks.
 * Resolution order: for each class ``r`` in order, one presence bit, then, if
   set, ``L_r`` in ``w_r = clog2(n_r) + 8`` bits, where ``n_r`` is the number of
   coefficients of class ``r`` in a full group.

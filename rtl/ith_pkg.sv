@@ -411,12 +411,13 @@ package ith_pkg;
 
   // sched to rda: a segment to allocate once its last group has reported
   typedef struct packed {
-    logic [CtxW-1:0]   ctx;
-    logic [EpochW-1:0] epoch;
-    logic [SlotW-1:0]  slot;
-    logic [GroupW:0]   groups;
-    geom_t             geom;
-    segcfg_t           cfg;
+    logic [CtxW-1:0]    ctx;
+    logic [EpochW-1:0]  epoch;
+    logic [SlotW-1:0]   slot;
+    logic [SegNumW-1:0] seg_num;
+    logic [GroupW:0]    groups;
+    geom_t              geom;
+    segcfg_t            cfg;
   } rda_job_t;
 
   // sched to pack: one packet

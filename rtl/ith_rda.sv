@@ -86,6 +86,7 @@ module ith_rda
     logic [AvailW-1:0]  fixed_bits;
     logic [31:0]        budget;
     logic [LayerW-1:0]  layers_m1;
+    logic [23:0]        seg_num;
     prog_e              prog;
     logic [ClassW-1:0]  classes;
     logic [OffsetW-1:0] group_stride;
@@ -306,6 +307,7 @@ module ith_rda
         seg_q[s].fixed_bits <= '0;
         seg_q[s].budget <= job_i.cfg.budget;
         seg_q[s].layers_m1 <= (job_i.geom.prog == PROG_QUAL) ? job_i.cfg.layers_m1 : '0;
+        seg_q[s].seg_num <= job_i.seg_num[23:0];
         seg_q[s].prog <= job_i.geom.prog;
         seg_q[s].classes <= job_classes;
         seg_q[s].group_stride <= rd_stride(job_classes);
@@ -846,7 +848,7 @@ module ith_rda
   assign err_valid_o = stub_log_q;
   assign err_o.code = ERR_BUDGET_STUB;
   assign err_o.ctx = CtxW'(walk_seg_q[SegIdxW-1:1]);
-  assign err_o.seg_num = '0;
+  assign err_o.seg_num = seg_q[walk_seg_q].seg_num;
   assign err_o.detail = seg_q[walk_seg_q].budget;
 
   // ---------------------------------------------------------------------------

@@ -745,6 +745,7 @@ module ith_sched
           rda_job_q.ctx <= CtxW'(c);
           rda_job_q.epoch <= epoch_q[c];
           rda_job_q.slot <= rec_q[c][code_ptr_q[c]].code_slot;
+          rda_job_q.seg_num <= rec_q[c][code_ptr_q[c]].seg_num;
           rda_job_q.groups <= group_total_q[c];
           rda_job_q.geom <= geom_i[c];
           rda_job_q.cfg <= rec_q[c][code_ptr_q[c]].cfg;

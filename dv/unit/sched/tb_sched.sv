@@ -266,10 +266,18 @@ module tb_sched;
   // exactly once: groups dispatched per (context, segment slot generation)
   int group_seen[NumCtx][2][int];
 
+  // The lanes report a bank load in their free flag up to two cycles late (the
+  // treeprep handshake, then a registered flag), so the scheduler must not trust
+  // the flag in the cycle after treeprep becomes ready again.
+  logic [NumLanes-1:0] bank_free_now, bank_free_late;
   always_comb begin
     for (int l = 0; l < NumLanes; l++) begin
-      bank_free[l] = (lane_q[l].size() + ((prep_busy && prep_held.lane == LaneW'(l)) ? 1 : 0)) < 2;
+      bank_free_now[l] = (lane_q[l].size() + ((prep_busy && prep_held.lane == LaneW'(l)) ? 1 : 0)) < 2;
     end
+  end
+  always @(posedge clk) begin
+    bank_free_late <= bank_free_now;
+    bank_free <= bank_free_late;
   end
   assign prep_job_ready = !prep_busy;
 
@@ -281,7 +289,7 @@ module tb_sched;
       done_q.delete();
     end else begin
       if (prep_job_valid && prep_job_ready) begin
-        if (!bank_free[prep_job.lane]) fail("job sent to a lane without a free bank");
+        if (!bank_free_now[prep_job.lane]) fail("job sent to a lane without a free bank");
         if (group_seen[prep_job.ctx][prep_job.slot].exists(prep_job.group))
           fail($sformatf("group %0d of context %0d dispatched twice", prep_job.group, prep_job.ctx
                ));
