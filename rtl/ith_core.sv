@@ -88,40 +88,53 @@ module ith_core
   // Configuration and context control
   // ---------------------------------------------------------------------------
 
-  logic        [   NumCtx-1:0]             ctx_enable;
-  logic        [   NumCtx-1:0]             ctx_cfg_ok;
-  geom_t       [   NumCtx-1:0]             geom;
-  logic        [   NumCtx-1:0][       7:0] weight;
-  region_t     [   NumCtx-1:0]             region;
-  layout_t     [   NumCtx-1:0]             layout;
-  segcfg_t     [   NumCtx-1:0]             segcfg;
-  logic                                    share_lending;
-  logic        [         31:0]             line_timeout;
-  logic        [   NumCtx-1:0]             ctx_reset_req;
-  logic        [   NumCtx-1:0]             ctx_resume;
-  ctx_state_e  [   NumCtx-1:0]             ctx_state;
-  logic        [   NumCtx-1:0][EpochW-1:0] ctx_epoch;
-  logic        [   NumCtx-1:0]             ctx_drain_done;
-  logic        [   NumCtx-1:0]             ctx_seg_pending;
-  logic        [   NumCtx-1:0]             ctx_halt_req;
-  logic        [   NumCtx-1:0]             ctx_mem_idle;
+  logic        [NumCtx-1:0]             ctx_enable;
+  logic        [NumCtx-1:0]             ctx_cfg_ok;
+  geom_t       [NumCtx-1:0]             geom;
+  logic        [NumCtx-1:0][       7:0] weight;
+  region_t     [NumCtx-1:0]             region;
+  layout_t     [NumCtx-1:0]             layout;
+  segcfg_t     [NumCtx-1:0]             segcfg;
+  logic                                 share_lending;
+  logic        [      31:0]             line_timeout;
+  logic        [NumCtx-1:0]             ctx_reset_req;
+  logic        [NumCtx-1:0]             ctx_resume;
+  ctx_state_e  [NumCtx-1:0]             ctx_state;
+  logic        [NumCtx-1:0][EpochW-1:0] ctx_epoch;
+  logic        [NumCtx-1:0]             ctx_drain_done;
+  logic        [NumCtx-1:0]             ctx_seg_pending;
+  logic        [NumCtx-1:0]             ctx_halt_req;
+  logic        [NumCtx-1:0]             ctx_mem_idle;
 
-  logic        [   NumCtx-1:0][      31:0] ring_write;
-  logic        [   NumCtx-1:0][      31:0] ring_read;
-  logic        [   NumCtx-1:0]             ring_wait;
+  logic        [NumCtx-1:0][      31:0] ring_write;
+  logic        [NumCtx-1:0][      31:0] ring_read;
+  logic        [NumCtx-1:0]             ring_wait;
 
-  ingest_evt_t [   NumCtx-1:0]             ingest_evt;
+  ingest_evt_t [NumCtx-1:0]             ingest_evt;
 
-  logic        [NumErrSrc-1:0]             err_valid;
-  logic        [NumErrSrc-1:0]             err_ready;
-  err_evt_t    [NumErrSrc-1:0]             err;
+  // free bytes of each ring, keeping the 32 bytes that tell full from empty
+  logic        [NumCtx-1:0][      31:0] ring_free;
+  logic        [NumCtx-1:0]             pack_room;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      logic [31:0] used;
+      used = ring_write[c] - ring_read[c];
+      if (ring_write[c] < ring_read[c]) used = used + region[c].ring_size;
+      ring_free[c] = (region[c].ring_size > used + 32'd32) ? region[c].ring_size - used - 32'd32 : '0;
+    end
+  end
+
+  logic     [NumErrSrc-1:0]            err_valid;
+  logic     [NumErrSrc-1:0]            err_ready;
+  err_evt_t [NumErrSrc-1:0]            err;
 
   // ---------------------------------------------------------------------------
   // Unit-to-unit channels
   // ---------------------------------------------------------------------------
 
-  logic        [   NumCtx-1:0]             slot_avail;
-  logic        [   NumCtx-1:0][ SlotW-1:0] slot_id;
+  logic     [   NumCtx-1:0]            slot_avail;
+  logic     [   NumCtx-1:0][SlotW-1:0] slot_id;
   logic seg_open_valid, seg_open_ready;
   seg_open_t seg_open;
   logic seg_close_valid, seg_close_ready;
@@ -306,6 +319,8 @@ module ith_core
       .rda_done_valid_i   (rda_done_valid),
       .rda_done_ready_o   (rda_done_ready),
       .rda_done_i         (rda_done),
+      .ring_free_i        (ring_free),
+      .pack_room_o        (pack_room),
       .pack_job_valid_o   (pack_job_valid),
       .pack_job_ready_i   (pack_job_ready),
       .pack_job_o         (pack_job),
@@ -523,6 +538,7 @@ module ith_core
   ) u_rda (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .pack_room_i    (pack_room),
       .cut_valid_i    (cut_valid),
       .cut_ready_o    (cut_ready),
       .cut_i          (cut),

@@ -19,6 +19,8 @@ module ith_rda
     input  cutoff_t cut_i,
 
     // verilator lint_off UNUSEDSIGNAL
+    input logic [NumCtx-1:0] pack_room_i,
+
     input  logic     job_valid_i,
     output logic     job_ready_o,
     input  rda_job_t job_i,
@@ -199,6 +201,7 @@ module ith_rda
   logic   [BitplaneW-1:0] group_top_q;
   logic                   group_empty_q;
   logic   [ AxiDataW-1:0] beat_next;
+  logic   [   AvailW-1:0] group_fixed_bits;
 
   // histogram banks, one per segment
   logic [Segs-1:0] hist_re, hist_we;
@@ -487,7 +490,6 @@ module ith_rda
   // bits each (one per layer in quality order), and the presence bits.
   logic [9:0] cut_span;
   logic [3:0] cut_width;
-  logic [AvailW-1:0] group_fixed_bits;
 
   always_comb begin
     seg_t seg;
@@ -584,6 +586,7 @@ module ith_rda
     seg_complete_index = '0;
     for (int s = Segs - 1; s >= 0; s--) begin
       if (seg_q[s].valid && seg_q[s].groups_done == seg_q[s].groups && seg_q[s].groups != '0 &&
+          pack_room_i[s/2] &&
           writes_outstanding_q == '0 && writer_free && walk_state_q == WALK_IDLE) begin
         seg_complete = 1'b1;
         seg_complete_index = SegIdxW'(s);

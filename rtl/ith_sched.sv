@@ -68,18 +68,23 @@ module ith_sched
     input  lane_done_t                lane_done_i,
 
     // allocation and packing
-    output logic         rda_job_valid_o,
-    input  logic         rda_job_ready_i,
-    output rda_job_t     rda_job_o,
-    input  logic         rda_done_valid_i,
-    output logic         rda_done_ready_o,
-    input  seg_flushed_t rda_done_i,
-    output logic         pack_job_valid_o,
-    input  logic         pack_job_ready_i,
-    output pack_job_t    pack_job_o,
-    input  logic         pack_done_valid_i,
-    output logic         pack_done_ready_o,
-    input  pack_done_t   pack_done_i,
+    output logic                            rda_job_valid_o,
+    input  logic                            rda_job_ready_i,
+    output rda_job_t                        rda_job_o,
+    input  logic                            rda_done_valid_i,
+    output logic                            rda_done_ready_o,
+    input  seg_flushed_t                    rda_done_i,
+    // A packet never exceeds its budget, so a pack job is issued only when the
+    // ring can take a packet of the whole budget; pack then never waits on a
+    // full ring while other contexts' packets queue behind it.
+    input  logic         [NumCtx-1:0][31:0] ring_free_i,
+    output logic         [NumCtx-1:0]       pack_room_o,
+    output logic                            pack_job_valid_o,
+    input  logic                            pack_job_ready_i,
+    output pack_job_t                       pack_job_o,
+    input  logic                            pack_done_valid_i,
+    output logic                            pack_done_ready_o,
+    input  pack_done_t                      pack_done_i,
 
     // verilator lint_on UNUSEDSIGNAL
 
@@ -783,6 +788,21 @@ module ith_sched
   );
 
   logic [NumCtx-1:0] pack_want;
+  logic [NumCtx-1:0] ring_room;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      logic [32:0] need;
+      need = {1'b0, rec_q[c][pack_ptr_q[c]].cfg.budget} + 33'd63;
+      need[4:0] = '0;
+      if (need < 33'd64) need = 33'd64;
+      ring_room[c] = ({1'b0, ring_free_i[c]} >= need);
+    end
+  end
+
+  // rda holds a segment's allocation until its ring has room, so the order in
+  // which it hands segments to pack never waits on a full ring
+  assign pack_room_o = ring_room;
   logic pack_job_valid_q;
   pack_job_t pack_job_q;
   logic [CtxIdxW-1:0] pack_rr_q;
@@ -793,7 +813,7 @@ module ith_sched
     for (int c = 0; c < NumCtx; c++) begin
       seg_rec_t rec;
       rec = rec_q[c][pack_ptr_q[c]];
-      pack_want[c] = (rec.stage == SEG_PACK_READY) &&
+      pack_want[c] = (rec.stage == SEG_PACK_READY) && ring_room[c] &&
           ((rec.lines == '0) || (order_valid && order_head.ctx == CtxW'(c) &&
                                   order_head.slot == rec.code_slot));
     end

@@ -31,6 +31,7 @@ module tb_rda;
   ith_rda dut (
       .clk_i(clk),
       .rst_ni(rst_n),
+      .pack_room_i('1),
       .cut_valid_i(cut_valid),
       .cut_ready_o(cut_ready),
       .cut_i(cut),

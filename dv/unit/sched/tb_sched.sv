@@ -105,6 +105,8 @@ module tb_sched;
       .rda_done_valid_i(rda_done_valid),
       .rda_done_ready_o(rda_done_ready),
       .rda_done_i(rda_done),
+      .ring_free_i({NumCtx{32'h0010_0000}}),
+      .pack_room_o(),
       .pack_job_valid_o(pack_job_valid),
       .pack_job_ready_i(pack_job_ready),
       .pack_job_o(pack_job),
