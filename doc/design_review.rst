@@ -27,34 +27,40 @@ First review
      - The mqc checkpoints the interval top and byte count per cutoff and
        resolves each length from later bytes or at the flush, by the
        first-differing-bit rule of the algorithm specification.
-     - ``mqc`` bench (every cutoff of random codewords against an independent
-       coder); the model's truncation tests
+     - ``mqc`` bench (about 2,600 terminated lengths a seed, each decoded by an
+       independent coder); model tests ``test_mq.py``; ``lane`` bench decodes
+       every cutoff (listed as a known issue until the lanes follow the coded
+       store layout)
    * - O2
      - With 24 classes, a cutoff after chunk (9, 6) needs codewords 0 to 9 at
        their t = 6 ends and the rest at t = 7, but only summed rates were kept.
      - medium
      - Each lane writes a per-chunk length table into the coded store, and pack
        reads it with the chosen cutoff.
-     - no test yet (top-level resolution-order packets against the model)
+     - ``pack`` bench (lengths read back from the length table at each cut);
+       no top-level packet comparison yet
    * - O3
      - NB = 200 with Ls = 5 leaves H3[24] without a parent, and NB = 242 leaves
        H1[120], so those coefficients were never coded.
      - high
      - Every spectral index has exactly one parent: the last parent of a level
        adopts the extra child and the coarsest pairing is clamped.
-     - model tree test over every NB and Ls; ``bpc`` bench at NB = 200 and 242
+     - model ``test_tree.py`` over every NB and Ls; ``treeprep`` bench at NB =
+       200 and 242
    * - O4
      - Charging a job's cost after it completes lets a weight-1 stream win about
        eight freed lanes in a row.
      - high
      - A job is charged an estimate at dispatch and corrected at completion.
-     - no test yet (fair-share measurement, target 2)
+     - ``sched`` bench (fair share with modelled lanes, weights 4:2:1:1, one
+       lossless stream)
    * - O5
      - Quality order in group order gave half the groups at full quality in half
        the packet.
      - medium
      - Up to four quality layers from the slope histogram, packed layer by layer.
-     - model quality-layer prefix tests; no RTL test yet
+     - model ``test_packet.py`` (quality prefixes); ``rda`` and ``pack``
+       benches (layer cuts and layer order)
    * - L1
      - A geometry change between segments moved the slot layout under a segment
        still in flight.
@@ -68,20 +74,22 @@ First review
      - high
      - Reset, abort and halt are drains with per-context epochs; in-flight work
        retires and is discarded; ring pointers are kept.
-     - no test yet (reset of one context under four-stream traffic)
+     - ``sched`` bench (reset drain and halt in mid-traffic); no four-stream
+       top-level test yet
    * - L3
      - Work-conserving shared engines let a faulty stream's early partial segment
        raise a healthy stream's latency by 15% to 36%.
      - high
      - Strict-share mode with token buckets on lanes and vdwt.
-     - no test yet (isolation test, use case 3)
+     - not built: dispatch is work-conserving in both modes (known issue)
    * - L4
      - A segment with no complete line had no groups and never freed its slot; at
        H = 3 a single reflection read row -1.
      - high
      - H = 0 gives a header-only packet; rows fold with period 2(H - 1), and
        H = 1 replicates.
-     - model tests H = 0 to 8 and 63; ``vdwt`` bench partial segments
+     - model tests H = 0 to 8 and 63; ``sched`` bench (empty segments skip
+       vdwt, lanes and rda)
    * - L5
      - At NB = 1 the group table swamped the budget, and a header-only packet
        exceeded a small budget.
@@ -95,21 +103,23 @@ First review
      - high
      - Strict share caps it; the bin cap of a partial group row scales with its
        real line count.
-     - no test yet (dropout-every-line isolation case)
+     - bin cap scaling in the ``lane`` bench (rows 1, 3, 5); strict share not
+       built (known issue)
    * - B2
      - A two-stage interval loop in the arithmetic coder halves lane throughput.
      - medium
      - Renormalization shifts from the state table; carry and byte output after
        the loop.
-     - ``mqc`` bench (one bin per clock on back-to-back bins of one context);
-       synthesis timing not run yet
+     - ``mqc`` bench (1.0 bin per clock on back-to-back bins); no synthesis
+       timing of the lane yet
    * - B3
      - With a lossless weight-1 stream, whole-group counting misses the 5% fair
        share either way.
      - medium
      - Share measured in lane cycles within each 256-dispatch interval, charged
        at dispatch.
-     - no test yet (use case 4)
+     - ``sched`` bench (lossless weight-1 stream, share measured in lane cycles
+       per 256-dispatch window)
 
 Second review
 -------------
@@ -130,35 +140,37 @@ Second review
      - high
      - The strip engine keeps its carry state per context, and vdwt switches
        context at strip boundaries (about 2,048 clocks).
-     - ``vdwt`` bench with two interleaved contexts; no top-level rate test yet
+     - no test yet (vdwt interleaving is being built)
    * - S2
      - A packet larger than its whole ring waits for room that never comes, and
        the stream reports only overruns.
      - high
      - A packet that can never fit is replaced by a flagged stub, logged, and
        its slots are freed.
-     - no test yet (ring smaller than one lossless packet)
+     - ``pack`` bench (packets that can never fit a 512-byte ring)
    * - S3
      - A context reset discarded complete earlier segments while only the current
        one was closed as partial.
      - high
      - Segments received before the reset finish normally; the current one is
        discarded and written as a header-only packet with the reset flag.
-     - no test yet (reset with three segments in flight)
+     - ``sched`` bench (segments in flight finish during a drain); ``ingest``
+       bench (the open segment closes with H = 0)
    * - S4
      - After rst_ni, the memory controller delivered responses of transactions
        the block had forgotten, and continued a half-written burst.
      - high
      - The specification requires the AXI path to memory to be reset with rst_ni;
        the testbench memory model does so.
-     - ``mem`` bench (reset in mid-traffic with the model reset)
+     - ``mem`` bench (three resets in mid-traffic with the memory model reset)
    * - S5
      - The group table's size depends on the cutoffs that rda has yet to choose,
        so the allocation missed 97% or the budget at small band counts.
      - medium
      - Length-field bits are part of each cutoff's rate; only fixed table bits
        are subtracted from the budget.
-     - model rate tests at NB = 1 and 3
+     - model rate tests at NB = 1 and 3; ``rda`` bench (cut and presence bits
+       in the fixed table bits)
    * - S6
      - A segment could latch a new budget with the old bin cap, or half of an ROI
        rectangle, when its first beat fell between two register writes.
