@@ -1,0 +1,700 @@
+// One coder lane. Two banks of nodes are filled and coded in turn. For the
+// bank being coded, the control below steps through the chunks in quality
+// order (bitplane from the top, then class), lets the walker and emitter send
+// the chunk's bins to the mqc, and closes every chunk with a cutoff. Once the
+// mqc has resolved every length, the reporter sends the cutoffs to rda and the
+// length table to the coded store.
+
+module ith_bpc_lane
+  import ith_pkg::*;
+  import ith_bpc_pkg::*;
+(
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    // bank fill
+    input  logic        [1:0] node_valid_i,
+    input  node_t       [1:0] node_i,
+    input  logic              ready_valid_i,
+    output logic              ready_ready_o,
+    input  bank_ready_t       ready_i,
+    output logic              bank_free_o,
+    // arithmetic coder
+    output logic              mq_op_valid_o,
+    input  logic              mq_op_ready_i,
+    output mq_op_t            mq_op_o,
+    input  logic              mq_byte_valid_i,
+    output logic              mq_byte_ready_o,
+    input  mq_byte_t          mq_byte_i,
+    input  logic              mq_len_valid_i,
+    output logic              mq_len_ready_o,
+    input  mq_len_t           mq_len_i,
+    input  logic              mq_flush_done_i,
+    // coded store writes
+    output logic              wr_req_valid_o,
+    input  logic              wr_req_ready_i,
+    output mem_req_t          wr_req_o,
+    output logic              wr_data_valid_o,
+    input  logic              wr_data_ready_i,
+    output mem_wdata_t        wr_data_o,
+    input  logic              wr_done_i,
+    // results
+    output logic              cut_valid_o,
+    input  logic              cut_ready_i,
+    output cutoff_t           cut_o,
+    output logic              done_valid_o,
+    input  logic              done_ready_i,
+    output lane_done_t        done_o
+);
+
+  `include "ith_assert.svh"
+
+  localparam int unsigned NumBanks = 2;
+  localparam int unsigned OutstandingW = 8;
+
+  typedef enum logic [1:0] {
+    BANK_FREE,
+    BANK_READY,
+    BANK_BUSY
+  } bank_state_e;
+
+  typedef enum logic [3:0] {
+    L_IDLE,
+    L_INIT0,
+    L_INIT1,
+    L_INIT2,
+    L_START,
+    L_RUN,
+    L_CUT,
+    L_FLUSH,
+    L_WAIT,
+    L_REPORT,
+    L_STORE,
+    L_DONE
+  } lane_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------------
+
+  bank_state_e [NumBanks-1:0] bank_state_q;
+  bank_ready_t [NumBanks-1:0] bank_info_q;
+  logic fill_sel_q, code_sel_q;
+  logic ready_fire, bank_release;
+
+  // no handshake is taken in reset or in the first clock after it
+  logic live_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign bank_free_o = (bank_state_q[fill_sel_q] == BANK_FREE) && live_q;
+  assign ready_ready_o = bank_free_o;
+  assign ready_fire = ready_valid_i && ready_ready_o;
+
+  lane_state_e state_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_state_q <= {BANK_FREE, BANK_FREE};
+      bank_info_q  <= '0;
+      fill_sel_q   <= 1'b0;
+      code_sel_q   <= 1'b0;
+    end else begin
+      if (ready_fire) begin
+        bank_state_q[fill_sel_q] <= BANK_READY;
+        bank_info_q[fill_sel_q]  <= ready_i;
+        fill_sel_q               <= !fill_sel_q;
+      end
+      if (state_q == L_IDLE && bank_state_q[code_sel_q] == BANK_READY) begin
+        bank_state_q[code_sel_q] <= BANK_BUSY;
+      end
+      if (bank_release) begin
+        bank_state_q[code_sel_q] <= BANK_FREE;
+        code_sel_q               <= !code_sel_q;
+      end
+    end
+  end
+
+  logic bank_req;
+  logic [GaddrW-1:0] bank_addr;
+  bank_word_t bank_word;
+
+  ith_bpc_banks u_banks (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .fill_valid_i(node_valid_i),
+      .fill_i      (node_i),
+      .fill_sel_i  (fill_sel_q),
+      .read_i      (bank_req),
+      .read_sel_i  (code_sel_q),
+      .read_addr_i (bank_addr),
+      .rdata_o     (bank_word)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Group and chunk state
+  // ---------------------------------------------------------------------------
+
+  // verilator lint_off UNUSEDSIGNAL
+  // rows and filter are already folded into the cap and the magnitudes
+  lane_job_t job_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [BitplaneW-1:0] top_q, t_q;
+  band_tab_t sizes_q, offsets_q;
+  logic [ QW-1:0] q_q;
+  logic [LsW-1:0] s_q;
+  logic [ClassW-1:0] r_q, num_classes_q;
+  logic [ChunkW-1:0] chunk_q;
+  logic empty_q, flush_seen_q;
+  logic [ChunkW:0] lens_q;
+  logic [CycleW-1:0] cycles_q;
+  chunk_cfg_t cfg_q;
+  logic group_init, chunk_load, kill;
+  logic walk_busy, emit_busy, dist_busy, cap_hit, area_full;
+  logic len_fire, len_over;
+  logic [  ChunkW:0] over_q;
+  logic [ChunkW-1:0] report_last;
+  logic report_done, tables_ready, drained, burst_idle;
+  logic [OutstandingW-1:0] outstanding_q;
+  logic last_chunk;
+
+  // band sizes by repeated halving
+  band_tab_t sizes_d;
+  always_comb begin
+    logic [SizeW-1:0] low;
+    logic [NumBands-1:0][SizeW-1:0] high;
+    low  = SizeW'(bank_info_q[code_sel_q].job.nb_m1) + 1'b1;
+    high = '0;
+    for (int l = 1; l <= int'(MaxLs); l++) begin
+      if (l <= int'(bank_info_q[code_sel_q].job.ls)) begin
+        high[l] = low >> 1;
+        low = low - (low >> 1);
+      end
+    end
+    sizes_d = '0;
+    sizes_d[0] = low;
+    for (int j = 1; j <= int'(MaxLs); j++) begin
+      if (j <= int'(bank_info_q[code_sel_q].job.ls)) begin
+        sizes_d[j] = high[int'(bank_info_q[code_sel_q].job.ls)+1-j];
+      end
+    end
+  end
+
+  band_tab_t offsets_d;
+  always_comb begin
+    offsets_d = '0;
+    for (int j = 1; j < int'(NumBands); j++) begin
+      offsets_d[j] = offsets_d[j-1] + sizes_q[j-1];
+    end
+  end
+
+  // tables of a chunk
+  function automatic chunk_cfg_t make_cfg(input logic [BitplaneW-1:0] t, input logic [QW-1:0] q,
+                                          input logic [LsW-1:0] s, input logic [LsW-1:0] ls,
+                                          input logic [LxyW-1:0] lxy, input band_tab_t sizes,
+                                          input band_tab_t offsets);
+    chunk_cfg_t cfg;
+    cfg        = '0;
+    cfg.t      = t;
+    cfg.q      = q;
+    cfg.s      = s;
+    cfg.ls     = ls;
+    cfg.lxy    = lxy;
+    cfg.o_cur  = offsets[s];
+    cfg.n_cur  = sizes[s];
+    cfg.o_prev = (s != '0) ? offsets[s-1'b1] : '0;
+    cfg.n_prev = (s != '0) ? sizes[s-1'b1] : '0;
+    cfg.o_next = (s < ls) ? offsets[s+1'b1] : '0;
+    cfg.n_next = (s < ls) ? sizes[s+1'b1] : '0;
+    return cfg;
+  endfunction
+
+  // class order: spectral class inside spatial class, then the next bitplane
+  logic [BitplaneW-1:0] t_next;
+  logic [QW-1:0] q_next;
+  logic [LsW-1:0] s_next;
+  logic [ClassW-1:0] r_next;
+  chunk_cfg_t cfg_next, load_cfg;
+  assign cfg_next = make_cfg(t_next, q_next, s_next, job_q.ls, job_q.lxy, sizes_q, offsets_q);
+
+  always_comb begin
+    t_next = t_q;
+    q_next = q_q;
+    s_next = s_q + 1'b1;
+    r_next = r_q + 1'b1;
+    if (s_q == job_q.ls) begin
+      s_next = '0;
+      q_next = q_q + 1'b1;
+      if (q_q == QW'(job_q.lxy)) begin
+        q_next = '0;
+        r_next = '0;
+        t_next = t_q - 1'b1;
+      end
+    end
+  end
+
+  assign last_chunk = (t_q == '0) && (r_q == num_classes_q - 1'b1);
+
+  // A chunk closes in the run state once the walker and emitter are empty,
+  // but never in its first clock, so cutoffs are at least two clocks apart
+  // as the distortion total needs.
+  logic op_fire, run_first_q, run_cut, cut_fire;
+  assign op_fire = mq_op_valid_o && mq_op_ready_i;
+  assign run_cut = (state_q == L_RUN) && !run_first_q && !walk_busy && !emit_busy;
+
+  // A stop on the cap or a full area empties the pipeline, but never while a
+  // bin is offered and not yet taken, so the op handshake is kept.
+  logic stop_now;
+  assign stop_now = cap_hit || (area_full && (!mq_op_valid_o || mq_op_ready_i));
+  assign cut_fire = op_fire && (run_cut || (state_q == L_CUT));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_first_q <= 1'b0;
+    end else begin
+      run_first_q <= (state_q != L_RUN) || cut_fire;
+    end
+  end
+
+  logic lens_complete, wait_done;
+  assign lens_complete = (lens_q == (ChunkW + 1)'(chunk_q) + 1'b1);
+  assign wait_done = (state_q == L_WAIT) && tables_ready &&
+      (empty_q || (flush_seen_q && lens_complete && !dist_busy && !mq_byte_valid_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= L_IDLE;
+      job_q         <= '0;
+      top_q         <= '0;
+      t_q           <= '0;
+      sizes_q       <= '0;
+      offsets_q     <= '0;
+      q_q           <= '0;
+      s_q           <= '0;
+      r_q           <= '0;
+      num_classes_q <= '0;
+      chunk_q       <= '0;
+      empty_q       <= 1'b0;
+      cfg_q         <= '0;
+    end else begin
+      unique case (state_q)
+        L_IDLE: begin
+          if (bank_state_q[code_sel_q] == BANK_READY) state_q <= L_INIT0;
+        end
+        L_INIT0: begin
+          job_q <= bank_info_q[code_sel_q].job;
+          top_q <= bank_info_q[code_sel_q].top;
+          t_q <= bank_info_q[code_sel_q].top;
+          sizes_q <= sizes_d;
+          num_classes_q <= ClassW'((int'(bank_info_q[code_sel_q].job.ls) + 1) *
+                                   (int'(bank_info_q[code_sel_q].job.lxy) + 1));
+          empty_q <= (bank_info_q[code_sel_q].top == TopEmpty);
+          q_q <= '0;
+          s_q <= '0;
+          r_q <= '0;
+          chunk_q <= '0;
+          state_q <= L_INIT1;
+        end
+        L_INIT1: begin
+          offsets_q <= offsets_d;
+          cfg_q     <= make_cfg(t_q, '0, '0, job_q.ls, job_q.lxy, sizes_q, offsets_d);
+          state_q   <= L_INIT2;
+        end
+        L_INIT2:  state_q <= empty_q ? L_WAIT : L_START;
+        L_START: begin
+          if (op_fire) begin
+            if (!job_q.lossless && (job_q.bin_cap == '0)) begin
+              state_q <= L_CUT;
+            end else begin
+              state_q <= L_RUN;
+            end
+          end
+        end
+        L_RUN: begin
+          if (run_cut) begin
+            if (cut_fire) begin
+              if (last_chunk || cap_hit || area_full) begin
+                state_q <= L_FLUSH;
+              end else begin
+                chunk_q <= chunk_q + 1'b1;
+                t_q     <= t_next;
+                q_q     <= q_next;
+                s_q     <= s_next;
+                r_q     <= r_next;
+                cfg_q   <= cfg_next;
+              end
+            end
+          end else if (stop_now) begin
+            state_q <= L_CUT;
+          end
+        end
+        L_CUT:    if (op_fire) state_q <= L_FLUSH;
+        L_FLUSH:  if (op_fire) state_q <= L_WAIT;
+        L_WAIT:   if (wait_done) state_q <= L_REPORT;
+        L_REPORT: if (report_done && tables_ready) state_q <= L_STORE;
+        L_STORE:  if (drained && burst_idle && (outstanding_q == '0)) state_q <= L_DONE;
+        L_DONE:   if (done_ready_i) state_q <= L_IDLE;
+        default:  state_q <= L_IDLE;
+      endcase
+    end
+  end
+
+  assign group_init = (state_q == L_INIT2);
+  // the walker loads the next chunk in the clock that the start or the
+  // previous cutoff is taken
+  assign chunk_load = op_fire && (((state_q == L_START) && (job_q.lossless || (job_q.bin_cap != '0))) ||
+                                  ((state_q == L_RUN) && cut_fire && !last_chunk && !cap_hit &&
+                                   !area_full));
+  assign load_cfg = (state_q == L_START) ? cfg_q : cfg_next;
+  assign kill = (state_q == L_RUN) && !run_cut && stop_now;
+  assign bank_release = ((state_q == L_FLUSH) && op_fire) || ((state_q == L_INIT2) && empty_q);
+
+  // flush completion, lengths and the group's cycle count
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_seen_q <= 1'b0;
+      lens_q       <= '0;
+      cycles_q     <= '0;
+    end else begin
+      if (state_q == L_INIT0) begin
+        flush_seen_q <= 1'b0;
+        lens_q       <= '0;
+        cycles_q     <= '0;
+      end else begin
+        if (mq_flush_done_i) flush_seen_q <= 1'b1;
+        if (len_fire) lens_q <= lens_q + 1'b1;
+        if ((state_q != L_IDLE) && (state_q != L_DONE) && (cycles_q != '1)) begin
+          cycles_q <= cycles_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Walker, emitter and distortion
+  // ---------------------------------------------------------------------------
+
+  node_bins_t node;
+  logic node_valid, node_ready;
+  logic bin_valid, bin_ready, bin;
+  logic [MqCtxW-1:0] bin_cx;
+  logic dist_valid;
+  dist_kind_e dist_kind;
+  logic [UW-1:0] dist_u;
+
+  ith_bpc_walk u_walk (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg_q),
+      .group_init_i(group_init),
+      .chunk_load_i(chunk_load),
+      .load_cfg_i  (load_cfg),
+      .kill_i      (kill),
+      .busy_o      (walk_busy),
+      .bank_req_o  (bank_req),
+      .bank_addr_o (bank_addr),
+      .bank_rdata_i(bank_word),
+      .node_valid_o(node_valid),
+      .node_ready_i(node_ready),
+      .node_o      (node)
+  );
+
+  ith_bpc_emit u_emit (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .group_init_i(group_init),
+      .kill_i      (kill),
+      .q_i         (cfg_q.q),
+      .lossless_i  (job_q.lossless),
+      .cap_i       (job_q.bin_cap),
+      .node_valid_i(node_valid),
+      .node_ready_o(node_ready),
+      .node_i      (node),
+      .bin_valid_o (bin_valid),
+      .bin_ready_i (bin_ready),
+      .bin_cx_o    (bin_cx),
+      .bin_o       (bin),
+      .dist_valid_o(dist_valid),
+      .dist_kind_o (dist_kind),
+      .dist_u_o    (dist_u),
+      .busy_o      (emit_busy),
+      .cap_hit_o   (cap_hit)
+  );
+
+  logic dist_out_valid;
+  logic [ChunkW-1:0] dist_out_chunk;
+  logic [DistW-1:0] dist_out;
+
+  ith_bpc_dist u_dist (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .group_init_i(group_init),
+      .t_i         (cfg_q.t),
+      .bin_valid_i (dist_valid),
+      .kind_i      (dist_kind),
+      .u_i         (dist_u),
+      .mark_i      (cut_fire),
+      .chunk_i     (chunk_q),
+      .busy_o      (dist_busy),
+      .out_valid_o (dist_out_valid),
+      .out_chunk_o (dist_out_chunk),
+      .out_dist_o  (dist_out)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Coder ops
+  // ---------------------------------------------------------------------------
+
+  logic [ClassW-1:0] cw;
+  assign cw = (job_q.prog == PROG_RES) ? r_q : '0;
+
+  always_comb begin
+    mq_op_o = '0;
+    mq_op_valid_o = 1'b0;
+    bin_ready = 1'b0;
+    unique case (state_q)
+      L_START: begin
+        mq_op_valid_o = 1'b1;
+        mq_op_o.op = MQ_START;
+      end
+      L_CUT: begin
+        mq_op_valid_o = 1'b1;
+        mq_op_o.op = MQ_CUT;
+        mq_op_o.cw = cw;
+        mq_op_o.chunk = chunk_q;
+      end
+      L_FLUSH: begin
+        mq_op_valid_o = 1'b1;
+        mq_op_o.op = MQ_FLUSH;
+        mq_op_o.chunk = chunk_q;
+      end
+      L_RUN: begin
+        mq_op_o.cw = cw;
+        if (run_cut) begin
+          mq_op_valid_o = 1'b1;
+          mq_op_o.op = MQ_CUT;
+          mq_op_o.chunk = chunk_q;
+        end else begin
+          mq_op_valid_o = bin_valid;
+          bin_ready = mq_op_ready_i;
+          mq_op_o.op = MQ_BIN;
+          mq_op_o.cx = bin_cx;
+          mq_op_o.bin = bin;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Class tables, reporter and store writer
+  // ---------------------------------------------------------------------------
+
+  logic [MaxClasses-1:0][4:0] widths;
+  logic [MaxClasses-1:0][AreaW-1:0] area_lo, area_hi, area_size;
+  logic [AreaW-1:0] areas_end;
+  logic [4:0] width_quality;
+  logic [ChunkW:0] top_word;
+  logic [OffsetW-1:0] group_base;
+
+  ith_bpc_classes u_classes (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (group_init),
+      .sizes_i        (sizes_q),
+      .ls_i           (job_q.ls),
+      .lxy_i          (job_q.lxy),
+      .nb_m1_i        (job_q.nb_m1),
+      .group_i        (job_q.group),
+      .ready_o        (tables_ready),
+      .width_o        (widths),
+      .area_lo_o      (area_lo),
+      .area_hi_o      (area_hi),
+      .area_size_o    (area_size),
+      .areas_end_o    (areas_end),
+      .width_quality_o(width_quality),
+      .top_word_o     (top_word),
+      .group_base_o   (group_base)
+  );
+
+  logic word_valid, word_ready;
+  logic [ChunkW:0] word_index;
+  logic [31:0] word;
+
+  // Lengths wait for the class table, which sizes the areas. A cutoff whose
+  // length passes its codeword's area ends the group one chunk earlier, so
+  // pack never reads past an area.
+  assign mq_len_ready_o = tables_ready && live_q;
+  assign len_fire = mq_len_valid_i && mq_len_ready_o;
+  assign len_over = (job_q.prog == PROG_QUAL) ? (mq_len_i.len > CwLenW'(areas_end)) :
+      (mq_len_i.len > CwLenW'(area_size[mq_len_i.cw]));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      over_q <= '1;
+    end else if (state_q == L_INIT0) begin
+      over_q <= '1;
+    end else if (len_fire && len_over && ((ChunkW + 1)'(mq_len_i.chunk) < over_q)) begin
+      over_q <= (ChunkW + 1)'(mq_len_i.chunk);
+    end
+  end
+
+  always_comb begin
+    report_last = chunk_q;
+    if (over_q <= (ChunkW + 1)'(chunk_q)) begin
+      report_last = (over_q == '0) ? '0 : ChunkW'(over_q - 1'b1);
+    end
+  end
+
+  ith_bpc_report u_report (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .len_valid_i    (len_fire),
+      .len_chunk_i    (mq_len_i.chunk),
+      .len_i          (mq_len_i.len),
+      .dist_valid_i   (dist_out_valid),
+      .dist_chunk_i   (dist_out_chunk),
+      .dist_i         (dist_out),
+      .start_i        (wait_done),
+      .empty_i        (empty_q),
+      .last_chunk_i   (report_last),
+      .num_classes_i  (num_classes_q),
+      .prog_i         (job_q.prog),
+      .width_i        (widths),
+      .width_quality_i(width_quality),
+      .layers_m1_i    (job_q.layers_m1),
+      .top_word_i     (top_word),
+      .top_i          (top_q),
+      .ctx_i          (job_q.ctx),
+      .epoch_i        (job_q.epoch),
+      .slot_i         (job_q.slot),
+      .group_i        (job_q.group),
+      .cut_valid_o    (cut_valid_o),
+      .cut_ready_i    (cut_ready_i),
+      .cut_o          (cut_o),
+      .word_valid_o   (word_valid),
+      .word_ready_i   (word_ready),
+      .word_index_o   (word_index),
+      .word_o         (word),
+      .done_o         (report_done)
+  );
+
+  logic beat_valid, beat_ready;
+  logic [ OffsetW-1:0] beat_offset;
+  logic [AxiDataW-1:0] beat_data;
+  logic [AxiStrbW-1:0] beat_strb;
+
+  ith_bpc_store u_store (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .group_init_i  (group_init),
+      .tables_ready_i(tables_ready && live_q),
+      .prog_i        (job_q.prog),
+      .area_lo_i     (area_lo),
+      .area_hi_i     (area_hi),
+      .areas_end_i   (areas_end),
+      .group_base_i  (group_base),
+      .byte_valid_i  (mq_byte_valid_i),
+      .byte_ready_o  (mq_byte_ready_o),
+      .byte_i        (mq_byte_i),
+      .area_full_o   (area_full),
+      .word_valid_i  (word_valid),
+      .word_ready_o  (word_ready),
+      .word_index_i  (word_index),
+      .word_i        (word),
+      .drain_i       ((state_q == L_REPORT) && report_done && tables_ready),
+      .drained_o     (drained),
+      .beat_valid_o  (beat_valid),
+      .beat_ready_i  (beat_ready),
+      .beat_offset_o (beat_offset),
+      .beat_data_o   (beat_data),
+      .beat_strb_o   (beat_strb)
+  );
+
+  logic [ BeatsW-1:0] burst_beats_m1;
+  logic [OffsetW-1:0] burst_offset;
+
+  ith_bpc_burst u_burst (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       ((state_q == L_STORE) && drained),
+      .idle_o        (burst_idle),
+      .beat_valid_i  (beat_valid),
+      .beat_ready_o  (beat_ready),
+      .beat_offset_i (beat_offset),
+      .beat_data_i   (beat_data),
+      .beat_strb_i   (beat_strb),
+      .req_valid_o   (wr_req_valid_o),
+      .req_ready_i   (wr_req_ready_i),
+      .req_offset_o  (burst_offset),
+      .req_beats_m1_o(burst_beats_m1),
+      .data_valid_o  (wr_data_valid_o),
+      .data_ready_i  (wr_data_ready_i),
+      .data_o        (wr_data_o)
+  );
+
+  always_comb begin
+    wr_req_o          = '0;
+    wr_req_o.ctx      = job_q.ctx;
+    wr_req_o.store    = STORE_CODED;
+    wr_req_o.slot     = job_q.slot;
+    wr_req_o.offset   = burst_offset;
+    wr_req_o.beats_m1 = burst_beats_m1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= outstanding_q + OutstandingW'(wr_req_valid_o && wr_req_ready_i) -
+          OutstandingW'(wr_done_i);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Done record
+  // ---------------------------------------------------------------------------
+
+  assign done_valid_o = (state_q == L_DONE);
+  always_comb begin
+    done_o           = '0;
+    done_o.lane      = job_q.lane;
+    done_o.ctx       = job_q.ctx;
+    done_o.epoch     = job_q.epoch;
+    done_o.slot      = job_q.slot;
+    done_o.group     = job_q.group;
+    done_o.cycles    = cycles_q;
+    done_o.area_full = area_full || (over_q != '1);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `ITH_ASSERT(fill_free_bank, node_valid_i != '0 |-> bank_state_q[fill_sel_q] == BANK_FREE)
+  `ITH_ASSERT(fill_parity_0, node_valid_i[0] |-> !node_i[0].addr[0])
+  `ITH_ASSERT(fill_parity_1, node_valid_i[1] |-> node_i[1].addr[0])
+  `ITH_ASSERT(read_own_bank, bank_req |-> bank_state_q[code_sel_q] == BANK_BUSY)
+  `ITH_ASSERT(
+      read_in_group,
+      bank_req |-> bank_addr < GaddrW'({job_q.nb_m1, 6'd0}) + GaddrW'(64) || job_q.nb_m1 == 8'hff)
+  `ITH_ASSERT(ops_only_coding, mq_op_valid_o |-> state_q inside {L_START, L_RUN, L_CUT, L_FLUSH})
+  `ITH_ASSERT(len_in_group, mq_len_valid_i |-> mq_len_i.chunk <= chunk_q)
+  `ITH_ASSERT(bytes_in_group,
+              mq_byte_valid_i |-> state_q inside {L_START, L_RUN, L_CUT, L_FLUSH, L_WAIT})
+  `ITH_ASSERT(lengths_bounded, lens_q <= (ChunkW + 1)'(chunk_q) + 1'b1)
+  `ITH_ASSERT(chunks_bounded, chunk_q < ChunkW'(MaxChunks))
+  `ITH_ASSERT(bitplane_in_group, state_q inside {L_RUN, L_CUT} |-> t_q <= top_q)
+  `ITH_ASSERT(class_in_range, state_q inside {L_RUN, L_CUT} |-> r_q < num_classes_q)
+  `ITH_ASSERT(outstanding_bounded, outstanding_q <= OutstandingW'(MaxOutstanding))
+  `ITH_ASSERT(no_done_without_write, wr_done_i |-> outstanding_q != '0)
+  `ITH_ASSERT_HANDSHAKE(op_out, mq_op_valid_o, mq_op_ready_i, mq_op_o)
+  `ITH_ASSERT_HANDSHAKE(done_out, done_valid_o, done_ready_i, done_o)
+  `ITH_ASSERT_KNOWN(op_valid_known, mq_op_valid_o)
+  `ITH_ASSERT_KNOWN(cut_valid_known, cut_valid_o)
+
+endmodule

@@ -1,0 +1,437 @@
+// Tree walker of one lane: finds the visible nodes of the current chunk and
+// turns each into its bins. Word flags (one bit per spectral index and spatial
+// class) say which 64-node words hold a visible node, so a chunk scans only
+// those words with a priority encoder, and per-word significance maps in a
+// small RAM give the visible positions inside a word. Invisible subtrees are
+// never read.
+
+module ith_bpc_walk
+  import ith_pkg::*;
+  import ith_bpc_pkg::*;
+(
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  chunk_cfg_t              cfg_i,
+    input  logic                    group_init_i,
+    input  logic                    chunk_load_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the class and band of the next chunk are needed here
+    input  chunk_cfg_t              load_cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                    kill_i,
+    output logic                    busy_o,
+    // bank read, data one cycle later
+    output logic                    bank_req_o,
+    output logic       [GaddrW-1:0] bank_addr_o,
+    input  bank_word_t              bank_rdata_i,
+    // visited nodes
+    output logic                    node_valid_o,
+    input  logic                    node_ready_i,
+    output node_bins_t              node_o
+);
+
+  `include "ith_assert.svh"
+
+  localparam int unsigned NumWords = 256;
+  localparam int unsigned NumQ = 4;
+  localparam int unsigned SigAw = QW + KW;
+
+  // per-word metadata carried with every node
+  typedef struct packed {
+    logic [KW-1:0]    k;
+    logic             has_ch;
+    logic             has_gc;
+    logic [SizeW-1:0] child_lo;
+    logic [SizeW-1:0] child_hi;
+  } word_meta_t;
+
+  logic [NumQ-1:0][NumWords-1:0] word_flags_q;
+  logic [NumWords-1:0] rem_q;
+
+  // ---------------------------------------------------------------------------
+  // Word scan
+  // ---------------------------------------------------------------------------
+
+  // the next chunk is loaded with its own tables, in the clock that the
+  // lane closes the current one
+  logic [SizeW-1:0] band_hi, load_hi;
+  logic [NumWords-1:0] band_mask;
+  assign band_hi = cfg_i.o_cur + cfg_i.n_cur;
+  assign load_hi = load_cfg_i.o_cur + load_cfg_i.n_cur;
+  always_comb begin
+    for (int i = 0; i < NumWords; i++) begin
+      band_mask[i] = (SizeW'(i) >= load_cfg_i.o_cur) && (SizeW'(i) < load_hi);
+    end
+  end
+
+  // lowest set word, as two levels of 16
+  logic [NumWords-1:0] rem_first;
+  logic [KW-1:0] rem_k;
+  always_comb begin
+    logic [15:0] nz;
+    logic [3:0] hi_idx, lo_idx;
+    logic [15:0] slice;
+    for (int j = 0; j < 16; j++) nz[j] = |rem_q[16*j+:16];
+    hi_idx = '0;
+    for (int j = 15; j >= 0; j--) if (nz[j]) hi_idx = 4'(j);
+    slice  = rem_q[16*hi_idx+:16];
+    lo_idx = '0;
+    for (int j = 15; j >= 0; j--) if (slice[j]) lo_idx = 4'(j);
+    rem_k = {hi_idx, lo_idx};
+    rem_first = '0;
+    rem_first[rem_k] = |rem_q;
+  end
+
+  logic word_push, word_ready, word_valid, word_pop;
+  logic [KW-1:0] word_k;
+  assign word_push = (rem_q != '0) && word_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rem_q <= '0;
+    end else if (kill_i) begin
+      rem_q <= '0;
+    end else if (chunk_load_i) begin
+      rem_q <= word_flags_q[load_cfg_i.q] & band_mask;
+    end else if (word_push) begin
+      rem_q <= rem_q & ~rem_first;
+    end
+  end
+
+  ith_fifo #(
+      .Width(KW),
+      .Depth(2)
+  ) u_word_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (kill_i),
+      .in_valid_i (word_push),
+      .in_ready_o (word_ready),
+      .in_data_i  (rem_k),
+      .out_valid_o(word_valid),
+      .out_ready_i(word_pop),
+      .out_data_o (word_k),
+      // verilator lint_off PINCONNECTEMPTY
+      // occupancy not needed, the ready output is enough
+      .count_o    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // ---------------------------------------------------------------------------
+  // Significance maps: bit p of entry {q, k} is dmax > 2^t (S) or gmax (G)
+  // ---------------------------------------------------------------------------
+
+  logic sig_we;
+  logic [SigAw-1:0] sig_waddr, sig_raddr;
+  logic [2*Positions-1:0] sig_wdata, sig_rdata;
+  logic is_root_chunk;
+  assign is_root_chunk = (cfg_i.q == '0) && (cfg_i.s == '0);
+
+  // parent word of an LL word: clamped halving, or the same index from band 1
+  logic [KW-1:0] word_index, parent_index, parent_k;
+  assign word_index = KW'(SizeW'(word_k) - cfg_i.o_cur);
+  always_comb begin
+    logic [KW-1:0] last_prev;
+    last_prev = KW'(cfg_i.n_prev - 1'b1);
+    if (cfg_i.s == LsW'(1)) begin
+      parent_index = word_index;
+    end else if ((word_index >> 1) > last_prev) begin
+      parent_index = last_prev;
+    end else begin
+      parent_index = word_index >> 1;
+    end
+  end
+  assign parent_k  = KW'(cfg_i.o_prev) + parent_index;
+  assign sig_raddr = (cfg_i.q == '0) ? {QW'(0), parent_k} : {cfg_i.q - 1'b1, word_k};
+
+  ith_ram_1r1w #(
+      .Depth(NumQ * NumWords),
+      .Width(2 * Positions)
+  ) u_sig_ram (
+      .clk_i  (clk_i),
+      .we_i   (sig_we),
+      .waddr_i(sig_waddr),
+      .wdata_i(sig_wdata),
+      .re_i   (word_pop && !is_root_chunk),
+      .raddr_i(sig_raddr),
+      .rdata_o(sig_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Word stage: map read, then visible and set-active positions
+  // ---------------------------------------------------------------------------
+
+  logic word_stage_q;
+  logic [KW-1:0] word_stage_k_q;
+  logic word_load;
+  logic [Positions-1:0] vis_mask, act_mask;
+
+  assign word_pop = word_valid && (!word_stage_q || word_load);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_stage_q   <= 1'b0;
+      word_stage_k_q <= '0;
+    end else if (kill_i) begin
+      word_stage_q <= 1'b0;
+    end else if (word_pop) begin
+      word_stage_q   <= 1'b1;
+      word_stage_k_q <= word_k;
+    end else if (word_load) begin
+      word_stage_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    logic [Positions-1:0] ll_mask;
+    ll_mask = pos_mask(cfg_i.lxy, '0);
+    if (is_root_chunk) begin
+      vis_mask = ll_mask;
+      act_mask = '1;
+    end else if (cfg_i.q == '0) begin
+      vis_mask = sig_rdata[Positions-1:0] & ll_mask;
+      act_mask = sig_rdata[2*Positions-1:Positions];
+    end else begin
+      vis_mask = expand_spatial(sig_rdata[Positions-1:0], cfg_i.lxy, cfg_i.q);
+      act_mask = expand_spatial(sig_rdata[2*Positions-1:Positions], cfg_i.lxy, cfg_i.q);
+    end
+  end
+
+  // structure of the word: children, grandchildren, spectral child words
+  word_meta_t stage_meta;
+  always_comb begin
+    logic [SizeW-1:0] idx;
+    logic [SizeW-1:0] count;
+    logic spectral;
+    idx = SizeW'(word_stage_k_q) - cfg_i.o_cur;
+    count = '0;
+    stage_meta.child_lo = cfg_i.o_next + idx;
+    if (cfg_i.s >= cfg_i.ls) begin
+      count = '0;
+    end else if (cfg_i.s == '0) begin
+      count = (idx < cfg_i.n_next) ? SizeW'(1) : SizeW'(0);
+    end else begin
+      stage_meta.child_lo = cfg_i.o_next + (idx << 1);
+      count = ((idx << 1) + 1'b1 < cfg_i.n_next) ? SizeW'(2) : SizeW'(1);
+      if ((idx == cfg_i.n_cur - 1'b1) && (cfg_i.n_next == (cfg_i.n_cur << 1) + 1'b1)) begin
+        count = count + 1'b1;
+      end
+    end
+    spectral = (count != '0);
+    stage_meta.child_hi = stage_meta.child_lo + count;
+    stage_meta.k = word_stage_k_q;
+    if (cfg_i.q == '0) begin
+      stage_meta.has_ch = (cfg_i.lxy != '0) || spectral;
+      stage_meta.has_gc = (cfg_i.lxy >= LxyW'(2)) || ((cfg_i.lxy == LxyW'(1)) && spectral) ||
+          ((cfg_i.lxy == '0) && spectral && (LsW'(cfg_i.s + 1'b1) < cfg_i.ls));
+    end else begin
+      stage_meta.has_ch = (LxyW'(cfg_i.q) < cfg_i.lxy);
+      stage_meta.has_gc = (3'(cfg_i.q) + 3'd2 <= 3'(cfg_i.lxy));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Position iterator: one bank read per visible node
+  // ---------------------------------------------------------------------------
+
+  logic [Positions-1:0] pos_rem_q, act_q;
+  word_meta_t pos_meta_q;
+  logic pos_issue, pos_last, pos_free;
+  logic [PosW-1:0] pos_p;
+  logic [Positions-1:0] pos_first;
+  logic read_free;
+
+  always_comb begin
+    pos_p = '0;
+    for (int i = Positions - 1; i >= 0; i--) if (pos_rem_q[i]) pos_p = PosW'(i);
+    pos_first = '0;
+    pos_first[pos_p] = |pos_rem_q;
+  end
+
+  assign pos_issue = (pos_rem_q != '0) && read_free;
+  assign pos_last  = (pos_rem_q & ~pos_first) == '0;
+  assign pos_free  = (pos_rem_q == '0) || (pos_issue && pos_last);
+  assign word_load = word_stage_q && pos_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pos_rem_q  <= '0;
+      act_q      <= '0;
+      pos_meta_q <= '0;
+    end else if (kill_i) begin
+      pos_rem_q <= '0;
+    end else if (word_load) begin
+      pos_rem_q  <= vis_mask;
+      act_q      <= act_mask;
+      pos_meta_q <= stage_meta;
+    end else if (pos_issue) begin
+      pos_rem_q <= pos_rem_q & ~pos_first;
+    end
+  end
+
+  assign bank_req_o  = pos_issue;
+  assign bank_addr_o = {pos_meta_q.k, pos_p};
+
+  // ---------------------------------------------------------------------------
+  // Read stage and node decode
+  // ---------------------------------------------------------------------------
+
+  logic read_q;
+  word_meta_t read_meta_q;
+  logic [PosW-1:0] read_p_q;
+  logic read_act_q, read_last_q;
+  logic read_fire;
+  logic out_valid_q;
+  node_bins_t out_q;
+
+  assign read_fire = read_q && (!out_valid_q || node_ready_i);
+  assign read_free = !read_q || read_fire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q      <= 1'b0;
+      read_meta_q <= '0;
+      read_p_q    <= '0;
+      read_act_q  <= 1'b0;
+      read_last_q <= 1'b0;
+    end else if (kill_i) begin
+      read_q <= 1'b0;
+    end else if (pos_issue) begin
+      read_q      <= 1'b1;
+      read_meta_q <= pos_meta_q;
+      read_p_q    <= pos_p;
+      read_act_q  <= act_q[pos_p];
+      read_last_q <= pos_last;
+    end else if (read_fire) begin
+      read_q <= 1'b0;
+    end
+  end
+
+  node_bins_t decoded;
+  logic dnb_above, gnb_above;
+  always_comb begin
+    logic [NbitsW:0] nb, t1, t2;
+    logic is_ref, sig_bit;
+    logic [UW-1:0] low_mask;
+    nb = (NbitsW + 1)'(nbits(bank_rdata_i.mag));
+    t1 = (NbitsW + 1)'(cfg_i.t) + 1'b1;
+    t2 = (NbitsW + 1)'(cfg_i.t) + (NbitsW + 1)'(2);
+    is_ref = nb >= t2;
+    sig_bit = (nb == t1);
+    dnb_above = (NbitsW + 1)'(bank_rdata_i.dnb) >= t1;
+    gnb_above = (NbitsW + 1)'(bank_rdata_i.gnb) >= t1;
+    low_mask = ~(UW'('1) << cfg_i.t);
+
+    decoded = '0;
+    decoded.pend[SLOT_MAG] = 1'b1;
+    decoded.u = bank_rdata_i.mag[UW-1:0] & low_mask;
+    if (is_ref) begin
+      decoded.bits[SLOT_MAG] = bank_rdata_i.mag[cfg_i.t];
+      decoded.mag_cx = (nb == t2) ? MqCtxW'(9) : MqCtxW'(10);
+      decoded.kind = bank_rdata_i.mag[cfg_i.t] ? DK_REF1 : DK_REF0;
+    end else begin
+      decoded.bits[SLOT_MAG] = sig_bit;
+      decoded.mag_cx = MqCtxW'({cfg_i.q, 1'b0}) + MqCtxW'(cfg_i.s != '0);
+      decoded.kind = sig_bit ? DK_SIG1 : DK_NONE;
+      decoded.pend[SLOT_SIGN] = sig_bit;
+      decoded.bits[SLOT_SIGN] = bank_rdata_i.sign;
+    end
+    decoded.pend[SLOT_DESC] = read_meta_q.has_ch && read_act_q &&
+        ((NbitsW + 1)'(bank_rdata_i.dnb) <= t1);
+    decoded.bits[SLOT_DESC] = dnb_above;
+    decoded.pend[SLOT_GRAND] = read_meta_q.has_gc && dnb_above &&
+        ((NbitsW + 1)'(bank_rdata_i.gnb) <= t1);
+    decoded.bits[SLOT_GRAND] = gnb_above;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_q       <= '0;
+    end else if (kill_i) begin
+      out_valid_q <= 1'b0;
+    end else if (read_fire) begin
+      out_valid_q <= 1'b1;
+      out_q       <= decoded;
+    end else if (node_ready_i) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  assign node_valid_o = out_valid_q;
+  assign node_o = out_q;
+
+  // ---------------------------------------------------------------------------
+  // Map and flag updates of a decoded node
+  // ---------------------------------------------------------------------------
+
+  logic [Positions-1:0] acc_s_q, acc_g_q, new_s, new_g;
+  logic [Positions-1:0] read_bit;
+  assign read_bit = Positions'(1) << read_p_q;
+  assign new_s = acc_s_q | (dnb_above ? read_bit : '0);
+  assign new_g = acc_g_q | (gnb_above ? read_bit : '0);
+
+  assign sig_we = read_fire && read_last_q;
+  assign sig_waddr = {cfg_i.q, read_meta_q.k};
+  assign sig_wdata = {new_g, new_s};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_s_q <= '0;
+      acc_g_q <= '0;
+    end else if (kill_i || sig_we) begin
+      acc_s_q <= '0;
+      acc_g_q <= '0;
+    end else if (read_fire) begin
+      acc_s_q <= new_s;
+      acc_g_q <= new_g;
+    end
+  end
+
+  logic opens;
+  assign opens = read_fire && dnb_above && read_meta_q.has_ch;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_flags_q <= '0;
+    end else if (group_init_i) begin
+      word_flags_q <= '0;
+      for (int i = 0; i < NumWords; i++) begin
+        word_flags_q[0][i] <= (SizeW'(i) < cfg_i.n_cur);
+      end
+    end else if (opens) begin
+      if (cfg_i.q == '0) begin
+        if (cfg_i.lxy != '0) word_flags_q[1][read_meta_q.k] <= 1'b1;
+        for (int i = 0; i < NumWords; i++) begin
+          if ((SizeW'(i) >= read_meta_q.child_lo) && (SizeW'(i) < read_meta_q.child_hi)) begin
+            word_flags_q[0][i] <= 1'b1;
+          end
+        end
+      end else if (LxyW'(cfg_i.q) < cfg_i.lxy) begin
+        word_flags_q[cfg_i.q+1'b1][read_meta_q.k] <= 1'b1;
+      end
+    end
+  end
+
+  assign busy_o = (rem_q != '0) || word_valid || word_stage_q || (pos_rem_q != '0) || read_q ||
+      out_valid_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `ITH_ASSERT(load_when_idle, chunk_load_i |-> !busy_o)
+  `ITH_ASSERT(init_when_idle, group_init_i |-> !busy_o)
+  `ITH_ASSERT(word_in_band,
+              word_pop |-> (SizeW'(word_k) >= cfg_i.o_cur) && (SizeW'(word_k) < band_hi))
+  `ITH_ASSERT(visible_word_not_empty, word_load && !kill_i |-> vis_mask != '0)
+  logic [Positions-1:0] class_positions;
+  assign class_positions = pos_mask(cfg_i.lxy, cfg_i.q);
+  `ITH_ASSERT(node_in_class, pos_issue |-> class_positions[pos_p])
+  `ITH_ASSERT(bank_data_known, read_q |-> !$isunknown(bank_rdata_i))
+  `ITH_ASSERT(children_in_range, opens && (cfg_i.q == '0) |-> read_meta_q.child_hi <= SizeW'(256))
+  `ITH_ASSERT(node_out_hold, node_valid_o && !node_ready_i && !kill_i |=> node_valid_o)
+  `ITH_ASSERT(node_out_stable, node_valid_o && !node_ready_i && !kill_i |=> $stable(node_o))
+  `ITH_ASSERT_KNOWN(node_valid_known, node_valid_o)
+
+endmodule
