@@ -1,0 +1,1 @@
+tb_dwt.sv

@@ -1,0 +1,160 @@
+#!/usr/bin/env python3
+"""Vectors for the vdwt bench: segment buffer images (level-1 horizontal output)
+and the expected coefficient store of every band block job."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.dont_write_bytecode = True
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "hdwt"))
+import dwt_ref  # noqa: E402
+
+NUM_CTX = 4
+H_LIST = [1, 2, 3, 5, 8, 9, 63, 64]
+
+
+def spatial(seg, lxy, filt):
+    """Full spatial transform of one band: seg is H x W, coded over Hc rows."""
+    h, w = seg.shape
+    hc = 8 * ((h + 7) // 8)
+    a = np.empty((hc, w), dtype=object)
+    for r in range(hc):
+        a[r, :] = [int(v) for v in seg[dwt_ref.fold(r, h), :]]
+    rows, cols = hc, w
+    for _ in range(lxy):
+        sub = a[:rows, :cols].copy()
+        sub = dwt_ref.hpass(sub, filt)
+        sub = dwt_ref.vpass(sub, filt)
+        a[:rows, :cols] = sub
+        rows //= 2
+        cols //= 2
+    return a
+
+
+def group_words(a, lxy, w, nb_index, gr, gc):
+    """The 8 x 8 local Mallat image of one group, as a list of 64 words."""
+    hc = a.shape[0]
+    out = []
+    for y in range(8):
+        for x in range(8):
+            top = 8 >> lxy
+            if y < top and x < top:
+                r, c = gr * top + y, gc * top + x
+            else:
+                r = c = None
+                for lev in range(1, lxy + 1):
+                    m = 8 >> lev
+                    if y < 2 * m and x < 2 * m and (y >= m or x >= m):
+                        r = (hc >> lev) + gr * m + (y - m) if y >= m else gr * m + y
+                        c = (w >> lev) + gc * m + (x - m) if x >= m else gc * m + x
+                        break
+            out.append(int(a[r, c]))
+    return out
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--out", required=True)
+    ap.add_argument("--seed", type=int, default=1)
+    args = ap.parse_args()
+    rng = np.random.default_rng(args.seed)
+    os.makedirs(args.out, exist_ok=True)
+
+    # (W, NB, Lxy, segments) per context and run; None is an idle context
+    runs = [
+        [(8, 13, 1, 2), (24, 3, 0, 2), (16, 1, 1, 2), (64, 2, 1, 2)],
+        [(16, 8, 2, 2), (24, 3, 2, 2), (8, 1, 2, 2), (64, 13, 2, 1)],
+        [(8, 2, 3, 2), (24, 13, 3, 1), (64, 1, 3, 2), (16, 3, 3, 2)],
+        [(264, 3, 3, 1), (40, 2, 2, 2), (8, 8, 0, 2), (16, 2, 1, 2)],
+        [(256, 8, 3, 1), None, None, None],
+        [(64, 8, 1, 1), None, None, None],
+        [(64, 8, 3, 1), (64, 8, 3, 1), None, None],
+        [(256, 8, 3, 1), (8, 2, 1, 2), None, (16, 1, 2, 2)],
+    ]
+
+    # one run of geometries drawn from the seed
+    runs.insert(4, [(8 * int(rng.integers(1, 21)), int(rng.integers(1, 17)), int(rng.integers(0, 4)), 2)
+                    for _ in range(NUM_CTX)])
+
+    with open(os.path.join(args.out, "runs.txt"), "w") as f:
+        f.write(f"{len(runs)}\n")
+
+    # every line count meets both filters over the first runs
+    sched = 0
+    for ri, run in enumerate(runs):
+        cfg = []
+        jobs = []
+        seg_lines = []
+        exp_lines = []
+        epoch = 0
+        for ctx in range(NUM_CTX):
+            spec = run[ctx]
+            if spec is None:
+                cfg.append(f"{ctx} 0 0 0")
+                continue
+            w, nb, lxy, nseg = spec
+            cfg.append(f"{ctx} {w // 8 - 1} {nb - 1} {lxy}")
+            w8 = w // 8
+            nbb = (nb + 7) // 8
+            for s in range(nseg):
+                h = H_LIST[sched % len(H_LIST)]
+                filt = (sched + sched // len(H_LIST)) % 2
+                sched += 1
+                if w > 64 and ri < 5:
+                    h = min(h, 9)
+                if ri == 4:
+                    h = int(rng.integers(1, 65))
+                    filt = int(rng.integers(0, 2))
+                elif ri >= 5:
+                    h, filt = 64, 1
+                mag = (1 << 21) if filt else (1 << 17)
+                raw = rng.integers(-mag, mag, size=(h, w, nb), dtype=np.int64)
+                seg_slot = s % 2
+                coef_slot = s % 2
+                # segment buffer: level-1 horizontal output of the true lines
+                words = []
+                for y in range(h):
+                    for b in range(nbb * 8):
+                        if b < nb:
+                            row = [int(v) for v in raw[y, :, b]]
+                            line = dwt_ref.lift(row, filt) if lxy > 0 else row
+                        else:
+                            line = [0] * w
+                        for c in range(w):
+                            off = ((y * nbb + b // 8) * w8 + c // 8) * 256 + ((c % 8) * 8 + b % 8) * 4
+                            words.append((off, line[c] & 0xFFFFFFFF))
+                seg_lines.append(f"S {ctx} {s} {seg_slot} {len(words)}")
+                seg_lines += [f"{o:x} {v:08x}" for o, v in words]
+                trans = [spatial(raw[:, :, b], lxy, filt) for b in range(nb)]
+                hc = 8 * ((h + 7) // 8)
+                for bb in range(nbb):
+                    jobs.append(f"J {ctx} {s} {seg_slot} {coef_slot} {bb} {int(bb == nbb - 1)} "
+                                f"{h} {filt} {epoch % 16}")
+                    epoch += 1
+                    exp = []
+                    for gr in range(hc // 8):
+                        for gc in range(w8):
+                            g = gr * w8 + gc
+                            for k in range(bb * 8, min(nb, bb * 8 + 8)):
+                                gw = group_words(trans[k], lxy, w, k, gr, gc)
+                                for a, v in enumerate(gw):
+                                    exp.append(((g * nb + k) * 256 + a * 4, v & 0xFFFFFFFF))
+                    exp_lines.append(f"X {len(exp)}")
+                    exp_lines += [f"{o:x} {v:08x}" for o, v in exp]
+        with open(os.path.join(args.out, f"run{ri}.cfg"), "w") as f:
+            f.write("\n".join(cfg) + "\n")
+        with open(os.path.join(args.out, f"run{ri}.jobs"), "w") as f:
+            f.write(f"{len(jobs)}\n" + "\n".join(jobs) + "\n")
+        with open(os.path.join(args.out, f"run{ri}.seg"), "w") as f:
+            f.write("\n".join(seg_lines) + "\nE\n")
+        with open(os.path.join(args.out, f"run{ri}.exp"), "w") as f:
+            f.write("\n".join(exp_lines) + "\nE\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,561 @@
+// Testbench of ith_vdwt with the strip engine of ith_hdwt and a client-level
+// memory model
+
+module tb_vdwt;
+
+  import ith_pkg::*;
+  import ith_dwt_pkg::*;
+
+  localparam int unsigned NumCtx = 4;
+  localparam longint Watchdog = 3_000_000;
+  localparam logic [31:0] Poison = 32'hDEAD_BEEF;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #1 clk = ~clk;
+
+  logic job_valid, job_ready, done_valid, done_ready;
+  vdwt_job_t  job;
+  vdwt_done_t done;
+  logic rd_req_valid, rd_req_ready, rd_data_valid;
+  mem_req_t   rd_req;
+  mem_rdata_t rd_data;
+  logic wr_req_valid, wr_req_ready, wr_data_valid, wr_data_ready, wr_done;
+  mem_req_t   wr_req;
+  mem_wdata_t wr_data;
+  logic ll1_valid, ll1_ready, h2_valid, h2_ready, ll2_valid, ll2_ready, h3_valid, h3_ready;
+  strip_beat_t ll1, h2, ll2, h3;
+  geom_t [NumCtx-1:0] geom;
+  coef_beat_t beat_zero;
+  mem_req_t hw_req;
+  mem_wdata_t hw_data;
+  seg_flushed_t hflushed;
+  logic hin_ready, hflushed_valid, hw_req_valid, hw_data_valid;
+
+  assign beat_zero = '0;
+
+  ith_vdwt #(
+      .NumCtx(NumCtx)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .job_valid_i    (job_valid),
+      .job_ready_o    (job_ready),
+      .job_i          (job),
+      .done_valid_o   (done_valid),
+      .done_ready_i   (done_ready),
+      .done_o         (done),
+      .rd_req_valid_o (rd_req_valid),
+      .rd_req_ready_i (rd_req_ready),
+      .rd_req_o       (rd_req),
+      .rd_data_valid_i(rd_data_valid),
+      .rd_data_i      (rd_data),
+      .wr_req_valid_o (wr_req_valid),
+      .wr_req_ready_i (wr_req_ready),
+      .wr_req_o       (wr_req),
+      .wr_data_valid_o(wr_data_valid),
+      .wr_data_ready_i(wr_data_ready),
+      .wr_data_o      (wr_data),
+      .wr_done_i      (wr_done),
+      .wr_err_i       (1'b0),
+      .ll1_valid_o    (ll1_valid),
+      .ll1_ready_i    (ll1_ready),
+      .ll1_o          (ll1),
+      .h2_valid_i     (h2_valid),
+      .h2_ready_o     (h2_ready),
+      .h2_i           (h2),
+      .ll2_valid_o    (ll2_valid),
+      .ll2_ready_i    (ll2_ready),
+      .ll2_o          (ll2),
+      .h3_valid_i     (h3_valid),
+      .h3_ready_o     (h3_ready),
+      .h3_i           (h3)
+  );
+
+  ith_hdwt #(
+      .NumCtx(NumCtx)
+  ) u_strip (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .geom_i             (geom),
+      .in_valid_i         (1'b0),
+      .in_ready_o         (hin_ready),
+      .in_i               (beat_zero),
+      .seg_flushed_valid_o(hflushed_valid),
+      .seg_flushed_ready_i(1'b1),
+      .seg_flushed_o      (hflushed),
+      .wr_req_valid_o     (hw_req_valid),
+      .wr_req_ready_i     (1'b1),
+      .wr_req_o           (hw_req),
+      .wr_data_valid_o    (hw_data_valid),
+      .wr_data_ready_i    (1'b1),
+      .wr_data_o          (hw_data),
+      .wr_done_i          (1'b0),
+      .wr_err_i           (1'b0),
+      .ll1_valid_i        (ll1_valid),
+      .ll1_ready_o        (ll1_ready),
+      .ll1_i              (ll1),
+      .h2_valid_o         (h2_valid),
+      .h2_ready_i         (h2_ready),
+      .h2_o               (h2),
+      .ll2_valid_i        (ll2_valid),
+      .ll2_ready_o        (ll2_ready),
+      .ll2_i              (ll2),
+      .h3_valid_o         (h3_valid),
+      .h3_ready_i         (h3_ready),
+      .h3_o               (h3)
+  );
+
+  // stimulus and expected values
+  typedef struct {
+    vdwt_job_t job;
+    int seg;
+    int lines;
+  } job_rec_t;
+
+  typedef struct {
+    int nwords;
+    logic [31:0] words[int];
+  } exp_t;
+
+  job_rec_t jobs[NumCtx][$];
+  exp_t exps[NumCtx][$];
+  logic [31:0] segbuf[longint];
+  string dir;
+  int seed;
+
+  function automatic longint key(int store, int ctx, int slot, int off);
+    return (longint'(store) << 44) | (longint'(ctx) << 40) | (longint'(slot) << 36) | longint'(off);
+  endfunction
+
+  task automatic load_run(input int r);
+    int fd, code, n, c, w8m1, nbm1, lxy;
+    string tag;
+    for (int i = 0; i < int'(NumCtx); i++) begin
+      jobs[i].delete();
+      exps[i].delete();
+    end
+    segbuf.delete();
+    fd = $fopen($sformatf("%s/run%0d.cfg", dir, r), "r");
+    if (fd == 0) $fatal(1, "cannot open run%0d.cfg", r);
+    for (int i = 0; i < int'(NumCtx); i++) begin
+      code = $fscanf(fd, "%d %d %d %d", c, w8m1, nbm1, lxy);
+      geom[c] = '0;
+      geom[c].w8_m1 = 8'(w8m1);
+      geom[c].nb_m1 = 8'(nbm1);
+      geom[c].lxy = 2'(lxy);
+    end
+    $fclose(fd);
+    fd   = $fopen($sformatf("%s/run%0d.jobs", dir, r), "r");
+    code = $fscanf(fd, "%d", n);
+    for (int i = 0; i < n; i++) begin
+      int ctx, s, sslot, cslot, bb, last, h, filt, ep;
+      job_rec_t jr;
+      code = $fscanf(fd, "%s %d %d %d %d %d %d %d %d %d", tag, ctx, s, sslot, cslot, bb, last, h,
+                     filt, ep);
+      jr.job = '0;
+      jr.job.ctx = CtxW'(ctx);
+      jr.job.epoch = EpochW'(ep);
+      jr.job.seg_slot = SlotW'(sslot);
+      jr.job.coef_slot = SlotW'(cslot);
+      jr.job.band_blk = BandBlkW'(bb);
+      jr.job.last_blk = last[0];
+      jr.job.lines = LineCntW'(h);
+      jr.job.filter = filter_e'(filt);
+      jr.job.geom = geom[ctx];
+      jr.seg = s;
+      jr.lines = h;
+      jobs[ctx].push_back(jr);
+    end
+    $fclose(fd);
+    fd = $fopen($sformatf("%s/run%0d.seg", dir, r), "r");
+    forever begin
+      int ctx, s, slot, nw, off;
+      logic [31:0] val;
+      code = $fscanf(fd, "%s", tag);
+      if (code != 1 || tag == "E") break;
+      code = $fscanf(fd, "%d %d %d %d", ctx, s, slot, nw);
+      for (int i = 0; i < nw; i++) begin
+        code = $fscanf(fd, "%h %h", off, val);
+        segbuf[key(0, ctx, slot, off)] = val;
+      end
+    end
+    $fclose(fd);
+    fd = $fopen($sformatf("%s/run%0d.exp", dir, r), "r");
+    begin
+      int ji[NumCtx];
+      for (int i = 0; i < int'(NumCtx); i++) ji[i] = 0;
+      // expected blocks come in job order of the jobs file
+      for (int c2 = 0; c2 < int'(NumCtx); c2++) begin
+        for (int k = 0; k < jobs[c2].size(); k++) begin
+          exp_t e;
+          int nw, off;
+          logic [31:0] val;
+          code = $fscanf(fd, "%s %d", tag, nw);
+          e.nwords = nw;
+          for (int i = 0; i < nw; i++) begin
+            code = $fscanf(fd, "%h %h", off, val);
+            e.words[off] = val;
+          end
+          exps[c2].push_back(e);
+        end
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // memory model
+  typedef struct {
+    int ctx;
+    int slot;
+    int offset;
+    int beats;
+    int got;
+  } burst_t;
+
+  typedef struct {
+    longint due;
+    mem_rdata_t beat;
+  } rbeat_t;
+
+  typedef struct {
+    longint due;
+    int ctx;
+  } done_t;
+
+  logic [31:0] coef[longint];
+  int coef_count[NumCtx];
+  burst_t wbursts[$];
+  rbeat_t rbeats[$];
+  done_t dones[$];
+  int pending[NumCtx];
+  int next_job[NumCtx];
+  int done_cnt[NumCtx];
+  int cur;
+  longint cycle;
+  bit gaps;
+  bit failed;
+  longint first_job, last_done;
+  longint ctx_done_at[NumCtx];
+  longint play_start;
+  longint coefs_done;
+
+  task automatic fail(input string msg);
+    if (failed) return;
+    $display("TEST FAILED: %s", msg);
+    failed = 1'b1;
+    $finish;
+  endtask
+
+  task automatic reset_model();
+    coef.delete();
+    wbursts.delete();
+    rbeats.delete();
+    dones.delete();
+    for (int i = 0; i < int'(NumCtx); i++) begin
+      pending[i] = 0;
+      next_job[i] = 0;
+      done_cnt[i] = 0;
+      coef_count[i] = 0;
+    end
+    cur = -1;
+  endtask
+
+  function automatic bit run_done();
+    for (int i = 0; i < int'(NumCtx); i++) begin
+      if (done_cnt[i] != jobs[i].size()) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic check_job(input int c);
+    job_rec_t jr;
+    exp_t e;
+    int nmem;
+    jr = jobs[c][done_cnt[c]];
+    e  = exps[c][done_cnt[c]];
+    if (done.ctx != jr.job.ctx || done.epoch != jr.job.epoch ||
+        done.coef_slot != jr.job.coef_slot || done.band_blk != jr.job.band_blk ||
+        done.last_blk != jr.job.last_blk) begin
+      fail($sformatf("done record %p, expected the job %p", done, jr.job));
+    end
+    if (pending[c] != 0) fail($sformatf("ctx %0d done with %0d writes pending", c, pending[c]));
+    foreach (e.words[off]) begin
+      longint kk;
+      kk = key(1, c, int'(jr.job.coef_slot), off);
+      if (!coef.exists(kk)) begin
+        fail($sformatf(
+             "ctx %0d seg %0d bb %0d (W %0d NB %0d Lxy %0d H %0d %s) offset 0x%0h never written",
+             c,
+             jr.seg,
+             jr.job.band_blk,
+             (geom[c].w8_m1 + 1) * 8,
+             geom[c].nb_m1 + 1,
+             geom[c].lxy,
+             jr.lines,
+             jr.job.filter == FILTER_97 ? "9/7" : "5/3",
+             off
+             ));
+      end else if (coef[kk] !== e.words[off]) begin
+        fail($sformatf(
+             "ctx %0d seg %0d bb %0d (W %0d NB %0d Lxy %0d H %0d %s) offset 0x%0h (group %0d index %0d y %0d x %0d): expected %08h seen %08h",
+             c,
+             jr.seg,
+             jr.job.band_blk,
+             (geom[c].w8_m1 + 1) * 8,
+             geom[c].nb_m1 + 1,
+             geom[c].lxy,
+             jr.lines,
+             jr.job.filter == FILTER_97 ? "9/7" : "5/3",
+             off,
+             off / (256 * (geom[c].nb_m1 + 1)),
+             (off / 256) % (geom[c].nb_m1 + 1),
+             (off / 32) % 8,
+             (off / 4) % 8,
+             e.words[off],
+             coef[kk]
+             ));
+      end
+    end
+    if (coef_count[c] != e.nwords)
+      fail($sformatf("ctx %0d: %0d words written, expected %0d", c, coef_count[c], e.nwords));
+    coef_count[c] = 0;
+    foreach (e.words[off]) coef.delete(key(1, c, int'(jr.job.coef_slot), off));
+  endtask
+
+  int rd_lat;
+
+  task automatic env_step();
+    // jobs
+    if (job_valid && job_ready) begin
+      if (first_job < 0) first_job = cycle;
+      next_job[cur]++;
+      cur = -1;
+    end
+    if (!job_valid || job_ready) begin
+      int cand[$];
+      job_valid <= 1'b0;
+      for (int i = 0; i < int'(NumCtx); i++) begin
+        if (next_job[i] < jobs[i].size() && next_job[i] == done_cnt[i]) cand.push_back(i);
+      end
+      if (cand.size() > 0 && !(gaps && $urandom_range(0, 99) < 30)) begin
+        cur = cand[$urandom_range(0, cand.size()-1)];
+        job_valid <= 1'b1;
+        job <= jobs[cur][next_job[cur]].job;
+      end
+    end
+
+    // reads: data in issue order after a random latency, no backpressure
+    if (rd_req_valid && rd_req_ready) begin
+      longint due;
+      if (rd_req.store != STORE_SEGBUF) fail("read of a store other than STORE_SEGBUF");
+      if (rd_req.offset % ((int'(rd_req.beats_m1) + 1) * 32) != 0) begin
+        fail($sformatf("unaligned read at 0x%0h", rd_req.offset));
+      end
+      due = cycle + (gaps ? $urandom_range(2, rd_lat) : 2);
+      if (rbeats.size() > 0 && rbeats[$].due >= due) due = rbeats[$].due + 1;
+      for (int b = 0; b <= int'(rd_req.beats_m1); b++) begin
+        rbeat_t rb;
+        rb.due = due + b;
+        rb.beat = '0;
+        rb.beat.last = (b == int'(rd_req.beats_m1));
+        for (int i = 0; i < 8; i++) begin
+          longint kk;
+          kk = key(0, int'(rd_req.ctx), int'(rd_req.slot), int'(rd_req.offset) + b * 32 + i * 4);
+          if (!segbuf.exists(kk)) begin
+            fail($sformatf(
+                 "read of an unwritten segment buffer word: ctx %0d slot %0d offset 0x%0h",
+                 rd_req.ctx,
+                 rd_req.slot,
+                 int'(rd_req.offset) + b * 32 + i * 4
+                 ));
+          end
+          rb.beat.data[i*32+:32] = segbuf.exists(kk) ? segbuf[kk] : Poison;
+        end
+        rbeats.push_back(rb);
+      end
+    end
+    rd_data_valid <= 1'b0;
+    rd_data <= 'x;
+    if (rbeats.size() > 0 && rbeats[0].due <= cycle) begin
+      rd_data_valid <= 1'b1;
+      rd_data <= rbeats[0].beat;
+      void'(rbeats.pop_front());
+    end
+    rd_req_ready <= !gaps || ($urandom_range(0, 99) < 70);
+
+    // writes
+    if (wr_req_valid && wr_req_ready) begin
+      burst_t br;
+      if (wr_req.store != STORE_COEF) fail("write to a store other than STORE_COEF");
+      if (wr_req.beats_m1 != 3'd7) fail("coefficient burst not 8 beats");
+      if (wr_req.offset % 256 != 0) fail($sformatf("unaligned burst at 0x%0h", wr_req.offset));
+      br.ctx = wr_req.ctx;
+      br.slot = wr_req.slot;
+      br.offset = wr_req.offset;
+      br.beats = 8;
+      br.got = 0;
+      wbursts.push_back(br);
+      pending[br.ctx]++;
+    end
+    if (wr_data_valid && wr_data_ready) begin
+      if (wbursts.size() == 0) fail("write data with no accepted request");
+      else begin
+        burst_t br;
+        br = wbursts[0];
+        if (wr_data.strb !== '1) fail("write strobes not all ones");
+        for (int i = 0; i < 8; i++) begin
+          longint kk;
+          kk = key(1, br.ctx, br.slot, br.offset + br.got * 32 + i * 4);
+          if (coef.exists(kk))
+            fail($sformatf("coefficient word 0x%0h written twice", br.offset + br.got * 32 + i * 4
+                 ));
+          coef[kk] = wr_data.data[i*32+:32];
+          coef_count[br.ctx]++;
+        end
+        br.got++;
+        if (wr_data.last !== (br.got == br.beats)) fail("write last flag misplaced");
+        if (br.got == br.beats) begin
+          done_t d;
+          void'(wbursts.pop_front());
+          d.due = cycle + (gaps ? $urandom_range(1, 80) : 1);
+          if (dones.size() > 0 && dones[$].due > d.due) d.due = dones[$].due;
+          d.ctx = br.ctx;
+          dones.push_back(d);
+        end else begin
+          wbursts[0] = br;
+        end
+      end
+    end
+    wr_done <= 1'b0;
+    if (dones.size() > 0 && dones[0].due <= cycle) begin
+      wr_done <= 1'b1;
+      pending[dones[0].ctx]--;
+      void'(dones.pop_front());
+    end
+    wr_req_ready  <= !gaps || ($urandom_range(0, 99) < 70);
+    wr_data_ready <= !gaps || ($urandom_range(0, 99) < 70);
+
+    // job completions
+    if (done_valid && done_ready) begin
+      int c;
+      c = int'(done.ctx);
+      if (done_cnt[c] >= jobs[c].size() || next_job[c] != done_cnt[c] + 1) begin
+        fail($sformatf("unexpected done of ctx %0d", c));
+      end else begin
+        check_job(c);
+        coefs_done += 64 * (((jobs[c][done_cnt[c]].lines + 7) / 8) * (geom[c].w8_m1 + 1)) *
+            ((geom[c].nb_m1 + 1 - 8 * int'(done.band_blk)) >= 8 ? 8 :
+             (geom[c].nb_m1 + 1 - 8 * int'(done.band_blk)));
+        done_cnt[c]++;
+        last_done = cycle;
+        ctx_done_at[c] = cycle - play_start;
+      end
+    end
+    done_ready <= !gaps || ($urandom_range(0, 99) < 60);
+  endtask
+
+  task automatic play(input int r, input bit with_gaps, input longint stop_after);
+    longint start;
+    load_run(r);
+    reset_model();
+    gaps = with_gaps;
+    first_job = -1;
+    play_start = cycle;
+    for (int i = 0; i < int'(NumCtx); i++) ctx_done_at[i] = 0;
+    last_done = -1;
+    coefs_done = 0;
+    start = cycle;
+    while (!run_done()) begin
+      @(posedge clk);
+      cycle++;
+      env_step();
+      if (stop_after > 0 && cycle - start >= stop_after) break;
+      if (cycle - start > Watchdog) begin
+        for (int i = 0; i < int'(NumCtx); i++) begin
+          $display("ctx %0d: %0d of %0d jobs issued, %0d done", i, next_job[i], jobs[i].size(),
+                   done_cnt[i]);
+        end
+        $fatal(1, "TEST FAILED: watchdog after %0d cycles in run %0d", Watchdog, r);
+      end
+    end
+  endtask
+
+  task automatic apply_reset(input int len);
+    rst_n <= 1'b0;
+    job_valid <= 1'b0;
+    rd_data_valid <= 1'b0;
+    wr_done <= 1'b0;
+    repeat (len) begin
+      @(posedge clk);
+      cycle++;
+    end
+    reset_model();
+    rst_n <= 1'b1;
+  endtask
+
+  // no port takes a transfer while in reset
+  always @(posedge clk) begin
+    if (!rst_n && (job_ready || done_valid || rd_req_valid || wr_req_valid || wr_data_valid ||
+                   ll1_ready || h2_ready || ll2_ready || h3_ready)) begin
+      fail("a port is active while rst_ni is asserted");
+    end
+  end
+
+  initial begin
+    int nruns, fd, code;
+    rst_n = 1'b0;
+    if (!$value$plusargs("dir=%s", dir)) dir = ".";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    failed = 1'b0;
+    cycle = 0;
+    job_valid = 1'b0;
+    job = '0;
+    rd_req_ready = 1'b0;
+    rd_data_valid = 1'b0;
+    rd_data = '0;
+    wr_req_ready = 1'b0;
+    wr_data_ready = 1'b0;
+    wr_done = 1'b0;
+    done_ready = 1'b0;
+    geom = '0;
+    rd_lat = 120;
+    fd = $fopen($sformatf("%s/runs.txt", dir), "r");
+    code = $fscanf(fd, "%d", nruns);
+    $fclose(fd);
+
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    // reset in mid-traffic, then the same run from its start
+    play(0, 1'b1, longint'($urandom_range(3000, 9000)));
+    apply_reset(3);
+    play(0, 1'b1, 0);
+    $display("run 0 passed after a reset in mid-traffic");
+
+    for (int r = 1; r < nruns; r++) begin
+      bit timed;
+      timed = (r >= 5 && r < nruns - 1);
+      apply_reset(2);
+      play(r, !timed, 0);
+      if (timed) begin
+        $display(
+            "run %0d: W %0d NB %0d Lxy %0d, %0d coefficients in %0d clocks, %0.3f coefficients per clock",
+            r, (geom[0].w8_m1 + 1) * 8, geom[0].nb_m1 + 1, geom[0].lxy, coefs_done,
+            last_done - first_job + 1, real'(coefs_done) / real'(last_done - first_job + 1));
+      end else if (r == nruns - 1) begin
+        // the small contexts must not wait for the wide band block
+        $display("run %0d: W 256 job done at %0d, small contexts done at %0d and %0d", r,
+                 ctx_done_at[0], ctx_done_at[1], ctx_done_at[3]);
+        if (ctx_done_at[1] > ctx_done_at[0] / 2 || ctx_done_at[3] > ctx_done_at[0] / 2) begin
+          fail("small contexts waited for the wide band block");
+        end
+      end else begin
+        $display("run %0d passed", r);
+      end
+    end
+    if (!failed) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,436 @@
+// Horizontal wavelet transform. The line engine runs level-1 lifting on every
+// band of the pixel stream from specdwt, two coefficients per clock in two lanes
+// (even and odd bands), and puts the Mallat-ordered output columns into a
+// write-combining buffer, from which ith_hdwt_drain writes each 8-column by
+// 8-band unit of the segment buffer as one burst. A beat is issued only when
+// the buffer entry of every unit it opens has been drained. The strip engine
+// (ith_hdwt_strip) runs H2 and H3 for ith_vdwt on its own channels.
+
+module ith_hdwt
+  import ith_pkg::*;
+  import ith_dwt_pkg::*;
+#(
+    parameter int unsigned NumCtx = 4
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  geom_t        [NumCtx-1:0] geom_i,
+    input  logic                      in_valid_i,
+    output logic                      in_ready_o,
+    input  coef_beat_t                in_i,
+    output logic                      seg_flushed_valid_o,
+    input  logic                      seg_flushed_ready_i,
+    output seg_flushed_t              seg_flushed_o,
+    output logic                      wr_req_valid_o,
+    input  logic                      wr_req_ready_i,
+    output mem_req_t                  wr_req_o,
+    output logic                      wr_data_valid_o,
+    input  logic                      wr_data_ready_i,
+    output mem_wdata_t                wr_data_o,
+    input  logic                      wr_done_i,
+    input  logic                      wr_err_i,
+    // strip engine
+    input  logic                      ll1_valid_i,
+    output logic                      ll1_ready_o,
+    input  strip_beat_t               ll1_i,
+    output logic                      h2_valid_o,
+    input  logic                      h2_ready_i,
+    output strip_beat_t               h2_o,
+    input  logic                      ll2_valid_i,
+    output logic                      ll2_ready_o,
+    input  strip_beat_t               ll2_i,
+    output logic                      h3_valid_o,
+    input  logic                      h3_ready_i,
+    output strip_beat_t               h3_o
+);
+
+  `include "ith_assert.svh"
+
+  localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
+  localparam int unsigned SlotsW = 6;
+  localparam int unsigned EntryW = CtxIdxW + SlotsW;
+  localparam int unsigned NumEntries = 1 << EntryW;
+  localparam int unsigned LaneDepth = NumCtx * MaxBands / 2;
+  localparam int unsigned LaneAddrW = $clog2(LaneDepth);
+  localparam int unsigned Latency = LiftLatency;
+  localparam int unsigned UnitFifoDepth = 512;
+  localparam int unsigned UnitCntW = $clog2(UnitFifoDepth + 3);
+  localparam int unsigned CreditLimit = UnitFifoDepth - Latency - 4;
+
+  // decoded beat
+  typedef struct packed {
+    logic                marker;
+    logic [CtxIdxW-1:0]  ctx;
+    logic [SlotW-1:0]    slot;
+    logic [LineW-1:0]    line;
+    logic [BandBlkW-1:0] bb;
+    logic [2:0]          band;
+    logic                two;
+    lift_op_e            op;
+    filter_e             filter;
+    logic                first;
+    logic                second;
+    logic                raw;
+    logic [ColW-1:0]     half_w;
+    logic [ColW-1:0]     col_low;
+    logic [ColW-1:0]     col_high;
+    logic                main_out;
+    logic                tail_out;
+    logic                low_first;
+    logic                high_first;
+    logic                low_done;
+    logic                high_done;
+    logic                low_half;
+    logic                high_half;
+    logic [SlotsW-1:0]   low_slot;
+    logic [SlotsW-1:0]   high_slot;
+    logic [WordW-1:0]    x1;
+    logic [WordW-1:0]    x0;
+  } dec_t;
+
+  logic alive_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) alive_q <= 1'b0;
+    else alive_q <= 1'b1;
+  end
+
+  // decode
+  dec_t dec;
+  logic [8:0] w8;
+  logic raw_in;
+  logic [ColW:0] width;
+  logic [ColW-1:0] col, j;
+  logic f97, band0, blk_last;
+
+  assign w8 = {1'b0, geom_i[in_i.ctx[CtxIdxW-1:0]].w8_m1} + 9'd1;
+  assign raw_in = (geom_i[in_i.ctx[CtxIdxW-1:0]].lxy == '0);
+  assign width = {w8, 3'b000};
+  assign col = in_i.col;
+  assign f97 = (in_i.filter == FILTER_97);
+  assign band0 = (in_i.band[2:0] == 3'd0);
+  assign blk_last = (in_i.band[2:0] == 3'd6) || in_i.pix_last;
+
+  always_comb begin
+    logic [ColW-1:0] col_high_in;
+    dec = '0;
+    dec.marker = in_i.seg_end;
+    dec.ctx = in_i.ctx[CtxIdxW-1:0];
+    dec.slot = in_i.slot;
+    dec.line = in_i.line;
+    dec.bb = in_i.band[BandW-1:3];
+    dec.band = in_i.band[2:0];
+    dec.two = in_i.two;
+    dec.filter = in_i.filter;
+    dec.raw = raw_in;
+    dec.half_w = {w8, 2'b00};
+    dec.x0 = in_i.coef0;
+    dec.x1 = in_i.coef1;
+
+    if (dec.raw) dec.op = LIFT_RAW;
+    else if (col == '0) dec.op = LIFT_FIRST;
+    else if ({1'b0, col} == width - 1'b1) dec.op = LIFT_LAST;
+    else if (col[0]) dec.op = LIFT_ODD;
+    else dec.op = LIFT_EVEN;
+
+    j = (dec.op == LIFT_LAST) ? dec.half_w : (col >> 1);
+    dec.first = (dec.op == LIFT_EVEN || dec.op == LIFT_LAST) && (j == ColW'(1));
+    dec.second = (dec.op == LIFT_EVEN || dec.op == LIFT_LAST) && (j == ColW'(2));
+
+    unique case (dec.op)
+      LIFT_RAW:  dec.main_out = 1'b1;
+      LIFT_EVEN: dec.main_out = f97 ? (j >= ColW'(2)) : 1'b1;
+      LIFT_LAST: dec.main_out = 1'b1;
+      default:   dec.main_out = 1'b0;
+    endcase
+    dec.tail_out = (dec.op == LIFT_LAST) && f97;
+    dec.col_low = dec.raw ? col : (j - (f97 ? ColW'(2) : ColW'(1)));
+    col_high_in = dec.half_w + dec.col_low;
+    dec.col_high = col_high_in;
+
+    // first write and completion of the units this beat touches
+    dec.low_first = dec.main_out && band0 && (dec.col_low[2:0] == 3'd0);
+    dec.high_first = !dec.raw && dec.main_out && band0 &&
+        (dec.col_low == '0 || col_high_in[2:0] == 3'd0);
+    dec.low_done = dec.main_out && blk_last &&
+        (dec.raw ? (dec.col_low[2:0] == 3'd7) :
+                   (dec.op == LIFT_LAST || dec.col_low[2:0] == 3'd7));
+    dec.high_done = !dec.raw && dec.main_out && blk_last &&
+        (dec.op == LIFT_LAST || col_high_in[2:0] == 3'd7);
+    dec.low_half = !dec.raw && (dec.op == LIFT_LAST) && (dec.half_w[2:0] == 3'd4);
+    dec.high_half = !dec.raw && (dec.half_w[2:0] == 3'd4) &&
+        (col_high_in[ColW-1:3] == dec.half_w[ColW-1:3]);
+  end
+
+  // decode register and issue
+  //
+  // Each context and front has a ring of 64 buffer entries. A unit takes the
+  // next entry at its first write and keeps it (per band block) until drained;
+  // at most 32 units of a front are open at once, so the ring never deadlocks.
+  dec_t d_q, d_issue;
+  logic d_valid_q, issue, entry_free, credit_ok;
+  logic [NumEntries-1:0] busy_low_q, busy_high_q;
+  logic [EntryW-1:0] low_entry, high_entry;
+  logic [UnitCntW-1:0] low_count, high_count;
+  logic [SlotsW-1:0] next_low_q[NumCtx], next_high_q[NumCtx];
+  logic [SlotsW-1:0] cur_low_q[NumCtx][MaxBands/8], cur_high_q[NumCtx][MaxBands/8];
+  logic [SlotsW-1:0] low_slot, high_slot;
+
+  assign low_slot = d_q.low_first ? next_low_q[d_q.ctx] : cur_low_q[d_q.ctx][d_q.bb];
+  assign high_slot = d_q.high_first ? next_high_q[d_q.ctx] : cur_high_q[d_q.ctx][d_q.bb];
+  assign low_entry = {d_q.ctx, low_slot};
+  assign high_entry = {d_q.ctx, high_slot};
+  assign entry_free = !(d_q.low_first && busy_low_q[low_entry]) &&
+      !(d_q.high_first && busy_high_q[high_entry]);
+  assign credit_ok = (low_count < UnitCntW'(CreditLimit)) && (high_count < UnitCntW'(CreditLimit));
+  assign issue = d_valid_q && credit_ok && (d_q.marker || entry_free);
+  assign in_ready_o = alive_q && (!d_valid_q || issue);
+
+  always_comb begin
+    d_issue = d_q;
+    d_issue.low_slot = low_slot;
+    d_issue.high_slot = high_slot;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d_valid_q <= 1'b0;
+    end else if (in_ready_o) begin
+      d_valid_q <= in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_ready_o && in_valid_i) d_q <= dec;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < int'(NumCtx); c++) begin
+        next_low_q[c]  <= '0;
+        next_high_q[c] <= '0;
+        for (int b = 0; b < int'(MaxBands / 8); b++) begin
+          cur_low_q[c][b]  <= '0;
+          cur_high_q[c][b] <= '0;
+        end
+      end
+    end else if (issue && !d_q.marker) begin
+      if (d_q.low_first) begin
+        next_low_q[d_q.ctx] <= next_low_q[d_q.ctx] + 1'b1;
+        cur_low_q[d_q.ctx][d_q.bb] <= low_slot;
+      end
+      if (d_q.high_first) begin
+        next_high_q[d_q.ctx] <= next_high_q[d_q.ctx] + 1'b1;
+        cur_high_q[d_q.ctx][d_q.bb] <= high_slot;
+      end
+    end
+  end
+
+  // entries in use
+  logic clr_valid, clr_high;
+  logic [EntryW-1:0] clr_entry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_low_q  <= '0;
+      busy_high_q <= '0;
+    end else begin
+      if (clr_valid && !clr_high) busy_low_q[clr_entry] <= 1'b0;
+      if (clr_valid && clr_high) busy_high_q[clr_entry] <= 1'b0;
+      if (issue && !d_q.marker && d_q.low_first) busy_low_q[low_entry] <= 1'b1;
+      if (issue && !d_q.marker && d_q.high_first) busy_high_q[high_entry] <= 1'b1;
+    end
+  end
+
+  // lanes
+  logic lane_valid[2];
+  lift_in_t lane_in[2];
+  logic [1:0][WordW-1:0] lane_lo, lane_hi, lane_lo_tail, lane_hi_tail;
+  logic [LaneAddrW-1:0] lane_addr;
+
+  assign lane_addr = LaneAddrW'({d_q.ctx, d_q.bb, d_q.band[2:1]});
+
+  for (genvar l = 0; l < 2; l++) begin : g_lane
+    assign lane_valid[l] = issue && !d_q.marker && (l == 0 || d_q.two);
+    assign lane_in[l].op = d_q.op;
+    assign lane_in[l].filter = d_q.filter;
+    assign lane_in[l].first = d_q.first;
+    assign lane_in[l].second = d_q.second;
+    assign lane_in[l].x = (l == 0) ? d_q.x0 : d_q.x1;
+
+    ith_hdwt_lift #(
+        .Depth(LaneDepth)
+    ) u_lift (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .valid_i  (lane_valid[l]),
+        .addr_i   (lane_addr),
+        .in_i     (lane_in[l]),
+        .lo_o     (lane_lo[l]),
+        .hi_o     (lane_hi[l]),
+        .lo_tail_o(lane_lo_tail[l]),
+        .hi_tail_o(lane_hi_tail[l])
+    );
+  end
+
+  // beat descriptions travel beside the lanes
+  dec_t tag_q[Latency];
+  logic [Latency-1:0] tag_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_valid_q <= '0;
+    end else begin
+      tag_valid_q <= {tag_valid_q[Latency-2:0], issue};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tag_q[0] <= d_issue;
+    for (int i = 1; i < int'(Latency); i++) tag_q[i] <= tag_q[i-1];
+  end
+
+  // buffer writes: bank {high, band, column parity}
+  // verilator lint_off UNUSEDSIGNAL
+  // the tag is the whole decoded beat; synthesis drops the fields used before issue
+  dec_t t_out;
+  // verilator lint_on UNUSEDSIGNAL
+  logic out_valid;
+  logic [31:0] bank_we;
+  logic [31:0][EntryW+1:0] bank_addr;
+  logic [31:0][WordW-1:0] bank_data;
+  logic [2:1] low_tail_col, high_tail_col;
+
+  assign t_out = tag_q[Latency-1];
+  assign out_valid = tag_valid_q[Latency-1] && !t_out.marker;
+  // in-unit columns of W/2 - 1 and W - 1 (W/2 is a multiple of 4)
+  assign low_tail_col = {~t_out.half_w[2], 1'b1};
+  assign high_tail_col = 2'b11;
+
+  always_comb begin
+    for (int b = 0; b < 32; b++) begin
+      logic high, par, lane_on;
+      logic [2:0] band;
+      logic [2:1] c;
+      logic [SlotsW-1:0] slot;
+      high = b[4];
+      band = 3'(b >> 1);
+      par = b[0];
+      lane_on = out_valid && (band[2:1] == t_out.band[2:1]) && (!band[0] || t_out.two);
+      bank_we[b] = 1'b0;
+      bank_data[b] = '0;
+      c = '0;
+      slot = high ? t_out.high_slot : t_out.low_slot;
+      if (!high) begin
+        if (t_out.main_out && t_out.col_low[0] == par) begin
+          bank_we[b] = lane_on;
+          bank_data[b] = lane_lo[band[0]];
+          c = t_out.col_low[2:1];
+        end else if (t_out.tail_out && par) begin
+          bank_we[b] = lane_on;
+          bank_data[b] = lane_lo_tail[band[0]];
+          c = low_tail_col;
+        end
+      end else if (!t_out.raw) begin
+        if (t_out.main_out && t_out.col_high[0] == par) begin
+          bank_we[b] = lane_on;
+          bank_data[b] = lane_hi[band[0]];
+          c = t_out.col_high[2:1];
+        end else if (t_out.tail_out && par) begin
+          bank_we[b] = lane_on;
+          bank_data[b] = lane_hi_tail[band[0]];
+          c = high_tail_col;
+        end
+      end
+      bank_addr[b] = {t_out.ctx, slot, c};
+    end
+  end
+
+  // finished units
+  logic low_push, high_push;
+  hdwt_unit_t low_unit, high_unit;
+
+  assign low_push  = tag_valid_q[Latency-1] && (t_out.marker || t_out.low_done);
+  assign high_push = tag_valid_q[Latency-1] && (t_out.marker || t_out.high_done);
+
+  always_comb begin
+    low_unit = '0;
+    low_unit.marker = t_out.marker;
+    low_unit.ctx = CtxW'(t_out.ctx);
+    low_unit.slot = t_out.slot;
+    low_unit.line = t_out.line;
+    low_unit.bb = t_out.bb;
+    low_unit.cb = t_out.col_low[ColW-1:3];
+    low_unit.entry = t_out.low_slot;
+    low_unit.low_half = t_out.low_half;
+    high_unit = low_unit;
+    high_unit.cb = t_out.col_high[ColW-1:3];
+    high_unit.entry = t_out.high_slot;
+    high_unit.low_half = 1'b0;
+    high_unit.high_half = t_out.high_half;
+  end
+
+  ith_hdwt_drain #(
+      .NumCtx   (NumCtx),
+      .FifoDepth(UnitFifoDepth)
+  ) u_drain (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .geom_i             (geom_i),
+      .bank_we_i          (bank_we),
+      .bank_addr_i        (bank_addr),
+      .bank_data_i        (bank_data),
+      .low_push_i         (low_push),
+      .low_unit_i         (low_unit),
+      .high_push_i        (high_push),
+      .high_unit_i        (high_unit),
+      .low_count_o        (low_count),
+      .high_count_o       (high_count),
+      .clr_valid_o        (clr_valid),
+      .clr_high_o         (clr_high),
+      .clr_entry_o        (clr_entry),
+      .seg_flushed_valid_o(seg_flushed_valid_o),
+      .seg_flushed_ready_i(seg_flushed_ready_i),
+      .seg_flushed_o      (seg_flushed_o),
+      .wr_req_valid_o     (wr_req_valid_o),
+      .wr_req_ready_i     (wr_req_ready_i),
+      .wr_req_o           (wr_req_o),
+      .wr_data_valid_o    (wr_data_valid_o),
+      .wr_data_ready_i    (wr_data_ready_i),
+      .wr_data_o          (wr_data_o),
+      .wr_done_i          (wr_done_i),
+      .wr_err_i           (wr_err_i)
+  );
+
+  ith_hdwt_strip #(
+      .NumCtx(NumCtx)
+  ) u_strip (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .geom_i     (geom_i),
+      .ll1_valid_i(ll1_valid_i),
+      .ll1_ready_o(ll1_ready_o),
+      .ll1_i      (ll1_i),
+      .h2_valid_o (h2_valid_o),
+      .h2_ready_i (h2_ready_i),
+      .h2_o       (h2_o),
+      .ll2_valid_i(ll2_valid_i),
+      .ll2_ready_o(ll2_ready_o),
+      .ll2_i      (ll2_i),
+      .h3_valid_o (h3_valid_o),
+      .h3_ready_i (h3_ready_i),
+      .h3_o       (h3_o)
+  );
+
+  `ITH_ASSERT_HANDSHAKE(in_hs, in_valid_i, in_ready_o, in_i)
+  `ITH_ASSERT(ctx_in_range, in_valid_i && in_ready_o |-> int'(in_i.ctx) < int'(NumCtx))
+  `ITH_ASSERT(band_pairs_even, in_valid_i && in_ready_o && !in_i.seg_end |-> !in_i.band[0])
+  `ITH_ASSERT(col_in_range, in_valid_i && in_ready_o && !in_i.seg_end |-> {1'b0, in_i.col} < width)
+  `ITH_ASSERT(busy_low_set_free, issue && !d_q.marker && d_q.low_first |-> !busy_low_q[low_entry])
+  `ITH_ASSERT(busy_high_set_free,
+              issue && !d_q.marker && d_q.high_first |-> !busy_high_q[high_entry])
+  `ITH_ASSERT(clear_busy_entry,
+              clr_valid |-> (clr_high ? busy_high_q[clr_entry] : busy_low_q[clr_entry]))
+  `ITH_ASSERT(unit_fifo_room,
+              (low_count < UnitCntW'(UnitFifoDepth)) && (high_count < UnitCntW'(UnitFifoDepth)))
+
+endmodule

@@ -1,0 +1,707 @@
+// Vertical wavelet transform. Every job is one band block of one segment; the
+// active jobs take turns strip by strip, where a strip is one group column
+// (4 low and 4 high columns of the segment buffer, or 8 columns at Lxy 0) over
+// all coded rows. The reader folds rows past the true line count, V1 runs in
+// two lanes (even and odd bands), LL1 rows go to the strip engine in ith_hdwt
+// and come back through V2 and V3 (ith_vdwt_v23), and ith_vdwt_write collects
+// each group column and writes its groups to the coefficient store.
+
+module ith_vdwt
+  import ith_pkg::*;
+  import ith_dwt_pkg::*;
+#(
+    parameter int unsigned NumCtx = 4
+) (
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        job_valid_i,
+    output logic        job_ready_o,
+    input  vdwt_job_t   job_i,
+    output logic        done_valid_o,
+    input  logic        done_ready_i,
+    output vdwt_done_t  done_o,
+    output logic        rd_req_valid_o,
+    input  logic        rd_req_ready_i,
+    output mem_req_t    rd_req_o,
+    input  logic        rd_data_valid_i,
+    input  mem_rdata_t  rd_data_i,
+    output logic        wr_req_valid_o,
+    input  logic        wr_req_ready_i,
+    output mem_req_t    wr_req_o,
+    output logic        wr_data_valid_o,
+    input  logic        wr_data_ready_i,
+    output mem_wdata_t  wr_data_o,
+    input  logic        wr_done_i,
+    input  logic        wr_err_i,
+    // strip engine
+    output logic        ll1_valid_o,
+    input  logic        ll1_ready_i,
+    output strip_beat_t ll1_o,
+    input  logic        h2_valid_i,
+    output logic        h2_ready_o,
+    input  strip_beat_t h2_i,
+    output logic        ll2_valid_o,
+    input  logic        ll2_ready_i,
+    output strip_beat_t ll2_o,
+    input  logic        h3_valid_i,
+    output logic        h3_ready_o,
+    input  strip_beat_t h3_i
+);
+
+  `include "ith_assert.svh"
+
+  localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
+  localparam int unsigned AddrAW = CtxIdxW + 2 + 3 + 2 + 1;
+  localparam int unsigned AddrBW = CtxIdxW + 2 + 2 + 2;
+  localparam int unsigned Latency = LiftLatency;
+  localparam int unsigned RingCntW = 13;
+
+  // V1 operation, as it travels beside the lanes
+  typedef struct packed {
+    logic [CtxIdxW-1:0] job;
+    logic [7:0]         gc;
+    logic [2:0]         col;
+    logic [1:0]         pair;
+    logic [LineW-1:0]   row;
+    logic               raw;
+    logic               to_ll1;
+    logic               main_out;
+    logic               tail_out;
+    logic [4:0]         row_main;
+    logic [4:0]         row_tail;
+    logic [3:0]         words;     // words this op writes to buffer A
+  } vop_t;
+
+  logic alive_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) alive_q <= 1'b0;
+    else alive_q <= 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Jobs
+  // ---------------------------------------------------------------------------
+
+  logic [NumCtx-1:0] active_q;
+  vdwt_job_t job_q[NumCtx];
+  logic [NumCtx-1:0][8:0] w8_q, nb_q;
+  logic [NumCtx-1:0][6:0] hc_q;
+  logic [NumCtx-1:0][3:0] gr_count_q, bands_q, pairs_q;
+  logic [NumCtx-1:0][RingCntW-1:0] target_q;
+  logic [NumCtx-1:0][8:0] next_gc_q, cols_left_q;
+  logic [NumCtx-1:0][7:0] pending_q;
+  logic [NumCtx-1:0][3:0] filling_q, next_q, ring_full_q, old_q;
+  logic [NumCtx-1:0][3:0][3:0] drained_q;
+  logic [RingCntW-1:0] ring_cnt_q[NumCtx][4];
+  logic [7:0] ring_gc_q[NumCtx][4], full_gc_q[NumCtx][4];
+  logic [NumCtx-1:0][4:0] bb_q;
+  logic [NumCtx-1:0] use_b_q, lxy3_q;
+  logic [NumCtx-1:0][CtxW-1:0] ctx_q;
+  logic [NumCtx-1:0][SlotW-1:0] coef_slot_q;
+
+  logic [CtxIdxW-1:0] job_idx;
+  logic job_take;
+  logic [8:0] job_nb, job_left;
+  logic [3:0] job_bands, job_pairs;
+  logic [6:0] job_hc;
+
+  assign job_idx = job_i.ctx[CtxIdxW-1:0];
+  assign job_ready_o = alive_q && !active_q[job_idx];
+  assign job_take = job_valid_i && job_ready_o;
+  assign job_nb = {1'b0, job_i.geom.nb_m1} + 9'd1;
+  assign job_left = job_nb - {1'b0, job_i.band_blk, 3'b000};
+  assign job_bands = (job_left >= 9'd8) ? 4'd8 : job_left[3:0];
+  assign job_hc = (job_i.lines + 7'd7) & 7'h78;
+  assign job_pairs = (job_bands + 4'd1) >> 1;
+
+  // write side events
+  logic row_valid, free_valid, wdone_valid, issue_valid;
+  logic [CtxIdxW-1:0] free_job, wdone_job, issue_job;
+  logic [1:0] free_ring;
+
+  // finished jobs
+  logic [NumCtx-1:0] finished;
+  logic done_push, done_in_ready;
+  logic [CtxIdxW-1:0] done_idx;
+  vdwt_done_t done_in;
+  logic [1:0] done_count;
+
+  for (genvar c = 0; c < int'(NumCtx); c++) begin : g_finished
+    assign finished[c] = active_q[c] && (cols_left_q[c] == '0) && (pending_q[c] == '0);
+  end
+
+  always_comb begin
+    done_idx = '0;
+    for (int c = int'(NumCtx) - 1; c >= 0; c--) begin
+      if (finished[c]) done_idx = CtxIdxW'(c);
+    end
+  end
+
+  assign done_push = (finished != '0) && done_in_ready;
+  assign done_in.ctx = ctx_q[done_idx];
+  assign done_in.epoch = job_q[done_idx].epoch;
+  assign done_in.coef_slot = job_q[done_idx].coef_slot;
+  assign done_in.band_blk = job_q[done_idx].band_blk;
+  assign done_in.last_blk = job_q[done_idx].last_blk;
+
+  ith_fifo #(
+      .Width($bits(vdwt_done_t)),
+      .Depth(2)
+  ) u_done_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (done_push),
+      .in_ready_o (done_in_ready),
+      .in_data_i  (done_in),
+      .out_valid_o(done_valid_o),
+      .out_ready_i(done_ready_i),
+      .out_data_o (done_o),
+      .count_o    (done_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Strip reader
+  // ---------------------------------------------------------------------------
+
+  logic rd_busy;
+  logic [CtxIdxW-1:0] rr_q, pick;
+  logic [NumCtx-1:0] can_start;
+  logic start;
+
+  for (genvar c = 0; c < int'(NumCtx); c++) begin : g_can
+    assign can_start[c] = active_q[c] && (next_gc_q[c] != w8_q[c]) &&
+        !next_q[c][next_gc_q[c][1:0]] && !ring_full_q[c][next_gc_q[c][1:0]] &&
+        !(filling_q[c][next_gc_q[c][1:0]] && old_q[c][next_gc_q[c][1:0]]);
+  end
+
+  // round robin from the context after the last one served
+  always_comb begin
+    logic found;
+    pick  = '0;
+    found = 1'b0;
+    for (int k = 1; k <= int'(NumCtx); k++) begin
+      logic [CtxIdxW:0] idx;
+      idx = (CtxIdxW + 1)'(rr_q) + (CtxIdxW + 1)'(k);
+      if (idx >= (CtxIdxW + 1)'(NumCtx)) idx = idx - (CtxIdxW + 1)'(NumCtx);
+      if (!found && can_start[idx[CtxIdxW-1:0]]) begin
+        pick  = idx[CtxIdxW-1:0];
+        found = 1'b1;
+      end
+    end
+  end
+
+  assign start = !rd_busy && (can_start != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) rr_q <= '0;
+    else if (start) rr_q <= pick;
+  end
+
+  logic [NumCtx-1:0] raw_q;
+  logic [NumCtx-1:0][5:0] nbb_q;
+  logic [NumCtx-1:0][6:0] lines_q;
+  logic [NumCtx-1:0][SlotW-1:0] seg_slot_q;
+  vdwt_tag_t tag_head;
+  logic tag_valid, tag_pop, data_valid, data_pop;
+  mem_rdata_t data_head;
+
+  ith_vdwt_read #(
+      .NumCtx(NumCtx)
+  ) u_read (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (start),
+      .start_job_i    (pick),
+      .start_gc_i     (next_gc_q[pick][7:0]),
+      .raw_i          (raw_q),
+      .hc_i           (hc_q),
+      .lines_i        (lines_q),
+      .w8_i           (w8_q),
+      .nbb_i          (nbb_q),
+      .bb_i           (bb_q),
+      .seg_slot_i     (seg_slot_q),
+      .ctx_i          (ctx_q),
+      .busy_o         (rd_busy),
+      .rd_req_valid_o (rd_req_valid_o),
+      .rd_req_ready_i (rd_req_ready_i),
+      .rd_req_o       (rd_req_o),
+      .rd_data_valid_i(rd_data_valid_i),
+      .rd_data_i      (rd_data_i),
+      .tag_valid_o    (tag_valid),
+      .tag_o          (tag_head),
+      .tag_pop_i      (tag_pop),
+      .data_valid_o   (data_valid),
+      .data_o         (data_head),
+      .data_pop_i     (data_pop)
+  );
+
+  // ---------------------------------------------------------------------------
+  // V1
+  // ---------------------------------------------------------------------------
+
+  logic [1:0] pair_q;
+  logic [2:0] beat_q;
+  logic feed, pair_last, ll1_credit;
+  vop_t vop;
+  lift_in_t lane_in[2];
+  logic [1:0][WordW-1:0] lane_lo, lane_hi, lane_lo_tail, lane_hi_tail;
+  logic [4:0] lane_addr;
+
+  always_comb begin
+    logic [CtxIdxW-1:0] jb;
+    logic [LineW-1:0] r, j, half;
+    logic f97;
+    jb = tag_head.job[CtxIdxW-1:0];
+    r = tag_head.row;
+    half = LineW'(hc_q[jb] >> 1);
+    f97 = (job_q[jb].filter == FILTER_97);
+    vop = '0;
+    vop.job = jb;
+    vop.gc = tag_head.gc;
+    vop.col = tag_head.col + beat_q;
+    vop.pair = pair_q;
+    vop.row = r;
+    vop.raw = (job_q[jb].geom.lxy == '0);
+    vop.to_ll1 = (job_q[jb].geom.lxy >= 2'd2) && !vop.col[2];
+    lane_in[0] = '0;
+    if (vop.raw) lane_in[0].op = LIFT_RAW;
+    else if (r == '0) lane_in[0].op = LIFT_FIRST;
+    else if ({1'b0, r} == hc_q[jb] - 7'd1) lane_in[0].op = LIFT_LAST;
+    else if (r[0]) lane_in[0].op = LIFT_ODD;
+    else lane_in[0].op = LIFT_EVEN;
+    j = (lane_in[0].op == LIFT_LAST) ? half : (r >> 1);
+    lane_in[0].filter = job_q[jb].filter;
+    lane_in[0].first = (lane_in[0].op inside {LIFT_EVEN, LIFT_LAST}) && (j == LineW'(1));
+    lane_in[0].second = (lane_in[0].op inside {LIFT_EVEN, LIFT_LAST}) && (j == LineW'(2));
+    vop.main_out = vop.raw || (lane_in[0].op == LIFT_LAST) ||
+        ((lane_in[0].op == LIFT_EVEN) && (!f97 || j >= LineW'(2)));
+    vop.tail_out = (lane_in[0].op == LIFT_LAST) && f97;
+    vop.row_main = 5'(j - (f97 ? LineW'(2) : LineW'(1)));
+    vop.row_tail = 5'(half - 1'b1);
+    if (vop.raw) vop.words = 4'd2;
+    else vop.words = (vop.to_ll1 ? 4'd2 : 4'd4) * (4'(vop.main_out) + 4'(vop.tail_out));
+    lane_in[1]   = lane_in[0];
+    lane_in[0].x = data_head.data[{pair_q, 1'b0}*WordW+:WordW];
+    lane_in[1].x = data_head.data[{pair_q, 1'b1}*WordW+:WordW];
+  end
+
+  assign pair_last = ({2'b00, pair_q} == pairs_q[tag_head.job[CtxIdxW-1:0]] - 1'b1);
+  // a reused ring slot takes rows only where its previous column has drained
+  logic gate_ok;
+  logic [CtxIdxW-1:0] gate_job;
+  logic [1:0] gate_ring;
+  assign gate_job = tag_head.job[CtxIdxW-1:0];
+  assign gate_ring = tag_head.gc[1:0];
+  assign gate_ok = (ring_gc_q[gate_job][gate_ring] == tag_head.gc) &&
+      (!old_q[gate_job][gate_ring] || (4'(tag_head.row >> 3) < drained_q[gate_job][gate_ring]));
+  assign feed = data_valid && tag_valid && ll1_credit && gate_ok;
+  assign data_pop = feed && pair_last;
+  assign tag_pop = data_pop && (beat_q == tag_head.beats_m1);
+  assign lane_addr = {vop.col, pair_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_q <= '0;
+      beat_q <= '0;
+    end else if (feed) begin
+      pair_q <= pair_last ? '0 : pair_q + 1'b1;
+      if (pair_last) beat_q <= (beat_q == tag_head.beats_m1) ? '0 : beat_q + 1'b1;
+    end
+  end
+
+  for (genvar l = 0; l < 2; l++) begin : g_lane
+    ith_hdwt_lift #(
+        .Depth(32)
+    ) u_lift (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .valid_i  (feed),
+        .addr_i   (lane_addr),
+        .in_i     (lane_in[l]),
+        .lo_o     (lane_lo[l]),
+        .hi_o     (lane_hi[l]),
+        .lo_tail_o(lane_lo_tail[l]),
+        .hi_tail_o(lane_hi_tail[l])
+    );
+  end
+
+  vop_t vop_q[Latency];
+  logic [Latency-1:0] vop_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) vop_valid_q <= '0;
+    else vop_valid_q <= {vop_valid_q[Latency-2:0], feed};
+  end
+
+  always_ff @(posedge clk_i) begin
+    vop_q[0] <= vop;
+    for (int i = 1; i < int'(Latency); i++) vop_q[i] <= vop_q[i-1];
+  end
+
+  // V1 results: buffer A, or the LL1 channel
+  vop_t vo;
+  logic vo_valid;
+  logic [63:0] a_we;
+  logic [63:0][AddrAW-1:0] a_addr;
+  logic [63:0][WordW-1:0] a_data;
+  logic [3:0] a_words;
+
+  assign vo = vop_q[Latency-1];
+  assign vo_valid = vop_valid_q[Latency-1];
+
+  always_comb begin
+    a_words = '0;
+    for (int b = 0; b < 64; b++) begin
+      logic [5:0] bi;
+      logic y1;
+      logic [2:0] gr;
+      logic lane;
+      bi = 6'(b);
+      lane = bi[2];
+      a_we[b] = 1'b0;
+      a_data[b] = '0;
+      y1 = 1'b0;
+      gr = '0;
+      if (vo_valid && bi[5:3] == vo.col) begin
+        if (vo.raw) begin
+          if (bi[1] == vo.row[2] && bi[0] == vo.row[0]) begin
+            a_we[b] = 1'b1;
+            a_data[b] = lane_lo[lane];
+            y1 = vo.row[1];
+            gr = vo.row[5:3];
+          end
+        end else begin
+          // low rows at y 0 to 3, high rows at 4 to 7
+          if (vo.main_out && bi[0] == vo.row_main[0] && !(bi[1] == 1'b0 && vo.to_ll1)) begin
+            a_we[b] = 1'b1;
+            a_data[b] = bi[1] ? lane_hi[lane] : lane_lo[lane];
+            y1 = vo.row_main[1];
+            gr = vo.row_main[4:2];
+          end else if (vo.tail_out && bi[0] == vo.row_tail[0] &&
+                       !(bi[1] == 1'b0 && vo.to_ll1)) begin
+            a_we[b] = 1'b1;
+            a_data[b] = bi[1] ? lane_hi_tail[lane] : lane_lo_tail[lane];
+            y1 = vo.row_tail[1];
+            gr = vo.row_tail[4:2];
+          end
+        end
+      end
+      a_addr[b] = {vo.job, vo.gc[1:0], gr, vo.pair, y1};
+      a_words   = a_words + 4'(a_we[b]);
+    end
+  end
+
+  // LL1 rows to the strip engine, main and tail records
+  typedef struct packed {
+    logic                  main;
+    logic                  tail;
+    logic [CtxW-1:0]       ctx;
+    filter_e               filter;
+    logic [4:0]            row_main;
+    logic [4:0]            row_tail;
+    logic [ColW-1:0]       col;
+    logic [2:0]            band;
+    logic [3:0][WordW-1:0] coef;      // main 0, main 1, tail 0, tail 1
+  } ll_rec_t;
+
+  ll_rec_t ll_in, ll_head;
+  logic ll_push, ll_valid, ll_pop, ll_in_ready, ll_second_q;
+  localparam int unsigned LlDepth = 48;
+  localparam int unsigned LlCntW = $clog2(LlDepth + 1);
+  logic [LlCntW-1:0] ll_count;
+  logic [  LlCntW:0] ll_inflight;
+
+  assign ll_push = vo_valid && !vo.raw && vo.to_ll1 && (vo.main_out || vo.tail_out);
+  always_comb begin
+    ll_in.main = vo.main_out;
+    ll_in.tail = vo.tail_out;
+    ll_in.ctx = ctx_q[vo.job];
+    ll_in.filter = job_q[vo.job].filter;
+    ll_in.row_main = vo.row_main;
+    ll_in.row_tail = vo.row_tail;
+    ll_in.col = ColW'({vo.gc, vo.col[1:0]});
+    ll_in.band = {vo.pair, 1'b0};
+    ll_in.coef[0] = lane_lo[0];
+    ll_in.coef[1] = lane_lo[1];
+    ll_in.coef[2] = lane_lo_tail[0];
+    ll_in.coef[3] = lane_lo_tail[1];
+  end
+
+  // count every V1 op in flight against the record queue
+  always_comb begin
+    ll_inflight = '0;
+    for (int i = 0; i < int'(Latency); i++) begin
+      ll_inflight = ll_inflight + (LlCntW + 1)'(vop_valid_q[i]);
+    end
+  end
+  assign ll1_credit = ((LlCntW + 1)'(ll_count) + ll_inflight) < (LlCntW + 1)'(LlDepth - 1);
+
+  ith_fifo #(
+      .Width($bits(ll_rec_t)),
+      .Depth(LlDepth)
+  ) u_ll1_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ll_push),
+      .in_ready_o (ll_in_ready),
+      .in_data_i  (ll_in),
+      .out_valid_o(ll_valid),
+      .out_ready_i(ll_pop),
+      .out_data_o (ll_head),
+      .count_o    (ll_count)
+  );
+
+  // a record gives one beat, or two when it has a tail
+  logic ll_use_tail;
+  assign ll_use_tail = ll_second_q || !ll_head.main;
+  assign ll1_valid_o = ll_valid;
+  assign ll1_o.ctx = ll_head.ctx;
+  assign ll1_o.filter = ll_head.filter;
+  assign ll1_o.row = LineW'(ll_use_tail ? ll_head.row_tail : ll_head.row_main);
+  assign ll1_o.col = ll_head.col;
+  assign ll1_o.band = ll_head.band;
+  assign ll1_o.coef0 = ll_use_tail ? ll_head.coef[2] : ll_head.coef[0];
+  assign ll1_o.coef1 = ll_use_tail ? ll_head.coef[3] : ll_head.coef[1];
+  assign ll_pop = ll1_valid_o && ll1_ready_i && (ll_use_tail || !ll_head.tail);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ll_second_q <= 1'b0;
+    else if (ll1_valid_o && ll1_ready_i) ll_second_q <= !ll_pop;
+  end
+
+  // ---------------------------------------------------------------------------
+  // V2 and V3
+  // ---------------------------------------------------------------------------
+
+  logic [63:0] b_we;
+  logic [63:0][AddrBW-1:0] b_addr;
+  logic [63:0][WordW-1:0] b_data;
+  logic v23_valid;
+  logic [CtxIdxW-1:0] v23_job;
+  logic [1:0] v23_ring;
+  logic [3:0] v23_words;
+  ith_vdwt_v23 #(
+      .NumCtx(NumCtx)
+  ) u_v23 (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .hc_i         (hc_q),
+      .w8_i         (w8_q),
+      .h2_valid_i   (h2_valid_i),
+      .h2_ready_o   (h2_ready_o),
+      .h2_i         (h2_i),
+      .h3_valid_i   (h3_valid_i),
+      .h3_ready_o   (h3_ready_o),
+      .h3_i         (h3_i),
+      .ll2_valid_o  (ll2_valid_o),
+      .ll2_ready_i  (ll2_ready_i),
+      .ll2_o        (ll2_o),
+      .lxy3_i       (lxy3_q),
+      .old_i        (old_q),
+      .drained_i    (drained_q),
+      .b_we_o       (b_we),
+      .b_addr_o     (b_addr),
+      .b_data_o     (b_data),
+      .words_valid_o(v23_valid),
+      .words_job_o  (v23_job),
+      .words_ring_o (v23_ring),
+      .words_o      (v23_words)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Group columns
+  // ---------------------------------------------------------------------------
+
+  logic col_valid, col_ready;
+  logic [CtxIdxW-1:0] col_job;
+  logic [1:0] col_ring;
+
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    col_job = '0;
+    col_ring = '0;
+    for (int c = 0; c < int'(NumCtx); c++) begin
+      for (int r = 0; r < 4; r++) begin
+        if (!found && ring_full_q[c][r]) begin
+          found = 1'b1;
+          col_job = CtxIdxW'(c);
+          col_ring = 2'(r);
+        end
+      end
+    end
+    col_valid = found;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= '0;
+      next_gc_q <= '0;
+      cols_left_q <= '0;
+      pending_q <= '0;
+      filling_q <= '0;
+      next_q <= '0;
+      ring_full_q <= '0;
+      old_q <= '0;
+      drained_q <= '0;
+      for (int c = 0; c < int'(NumCtx); c++) begin
+        for (int r = 0; r < 4; r++) begin
+          ring_cnt_q[c][r] <= '0;
+          ring_gc_q[c][r]  <= '0;
+          full_gc_q[c][r]  <= '0;
+        end
+      end
+    end else begin
+      for (int c = 0; c < int'(NumCtx); c++) begin
+        logic [7:0] pend;
+        pend = pending_q[c];
+        if (issue_valid && issue_job == CtxIdxW'(c)) pend = pend + 1'b1;
+        if (wdone_valid && wdone_job == CtxIdxW'(c)) pend = pend - 1'b1;
+        pending_q[c] <= pend;
+        // Ring slot life: filling, then full (queued for the writer) and old
+        // (draining). One later strip may already be started on a filling
+        // slot; it takes the slot over when the column completes.
+        for (int r = 0; r < 4; r++) begin
+          logic [RingCntW-1:0] cnt;
+          logic [7:0] gc;
+          logic [3:0] drained;
+          logic filling, next, full, old;
+          cnt = ring_cnt_q[c][r];
+          gc = ring_gc_q[c][r];
+          drained = drained_q[c][r];
+          filling = filling_q[c][r];
+          next = next_q[c][r];
+          full = ring_full_q[c][r];
+          old = old_q[c][r];
+          if (vo_valid && vo.job == CtxIdxW'(c) && vo.gc[1:0] == 2'(r)) begin
+            cnt = cnt + RingCntW'(vo.words);
+          end
+          if (v23_valid && v23_job == CtxIdxW'(c) && v23_ring == 2'(r)) begin
+            cnt = cnt + RingCntW'(v23_words);
+          end
+          if (col_valid && col_ready && col_job == CtxIdxW'(c) && col_ring == 2'(r)) full = 1'b0;
+          if (row_valid && free_job == CtxIdxW'(c) && free_ring == 2'(r)) drained = drained + 1'b1;
+          if (free_valid && free_job == CtxIdxW'(c) && free_ring == 2'(r)) old = 1'b0;
+          if (filling && cnt == target_q[c]) begin
+            full_gc_q[c][r] <= gc;
+            full = 1'b1;
+            old = 1'b1;
+            drained = '0;
+            filling = next;
+            next = 1'b0;
+            cnt = '0;
+            gc = gc + 8'd4;
+          end
+          if (start && pick == CtxIdxW'(c) && next_gc_q[c][1:0] == 2'(r)) begin
+            if (filling) begin
+              next = 1'b1;
+            end else begin
+              filling = 1'b1;
+              cnt = '0;
+              gc = next_gc_q[c][7:0];
+            end
+          end
+          ring_cnt_q[c][r] <= cnt;
+          ring_gc_q[c][r] <= gc;
+          drained_q[c][r] <= drained;
+          filling_q[c][r] <= filling;
+          next_q[c][r] <= next;
+          ring_full_q[c][r] <= full;
+          old_q[c][r] <= old;
+        end
+      end
+      if (free_valid) cols_left_q[free_job] <= cols_left_q[free_job] - 1'b1;
+      if (start) next_gc_q[pick] <= next_gc_q[pick] + 1'b1;
+      if (done_push) active_q[done_idx] <= 1'b0;
+      if (job_take) begin
+        active_q[job_idx] <= 1'b1;
+        next_gc_q[job_idx] <= '0;
+        cols_left_q[job_idx] <= {1'b0, job_i.geom.w8_m1} + 9'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_take) begin
+      job_q[job_idx] <= job_i;
+      w8_q[job_idx] <= {1'b0, job_i.geom.w8_m1} + 9'd1;
+      nb_q[job_idx] <= job_nb;
+      hc_q[job_idx] <= job_hc;
+      gr_count_q[job_idx] <= 4'(job_hc >> 3);
+      bands_q[job_idx] <= job_bands;
+      pairs_q[job_idx] <= job_pairs;
+      target_q[job_idx] <= RingCntW'(job_hc * 7'(job_pairs) * 7'd16);
+      bb_q[job_idx] <= job_i.band_blk;
+      raw_q[job_idx] <= (job_i.geom.lxy == '0);
+      nbb_q[job_idx] <= {1'b0, job_i.geom.nb_m1[7:3]} + 6'd1;
+      lines_q[job_idx] <= job_i.lines;
+      seg_slot_q[job_idx] <= job_i.seg_slot;
+      use_b_q[job_idx] <= (job_i.geom.lxy >= 2'd2);
+      lxy3_q[job_idx] <= (job_i.geom.lxy == 2'd3);
+      ctx_q[job_idx] <= job_i.ctx;
+      coef_slot_q[job_idx] <= job_i.coef_slot;
+    end
+  end
+
+  ith_vdwt_write #(
+      .NumCtx(NumCtx)
+  ) u_write (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .w8_i           (w8_q),
+      .nb_i           (nb_q),
+      .bb_i           (bb_q),
+      .gr_count_i     (gr_count_q),
+      .bands_i        (bands_q),
+      .use_b_i        (use_b_q),
+      .ctx_i          (ctx_q),
+      .slot_i         (coef_slot_q),
+      .a_we_i         (a_we),
+      .a_addr_i       (a_addr),
+      .a_data_i       (a_data),
+      .b_we_i         (b_we),
+      .b_addr_i       (b_addr),
+      .b_data_i       (b_data),
+      .col_valid_i    (col_valid),
+      .col_ready_o    (col_ready),
+      .col_job_i      (col_job),
+      .col_ring_i     (col_ring),
+      .col_gc_i       (full_gc_q[col_job][col_ring]),
+      .row_valid_o    (row_valid),
+      .free_valid_o   (free_valid),
+      .free_job_o     (free_job),
+      .free_ring_o    (free_ring),
+      .done_valid_o   (wdone_valid),
+      .done_job_o     (wdone_job),
+      .issue_valid_o  (issue_valid),
+      .issue_job_o    (issue_job),
+      .wr_req_valid_o (wr_req_valid_o),
+      .wr_req_ready_i (wr_req_ready_i),
+      .wr_req_o       (wr_req_o),
+      .wr_data_valid_o(wr_data_valid_o),
+      .wr_data_ready_i(wr_data_ready_i),
+      .wr_data_o      (wr_data_o),
+      .wr_done_i      (wr_done_i)
+  );
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Response errors are logged by ith_mem; the burst still counts as done here.
+  // Read beats need neither their last nor their error bit.
+  logic unused;
+  assign unused = wr_err_i ^ data_head.last ^ data_head.err ^ (^done_count) ^ (^job_q[0].geom);
+  // verilator lint_on UNUSEDSIGNAL
+
+  `ITH_ASSERT_HANDSHAKE(job_hs, job_valid_i, job_ready_o, job_i)
+  `ITH_ASSERT_HANDSHAKE(ll1_hs, ll1_valid_o, ll1_ready_i, ll1_o)
+  `ITH_ASSERT(job_lines_legal, job_valid_i |-> job_i.lines != '0 && job_i.lines <= 7'd64)
+  `ITH_ASSERT(job_ctx_legal, job_valid_i |-> int'(job_i.ctx) < int'(NumCtx))
+  `ITH_ASSERT(ll1_room, ll_push |-> ll_in_ready)
+  `ITH_ASSERT(col_room, col_valid |-> col_ready)
+  `ITH_ASSERT(a_words_match, vo_valid |-> a_words == vo.words)
+  `ITH_ASSERT(free_old, free_valid |-> old_q[free_job][free_ring])
+  `ITH_ASSERT(start_one_ahead, start |-> !next_q[pick][next_gc_q[pick][1:0]])
+  `ITH_ASSERT(next_only_when_filling, (next_q & ~filling_q) == '0)
+
+endmodule

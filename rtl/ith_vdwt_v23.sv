@@ -1,0 +1,323 @@
+// V2 and V3 of ith_vdwt in one pair of lanes. H2 and H3 rows from the strip
+// engine are lifted down their columns, one beat (two bands) per clock, H3
+// first. A V2 or V3 column lives inside one strip, so its state is addressed by
+// level, column modulo 4, low or high half and band pair. LL2 rows go back to
+// the strip engine at Lxy 3; all other results go to group buffer B.
+
+module ith_vdwt_v23
+  import ith_pkg::*;
+  import ith_dwt_pkg::*;
+#(
+    parameter  int unsigned NumCtx  = 4,
+    localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1,
+    localparam int unsigned AddrBW  = CtxIdxW + 2 + 2 + 2
+) (
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic        [ NumCtx-1:0][       6:0]      hc_i,
+    input  logic        [ NumCtx-1:0][       8:0]      w8_i,
+    input  logic        [ NumCtx-1:0]                  lxy3_i,
+    input  logic        [ NumCtx-1:0][       3:0]      old_i,
+    input  logic        [ NumCtx-1:0][       3:0][3:0] drained_i,
+    input  logic                                       h2_valid_i,
+    output logic                                       h2_ready_o,
+    input  strip_beat_t                                h2_i,
+    input  logic                                       h3_valid_i,
+    output logic                                       h3_ready_o,
+    input  strip_beat_t                                h3_i,
+    output logic                                       ll2_valid_o,
+    input  logic                                       ll2_ready_i,
+    output strip_beat_t                                ll2_o,
+    output logic        [       63:0]                  b_we_o,
+    output logic        [       63:0][AddrBW-1:0]      b_addr_o,
+    output logic        [       63:0][ WordW-1:0]      b_data_o,
+    output logic                                       words_valid_o,
+    output logic        [CtxIdxW-1:0]                  words_job_o,
+    output logic        [        1:0]                  words_ring_o,
+    output logic        [        3:0]                  words_o
+);
+
+  `include "ith_assert.svh"
+
+  localparam int unsigned Latency = LiftLatency;
+  localparam int unsigned LlDepth = 48;
+  localparam int unsigned LlCntW = $clog2(LlDepth + 1);
+
+  typedef struct packed {
+    logic [CtxIdxW-1:0] job;
+    logic [CtxW-1:0]    ctx;
+    filter_e            filter;
+    logic               level3;
+    logic               high;
+    logic [8:0]         index;     // column inside its half
+    logic [2:0]         band;
+    logic               to_ll2;
+    logic               main_out;
+    logic               tail_out;
+    logic [4:0]         row_main;
+    logic [4:0]         row_tail;
+    logic [3:0]         words;     // words this op writes to buffer B
+  } op_t;
+
+  logic alive_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) alive_q <= 1'b0;
+    else alive_q <= 1'b1;
+  end
+
+  // pick a beat, H3 first
+  logic take3, take2, credit;
+  strip_beat_t in;
+  op_t op;
+  lift_in_t lane_in[2];
+  logic [5:0] lane_addr;
+
+  // A ring slot reused before its previous group column has left is written
+  // only in group rows already drained. Rows up to row / 2 (V3) or row / 4 (V2)
+  // bound the group rows a beat can reach.
+  logic ok2, ok3;
+  always_comb begin
+    logic [CtxIdxW-1:0] j2, j3;
+    logic [ColW-1:0] w2, w3;
+    logic [1:0] s2, s3;
+    j2  = h2_i.ctx[CtxIdxW-1:0];
+    j3  = h3_i.ctx[CtxIdxW-1:0];
+    w2  = ColW'({w8_i[j2], 1'b0});
+    w3  = ColW'(w8_i[j3]);
+    // only the low bits of the column inside its half matter here
+    s2  = (h2_i.col >= w2) ? h2_i.col[2:1] - w2[2:1] : h2_i.col[2:1];
+    s3  = (h3_i.col >= w3) ? h3_i.col[1:0] - w3[1:0] : h3_i.col[1:0];
+    ok2 = !old_i[j2][s2] || (4'(h2_i.row >> 2) < drained_i[j2][s2]);
+    ok3 = !old_i[j3][s3] || (4'(h3_i.row >> 1) < drained_i[j3][s3]);
+  end
+
+  assign take3 = alive_q && h3_valid_i && ok3;
+  assign take2 = alive_q && !take3 && h2_valid_i && credit && ok2;
+  assign h3_ready_o = take3;
+  assign h2_ready_o = take2;
+  assign in = take3 ? h3_i : h2_i;
+
+  always_comb begin
+    logic [CtxIdxW-1:0] jb;
+    logic [5:0] rows, half, j;
+    logic [ColW-1:0] width;
+    logic f97;
+    jb = in.ctx[CtxIdxW-1:0];
+    rows = take3 ? 6'(hc_i[jb] >> 2) : 6'(hc_i[jb] >> 1);
+    half = rows >> 1;
+    width = take3 ? ColW'(w8_i[jb]) : ColW'({w8_i[jb], 1'b0});
+    f97 = (in.filter == FILTER_97);
+    op = '0;
+    op.job = jb;
+    op.ctx = in.ctx;
+    op.filter = in.filter;
+    op.level3 = take3;
+    op.high = (in.col >= width);
+    op.index = op.high ? 9'(in.col - width) : 9'(in.col);
+    op.band = in.band;
+    op.to_ll2 = !take3 && !op.high && lxy3_i[jb];
+    lane_in[0] = '0;
+    if (in.row == '0) lane_in[0].op = LIFT_FIRST;
+    else if (6'(in.row) == rows - 6'd1) lane_in[0].op = LIFT_LAST;
+    else if (in.row[0]) lane_in[0].op = LIFT_ODD;
+    else lane_in[0].op = LIFT_EVEN;
+    j = (lane_in[0].op == LIFT_LAST) ? half : 6'(in.row >> 1);
+    lane_in[0].filter = in.filter;
+    lane_in[0].first = (lane_in[0].op inside {LIFT_EVEN, LIFT_LAST}) && (j == 6'd1);
+    lane_in[0].second = (lane_in[0].op inside {LIFT_EVEN, LIFT_LAST}) && (j == 6'd2);
+    op.main_out = ((lane_in[0].op == LIFT_EVEN) && (!f97 || j >= 6'd2)) ||
+        ((lane_in[0].op == LIFT_LAST) && (!f97 || j >= 6'd2));
+    op.tail_out = (lane_in[0].op == LIFT_LAST) && f97;
+    op.row_main = 5'(j - (f97 ? 6'd2 : 6'd1));
+    op.row_tail = 5'(half - 6'd1);
+    op.words = (op.to_ll2 ? 4'd2 : 4'd4) * (4'(op.main_out) + 4'(op.tail_out));
+    lane_in[1] = lane_in[0];
+    lane_in[0].x = in.coef0;
+    lane_in[1].x = in.coef1;
+  end
+
+  assign lane_addr = {op.level3, op.index[1:0], op.high, op.band[2:1]};
+
+  logic [1:0][WordW-1:0] lane_lo, lane_hi, lane_lo_tail, lane_hi_tail;
+  for (genvar l = 0; l < 2; l++) begin : g_lane
+    ith_hdwt_lift #(
+        .Depth(64)
+    ) u_lift (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .valid_i  (take2 || take3),
+        .addr_i   (lane_addr),
+        .in_i     (lane_in[l]),
+        .lo_o     (lane_lo[l]),
+        .hi_o     (lane_hi[l]),
+        .lo_tail_o(lane_lo_tail[l]),
+        .hi_tail_o(lane_hi_tail[l])
+    );
+  end
+
+  op_t op_q[Latency];
+  logic [Latency-1:0] op_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) op_valid_q <= '0;
+    else op_valid_q <= {op_valid_q[Latency-2:0], take2 || take3};
+  end
+
+  always_ff @(posedge clk_i) begin
+    op_q[0] <= op;
+    for (int i = 1; i < int'(Latency); i++) op_q[i] <= op_q[i-1];
+  end
+
+  // results into buffer B: bank {x[1:0], band parity, y[1:0], gr[0]}
+  op_t o;
+  logic o_valid;
+  logic [1:0] o_ring;
+  assign o = op_q[Latency-1];
+  assign o_valid = op_valid_q[Latency-1];
+  // ring slot of the group column: index for V3, index / 2 for V2
+  assign o_ring = o.level3 ? o.index[1:0] : o.index[2:1];
+
+  logic [3:0] b_words;
+
+  always_comb begin
+    b_words = '0;
+    for (int b = 0; b < 64; b++) begin
+      logic [5:0] bi;
+      logic lane;
+      logic [1:0] x;
+      logic [4:0] row;
+      logic [1:0] gr_high;
+      logic hit, upper;
+      bi = 6'(b);
+      lane = bi[3];
+      b_we_o[b] = 1'b0;
+      b_data_o[b] = '0;
+      gr_high = '0;
+      hit = 1'b0;
+      upper = 1'b0;
+      row = '0;
+      if (o.level3) begin
+        // LL3 (0, 0), HL3 (0, 1), LH3 (1, 0), HH3 (1, 1)
+        x = {1'b0, o.high};
+        if (bi[5:4] == x && bi[2] == 1'b0) begin
+          upper = bi[1];
+          if (o.main_out && bi[0] == o.row_main[0]) begin
+            hit = 1'b1;
+            row = o.row_main;
+          end else if (o.tail_out && bi[0] == o.row_tail[0]) begin
+            hit = 1'b1;
+            row = o.row_tail;
+          end
+          gr_high = row[2:1];
+        end
+      end else begin
+        // LL2 and HL2 in rows 0 and 1, LH2 and HH2 in rows 2 and 3
+        x = {o.high, o.index[0]};
+        if (bi[5:4] == x && !(bi[2] == 1'b0 && o.to_ll2)) begin
+          upper = bi[2];
+          if (o.main_out && bi[1] == o.row_main[0]) begin
+            hit = 1'b1;
+            row = o.row_main;
+          end else if (o.tail_out && bi[1] == o.row_tail[0]) begin
+            hit = 1'b1;
+            row = o.row_tail;
+          end
+          gr_high = row[3:2];
+          hit = hit && (bi[0] == row[1]);
+        end
+      end
+      if (o_valid && hit) begin
+        b_we_o[b] = 1'b1;
+        if (row == o.row_main && o.main_out) begin
+          b_data_o[b] = upper ? lane_hi[lane] : lane_lo[lane];
+        end else begin
+          b_data_o[b] = upper ? lane_hi_tail[lane] : lane_lo_tail[lane];
+        end
+      end
+      b_addr_o[b] = {o.job, o_ring, gr_high, o.band[2:1]};
+      b_words = b_words + 4'(b_we_o[b]);
+    end
+  end
+
+  assign words_valid_o = o_valid;
+  assign words_o = o.words;
+  assign words_job_o = o.job;
+  assign words_ring_o = o_ring;
+
+  // LL2 rows back to the strip engine
+  typedef struct packed {
+    logic                  main;
+    logic                  tail;
+    logic [CtxW-1:0]       ctx;
+    filter_e               filter;
+    logic [4:0]            row_main;
+    logic [4:0]            row_tail;
+    logic [8:0]            col;
+    logic [2:0]            band;
+    logic [3:0][WordW-1:0] coef;
+  } ll_rec_t;
+
+  ll_rec_t ll_in, ll_head;
+  logic ll_push, ll_valid, ll_pop, ll_in_ready, ll_second_q, ll_use_tail;
+  logic [LlCntW-1:0] ll_count;
+  logic [  LlCntW:0] inflight;
+
+  assign ll_push = o_valid && o.to_ll2 && (o.main_out || o.tail_out);
+  assign ll_in.main = o.main_out;
+  assign ll_in.tail = o.tail_out;
+  assign ll_in.ctx = o.ctx;
+  assign ll_in.filter = o.filter;
+  assign ll_in.row_main = o.row_main;
+  assign ll_in.row_tail = o.row_tail;
+  assign ll_in.col = o.index;
+  assign ll_in.band = o.band;
+  assign ll_in.coef[0] = lane_lo[0];
+  assign ll_in.coef[1] = lane_lo[1];
+  assign ll_in.coef[2] = lane_lo_tail[0];
+  assign ll_in.coef[3] = lane_lo_tail[1];
+
+  always_comb begin
+    inflight = '0;
+    for (int i = 0; i < int'(Latency); i++) inflight = inflight + (LlCntW + 1)'(op_valid_q[i]);
+  end
+  assign credit = ((LlCntW + 1)'(ll_count) + inflight) < (LlCntW + 1)'(LlDepth - 1);
+
+  ith_fifo #(
+      .Width($bits(ll_rec_t)),
+      .Depth(LlDepth)
+  ) u_ll2_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ll_push),
+      .in_ready_o (ll_in_ready),
+      .in_data_i  (ll_in),
+      .out_valid_o(ll_valid),
+      .out_ready_i(ll_pop),
+      .out_data_o (ll_head),
+      .count_o    (ll_count)
+  );
+
+  assign ll_use_tail = ll_second_q || !ll_head.main;
+  assign ll2_valid_o = ll_valid;
+  assign ll2_o.ctx = ll_head.ctx;
+  assign ll2_o.filter = ll_head.filter;
+  assign ll2_o.row = LineW'(ll_use_tail ? ll_head.row_tail : ll_head.row_main);
+  assign ll2_o.col = ColW'(ll_head.col);
+  assign ll2_o.band = ll_head.band;
+  assign ll2_o.coef0 = ll_use_tail ? ll_head.coef[2] : ll_head.coef[0];
+  assign ll2_o.coef1 = ll_use_tail ? ll_head.coef[3] : ll_head.coef[1];
+  assign ll_pop = ll2_valid_o && ll2_ready_i && (ll_use_tail || !ll_head.tail);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ll_second_q <= 1'b0;
+    else if (ll2_valid_o && ll2_ready_i) ll_second_q <= !ll_pop;
+  end
+
+  `ITH_ASSERT(b_words_match, o_valid |-> b_words == o.words)
+  `ITH_ASSERT(ll2_room, ll_push |-> ll_in_ready)
+  `ITH_ASSERT_HANDSHAKE(ll2_hs, ll2_valid_o, ll2_ready_i, ll2_o)
+  `ITH_ASSERT(h2_beat_even, h2_valid_i && h2_ready_o |-> !h2_i.band[0])
+  `ITH_ASSERT(h3_beat_even, h3_valid_i && h3_ready_o |-> !h3_i.band[0])
+
+endmodule
