@@ -391,10 +391,11 @@ scale as ``V``. Let ``G_n`` be the value that the decoder sees from the first
 ``n`` bytes of the final codeword, that is their value plus ``2^-p(n)`` for the
 ones that follow. The terminated length is
 
-    ``L_k`` = the smallest ``n`` with ``G_n <= hi_k``.
+    ``L_k`` = the smallest ``n`` with ``lo_k < G_n <= hi_k``.
 
-``G_n`` is always above ``lo_k``, so this prefix decodes every bin before the
-cutoff, and no shorter prefix does. Without a carry into the stuffed bit after
+This prefix decodes every bin before the cutoff, and no shorter prefix does.
+``G_n`` can fall to ``lo_k`` or below only when a later carry has run through
+the stuffed bit into the bytes of the prefix. Without a carry into the stuffed bit after
 an 0xFF byte, ``L_k`` is also the number of bytes up to and including the byte
 that holds the first bit at which the final codeword, extended with ones, falls
 below ``hi_k``; the hardware resolves it that way and handles the carry case

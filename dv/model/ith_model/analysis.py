@@ -1,5 +1,7 @@
 """Word growth of the filter cascades and the fixed-point 9/7 error."""
 
+import functools
+
 import numpy as np
 
 from . import cube, transform
@@ -99,4 +101,41 @@ def error_report(**kwargs):
     for seed, real_max, real_rms, round_max, round_rms, peak in fixed_point_error(**kwargs):
         lines.append('%-5d %-12.3f %-10.4f %-12.4f %-12.5f %.0f' % (
             seed, real_max, real_rms, round_max, round_rms, peak))
+    return '\n'.join(lines)
+
+
+ACCURACY_SEEDS = (7, 8, 9, 10, 11)
+ACCURACY_CAP = 0x080
+
+
+@functools.lru_cache(maxsize=None)
+def accuracy(seed, rate=1.0, width=64, bands=32, lines=64):
+    """Criteria of the fixed-point path and of the float64 model at the same budget.
+
+    The float64 model runs the same coder and allocation on the float64 9/7
+    transform (real lifting constants) rounded to transport words the same way,
+    and decodes with the real constants.
+    """
+    from . import criteria, segment
+    from .packet import Config
+    from .tree import legal_levels
+    data = cube.generate(seed, lines, width, bands)
+    config = Config(width=width, bands=bands, ls=min(4, legal_levels(bands)), lxy=3,
+                    filter='97', lossless=False, budget=int(rate * lines * width * bands / 8),
+                    layers=2, bin_cap=ACCURACY_CAP)
+    fixed = segment.encode_segment(data, config)
+    model = segment.encode_segment(data, config, mode='float')
+    _, _, fixed_decoded = segment.decode_packet(fixed.packet)
+    _, _, model_decoded = segment.decode_packet(model.packet, mode='float')
+    return (criteria.all_criteria(data, fixed_decoded),
+            criteria.all_criteria(data, model_decoded))
+
+
+def accuracy_report(seeds=ACCURACY_SEEDS):
+    lines = ['seed  RRMSE fixed  RRMSE float  ratio     MAD fixed  MAD float  ratio']
+    for seed in seeds:
+        fixed, model = accuracy(seed)
+        lines.append('%-5d %-12.6f %-12.6f %-9.4f %-10.1f %-10.1f %.4f' % (
+            seed, fixed['RRMSE'], model['RRMSE'], fixed['RRMSE'] / model['RRMSE'],
+            fixed['MAD'], model['MAD'], fixed['MAD'] / model['MAD']))
     return '\n'.join(lines)

@@ -1,7 +1,6 @@
-"""Command line: generate, encode, decode, testbench files, bounds, error."""
+"""Command line: generate, encode, decode, testbench files, bounds, error, accuracy."""
 
 import argparse
-import json
 import os
 import sys
 
@@ -9,7 +8,6 @@ import numpy as np
 
 from . import analysis, criteria, cube, segment
 from .packet import FLAG_DROPOUT, Config
-from .segment import GroupCut
 from .tree import legal_levels
 
 REG_GEOMETRY = 0x08
@@ -58,17 +56,6 @@ def make_config(args, width, bands):
                   lossless=args.lossless, progression=args.progression, layers=args.layers,
                   budget=budget, bin_cap=args.bin_cap, roi=roi, sat_level=args.sat_level,
                   stuck_band=args.stuck_band, context=args.context)
-
-
-def cuts_to_json(cuts):
-    return [None if cuts is None else [dict(layer_chunks=c.layer_chunks,
-                                            final_chunk=c.final_chunk,
-                                            final_bins=c.final_bins,
-                                            area_full=c.area_full) for c in cuts]]
-
-
-def cuts_from_json(item):
-    return None if item is None else [GroupCut(**c) for c in item]
 
 
 def encode_cube(data, config, mode='fixed', partial_flags=0):
@@ -137,8 +124,6 @@ def command_encode(args):
     with open(args.out, 'w') as handle:
         for result in results:
             write_packet_hex(handle, result.packet)
-    with open(args.out + '.cuts.json', 'w') as handle:
-        json.dump([cuts_to_json(r.cuts)[0] for r in results], handle)
     for number, result in enumerate(results):
         print('segment %d: %d lines, %d bytes of %d' % (
             number, result.header.lines, len(result.packet), config.budget))
@@ -146,12 +131,10 @@ def command_encode(args):
 
 def command_decode(args):
     packets = read_packet_hex(args.packets)
-    cuts = json.load(open(args.packets + '.cuts.json'))
     decoded = []
-    for packet, item in zip(packets, cuts):
-        header, _, samples = segment.decode_packet(packet, cuts_from_json(item),
-                                                   mode='float' if args.float_model
-                                                   else 'fixed')
+    for packet in packets:
+        _, _, samples = segment.decode_packet(packet, mode='float' if args.float_model
+                                              else 'fixed')
         if samples is not None:
             decoded.append(samples)
     result = np.concatenate(decoded, axis=0) if decoded else np.zeros((0, 8, 1), np.uint16)
@@ -180,8 +163,6 @@ def command_testbench(args):
         with open(os.path.join(args.out, 'regs_%d.txt' % port), 'w') as handle:
             for offset, value in register_writes(config):
                 handle.write('%04x %08x\n' % (0x100 * (port + 1) + offset, value))
-        with open(os.path.join(args.out, 'packets_%d.hex.cuts.json' % port), 'w') as handle:
-            json.dump([cuts_to_json(r.cuts)[0] for r in results], handle)
         np.save(os.path.join(args.out, 'cube_%d.npy' % port), data)
     print('wrote %d ports to %s' % (args.ports, args.out))
 
@@ -226,6 +207,10 @@ def main(argv=None):
 
     p = commands.add_parser('error', help='fixed-point 9/7 against float64')
     p.set_defaults(run=lambda args: print(analysis.error_report()))
+
+    p = commands.add_parser('accuracy', help='target 4: fixed point against float64')
+    p.add_argument('--seeds', type=int, nargs='+', default=list(analysis.ACCURACY_SEEDS))
+    p.set_defaults(run=lambda args: print(analysis.accuracy_report(args.seeds)))
 
     args = parser.parse_args(argv)
     if args.command in ('testbench',):

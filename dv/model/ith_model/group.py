@@ -8,6 +8,8 @@ from .coder import chunk_bins, top_bitplane
 EMPTY_TOP = 31
 DIST_MAX = (1 << 64) - 1
 FLUSH_BYTES = 3
+AREA_MARGIN = 64
+BITPLANES = 26
 
 
 class GroupCode:
@@ -28,6 +30,7 @@ class GroupCode:
         self.chunk_bins = []
         self.bins = 0
         self.area_full = False
+        self.dropped_bins = 0
         self.capped = False
         self.events = []
 
@@ -39,13 +42,34 @@ class GroupCode:
     def table_top(self):
         return EMPTY_TOP if self.top is None else self.top
 
-    def length_table(self):
-        """32-bit words of the coded-store length table, one per chunk."""
+    def length_table(self, classes=None):
+        """32-bit words of the coded-store length table, one per chunk. With the
+        class count, the whole table: K + 1 words, the top bitplane at word K = 26 R."""
         words = []
         for k, length in enumerate(self.chunk_length):
             last = k == len(self.chunk_length) - 1
             words.append((length & 0xFFFFF) | (int(last) << 31))
+        if classes is not None:
+            words += [0] * (BITPLANES * classes - len(words))
+            words.append(self.table_top)
         return words
+
+
+def coded_areas(tree, resolution=True):
+    """Bytes of each codeword's area in the coded store."""
+    if resolution:
+        return [4 * n + AREA_MARGIN for n in tree.class_count]
+    return [4 * tree.size + AREA_MARGIN]
+
+
+def length_table_bytes(classes):
+    """LT: the K + 1 words of the length table rounded up to 256 bytes."""
+    return -(-4 * (BITPLANES * classes + 1) // 256) * 256
+
+
+def coded_stride(bands, classes):
+    """Bytes of one group in the coded store: codeword area, then length table."""
+    return 256 * bands + 64 * classes + length_table_bytes(classes)
 
 
 def bin_cap(cap_register, group_lines, bands):
@@ -67,10 +91,7 @@ def code_group(tree, sign, magnitude, resolution=True, lossless=True, cap=None, 
     count = classes if resolution else 1
     encoders = [mq.Encoder() for _ in range(count)]
     states = [mq.new_contexts() for _ in range(count)]
-    if resolution:
-        areas = [4 * n for n in tree.class_count]
-    else:
-        areas = [4 * tree.size]
+    areas = coded_areas(tree, resolution)
     dmax, gmax = tree.max_maps(magnitude)
     limit = None if lossless else cap
     if events:
@@ -110,6 +131,10 @@ def code_group(tree, sign, magnitude, resolution=True, lossless=True, cap=None, 
                     coded = size
                 decrement = int(delta[:coded].sum())
                 total += coded
+            # a chunk left unfinished by a full area is no cutoff
+            if out.area_full and coded < size:
+                out.dropped_bins = coded
+                break
             encoder.cut(k)
             if events:
                 out.events.append(('cut', cw, 0, 0, k))

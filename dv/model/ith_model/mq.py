@@ -163,7 +163,21 @@ class Encoder:
             h = top << (scale - top_scale)
             assert f < h, 'final code value above a cutoff interval'
             position = scale - (f ^ h).bit_length() + 1
-            cutoff.length = bisect.bisect_left(carried, position) + 1
+            length = bisect.bisect_left(carried, position) + 1
+            # The byte of the first differing bit is safe; after a carry into
+            # a stuffed bit a shorter prefix can also decode, and the
+            # specification takes the shortest one.
+            bottom = top - (cutoff.a << (top_scale - self.interval_top(cutoff)[1]))
+            while length > 0 and self._decodes(length - 1, bottom, top, top_scale):
+                length -= 1
+            cutoff.length = length
+
+    def _decodes(self, length, bottom, top, top_scale):
+        """True when the first length bytes, padded with ones, fall in the
+        interval (bottom, top] that the decoder needs."""
+        value, scale = self.prefix_value(length)
+        padded = (value + 1) << top_scale
+        return bottom << scale < padded <= top << scale
 
     def lengths(self):
         return [cutoff.length for cutoff in self.cutoffs]

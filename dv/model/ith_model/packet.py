@@ -3,9 +3,12 @@
 import dataclasses
 import struct
 
+from .tree import clog2
+
 SYNC = 0x4849
 HEADER_BYTES = 32
 STUB_BYTES = 8
+EMPTY_TOP = 31
 
 FLAG_PARTIAL = 1 << 0
 FLAG_OVERRUN = 1 << 1
@@ -150,14 +153,33 @@ def tiers(config, count):
     return [first, second] if first else [second]
 
 
-def write_table(tree, config, tops, lengths):
-    """Group table bytes. lengths[g] is the per-class vector (resolution) or the
+def cut_width(classes, top):
+    """Bits of a cut field: chunks kept, 0 to R (T + 1)."""
+    return clog2(classes * (top + 1) + 1)
+
+
+def fixed_table_bits(tree, config, tops):
+    """Table bits that do not depend on the allocation: top, cut fields, presence."""
+    total = 0
+    for top in tops:
+        total += 5
+        if top != EMPTY_TOP:
+            total += config.layer_count() * cut_width(tree.classes, top)
+            total += tree.classes if config.resolution else 1
+    return total
+
+
+def write_table(tree, config, tops, kept, lengths):
+    """Group table bytes. kept[g] holds the chunks kept, once in resolution order and
+    per layer in quality order; lengths[g] is the per-class vector (resolution) or the
     cumulative layer lengths (quality)."""
     writer = BitWriter()
-    for top, group_lengths in zip(tops, lengths):
+    for top, group_kept, group_lengths in zip(tops, kept, lengths):
         writer.put(top, 5)
-        if top == 31:
+        if top == EMPTY_TOP:
             continue
+        for count in group_kept:
+            writer.put(count, cut_width(tree.classes, top))
         if config.resolution:
             for r, length in enumerate(group_lengths):
                 writer.put(int(length > 0), 1)
@@ -174,13 +196,16 @@ def write_table(tree, config, tops, lengths):
 
 def read_table(tree, config, data, groups):
     reader = BitReader(data)
-    tops, lengths = [], []
+    tops, kept, lengths = [], [], []
     for _ in range(groups):
         top = reader.get(5)
         tops.append(top)
-        if top == 31:
+        if top == EMPTY_TOP:
+            kept.append(None)
             lengths.append(None)
             continue
+        kept.append([reader.get(cut_width(tree.classes, top))
+                     for _ in range(config.layer_count())])
         if config.resolution:
             vector = []
             for r in range(tree.classes):
@@ -191,7 +216,7 @@ def read_table(tree, config, data, groups):
                 lengths.append([reader.get(tree.quality_width) for _ in range(config.layers)])
             else:
                 lengths.append([0] * config.layers)
-    return tops, lengths
+    return tops, kept, lengths
 
 
 def portion_plan(tree, config, lengths):

@@ -12,22 +12,12 @@ from .tree import group_tree
 
 
 @dataclasses.dataclass
-class GroupCut:
-    """What a decoder needs beyond the packet: the chunk of each layer's cut, and
-    where the group's own coding stopped."""
-    layer_chunks: list
-    final_chunk: int
-    final_bins: int
-    area_full: bool
-
-
-@dataclasses.dataclass
 class Encoded:
     packet: bytes
     header: pk.Header
     codes: list = None
     hulls: list = None
-    cuts: list = None
+    cuts: list = None             # per group, the cut chunk of each layer (-1 for none)
     available: int = 0
     fixed_table_bits: int = 0
     words: np.ndarray = None
@@ -86,11 +76,11 @@ def encode_segment(segment, config, number=0, flags=0, mode='fixed', events=Fals
         codes.append(code_group(tree, negative, magnitude, config.resolution, config.lossless,
                                 cap, layers, events))
 
-    fixed = sum(5 + (0 if code.empty else (tree.classes if config.resolution else 1))
-                for code in codes)
+    tops = [code.table_top for code in codes]
+    fixed = pk.fixed_table_bits(tree, config, tops)
     available = rda.available_rate(config.budget, pk.HEADER_BYTES, fixed)
     if any(code.area_full for code in codes):
-        header.flags |= pk.FLAG_ERROR
+        header.flags |= pk.FLAG_TRUNCATED
     if available < 0:
         header.flags |= pk.FLAG_STUB
         return Encoded(pk.stub(header.flags, lines, number), header, codes, None, None,
@@ -98,21 +88,21 @@ def encode_segment(segment, config, number=0, flags=0, mode='fixed', events=Fals
 
     hulls = [rda.hull(code.rate, code.distortion) for code in codes]
     layer_cuts = rda.allocate_layers(hulls, available, layers)
-    cuts = [GroupCut([layer_cuts[layer][g] for layer in range(layers)],
-                     len(code.chunks) - 1, code.chunk_bins[-1] if code.chunks else 0,
-                     code.area_full) for g, code in enumerate(codes)]
+    cuts = [[layer_cuts[layer][g] for layer in range(layers)] for g in range(len(codes))]
 
-    tops, lengths = [], []
+    kept, lengths = [], []
     for code, cut in zip(codes, cuts):
-        tops.append(code.table_top)
         if code.empty:
+            kept.append(None)
             lengths.append(None)
-        elif config.resolution:
-            k = cut.layer_chunks[-1]
+            continue
+        kept.append([k + 1 for k in cut])
+        if config.resolution:
+            k = cut[-1]
             lengths.append(code.lengths[k] if k >= 0 else [0] * tree.classes)
         else:
-            lengths.append([code.lengths[k][0] if k >= 0 else 0 for k in cut.layer_chunks])
-    table = pk.write_table(tree, config, tops, lengths)
+            lengths.append([code.lengths[k][0] if k >= 0 else 0 for k in cut])
+    table = pk.write_table(tree, config, tops, kept, lengths)
     body = b''.join(codes[g].codewords[cw][start:end]
                     for g, cw, start, end in pk.portion_plan(tree, config, lengths))
     header.table_bytes = len(table)
@@ -129,13 +119,13 @@ def parse(data):
     """Header, group table and the received part of every codeword."""
     header = pk.unpack_header(data)
     if header.flags & pk.FLAG_STUB or header.lines == 0:
-        return header, None, None, None, None
+        return header, None, None, None, None, None
     config = header.config()
     tree = group_tree(config.bands, config.ls, config.lxy)
     groups = (transform.coded_rows(header.lines) // 8) * (config.width // 8)
     start = pk.HEADER_BYTES
-    tops, lengths = pk.read_table(tree, config, data[start:start + header.table_bytes],
-                                  groups)
+    tops, kept, lengths = pk.read_table(tree, config,
+                                        data[start:start + header.table_bytes], groups)
     count = tree.classes if config.resolution else 1
     received = [[bytearray() for _ in range(count)] for _ in range(groups)]
     position = start + header.table_bytes
@@ -144,7 +134,7 @@ def parse(data):
         position += end - first
         if len(received[g][cw]) == first:
             received[g][cw] += piece
-    return header, tree, tops, lengths, received
+    return header, tree, tops, kept, lengths, received
 
 
 def received_extent(config, tree, lengths, received):
@@ -160,16 +150,15 @@ def received_extent(config, tree, lengths, received):
     return config.layers - 1
 
 
-def decode_packet(data, cuts, layer=None, max_class=None, mode='fixed'):
+def decode_packet(data, layer=None, max_class=None, mode='fixed'):
     """Decoded segment [H, W, NB] uint16 of a packet or a prefix of it.
 
-    cuts is the list of GroupCut of the segment. A group decodes only the
-    portions that arrived whole: the classes before its first missing one in
-    resolution order, the layers before its first missing one in quality order.
-    layer and max_class lower these limits further. mode 'float' inverts a 9/7
-    segment with the real lifting constants.
+    A group decodes only the portions that arrived whole: the classes before its
+    first missing one in resolution order, the layers before its first missing one
+    in quality order. layer and max_class lower these limits further. mode 'float'
+    inverts a 9/7 segment with the real lifting constants.
     """
-    header, tree, tops, lengths, received = parse(data)
+    header, tree, tops, kept, lengths, received = parse(data)
     if tree is None:
         return header, None, None
     config = header.config()
@@ -178,7 +167,6 @@ def decode_packet(data, cuts, layer=None, max_class=None, mode='fixed'):
     for g, top in enumerate(tops):
         if top == EMPTY_TOP:
             continue
-        cut = cuts[g]
         extent = received_extent(config, tree, lengths[g], received[g])
         group_layer = config.layer_count() - 1 if layer is None else layer
         group_class = None
@@ -187,22 +175,20 @@ def decode_packet(data, cuts, layer=None, max_class=None, mode='fixed'):
             group_class = None if limit == tree.classes - 1 else limit
         else:
             group_layer = min(group_layer, extent)
-        last = cut.layer_chunks[group_layer] if group_layer >= 0 else -1
+        last = kept[g][group_layer] - 1 if group_layer >= 0 else -1
         if group_class is not None and group_class < 0:
             last = -1
         bin_limit = None
-        last_bins = None
-        if last == cut.final_chunk and last >= 0:
-            if cut.area_full:
-                last_bins = cut.final_bins
-            elif not config.lossless:
-                if group_class is None:
-                    bin_limit = bin_cap(config.bin_cap, group_lines(header.lines, per_row, g),
-                                        config.bands)
-                else:
-                    last_bins = cut.final_bins
+        if not config.lossless:
+            if group_class is None:
+                bin_limit = bin_cap(config.bin_cap, group_lines(header.lines, per_row, g),
+                                    config.bands)
+            elif last >= 0:
+                # The bins of the skipped classes cannot be counted, so a chunk closed by
+                # the bin cap cannot be told from a whole one: leave the cut chunk out.
+                last -= 1
         decoder = GroupDecoder(tree, top, [bytes(b) for b in received[g]], config.resolution,
-                               last, bin_limit, group_class, last_bins)
+                               last, bin_limit, group_class)
         values[g] = decoder.values()
     coded = transform.coded_rows(header.lines)
     mallat = transform.ungroup(values.reshape(-1, config.bands, 8, 8), config.lxy, coded,

@@ -1,6 +1,5 @@
-import json
-
 import numpy as np
+import pytest
 
 from ith_model import cli, packet as pk
 
@@ -37,8 +36,7 @@ def test_testbench_files(tmp_path):
     assert [h.lines for h in headers] == [64, 2]
     assert headers[0].flags == 0
     assert headers[1].flags == pk.FLAG_PARTIAL | pk.FLAG_DROPOUT
-    cuts = json.load(open(str(out / 'packets_0.hex.cuts.json')))
-    assert len(cuts) == 2
+    assert not list(out.glob('*.json'))
     regs = (out / 'regs_1.txt').read_text().split('\n')
     assert regs[0].split()[0] == '0208'
 
@@ -57,3 +55,11 @@ def test_error_command(capsys):
     for row in rows:
         rounding_max = float(row.split()[3])
         assert rounding_max < 1.0
+
+
+def test_accuracy_command(capsys):
+    cli.main(['accuracy', '--seeds', '7'])
+    rows = capsys.readouterr().out.strip().split('\n')
+    assert rows[0].startswith('seed') and len(rows) == 2
+    fixed, model = cli.analysis.accuracy(7)
+    assert float(rows[1].split()[3]) == pytest.approx(fixed['RRMSE'] / model['RRMSE'], abs=1e-4)

@@ -96,8 +96,6 @@ def test_cutoffs_around_stuffed_bytes_decode():
                       minimal=False)
 
 
-@pytest.mark.xfail(strict=True, reason='the first-differing-bit rule is one byte longer than '
-                   'needed when a carry has entered the bit stuffed after 0xFF')
 def test_cutoffs_around_stuffed_bytes_minimal():
     for bins, near in carry_sequences(1):
         check_lengths(bins, set(range(len(bins))), lambda length: length in near)

@@ -7,7 +7,7 @@ from ith_model.tree import group_tree, legal_levels
 
 def round_trip(data, config):
     encoded = S.encode_segment(data, config)
-    header, mallat, decoded = S.decode_packet(encoded.packet, encoded.cuts)
+    header, mallat, decoded = S.decode_packet(encoded.packet)
     return encoded, header, mallat, decoded
 
 
@@ -21,7 +21,7 @@ def test_lossless_every_level(bands):
             config = pk.Config(width=width, bands=bands, ls=ls, lxy=lxy,
                                progression=progression, layers=1 + lxy)
             encoded, header, _, decoded = round_trip(data, config)
-            assert not encoded.header.flags & pk.FLAG_ERROR, 'coded area full'
+            assert not encoded.header.flags & pk.FLAG_TRUNCATED, 'coded area full'
             assert np.array_equal(decoded, data), (ls, lxy, progression)
             assert len(encoded.packet) == header.packet_bytes
 
@@ -67,7 +67,7 @@ def test_full_scale_cube(progression):
     config = pk.Config(width=16, bands=8, ls=3, lxy=3, progression=progression)
     encoded, _, _, decoded = round_trip(data, config)
     assert max(code.top for code in encoded.codes) >= 17
-    assert not encoded.header.flags & pk.FLAG_ERROR, 'coded area full'
+    assert not encoded.header.flags & pk.FLAG_TRUNCATED, 'coded area full'
     assert np.array_equal(decoded, data)
 
 
@@ -146,7 +146,7 @@ def test_truncation_at_every_cutoff(progression):
 def portion_end(encoded, tree, predicate):
     """Packet prefix that holds the portions for which predicate(group, codeword, end) holds,
     in packet order, stopping at the first one that does not."""
-    header, _, tops, lengths, _ = S.parse(encoded.packet)
+    header, _, tops, _, lengths, _ = S.parse(encoded.packet)
     config = header.config()
     end = 32 + header.table_bytes
     for g, cw, first, last in pk.portion_plan(tree, config, lengths):
@@ -164,8 +164,7 @@ def test_resolution_prefix_reduced_resolution():
     for spatial in range(4):
         last_class = (spatial + 1) * 3 - 1
         end = portion_end(encoded, tree, lambda g, cw, last: cw <= last_class)
-        _, mallat, _ = S.decode_packet(encoded.packet[:end], encoded.cuts,
-                                       max_class=last_class)
+        _, mallat, _ = S.decode_packet(encoded.packet[:end], max_class=last_class)
 
         # the LL image at the reduced resolution matches the full one
         level = 3 - spatial
@@ -184,12 +183,12 @@ def test_quality_prefix_every_layer():
                        progression='quality', layers=4, budget=32 * 32 * 8 * 2 // 8)
     encoded = S.encode_segment(data, config)
     tree = group_tree(8, 3, 3)
-    header, _, tops, lengths, _ = S.parse(encoded.packet)
+    header, _, tops, _, lengths, _ = S.parse(encoded.packet)
     errors = []
     for layer in range(4):
         end = 32 + header.table_bytes + sum(
             lengths[g][layer] for g in range(len(tops)) if lengths[g] is not None)
-        _, _, decoded = S.decode_packet(encoded.packet[:end], encoded.cuts, layer=layer)
+        _, _, decoded = S.decode_packet(encoded.packet[:end], layer=layer)
         errors.append(float(np.mean((decoded.astype(float) - data) ** 2)))
     assert end == len(encoded.packet)
     assert all(a > b for a, b in zip(errors, errors[1:])), errors
@@ -204,7 +203,7 @@ def test_roi_tier_first():
     inside = [g for g in range(16) if pk.in_roi(config, g)]
     assert inside == [5, 6, 9, 10]
     end = portion_end(encoded, tree, lambda g, cw, last: g in inside)
-    _, mallat, _ = S.decode_packet(encoded.packet[:end], encoded.cuts)
+    _, mallat, _ = S.decode_packet(encoded.packet[:end])
     grouped = T.groups(mallat, 3)
     expected = T.groups(full, 3)
     for g in range(16):
@@ -220,8 +219,32 @@ def test_table_round_trip():
         config = pk.Config(width=16, bands=9, ls=3, lxy=1, filter='97', lossless=False,
                            progression=progression, layers=2, budget=900)
         encoded = S.encode_segment(data, config)
-        _, tree, tops, lengths, received = S.parse(encoded.packet)
+        _, tree, tops, kept, lengths, received = S.parse(encoded.packet)
         assert tops == [c.table_top for c in encoded.codes]
+        for g, code in enumerate(encoded.codes):
+            expected = None if code.empty else [k + 1 for k in encoded.cuts[g]]
+            assert kept[g] == expected
         for g, code in enumerate(encoded.codes):
             for cw, part in enumerate(received[g]):
                 assert code.codewords[cw].startswith(bytes(part))
+
+
+def test_lossy_resolution_prefix():
+    """A lossy group decoded at reduced resolution leaves out only its cut chunk, whose
+    bin count it cannot know."""
+    data = cube.generate(15, 16, 32, 8)
+    config = pk.Config(width=32, bands=8, ls=2, lxy=3, filter='97', lossless=False,
+                       budget=32 * 16 * 8 * 2 // 8, bin_cap=0x060)
+    encoded, _, full, _ = round_trip(data, config)
+    tree = group_tree(8, 2, 3)
+    expected = T.groups(full, 3).reshape(-1, tree.size)
+    for last_class in (2, 5, 8):
+        end = portion_end(encoded, tree, lambda g, cw, last: cw <= last_class)
+        _, mallat, _ = S.decode_packet(encoded.packet[:end], max_class=last_class)
+        reduced = T.groups(mallat, 3).reshape(-1, tree.size)
+        for g, code in enumerate(encoded.codes):
+            cut = encoded.cuts[g][-1]
+            left_out = code.chunks[cut][0] if cut >= 0 else -1
+            same = (tree.klass <= last_class) & (tree.klass != left_out)
+            assert np.array_equal(reduced[g][same], expected[g][same]), (last_class, g)
+            assert not reduced[g][tree.klass > last_class].any()

@@ -14,7 +14,7 @@ pytest for its own tests.
 | `tree.py` | band sizes, resolution classes, parents and children, dmax and gmax maps, lane node records |
 | `coder.py` | bins of a chunk (context, bin, distortion decrement) and the group decoder |
 | `mq.py` | arithmetic encoder with exact interval tops and terminated lengths, and the decoder |
-| `group.py` | one group coded: codewords, length table, rates R_k, distortions D_k, bin events |
+| `group.py` | one group coded: codewords, length table, rates R_k, distortions D_k, bin events; coded-store areas and stride |
 | `rda.py` | hull, slope histogram, threshold, fill, quality layers |
 | `packet.py` | header, group table, portion order, stub |
 | `segment.py` | a segment encoded to its packet, and a packet (or a prefix of it) decoded |
@@ -24,17 +24,18 @@ pytest for its own tests.
 ## Running
 
 The tests run from this folder with `python3 -m pytest -q tests` (or `make
-test-model` at the top) in under two minutes on one core. Everything else goes through
+test-model` at the top) in about a minute and a half on one core. Everything else goes through
 the command line, also run from this folder.
 
 | command | what it does |
 | --- | --- |
 | `python3 -m ith_model generate --out cube.npy --seed 1 --lines 64 --width 32 --bands 16` | writes a test cube `[lines, W, NB]` as uint16 |
-| `python3 -m ith_model encode --cube cube.npy --out packets.hex [config]` | one packet per 64-line segment, plus `packets.hex.cuts.json` |
+| `python3 -m ith_model encode --cube cube.npy --out packets.hex [config]` | one packet per 64-line segment |
 | `python3 -m ith_model decode --packets packets.hex --out decoded.npy --cube cube.npy` | decodes and prints the five criteria against the original |
 | `python3 -m ith_model testbench --out DIR --ports 4 --lines 130 [config]` | sensor stimulus and expected packets for the top-level testbench |
 | `python3 -m ith_model bounds` | word growth of the cascaded analysis filters |
 | `python3 -m ith_model error` | fixed-point 9/7 against float64 on generated cubes |
+| `python3 -m ith_model accuracy [--seeds 7 8]` | target 4: RRMSE and MAD of the fixed-point path and of the float64 model, seeds 7 to 11 by default |
 
 The configuration options are `--width --bands --ls --lxy --filter 53|97
 --lossless --progression resolution|quality --layers --budget BYTES` (or
@@ -45,28 +46,29 @@ and decode runs the float64 model described below.
 
 From Python, `segment.encode_segment(samples, Config(...))` returns the packet
 together with every group's codewords, cutoffs and hull, and
-`segment.decode_packet(packet, cuts)` returns the header, the decoded Mallat
-image and the samples. Unit benches can take their expected values from
+`segment.decode_packet(packet)` returns the header, the decoded Mallat image and
+the samples. Unit benches can take their expected values from
 `transform.segment_buffer_image`, `transform.coefficient_store_image`,
-`GroupTree.node_records` and `group.code_group(..., events=True)`, whose event
+`GroupTree.node_records`, `GroupCode.length_table(R)`, `group.coded_areas`,
+`group.coded_stride` and `group.code_group(..., events=True)`, whose event
 list holds `('start', cw)`, `('bin', cw, context, bin, chunk)`, `('cut', cw,
 chunk)` and `('flush', cw)` in coding order, as the lane hands them to the mqc.
 
-## Decoding needs the cut of every group
+## Decoding
 
-The group table gives each group its top bitplane and portion lengths but not
-the chunk at which rda cut it. A terminated length does not tell the decoder
-where to stop either, because one length can serve several cutoffs and the
-bytes past the end read as ones. So the decoder takes each group's cut chunks
-(one per layer) and, for a group stopped by a full coded area, the bin count of
-its last chunk, from the encoder. `encode` writes them to `*.cuts.json` next to
-the packets. A bin cap stop is found by counting bins, as specified. Until the
-packet carries the cut, the decoder is not a stand-alone ground decoder.
+The decoder needs the packet alone. The group table gives each group its top
+bitplane, the number of chunks it keeps (per layer in quality order) and its
+portion lengths, so the decoder walks exactly the kept chunks. In lossy mode it
+also counts bins against the group's bin cap, which closes a chunk in the middle.
+A chunk left unfinished by a full coded area is never kept, so it needs no count.
 
 Prefixes decode without extra arguments. A group decodes the classes before its
 first incomplete portion in resolution order, and the layers before its first
 incomplete layer in quality order, so a resolution-order prefix gives a reduced
-resolution and an ROI-tier prefix gives the ROI groups in full.
+resolution and an ROI-tier prefix gives the ROI groups in full. At reduced
+resolution a lossy group leaves out its cut chunk, because the bins of the classes
+it skips cannot be counted, so a chunk closed by the bin cap cannot be told from
+a whole one.
 
 ## Testbench files
 
@@ -79,7 +81,7 @@ space, so the testbench can read them with `$fscanf` and `%h`.
 | `sensor_p.hex` | one beat per line: `tuser tdata`, one digit and eight digits; bit 0 of tuser starts a line and bit 1 a segment, the earlier sample is in tdata[15:0], BIP order |
 | `packets_p.hex` | for every packet in order: its length in bytes (eight digits) on one line, then its bytes, 32 per line; ring padding is not included |
 | `regs_p.txt` | register writes `offset value` that configure context `p` and enable it last; work region and ring registers are left to the testbench |
-| `packets_p.hex.cuts.json`, `cube_p.npy` | decoder side information and the original samples |
+| `cube_p.npy` | the original samples |
 
 For example `3 80218034` is the first beat of a segment carrying samples 0x8034
 and 0x8021. The packet files use the same format as `encode`. The stream ends
@@ -95,7 +97,7 @@ constants (ALPHA = -1.586134342 and so on, scaling sqrt(2)/K and K/sqrt(2)),
 rounds every coefficient to the nearest transport word, and then runs exactly
 the same rounding to magnitudes, coder and allocation. It decodes with the real
 constants, while the fixed-point path decodes with the float64 inverse of the
-12-bit constants.
+16-bit constants.
 
 ## Measured results
 
@@ -112,42 +114,48 @@ Fixed-point 9/7 error from `error`, per coefficient in sample units, on three
 
 | reference | max | RMS |
 | --- | --- | --- |
-| float64, real constants | 1746 to 2173 | 35 to 39 |
-| float64, the 12-bit constants (rounding only) | 0.36 to 0.39 | 0.047 |
+| float64, real constants | 321 to 406 | 6.2 to 7.0 |
+| float64, the 16-bit constants (rounding only) | 0.39 to 0.41 | 0.048 |
 
-Note that the rounding error is far below one coder step, but the quantized
-constants are not. Their high band passes DC with a gain of -2.9e-4 instead of
-0, so the mean of a smooth scene leaks into the detail bands.
+The rounding error is far below one coder step. The rest comes from the
+constants, whose error grows with the signal.
 
 Rate fill (target 3), 9/7, Lxy = 3, bin cap 8.0, one 64-line segment:
 
 | W x NB, order | 2.0 bpppb | 1.0 bpppb |
 | --- | --- | --- |
-| 32 x 16, resolution | 99.63% | 99.98% |
-| 32 x 16, quality | 99.51% | 99.34% |
-| 64 x 1, resolution | 99.80% | 99.80% |
-| 64 x 3, resolution | 99.97% | 99.87% |
-| 64 x 3, quality | 99.90% | 99.93% |
+| 32 x 16, resolution | 99.93% | 99.95% |
+| 32 x 16, quality | 99.84% | 99.98% |
+| 64 x 1, resolution | 99.90% | 99.80% |
+| 64 x 3, resolution | 99.90% | 99.54% |
+| 64 x 3, quality | 99.97% | 99.80% |
 
-Accuracy (target 4), 64 x 32 x 64 cubes, Ls = 4, Lxy = 3, 1.0 bpppb, resolution
-order, fixed point against the float64 model:
+Accuracy (target 4) from `accuracy`, 64 x 64 x 32 cubes, Ls = 4, Lxy = 3,
+1.0 bpppb, resolution order, fixed point against the float64 model:
 
-| cube seed | RRMSE | MAD |
-| --- | --- | --- |
-| 7 | +3.4% (missed) | -13.9% (missed) |
-| 8 | +1.9% | -9.3% (missed) |
-| 9 | +1.2% | +5.8% (missed) |
+| cube seed | RRMSE ratio | MAD fixed / float | MAD ratio |
+| --- | --- | --- | --- |
+| 7 | 1.0010 | 275 / 169 | 1.627 (missed) |
+| 8 | 0.9857 | 260 / 269 | 0.967 |
+| 9 | 1.0108 | 218 / 225 | 0.969 |
+| 10 | 0.9986 | 255 / 272 | 0.938 |
+| 11 | 0.9935 | 193 / 201 | 0.960 |
 
-Against a float64 model with the 12-bit constants the RRMSE differs by 0.1% at
-most, and MAD by 0 to 7.9%, because MAD is the error of a single sample.
+RRMSE is tested two-sided within 2% on seeds 7 to 9. MAD is tested one-sided
+(fixed point at most 2% above the float64 model), because MAD is the error of a
+single sample and the fixed-point path often lands several percent below. On
+seed 7 the allocation cuts group 27 one bitplane earlier (chunk 241 instead of
+262) than in the float64 run, and one of its samples sets the MAD.
 
 ## Choices where the specification is open
 
 * The carry path of byteout clears C[27] before taking the next byte, on both
   branches, so B stays a byte.
-* A codeword passes its coded-store area when its emitted bytes plus the three
-  flush bytes would exceed the area. Coding stops right after that bin, the
-  chunk closes as the last cutoff, and the header gets the error flag.
+* When the stopping bin of a full coded area is the last bin of its chunk, that
+  chunk counts as whole and stays the group's last cutoff.
+* The bins coded after the last cutoff of a full area stay in the codeword and its
+  flush, but no stored length reaches them. The flushed codeword can pass its area
+  by a byte, while the terminated lengths stay inside it.
 * A bin cap of 0 gives a single empty cutoff at chunk 0.
 * A hull step with no rate increase gets slope bin 511.
 * The layer budgets are `A >> 3`, `A >> 2` and `A >> 1`. Layers apply to quality
@@ -163,6 +171,5 @@ These tests are kept as strict expected failures:
 * `test_mq.py::test_cutoffs_around_stuffed_bytes_minimal`: when a carry enters
   the bit stuffed after 0xFF, the first-differing-bit rule gives a length one
   byte longer than the shortest prefix that decodes. The length is still safe.
-* `test_targets.py::test_rrmse_against_float_model[7]` and
-  `test_mad_against_float_model[7, 8, 9]`: target 4 is missed against the
-  real-constant float64 model, for the reason given under measured results.
+* `test_targets.py::test_mad_against_float_model[7]`: target 4 is missed for MAD
+  on seed 7, for the reason given under measured results.
