@@ -96,10 +96,10 @@ module ith_csr_layout
     end
   end
 
-  // LT = ceil(4 K / 256) * 256, RT = ceil(8 (K + 1) / 256) * 256
+  // LT = ceil(4 (K + 1) / 256) * 256, RT = ceil(8 (K + 1) / 256) * 256
   logic [OffsetW-1:0] length_table, rd_table;
 
-  assign length_table = ((OffsetW'(chunks_q) + 32'd63) >> 6) << 8;
+  assign length_table = ((OffsetW'(chunks_q) + 32'd64) >> 6) << 8;
   assign rd_table = ((OffsetW'(chunks_q) + 32'd32) >> 5) << 8;
 
   function automatic logic [OffsetW-1:0] round_page(input logic [OffsetW-1:0] x);
@@ -170,11 +170,11 @@ module ith_csr_layout
           step_q <= StTables;
         end
 
-        // multiplicands NBB, NB, 256 NB + LT and RT
+        // multiplicands NBB, NB, 256 NB + 64 R + LT and RT
         StTables: begin
           mcand_q[PrSegbuf] <= OffsetW'(nbb);
           mcand_q[PrCoef] <= OffsetW'(nb);
-          mcand_q[PrCoded] <= (OffsetW'(nb) << 8) + length_table;
+          mcand_q[PrCoded] <= (OffsetW'(nb) << 8) + (OffsetW'(classes_q) << 6) + length_table;
           mcand_q[PrRdtab] <= rd_table;
           step_q <= StMultiply;
           bit_q <= 4'(MultBits - 1);

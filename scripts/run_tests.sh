@@ -12,32 +12,41 @@ out=${BUILD_DIR:-$root/build}/results
 rm -rf "$out"
 mkdir -p "$out"
 
-grep -v '^\s*#' dv/tests.list | awk 'NF >= 2 {print $1, $2}' >"$out/list"
+# a line is "bench seed [plusargs]"; the label names the run in the results
+grep -v '^\s*#' dv/tests.list | awk 'NF >= 2' >"$out/list"
+label() { echo "$*" | sed 's/+test=//; s/[ +=]/./g'; }
+export -f label
 export out root
-xargs -P "$jobs" -L 1 bash -c '
+while read -r name seed args; do
+  echo "$name $seed $args"
+done <"$out/list" | xargs -P "$jobs" -L 1 bash -c '
   name=$0 seed=$1
-  if scripts/run_unit.sh "$name" "$seed" >"$out/$name.$seed.log" 2>&1; then
-    echo pass >"$out/$name.$seed.result"
+  shift 2
+  args="$*"
+  tag=$(label "$name" "$seed" "$args")
+  if RUN_DIR="$out/runs/$tag" SIM_ARGS="$args" scripts/run_unit.sh "$name" "$seed" >"$out/$tag.log" 2>&1; then
+    echo pass >"$out/$tag.result"
   else
-    echo fail >"$out/$name.$seed.result"
-  fi' <"$out/list"
+    echo fail >"$out/$tag.result"
+  fi'
 
 passed=0
 failed=0
 known=0
-while read -r name seed; do
-  result=$(cat "$out/$name.$seed.result" 2>/dev/null || echo fail)
-  reason=$(awk -v n="$name" -v s="$seed" '$1 == n && $2 == s {$1 = ""; $2 = ""; print}' dv/known_failures.list 2>/dev/null)
+while read -r name seed args; do
+  tag=$(label "$name" "$seed" "$args")
+  result=$(cat "$out/$tag.result" 2>/dev/null || echo fail)
+  reason=$(awk -v t="$tag" '$1 == t {$1 = ""; print}' dv/known_failures.list 2>/dev/null)
   if [ "$result" = pass ]; then
     passed=$((passed + 1))
-    echo "PASS $name seed $seed${reason:+ (listed as a known issue, now passes)}"
+    echo "PASS $tag${reason:+ (listed as a known issue, now passes)}"
   elif [ -n "$reason" ]; then
     known=$((known + 1))
-    echo "KNOWN ISSUE $name seed $seed:$reason"
+    echo "KNOWN ISSUE $tag:$reason"
   else
     failed=$((failed + 1))
-    echo "FAIL $name seed $seed"
-    tail -15 "$out/$name.$seed.log" | sed 's/^/    /'
+    echo "FAIL $tag"
+    tail -15 "$out/$tag.log" | sed 's/^/    /'
   fi
 done <"$out/list"
 

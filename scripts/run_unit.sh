@@ -7,8 +7,9 @@ name=$1
 seed=${2:-1}
 root=$(cd "$(dirname "$0")/.." && pwd)
 dir=$root/dv/unit/$name
-out=${BUILD_DIR:-$root/build}/unit/$name
-mkdir -p "$out"
+build=${BUILD_DIR:-$root/build}/unit/$name
+out=${RUN_DIR:-$build}
+mkdir -p "$build" "$out"
 
 if [ -f "$dir/gen.py" ]; then
   python3 "$dir/gen.py" --out "$out" --seed "$seed"
@@ -25,19 +26,23 @@ fi
 extra=()
 [ -f "$dir/verilator.args" ] && read -r -a extra < "$dir/verilator.args"
 
-verilator --binary --timing --assert -j "$(nproc)" -O1 \
-  -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique \
-  -I"$rtl_dir" "${rtl_args[@]}" -F "$dir/tb.f" "${extra[@]}" \
-  --top-module "tb_$name" -Mdir "$out/obj" >"$out/build.log" 2>&1 || {
-  tail -40 "$out/build.log"
+# runs of one bench share its build; the lock keeps two builds apart
+(
+  flock 9
+  verilator --binary --timing --assert -j "$(nproc)" -O1 \
+    -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique \
+    -I"$rtl_dir" "${rtl_args[@]}" -F "$dir/tb.f" "${extra[@]}" \
+    --top-module "tb_$name" -Mdir "$build/obj" >"$build/build.log" 2>&1
+) 9>"$build/.lock" || {
+  tail -40 "$build/build.log"
   echo "BUILD FAILED: $name"
   exit 1
 }
 
 cd "$out"
 set +e
-"$out/obj/Vtb_$name" ${SIM_ARGS:-} +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" +dir="$out" >"$out/run.log" 2>&1
+"$build/obj/Vtb_$name" ${SIM_ARGS:-} +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" +dir="$out" >"$out/run.log" 2>&1
 rc=$?
 set -e
 tail -20 "$out/run.log"

@@ -103,12 +103,12 @@ def layout(w8m1, nbm1, ls, lxy):
     groups = 8 * w8
     classes = (ls + 1) * (lxy + 1)
     chunks = 26 * classes
-    lt = ceil_div(4 * chunks, 256) * 256
+    lt = ceil_div(4 * (chunks + 1), 256) * 256
     rt = ceil_div(8 * (chunks + 1), 256) * 256
     slots = [
         64 * nbb * w8 * 256,
         groups * 256 * nb,
-        groups * (256 * nb + lt),
+        groups * (256 * nb + 64 * classes + lt),
         groups * rt,
     ]
     slots = [round_page(s) for s in slots]
