@@ -85,9 +85,11 @@ module ith_pack_plan
   assign area = resolution ? param_i.class_area[item_i.index] : AreaW'(param_i.table_offset);
   assign clamped = (AreaW'(word_i) > area) ? CwLenW'(area) : word_i;
 
-  // burst to the end of the range or of the 256-byte block
+  // Burst to the end of the range, no longer than the alignment of its first
+  // beat allows: the memory unit takes a burst only when it is aligned to its
+  // length rounded up to a power of two.
   logic [3:0] block_left, run_left, burst_beats;
-  assign block_left = 4'd8 - {1'b0, beat_q[2:0]};
+  assign block_left = (beat_q[2:0] == 3'd0) ? 4'd8 : beat_q[0] ? 4'd1 : beat_q[1] ? 4'd2 : 4'd4;
   assign run_left = (beats_left_q >= BeatIdxW'(8)) ? 4'd8 : 4'(beats_left_q);
   assign burst_beats = (run_left < block_left) ? run_left : block_left;
 

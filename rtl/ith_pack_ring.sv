@@ -111,7 +111,8 @@ module ith_pack_ring
   // request is still held, so no burst is raised from an unwrapped offset
   logic [3:0] block_left, burst_beats;
   logic wrap;
-  assign block_left = 4'd8 - {1'b0, offset_q[7:5]};
+  // no longer than the alignment of the first beat, which the memory unit needs
+  assign block_left = (offset_q[7:5] == 3'd0) ? 4'd8 : offset_q[5] ? 4'd1 : offset_q[6] ? 4'd2 : 4'd4;
   assign burst_beats = (remain_q < OffsetW'(block_left)) ? 4'(remain_q) : block_left;
   assign wrap = (offset_q == ring_size_i);
 
