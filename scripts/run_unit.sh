@@ -8,7 +8,7 @@ seed=${2:-1}
 root=$(cd "$(dirname "$0")/.." && pwd)
 dir=$root/dv/unit/$name
 build=${BUILD_DIR:-$root/build}/unit/$name
-out=${RUN_DIR:-$build}
+out=$(realpath -m "${RUN_DIR:-$build}")
 mkdir -p "$build" "$out"
 
 if [ -f "$dir/gen.py" ]; then

@@ -1,0 +1,5 @@
+../../common/ith_axi_mem_model.sv
+tb_top_sensor.sv
+tb_top_axil.sv
+tb_top_axi_monitor.sv
+tb_top.sv
