@@ -152,15 +152,24 @@ def run(args):
     if UNITS.exists():
         enabled = {x.split()[0] for x in UNITS.read_text().splitlines() if x.strip() and not x.startswith("#")}
     rows = [r for r in read_table() if r["unit"] in enabled]
-    counts = {"killed": 0, "survived": 0, "waived": 0, "no build": 0, "line gone": 0}
+    counts = {"killed": 0, "survived": 0, "waived": 0, "known issue": 0, "no build": 0,
+              "line gone": 0}
     with concurrent.futures.ThreadPoolExecutor(args.j) as pool:
         for row, status in pool.map(run_one, rows):
-            if status == "survived" and row["waiver"]:
+            # a waiver says why a survivor is accepted: "equivalent: ..." for a
+            # fault shown to change nothing (two at most), "known issue: ..."
+            # for one that still needs a test and is listed in the README
+            if status == "survived" and row["waiver"].startswith("equivalent"):
                 status = "waived"
+            elif status == "survived" and row["waiver"].startswith("known issue"):
+                status = "known issue"
             counts[status] += 1
             print(f"{row['id']} {row['unit']:9} {row['test']:10} {status}"
-                  + (f" ({row['waiver']})" if status == "waived" else ""))
+                  + (f" ({row['waiver']})" if status in ("waived", "known issue") else ""))
     bad = counts["survived"] + counts["no build"] + counts["line gone"]
+    if counts["waived"] > 2:
+        print("mutants: more than two rows waived as equivalent")
+        bad += counts["waived"] - 2
     print("mutants: " + ", ".join(f"{v} {k}" for k, v in counts.items()))
     print(f"mutants: {counts['killed'] + counts['waived']} passed, {bad} failed")
     return 1 if bad else 0
