@@ -140,14 +140,17 @@ Second review
      - high
      - The strip engine keeps its carry state per context, and vdwt switches
        context at strip boundaries (about 2,048 clocks).
-     - no test yet (vdwt interleaving is being built)
+     - ``vdwt`` bench (up to four contexts interleaved; a W = 256 job finishes
+       at about 82,000 clocks while two small contexts finish at 6,000 to
+       15,000); no top-level rate test yet
    * - S2
      - A packet larger than its whole ring waits for room that never comes, and
        the stream reports only overruns.
      - high
      - A packet that can never fit is replaced by a flagged stub, logged, and
        its slots are freed.
-     - ``pack`` bench (packets that can never fit a 512-byte ring)
+     - ``pack`` bench (packets that can never fit a 512-byte ring); the job
+       buffers of the archive variant are not built
    * - S3
      - A context reset discarded complete earlier segments while only the current
        one was closed as partial.
