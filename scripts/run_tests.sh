@@ -14,13 +14,12 @@ mkdir -p "$out"
 
 # a line is "bench seed [plusargs]"; the label names the run in the results
 grep -v '^\s*#' dv/tests.list | awk 'NF >= 2' >"$out/list"
-label() { echo "$*" | sed 's/+test=//; s/[ +=]/./g'; }
+label() { echo "$*" | sed 's/+test=//; s/ *$//; s/[ +=]/./g'; }
 export -f label
 export out root
-while read -r name seed args; do
-  echo "$name $seed $args"
-done <"$out/list" | xargs -P "$jobs" -L 1 bash -c '
-  name=$0 seed=$1
+xargs -P "$jobs" -d '\n' -n 1 bash -c '
+  set -- $0
+  name=$1 seed=$2
   shift 2
   args="$*"
   tag=$(label "$name" "$seed" "$args")
@@ -28,7 +27,7 @@ done <"$out/list" | xargs -P "$jobs" -L 1 bash -c '
     echo pass >"$out/$tag.result"
   else
     echo fail >"$out/$tag.result"
-  fi'
+  fi' <"$out/list"
 
 passed=0
 failed=0
