@@ -6,7 +6,7 @@ JOBS ?= $(shell nproc)
 TOP_LIST := rtl/ith_payload_top.f
 LIST_FILES := $(sort $(wildcard rtl/ith_*.f))
 
-.PHONY: all lint test test-unit test-model test-regs elab mutants mutants-draw clean
+.PHONY: all lint test test-unit test-model test-regs elab formal mutants synth clean
 
 all: lint test elab
 
@@ -31,6 +31,17 @@ test-regs:
 # Yosys with read_slang on the whole design
 elab:
 	scripts/elab.sh $(TOP_LIST) ith_payload_top
+
+# SymbiYosys proofs under dv/formal (bounded, depths in dv/formal/README.md)
+formal:
+	scripts/formal.sh
+
+# synthesis and slow-corner timing of every unit, outside CI (syn/README.md)
+synth:
+	BUILD_DIR=$(abspath $(BUILD)) scripts/synth.sh
+
+synth-%:
+	BUILD_DIR=$(abspath $(BUILD)) scripts/synth.sh $*
 
 # one-line RTL faults of dv/mutants/table.tsv, each against its test
 mutants:

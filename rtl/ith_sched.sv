@@ -134,6 +134,21 @@ module ith_sched
   } seg_rec_t;
 
 
+  // Lane results are registered before the deficit and estimate arithmetic,
+  // which does not fit behind the lane arbiter in one cycle.
+  logic done_valid_q;
+  lane_done_t done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+      done_q <= '0;
+    end else begin
+      done_valid_q <= lane_done_valid_i;
+      if (lane_done_valid_i) done_q <= lane_done_i;
+    end
+  end
+
   // context indices of the incoming records
   logic [CtxIdxW-1:0] open_ctx;
   logic [CtxIdxW-1:0] close_ctx;
@@ -147,7 +162,7 @@ module ith_sched
   assign close_ctx = seg_close_i.ctx[CtxIdxW-1:0];
   assign flushed_ctx = seg_flushed_i.ctx[CtxIdxW-1:0];
   assign vdwt_done_ctx = vdwt_done_i.ctx[CtxIdxW-1:0];
-  assign done_ctx = lane_done_i.ctx[CtxIdxW-1:0];
+  assign done_ctx = done_q.ctx[CtxIdxW-1:0];
   assign rda_ctx = rda_done_i.ctx[CtxIdxW-1:0];
   assign pack_done_ctx = pack_done_i.ctx[CtxIdxW-1:0];
   assign prep_ctx = prep_job_o.ctx[CtxIdxW-1:0];
@@ -599,9 +614,9 @@ module ith_sched
         deficit_d[next] = deficit_q[next] + $signed(DeficitW'(weight_i[next]) << QuantumShift);
       end
     end
-    if (lane_done_valid_i) begin
+    if (done_valid_q) begin
       deficit_d[done_ctx] = deficit_d[done_ctx] -
-          ($signed(DeficitW'(lane_done_i.cycles)) - $signed(DeficitW'(estimate_q[done_ctx])));
+          ($signed(DeficitW'(done_q.cycles)) - $signed(DeficitW'(estimate_q[done_ctx])));
     end
   end
 
@@ -711,15 +726,15 @@ module ith_sched
 
       // Completion: replace the estimate by the real cost and move the running
       // average an eighth of the way towards it, never above the worst case.
-      if (lane_done_valid_i) begin
+      if (done_valid_q) begin
         logic [CtxIdxW-1:0] c;
         logic signed [EstimateW+1:0] error;
         logic [EstimateW-1:0] next_estimate;
         c = done_ctx;
-        error = $signed({2'b00, lane_done_i.cycles}) - $signed({2'b00, estimate_q[c]});
+        error = $signed({2'b00, done_q.cycles}) - $signed({2'b00, estimate_q[c]});
         next_estimate = EstimateW'($signed({2'b00, estimate_q[c]}) + (error >>> 3));
         estimate_q[c] <= (next_estimate > worst_q[c]) ? worst_q[c] : next_estimate;
-        slot_done_q[c][lane_done_i.slot] <= slot_done_q[c][lane_done_i.slot] + 1'b1;
+        slot_done_q[c][done_q.slot] <= slot_done_q[c][done_q.slot] + 1'b1;
       end
     end
   end
@@ -885,13 +900,15 @@ module ith_sched
   `ITH_ASSERT(vdwt_done_expected, vdwt_done_valid_i |-> vdwt_busy_q[vdwt_done_ctx])
   `ITH_ASSERT(
       lane_done_expected,
-      lane_done_valid_i |-> (slot_done_q[done_ctx][lane_done_i.slot] < slot_total_q[done_ctx][lane_done_i.slot]))
+      done_valid_q |-> (slot_done_q[done_ctx][done_q.slot] < slot_total_q[done_ctx][done_q.slot]))
   `ITH_ASSERT(
       pack_done_expected,
       pack_done_valid_i |-> (rec_q[pack_done_ctx][pack_ptr_q[pack_done_ctx]].stage == SEG_PACKING))
   `ITH_ASSERT(group_dispatched_once,
               prep_fire |-> (group_next_q[prep_ctx] > (GroupW + 1)'(prep_job_o.group)))
-  `ITH_ASSERT(groups_never_exceed_total, group_next_q[0] <= group_total_q[0])
+  for (genvar c = 0; c < NumCtx; c++) begin : g_group_bound
+    `ITH_ASSERT(groups_never_exceed_total, group_next_q[c] <= group_total_q[c])
+  end
   `ITH_ASSERT(rda_order_fits, rda_done_valid_i |-> order_in_ready)
   `ITH_ASSERT(rda_order_bounded, 32'(order_count) <= 2 * NumCtx)
 

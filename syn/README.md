@@ -1,0 +1,162 @@
+# Synthesis on ASAP7
+
+Every unit, and the whole core, is synthesized by the synth step of the OpenROAD
+flow scripts (ORFS) on the asap7 platform. The synthesized netlist is then timed
+by OpenSTA at the slow corner. All runs share `config.mk` and `constraint.sdc`,
+and the unit is picked by `DESIGN_NAME`. Its file list is `rtl/<DESIGN_NAME>.f`
+unless `ITH_LIST` names another.
+
+```
+make synth                    # every file list in rtl/, the whole core included
+scripts/synth.sh ith_mem      # one unit
+```
+
+Each unit gets a summary line, for example
+
+```
+ith_mem: 76850 cells, worst setup slack 518.1 ps, worst path wr_req_valid_i[4] -> u_wr.pending_q[23]$_DFF_PN0_/D
+```
+
+then its count of RAM macros and failing endpoints, and the slack after sizing
+(see below). The run fails if any unit fails to synthesize or has a negative
+setup slack, once every unit has been reported. The flow's own files go under
+`build/synth/<unit>/`, next to `setup_paths.rpt` (the 20 worst setup paths),
+`hold_paths.rpt`, `violators.rpt` and `failing.txt` (one line per failing setup
+endpoint, worst first), with `sized_` versions of the setup reports.
+
+The flow runs with `SYNTH_HDL_FRONTEND = slang` and `SYNTH_ARGS = -noabc`, so
+Yosys does no generic abc pass and the flow's own abc pass maps the logic to
+the RVT cells of the slow library.
+
+## Constraints
+
+| item | value |
+| --- | --- |
+| clock | `clk_i`, 1,739 ps (575 MHz), ideal |
+| input delay | max 347.8 ps (20 % of the period), min 50 ps |
+| output delay | max 347.8 ps, min -50 ps |
+| timing corner | WC: SS, 0.63 V, 100 C (`CORNER = WC`, `CORNERS = WC BC`) |
+
+The minimum delays model a neighbouring unit whose outputs change no earlier
+than 50 ps after the clock edge, and our outputs are held to the same.
+
+There is one timing exception. Recovery and removal checks on the asynchronous
+reset pins are cut, because the reset is a single unbuffered net until placement
+and its delay means nothing before then. Setting `ITH_TIME_RESET=1` removes the
+exception once the net has been buffered. Every data pin is timed, including
+the few that read `rst_ni` as data.
+
+No wire is modelled. Delays come from cell pin loads alone, and nets are not
+buffered beyond what abc inserts, so a net that drives many macro pins shows a
+slow edge that the layout flow would repair.
+
+## RAM mapping
+
+For synthesis the RAM wrappers `rtl/ith_ram_1p.sv` and `rtl/ith_ram_1r1w.sv` are
+replaced by the versions in this folder (`filelist.sh` does the swap). They have
+the same ports and the same one-cycle read latency. An array of up to 4,096 bits
+stays in flops, as in the simulation model. A larger array is tiled from the
+platform's fakeram macros, rows by depth and columns by width, with the read
+data of the row selected by a registered copy of the row address. The macro
+shape is the one that covers the array in the least macro area.
+
+| wrapper | macros | example |
+| --- | --- | --- |
+| `ith_ram_1r1w` | `fakeregfile_32x46`, `_64x64`, `_128x64` | 1,024 x 32 is eight `fakeregfile_128x64` in one column |
+| `ith_ram_1p` | `fakeram7_128x64`, `_256x32`, `_256x256`, `_2048x39` (no write mask) | 8,192 x 37 is four `fakeram7_2048x39` |
+
+Unused data bits are tied to zero and the fakeregfile write mask to one. The
+macros are blackboxes in synthesis and have no simulation model, so the
+synthesized netlist of a unit with macros cannot be simulated as it stands.
+A read of the address being written in the same cycle follows the macro and is
+not guaranteed to return the old word. The tiling was checked in Verilator
+against the simulation models for 2,112 x 35, 24 x 300, 64 x 258, 1,024 x 32
+and 8,192 x 37, and 32 x 63 in flops (45,780 random reads), with plain behavioural models of the
+macros that are not kept in the project.
+
+## Results
+
+All figures are from the WC corner (SS, 0.63 V, 100 C, RVT) with an ideal
+clock and no wire model. Cells count every instance in the netlist, RAM macros
+and tie cells included. The sized slack is the same netlist after
+`repair_design` has resized drivers for slew and load. Without placement it
+inserts no buffer, so a net with hundreds of sinks stays slow in both columns.
+The fakeram Liberty files have one characterization (0.7 V, 25 C), which is
+used at both corners.
+
+| unit | cells | RAM macros | worst setup slack (ps) | after sizing (ps) | worst path |
+| --- | ---: | ---: | ---: | ---: | --- |
+| ith_csr | 32,731 | 0 | 497.6 | 497.6 | `packet_valid_i` -> `packets_q[31]` |
+| ith_ingest | 43,051 | 132 | 474.0 | 497.4 | `g_port[1].u_port.u_stats.g_bank[0].wdata[20]` -> macro `wen_in` of that bank |
+| ith_mem | 76,850 | 0 | 518.1 | 518.1 | `wr_req_valid_i[4]` -> `u_wr.pending_q[23]` |
+| ith_mqc | 49,571 | 9 | 431.0 | 483.4 | `op_i[22]` -> `u_interval.s1_ctx_valid_q` |
+| ith_specdwt | 164,654 | 16 | 534.7 | 534.7 | `u_in_fifo.rd_ptr_q` -> `u_desc_fifo.wr_ptr_q[7]` |
+| ith_treeprep | 64,951 | 25 | 45.9 | 45.9 | `band_buf_q[643]` -> `map_desc_q[1]` |
+| ith_sched | 35,242 | 0 | -112.9 | -112.9 | `lane_done_i[42]` -> `estimate_q[62]` |
+| ith_rda | 33,312 | 48 | -222.5 | 9.2 | `diff_rate_q[2]` -> `u_stack` macro `raddr_in[4]` |
+| ith_bpc | 536,501 | 440 | -161.5 | -159.0 | `mq_byte_i[160]` -> `gen_lane[4].u_lane.u_store.held_q[22]` |
+| ith_pack | 92,106 | 60 | -1,516.9 | -205.2 | `u_walk.group_q[4]` -> `u_walk.group_q[3]` |
+| ith_hdwt (see below) | 295,228 | 384 | -11,104.6 | -5,060.9 | `u_drain.u_job_fifo.rd_ptr_q[1]` -> `busy_high_q[179]` |
+| ith_vdwt (see below) | 421,186 | 645 | -27,018.4 | -9,282.3 | `u_write.u_job_fifo.rd_ptr_q[1]` -> `drained_q[30]` |
+
+The flow refuses ith_hdwt and ith_vdwt as they stand, because they hold arrays
+over 4,096 bits outside the RAM wrappers: the record FIFOs `u_rec_fifo` of
+`ith_hdwt_strip` (48 x 294) and `u_ll1_fifo`, `u_ll2_fifo` of `ith_vdwt` and
+`ith_vdwt_v23` (48 x 156), all `ith_fifo` in flops, and the tag pipeline
+`tag_q` of `ith_hdwt` (2 x 2,288, inferred as a memory). Their rows in the
+table were measured with `SYNTH_MEMORY_MAX_BITS=16384`, so these arrays are in
+flops there.
+
+## Failing paths
+
+`failing.txt` and `sized_failing.txt` in each unit's build folder list every
+failing endpoint with its start point. Grouped by register, the synthesized
+netlists fail as follows (worst slack in ps, then endpoints).
+
+| unit | from | to | worst | endpoints |
+| --- | --- | --- | ---: | ---: |
+| ith_sched | `lane_done_i` | `estimate_q` | -112.9 | 80 |
+| ith_sched | `lane_done_i` | `deficit_q` | -33.5 | 28 |
+| ith_rda | `diff_rate_q` | `u_stack` macro `raddr_in` | -222.5 | 64 |
+| ith_bpc | `mq_byte_i` | `gen_lane.u_lane.u_store.held_q` | -161.5 | 115 |
+| ith_bpc | `mq_byte_i` | `u_store.u_partial_ram` macro `raddr_in`, `ren_in`, `wen_in` | -139.6 | 294 |
+| ith_bpc | `mq_byte_i` | `mq_byte_ready_o` | -118.6 | 7 |
+| ith_bpc | `mq_byte_i` | `u_store.u_beat_fifo`, `u_store.table_q` | -53.9 | 1,266 |
+| ith_bpc | `mq_byte_i` | `u_report.u_word_fifo.count_o` | -9.0 | 2 |
+| ith_pack | `u_walk.group_q` | `u_walk` state (`group_q`, `index_q`, `base_q`, `state_q`, `col_q`, `row_q` and others) | -1,516.9 | 60 |
+| ith_pack | `u_walk.group_q` | `u_items.mem_q` | -1,428.3 | 32 |
+| ith_pack | `u_walk.group_q` | `u_records`, `u_lengths` macro addresses | -501.2 | 448 |
+| ith_pack | `u_setup.param_o` | `u_walk.item_o` | -328.0 | 6 |
+| ith_pack | `u_setup.param_o` | `u_records` macro `wdata_in` | -260.9 | 80 |
+| ith_hdwt | `u_drain.u_job_fifo.rd_ptr_q` | `busy_high_q`, `busy_low_q` | -11,104.6 | 512 |
+| ith_hdwt | `u_drain.u_job_fifo.rd_ptr_q`, `u_drain.beat_q` | `u_drain.g_bank` macro `raddr_in` | -6,990.4 | 1,792 |
+| ith_hdwt | `u_drain.beat_q` | `u_drain` control (`u_job_fifo`, `accepted_q`, `rd_last_q`, `beat_q`) | -8,539.1 | 14 |
+| ith_hdwt | `tag_q` | `u_drain.g_bank` macro `waddr_in` | -2,147.6 | 320 |
+| ith_hdwt | `u_strip.valid3_q` | `u_strip.op_q`, `u_strip.g_lane.u_lift.ctl_q`, lift RAM `raddr_in` | -573.2 | 238 |
+| ith_hdwt | `d_issue` | `in_ready_o` | -57.6 | 1 |
+| ith_vdwt | `u_write.u_job_fifo.rd_ptr_q` | `drained_q`, `old_q`, `u_write.rd_gr0_q`, `u_write.rd_y_q` | -27,018.4 | 42 |
+| ith_vdwt | `u_write.u_job_fifo.rd_ptr_q`, `u_write.beat_q` | `u_write.g_bank` macro `raddr_in`, `ren_in` and `read_row_q` | -19,644.1 | 4,951 |
+| ith_vdwt | `vop_q` | ring state (`ring_gc_q`, `full_gc_q`, `ring_cnt_q` and others), `u_ll1_fifo`, `u_write.g_bank` macro `waddr_in` | -4,789.6 | 2,232 |
+| ith_vdwt | `u_v23.op_q` | `u_write.g_bank` macro `waddr_in` | -603.7 | 256 |
+| ith_vdwt | `h3_i`, `h2_i` | `u_v23` lift RAM read data, `u_v23.op_q`, `h3_ready_o`, `h2_ready_o` | -211.6 | 143 |
+
+Most of these are of two kinds. The first is an input port that goes through
+arithmetic before its first register (`lane_done_i` in ith_sched, `mq_byte_i`
+in ith_bpc), which leaves about 1.4 ns after the 348 ps input delay. The second
+is a read address that is computed in the same cycle and drives every macro of
+a banked RAM. In ith_hdwt one NAND2 drives 259 sinks (1.28 pF), and in ith_vdwt
+one drives 517 sinks (2.56 pF). A buffer tree in layout removes most of that
+delay but still costs several stages, so these addresses should come straight
+from registers, replicated per group of banks. In ith_rda the address path
+passes once its driver is sized, and in ith_pack the `u_walk.group_q` paths
+do, but `u_setup.param_o` -> `u_walk.item_o` still fails by 205 ps (six
+endpoints) and `u_setup.param_o` -> `u_records` data by 138 ps (64 endpoints).
+
+## Not run
+
+The whole core has not been synthesized. A run of `ith_payload_top` would be
+refused for the same arrays as ith_hdwt and ith_vdwt, and the units add up to
+over two million cells (ith_mqc counted once per lane). At the rate measured
+on ith_bpc (25 minutes of synthesis for 536,501 cells) that is a run of
+several hours, which has not been made. Hold timing is reported (`hold_paths.rpt`) but not judged,
+because before clock tree synthesis it means little. No layout has been run.
