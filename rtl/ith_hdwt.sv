@@ -273,7 +273,7 @@ module ith_hdwt
   end
 
   // beat descriptions travel beside the lanes
-  dec_t tag_q[Latency];
+  dec_t [Latency-1:0] tag_q;
   logic [Latency-1:0] tag_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

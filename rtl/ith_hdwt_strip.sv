@@ -185,7 +185,7 @@ module ith_hdwt_strip
   assign out_ready[1] = h3_ready_i;
 
   for (genvar v = 0; v < 2; v++) begin : g_level
-    ith_fifo #(
+    ith_fifo_ram #(
         .Width($bits(rec_t)),
         .Depth(RecDepth)
     ) u_rec_fifo (

@@ -437,7 +437,7 @@ module ith_vdwt
   end
   assign ll1_credit = ((LlCntW + 1)'(ll_count) + ll_inflight) < (LlCntW + 1)'(LlDepth - 1);
 
-  ith_fifo #(
+  ith_fifo_ram #(
       .Width($bits(ll_rec_t)),
       .Depth(LlDepth)
   ) u_ll1_fifo (

@@ -282,7 +282,7 @@ module ith_vdwt_v23
   end
   assign credit = ((LlCntW + 1)'(ll_count) + inflight) < (LlCntW + 1)'(LlDepth - 1);
 
-  ith_fifo #(
+  ith_fifo_ram #(
       .Width($bits(ll_rec_t)),
       .Depth(LlDepth)
   ) u_ll2_fifo (
