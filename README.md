@@ -119,6 +119,8 @@ test` runs all of the benches. None of them comes from synthesis or layout.
 | word growth, worst 3D gain | 21.3 (5/3), 100.4 (9/7) | fits the 32-bit word | `python3 -m ith_model bounds` in `dv/model` |
 | fixed-point 9/7 against float64, per coefficient | rounding alone: max 0.41, RMS 0.048; with the constants: max 406, RMS 7.0 on coefficients up to 1.1e6 | stated in the algorithm specification | `python3 -m ith_model error` in `dv/model` |
 | mutants | 24 killed, 2 waived as equivalent, 4 listed below | all killed or waived | `make mutants` |
+| bounded proofs: memory quota, memory window, each group dispatched once | pass at depths 24, 23 and 19 | proved invariants | `make formal` |
+| worst setup slack at the slow corner after synthesis, ideal clock, no wires | csr +498, ingest +474, mem +518, mqc +431, specdwt +535, treeprep +46, rda -223 (+9 after sizing), sched -113 (before its lane results were registered), bpc -162, pack -1,517 (-205 after sizing) ps | 0 at 1,739 ps | `make synth` (`syn/README.md`) |
 
 We read target 4 as "at most 2% worse than the float64 model": the fixed-point
 path lands below the float64 MAD in four of five seeds, which a two-sided reading
@@ -151,8 +153,15 @@ Each line is a missed target, a feature not built yet, or a test that fails.
   has no test.
 - The archive variant and BIL input are not built; their registers and memory
   clients are reserved.
-- Coverage collection and the formal target in CI are not set up; synthesis and
-  layout of the whole design have not been run.
+- Timing is not closed: bpc (-162 ps, byte path into the coded-store writer),
+  pack (-205 ps after sizing), sched (-113 ps, measured before its lane results
+  were registered), and hdwt and vdwt, whose FIFO-driven RAM addresses fan out to
+  hundreds of macro pins (-5 ns and -9 ns after sizing, measured with a raised
+  memory limit). Layout (`make pnr`), the whole-core synthesis and the
+  gate-level check have not been run.
+- Coverage collection is not set up. Two of the four invariants are not proved:
+  the bound on a backlogged stream's wait for a lane, and ring pointers moving
+  only forward. The three proofs that exist are bounded.
 - Four mutants survive and need tests (rows M01, M06, M12 and M14 of
   `dv/mutants/table.tsv`; M14 is equivalent by reading but its proof did not
   finish).
