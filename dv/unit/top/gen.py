@@ -48,13 +48,22 @@ TESTS = {
     'partial_h5': dict(lines=5, width=32, bands=8, lossless=True),
     'all_zero': dict(lines=64, width=32, bands=8, lossless=True, zero=True),
     'reset_mid_traffic': dict(lines=128, width=32, bands=8, lossless=True, reset=True),
+    'nb200_lossless': dict(lines=64, width=8, bands=200, lossless=True, watchdog=4_000_000),
+    'lossy_97_1bpppb': dict(lines=64, width=32, bands=8, lossless=False, filter='97',
+                            bpppb=1.0),
+    'budget_stub': dict(lines=64, width=32, bands=8, lossless=False, filter='97', budget=16),
+    'partial_h1': dict(lines=1, width=32, bands=8, lossless=True),
+    'partial_h8': dict(lines=8, width=32, bands=8, lossless=True),
+    'partial_h63': dict(lines=63, width=32, bands=8, lossless=True),
 }
 
 
 def make_config(spec):
     width, bands = spec['width'], spec['bands']
     ls = min(3, legal_levels(bands))
-    if spec.get('bpppb'):
+    if spec.get('budget'):
+        budget = spec['budget']
+    elif spec.get('bpppb'):
         budget = int(spec['bpppb'] * 64 * width * bands / 8)
     else:
         budget = 4 * 64 * width * bands
@@ -96,7 +105,7 @@ def write_test(out, name, spec, seed):
                     ring_base_lo=ring & 0xFFFFFFFF, ring_base_hi=ring >> 32,
                     ring_size=RING_SIZE, line_timeout=LINE_TIMEOUT,
                     gap=spec.get('gap', 0), reset=int(spec.get('reset', False)),
-                    watchdog=1_200_000 if spec.get('reset') else 600_000)
+                    watchdog=spec.get('watchdog', 1_200_000 if spec.get('reset') else 600_000))
     with open(os.path.join(out, 'settings.txt'), 'w') as handle:
         for key, value in settings.items():
             handle.write('%s %x\n' % (key, value))
@@ -110,7 +119,12 @@ def main():
     parser.add_argument('--out', required=True)
     parser.add_argument('--seed', type=int, default=1)
     args = parser.parse_args()
+    # the bench runs one test, named by +test= in SIM_ARGS; without it, all
+    wanted = [a.split('=', 1)[1] for a in os.environ.get('SIM_ARGS', '').split()
+              if a.startswith('+test=')]
     for name, spec in TESTS.items():
+        if wanted and name not in wanted:
+            continue
         print(write_test(os.path.join(args.out, name), name, spec, args.seed))
 
 
