@@ -45,8 +45,8 @@ First review
      - high
      - Every spectral index has exactly one parent: the last parent of a level
        adopts the extra child and the coarsest pairing is clamped.
-     - model ``test_tree.py`` over every NB and Ls; ``treeprep`` bench at NB =
-       200 and 242
+     - model ``test_tree.py`` over every NB and Ls; ``treeprep``, ``bpc`` and
+       ``lane`` benches at NB = 200 and 242; ``top`` bench at NB = 200
    * - O4
      - Charging a job's cost after it completes lets a weight-1 stream win about
        eight freed lanes in a row.

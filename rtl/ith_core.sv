@@ -121,7 +121,13 @@ module ith_core
       logic [31:0] used;
       used = ring_write[c] - ring_read[c];
       if (ring_write[c] < ring_read[c]) used = used + region[c].ring_size;
-      ring_free[c] = (region[c].ring_size > used + 32'd32) ? region[c].ring_size - used - 32'd32 : '0;
+      // An empty ring counts as room for any packet: one larger than the ring
+      // becomes a stub, so it must not wait for space that never comes.
+      if (used == '0) begin
+        ring_free[c] = '1;
+      end else begin
+        ring_free[c] = (region[c].ring_size > used + 32'd32) ? region[c].ring_size - used - 32'd32 : '0;
+      end
     end
   end
 

@@ -104,7 +104,7 @@ test` runs all of the benches. None of them comes from synthesis or layout.
 
 | figure | value | target | measured by |
 | --- | --- | --- | --- |
-| packets equal to the model, one stream (5/3 lossless at NB 1, 8, 13; 9/7 at 2.0 and 1.0 bpppb; H = 1, 5, 8, 63; all-zero; a budget below the headers; reset in mid-traffic) | 12 of 12 tests | all | `make test`, bench `top` |
+| packets equal to the model, one stream (5/3 lossless at NB 1, 8, 13 and 200; 9/7 at 2.0 and 1.0 bpppb; H = 1, 5, 8, 63; all-zero; a budget below the headers; reset in mid-traffic) | 13 of 13 tests | all | `make test`, bench `top` |
 | 9/7 segment size, W 32, NB 8 | 4,094 of 4,096 bytes (99.95%) at 2.0 bpppb, 2,044 of 2,048 (99.80%) at 1.0 bpppb | 97% to 100% (target 3) | `make test`, bench `top` (`lossy_97_2bpppb`, `lossy_97_1bpppb`) |
 | segment size against budget, model | 99.34% to 99.98% over 10 cases | 97% to 100% (target 3) | `make test-model` (`test_rate_fill`) |
 | RRMSE against the float64 model at 1.0 bpppb, seeds 7 to 11 | ratio 0.986 to 1.011 | within 2% (target 4) | `python3 -m ith_model accuracy` in `dv/model` |
@@ -150,7 +150,8 @@ Each line is a missed target, a feature not built yet, or a test that fails.
   (the latest chunk whose lengths all fit) and the model (the last whole chunk
   before the stopping bin); no test reaches a full area.
 - The ring-room gate that keeps a full ring from holding other contexts' packets
-  has no test.
+  is only exercised with one context (an empty ring always counts as room); no
+  test fills one ring while another context is running.
 - The archive variant and BIL input are not built; their registers and memory
   clients are reserved.
 - Timing is not closed: bpc (-162 ps, byte path into the coded-store writer),
