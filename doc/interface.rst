@@ -417,7 +417,9 @@ padded with zero bytes to a multiple of 32, wrapping from the end of the ring to
 its start. The ring holds at most ``RING_SIZE - 32`` bytes, so
 ``RING_WRITE == RING_READ`` means empty. A packet is written only when it fits
 whole in the free space; until then it waits in the coded store and the context
-draws no new work. RING_WRITE moves past the packet only after the B response of
+draws no new work. The allocation of a segment starts only when its ring has room
+for a packet of the whole budget plus 32 bytes, or is empty, so a context whose
+software is late never holds another context's packets. RING_WRITE moves past the packet only after the B response of
 its last burst, and only forward (modulo the ring). Software consumes packets
 and then writes RING_READ.
 
