@@ -143,7 +143,7 @@ package ith_pkg;
   } wr_client_e;
   localparam int unsigned NumWrClients = 6;
 
-  // AXI ID of each client (interface specification)
+  // AXI ID of each client
   localparam logic [AxiIdW-1:0] RdClientId[NumRdClients] = '{6'd1, 6'd3, 6'd5, 6'd6, 6'd8};
   localparam logic [AxiIdW-1:0] WrClientId[NumWrClients] = '{6'd0, 6'd2, 6'd4, 6'd5, 6'd7, 6'd8};
 

@@ -3,7 +3,7 @@
 set unit $::env(ITH_UNIT)
 set reports $::env(ITH_REPORTS)
 
-# Standard cells first, so their ps and fF are the units of the session
+# Standard cells first, so their ps and fF set the units of the run
 foreach lib $::env(ITH_LIBS) {
   read_liberty $lib
 }
