@@ -161,7 +161,8 @@ offset name           type fields
 0x000  ID             RO   0x4948_5343
 0x004  VERSION        RO   0x0001_0000
 0x008  CONFIG         RO   [3:0] contexts, [7:4] lanes, [8] archive variant
-0x00C  CTRL           RW   [0] share mode (0 strict share, 1 lending)
+0x00C  CTRL           RW   [0] share mode (0 strict share, 1 lending), [15:8]
+                           lanes enabled, one bit per lane, reset 0xFF
 0x010  LINE_TIMEOUT   RW   cycles without a beat before dropout closure, reset
                            0x0010_0000; 0 disables the timeout
 0x014  IRQ_PENDING    W1C  [3:0] packet written by context i, [11:8] context i
@@ -456,6 +457,30 @@ normally.
 rst_ni resets every register, counter and pointer. No port accepts a transfer
 while it is asserted, nor in the two cycles after its release, and the first
 transfer after that is accepted normally.
+
+Shared engines
+--------------
+
+The coder lanes and the vertical transform are shared by the contexts. Each
+enabled context ``c`` has its weight ``w_c`` (WEIGHT), and ``S`` is the sum of
+the weights of the enabled contexts. In strict-share mode (CTRL[0] = 0, the
+reset value) a context draws only its weight's share of an engine and idle
+capacity is not lent, so its latency does not depend on when other contexts'
+work arrives. In lending mode (CTRL[0] = 1) an idle engine serves any context
+with work, in the same weighted order. Neither mode ever changes a packet.
+
+A lane whose bit in CTRL[15:8] is cleared finishes the group it holds and takes
+no new one. With every bit cleared no group is dispatched and coding waits.
+
+Lanes
+~~~~~
+
+(dispatch rule, token buckets, estimate, and the wait bound)
+
+Vertical transform
+~~~~~~~~~~~~~~~~~~
+
+(order of contexts, token buckets in vdwt cycles)
 
 Meeting requests
 ----------------
