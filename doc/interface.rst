@@ -475,7 +475,113 @@ no new one. With every bit cleared no group is dispatched and coding waits.
 Lanes
 ~~~~~
 
-(dispatch rule, token buckets, estimate, and the wait bound)
+Groups go to the lanes one at a time through treeprep, the one loader shared by
+every lane, which reads a group at two coefficients a clock (``32 NB`` clocks for
+a full group). The scheduler picks the context, and gives the group to the
+lowest-numbered enabled lane that has a free bank. Work is counted in lane
+cycles, the clocks a lane holds a group's bank, which the lane reports in the
+``cycles`` field of its result.
+
+The terms below are kept per context.
+
+=========== ================================================================
+term        value
+=========== ================================================================
+``Q``       quantum, 256 lane cycles per unit of weight
+``W_c``     worst case, set when a segment starts coding from the latched NB
+            and the segment's bin cap register ``C`` (8.4 fixed point):
+            ``4096 NB`` in lossless mode, ``min(4096 NB, 8 C NB)`` in lossy
+            mode (twice the bins of a full group row), never below ``Q``
+``e_c``     estimate, the running average of the context's reported costs:
+            it starts at ``256 NB`` and moves an eighth of the way towards
+            each reported cost, and is kept between ``Q`` and ``W_c``
+``d_c``     deficit, in lane cycles
+``b_c``     token bucket (strict-share mode), in lane cycles times ``S``
+``N``       number of lanes enabled in CTRL[15:8]
+``K``       number of enabled contexts, those not in the disabled state
+=========== ================================================================
+
+Dispatch order
+^^^^^^^^^^^^^^
+
+A pointer visits the contexts in index order. The context at the pointer
+dispatches a group when it has one ready, ``d_c >= 0``, ``b_c >= 0`` in
+strict-share mode, treeprep is idle and an enabled lane has a free bank. The
+dispatch charges ``e_c`` to the deficit. The pointer stays while the context
+may dispatch or waits only for treeprep or a lane, and otherwise moves to the
+next context after one clock. A context reached by the pointer with a group
+ready receives its quantum ``w_c Q``, and a context with no group ready gives up
+a positive deficit.
+
+In lending mode the quantum is added to the deficit, and a lane's report
+corrects the deficit by ``e_c - cycles``, taken with the estimate current at the
+report. There is no bucket, so an idle lane goes to the next context with work.
+
+In strict-share mode a context reached with ``d_c >= 0`` starts its visit with
+``d_c = w_c Q``, and one reached with ``d_c < 0`` adds ``w_c Q`` and is raised to
+0 if it is still negative. A visit therefore dispatches at least one group and,
+because every charge is at least ``Q``, at most ``w_c + 1``. The deficit only
+orders the contexts here, and is not corrected. The share itself is kept by the
+buckets:
+
+* every clock ``b_c`` gains ``N w_c`` while it is below its cap ``4096 w_c S``
+  (16 quanta in lane cycles). It can pass the cap by one clock's gain.
+* a dispatch takes ``e_c S`` from ``b_c``, and a report adds ``(e_c - cycles) S``.
+* a context with ``b_c < 0`` is passed over even when lanes are idle. Idle
+  lanes are not lent.
+
+With every context backlogged, each context's lane cycles approach ``w_c / S`` of
+the ``N`` lanes, and a context without work leaves its share unused. Because
+``N w_c`` is gained per clock and ``cost S`` is charged, no division is needed.
+The products with ``S`` are pipelined: a charge uses ``e_c S`` as computed within
+the last 16 clocks, and a report reaches the bucket 8 clocks after it is
+accepted.
+
+Wait bound
+^^^^^^^^^^
+
+In strict-share mode a context that has a group ready and ``b_c >= 0`` is
+dispatched within
+
+.. code-block:: none
+
+   B_c = (S - w_c + K) * D + 8  clocks,   D = max(T, J) + 4
+
+as long as its bucket stays non-negative (a report of its own group that cost
+more than its estimate can make it negative). ``T`` is the longest treeprep job,
+from taking a job to being ready for the next (at least ``32 NB`` clocks of
+reads, plus memory latency and the hand-over to the lane), and ``J`` is the
+longest lane job, from taking the bank to the free bank being seen by the
+scheduler. Before it, at most ``S - w_c + K - 1`` groups of other contexts are
+dispatched, at most ``w_j + 1`` per context ``j``. The bound needs at least one
+enabled lane.
+
+After a dispatch the bucket needs at most ``ceil(e_c S / (N w_c))`` clocks to be
+non-negative again, ``ceil(W_c S / (N w_c))`` at the worst case, plus the refill
+for any report that found the group dearer than its estimate.
+
+For example, at NB = 8 and W = 32 with four contexts of weights 4, 2, 1 and 1
+(``S = 8``, ``K = 4``) and eight lanes, a full group loads in 256 clocks of
+reads, and the bounds are ``8 D + 8``, ``10 D + 8`` and ``11 D + 8`` clocks for
+the contexts of weight 4, 2 and 1. With ``T = 400`` and ``J = 2400`` that is
+``D = 2404`` and 26,452 clocks for a weight-1 context, with at most 10 other
+groups dispatched before it. A weight-1 context charged 2,000 lane cycles
+refills in 2,000 clocks. W sets only the number of groups per segment (32) and
+does not enter the bound.
+
+No bound is given for lending mode, where a context's deficit can be left
+several quanta negative by its reports, so it may need more than one visit.
+
+Changes
+^^^^^^^
+
+Weights are latched at enable, so ``S`` changes only when a context is enabled
+or becomes disabled. Every bucket then restarts at 0 and refills from the clock
+its new products with ``S`` are ready, within 16 clocks. A change of CTRL[15:8]
+changes ``N`` from the next clock and keeps the buckets, and a lane whose bit is
+cleared finishes its group and reports it normally. In lending mode the buckets
+are held at 0, so a switch to strict-share mode starts them at 0. Deficits and
+estimates are kept across every change.
 
 Vertical transform
 ~~~~~~~~~~~~~~~~~~
