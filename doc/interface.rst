@@ -586,7 +586,52 @@ estimates are kept across every change.
 Vertical transform
 ~~~~~~~~~~~~~~~~~~
 
-(order of contexts, token buckets in vdwt cycles)
+vdwt holds one band block job per context and works on one strip at a time. A
+strip is one group column of the job (eight columns of the segment buffer) over
+all of its coded rows. The V1 column state lives inside its strip, and V2 and
+V3 finish earlier strips in their own group buffer slots, so vdwt changes
+context only between strips and never in the middle of one.
+
+The work of a strip is counted in vdwt cycles, the clocks for which it holds
+the V1 lanes. V1 takes one band pair of one column per clock, so a strip costs
+
+``C = 8 * Hc * P``
+
+cycles, where ``Hc`` is the number of coded rows (the line count rounded up to
+a multiple of 8, folded rows included) and ``P`` is the number of band pairs in
+the block (1 to 4). A full strip (64 rows, 8 bands) costs 2,048 cycles. A
+segment of one line still costs ``Hc = 8`` rows a strip, so a stream that closes
+a partial segment after every line (review finding B1) pays for the mirrored
+rows it makes vdwt transform and cannot take more than its share that way.
+
+Each context has a token bucket ``T_c`` in vdwt cycles scaled by ``S``, so that
+no divider is needed. The buckets work as follows:
+
+============================== ================================================
+event                          effect on ``T_c``
+============================== ================================================
+every clock                    ``T_c`` gains ``w_c``, up to ``4096 * S``
+a strip of ``c`` starts        ``T_c`` loses ``C * S``, down to ``-4096 * S``
+============================== ================================================
+
+``S`` here counts every context that is enabled or still holds a vdwt job, so a
+draining context keeps its weight until its last job is done. A context is
+eligible when it has a strip ready to start and ``T_c`` is zero or more.
+Eligible contexts are served round robin from the one after the context served
+last. With every context backlogged each one draws ``w_c / S`` of the vdwt
+cycles, because the buckets fill at ``S`` in total, which is exactly what one
+busy engine spends.
+
+In strict-share mode vdwt starts a strip only for an eligible context and
+otherwise stays idle, so a lone context gets ``w_c / S`` of the cycles and no
+more. In lending mode, when no context is eligible, vdwt starts a strip of the
+next context in the same round robin that has one ready and charges it the
+same way. The floor of ``-4096 * S`` bounds the debt a context can run up by
+borrowing to two full strips.
+
+For example, with weights 4, 2, 1 and 1 (``S = 8``) and full strips, context 0
+pays 16,384 tokens a strip and earns them back in 4,096 clocks, during which the
+other three contexts run the remaining 2,048 of every 4,096 cycles.
 
 Meeting requests
 ----------------
