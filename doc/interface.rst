@@ -43,14 +43,20 @@ Sensor streams
 --------------
 
 Each port carries one stream (context ``i`` on port ``i``). A beat holds two
-16-bit samples, the earlier one in bits 15:0. In BIP order a line is ``W``
-pixels, each pixel all ``NB`` bands in band order, so a line is ``W * NB / 2``
-beats (always whole, because W is a multiple of 8). BIL input is reserved; a
-context configured for it is refused at enable (configuration invalid).
+16-bit samples, the earlier one in bits 15:0. Each context has its own input
+order (GEOMETRY[24], latched at enable). In BIP order a line is ``W`` pixels,
+each pixel all ``NB`` bands in band order. In BIL order a line is ``NB`` band
+rows in band order, each row the ``W`` pixels of one band, so beat ``k`` of a
+line carries pixels ``2m`` and ``2m + 1`` of band ``b``, with ``b = floor(k /
+(W / 2))`` and ``m = k mod (W / 2)``. In both orders a line is ``W * NB / 2``
+beats (always whole, because W is a multiple of 8). The order changes nothing
+downstream: the same samples give the same packet in BIP and in BIL.
 
 ``tuser[0]`` marks the first beat of a line and ``tuser[1]`` the first beat of
 a segment; a beat with ``tuser[1]`` set must also have ``tuser[0]`` set, and one
-without is taken as if it had. ``tlast`` is not used.
+without is taken as if it had. In BIL the first beat of a line is the one with
+pixels 0 and 1 of band 0; no beat marks the start of a band row. ``tlast`` is
+not used.
 
 Readiness. ``tready`` is high whenever the context's input logic is out of
 reset, whatever the context's state. A beat that cannot be buffered is taken and
@@ -105,6 +111,23 @@ samples of the H complete lines only: fill samples are never saturated, and a
 filled sample in the monitored band makes its column not stuck. A segment with
 H = 0 reports zero for both.
 
+BIL lines. The rules above apply to a BIL line as they stand, with positions
+counted in BIL order. The line is complete at its ``W * NB / 2``-th beat, and H
+counts complete lines as in BIP. A line that stops in the middle of a band row
+(short line, or an early close by timeout, early SOS or overrun) keeps the
+samples it received, and every later position of the line is filled with
+0x8000: the rest of that band row and all later band rows. For example, with
+W = 16 and NB = 4, a start of line arriving after 20 beats of a line ends it
+in band 2 after pixel 7, so pixels 8 to 15 of band 2 and all of band 3 are
+fill. In the stuck column count, column ``c`` of such a line has a received
+sample in the monitored band only when the line got past column ``c`` of band
+``STUCK_BAND``.
+
+A BIL line is written to the context's staging store in the work region and
+read back in column blocks before the spectral transform (see Work region).
+While both line slots of a context are taken, its beats wait in the input
+FIFO, and when that is full the overrun rule above applies.
+
 Memory master
 -------------
 
@@ -126,7 +149,7 @@ ID  client                                    dir
 5   rda, RD table                             R, W
 6   pack, coded store                         R
 7   pack, ring                                W
-8   ingest, BIL staging (reserved)            R, W
+8   ingest, BIL staging                       R, W
 === ========================================= ====
 
 A read or write response of SLVERR or DECERR puts the context of the burst in
@@ -233,8 +256,8 @@ of an update. Enabling a context also commits the shadow set.
 
 Configuration check at enable. The context enters the halted state with
 "configuration invalid" set and an error entry when ``Ls > min(5, floor(log2
-NB))``, the input order is BIL, WEIGHT is 0, WORK_SIZE is below WORK_NEEDED, or
-RING_SIZE is below 512 bytes. The W and NB fields cannot hold an out-of-range
+NB))``, WEIGHT is 0, WORK_SIZE is below WORK_NEEDED, or RING_SIZE is below
+512 bytes. The W and NB fields cannot hold an out-of-range
 value in the payload variant. An ENABLE written while the context is still
 draining takes effect once it is disabled.
 
@@ -304,11 +327,13 @@ coefficient    ``G * 256 * NB``                                      2
 coded          ``G * (256 * NB + 64 R + LT)``,                       3
                ``LT = ceil(4 (K + 1) / 256) * 256``
 RD table       ``G * RT``, ``RT = ceil(8 (K + 1) / 256) * 256``       4
+staging        ``W16 * NBB * 256``, ``W16 = ceil(W / 16)``, BIL only  5
 ============== ===================================================== ===========
 
 Store ``s`` slot ``j`` begins at ``sum of both slots of stores before s`` plus
 ``j`` times its slot size, each slot rounded up to 4 KiB. WORK_NEEDED is the
-total.
+total. A BIP context has no staging store, so its layout and WORK_NEEDED are
+those of the first four stores whatever the order of other contexts.
 
 Segment buffer. Holds the level-1 horizontal output of a segment. Line ``y``,
 band block ``bb``, column block ``cb`` is one 256-byte unit at
@@ -330,6 +355,30 @@ group's top bitplane in [4:0].
 
 RD table. Hull points of group ``g``, 8 bytes each: [9:0] chunk index, [18:10]
 slope bin, [63:32] rate in bits.
+
+Staging store. A BIL context stages one line per slot. Pixels are grouped in
+tiles of 16 (tile ``t`` holds pixels ``16 t`` to ``16 t + 15``; when W is an
+odd multiple of 8 the last tile holds 8 pixels). Band ``b`` of tile ``t`` is
+the 32-byte unit at ``(t * 8 * NBB + b) * 32`` in the slot, and inside it the
+sample of pixel ``16 t + i`` is at byte ``2 i``. A tile thus fills ``NBB`` whole
+256-byte units with its bands in order. Bands ``NB`` to ``8 NBB - 1`` are never
+written, nor is the upper half of each unit of an 8-pixel tile.
+
+Ingest writes every 16 pixels of a band row as they arrive, as a single-beat
+burst (strobes on the low 16 bytes only for an 8-pixel tile), because a line
+arrives one band row at a time. It reads a tile back with ``NBB`` 8-beat bursts
+of 256 bytes, which hold two complete column blocks of 8 pixels by all bands
+(one for an 8-pixel tile), and sends them on in BIP order, dropping the bands
+past NB. A line that stopped early is written up to its last received beat and
+filled on the way out. For W a multiple of 16 the staging adds 2 bytes written
+and ``16 NBB / NB`` bytes read per sample, so 4 bytes per sample when NB is a
+multiple of 8.
+
+Lines of a context use slots 0 and 1 in turn, starting with slot 0 at enable. A
+line is read only after the B responses of all its writes, and a slot takes its
+next line only after the last B response of its writes and the last read beat
+of the line it held. A staging burst that is refused or answered with an error
+puts the context in error like any other burst.
 
 Packets
 -------
