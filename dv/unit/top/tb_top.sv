@@ -300,6 +300,7 @@ module tb_top;
   int packet_bytes[$];
   longint watchdog_limit = 3_000_000;
   longint irq_cycles = 0;
+  int packet_file[Ports] = '{default: 0};
 
   always @(posedge clk) if (irq) irq_cycles++;
 
@@ -486,6 +487,21 @@ module tb_top;
     for (int i = 0; i < PollCycles && !irq && !reader_stop; i++) @(negedge clk);
   endtask
 
+  // Every packet read goes to packets_ctx<C>.bin in the run folder, back to back
+  // without padding, so that the decoder can be run on the RTL's own packets.
+  function automatic void open_packet_file(int ctx);
+    if (packet_file[ctx] != 0) return;
+    packet_file[ctx] = $fopen($sformatf("%s/packets_ctx%0d.bin", dir, ctx), "wb");
+    if (packet_file[ctx] == 0) fail($sformatf("cannot write %s/packets_ctx%0d.bin", dir, ctx));
+  endfunction
+
+  function automatic void dump_packet(int ctx, byte unsigned bytes[$]);
+    open_packet_file(ctx);
+    if (packet_file[ctx] == 0) return;
+    foreach (bytes[i]) $fwrite(packet_file[ctx], "%c", bytes[i]);
+    $fflush(packet_file[ctx]);
+  endfunction
+
   task automatic ring_reader(int ctx);
     logic [31:0] value;
     longint length;
@@ -528,6 +544,7 @@ module tb_top;
             break;
           end
         compare_packet(received, bytes);
+        dump_packet(ctx, bytes);
         packet_cycle.push_back(cycle);
         packet_bytes.push_back(int'(length));
         received++;
@@ -587,6 +604,7 @@ module tb_top;
     if (value != 32'(setting("work_needed")))
       fail($sformatf("WORK_NEEDED %0d, expected %0d from the work region layout", value,
                      setting("work_needed")));
+    open_packet_file(ctx);
     ring_base = {8'(setting("ring_base_hi")), 32'(setting("ring_base_lo"))};
     ring_size = setting("ring_size");
     ring_read = 0;
