@@ -185,7 +185,7 @@ offset name           type fields
 0x004  VERSION        RO   0x0001_0000
 0x008  CONFIG         RO   [3:0] contexts, [7:4] lanes, [8] archive variant
 0x00C  CTRL           RW   [0] share mode (0 strict share, 1 lending), [15:8]
-                           lanes enabled, one bit per lane, reset 0xFF
+                           lanes enabled, one bit per lane; reset 0x0000_FF00
 0x010  LINE_TIMEOUT   RW   cycles without a beat before dropout closure, reset
                            0x0010_0000; 0 disables the timeout
 0x014  IRQ_PENDING    W1C  [3:0] packet written by context i, [11:8] context i
@@ -573,8 +573,8 @@ because every charge is at least ``Q``, at most ``w_c + 1``. The deficit only
 orders the contexts here, and is not corrected. The share itself is kept by the
 buckets:
 
-* every clock ``b_c`` gains ``N w_c`` while it is below its cap ``4096 w_c S``
-  (16 quanta in lane cycles). It can pass the cap by one clock's gain.
+* every clock ``b_c`` gains ``N w_c`` while it is below its cap ``1024 w_c S``
+  (4 quanta in lane cycles). It can pass the cap by two clocks' gain.
 * a dispatch takes ``e_c S`` from ``b_c``, and a report adds ``(e_c - cycles) S``.
 * a context with ``b_c < 0`` is passed over even when lanes are idle. Idle
   lanes are not lent.
@@ -629,8 +629,9 @@ or becomes disabled. Every bucket then restarts at 0 and refills from the clock
 its new products with ``S`` are ready, within 16 clocks. A change of CTRL[15:8]
 changes ``N`` from the next clock and keeps the buckets, and a lane whose bit is
 cleared finishes its group and reports it normally. In lending mode the buckets
-are held at 0, so a switch to strict-share mode starts them at 0. Deficits and
-estimates are kept across every change.
+are held at 0, so a switch to strict-share mode starts them at 0, and the switch
+also clears every deficit so that no visit starts above its quantum. Otherwise
+deficits and estimates are kept across every change.
 
 Vertical transform
 ~~~~~~~~~~~~~~~~~~

@@ -167,6 +167,7 @@ module ith_core
   logic bank_ready_valid, bank_ready_ready;
   bank_ready_t                bank_ready;
   logic        [NumLanes-1:0] bank_free;
+  logic        [NumLanes-1:0] lane_enable;
 
   logic [NumLanes-1:0] mq_op_valid, mq_op_ready;
   mq_op_t [NumLanes-1:0] mq_op;
@@ -258,6 +259,7 @@ module ith_core
       .layout_o         (layout),
       .segcfg_o         (segcfg),
       .share_lending_o  (share_lending),
+      .lane_enable_o    (lane_enable),
       .line_timeout_o   (line_timeout),
       .ctx_reset_req_o  (ctx_reset_req),
       .ctx_resume_o     (ctx_resume),
@@ -287,6 +289,7 @@ module ith_core
       .geom_i             (geom),
       .weight_i           (weight),
       .share_lending_i    (share_lending),
+      .lane_enable_i      (lane_enable),
       .ctx_reset_req_i    (ctx_reset_req),
       .ctx_resume_i       (ctx_resume),
       .ctx_halt_req_i     (ctx_halt_req),

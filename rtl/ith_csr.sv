@@ -44,15 +44,16 @@ module ith_csr
     input  logic                 s_axil_rready_i,
 
     // latched configuration
-    output logic    [NumCtx-1:0]      ctx_enable_o,
-    output logic    [NumCtx-1:0]      ctx_cfg_ok_o,
-    output geom_t   [NumCtx-1:0]      geom_o,
-    output logic    [NumCtx-1:0][7:0] weight_o,
-    output region_t [NumCtx-1:0]      region_o,
-    output layout_t [NumCtx-1:0]      layout_o,
-    output segcfg_t [NumCtx-1:0]      segcfg_o,
-    output logic                      share_lending_o,
-    output logic    [      31:0]      line_timeout_o,
+    output logic    [  NumCtx-1:0]      ctx_enable_o,
+    output logic    [  NumCtx-1:0]      ctx_cfg_ok_o,
+    output geom_t   [  NumCtx-1:0]      geom_o,
+    output logic    [  NumCtx-1:0][7:0] weight_o,
+    output region_t [  NumCtx-1:0]      region_o,
+    output layout_t [  NumCtx-1:0]      layout_o,
+    output segcfg_t [  NumCtx-1:0]      segcfg_o,
+    output logic                        share_lending_o,
+    output logic    [NumLanes-1:0]      lane_enable_o,
+    output logic    [        31:0]      line_timeout_o,
 
     // context control
     output logic       [NumCtx-1:0]             ctx_reset_req_o,
@@ -191,17 +192,24 @@ module ith_csr
 
   // Global registers
   logic share_lending_q;
+  logic [NumLanes-1:0] lane_enable_q;
   logic [LiteDataW-1:0] line_timeout_q;
   logic [LiteDataW-1:0] irq_enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       share_lending_q <= 1'b0;
+      lane_enable_q <= '1;
       line_timeout_q <= LineTimeoutReset;
       irq_enable_q <= '0;
     end else if (glb_wr) begin
       unique case (wr.sel.word)
-        GlbCtrl: share_lending_q <= wr.mask[0] ? wr.data[0] : share_lending_q;
+        GlbCtrl: begin
+          share_lending_q <= wr.mask[0] ? wr.data[0] : share_lending_q;
+          for (int l = 0; l < NumLanes; l++) begin
+            if (wr.mask[CtrlLaneLsb+l]) lane_enable_q[l] <= wr.data[CtrlLaneLsb+l];
+          end
+        end
         GlbLineTimeout: line_timeout_q <= merge(line_timeout_q, wr.data, wr.mask);
         GlbIrqEnable: irq_enable_q <= merge(irq_enable_q, wr.data, wr.mask & IrqMask);
         default: ;
@@ -210,6 +218,7 @@ module ith_csr
   end
 
   assign share_lending_o = share_lending_q;
+  assign lane_enable_o   = lane_enable_q;
   assign line_timeout_o  = line_timeout_q;
 
   // Context register words
@@ -540,7 +549,7 @@ module ith_csr
       GlbId: glb_word = IdValue;
       GlbVersion: glb_word = VersionValue;
       GlbConfig: glb_word = {23'b0, ArchiveVariant, 4'(NumLanes), 4'(NumCtx)};
-      GlbCtrl: glb_word = {31'b0, share_lending_q};
+      GlbCtrl: glb_word = {16'b0, lane_enable_q, 7'b0, share_lending_q};
       GlbLineTimeout: glb_word = line_timeout_q;
       GlbIrqPending: glb_word = irq_pending;
       GlbIrqEnable: glb_word = irq_enable_q;

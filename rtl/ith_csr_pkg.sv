@@ -86,6 +86,9 @@ package ith_csr_pkg;
       32'h0000_0000  // WORK_NEEDED
   };
 
+  // first lane-enable bit of the global CTRL
+  localparam int unsigned CtrlLaneLsb = 8;
+
   // context CTRL bits
   localparam int unsigned CtrlEnableBit = 0;
   localparam int unsigned CtrlResetBit = 1;

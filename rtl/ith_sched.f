@@ -1,3 +1,5 @@
 ith_pkg.sv
 ith_fifo.sv
+ith_sched_mul.sv
+ith_sched_share.sv
 ith_sched.sv

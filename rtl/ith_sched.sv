@@ -4,7 +4,9 @@
 // slots until vdwt has read it, and one of two coding slots (coefficient,
 // coded and RD stores) until its packet is written. Group jobs go to the lanes
 // by deficit-weighted round robin in lane cycles, charged with an estimate at
-// dispatch and corrected when the lane reports its real cost.
+// dispatch and corrected when the lane reports its real cost. In strict-share
+// mode a context also needs a non-negative token bucket (ith_sched_share), so
+// it never draws more than its weight's share of the enabled lanes.
 
 module ith_sched
   import ith_pkg::*;
@@ -16,23 +18,20 @@ module ith_sched
     input logic rst_ni,
 
     // context control
-    input  logic       [NumCtx-1:0]             ctx_enable_i,
-    input  logic       [NumCtx-1:0]             ctx_cfg_ok_i,
-    input  geom_t      [NumCtx-1:0]             geom_i,
-    input  logic       [NumCtx-1:0][       7:0] weight_i,
-    // Strict-share token buckets are not built: dispatch is work-conserving in
-    // both modes, so the mode bit is not read.
-    // verilator lint_off UNUSEDSIGNAL
-    input  logic                                share_lending_i,
-    // verilator lint_on UNUSEDSIGNAL
-    input  logic       [NumCtx-1:0]             ctx_reset_req_i,
-    input  logic       [NumCtx-1:0]             ctx_resume_i,
-    input  logic       [NumCtx-1:0]             ctx_halt_req_i,
-    input  logic       [NumCtx-1:0]             ctx_mem_idle_i,
-    output ctx_state_e [NumCtx-1:0]             ctx_state_o,
-    output logic       [NumCtx-1:0][EpochW-1:0] ctx_epoch_o,
-    output logic       [NumCtx-1:0]             ctx_drain_done_o,
-    output logic       [NumCtx-1:0]             ctx_seg_pending_o,
+    input  logic       [  NumCtx-1:0]             ctx_enable_i,
+    input  logic       [  NumCtx-1:0]             ctx_cfg_ok_i,
+    input  geom_t      [  NumCtx-1:0]             geom_i,
+    input  logic       [  NumCtx-1:0][       7:0] weight_i,
+    input  logic                                  share_lending_i,
+    input  logic       [NumLanes-1:0]             lane_enable_i,
+    input  logic       [  NumCtx-1:0]             ctx_reset_req_i,
+    input  logic       [  NumCtx-1:0]             ctx_resume_i,
+    input  logic       [  NumCtx-1:0]             ctx_halt_req_i,
+    input  logic       [  NumCtx-1:0]             ctx_mem_idle_i,
+    output ctx_state_e [  NumCtx-1:0]             ctx_state_o,
+    output logic       [  NumCtx-1:0][EpochW-1:0] ctx_epoch_o,
+    output logic       [  NumCtx-1:0]             ctx_drain_done_o,
+    output logic       [  NumCtx-1:0]             ctx_seg_pending_o,
 
     // Incoming records carry fields for other units; sched reads what it needs.
     // verilator lint_off UNUSEDSIGNAL
@@ -561,16 +560,29 @@ module ith_sched
   // Group dispatch: deficit-weighted round robin in lane cycles
   // ---------------------------------------------------------------------------
 
+  localparam int unsigned Quantum = 1 << QuantumShift;
+
+  logic strict, strict_q;
+  assign strict = !share_lending_i;
+
   logic signed [DeficitW-1:0] deficit_q[NumCtx];
   logic signed [DeficitW-1:0] deficit_d[NumCtx];
   logic [NumCtx-1:0][EstimateW-1:0] estimate_q;
+  logic [NumCtx-1:0][EstimateW-1:0] estimate_d;
+  logic [NumCtx-1:0] seeded_q;
   logic [NumCtx-1:0][EstimateW-1:0] worst_q;
   logic [NumCtx-1:0][CapBaseW-1:0] cap_base_q;
   logic [CtxIdxW-1:0] lane_rr_q;
+  logic [CtxIdxW-1:0] lane_rr_next;
+  logic [11:0] weight_sum;
+  logic [CtxIdxW:0] active_count;
   logic [NumCtx-1:0] group_want;
+  logic [NumCtx-1:0] bucket_ok;
+  logic [NumCtx-1:0] ctx_active;
   logic prep_ready_q;
   logic lane_free_valid;
   logic [LaneW-1:0] lane_free;
+  logic [NumLanes-1:0] lane_open;
   logic prep_fire;
   lane_job_t prep_job_q;
   logic prep_job_valid_q;
@@ -578,16 +590,18 @@ module ith_sched
   assign prep_job_valid_o = prep_job_valid_q;
   assign prep_job_o = prep_job_q;
   assign prep_fire = prep_job_valid_q && prep_job_ready_i;
+  assign lane_open = bank_free_i & lane_enable_i;
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       group_want[c] = (rec_q[c][code_ptr_q[c]].stage == SEG_CODE) &&
           (group_next_q[c] != group_total_q[c]);
+      ctx_active[c] = (state_q[c] != CTX_DISABLED);
     end
     lane_free_valid = 1'b0;
     lane_free = '0;
     for (int l = NumLanes - 1; l >= 0; l--) begin
-      if (bank_free_i[l]) begin
+      if (lane_open[l]) begin
         lane_free_valid = 1'b1;
         lane_free = LaneW'(l);
       end
@@ -597,28 +611,136 @@ module ith_sched
   // Treeprep takes one job at a time; we wait a cycle after it becomes ready so
   // that the lane's bank-free flag reflects the job it just finished.
   logic can_dispatch;
+  logic pointer_move;
   assign can_dispatch = !prep_job_valid_q && prep_ready_q && prep_job_ready_i && lane_free_valid &&
-      group_want[lane_rr_q] && (deficit_q[lane_rr_q] >= 0);
+      group_want[lane_rr_q] && (deficit_q[lane_rr_q] >= 0) && bucket_ok[lane_rr_q];
+  assign pointer_move = !can_dispatch &&
+      (!group_want[lane_rr_q] || deficit_q[lane_rr_q] < 0 || !bucket_ok[lane_rr_q]);
+  assign lane_rr_next = (lane_rr_q == CtxIdxW'(NumCtx - 1)) ? '0 : lane_rr_q + 1'b1;
 
-  // Deficit: charge at dispatch, quantum on arrival at a backlogged context,
-  // reset when a context has nothing left, correction at completion.
-  always_comb begin
-    logic [CtxIdxW-1:0] next;
-    next = (lane_rr_q == CtxIdxW'(NumCtx - 1)) ? '0 : lane_rr_q + 1'b1;
-    deficit_d = deficit_q;
-    if (can_dispatch) begin
-      deficit_d[lane_rr_q] = deficit_q[lane_rr_q] - $signed(DeficitW'(estimate_q[lane_rr_q]));
-    end else if (!group_want[lane_rr_q] || deficit_q[lane_rr_q] < 0) begin
-      if (!group_want[lane_rr_q] && deficit_q[lane_rr_q] > 0) deficit_d[lane_rr_q] = '0;
-      if (group_want[next]) begin
-        deficit_d[next] = deficit_q[next] + $signed(DeficitW'(weight_i[next]) << QuantumShift);
+  // Charges and report errors reach the deficit and the buckets a clock after
+  // they are known, which keeps each update to one sum of registered terms.
+  logic charge_valid_q;
+  logic [CtxIdxW-1:0] charge_ctx_q;
+  logic [EstimateW-1:0] charge_q;
+  logic error_valid_q;
+  logic [CtxIdxW-1:0] error_ctx_q;
+  logic signed [EstimateW+1:0] error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charge_valid_q <= 1'b0;
+      charge_ctx_q <= '0;
+      charge_q <= '0;
+      error_valid_q <= 1'b0;
+      error_ctx_q <= '0;
+      error_q <= '0;
+      strict_q <= 1'b0;
+    end else begin
+      charge_valid_q <= can_dispatch;
+      if (can_dispatch) begin
+        charge_ctx_q <= lane_rr_q;
+        charge_q <= estimate_q[lane_rr_q];
       end
-    end
-    if (done_valid_q) begin
-      deficit_d[done_ctx] = deficit_d[done_ctx] -
-          ($signed(DeficitW'(done_q.cycles)) - $signed(DeficitW'(estimate_q[done_ctx])));
+      error_valid_q <= done_valid_q;
+      if (done_valid_q) begin
+        error_ctx_q <= done_ctx;
+        error_q <= $signed({2'b00, done_q.cycles}) - $signed({2'b00, estimate_q[done_ctx]});
+      end
+      strict_q <= strict;
     end
   end
+
+  // Deficit. The quantum is given on arrival at a context with a group ready; a
+  // context with nothing left gives up a positive deficit. In strict-share mode
+  // a visit starts at no more than one quantum and no less than zero, and the
+  // reports correct the buckets instead.
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      logic signed [DeficitW-1:0] quantum, charge, error, kept, arrived, fresh;
+      logic arrive, give_up;
+      quantum = $signed(DeficitW'(weight_i[c]) << QuantumShift);
+      charge  = '0;
+      error   = '0;
+      if (charge_valid_q && charge_ctx_q == CtxIdxW'(c)) charge = $signed(DeficitW'(charge_q));
+      if (!strict && error_valid_q && error_ctx_q == CtxIdxW'(c)) error = DeficitW'(error_q);
+      arrive = pointer_move && (lane_rr_next == CtxIdxW'(c)) && group_want[c];
+      give_up = pointer_move && (lane_rr_q == CtxIdxW'(c)) && !group_want[c] && (deficit_q[c] > 0);
+
+      kept = deficit_q[c] - charge - error;
+      arrived = deficit_q[c] + quantum - charge - error;
+      fresh = quantum - charge;
+      if (strict && !strict_q) begin
+        deficit_d[c] = '0;
+      end else if (arrive && strict) begin
+        if (deficit_q[c] >= 0) deficit_d[c] = fresh;
+        else if (arrived < 0) deficit_d[c] = '0;
+        else deficit_d[c] = arrived;
+      end else if (arrive) begin
+        deficit_d[c] = arrived;
+      end else if (give_up) begin
+        deficit_d[c] = -charge - error;
+      end else begin
+        deficit_d[c] = kept;
+      end
+    end
+  end
+
+  // Estimate: an eighth of each report's error, kept between one quantum and
+  // the worst case of the segment being coded.
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      logic signed [EstimateW+1:0] step, moved, over, under;
+      step = '0;
+      if (error_valid_q && error_ctx_q == CtxIdxW'(c)) step = error_q >>> 3;
+      moved = $signed({2'b00, estimate_q[c]}) + step;
+      over  = $signed({2'b00, estimate_q[c]}) + step - $signed({2'b00, worst_q[c]});
+      under = $signed({2'b00, estimate_q[c]}) + step - $signed((EstimateW + 2)'(Quantum));
+      if (over > 0) estimate_d[c] = worst_q[c];
+      else if (under < 0) estimate_d[c] = EstimateW'(Quantum);
+      else estimate_d[c] = EstimateW'(moved);
+    end
+  end
+
+  // Worst case from the latched NB and the segment's bin cap: twice the bins
+  // of a full group row in lossy mode, 4096 cycles a band in lossless mode.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      worst_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        logic [EstimateW-1:0] full, worst;
+        full  = EstimateW'(BandCntW'(geom_i[c].nb_m1) + 1'b1) << 12;
+        worst = full;
+        if (!rec_q[c][code_ptr_q[c]].cfg.lossless && EstimateW'(cap_base_q[c]) < full) begin
+          worst = EstimateW'(cap_base_q[c]);
+        end
+        if (worst < EstimateW'(Quantum)) worst = EstimateW'(Quantum);
+        worst_q[c] <= worst;
+      end
+    end
+  end
+
+  ith_sched_share #(
+      .NumCtx   (NumCtx),
+      .EstimateW(EstimateW)
+  ) u_share (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .strict_i      (strict),
+      .active_i      (ctx_active),
+      .weight_i      (weight_i),
+      .lane_enable_i (lane_enable_i),
+      .estimate_i    (estimate_q),
+      .charge_valid_i(charge_valid_q),
+      .charge_ctx_i  (charge_ctx_q),
+      .error_valid_i (error_valid_q),
+      .error_ctx_i   (error_ctx_q),
+      .error_i       (error_q),
+      .ok_o          (bucket_ok),
+      .sum_o         (weight_sum),
+      .active_count_o(active_count)
+  );
 
   // rows of a group row and the bin cap it gets
   logic [NumCtx-1:0][3:0] rows_now;
@@ -651,7 +773,7 @@ module ith_sched
       lane_rr_q <= '0;
       deficit_q <= '{default: '0};
       estimate_q <= '0;
-      worst_q <= '0;
+      seeded_q <= '0;
       cap_base_q <= '0;
       group_next_q <= '0;
       group_total_q <= '0;
@@ -663,6 +785,8 @@ module ith_sched
     end else begin
       prep_ready_q <= prep_job_ready_i && !prep_job_valid_q;
       if (prep_fire) prep_job_valid_q <= 1'b0;
+      deficit_q  <= deficit_d;
+      estimate_q <= estimate_d;
 
       for (int c = 0; c < NumCtx; c++) begin
         if (code_start[c]) begin
@@ -679,9 +803,9 @@ module ith_sched
           group_col_q[c] <= '0;
           rda_sent_q[c] <= 1'b0;
           cap_base_q[c] <= CapBaseW'(rec.cfg.bin_cap) * CapBaseW'(BandCntW'(geom_i[c].nb_m1) + 1'b1) << 3;
-          worst_q[c] <= EstimateW'((BandCntW'(geom_i[c].nb_m1) + 1'b1)) << 12;
-          if (estimate_q[c] == '0) begin
+          if (!seeded_q[c]) begin
             estimate_q[c] <= EstimateW'((BandCntW'(geom_i[c].nb_m1) + 1'b1)) << 8;
+            seeded_q[c]   <= 1'b1;
           end
         end
         if (rda_job_valid_o && rda_job_ready_i && rda_job_o.ctx == CtxW'(c)) begin
@@ -689,8 +813,8 @@ module ith_sched
         end
       end
 
-      // round-robin pointer: stay while the context may dispatch, otherwise
-      // move on and give the next backlogged context its quantum
+      // round-robin pointer: stay while the context may dispatch or waits only
+      // for treeprep or a lane, otherwise move on
       if (can_dispatch) begin
         seg_rec_t rec;
         rec = rec_q[lane_rr_q][code_ptr_q[lane_rr_q]];
@@ -717,24 +841,12 @@ module ith_sched
         end else begin
           group_col_q[lane_rr_q] <= group_col_q[lane_rr_q] + 1'b1;
         end
-      end else if (!group_want[lane_rr_q] || deficit_q[lane_rr_q] < 0) begin
-        logic [CtxIdxW-1:0] next;
-        next = (lane_rr_q == CtxIdxW'(NumCtx - 1)) ? '0 : lane_rr_q + 1'b1;
-        lane_rr_q <= next;
+      end else if (pointer_move) begin
+        lane_rr_q <= lane_rr_next;
       end
-      deficit_q <= deficit_d;
 
-      // Completion: replace the estimate by the real cost and move the running
-      // average an eighth of the way towards it, never above the worst case.
       if (done_valid_q) begin
-        logic [CtxIdxW-1:0] c;
-        logic signed [EstimateW+1:0] error;
-        logic [EstimateW-1:0] next_estimate;
-        c = done_ctx;
-        error = $signed({2'b00, done_q.cycles}) - $signed({2'b00, estimate_q[c]});
-        next_estimate = EstimateW'($signed({2'b00, estimate_q[c]}) + (error >>> 3));
-        estimate_q[c] <= (next_estimate > worst_q[c]) ? worst_q[c] : next_estimate;
-        slot_done_q[c][done_q.slot] <= slot_done_q[c][done_q.slot] + 1'b1;
+        slot_done_q[done_ctx][done_q.slot] <= slot_done_q[done_ctx][done_q.slot] + 1'b1;
       end
     end
   end
@@ -909,6 +1021,48 @@ module ith_sched
   for (genvar c = 0; c < NumCtx; c++) begin : g_group_bound
     `ITH_ASSERT(groups_never_exceed_total, group_next_q[c] <= group_total_q[c])
   end
+  `ITH_ASSERT(lane_enabled, can_dispatch |-> lane_enable_i[lane_free] && bank_free_i[lane_free])
+  `ITH_ASSERT(dispatch_within_share, can_dispatch |-> bucket_ok[lane_rr_q])
+
+  // Wait bound in strict-share mode: while a context has a group ready and a
+  // non-negative bucket, at most S - w + K - 1 groups of other contexts are
+  // dispatched before its own (w + 1 per visit of each other context). The
+  // allowance takes the largest S and K seen during the wait.
+`ifndef SYNTHESIS
+  logic [NumCtx-1:0] share_waiting;
+  logic [NumCtx-1:0][12:0] others_q;
+  logic [NumCtx-1:0][12:0] allowed_q;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      share_waiting[c] = strict && strict_q && group_want[c] && bucket_ok[c];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      others_q  <= '0;
+      allowed_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        logic [12:0] allowed;
+        allowed = 13'(weight_sum) - 13'(weight_i[c]) + 13'(active_count) - 13'd1;
+        if (!share_waiting[c] || (prep_fire && prep_ctx == CtxIdxW'(c))) begin
+          others_q[c]  <= '0;
+          allowed_q[c] <= allowed;
+        end else begin
+          if (prep_fire) others_q[c] <= others_q[c] + 1'b1;
+          if (allowed > allowed_q[c]) allowed_q[c] <= allowed;
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_wait
+    `ITH_ASSERT(wait_within_bound, others_q[c] <= allowed_q[c])
+  end
+`endif
+
   `ITH_ASSERT(rda_order_fits, rda_done_valid_i |-> order_in_ready)
   `ITH_ASSERT(rda_order_bounded, 32'(order_count) <= 2 * NumCtx)
 

@@ -27,9 +27,12 @@
 #define ITH_CONFIG_ARCHIVE_SHIFT  8u
 #define ITH_CONFIG_ARCHIVE_MASK   0x00000100u
 
-/* CTRL: 0 strict share, 1 lending */
-#define ITH_CTRL_SHARE_MODE_SHIFT 0u
-#define ITH_CTRL_SHARE_MODE_MASK  0x00000001u
+/* CTRL: share mode 0 strict share, 1 lending; one lane-enable bit per lane */
+#define ITH_CTRL_RESET               0x0000FF00u
+#define ITH_CTRL_SHARE_MODE_SHIFT    0u
+#define ITH_CTRL_SHARE_MODE_MASK     0x00000001u
+#define ITH_CTRL_LANES_ENABLE_SHIFT  8u
+#define ITH_CTRL_LANES_ENABLE_MASK   0x0000FF00u
 
 /* IRQ_PENDING (write 1 to clear) and IRQ_ENABLE */
 #define ITH_IRQ_PENDING_PACKET_SHIFT        0u

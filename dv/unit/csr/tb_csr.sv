@@ -81,6 +81,7 @@ module tb_csr;
   layout_t [NumCtx-1:0] layout;
   segcfg_t [NumCtx-1:0] segcfg;
   logic share_lending;
+  logic [NumLanes-1:0] lane_enable;
   logic [31:0] line_timeout;
   ctx_state_e [NumCtx-1:0] ctx_state;
   logic [NumCtx-1:0][EpochW-1:0] ctx_epoch;
@@ -127,6 +128,7 @@ module tb_csr;
       .layout_o         (layout),
       .segcfg_o         (segcfg),
       .share_lending_o  (share_lending),
+      .lane_enable_o    (lane_enable),
       .line_timeout_o   (line_timeout),
       .ctx_reset_req_o  (ctx_reset_req),
       .ctx_resume_o     (ctx_resume),
@@ -770,16 +772,18 @@ module tb_csr;
       endcase
     end
     if (line_timeout !== model[int'(RegLineTimeout)]) fail("line_timeout_o after RW test");
-    wr(RegCtrl, 32'h1);
+    wr(RegCtrl, 32'h0000_2401);
     cycles(1);
     if (share_lending !== 1'b1) fail("share_lending_o not set by CTRL[0]");
+    if (lane_enable !== 8'h24) fail("lane_enable_o not following CTRL[15:8]");
     wr(RegLineTimeout, 32'h1234_5678);
     cycles(1);
     if (line_timeout !== 32'h1234_5678) fail("line_timeout_o not following LINE_TIMEOUT");
-    wr(RegCtrl, 32'h0);
+    wr(RegCtrl, 32'h0000_FF00);
     wr(RegLineTimeout, 32'h0010_0000);
     cycles(1);
-    if (share_lending !== 1'b0 || line_timeout !== 32'h0010_0000) fail("global outputs restore");
+    if (share_lending !== 1'b0 || lane_enable !== 8'hFF || line_timeout !== 32'h0010_0000)
+      fail("global outputs restore");
     rd(RegId, value);
   endtask
 

@@ -1,7 +1,9 @@
 // Scheduler bench: behavioral ingest, vdwt, treeprep, lanes, rda and pack
 // around ith_sched. Checks that every group of every segment is dispatched
 // exactly once, packets come out in segment order per context, drains and
-// halts complete, and measures the fair share of lane cycles (target 2).
+// halts complete, measures the fair share of lane cycles (target 2) in
+// strict-share mode, the idle share of a context without work, one context
+// alone in lending mode, the lane-enable mask and the wait bound.
 
 module tb_sched;
   import ith_pkg::*;
@@ -11,6 +13,8 @@ module tb_sched;
   localparam int unsigned W8 = 16;
   localparam int unsigned Nb = 8;
   localparam int unsigned TreeprepCycles = 64;
+  localparam int unsigned MaxLaneCost = 2400;
+  localparam int unsigned MeasureClocks = 200000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -25,6 +29,8 @@ module tb_sched;
   logic [NumCtx-1:0] ctx_enable, ctx_cfg_ok, ctx_reset_req, ctx_resume, ctx_halt_req, ctx_mem_idle;
   geom_t [NumCtx-1:0] geom;
   logic [NumCtx-1:0][7:0] weight;
+  logic share_lending;
+  logic [NumLanes-1:0] lane_enable;
   ctx_state_e [NumCtx-1:0] ctx_state;
   logic [NumCtx-1:0][EpochW-1:0] ctx_epoch;
   logic [NumCtx-1:0] ctx_drain_done, ctx_seg_pending;
@@ -66,7 +72,8 @@ module tb_sched;
       .ctx_cfg_ok_i(ctx_cfg_ok),
       .geom_i(geom),
       .weight_i(weight),
-      .share_lending_i(1'b0),
+      .share_lending_i(share_lending),
+      .lane_enable_i(lane_enable),
       .ctx_reset_req_i(ctx_reset_req),
       .ctx_resume_i(ctx_resume),
       .ctx_halt_req_i(ctx_halt_req),
@@ -261,6 +268,7 @@ module tb_sched;
   // fairness record: dispatch times and lane busy intervals per context
   longint dispatch_time[$];
   int dispatch_ctx[$];
+  int dispatch_lane[$];
   longint job_begin[$], job_end[$];
   int job_ctx[$];
   bit record_fairness;
@@ -268,30 +276,22 @@ module tb_sched;
   // exactly once: groups dispatched per (context, segment slot generation)
   int group_seen[NumCtx][2][int];
 
-  // The lanes report a bank load in their free flag up to two cycles late (the
-  // treeprep handshake, then a registered flag), so the scheduler must not trust
-  // the flag in the cycle after treeprep becomes ready again.
-  logic [NumLanes-1:0] bank_free_now, bank_free_late;
-  always_comb begin
-    for (int l = 0; l < NumLanes; l++) begin
-      bank_free_now[l] = (lane_q[l].size() + ((prep_busy && prep_held.lane == LaneW'(l)) ? 1 : 0)) < 2;
-    end
-  end
-  always @(posedge clk) begin
-    bank_free_late <= bank_free_now;
-    bank_free <= bank_free_late;
-  end
+  // A bank is taken in the clock treeprep hands the group over, the clock
+  // before treeprep is ready again, and the lane shows it in a registered flag.
+  // In the first clock treeprep is ready the flag still reads free, so the
+  // scheduler must not trust it then.
   assign prep_job_ready = !prep_busy;
 
   always @(posedge clk) begin
     lane_done_valid <= 1'b0;
+    for (int l = 0; l < NumLanes; l++) bank_free[l] <= (lane_q[l].size() < 2);
     if (!rst_n) begin
       prep_busy <= 1'b0;
       for (int l = 0; l < NumLanes; l++) lane_q[l].delete();
       done_q.delete();
     end else begin
       if (prep_job_valid && prep_job_ready) begin
-        if (!bank_free_now[prep_job.lane]) fail("job sent to a lane without a free bank");
+        if (lane_q[prep_job.lane].size() >= 2) fail("job sent to a lane without a free bank");
         if (group_seen[prep_job.ctx][prep_job.slot].exists(prep_job.group))
           fail($sformatf("group %0d of context %0d dispatched twice", prep_job.group, prep_job.ctx
                ));
@@ -301,6 +301,7 @@ module tb_sched;
         prep_until <= cycle + TreeprepCycles;
         dispatch_time.push_back(cycle);
         dispatch_ctx.push_back(prep_job.ctx);
+        dispatch_lane.push_back(prep_job.lane);
       end
       if (prep_busy && prep_until <= cycle) begin
         lane_item_t item;
@@ -413,6 +414,8 @@ module tb_sched;
   // Fair share: lane cycles per context inside each window of 256 dispatches
   // ---------------------------------------------------------------------------
 
+  int worst_ctx;
+
   task automatic check_fair_share(input int first, output real worst);
     real weight_sum;
     worst = 0.0;
@@ -439,10 +442,59 @@ module tb_sched;
         real error;
         error = (share[c] / total) / (real'(weight[c]) / weight_sum) - 1.0;
         if (error < 0) error = -error;
-        if (error > worst) worst = error;
+        if (error > worst) begin
+          worst = error;
+          worst_ctx = c;
+        end
       end
     end
   endtask
+
+  // lane cycles of each context inside [from, to], from the jobs reported so far
+  task automatic lane_cycles(input longint from, input longint to, output real cycles[NumCtx]);
+    for (int c = 0; c < NumCtx; c++) cycles[c] = 0.0;
+    for (int j = 0; j < job_begin.size(); j++) begin
+      longint a, b;
+      a = (job_begin[j] > from) ? job_begin[j] : from;
+      b = (job_end[j] < to) ? job_end[j] : to;
+      if (b > a) cycles[job_ctx[j]] += real'(b - a);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Wait bound in strict-share mode: a context with a group ready and a
+  // non-negative bucket is dispatched within (S - w + K) * D + 8 clocks,
+  // D = max(T, J) + 4, with T the treeprep job and J the lane job of this bench
+  // ---------------------------------------------------------------------------
+
+  localparam longint LoadClocks = TreeprepCycles + 4;
+  localparam longint JobClocks = MaxLaneCost + NumLanes + 8;
+  localparam longint DispatchClocks = ((LoadClocks > JobClocks) ? LoadClocks : JobClocks) + 4;
+  longint wait_now[NumCtx], wait_max[NumCtx], wait_bound[NumCtx];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NumCtx; c++) wait_now[c] = 0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        longint bound;
+        bound = (longint'(dut.weight_sum) - longint'(weight[c]) + longint'(dut.active_count)) *
+            DispatchClocks + 8;
+        if (dut.share_waiting[c] && !(prep_job_valid && prep_job_ready && prep_job.ctx == CtxW'(c))) begin
+          if (wait_now[c] == 0 || bound > wait_bound[c]) wait_bound[c] = bound;
+          wait_now[c]++;
+        end else begin
+          wait_now[c] = 0;
+        end
+        if (wait_now[c] > wait_max[c]) wait_max[c] = wait_now[c];
+        if (wait_now[c] > wait_bound[c])
+          fail(
+              $sformatf(
+              "context %0d waited %0d clocks, above the bound of %0d", c, wait_now[c], wait_bound[c]
+              ));
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Sequence
@@ -498,6 +550,8 @@ module tb_sched;
     fail($sformatf("context %0d did not reach state %0d", c, state));
   endtask
 
+  string missed[$];
+
   initial begin
     real worst;
     int  first_window;
@@ -506,6 +560,8 @@ module tb_sched;
     ctx_resume = '0;
     ctx_halt_req = '0;
     weight = {8'd1, 8'd1, 8'd2, 8'd4};
+    share_lending = 1'b0;
+    lane_enable = '1;
     for (int c = 0; c < NumCtx; c++) begin
       geom[c] = '0;
       geom[c].w8_m1 = 8'(W8 - 1);
@@ -540,11 +596,94 @@ module tb_sched;
     $display(
         "fair share: worst relative error %0.3f over windows of 256 dispatches (target 0.05), weights 4:2:1:1, context 3 lossless",
         worst);
+    $display("fair share: worst window error in context %0d, %0d dispatches measured", worst_ctx,
+             dispatch_time.size() - first_window);
     if (dispatch_time.size() - first_window < 1000) fail("too few dispatches to measure");
     if (worst > 0.05) begin
       $display("FAIR SHARE TARGET MISSED: %0.3f", worst);
     end
-    record_fairness = 1'b0;
+
+    // strict share: context 0 runs out of work and its share stays idle
+    stop_ingest[0] = 1'b1;
+    for (int t = 0; t < 2000000 && dut.ctx_empty[0] !== 1'b1; t++) @(posedge clk);
+    if (dut.ctx_empty[0] !== 1'b1) fail("context 0 did not run out of work");
+    repeat (20000) @(posedge clk);
+    begin
+      longint from, to;
+      real cycles[NumCtx];
+      real used;
+      from = cycle;
+      repeat (MeasureClocks) @(posedge clk);
+      to = cycle;
+      repeat (2 * MaxLaneCost + 100) @(posedge clk);
+      lane_cycles(from, to, cycles);
+      used = 0.0;
+      for (int c = 0; c < NumCtx; c++) begin
+        real share, error;
+        share = cycles[c] / (real'(NumLanes) * real'(to - from));
+        used += share;
+        error = share / (real'(weight[c]) / 8.0) - 1.0;
+        if (c == 0) error = share;
+        if (error < 0) error = -error;
+        $display("idle share: context %0d took %0.4f of the lanes, weight share %0.4f", c, share,
+                 (c == 0) ? 0.0 : real'(weight[c]) / 8.0);
+        if (error > 0.05)
+          missed.push_back($sformatf("idle share of context %0d: error %0.3f", c, error));
+      end
+      $display("idle share: lanes busy %0.3f, at most %0.3f without lending", used, 4.0 / 8.0);
+      if (used > 0.5 * 1.05) missed.push_back($sformatf("idle share lent: lanes busy %0.3f", used));
+    end
+
+    // lending mode: context 0 alone takes every lane
+    share_lending = 1'b1;
+    stop_ingest   = '{1'b0, 1'b1, 1'b1, 1'b1};
+    for (int t = 0; t < 3000000 && dut.ctx_empty[3:1] !== 3'b111; t++) @(posedge clk);
+    if (dut.ctx_empty[3:1] !== 3'b111) fail("contexts 1 to 3 did not run out of work");
+    repeat (20000) @(posedge clk);
+    begin
+      longint from, to;
+      real cycles[NumCtx];
+      real busy;
+      from = cycle;
+      repeat (MeasureClocks / 2) @(posedge clk);
+      to = cycle;
+      repeat (2 * MaxLaneCost + 100) @(posedge clk);
+      lane_cycles(from, to, cycles);
+      busy = cycles[0] / (real'(NumLanes) * real'(to - from));
+      $display("lending: context 0 alone kept %0.3f of the lanes busy (others %0.0f cycles)", busy,
+               cycles[1] + cycles[2] + cycles[3]);
+      if (busy < 0.9)
+        missed.push_back($sformatf("lending: one context kept only %0.3f busy", busy));
+    end
+
+    // strict share on one enabled lane; disabled lanes finish their groups
+    share_lending = 1'b0;
+    stop_ingest   = '{default: 1'b0};
+    repeat (5000) @(posedge clk);
+    begin
+      longint change;
+      int first, on_lane;
+      lane_enable <= 8'b0000_0100;
+      change = cycle;
+      first  = dispatch_time.size();
+      repeat (60000) @(posedge clk);
+      on_lane = 0;
+      for (int d = first; d < dispatch_time.size(); d++) begin
+        if (dispatch_time[d] > change + 2) begin
+          if (dispatch_lane[d] != 2)
+            fail($sformatf("group sent to disabled lane %0d", dispatch_lane[d]));
+          on_lane++;
+        end
+      end
+      for (int l = 0; l < NumLanes; l++) begin
+        if (l != 2 && lane_q[l].size() != 0)
+          fail($sformatf("disabled lane %0d kept its groups", l));
+      end
+      $display("one lane: %0d groups dispatched to lane 2 in 60000 clocks", on_lane);
+      if (on_lane < 10) fail("too few groups on the one enabled lane");
+      lane_enable <= '1;
+    end
+    repeat (20000) @(posedge clk);
 
     // reset drain of context 2 in mid-traffic
     ctx_reset_req[2] <= 1'b1;
@@ -591,8 +730,14 @@ module tb_sched;
     end
     $display("packets per context: %0d %0d %0d %0d", packed_count[0], packed_count[1],
              packed_count[2], packed_count[3]);
-    if (worst > 0.05) begin
-      $display("TEST FAILED: fair share error %0.3f above 0.05", worst);
+    for (int c = 0; c < NumCtx; c++) begin
+      $display("wait: context %0d (weight %0d) waited at most %0d clocks, bound %0d", c, weight[c],
+               wait_max[c], wait_bound[c]);
+    end
+    if (worst > 0.05) missed.push_back($sformatf("fair share error %0.3f above 0.05", worst));
+    if (missed.size() > 0) begin
+      foreach (missed[m]) $display("MISSED: %s", missed[m]);
+      $display("TEST FAILED: %0d checks missed", missed.size());
       $fatal(1);
     end
     $display("TEST PASSED");
