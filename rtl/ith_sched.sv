@@ -562,18 +562,15 @@ module ith_sched
 
   localparam int unsigned Quantum = 1 << QuantumShift;
 
-  logic strict, strict_q;
+  logic strict;
   assign strict = !share_lending_i;
 
-  logic signed [DeficitW-1:0] deficit_q[NumCtx];
-  logic signed [DeficitW-1:0] deficit_d[NumCtx];
   logic [NumCtx-1:0][EstimateW-1:0] estimate_q;
   logic [NumCtx-1:0][EstimateW-1:0] estimate_d;
   logic [NumCtx-1:0] seeded_q;
   logic [NumCtx-1:0][EstimateW-1:0] worst_q;
   logic [NumCtx-1:0][CapBaseW-1:0] cap_base_q;
   logic [CtxIdxW-1:0] lane_rr_q;
-  logic [CtxIdxW-1:0] lane_rr_next;
   logic [11:0] weight_sum;
   logic [CtxIdxW:0] active_count;
   logic [NumCtx-1:0] group_want;
@@ -608,83 +605,56 @@ module ith_sched
     end
   end
 
-  // Treeprep takes one job at a time; we wait a cycle after it becomes ready so
-  // that the lane's bank-free flag reflects the job it just finished.
-  logic can_dispatch;
-  logic pointer_move;
-  assign can_dispatch = !prep_job_valid_q && prep_ready_q && prep_job_ready_i && lane_free_valid &&
-      group_want[lane_rr_q] && (deficit_q[lane_rr_q] >= 0) && bucket_ok[lane_rr_q];
-  assign pointer_move = !can_dispatch &&
-      (!group_want[lane_rr_q] || deficit_q[lane_rr_q] < 0 || !bucket_ok[lane_rr_q]);
-  assign lane_rr_next = (lane_rr_q == CtxIdxW'(NumCtx - 1)) ? '0 : lane_rr_q + 1'b1;
-
-  // Charges and report errors reach the deficit and the buckets a clock after
-  // they are known, which keeps each update to one sum of registered terms.
-  logic charge_valid_q;
-  logic [CtxIdxW-1:0] charge_ctx_q;
-  logic [EstimateW-1:0] charge_q;
+  // Report errors reach the estimate, the deficit and the buckets a clock
+  // after the report.
   logic error_valid_q;
   logic [CtxIdxW-1:0] error_ctx_q;
   logic signed [EstimateW+1:0] error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      charge_valid_q <= 1'b0;
-      charge_ctx_q <= '0;
-      charge_q <= '0;
       error_valid_q <= 1'b0;
       error_ctx_q <= '0;
       error_q <= '0;
-      strict_q <= 1'b0;
     end else begin
-      charge_valid_q <= can_dispatch;
-      if (can_dispatch) begin
-        charge_ctx_q <= lane_rr_q;
-        charge_q <= estimate_q[lane_rr_q];
-      end
       error_valid_q <= done_valid_q;
       if (done_valid_q) begin
         error_ctx_q <= done_ctx;
         error_q <= $signed({2'b00, done_q.cycles}) - $signed({2'b00, estimate_q[done_ctx]});
       end
-      strict_q <= strict;
     end
   end
 
-  // Deficit. The quantum is given on arrival at a context with a group ready; a
-  // context with nothing left gives up a positive deficit. In strict-share mode
-  // a visit starts at no more than one quantum and no less than zero, and the
-  // reports correct the buckets instead.
-  always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
-      logic signed [DeficitW-1:0] quantum, charge, error, kept, arrived, fresh;
-      logic arrive, give_up;
-      quantum = $signed(DeficitW'(weight_i[c]) << QuantumShift);
-      charge  = '0;
-      error   = '0;
-      if (charge_valid_q && charge_ctx_q == CtxIdxW'(c)) charge = $signed(DeficitW'(charge_q));
-      if (!strict && error_valid_q && error_ctx_q == CtxIdxW'(c)) error = DeficitW'(error_q);
-      arrive = pointer_move && (lane_rr_next == CtxIdxW'(c)) && group_want[c];
-      give_up = pointer_move && (lane_rr_q == CtxIdxW'(c)) && !group_want[c] && (deficit_q[c] > 0);
+  // Treeprep takes one job at a time; we wait a cycle after it becomes ready so
+  // that the lane's bank-free flag reflects the job it just finished.
+  logic can_dispatch;
+  logic charge_valid;
+  logic [CtxIdxW-1:0] charge_ctx;
 
-      kept = deficit_q[c] - charge - error;
-      arrived = deficit_q[c] + quantum - charge - error;
-      fresh = quantum - charge;
-      if (strict && !strict_q) begin
-        deficit_d[c] = '0;
-      end else if (arrive && strict) begin
-        if (deficit_q[c] >= 0) deficit_d[c] = fresh;
-        else if (arrived < 0) deficit_d[c] = '0;
-        else deficit_d[c] = arrived;
-      end else if (arrive) begin
-        deficit_d[c] = arrived;
-      end else if (give_up) begin
-        deficit_d[c] = -charge - error;
-      end else begin
-        deficit_d[c] = kept;
-      end
-    end
-  end
+  ith_sched_pick #(
+      .NumCtx      (NumCtx),
+      .QuantumShift(QuantumShift),
+      .EstimateW   (EstimateW),
+      .DeficitW    (DeficitW)
+  ) u_pick (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .strict_i      (strict),
+      .weight_i      (weight_i),
+      .want_i        (group_want),
+      .ok_i          (bucket_ok),
+      .estimate_i    (estimate_q),
+      .ready_i       (!prep_job_valid_q && prep_ready_q && prep_job_ready_i && lane_free_valid),
+      .error_valid_i (error_valid_q),
+      .error_ctx_i   (error_ctx_q),
+      .error_i       (error_q),
+      .dispatch_o    (can_dispatch),
+      .ctx_o         (lane_rr_q),
+      .charge_valid_o(charge_valid),
+      .charge_ctx_o  (charge_ctx),
+      .weight_sum_i  (weight_sum),
+      .active_count_i(active_count)
+  );
 
   // Estimate: an eighth of each report's error, kept between one quantum and
   // the worst case of the segment being coded.
@@ -732,8 +702,8 @@ module ith_sched
       .weight_i      (weight_i),
       .lane_enable_i (lane_enable_i),
       .estimate_i    (estimate_q),
-      .charge_valid_i(charge_valid_q),
-      .charge_ctx_i  (charge_ctx_q),
+      .charge_valid_i(charge_valid),
+      .charge_ctx_i  (charge_ctx),
       .error_valid_i (error_valid_q),
       .error_ctx_i   (error_ctx_q),
       .error_i       (error_q),
@@ -770,8 +740,6 @@ module ith_sched
       prep_ready_q <= 1'b0;
       prep_job_valid_q <= 1'b0;
       prep_job_q <= '0;
-      lane_rr_q <= '0;
-      deficit_q <= '{default: '0};
       estimate_q <= '0;
       seeded_q <= '0;
       cap_base_q <= '0;
@@ -785,7 +753,6 @@ module ith_sched
     end else begin
       prep_ready_q <= prep_job_ready_i && !prep_job_valid_q;
       if (prep_fire) prep_job_valid_q <= 1'b0;
-      deficit_q  <= deficit_d;
       estimate_q <= estimate_d;
 
       for (int c = 0; c < NumCtx; c++) begin
@@ -841,8 +808,6 @@ module ith_sched
         end else begin
           group_col_q[lane_rr_q] <= group_col_q[lane_rr_q] + 1'b1;
         end
-      end else if (pointer_move) begin
-        lane_rr_q <= lane_rr_next;
       end
 
       if (done_valid_q) begin
@@ -1022,46 +987,7 @@ module ith_sched
     `ITH_ASSERT(groups_never_exceed_total, group_next_q[c] <= group_total_q[c])
   end
   `ITH_ASSERT(lane_enabled, can_dispatch |-> lane_enable_i[lane_free] && bank_free_i[lane_free])
-  `ITH_ASSERT(dispatch_within_share, can_dispatch |-> bucket_ok[lane_rr_q])
 
-  // Wait bound in strict-share mode: while a context has a group ready and a
-  // non-negative bucket, at most S - w + K - 1 groups of other contexts are
-  // dispatched before its own (w + 1 per visit of each other context). The
-  // allowance takes the largest S and K seen during the wait.
-`ifndef SYNTHESIS
-  logic [NumCtx-1:0] share_waiting;
-  logic [NumCtx-1:0][12:0] others_q;
-  logic [NumCtx-1:0][12:0] allowed_q;
-
-  always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
-      share_waiting[c] = strict && strict_q && group_want[c] && bucket_ok[c];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      others_q  <= '0;
-      allowed_q <= '0;
-    end else begin
-      for (int c = 0; c < NumCtx; c++) begin
-        logic [12:0] allowed;
-        allowed = 13'(weight_sum) - 13'(weight_i[c]) + 13'(active_count) - 13'd1;
-        if (!share_waiting[c] || (prep_fire && prep_ctx == CtxIdxW'(c))) begin
-          others_q[c]  <= '0;
-          allowed_q[c] <= allowed;
-        end else begin
-          if (prep_fire) others_q[c] <= others_q[c] + 1'b1;
-          if (allowed > allowed_q[c]) allowed_q[c] <= allowed;
-        end
-      end
-    end
-  end
-
-  for (genvar c = 0; c < NumCtx; c++) begin : g_wait
-    `ITH_ASSERT(wait_within_bound, others_q[c] <= allowed_q[c])
-  end
-`endif
 
   `ITH_ASSERT(rda_order_fits, rda_done_valid_i |-> order_in_ready)
   `ITH_ASSERT(rda_order_bounded, 32'(order_count) <= 2 * NumCtx)

@@ -480,7 +480,7 @@ module tb_sched;
         longint bound;
         bound = (longint'(dut.weight_sum) - longint'(weight[c]) + longint'(dut.active_count)) *
             DispatchClocks + 8;
-        if (dut.share_waiting[c] && !(prep_job_valid && prep_job_ready && prep_job.ctx == CtxW'(c))) begin
+        if (dut.u_pick.waiting[c] && !(prep_job_valid && prep_job_ready && prep_job.ctx == CtxW'(c))) begin
           if (wait_now[c] == 0 || bound > wait_bound[c]) wait_bound[c] = bound;
           wait_now[c]++;
         end else begin
@@ -523,7 +523,7 @@ module tb_sched;
           dut.pack_ptr_q[c],
           dut.group_next_q[c],
           dut.group_total_q[c],
-          dut.deficit_q[c],
+          dut.u_pick.deficit_q[c],
           dut.group_want[c]
       );
       for (int c = 0; c < NumCtx; c++)
