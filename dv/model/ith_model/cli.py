@@ -58,10 +58,18 @@ def make_config(args, width, bands):
                   stuck_band=args.stuck_band, context=args.context)
 
 
-def encode_cube(data, config, mode='fixed', partial_flags=0):
-    """Packets of every segment; partial_flags go to a final segment under 64 lines."""
+def encode_cube(data, config, mode='fixed', partial_flags=0, tail=0):
+    """Packets of every segment; partial_flags go to a final segment under 64 lines.
+
+    tail is the number of beats of an incomplete line after the cube (see
+    sensor_beats). It belongs to the last segment, or, after a whole segment, opens
+    one that closes with H = 0.
+    """
     results = []
-    for number, part in enumerate(segment.split_segments(data)):
+    parts = segment.split_segments(data)
+    if tail and data.shape[0] % 64 == 0:
+        parts.append(data[:0])
+    for number, part in enumerate(parts):
         flags = partial_flags if part.shape[0] < 64 else 0
         results.append(segment.encode_segment(part, config, number, flags, mode=mode))
     return results
@@ -84,8 +92,16 @@ def read_packet_hex(path):
     return packets
 
 
-def sensor_beats(data):
-    """(tuser, tdata) of every beat of a cube in BIP order."""
+TAIL_WORD = 0xFFFFFFFF
+
+
+def sensor_beats(data, tail=0):
+    """(tuser, tdata) of every beat of a cube in BIP order.
+
+    tail adds that many beats of one more line, which the stream leaves incomplete.
+    Their samples are at full scale, so a count of saturated samples that took in
+    the incomplete line would show it.
+    """
     lines, width, bands = data.shape
     samples = data.reshape(lines, width * bands).astype(np.uint32)
     words = samples[:, 0::2] | (samples[:, 1::2] << 16)
@@ -96,6 +112,11 @@ def sensor_beats(data):
             if i == 0:
                 tuser = 1 | (2 if line % 64 == 0 else 0)
             beats.append((tuser, int(word)))
+    if tail:
+        if tail >= width * bands // 2:
+            raise ValueError('a tail of %d beats is a whole line' % tail)
+        beats.append((1 | (2 if lines % 64 == 0 else 0), TAIL_WORD))
+        beats += [(0, TAIL_WORD)] * (tail - 1)
     return beats
 
 

@@ -2,6 +2,8 @@
 
 import numpy as np
 
+from . import transform
+
 
 def smooth_spectrum(rng, bands, knots=6):
     # random knots joined by a cosine-smoothed curve
@@ -64,3 +66,72 @@ def full_scale(lines, width, bands, seed=0):
     flip = rng.random((lines, width, bands)) < 0.1
     cube = np.where(flip, 65535 - cube, cube)
     return cube.astype(np.uint16)
+
+
+def _analysis_rows(filter_name, length, levels):
+    """Analysis matrix [coefficient, sample] of `levels` Mallat levels on `length`
+    samples, edges reflected as in the transform."""
+    if filter_name == '53':
+        kernel = transform.forward_53_float
+    else:
+        def kernel(x):
+            return transform.forward_97_float(x, transform.FIXED_LIFTING,
+                                              transform.FIXED_SCALING)
+    out = np.eye(length)
+    extent = length
+    for _ in range(levels):
+        out[:, :extent] = kernel(out[:, :extent])
+        extent = (extent + 1) // 2
+    return out.T
+
+
+def _strongest(rows, start, stop):
+    norms = np.abs(rows[start:stop]).sum(axis=1)
+    best = int(np.argmax(norms))
+    return float(norms[best]), rows[start + best]
+
+
+def _spatial_filters(filter_name, length, lxy):
+    """Per 2D subband label, the strongest equivalent filter of each level along one
+    axis: {(level, 'L' or 'H'): (norm, row)}."""
+    filters = {}
+    for level in range(1, lxy + 1):
+        rows = _analysis_rows(filter_name, length, level)
+        sizes = transform.band_lengths(length, level)
+        filters[(level, 'L')] = _strongest(rows, 0, sizes[0])
+        filters[(level, 'H')] = _strongest(rows, sizes[0], sizes[0] + sizes[1])
+    return filters
+
+
+def worst_case(width, bands, ls, lxy, filter_name, lines=64):
+    """Cube whose largest coefficient reaches the largest 3D gain of this geometry.
+
+    The equivalent analysis filters are separable, so we take the strongest filter
+    of each axis and set every sample to full scale with the sign of the product of
+    the three taps. Returns the cube [lines, W, NB] and the gain, the largest
+    coefficient magnitude in units of full scale.
+    """
+    if ls:
+        spectral = _strongest(_analysis_rows(filter_name, bands, ls), 0, bands)
+    else:
+        spectral = (1.0, np.eye(bands)[0])
+    rows_y = transform.coded_rows(lines)
+    best = (1.0, np.eye(width)[0], np.eye(rows_y)[0])
+    if lxy:
+        across = _spatial_filters(filter_name, width, lxy)
+        down = _spatial_filters(filter_name, rows_y, lxy)
+        for level in range(1, lxy + 1):
+            pairs = [('H', 'L'), ('L', 'H'), ('H', 'H')]
+            if level == lxy:
+                pairs.append(('L', 'L'))
+            for x_band, y_band in pairs:
+                gain = across[(level, x_band)][0] * down[(level, y_band)][0]
+                if gain > best[0]:
+                    best = (gain, across[(level, x_band)][1], down[(level, y_band)][1])
+    gain, row_x, row_y = best
+    sign_b = np.where(spectral[1] < 0, -1, 1)
+    sign_x = np.where(row_x < 0, -1, 1)
+    sign_y = np.where(row_y[:lines] < 0, -1, 1)
+    sign = sign_y[:, None, None] * sign_x[None, :, None] * sign_b[None, None, :]
+    cube = np.where(sign > 0, 65535, 0).astype(np.uint16)
+    return cube, gain * spectral[0]

@@ -63,3 +63,21 @@ def test_accuracy_command(capsys):
     assert rows[0].startswith('seed') and len(rows) == 2
     fixed, model = cli.analysis.accuracy(7)
     assert float(rows[1].split()[3]) == pytest.approx(fixed['RRMSE'] / model['RRMSE'], abs=1e-4)
+
+
+@pytest.mark.parametrize('lines', [64, 3])
+def test_incomplete_last_line(lines):
+    data = np.full((lines, 8, 4), 1000, dtype=np.uint16)
+    config = pk.Config(width=8, bands=4, ls=2, lxy=0, lossless=True)
+    beats = cli.sensor_beats(data, tail=5)
+    assert len(beats) == lines * 16 + 5
+    assert beats[lines * 16] == ((3 if lines == 64 else 1), cli.TAIL_WORD)
+    results = cli.encode_cube(data, config, partial_flags=pk.FLAG_DROPOUT, tail=5)
+    # after a whole segment the tail opens one that closes with no line
+    assert [r.header.lines for r in results] == ([64, 0] if lines == 64 else [3])
+    last = results[-1].packet
+    assert last[2] == pk.FLAG_PARTIAL | pk.FLAG_DROPOUT
+    if lines == 64:
+        assert len(last) == pk.HEADER_BYTES and last[3] == 0
+    with pytest.raises(ValueError):
+        cli.sensor_beats(data, tail=16)

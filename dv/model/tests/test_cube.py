@@ -38,3 +38,17 @@ def test_zero_and_full_scale():
     assert not cube.generate(1, 8, 8, 4, zero=True).any()
     full = cube.full_scale(8, 8, 4)
     assert set(np.unique(full)) == {0, 65535}
+
+
+@pytest.mark.parametrize('filter_name,bits', [('53', 20), ('97', 22)])
+def test_worst_case_reaches_the_bound(filter_name, bits):
+    from ith_model import analysis, transform
+    data, gain = cube.worst_case(16, 64, 5, 3, filter_name)
+    assert set(np.unique(data)) <= {0, 65535}
+    words = transform.forward(data, 5, 3, filter_name)
+    _, magnitude = transform.sign_magnitude(words, filter_name)
+    peak = int(magnitude.max())
+    # within rounding of the predicted gain, below the word growth bound, top bitplane hit
+    assert abs(peak - gain * 32768) < 0.001 * peak
+    assert gain < analysis.word_growth(filter_name)['worst']
+    assert peak.bit_length() == bits
