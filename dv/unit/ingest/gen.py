@@ -616,6 +616,33 @@ def plan_port(port, rng, ctx, barriers):
         port.barrier(second)
         port.last_len = 0
 
+    def zero_line_close():
+        # saturated samples in first lines that never complete: segments close
+        # with H = 0 back to back, by an early start of segment, the line timeout,
+        # a drain and a halt, and each must report no saturated sample
+        port.start_segment(True)
+        cfg = random_cfg(rng, m.bands)
+        cfg["sat_level"] = 0xF000
+        port.set_cfg(cfg)
+        bpl = m.line_samples // 2
+        full_scale = [0xFFFF] * m.line_samples
+        for i in range(2):
+            port.send_line([0xFFF0 + i] * m.line_samples, SOS, cut=rng.randrange(1, bpl))
+        port.idle(TIMEOUT)
+        port.sync()
+        for state in (DRAINING, HALTED):
+            port.send_line(full_scale, SOS, cut=rng.randrange(1, bpl))
+            port.idle(20)
+            port.set_state(state)
+            port.idle(10)
+            port.set_state(RUNNING)
+            port.idle(10)
+        port.sync()
+        port.segment(opener=SOS, lines=rng.randint(2, 4))
+        port.idle(TIMEOUT)
+        port.sync()
+        port.last_len = 0
+
     def wait_others(first, second):
         port.barrier(first)
         port.barrier(second)
@@ -667,6 +694,8 @@ def plan_port(port, rng, ctx, barriers):
     at = sorted(rng.sample(range(2, len(steps) + 1), 2))
     steps.insert(at[1], lambda: shared[1](3, 4))
     steps.insert(at[0], lambda: shared[0](1, 2))
+    # drawn after the others, so the steps above keep their stimulus
+    steps.append(zero_line_close)
     for step in steps:
         step()
     port.idle(50)
