@@ -41,7 +41,8 @@ def test_rrmse_against_float_model(seed):
 
 MAD_MISS = pytest.mark.xfail(
     strict=True, reason='MAD 275 against 169 for the float64 model (RRMSE within 0.1%): the '
-    'allocation cuts group 27 at chunk 241 instead of 262, one bitplane earlier')
+    'allocation cuts group 27 at chunk 241 instead of 262, one bitplane earlier, because its '
+    '552-bit fill step at bin 144 no longer fits (README, accuracy)')
 
 
 @pytest.mark.parametrize('seed', [pytest.param(7, marks=MAD_MISS), 8, 9])

@@ -143,9 +143,31 @@ Accuracy (target 4) from `accuracy`, 64 x 64 x 32 cubes, Ls = 4, Lxy = 3,
 
 RRMSE is tested two-sided within 2% on seeds 7 to 9. MAD is tested one-sided
 (fixed point at most 2% above the float64 model), because MAD is the error of a
-single sample and the fixed-point path often lands several percent below. On
-seed 7 the allocation cuts group 27 one bitplane earlier (chunk 241 instead of
-262) than in the float64 run, and one of its samples sets the MAD.
+single sample and the fixed-point path often lands several percent below.
+
+Seed 7 misses MAD because of the allocation, not the arithmetic. We checked the
+model's fixed-point 9/7 steps, the level shift, the rounding to magnitudes, the
+reconstruction at the middle of the interval, the hull, the threshold and the fill
+against the algorithm specification, and found no departure. The fixed-point
+coefficients themselves stay within 0.41 of the same filter in float64 (see
+`error` above). Both runs land on threshold bin 145 with 128,633 bits available.
+Near the threshold, group 27 has slightly different hulls in the two runs:
+
+| run | hull steps of group 27 around the threshold (chunk, bin, bits) |
+| --- | --- |
+| fixed point | (241, 158, 16), then (259, 144, 552) |
+| float64 | (242, 160, 368), (243, 145, 8), then (262, 144, 544) |
+
+The fill takes steps of bin 144 whole, walking the groups in index order. The
+first steps of groups 4 and 11 sit at bin 144 in the fixed-point run (288 and 256
+bits) and at bins 145 and 146 in the float64 run, so the fixed-point fill spends
+them before it reaches group 27. It arrives there with 460 bits left, and the
+552-bit step of group 27 (its bitplane 6) does not fit. The float64 fill arrives
+with 852 bits and takes it. One sample of group 27 then sets the MAD, 275 against 169, while RRMSE
+differs by 0.1%. A one-bin difference in a slope quantized to an eighth of an
+octave is enough to move one bitplane of one group, and MAD, being the largest
+error of a single sample, follows that group. The case is kept as a strict
+expected failure, and target 4 is left as it is.
 
 ## Choices where the specification is open
 
