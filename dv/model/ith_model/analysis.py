@@ -131,10 +131,10 @@ def accuracy(seed, rate=1.0, width=64, bands=32, lines=64):
             criteria.all_criteria(data, model_decoded))
 
 
-def accuracy_report(seeds=ACCURACY_SEEDS):
+def accuracy_report(seeds=ACCURACY_SEEDS, width=64, bands=32):
     lines = ['seed  RRMSE fixed  RRMSE float  ratio     MAD fixed  MAD float  ratio']
     for seed in seeds:
-        fixed, model = accuracy(seed)
+        fixed, model = accuracy(seed, width=width, bands=bands)
         lines.append('%-5d %-12.6f %-12.6f %-9.4f %-10.1f %-10.1f %.4f' % (
             seed, fixed['RRMSE'], model['RRMSE'], fixed['RRMSE'] / model['RRMSE'],
             fixed['MAD'], model['MAD'], fixed['MAD'] / model['MAD']))

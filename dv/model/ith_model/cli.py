@@ -231,7 +231,10 @@ def main(argv=None):
 
     p = commands.add_parser('accuracy', help='target 4: fixed point against float64')
     p.add_argument('--seeds', type=int, nargs='+', default=list(analysis.ACCURACY_SEEDS))
-    p.set_defaults(run=lambda args: print(analysis.accuracy_report(args.seeds)))
+    p.add_argument('--width', type=int, default=64)
+    p.add_argument('--bands', type=int, default=32)
+    p.set_defaults(run=lambda args: print(analysis.accuracy_report(args.seeds, args.width,
+                                                                   args.bands)))
 
     args = parser.parse_args(argv)
     if args.command in ('testbench',):

@@ -35,7 +35,7 @@ the command line, also run from this folder.
 | `python3 -m ith_model testbench --out DIR --ports 4 --lines 130 [config]` | sensor stimulus and expected packets for the top-level testbench |
 | `python3 -m ith_model bounds` | word growth of the cascaded analysis filters |
 | `python3 -m ith_model error` | fixed-point 9/7 against float64 on generated cubes |
-| `python3 -m ith_model accuracy [--seeds 7 8]` | target 4: RRMSE and MAD of the fixed-point path and of the float64 model, seeds 7 to 11 by default |
+| `python3 -m ith_model accuracy [--seeds 7 8] [--width 64 --bands 32]` | target 4: RRMSE and MAD of the fixed-point path and of the float64 model, seeds 7 to 11 and 64 by 64 by 32 cubes by default |
 
 The configuration options are `--width --bands --ls --lxy --filter 53|97
 --lossless --progression resolution|quality --layers --budget BYTES` (or
@@ -188,10 +188,10 @@ expected failure, and target 4 is left as it is.
 
 ## Known issues
 
-These tests are kept as strict expected failures:
-
-* `test_mq.py::test_cutoffs_around_stuffed_bytes_minimal`: when a carry enters
-  the bit stuffed after 0xFF, the first-differing-bit rule gives a length one
-  byte longer than the shortest prefix that decodes. The length is still safe.
-* `test_targets.py::test_mad_against_float_model[7]`: target 4 is missed for MAD
-  on seed 7, for the reason given under measured results.
+`test_targets.py::test_mad_against_float_model[7]` is kept as a strict expected
+failure: target 4 is missed for MAD on seed 7, for the reason given under
+measured results. The same allocation effect misses MAD on other cubes too: on
+64 by 64 by 8 cubes at 1.0 bpppb (Ls 3, Lxy 3) the fixed-point MAD is 1.150 times
+the float64 MAD for seed 7 and 1.283 for seed 11, with RRMSE within 1.2%
+(`python3 -m ith_model accuracy --bands 8`; `accuracy_w64_seed7` of the top bench
+measures seed 7 on the RTL's packets).
