@@ -562,8 +562,17 @@ module ith_sched
 
   localparam int unsigned Quantum = 1 << QuantumShift;
 
+  // The mode bit comes from a register, but we take it through one more so
+  // that it does not start the deficit and estimate paths.
   logic strict;
-  assign strict = !share_lending_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strict <= 1'b1;
+    end else begin
+      strict <= !share_lending_i;
+    end
+  end
 
   logic [NumCtx-1:0][EstimateW-1:0] estimate_q;
   logic [NumCtx-1:0][EstimateW-1:0] estimate_d;
@@ -895,6 +904,21 @@ module ith_sched
   // rda holds a segment's allocation until its ring has room, so the order in
   // which it hands segments to pack never waits on a full ring
   assign pack_room_o = ring_room;
+
+  // Pack jobs read the room a clock late, which keeps the budget sum out of
+  // the job choice, and wait a clock after a new head takes its room.
+  logic [NumCtx-1:0] room_q;
+  logic [NumCtx-1:0] head_moved_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= '0;
+      head_moved_q <= '0;
+    end else begin
+      room_q <= ring_room;
+      head_moved_q <= pack_finish;
+    end
+  end
   logic pack_job_valid_q;
   pack_job_t pack_job_q;
   logic [CtxIdxW-1:0] pack_rr_q;
@@ -905,7 +929,7 @@ module ith_sched
     for (int c = 0; c < NumCtx; c++) begin
       seg_rec_t rec;
       rec = rec_q[c][pack_ptr_q[c]];
-      pack_want[c] = (rec.stage == SEG_PACK_READY) && ring_room[c] &&
+      pack_want[c] = (rec.stage == SEG_PACK_READY) && room_q[c] && !head_moved_q[c] &&
           ((rec.lines == '0) || (order_valid && order_head.ctx == CtxW'(c) &&
                                   order_head.slot == rec.code_slot));
     end

@@ -87,15 +87,19 @@ module ith_sched_share
   // Buckets restart when the enabled set changes and are held at zero in
   // lending mode; refilling waits until the products with the new S are ready.
   logic [4:0] settle_q;
+  logic settled_q;
   assign restart = (active_q != active_i) || !strict_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      settle_q <= 5'(SettleClocks);
+      settle_q  <= 5'(SettleClocks);
+      settled_q <= 1'b0;
     end else if (restart) begin
-      settle_q <= 5'(SettleClocks);
-    end else if (settle_q != '0) begin
-      settle_q <= settle_q - 1'b1;
+      settle_q  <= 5'(SettleClocks);
+      settled_q <= 1'b0;
+    end else begin
+      if (settle_q != '0) settle_q <= settle_q - 1'b1;
+      settled_q <= (settle_q <= 5'd1);
     end
   end
 
@@ -229,7 +233,7 @@ module ith_sched_share
       for (int c = 0; c < NumCtx; c++) begin
         logic signed [BucketW-1:0] gain;
         gain = '0;
-        if (!full_q[c] && settle_q == '0 && active_q[c]) gain = BucketW'(gain_q[c]);
+        if (!full_q[c] && settled_q && active_q[c]) gain = BucketW'(gain_q[c]);
         if (restart || !active_q[c]) begin
           bucket_q[c] <= '0;
         end else begin
