@@ -66,7 +66,7 @@ module ith_bpc_dist
   logic signed [DistW-1:0] d6_q;
   logic [31:0] d7_hi_q;
   logic carry7_q;
-  logic [31:0] total_lo_q;
+  logic [31:0] total_lo_q, out_lo_q;
   logic signed [DHiW-1:0] total_hi_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -220,6 +220,7 @@ module ith_bpc_dist
       carry7_q   <= 1'b0;
       total_lo_q <= '0;
       total_hi_q <= '0;
+      out_lo_q   <= '0;
     end else if (group_init_i) begin
       m5_q       <= 1'b0;
       m6_q       <= 1'b0;
@@ -247,8 +248,11 @@ module ith_bpc_dist
         d7_hi_q    <= d6_q[DistW-1:32];
         k7_q       <= k6_q;
       end
+      // the low half moves on with the next cutoff, so the one that goes
+      // out with the high half is kept
       if (m7_q) begin
         total_hi_q <= total_hi_q + DHiW'(signed'(d7_hi_q)) + DHiW'(carry7_q);
+        out_lo_q   <= total_lo_q;
         k8_q       <= k7_q;
       end
     end
@@ -261,15 +265,13 @@ module ith_bpc_dist
     end else if (total_hi_q[DHiW-1:32] != '0) begin
       out_dist_o = '1;
     end else begin
-      out_dist_o = {total_hi_q[31:0], total_lo_q};
+      out_dist_o = {total_hi_q[31:0], out_lo_q};
     end
   end
   assign out_valid_o = m8_q;
   assign out_chunk_o = k8_q;
   assign busy_o = m1_q || m2_q || m3_q || m4_q || m5_q || m6_q || m7_q || m8_q;
 
-  // the running total takes two cycles, so cutoffs must be spaced
-  `ITH_ASSERT(marks_spaced, mark_i |-> !m1_q)
   `ITH_ASSERT(no_bin_with_mark, mark_i |-> !bin_valid_i)
   `ITH_ASSERT(total_not_negative, m8_q |-> total_hi_q >= 0)
 

@@ -1,9 +1,9 @@
 // One coder lane. Two banks of nodes are filled and coded in turn. For the
-// bank being coded, the control below steps through the chunks in quality
-// order (bitplane from the top, then class), lets the walker and emitter send
-// the chunk's bins to the mqc, and closes every chunk with a cutoff. Once the
-// mqc has resolved every length, the reporter sends the cutoffs to rda and the
-// length table to the coded store.
+// bank being coded, the control below loads the chunks into the walker in
+// quality order (bitplane from the top, then class), ahead of the coder, and
+// the emitter sends their bins to the mqc, closing every chunk with a cutoff
+// when its last node is through. Once the mqc has resolved every length, the
+// reporter sends the cutoffs to rda and the length table to the coded store.
 
 module ith_bpc_lane
   import ith_pkg::*;
@@ -143,18 +143,16 @@ module ith_bpc_lane
   // rows and filter are already folded into the cap and the magnitudes
   lane_job_t job_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic [BitplaneW-1:0] top_q, t_q;
+  logic [BitplaneW-1:0] top_q;
   band_tab_t sizes_q, offsets_q;
-  logic [ QW-1:0] q_q;
-  logic [LsW-1:0] s_q;
-  logic [ClassW-1:0] r_q, num_classes_q;
+  logic [ClassW-1:0] num_classes_q;
   logic [ChunkW-1:0] chunk_q;
   logic empty_q, flush_seen_q;
   logic [ChunkW:0] lens_q;
   logic [CycleW-1:0] cycles_q;
   chunk_cfg_t cfg_q;
   logic group_init, chunk_load, kill;
-  logic walk_busy, emit_busy, dist_busy, cap_hit, area_full;
+  logic walk_busy, emit_busy, emit_cut, dist_busy, cap_hit, area_full;
   logic len_fire, len_over;
   logic [  ChunkW:0] over_q;
   logic [ChunkW-1:0] report_last;
@@ -214,51 +212,63 @@ module ith_bpc_lane
   endfunction
 
   // class order: spectral class inside spatial class, then the next bitplane
-  logic [BitplaneW-1:0] t_next;
-  logic [QW-1:0] q_next;
-  logic [LsW-1:0] s_next;
-  logic [ClassW-1:0] r_next;
+  logic [BitplaneW-1:0] w_t_q, t_next;
+  logic [QW-1:0] w_q_q, q_next;
+  logic [LsW-1:0] w_s_q, s_next;
+  logic w_more_q, w_last_next;
   chunk_cfg_t cfg_next, load_cfg;
   assign cfg_next = make_cfg(t_next, q_next, s_next, job_q.ls, job_q.lxy, sizes_q, offsets_q);
 
   always_comb begin
-    t_next = t_q;
-    q_next = q_q;
-    s_next = s_q + 1'b1;
-    r_next = r_q + 1'b1;
-    if (s_q == job_q.ls) begin
+    t_next = w_t_q;
+    q_next = w_q_q;
+    s_next = w_s_q + 1'b1;
+    if (w_s_q == job_q.ls) begin
       s_next = '0;
-      q_next = q_q + 1'b1;
-      if (q_q == QW'(job_q.lxy)) begin
+      q_next = w_q_q + 1'b1;
+      if (w_q_q == QW'(job_q.lxy)) begin
         q_next = '0;
-        r_next = '0;
-        t_next = t_q - 1'b1;
+        t_next = w_t_q - 1'b1;
       end
     end
   end
 
-  assign last_chunk = (t_q == '0) && (r_q == num_classes_q - 1'b1);
+  assign w_last_next = (t_next == '0) && (q_next == QW'(job_q.lxy)) && (s_next == job_q.ls);
 
-  // A chunk closes in the run state once the walker and emitter are empty,
-  // but never in its first clock, so cutoffs are at least two clocks apart
-  // as the distortion total needs.
-  logic op_fire, run_first_q, run_cut, cut_fire;
-  assign op_fire = mq_op_valid_o && mq_op_ready_i;
-  assign run_cut = (state_q == L_RUN) && !run_first_q && !walk_busy && !emit_busy;
+  // The walker may run up to four chunks ahead of the coder. A chunk of LL
+  // past the first band reads the maps of the chunk just before it, and a
+  // detail chunk those of the same band one class up, Ls + 1 chunks back, so
+  // the load waits until those have left the walker's read stage.
+  logic [2:0] walk_inflight, dep_limit;
+  logic walk_load_free, walk_load;
+  always_comb begin
+    if (q_next == '0) begin
+      dep_limit = (s_next == '0) ? 3'd4 : 3'd0;
+    end else begin
+      dep_limit = (job_q.ls >= LsW'(3)) ? 3'd4 : 3'(job_q.ls);
+    end
+  end
+
+  // the coder's side of the same order: the chunk whose bins are being sent
+  logic [BitplaneW-1:0] e_t_q;
+  logic [ClassW-1:0] e_r_q;
+  logic e_last;
+  assign last_chunk = (e_t_q == '0) && (e_r_q == num_classes_q - 1'b1);
+  assign e_last = last_chunk;
+
+  logic op_fire, cut_offer, cut_fire;
+  assign op_fire   = mq_op_valid_o && mq_op_ready_i;
+  assign cut_offer = (state_q == L_RUN) && emit_cut;
 
   // A stop on the cap or a full area empties the pipeline, but never while a
   // bin is offered and not yet taken, so the op handshake is kept.
-  logic stop_now;
+  logic stop_now, stopping;
+  assign stopping = cap_hit || area_full;
   assign stop_now = cap_hit || (area_full && (!mq_op_valid_o || mq_op_ready_i));
-  assign cut_fire = op_fire && (run_cut || (state_q == L_CUT));
+  assign cut_fire = op_fire && (cut_offer || (state_q == L_CUT));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      run_first_q <= 1'b0;
-    end else begin
-      run_first_q <= (state_q != L_RUN) || cut_fire;
-    end
-  end
+  assign walk_load = (state_q == L_RUN) && w_more_q && walk_load_free && !stopping &&
+      (walk_inflight <= dep_limit);
 
   logic lens_complete, wait_done;
   assign lens_complete = (lens_q == (ChunkW + 1)'(chunk_q) + 1'b1);
@@ -270,12 +280,14 @@ module ith_bpc_lane
       state_q       <= L_IDLE;
       job_q         <= '0;
       top_q         <= '0;
-      t_q           <= '0;
+      w_t_q         <= '0;
+      w_q_q         <= '0;
+      w_s_q         <= '0;
+      w_more_q      <= 1'b0;
+      e_t_q         <= '0;
+      e_r_q         <= '0;
       sizes_q       <= '0;
       offsets_q     <= '0;
-      q_q           <= '0;
-      s_q           <= '0;
-      r_q           <= '0;
       num_classes_q <= '0;
       chunk_q       <= '0;
       empty_q       <= 1'b0;
@@ -288,20 +300,22 @@ module ith_bpc_lane
         L_INIT0: begin
           job_q <= bank_info_q[code_sel_q].job;
           top_q <= bank_info_q[code_sel_q].top;
-          t_q <= bank_info_q[code_sel_q].top;
+          w_t_q <= bank_info_q[code_sel_q].top;
+          e_t_q <= bank_info_q[code_sel_q].top;
           sizes_q <= sizes_d;
           num_classes_q <= ClassW'((int'(bank_info_q[code_sel_q].job.ls) + 1) *
                                    (int'(bank_info_q[code_sel_q].job.lxy) + 1));
           empty_q <= (bank_info_q[code_sel_q].top == TopEmpty);
-          q_q <= '0;
-          s_q <= '0;
-          r_q <= '0;
+          w_q_q <= '0;
+          w_s_q <= '0;
+          e_r_q <= '0;
           chunk_q <= '0;
           state_q <= L_INIT1;
         end
         L_INIT1: begin
           offsets_q <= offsets_d;
-          cfg_q     <= make_cfg(t_q, '0, '0, job_q.ls, job_q.lxy, sizes_q, offsets_d);
+          cfg_q     <= make_cfg(w_t_q, '0, '0, job_q.ls, job_q.lxy, sizes_q, offsets_d);
+          w_more_q  <= (w_t_q != '0) || (num_classes_q != ClassW'(1));
           state_q   <= L_INIT2;
         end
         L_INIT2:  state_q <= empty_q ? L_WAIT : L_START;
@@ -315,17 +329,14 @@ module ith_bpc_lane
           end
         end
         L_RUN: begin
-          if (run_cut) begin
+          if (cut_offer) begin
             if (cut_fire) begin
-              if (last_chunk || cap_hit || area_full) begin
+              if (e_last || stopping) begin
                 state_q <= L_FLUSH;
               end else begin
                 chunk_q <= chunk_q + 1'b1;
-                t_q     <= t_next;
-                q_q     <= q_next;
-                s_q     <= s_next;
-                r_q     <= r_next;
-                cfg_q   <= cfg_next;
+                e_r_q   <= (e_r_q == num_classes_q - 1'b1) ? '0 : e_r_q + 1'b1;
+                if (e_r_q == num_classes_q - 1'b1) e_t_q <= e_t_q - 1'b1;
               end
             end
           end else if (stop_now) begin
@@ -340,17 +351,22 @@ module ith_bpc_lane
         L_DONE:   if (done_ready_i) state_q <= L_IDLE;
         default:  state_q <= L_IDLE;
       endcase
+      if (walk_load) begin
+        w_t_q    <= t_next;
+        w_q_q    <= q_next;
+        w_s_q    <= s_next;
+        w_more_q <= !w_last_next;
+      end
     end
   end
 
   assign group_init = (state_q == L_INIT2);
-  // the walker loads the next chunk in the clock that the start or the
-  // previous cutoff is taken
-  assign chunk_load = op_fire && (((state_q == L_START) && (job_q.lossless || (job_q.bin_cap != '0))) ||
-                                  ((state_q == L_RUN) && cut_fire && !last_chunk && !cap_hit &&
-                                   !area_full));
+  // the walker loads the first chunk in the clock that the start is taken
+  assign chunk_load = (op_fire && (state_q == L_START) && (job_q.lossless || (job_q.bin_cap != '0))) ||
+      walk_load;
   assign load_cfg = (state_q == L_START) ? cfg_q : cfg_next;
-  assign kill = (state_q == L_RUN) && !run_cut && stop_now;
+  // the walker may hold later chunks when a stop closes the group
+  assign kill = ((state_q == L_RUN) && !cut_offer && stop_now) || (state_q == L_FLUSH);
   assign bank_release = ((state_q == L_FLUSH) && op_fire) || ((state_q == L_INIT2) && empty_q);
 
   // flush completion, lengths and the group's cycle count
@@ -389,10 +405,12 @@ module ith_bpc_lane
   ith_bpc_walk u_walk (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .cfg_i       (cfg_q),
       .group_init_i(group_init),
+      .init_cfg_i  (cfg_q),
       .chunk_load_i(chunk_load),
       .load_cfg_i  (load_cfg),
+      .load_free_o (walk_load_free),
+      .inflight_o  (walk_inflight),
       .kill_i      (kill),
       .busy_o      (walk_busy),
       .bank_req_o  (bank_req),
@@ -408,7 +426,6 @@ module ith_bpc_lane
       .rst_ni      (rst_ni),
       .group_init_i(group_init),
       .kill_i      (kill),
-      .q_i         (cfg_q.q),
       .lossless_i  (job_q.lossless),
       .cap_i       (job_q.bin_cap),
       .node_valid_i(node_valid),
@@ -418,6 +435,8 @@ module ith_bpc_lane
       .bin_ready_i (bin_ready),
       .bin_cx_o    (bin_cx),
       .bin_o       (bin),
+      .cut_valid_o (emit_cut),
+      .cut_take_i  (cut_fire && (state_q == L_RUN)),
       .dist_valid_o(dist_valid),
       .dist_kind_o (dist_kind),
       .dist_u_o    (dist_u),
@@ -433,7 +452,7 @@ module ith_bpc_lane
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .group_init_i(group_init),
-      .t_i         (cfg_q.t),
+      .t_i         (e_t_q),
       .bin_valid_i (dist_valid),
       .kind_i      (dist_kind),
       .u_i         (dist_u),
@@ -450,7 +469,7 @@ module ith_bpc_lane
   // ---------------------------------------------------------------------------
 
   logic [ClassW-1:0] cw;
-  assign cw = (job_q.prog == PROG_RES) ? r_q : '0;
+  assign cw = (job_q.prog == PROG_RES) ? e_r_q : '0;
 
   always_comb begin
     mq_op_o = '0;
@@ -474,7 +493,7 @@ module ith_bpc_lane
       end
       L_RUN: begin
         mq_op_o.cw = cw;
-        if (run_cut) begin
+        if (cut_offer) begin
           mq_op_valid_o = 1'b1;
           mq_op_o.op = MQ_CUT;
           mq_op_o.chunk = chunk_q;
@@ -688,8 +707,9 @@ module ith_bpc_lane
               mq_byte_valid_i |-> state_q inside {L_START, L_RUN, L_CUT, L_FLUSH, L_WAIT})
   `ITH_ASSERT(lengths_bounded, lens_q <= (ChunkW + 1)'(chunk_q) + 1'b1)
   `ITH_ASSERT(chunks_bounded, chunk_q < ChunkW'(MaxChunks))
-  `ITH_ASSERT(bitplane_in_group, state_q inside {L_RUN, L_CUT} |-> t_q <= top_q)
-  `ITH_ASSERT(class_in_range, state_q inside {L_RUN, L_CUT} |-> r_q < num_classes_q)
+  `ITH_ASSERT(bitplane_in_group, state_q inside {L_RUN, L_CUT} |-> e_t_q <= top_q)
+  `ITH_ASSERT(class_in_range, state_q inside {L_RUN, L_CUT} |-> e_r_q < num_classes_q)
+  `ITH_ASSERT(walker_ahead, walk_load |-> w_t_q <= e_t_q)
   `ITH_ASSERT(outstanding_bounded, outstanding_q <= OutstandingW'(MaxOutstanding))
   `ITH_ASSERT(no_done_without_write, wr_done_i |-> outstanding_q != '0)
   `ITH_ASSERT_HANDSHAKE(op_out, mq_op_valid_o, mq_op_ready_i, mq_op_o)

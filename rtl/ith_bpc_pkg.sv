@@ -56,8 +56,11 @@ package ith_bpc_pkg;
     SLOT_GRAND = 2'd3
   } bin_slot_e;
 
-  // a visited node with its bins, ready for the emitter
+  // a visited node with its bins, ready for the emitter; cut marks the last
+  // node of a chunk, and a node with cut and no bins stands for an empty chunk
   typedef struct packed {
+    logic              cut;
+    logic [QW-1:0]     q;
     logic [3:0]        pend;
     logic [3:0]        bits;
     logic [MqCtxW-1:0] mag_cx;

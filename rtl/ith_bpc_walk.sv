@@ -1,9 +1,12 @@
-// Tree walker of one lane: finds the visible nodes of the current chunk and
-// turns each into its bins. Word flags (one bit per spectral index and spatial
-// class) say which 64-node words hold a visible node, so a chunk scans only
-// those words with a priority encoder, and per-word significance maps in a
-// small RAM give the visible positions inside a word. Invisible subtrees are
-// never read.
+// Tree walker of one lane: finds the visible nodes of each chunk and turns
+// each into its bins. Word flags (one bit per spectral index and spatial class)
+// say which 64-node words hold a visible node, so a chunk scans only those
+// words with a priority encoder, and per-word significance maps in a small RAM
+// give the visible positions inside a word. Invisible subtrees are never read.
+// Up to four chunks are in the pipeline at once, each stage reading the tables
+// of its own chunk, and the last node of a chunk carries the cut. The lane
+// loads a chunk only once the chunks whose maps it reads have left the read
+// stage.
 
 module ith_bpc_walk
   import ith_pkg::*;
@@ -11,13 +14,12 @@ module ith_bpc_walk
 (
     input  logic                    clk_i,
     input  logic                    rst_ni,
-    input  chunk_cfg_t              cfg_i,
     input  logic                    group_init_i,
+    input  chunk_cfg_t              init_cfg_i,
     input  logic                    chunk_load_i,
-    // verilator lint_off UNUSEDSIGNAL
-    // only the class and band of the next chunk are needed here
     input  chunk_cfg_t              load_cfg_i,
-    // verilator lint_on UNUSEDSIGNAL
+    output logic                    load_free_o,
+    output logic       [       2:0] inflight_o,
     input  logic                    kill_i,
     output logic                    busy_o,
     // bank read, data one cycle later
@@ -35,6 +37,8 @@ module ith_bpc_walk
   localparam int unsigned NumWords = 256;
   localparam int unsigned NumQ = 4;
   localparam int unsigned SigAw = QW + KW;
+  localparam int unsigned NumTags = 4;
+  localparam int unsigned TagW = 2;
 
   // per-word metadata carried with every node
   typedef struct packed {
@@ -45,18 +49,36 @@ module ith_bpc_walk
     logic [SizeW-1:0] child_hi;
   } word_meta_t;
 
+  // one scanned word, or the end of a chunk without words (marker)
+  typedef struct packed {
+    logic [KW-1:0]   k;
+    logic [TagW-1:0] tag;
+    logic            last;
+    logic            marker;
+  } word_item_t;
+
   logic [NumQ-1:0][NumWords-1:0] word_flags_q;
   logic [NumWords-1:0] rem_q;
+
+  // ---------------------------------------------------------------------------
+  // Chunk tables by tag
+  // ---------------------------------------------------------------------------
+
+  // A tag is taken when its chunk is loaded and given back when the chunk's
+  // last node leaves the read stage.
+  chunk_cfg_t [NumTags-1:0] cfg_q;
+  logic [NumTags-1:0] tag_busy_q;
+  logic [TagW-1:0] load_tag_q, scan_tag_q;
+  logic scan_open_q;
+  logic tag_release;
+  logic [TagW-1:0] release_tag;
 
   // ---------------------------------------------------------------------------
   // Word scan
   // ---------------------------------------------------------------------------
 
-  // the next chunk is loaded with its own tables, in the clock that the
-  // lane closes the current one
-  logic [SizeW-1:0] band_hi, load_hi;
+  logic [SizeW-1:0] load_hi;
   logic [NumWords-1:0] band_mask;
-  assign band_hi = cfg_i.o_cur + cfg_i.n_cur;
   assign load_hi = load_cfg_i.o_cur + load_cfg_i.n_cur;
   always_comb begin
     for (int i = 0; i < NumWords; i++) begin
@@ -82,24 +104,56 @@ module ith_bpc_walk
     rem_first[rem_k] = |rem_q;
   end
 
-  logic word_push, word_ready, word_valid, word_pop;
-  logic [KW-1:0] word_k;
-  assign word_push = (rem_q != '0) && word_ready;
+  logic word_push, word_ready, word_valid, word_pop, scan_last;
+  word_item_t word_in, word_head;
+  assign scan_last = (rem_q & ~rem_first) == '0;
+  assign word_push = scan_open_q && word_ready;
+  assign word_in = '{k: rem_k, tag: scan_tag_q, last: scan_last, marker: (rem_q == '0)};
+
+  // a new chunk may load once the open one has pushed its last word and the
+  // next tag is free
+  assign load_free_o = (!scan_open_q || (word_push && scan_last)) && !tag_busy_q[load_tag_q];
+  always_comb begin
+    inflight_o = '0;
+    for (int i = 0; i < NumTags; i++) inflight_o = inflight_o + 3'(tag_busy_q[i]);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rem_q <= '0;
-    end else if (kill_i) begin
-      rem_q <= '0;
+      rem_q       <= '0;
+      scan_open_q <= 1'b0;
+      scan_tag_q  <= '0;
+      load_tag_q  <= '0;
+      cfg_q       <= '0;
+    end else if (kill_i || group_init_i) begin
+      rem_q       <= '0;
+      scan_open_q <= 1'b0;
+      load_tag_q  <= '0;
     end else if (chunk_load_i) begin
-      rem_q <= word_flags_q[load_cfg_i.q] & band_mask;
+      rem_q             <= word_flags_q[load_cfg_i.q] & band_mask;
+      scan_open_q       <= 1'b1;
+      scan_tag_q        <= load_tag_q;
+      load_tag_q        <= load_tag_q + 1'b1;
+      cfg_q[load_tag_q] <= load_cfg_i;
     end else if (word_push) begin
       rem_q <= rem_q & ~rem_first;
+      if (scan_last) scan_open_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_busy_q <= '0;
+    end else if (kill_i || group_init_i) begin
+      tag_busy_q <= '0;
+    end else begin
+      if (tag_release) tag_busy_q[release_tag] <= 1'b0;
+      if (chunk_load_i) tag_busy_q[load_tag_q] <= 1'b1;
     end
   end
 
   ith_fifo #(
-      .Width(KW),
+      .Width($bits(word_item_t)),
       .Depth(2)
   ) u_word_fifo (
       .clk_i      (clk_i),
@@ -107,10 +161,10 @@ module ith_bpc_walk
       .flush_i    (kill_i),
       .in_valid_i (word_push),
       .in_ready_o (word_ready),
-      .in_data_i  (rem_k),
+      .in_data_i  (word_in),
       .out_valid_o(word_valid),
       .out_ready_i(word_pop),
-      .out_data_o (word_k),
+      .out_data_o (word_head),
       // verilator lint_off PINCONNECTEMPTY
       // occupancy not needed, the ready output is enough
       .count_o    ()
@@ -124,16 +178,18 @@ module ith_bpc_walk
   logic sig_we;
   logic [SigAw-1:0] sig_waddr, sig_raddr;
   logic [2*Positions-1:0] sig_wdata, sig_rdata;
-  logic is_root_chunk;
-  assign is_root_chunk = (cfg_i.q == '0) && (cfg_i.s == '0);
+  chunk_cfg_t head_cfg;
+  logic head_root;
+  assign head_cfg  = cfg_q[word_head.tag];
+  assign head_root = (head_cfg.q == '0) && (head_cfg.s == '0);
 
   // parent word of an LL word: clamped halving, or the same index from band 1
   logic [KW-1:0] word_index, parent_index, parent_k;
-  assign word_index = KW'(SizeW'(word_k) - cfg_i.o_cur);
+  assign word_index = KW'(SizeW'(word_head.k) - head_cfg.o_cur);
   always_comb begin
     logic [KW-1:0] last_prev;
-    last_prev = KW'(cfg_i.n_prev - 1'b1);
-    if (cfg_i.s == LsW'(1)) begin
+    last_prev = KW'(head_cfg.n_prev - 1'b1);
+    if (head_cfg.s == LsW'(1)) begin
       parent_index = word_index;
     end else if ((word_index >> 1) > last_prev) begin
       parent_index = last_prev;
@@ -141,8 +197,8 @@ module ith_bpc_walk
       parent_index = word_index >> 1;
     end
   end
-  assign parent_k  = KW'(cfg_i.o_prev) + parent_index;
-  assign sig_raddr = (cfg_i.q == '0) ? {QW'(0), parent_k} : {cfg_i.q - 1'b1, word_k};
+  assign parent_k  = KW'(head_cfg.o_prev) + parent_index;
+  assign sig_raddr = (head_cfg.q == '0) ? {QW'(0), parent_k} : {head_cfg.q - 1'b1, word_head.k};
 
   ith_ram_1r1w #(
       .Depth(NumQ * NumWords),
@@ -152,7 +208,7 @@ module ith_bpc_walk
       .we_i   (sig_we),
       .waddr_i(sig_waddr),
       .wdata_i(sig_wdata),
-      .re_i   (word_pop && !is_root_chunk),
+      .re_i   (word_pop && !head_root && !word_head.marker),
       .raddr_i(sig_raddr),
       .rdata_o(sig_rdata)
   );
@@ -162,21 +218,25 @@ module ith_bpc_walk
   // ---------------------------------------------------------------------------
 
   logic word_stage_q;
-  logic [KW-1:0] word_stage_k_q;
+  word_item_t stage_q;
+  chunk_cfg_t stage_cfg;
+  logic stage_root;
   logic word_load;
   logic [Positions-1:0] vis_mask, act_mask;
 
-  assign word_pop = word_valid && (!word_stage_q || word_load);
+  assign word_pop   = word_valid && (!word_stage_q || word_load);
+  assign stage_cfg  = cfg_q[stage_q.tag];
+  assign stage_root = (stage_cfg.q == '0) && (stage_cfg.s == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      word_stage_q   <= 1'b0;
-      word_stage_k_q <= '0;
+      word_stage_q <= 1'b0;
+      stage_q      <= '0;
     end else if (kill_i) begin
       word_stage_q <= 1'b0;
     end else if (word_pop) begin
-      word_stage_q   <= 1'b1;
-      word_stage_k_q <= word_k;
+      word_stage_q <= 1'b1;
+      stage_q      <= word_head;
     end else if (word_load) begin
       word_stage_q <= 1'b0;
     end
@@ -184,16 +244,19 @@ module ith_bpc_walk
 
   always_comb begin
     logic [Positions-1:0] ll_mask;
-    ll_mask = pos_mask(cfg_i.lxy, '0);
-    if (is_root_chunk) begin
+    ll_mask = pos_mask(stage_cfg.lxy, '0);
+    if (stage_q.marker) begin
+      vis_mask = '0;
+      act_mask = '0;
+    end else if (stage_root) begin
       vis_mask = ll_mask;
       act_mask = '1;
-    end else if (cfg_i.q == '0) begin
+    end else if (stage_cfg.q == '0) begin
       vis_mask = sig_rdata[Positions-1:0] & ll_mask;
       act_mask = sig_rdata[2*Positions-1:Positions];
     end else begin
-      vis_mask = expand_spatial(sig_rdata[Positions-1:0], cfg_i.lxy, cfg_i.q);
-      act_mask = expand_spatial(sig_rdata[2*Positions-1:Positions], cfg_i.lxy, cfg_i.q);
+      vis_mask = expand_spatial(sig_rdata[Positions-1:0], stage_cfg.lxy, stage_cfg.q);
+      act_mask = expand_spatial(sig_rdata[2*Positions-1:Positions], stage_cfg.lxy, stage_cfg.q);
     end
   end
 
@@ -203,40 +266,42 @@ module ith_bpc_walk
     logic [SizeW-1:0] idx;
     logic [SizeW-1:0] count;
     logic spectral;
-    idx = SizeW'(word_stage_k_q) - cfg_i.o_cur;
+    idx = SizeW'(stage_q.k) - stage_cfg.o_cur;
     count = '0;
-    stage_meta.child_lo = cfg_i.o_next + idx;
-    if (cfg_i.s >= cfg_i.ls) begin
+    stage_meta.child_lo = stage_cfg.o_next + idx;
+    if (stage_cfg.s >= stage_cfg.ls) begin
       count = '0;
-    end else if (cfg_i.s == '0) begin
-      count = (idx < cfg_i.n_next) ? SizeW'(1) : SizeW'(0);
+    end else if (stage_cfg.s == '0) begin
+      count = (idx < stage_cfg.n_next) ? SizeW'(1) : SizeW'(0);
     end else begin
-      stage_meta.child_lo = cfg_i.o_next + (idx << 1);
-      count = ((idx << 1) + 1'b1 < cfg_i.n_next) ? SizeW'(2) : SizeW'(1);
-      if ((idx == cfg_i.n_cur - 1'b1) && (cfg_i.n_next == (cfg_i.n_cur << 1) + 1'b1)) begin
+      stage_meta.child_lo = stage_cfg.o_next + (idx << 1);
+      count = ((idx << 1) + 1'b1 < stage_cfg.n_next) ? SizeW'(2) : SizeW'(1);
+      if ((idx == stage_cfg.n_cur - 1'b1) && (stage_cfg.n_next == (stage_cfg.n_cur << 1) + 1'b1)) begin
         count = count + 1'b1;
       end
     end
     spectral = (count != '0);
     stage_meta.child_hi = stage_meta.child_lo + count;
-    stage_meta.k = word_stage_k_q;
-    if (cfg_i.q == '0) begin
-      stage_meta.has_ch = (cfg_i.lxy != '0) || spectral;
-      stage_meta.has_gc = (cfg_i.lxy >= LxyW'(2)) || ((cfg_i.lxy == LxyW'(1)) && spectral) ||
-          ((cfg_i.lxy == '0) && spectral && (LsW'(cfg_i.s + 1'b1) < cfg_i.ls));
+    stage_meta.k = stage_q.k;
+    if (stage_cfg.q == '0) begin
+      stage_meta.has_ch = (stage_cfg.lxy != '0) || spectral;
+      stage_meta.has_gc = (stage_cfg.lxy >= LxyW'(2)) || ((stage_cfg.lxy == LxyW'(1)) && spectral) ||
+          ((stage_cfg.lxy == '0) && spectral && (LsW'(stage_cfg.s + 1'b1) < stage_cfg.ls));
     end else begin
-      stage_meta.has_ch = (LxyW'(cfg_i.q) < cfg_i.lxy);
-      stage_meta.has_gc = (3'(cfg_i.q) + 3'd2 <= 3'(cfg_i.lxy));
+      stage_meta.has_ch = (LxyW'(stage_cfg.q) < stage_cfg.lxy);
+      stage_meta.has_gc = (3'(stage_cfg.q) + 3'd2 <= 3'(stage_cfg.lxy));
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Position iterator: one bank read per visible node
+  // Position iterator: one bank read per visible node, one slot per marker
   // ---------------------------------------------------------------------------
 
   logic [Positions-1:0] pos_rem_q, act_q;
   word_meta_t pos_meta_q;
-  logic pos_issue, pos_last, pos_free;
+  logic [TagW-1:0] pos_tag_q;
+  logic pos_last_word_q, pos_marker_q;
+  logic pos_issue, pos_last, pos_free, pos_pending;
   logic [PosW-1:0] pos_p;
   logic [Positions-1:0] pos_first;
   logic read_free;
@@ -248,28 +313,37 @@ module ith_bpc_walk
     pos_first[pos_p] = |pos_rem_q;
   end
 
-  assign pos_issue = (pos_rem_q != '0) && read_free;
-  assign pos_last  = (pos_rem_q & ~pos_first) == '0;
-  assign pos_free  = (pos_rem_q == '0) || (pos_issue && pos_last);
+  assign pos_pending = (pos_rem_q != '0) || pos_marker_q;
+  assign pos_issue = pos_pending && read_free;
+  assign pos_last = (pos_rem_q & ~pos_first) == '0;
+  assign pos_free = !pos_pending || (pos_issue && pos_last);
   assign word_load = word_stage_q && pos_free;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pos_rem_q  <= '0;
-      act_q      <= '0;
-      pos_meta_q <= '0;
+      pos_rem_q       <= '0;
+      act_q           <= '0;
+      pos_meta_q      <= '0;
+      pos_tag_q       <= '0;
+      pos_last_word_q <= 1'b0;
+      pos_marker_q    <= 1'b0;
     end else if (kill_i) begin
-      pos_rem_q <= '0;
+      pos_rem_q    <= '0;
+      pos_marker_q <= 1'b0;
     end else if (word_load) begin
-      pos_rem_q  <= vis_mask;
-      act_q      <= act_mask;
-      pos_meta_q <= stage_meta;
+      pos_rem_q       <= vis_mask;
+      act_q           <= act_mask;
+      pos_meta_q      <= stage_meta;
+      pos_tag_q       <= stage_q.tag;
+      pos_last_word_q <= stage_q.last;
+      pos_marker_q    <= stage_q.marker;
     end else if (pos_issue) begin
-      pos_rem_q <= pos_rem_q & ~pos_first;
+      pos_rem_q    <= pos_rem_q & ~pos_first;
+      pos_marker_q <= 1'b0;
     end
   end
 
-  assign bank_req_o  = pos_issue;
+  assign bank_req_o  = pos_issue && !pos_marker_q;
   assign bank_addr_o = {pos_meta_q.k, pos_p};
 
   // ---------------------------------------------------------------------------
@@ -278,34 +352,46 @@ module ith_bpc_walk
 
   logic read_q;
   word_meta_t read_meta_q;
+  logic [TagW-1:0] read_tag_q;
   logic [PosW-1:0] read_p_q;
-  logic read_act_q, read_last_q;
+  logic read_act_q, read_last_q, read_cut_q, read_marker_q;
   logic read_fire;
   logic out_valid_q;
   node_bins_t out_q;
+  chunk_cfg_t read_cfg;
+  assign read_cfg  = cfg_q[read_tag_q];
 
   assign read_fire = read_q && (!out_valid_q || node_ready_i);
   assign read_free = !read_q || read_fire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_q      <= 1'b0;
-      read_meta_q <= '0;
-      read_p_q    <= '0;
-      read_act_q  <= 1'b0;
-      read_last_q <= 1'b0;
+      read_q        <= 1'b0;
+      read_meta_q   <= '0;
+      read_tag_q    <= '0;
+      read_p_q      <= '0;
+      read_act_q    <= 1'b0;
+      read_last_q   <= 1'b0;
+      read_cut_q    <= 1'b0;
+      read_marker_q <= 1'b0;
     end else if (kill_i) begin
       read_q <= 1'b0;
     end else if (pos_issue) begin
-      read_q      <= 1'b1;
-      read_meta_q <= pos_meta_q;
-      read_p_q    <= pos_p;
-      read_act_q  <= act_q[pos_p];
-      read_last_q <= pos_last;
+      read_q        <= 1'b1;
+      read_meta_q   <= pos_meta_q;
+      read_tag_q    <= pos_tag_q;
+      read_p_q      <= pos_p;
+      read_act_q    <= act_q[pos_p];
+      read_last_q   <= pos_last && !pos_marker_q;
+      read_cut_q    <= pos_last && pos_last_word_q;
+      read_marker_q <= pos_marker_q;
     end else if (read_fire) begin
       read_q <= 1'b0;
     end
   end
+
+  assign tag_release = read_fire && read_cut_q;
+  assign release_tag = read_tag_q;
 
   node_bins_t decoded;
   logic dnb_above, gnb_above;
@@ -314,24 +400,26 @@ module ith_bpc_walk
     logic is_ref, sig_bit;
     logic [UW-1:0] low_mask;
     nb = (NbitsW + 1)'(nbits(bank_rdata_i.mag));
-    t1 = (NbitsW + 1)'(cfg_i.t) + 1'b1;
-    t2 = (NbitsW + 1)'(cfg_i.t) + (NbitsW + 1)'(2);
+    t1 = (NbitsW + 1)'(read_cfg.t) + 1'b1;
+    t2 = (NbitsW + 1)'(read_cfg.t) + (NbitsW + 1)'(2);
     is_ref = nb >= t2;
     sig_bit = (nb == t1);
     dnb_above = (NbitsW + 1)'(bank_rdata_i.dnb) >= t1;
     gnb_above = (NbitsW + 1)'(bank_rdata_i.gnb) >= t1;
-    low_mask = ~(UW'('1) << cfg_i.t);
+    low_mask = ~(UW'('1) << read_cfg.t);
 
     decoded = '0;
+    decoded.cut = read_cut_q;
+    decoded.q = read_cfg.q;
     decoded.pend[SLOT_MAG] = 1'b1;
     decoded.u = bank_rdata_i.mag[UW-1:0] & low_mask;
     if (is_ref) begin
-      decoded.bits[SLOT_MAG] = bank_rdata_i.mag[cfg_i.t];
+      decoded.bits[SLOT_MAG] = bank_rdata_i.mag[read_cfg.t];
       decoded.mag_cx = (nb == t2) ? MqCtxW'(9) : MqCtxW'(10);
-      decoded.kind = bank_rdata_i.mag[cfg_i.t] ? DK_REF1 : DK_REF0;
+      decoded.kind = bank_rdata_i.mag[read_cfg.t] ? DK_REF1 : DK_REF0;
     end else begin
       decoded.bits[SLOT_MAG] = sig_bit;
-      decoded.mag_cx = MqCtxW'({cfg_i.q, 1'b0}) + MqCtxW'(cfg_i.s != '0);
+      decoded.mag_cx = MqCtxW'({read_cfg.q, 1'b0}) + MqCtxW'(read_cfg.s != '0);
       decoded.kind = sig_bit ? DK_SIG1 : DK_NONE;
       decoded.pend[SLOT_SIGN] = sig_bit;
       decoded.bits[SLOT_SIGN] = bank_rdata_i.sign;
@@ -342,6 +430,13 @@ module ith_bpc_walk
     decoded.pend[SLOT_GRAND] = read_meta_q.has_gc && dnb_above &&
         ((NbitsW + 1)'(bank_rdata_i.gnb) <= t1);
     decoded.bits[SLOT_GRAND] = gnb_above;
+    if (read_marker_q) begin
+      decoded     = '0;
+      decoded.cut = 1'b1;
+      decoded.q   = read_cfg.q;
+      dnb_above   = 1'b0;
+      gnb_above   = 1'b0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -372,7 +467,7 @@ module ith_bpc_walk
   assign new_g = acc_g_q | (gnb_above ? read_bit : '0);
 
   assign sig_we = read_fire && read_last_q;
-  assign sig_waddr = {cfg_i.q, read_meta_q.k};
+  assign sig_waddr = {read_cfg.q, read_meta_q.k};
   assign sig_wdata = {new_g, new_s};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -382,14 +477,14 @@ module ith_bpc_walk
     end else if (kill_i || sig_we) begin
       acc_s_q <= '0;
       acc_g_q <= '0;
-    end else if (read_fire) begin
+    end else if (read_fire && !read_marker_q) begin
       acc_s_q <= new_s;
       acc_g_q <= new_g;
     end
   end
 
   logic opens;
-  assign opens = read_fire && dnb_above && read_meta_q.has_ch;
+  assign opens = read_fire && !read_marker_q && dnb_above && read_meta_q.has_ch;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -397,39 +492,41 @@ module ith_bpc_walk
     end else if (group_init_i) begin
       word_flags_q <= '0;
       for (int i = 0; i < NumWords; i++) begin
-        word_flags_q[0][i] <= (SizeW'(i) < cfg_i.n_cur);
+        word_flags_q[0][i] <= (SizeW'(i) < init_cfg_i.n_cur);
       end
     end else if (opens) begin
-      if (cfg_i.q == '0) begin
-        if (cfg_i.lxy != '0) word_flags_q[1][read_meta_q.k] <= 1'b1;
+      if (read_cfg.q == '0) begin
+        if (read_cfg.lxy != '0) word_flags_q[1][read_meta_q.k] <= 1'b1;
         for (int i = 0; i < NumWords; i++) begin
           if ((SizeW'(i) >= read_meta_q.child_lo) && (SizeW'(i) < read_meta_q.child_hi)) begin
             word_flags_q[0][i] <= 1'b1;
           end
         end
-      end else if (LxyW'(cfg_i.q) < cfg_i.lxy) begin
-        word_flags_q[cfg_i.q+1'b1][read_meta_q.k] <= 1'b1;
+      end else if (LxyW'(read_cfg.q) < read_cfg.lxy) begin
+        word_flags_q[read_cfg.q+1'b1][read_meta_q.k] <= 1'b1;
       end
     end
   end
 
-  assign busy_o = (rem_q != '0) || word_valid || word_stage_q || (pos_rem_q != '0) || read_q ||
-      out_valid_q;
+  assign busy_o = scan_open_q || word_valid || word_stage_q || pos_pending || read_q || out_valid_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `ITH_ASSERT(load_when_idle, chunk_load_i |-> !busy_o)
+  `ITH_ASSERT(load_when_free, chunk_load_i |-> load_free_o)
   `ITH_ASSERT(init_when_idle, group_init_i |-> !busy_o)
-  `ITH_ASSERT(word_in_band,
-              word_pop |-> (SizeW'(word_k) >= cfg_i.o_cur) && (SizeW'(word_k) < band_hi))
-  `ITH_ASSERT(visible_word_not_empty, word_load && !kill_i |-> vis_mask != '0)
+  `ITH_ASSERT(
+      word_in_band,
+      word_pop && !word_head.marker |-> (SizeW'(word_head.k) >= head_cfg.o_cur) && (SizeW'(word_head.k) < head_cfg.o_cur + head_cfg.n_cur))
+  `ITH_ASSERT(visible_word_not_empty, word_load && !kill_i && !stage_q.marker |-> vis_mask != '0)
+  `ITH_ASSERT(release_own_tag, tag_release |-> tag_busy_q[release_tag])
   logic [Positions-1:0] class_positions;
-  assign class_positions = pos_mask(cfg_i.lxy, cfg_i.q);
-  `ITH_ASSERT(node_in_class, pos_issue |-> class_positions[pos_p])
-  `ITH_ASSERT(bank_data_known, read_q |-> !$isunknown(bank_rdata_i))
-  `ITH_ASSERT(children_in_range, opens && (cfg_i.q == '0) |-> read_meta_q.child_hi <= SizeW'(256))
+  assign class_positions = pos_mask(cfg_q[pos_tag_q].lxy, cfg_q[pos_tag_q].q);
+  `ITH_ASSERT(node_in_class, bank_req_o |-> class_positions[pos_p])
+  `ITH_ASSERT(bank_data_known, read_q && !read_marker_q |-> !$isunknown(bank_rdata_i))
+  `ITH_ASSERT(children_in_range,
+              opens && (read_cfg.q == '0) |-> read_meta_q.child_hi <= SizeW'(256))
   `ITH_ASSERT(node_out_hold, node_valid_o && !node_ready_i && !kill_i |=> node_valid_o)
   `ITH_ASSERT(node_out_stable, node_valid_o && !node_ready_i && !kill_i |=> $stable(node_o))
   `ITH_ASSERT_KNOWN(node_valid_known, node_valid_o)
