@@ -245,7 +245,7 @@ module ith_treeprep
   // Band collection and rounding
   // ---------------------------------------------------------------------------
 
-  coef_t [Positions-1:0] band_buf_q;
+  coef_t [Positions-1:0] band_buf_q, map_coef_q;
   logic band_full_q;
   logic [$clog2(BeatsPerBand)-1:0] beat_index_q;
   logic band_take;
@@ -321,13 +321,11 @@ module ith_treeprep
     return (2 * y + j / 2) * 8 + 2 * x + j % 2;
   endfunction
 
-  // Gather form in three passes, so that LL sees level 3, which sees level 2.
-  // We build the maps for every Lxy and pick one, which keeps every child
-  // index a constant.
+  // Gather passes for every Lxy (constant child indices), the third from flops
   function automatic nb_t bits_max(input nb_t a, input nb_t b);
     return (a > b) ? a : b;
   endfunction
-
+  nb_t [Positions-1:0] half_desc_q;
   nb_t [MaxLxy:0][Positions-1:0] desc_by_lxy, grand_by_lxy;
   nb_t [MaxLxy:0][3:0][Positions-1:0] desc_pass, grand_pass;
 
@@ -343,8 +341,10 @@ module ith_treeprep
             assign child_desc[j] = '0;
             assign child_max[j]  = '0;
           end else begin : g_some
-            assign child_desc[j] = desc_pass[lxy][pass-1][Child];
-            assign child_max[j]  = bits_max(band_buf_q[Child].bits, desc_pass[lxy][pass-1][Child]);
+            assign child_desc[j] = (pass == 3) ? half_desc_q[Child] : desc_pass[lxy][pass-1][Child];
+            assign child_max[j] = bits_max(
+                (pass == 3) ? map_coef_q[Child].bits : band_buf_q[Child].bits, child_desc[j]
+            );
           end
         end
         assign desc_pass[lxy][pass][p] = bits_max(
@@ -370,11 +370,11 @@ module ith_treeprep
     MAP_HOLD
   } map_state_e;
 
-  map_state_e                 map_state_q;
-  logic       [   BandsW-1:0] band_q;  // spectral index of the band being mapped
-  logic       [      LsW-1:0] band_class_q;  // its band b
-  logic       [   BandsW-1:0] band_local_q;  // its index inside band b
-  coef_t      [Positions-1:0] map_coef_q;
+  map_state_e              map_state_q;
+  logic       [BandsW-1:0] band_q;  // spectral index of the band being mapped
+  logic       [   LsW-1:0] band_class_q;  // its band b
+  logic       [BandsW-1:0] band_local_q;  // its index inside band b
+  logic                    map_load_q;
   nb_t [Positions-1:0] map_desc_q, map_grand_q;
   logic [1:0] child_count_q;
   logic [MaxSpecChildren-1:0][BandsW-1:0] child_band_q;
@@ -497,9 +497,20 @@ module ith_treeprep
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_load_q <= 1'b0;
+    end else begin
+      map_load_q <= band_take;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (band_take) begin
       map_coef_q  <= band_buf_q;
+      half_desc_q <= desc_pass[job_q.lxy][2];
+    end
+    if (map_load_q) begin
       map_desc_q  <= desc_by_lxy[job_q.lxy];
       map_grand_q <= grand_by_lxy[job_q.lxy];
     end
@@ -656,6 +667,7 @@ module ith_treeprep
   `ITH_ASSERT(credits_bounded, credits_q <= CreditW'(FifoBeats))
   `ITH_ASSERT(nodes_only_when_running, node_valid_o[0] |-> (job_state_q == JOB_RUN))
   `ITH_ASSERT(bank_free_while_writing, node_valid_o[0] |-> bank_free_i[node_lane_o])
+  `ITH_ASSERT(maps_before_merge, map_load_q |-> map_state_q == MAP_READ)
   `ITH_ASSERT(band_order_descends, (map_state_q == MAP_IDLE && band_take) |-> (next_band < nb_q))
 
 endmodule
