@@ -156,7 +156,7 @@ module ith_bpc_lane
   logic len_fire, len_over;
   logic [  ChunkW:0] over_q;
   logic [ChunkW-1:0] report_last;
-  logic report_done, tables_ready, drained, burst_idle;
+  logic report_done, tables_ready, drained, burst_idle, byte_held, byte_room;
   logic [OutstandingW-1:0] outstanding_q;
   logic last_chunk;
 
@@ -273,7 +273,7 @@ module ith_bpc_lane
   logic lens_complete, wait_done;
   assign lens_complete = (lens_q == (ChunkW + 1)'(chunk_q) + 1'b1);
   assign wait_done = (state_q == L_WAIT) && tables_ready &&
-      (empty_q || (flush_seen_q && lens_complete && !dist_busy && !mq_byte_valid_i));
+      (empty_q || (flush_seen_q && lens_complete && !dist_busy && !mq_byte_valid_i && !byte_held));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -602,6 +602,8 @@ module ith_bpc_lane
       .done_o         (report_done)
   );
 
+  assign mq_byte_ready_o = byte_room && live_q;
+
   logic beat_valid, beat_ready;
   logic [ OffsetW-1:0] beat_offset;
   logic [AxiDataW-1:0] beat_data;
@@ -617,9 +619,10 @@ module ith_bpc_lane
       .area_hi_i     (area_hi),
       .areas_end_i   (areas_end),
       .group_base_i  (group_base),
-      .byte_valid_i  (mq_byte_valid_i),
-      .byte_ready_o  (mq_byte_ready_o),
+      .byte_valid_i  (mq_byte_valid_i && live_q),
+      .byte_ready_o  (byte_room),
       .byte_i        (mq_byte_i),
+      .byte_held_o   (byte_held),
       .area_full_o   (area_full),
       .word_valid_i  (word_valid),
       .word_ready_o  (word_ready),

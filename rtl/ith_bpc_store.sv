@@ -1,5 +1,6 @@
-// Coded-store writer of one lane. Bytes of each codeword arrive in order and
-// are combined into 32-byte beats. The partial beat of the codeword in use sits
+// Coded-store writer of one lane. Bytes of each codeword arrive in order,
+// through a two-entry queue that keeps the coder's byte port apart from the
+// area arithmetic, and are combined into 32-byte beats. The partial beat of the codeword in use sits
 // in a register; the partial beats of the others wait in a small RAM and are
 // swapped in on a codeword change. Length table words are combined the same
 // way. At the end of the group every partial beat is written with its strobes.
@@ -21,6 +22,7 @@ module ith_bpc_store
     input  logic                                 byte_valid_i,
     output logic                                 byte_ready_o,
     input  mq_byte_t                             byte_i,
+    output logic                                 byte_held_o,
     output logic                                 area_full_o,
     // length table words
     input  logic                                 word_valid_i,
@@ -64,6 +66,30 @@ module ith_bpc_store
   // Byte path
   // ---------------------------------------------------------------------------
 
+  logic byte_valid, byte_accept;
+  mq_byte_t byte_in;
+
+  ith_fifo #(
+      .Width($bits(mq_byte_t)),
+      .Depth(2)
+  ) u_byte_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (byte_valid_i),
+      .in_ready_o (byte_ready_o),
+      .in_data_i  (byte_i),
+      .out_valid_o(byte_valid),
+      .out_ready_i(byte_accept),
+      .out_data_o (byte_in),
+      // verilator lint_off PINCONNECTEMPTY
+      // occupancy not needed, the valid output is enough
+      .count_o    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign byte_held_o = byte_valid;
+
   logic cache_valid_q, fill_q;
   logic [ClassW-1:0] cache_cw_q;
   beat_t cache_q;
@@ -78,23 +104,22 @@ module ith_bpc_store
   logic [AreaW:0] byte_off, byte_end;
   logic byte_outside, byte_hit, byte_completes;
   logic [4:0] byte_lane;
-  logic byte_accept, byte_push;
+  logic byte_push;
   logic beat_in_ready;
 
-  assign byte_cw = (prog_i == PROG_QUAL) ? '0 : byte_i.cw;
-  assign byte_off = (AreaW + 1)'(area_lo_i[byte_cw]) + (AreaW + 1)'(byte_i.pos);
+  assign byte_cw = (prog_i == PROG_QUAL) ? '0 : byte_in.cw;
+  assign byte_off = (AreaW + 1)'(area_lo_i[byte_cw]) + (AreaW + 1)'(byte_in.pos);
   assign byte_end = (prog_i == PROG_QUAL) ? (AreaW + 1)'(areas_end_i) : (AreaW + 1)'(area_hi_i[byte_cw]);
-  assign byte_outside = (byte_i.pos >= CwLenW'(1 << AreaW)) || (byte_off >= byte_end);
+  assign byte_outside = (byte_in.pos >= CwLenW'(1 << AreaW)) || (byte_off >= byte_end);
   assign byte_lane = byte_off[4:0];
   assign byte_hit = cache_valid_q && (cache_cw_q == byte_cw) && !fill_q;
   assign byte_completes = (byte_lane == 5'd31);
 
   logic byte_active;
-  assign byte_active = byte_valid_i && tables_ready_i && (drain_q == D_IDLE);
+  assign byte_active = byte_valid && tables_ready_i && (drain_q == D_IDLE);
   assign byte_accept = byte_active && !fill_q &&
       (byte_outside || (byte_hit && (!byte_completes || beat_in_ready)));
   assign byte_push = byte_active && byte_hit && !byte_outside && byte_completes && beat_in_ready;
-  assign byte_ready_o = byte_accept;
 
   logic miss;
   assign miss = byte_active && !fill_q && !byte_outside && !byte_hit;
@@ -103,7 +128,7 @@ module ith_bpc_store
   always_comb begin
     cache_merged = cache_q;
     cache_merged.index = byte_off[AreaW-1:5];
-    cache_merged.data[8*byte_lane+:8] = byte_i.data;
+    cache_merged.data[8*byte_lane+:8] = byte_in.data;
     cache_merged.strb[byte_lane] = 1'b1;
   end
 
@@ -285,7 +310,7 @@ module ith_bpc_store
   `ITH_ASSERT(push_has_room, beat_push |-> beat_in_ready)
   `ITH_ASSERT(no_word_while_bytes, word_push |-> !byte_push)
   `ITH_ASSERT(drain_when_idle, drain_i |-> drain_q == D_IDLE)
-  `ITH_ASSERT(bytes_before_drain, drain_q != D_IDLE |-> !byte_valid_i)
+  `ITH_ASSERT(bytes_before_drain, drain_q != D_IDLE |-> !byte_valid && !byte_valid_i)
   `ITH_ASSERT(beat_not_empty, beat_valid_o |-> beat_strb_o != '0)
   `ITH_ASSERT_HANDSHAKE(beat_out, beat_valid_o, beat_ready_i, {beat_offset_o, beat_strb_o})
 
