@@ -15,7 +15,7 @@ sys.path.insert(0, os.path.normpath(MODEL))
 from ith_model import cube, mq, transform  # noqa: E402
 from ith_model import group as model_group  # noqa: E402
 from ith_model.coder import GroupDecoder  # noqa: E402
-from ith_model.tree import group_tree  # noqa: E402
+from ith_model.tree import group_tree, legal_levels  # noqa: E402
 
 WIDTH = 16
 CONTEXTS = 4
@@ -29,8 +29,9 @@ DECODE_BUDGET = 600_000
 class Case:
 
     def __init__(self, name, bands, ls, lxy, filt='53', lossless=True, progression='resolution',
-                 layers=1, cap=0x010, rows=8, source='segment', batch=1):
+                 layers=1, cap=0x010, rows=8, source='segment', batch=1, rate=None):
         self.name, self.bands, self.ls, self.lxy = name, bands, ls, lxy
+        self.rate = rate
         self.filter, self.lossless = filt, lossless
         self.progression, self.layers = progression, layers
         self.cap_register, self.rows = cap, rows
@@ -82,7 +83,29 @@ def case_list(rng):
         Case('nb1_lossy', 1, 0, 0, '97', False, 'quality', 1, 0x040),
         Case('nb3_lossless', 3, 1, 1, progression='quality', layers=4),
     ]
+
+    # Lane time at the lossy rate: each group is capped where its rate reaches
+    # 2.0 bits per sample and coded alone (batch 2), so its cycles are the lane's.
+    for bands in (1, 8, 32):
+        for index in range(3):
+            cases.append(Case('rate2_nb%d_%d' % (bands, index), bands, min(3, legal_levels(bands)),
+                              3, '97', False, batch=2, rate=2.0))
     return cases
+
+
+def rate_cap(case, tree, negative, magnitude):
+    """Bins up to the first cutoff whose rate reaches the case's bits per sample."""
+    full = model_group.code_group(tree, negative, magnitude, case.resolution, True)
+    if full.empty:
+        return 0
+    target = case.rate * 8 * case.rows * case.bands
+    bins = 0
+    for k, rate in enumerate(full.rate):
+        bins += full.chunk_bins[k]
+        if rate >= target:
+            break
+    register = min(0xFFF, -(-16 * bins // (8 * case.rows * case.bands)))
+    return model_group.bin_cap(register, case.rows, case.bands)
 
 
 def segment_group(case, seed, rng):
@@ -167,6 +190,8 @@ def generate(out, seed):
         words = group_words(case, seed * 1000 + index, rng)
         negative, magnitude = transform.sign_magnitude(words, case.filter)
         cap = model_group.bin_cap(case.cap_register, case.rows, case.bands)
+        if case.rate is not None:
+            cap = rate_cap(case, tree, negative, magnitude)
         layers = case.layers if not case.resolution else 1
         code = model_group.code_group(tree, negative, magnitude, case.resolution, case.lossless,
                                       cap, layers, events=True)

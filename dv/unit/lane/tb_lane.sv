@@ -248,6 +248,8 @@ module tb_lane;
   bit op_bad[MaxJobs], byte_bad[MaxJobs];
   int cuts_seen[MaxJobs], bursts_open[MaxJobs];
   longint job_cycles[MaxJobs];
+  int budget_bands[3] = '{1, 8, 32};
+  int budget_misses = 0;
   int global_fails, most_active;
 
   typedef struct {
@@ -1056,12 +1058,40 @@ module tb_lane;
       $display("cycles per bin, groups coded alone without backpressure: %0.3f",
                real'(sequential_cycles) / real'(sequential_bins));
     end
+    // Eight lanes must code a group of 64 NB samples in 8 x 64 NB clocks each,
+    // less the 32 NB clocks that treeprep takes to load it at two nodes a clock.
+    // A lane starts its next group two clocks after its done record.
+    foreach (budget_bands[b]) begin
+      int groups_seen, worst, bands, budget;
+      real sum;
+      bands = budget_bands[b];
+      budget = 8 * 64 * bands - 32 * bands;
+      groups_seen = 0;
+      worst = 0;
+      sum = 0.0;
+      for (int j = 0; j < num_jobs; j++) begin
+        if (job_batch[j] != 2 || job_bands[j] != bands || !job_finished[j]) continue;
+        groups_seen++;
+        sum += real'(job_cycles[j] + 2);
+        if (int'(job_cycles[j]) + 2 > worst) worst = int'(job_cycles[j]) + 2;
+      end
+      if (groups_seen == 0) begin
+        $display("lane budget NB %0d: no group finished", bands);
+        budget_misses++;
+      end else begin
+        $display(
+            "lane time of a 2.0 bpppb group, NB %0d: mean %0.0f, worst %0d cycles over %0d groups, budget %0d: %s",
+            bands, sum / real'(groups_seen), worst, groups_seen, budget,
+            (worst <= budget) ? "within" : "MISSED");
+        if (worst > budget) budget_misses++;
+      end
+    end
     $display("%0d of %0d groups failing, %0d not finished, %0d mismatches outside any group",
              failing, num_jobs, unfinished, global_fails);
   endtask
 
   initial begin
-    int status, seed, first_concurrent;
+    int status, seed, first_concurrent, first_alone;
     bit failed;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1084,9 +1114,22 @@ module tb_lane;
       wait_for(j, 1);
     end
     backpressure = 1'b1;
+    first_alone = num_jobs;
+    for (int j = first_concurrent; j < num_jobs; j++) begin
+      if (job_batch[j] == 2) begin
+        first_alone = j;
+        break;
+      end
+    end
     if (!hung) begin
-      for (int j = first_concurrent; j < num_jobs; j++) dispatch_queue.push_back(j);
-      wait_for(first_concurrent, num_jobs - first_concurrent);
+      for (int j = first_concurrent; j < first_alone; j++) dispatch_queue.push_back(j);
+      wait_for(first_concurrent, first_alone - first_concurrent);
+    end
+    // then the lossy-rate groups one at a time again, for the lane budget
+    backpressure = 1'b0;
+    for (int j = first_alone; j < num_jobs && !hung; j++) begin
+      dispatch_queue.push_back(j);
+      wait_for(j, 1);
     end
     if (hung) report_hang();
     repeat (50) @(negedge clk);
@@ -1096,7 +1139,7 @@ module tb_lane;
     // The decode check needs the model's decoder, so gen.py reads the images back.
     $fflush();
     status = $system($sformatf("python3 %s --check --out %s", check_script, dir));
-    failed = (status != 0) || (global_fails != 0) || hung;
+    failed = (status != 0) || (global_fails != 0) || hung || (budget_misses != 0);
     for (int j = 0; j < num_jobs; j++) failed |= (fail_count(j) != 0);
     if (failed) $display("TEST FAILED");
     else $display("TEST PASSED: %0d groups", num_jobs);
