@@ -47,16 +47,23 @@ module ith_pack_walk
   localparam int unsigned RecW = $bits(group_rec_t);
   localparam int unsigned MaxReqs = MaxLayers;
 
-  typedef enum logic [2:0] {
-    W_IDLE  = 3'd0,
-    W_TAKE  = 3'd1,
-    W_MOD   = 3'd2,
-    W_SCAN  = 3'd3,
-    W_RAMRD = 3'd4,
-    W_ITEM  = 3'd5,
-    W_REQ   = 3'd6,
-    W_END   = 3'd7
+  typedef enum logic [3:0] {
+    W_IDLE  = 4'd0,
+    W_TAKE  = 4'd1,
+    W_MOD   = 4'd2,
+    W_STORE = 4'd3,
+    W_SCAN  = 4'd4,
+    W_RAMRD = 4'd5,
+    W_ITEM  = 4'd6,
+    W_REQ   = 4'd7,
+    W_END   = 4'd8
   } walk_state_e;
+
+  // Job constants, copied at the start of the sizing pass so that the setup
+  // registers do not fan out into the walk's decisions.
+  // verilator lint_off UNUSEDSIGNAL
+  job_param_t param_q;
+  // verilator lint_on UNUSEDSIGNAL
 
   walk_state_e state_q;
   logic writing_q;
@@ -65,6 +72,10 @@ module ith_pack_walk
   logic [ClassW-1:0] index_q;
   logic [GroupW:0] group_q;
   logic [GroupW:0] groups_q;
+  logic last_group_q;
+  // RAM address, a copy of the group index kept apart for its fan-out
+  logic [GroupW-1:0] ram_addr_q;
+  logic store_q;
   logic [2:0] row_q;
   logic [7:0] col_q;
   logic [OffsetW-1:0] base_q;
@@ -74,6 +85,7 @@ module ith_pack_walk
   // cut class by restoring division
   logic [ChunkW-1:0] cut_q;
   logic [ChunkW-1:0] rem_q;
+  logic [ChunkW+4:0] divisor_q;
   logic [2:0] bit_q;
 
   // portion lookups
@@ -96,7 +108,7 @@ module ith_pack_walk
   ) u_records (
       .clk_i  (clk_i),
       .we_i   (ram_we),
-      .waddr_i(group_q[GroupW-1:0]),
+      .waddr_i(ram_addr_q),
       .wdata_i(ram_wdata),
       .re_i   (ram_re),
       .raddr_i(ram_raddr),
@@ -120,27 +132,24 @@ module ith_pack_walk
       .raddr_i(ram_raddr),
       .rdata_o(lens_rdata)
   );
-  assign ram_raddr = group_q[GroupW-1:0];
+  assign ram_raddr = ram_addr_q;
 
   // division step
-  logic [ChunkW+4:0] divisor;
   logic [ChunkW-1:0] rem_next;
-  assign divisor  = (ChunkW + 5)'(param_i.classes) << bit_q;
-  assign rem_next = ((ChunkW + 5)'(rem_q) >= divisor) ? rem_q - ChunkW'(divisor) : rem_q;
+  assign rem_next = ((ChunkW + 5)'(rem_q) >= divisor_q) ? rem_q - ChunkW'(divisor_q) : rem_q;
 
-  always_comb begin
-    ram_wdata = rec_q;
-    ram_wdata.cut_class = ClassW'(rem_next);
-    ram_wdata.base_chunk = cut_q - rem_next;
-  end
-  assign ram_we = (state_q == W_MOD) && (bit_q == '0);
+  // the record is written in the cycle after it is complete
+  assign ram_wdata = rec_q;
+  assign ram_we = store_q;
 
   // tier membership
   logic in_roi, selected;
-  assign in_roi = param_i.roi_en && (col_q >= param_i.roi_gc0) && (col_q <= param_i.roi_gc1) &&
-      (row_q >= param_i.roi_gr0) && (row_q <= param_i.roi_gr1);
+  assign in_roi = param_q.roi_en && (col_q >= param_q.roi_gc0) && (col_q <= param_q.roi_gc1) &&
+      (row_q >= param_q.roi_gr0) && (row_q <= param_q.roi_gr1);
   assign selected = !portions_q || (tier_q ? !in_roi : in_roi);
-  assign ram_re = (state_q == W_SCAN) && selected;
+  // A group that is skipped is read anyway, which keeps the tier decision off
+  // the RAM enables. Only the read of a selected group is used.
+  assign ram_re = (state_q == W_SCAN);
 
   // portion decision on the record read back
   logic resolution;
@@ -148,8 +157,8 @@ module ith_pack_walk
   logic [ChunkW-1:0] layer_count, layer_prev;
   logic portion_keep;
   logic [ChunkW-1:0] portion_chunk;
-  assign resolution = (param_i.prog == PROG_RES);
-  assign classes_chunk = ChunkW'(param_i.classes);
+  assign resolution = (param_q.prog == PROG_RES);
+  assign classes_chunk = ChunkW'(param_q.classes);
 
   logic [CwLenW-1:0] len_cur, len_prev;
   assign len_cur  = lens_rdata[index_q[1:0]];
@@ -160,7 +169,7 @@ module ith_pack_walk
     layer_prev = (index_q[1:0] == 2'd0) ? '0 : ram_rdata.cut_count[index_q[1:0]-2'd1];
     portion_keep = 1'b0;
     portion_chunk = '0;
-    if (param_i.cached) begin
+    if (param_q.cached) begin
       portion_keep = (ram_rdata.top != TopEmpty) &&
           (resolution ? (len_cur != '0) : (len_cur > len_prev));
     end else if (ram_rdata.top != TopEmpty) begin
@@ -184,7 +193,7 @@ module ith_pack_walk
   logic [OffsetW-1:0] table_base;
   fetch_req_t [MaxReqs-1:0] reqs;
   logic [2:0] req_count;
-  assign table_base = base_q + param_i.table_offset;
+  assign table_base = base_q + param_q.table_offset;
 
   always_comb begin
     logic [ClassW-1:0] upper;
@@ -193,8 +202,8 @@ module ith_pack_walk
     for (int i = 0; i < int'(MaxReqs); i++) begin
       reqs[i].table_offset = table_base;
     end
-    upper = param_i.classes - ClassW'(2) - rec_q.cut_class;
-    if (param_i.cached && writing_q) begin
+    upper = param_q.classes - ClassW'(2) - rec_q.cut_class;
+    if (param_q.cached && writing_q) begin
       // lengths from the sizing pass
       for (int i = 0; i < int'(MaxReqs); i++) begin
         reqs[i].literal = 1'b1;
@@ -202,7 +211,7 @@ module ith_pack_walk
       end
       if (!portions_q) begin
         if (rec_q.top != TopEmpty) begin
-          req_count = resolution ? 3'(param_i.classes) : 3'(param_i.layers_m1) + 3'd1;
+          req_count = resolution ? 3'(param_q.classes) : 3'(param_q.layers_m1) + 3'd1;
         end
       end else begin
         reqs[0].value = resolution ? lens_q[index_q[1:0]] :
@@ -216,13 +225,13 @@ module ith_pack_walk
       end else if (resolution) begin
         if (rec_q.cut_count[0] == '0) begin
           reqs[0].literal = 1'b1;
-          reqs[0].count_m1 = param_i.classes - 1'b1;
+          reqs[0].count_m1 = param_q.classes - 1'b1;
           req_count = 3'd1;
         end else begin
           reqs[0].first = rec_q.base_chunk;
           reqs[0].count_m1 = rec_q.cut_class;
           req_count = 3'd1;
-          if (rec_q.cut_class + 1'b1 < param_i.classes) begin
+          if (rec_q.cut_class + 1'b1 < param_q.classes) begin
             req_count = 3'd2;
             reqs[1].count_m1 = upper;
             if (rec_q.base_chunk >= classes_chunk) begin
@@ -233,7 +242,7 @@ module ith_pack_walk
           end
         end
       end else begin
-        req_count = 3'(param_i.layers_m1) + 3'd1;
+        req_count = 3'(param_q.layers_m1) + 3'd1;
         for (int l = 0; l < int'(MaxLayers); l++) begin
           reqs[l].literal = (rec_q.cut_count[l] == '0);
           reqs[l].first   = rec_q.cut_count[l] - 1'b1;
@@ -253,8 +262,8 @@ module ith_pack_walk
   // the next group of the walk
   logic at_last_group;
   logic [ClassW-1:0] last_index;
-  assign at_last_group = (group_q + 1'b1 == groups_q);
-  assign last_index = resolution ? param_i.classes - 1'b1 : ClassW'(param_i.layers_m1);
+  assign at_last_group = last_group_q;
+  assign last_index = resolution ? param_q.classes - 1'b1 : ClassW'(param_q.layers_m1);
 
   logic advance;
   always_comb begin
@@ -277,6 +286,11 @@ module ith_pack_walk
       index_q <= '0;
       group_q <= '0;
       groups_q <= '0;
+      last_group_q <= 1'b0;
+      ram_addr_q <= '0;
+      store_q <= 1'b0;
+      param_q <= '0;
+      divisor_q <= '0;
       row_q <= '0;
       col_q <= '0;
       base_q <= '0;
@@ -292,14 +306,18 @@ module ith_pack_walk
       req_count_q <= '0;
       req_index_q <= '0;
     end else begin
+      store_q <= 1'b0;
       unique case (state_q)
         W_IDLE: begin
           group_q <= '0;
+          ram_addr_q <= '0;
+          last_group_q <= (groups_q == (GroupW + 1)'(1));
           row_q <= '0;
           col_q <= '0;
           base_q <= '0;
           portions_q <= 1'b0;
           if (start_size_i) begin
+            param_q   <= param_i;
             writing_q <= 1'b0;
             groups_q  <= '0;
             state_q   <= W_TAKE;
@@ -312,29 +330,37 @@ module ith_pack_walk
         W_TAKE: begin
           if (alloc_valid_i) begin
             rec_q.top <= alloc_i.top;
-            rec_q.cut_width <= (32'(alloc_i.top) >= MaxTops) ? '0 : param_i.cut_width[alloc_i.top];
             for (int l = 0; l < int'(MaxLayers); l++) begin
               rec_q.cut_count[l] <= (alloc_i.layer_cut[l] == ChunkNone ||
-                                     l > int'(param_i.layers_m1)) ? '0 :
+                                     l > int'(param_q.layers_m1)) ? '0 :
                   alloc_i.layer_cut[l] + 1'b1;
             end
-            cut_q   <= alloc_i.layer_cut[0];
-            rem_q   <= alloc_i.layer_cut[0];
-            bit_q   <= 3'd4;
-            last_q  <= alloc_i.last;
+            cut_q <= alloc_i.layer_cut[0];
+            rem_q <= alloc_i.layer_cut[0];
+            divisor_q <= (ChunkW + 5)'(param_q.classes) << 4;
+            bit_q <= 3'd4;
+            last_q <= alloc_i.last;
             state_q <= W_MOD;
           end
         end
 
         W_MOD: begin
           rem_q <= rem_next;
+          divisor_q <= divisor_q >> 1;
           if (bit_q == '0) begin
-            rec_q <= ram_wdata;
-            groups_q <= group_q + 1'b1;
-            state_q <= W_ITEM;
+            state_q <= W_STORE;
           end else begin
             bit_q <= bit_q - 1'b1;
           end
+        end
+
+        W_STORE: begin
+          rec_q.cut_width <= (32'(rec_q.top) >= MaxTops) ? '0 : param_q.cut_width[rec_q.top];
+          rec_q.cut_class <= ClassW'(rem_q);
+          rec_q.base_chunk <= cut_q - rem_q;
+          groups_q <= group_q + 1'b1;
+          store_q <= 1'b1;
+          state_q <= W_ITEM;
         end
 
         W_SCAN: begin
@@ -373,12 +399,15 @@ module ith_pack_walk
       if (advance) begin
         if (!writing_q) begin
           group_q <= group_q + 1'b1;
-          base_q  <= base_q + param_i.stride;
+          ram_addr_q <= ram_addr_q + 1'b1;
+          base_q <= base_q + param_q.stride;
           state_q <= last_q ? W_IDLE : W_TAKE;
         end else if (!at_last_group) begin
           group_q <= group_q + 1'b1;
-          base_q  <= base_q + param_i.stride;
-          if (col_q == param_i.w8_m1) begin
+          ram_addr_q <= ram_addr_q + 1'b1;
+          last_group_q <= (group_q + (GroupW + 1)'(2) == groups_q);
+          base_q <= base_q + param_q.stride;
+          if (col_q == param_q.w8_m1) begin
             col_q <= '0;
             row_q <= row_q + 1'b1;
           end else begin
@@ -387,14 +416,16 @@ module ith_pack_walk
           state_q <= W_SCAN;
         end else begin
           group_q <= '0;
-          base_q  <= '0;
-          row_q   <= '0;
-          col_q   <= '0;
+          ram_addr_q <= '0;
+          last_group_q <= (groups_q == (GroupW + 1)'(1));
+          base_q <= '0;
+          row_q <= '0;
+          col_q <= '0;
           state_q <= W_SCAN;
           if (!portions_q) begin
             portions_q <= 1'b1;
             index_q <= '0;
-            tier_q <= !param_i.roi_en;
+            tier_q <= !param_q.roi_en;
           end else if (index_q != last_index) begin
             index_q <= index_q + 1'b1;
           end else if (!tier_q) begin
