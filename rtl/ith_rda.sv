@@ -169,20 +169,28 @@ module ith_rda
   logic [GroupW-1:0] group_q;
   logic [SegIdxW-1:0] group_seg_q;
 
-  logic stack_we, stack_re;
-  logic [StackW-1:0] stack_waddr, stack_raddr;
-  point_t stack_wdata, stack_rdata;
+  logic stack_re;
+  point_t stack_rdata;
+
+  // The stack addresses come from registers. The read address follows the
+  // entry below the top (depth - 1) in the hull and the next entry in the
+  // finalize walk. A push is written a cycle late, from copies.
+  logic [StackW-1:0] stack_raddr_q;
+  logic stack_we_q;
+  logic [StackW-1:0] stack_waddr_q;
+  point_t stack_wdata_q;
+  logic pop, push;
 
   ith_ram_1r1w #(
       .Depth(StackDepth),
       .Width($bits(point_t))
   ) u_stack (
       .clk_i  (clk_i),
-      .we_i   (stack_we),
-      .waddr_i(stack_waddr),
-      .wdata_i(stack_wdata),
+      .we_i   (stack_we_q),
+      .waddr_i(stack_waddr_q),
+      .wdata_i(stack_wdata_q),
       .re_i   (stack_re),
-      .raddr_i(stack_raddr),
+      .raddr_i(stack_raddr_q),
       .rdata_o(stack_rdata)
   );
 
@@ -274,6 +282,10 @@ module ith_rda
       rec_q <= '0;
       top_q <= '0;
       depth_q <= '0;
+      stack_raddr_q <= '0;
+      stack_we_q <= 1'b0;
+      stack_waddr_q <= '0;
+      stack_wdata_q <= '0;
       diff_dist_q <= '0;
       diff_rate_q <= '0;
       drop_q <= 1'b0;
@@ -300,6 +312,10 @@ module ith_rda
       wr_beat_q <= '0;
       writes_outstanding_q <= '0;
     end else begin
+      stack_we_q <= push && (depth_q != '0);
+      stack_waddr_q <= depth_q;
+      stack_wdata_q <= top_q;
+
       // segment registration
       if (job_valid_i) begin
         logic [SegIdxW-1:0] s;
@@ -355,6 +371,7 @@ module ith_rda
               group_top_q <= cut_i.top;
               group_empty_q <= cut_i.empty;
               depth_q <= '0;
+              stack_raddr_q <= '1;
               top_q <= '0;
               mult_busy_q <= 1'b1;
               mult_acc_q <= '0;
@@ -377,15 +394,17 @@ module ith_rda
         end
 
         HULL_DECIDE: begin
-          if (drop_q) begin
-            hull_state_q <= rec_q.last ? HULL_FIN_READ : HULL_IDLE;
-          end else if (depth_q != '0 && (diff_rate_q == '0 || new_point.bin >= top_q.bin)) begin
-            // pop, then compare against the new top
+          if (pop) begin
+            // compare against the new top
             depth_q <= depth_q - 1'b1;
+            stack_raddr_q <= stack_raddr_q - 1'b1;
             hull_state_q <= HULL_POP_WAIT;
-          end else begin
+          end else if (push) begin
             top_q <= new_point;
             depth_q <= depth_q + 1'b1;
+            stack_raddr_q <= depth_q;
+            hull_state_q <= rec_q.last ? HULL_FIN_READ : HULL_IDLE;
+          end else begin
             hull_state_q <= rec_q.last ? HULL_FIN_READ : HULL_IDLE;
           end
         end
@@ -402,6 +421,7 @@ module ith_rda
         HULL_FIN_READ: begin
           if (!mult_busy_q) begin
             fin_index_q <= StackW'(1);
+            stack_raddr_q <= StackW'(1);
             fin_prev_rate_q <= '0;
             fin_lane_q <= 2'd1;
             beat_q <= {192'd0, 49'd0, group_top_q, 10'(depth_q)};
@@ -431,8 +451,9 @@ module ith_rda
             if (fin_index_q == depth_q) begin
               hull_state_q <= HULL_FIN_LAST;
             end else begin
-              fin_index_q  <= fin_index_q + 1'b1;
-              hull_state_q <= HULL_FIN_WAIT;
+              fin_index_q   <= fin_index_q + 1'b1;
+              stack_raddr_q <= fin_index_q + 1'b1;
+              hull_state_q  <= HULL_FIN_WAIT;
             end
           end
         end
@@ -465,26 +486,12 @@ module ith_rda
 
   // Stack RAM: a push stores the old top at its index, a pop reads the entry
   // that becomes the top, the finalize walk reads entries from the bottom.
-  always_comb begin
-    stack_we = 1'b0;
-    stack_waddr = depth_q;
-    stack_wdata = top_q;
-    stack_re = 1'b0;
-    stack_raddr = '0;
-    if (hull_state_q == HULL_DECIDE && !drop_q &&
-        !(depth_q != '0 && (diff_rate_q == '0 || new_point.bin >= top_q.bin)) && depth_q != '0) begin
-      stack_we = 1'b1;
-    end
-    if (hull_state_q == HULL_DECIDE && !drop_q && depth_q != '0 &&
-        (diff_rate_q == '0 || new_point.bin >= top_q.bin)) begin
-      stack_re = 1'b1;
-      stack_raddr = depth_q - 1'b1;
-    end
-    if (hull_state_q == HULL_FIN_WAIT) begin
-      stack_re = 1'b1;
-      stack_raddr = fin_index_q;
-    end
-  end
+  // Every decision cycle reads the entry below the top whether it pops or not,
+  // so the enable does not wait for the slope compare.
+  assign pop = (hull_state_q == HULL_DECIDE) && !drop_q && depth_q != '0 &&
+      (diff_rate_q == '0 || new_point.bin >= top_q.bin);
+  assign push = (hull_state_q == HULL_DECIDE) && !drop_q && !pop;
+  assign stack_re = (hull_state_q == HULL_DECIDE) || (hull_state_q == HULL_FIN_WAIT);
 
   // Fixed table bits of a non-empty group: the cut fields, clog2(R (T + 1) + 1)
   // bits each (one per layer in quality order), and the presence bits.
@@ -868,6 +875,9 @@ module ith_rda
       (cut_valid_i && cut_ready_o && group_open_q) |-> (cut_i.group == group_q && cut_seg == group_seg_q))
   `ITH_ASSERT(no_segment_before_init, init_q |-> !seg_complete)
   `ITH_ASSERT(stack_in_range, depth_q < StackW'(StackDepth - 1))
+  `ITH_ASSERT(stack_read_below_top,
+              hull_state_q == HULL_DECIDE && depth_q != '0 |-> stack_raddr_q == depth_q - 1'b1)
+  `ITH_ASSERT(stack_read_in_walk, hull_state_q == HULL_FIN_WAIT |-> stack_raddr_q == fin_index_q)
   `ITH_ASSERT(
       burst_ends_on_eighth_beat,
       rd_data_valid_i |-> (rd_data_i.last == (burst_beats_q == (BeatsW + 1)'(BurstBeats - 1))))
