@@ -25,6 +25,12 @@ FLAG_TRUNCATED = 1 << 7
 # some packets can never fit
 RING_SIZES = [1 << 18, 1 << 14, 8192, 512]
 
+# The ring-room run: packets of two contexts, each with a budget just above its
+# length; software never reads the ring of the first one until the other has
+# finished.
+ROOM_CTX = (2, 1)
+ROOM_JOBS = 32
+
 
 def clog2(n):
     return 0 if n <= 1 else (n - 1).bit_length()
@@ -251,7 +257,8 @@ def main():
     jobs, allocs, coded_beats, expect_beats = [], [], [], []
     seg_num = [0] * NUM_CTX
     slot_of = [0] * NUM_CTX
-    for j in range(args.jobs):
+    for j in range(args.jobs + ROOM_JOBS):
+        room = j >= args.jobs
         special = j % 12
         ctx = int(rng.choice(NUM_CTX, p=[0.35, 0.3, 0.27, 0.08]))
         if special == 5:
@@ -274,6 +281,9 @@ def main():
         if run:
             ctx, special = 2, 0
             w8, nb, ls, lxy = 4, 3, 1, 2
+        if room:
+            ctx, special = ROOM_CTX[int(rng.integers(0, 2))], 0
+            w8, nb, ls, lxy = 2, 3, 1, 2
         lines = int(rng.integers(1, 65)) if rng.random() < 0.6 else 64
         if nb == 200:
             lines = min(lines, 16)
@@ -281,6 +291,8 @@ def main():
             lines = 0
         if run or perf or faulty:
             lines = 64
+        if room:
+            lines = int(rng.integers(8, 25))
         quality = int(rng.random() < 0.5) if not faulty else 0
         layers_m1 = int(rng.integers(0, 4))
         roi_en = int(rng.random() < 0.5)
@@ -347,6 +359,9 @@ def main():
                 groups = [(top, [CHUNK_NONE] * 4) for top, _ in groups]
 
         packet, kind, packet_bytes = expected_packet(job, lay, image, groups)
+        if room:
+            assert kind == 'full'
+            job['budget'] = packet_bytes + int(rng.integers(1, 200))
         padded = bytes(packet) + bytes(-len(packet) % 32)
         job.update(kind=kind, packet_bytes=packet_bytes, groups=group_count, stride=lay.stride,
                    table_offset=lay.table_offset,
@@ -370,24 +385,29 @@ def main():
     with open(os.path.join(args.out, 'expect.hex'), 'w') as f:
         f.write('\n'.join(beat_hex(b) for b in expect_beats) + '\n')
     kinds = {'full': 0, 'head': 1, 'stub': 2, 'large': 3}
-    with open(os.path.join(args.out, 'jobs.txt'), 'w') as f:
-        f.write('%d %d %d\n' % (len(jobs), len(coded_beats), len(expect_beats)))
-        for ring in RING_SIZES:
-            f.write('%x\n' % ring)
-        for job in jobs:
-            f.write(' '.join('%x' % job[key] for key in (
-                'ctx', 'slot', 'seg_num', 'lines', 'flags', 'sat', 'stuck', 'w8', 'nb', 'ls',
-                'lxy', 'prog', 'filter', 'lossless', 'layers_m1', 'roi_en', 'budget', 'bin_cap',
-                'gc0', 'gc1', 'gr0', 'gr1', 'groups', 'alloc_first', 'image_beat', 'image_beats',
-                'expect_beat', 'expect_beats', 'packet_bytes')) + ' %x %x %x\n' % (
-                    kinds[job['kind']], job['stride'], job['table_offset']))
+    for name, run_jobs in (('jobs.txt', jobs[:args.jobs]), ('jobs_room.txt', jobs[args.jobs:])):
+        with open(os.path.join(args.out, name), 'w') as f:
+            f.write('%d %d %d\n' % (len(run_jobs), len(coded_beats), len(expect_beats)))
+            for ring in RING_SIZES:
+                f.write('%x\n' % ring)
+            for job in run_jobs:
+                f.write(' '.join('%x' % job[key] for key in (
+                    'ctx', 'slot', 'seg_num', 'lines', 'flags', 'sat', 'stuck', 'w8', 'nb', 'ls',
+                    'lxy', 'prog', 'filter', 'lossless', 'layers_m1', 'roi_en', 'budget',
+                    'bin_cap', 'gc0', 'gc1', 'gr0', 'gr1', 'groups', 'alloc_first', 'image_beat',
+                    'image_beats', 'expect_beat', 'expect_beats', 'packet_bytes')) +
+                        ' %x %x %x\n' % (kinds[job['kind']], job['stride'], job['table_offset']))
     with open(os.path.join(args.out, 'alloc.txt'), 'w') as f:
         f.write('%d\n' % len(allocs))
         for ctx, slot, g, top, cuts, last in allocs:
             f.write('%x %x %x %x %x %x %x %x %x\n' % (ctx, slot, g, top, *cuts, last))
-    summary = {k: sum(1 for j in jobs if j['kind'] == k) for k in kinds}
+    summary = {k: sum(1 for j in jobs[:args.jobs] if j['kind'] == k) for k in kinds}
     print('gen: %d jobs %s, %d coded beats, %d packet beats' %
-          (len(jobs), summary, len(coded_beats), len(expect_beats)))
+          (args.jobs, summary, len(coded_beats), len(expect_beats)))
+    room = jobs[args.jobs:]
+    print('gen: ring-room run, %d jobs, packets of %d to %d bytes, %s per context' %
+          (len(room), min(j['packet_bytes'] for j in room), max(j['packet_bytes'] for j in room),
+           {c: sum(1 for j in room if j['ctx'] == c) for c in ROOM_CTX}))
 
 
 if __name__ == '__main__':

@@ -1,6 +1,8 @@
 // Packet writer bench: jobs and allocation records in, a client-level memory
 // model for the coded store and the rings, and software that checks every
-// packet in the ring before it moves RING_READ.
+// packet in the ring before it moves RING_READ. With +test=ring_room the bench
+// hands out jobs through the scheduler's ring-room gate instead, and software
+// leaves one ring unread until the other context has finished.
 
 module tb_pack;
   import ith_pkg::*;
@@ -22,6 +24,8 @@ module tb_pack;
   localparam int unsigned FExpect = 26, FExpectBeats = 27, FBytes = 28, FKind = 29;
   localparam int unsigned FStride = 30, FTable = 31;
   localparam int unsigned KindFull = 0, KindHead = 1, KindStub = 2, KindLarge = 3;
+  // contexts of the ring-room run, as in gen.py
+  localparam int RoomStalled = 2, RoomFlowing = 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -96,6 +100,8 @@ module tb_pack;
   int num_jobs, num_allocs;
   string dir;
   int seed;
+  string test;
+  logic room_test;
 
   logic failed = 1'b0;
 
@@ -110,7 +116,10 @@ module tb_pack;
     int fd, r, n_coded, n_expect;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    fd = $fopen({dir, "/jobs.txt"}, "r");
+    if (!$value$plusargs("test=%s", test)) test = "";
+    room_test = (test == "ring_room");
+    if (test != "" && !room_test) fail({"unknown test ", test});
+    fd = $fopen({dir, room_test ? "/jobs_room.txt" : "/jobs.txt"}, "r");
     if (fd == 0) fail("cannot open jobs.txt");
     r = $fscanf(fd, "%d %d %d", num_jobs, n_coded, n_expect);
     if (n_coded > int'(MaxCoded) || n_expect > int'(MaxExpect)) fail("vectors too large");
@@ -348,6 +357,30 @@ module tb_pack;
     published = 1'b1;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Ring-room gate of the scheduler
+  // ---------------------------------------------------------------------------
+
+  // A job goes to pack only when its ring is empty or has room for a packet
+  // of the whole budget, rounded up to 32 bytes, plus 32.
+  function automatic logic has_room(input int c, input int j);
+    longint unsigned used, free, need;
+    used = (longint'(ring_write[c]) + ring_size[c] - ring_read[c]) % ring_size[c];
+    if (used == 0) return 1'b1;
+    free = (ring_size[c] > used + 32) ? ring_size[c] - used - 32 : 0;
+    need = (longint'(jobs[j][FBudget]) + 63) / 32 * 32;
+    if (need < 64) need = 64;
+    return free >= need;
+  endfunction
+
+  int room_queue[NumCtx][$];
+  int room_rr = 0;
+  logic stalled = 1'b1;
+  logic stalled_held;
+  int held_cycles = 0;
+  int flowed_while_held = 0;
+  int stalled_written = 0;
+
   int pads_seen = 0, drops_seen = 0;
   longint unsigned full_cycles = 0, full_groups = 0, full_bytes = 0, job_wait = 0;
   logic debug;
@@ -391,7 +424,7 @@ module tb_pack;
     // pass of one packet (resolution order, 20 classes, so the lengths are
     // read again), so that it reads back shorter (even seeds) or longer (odd
     // seeds) than it was sized.
-    error_job = num_jobs / 2;
+    error_job = room_test ? -1 : num_jobs / 2;
     error_armed = 1'b1;
     error_burst = 1'b0;
     writes_started = 1'b0;
@@ -399,11 +432,13 @@ module tb_pack;
     just_released = 1'b0;
     restart();
     // one reset while a packet is written, one at a random point of a job
-    reset_job[0] = num_jobs / 3;
+    reset_job[0] = room_test ? -1 : num_jobs / 3;
     reset_delay[0] = -1;
-    reset_job[1] = (2 * num_jobs) / 3;
+    reset_job[1] = room_test ? -1 : (2 * num_jobs) / 3;
     reset_delay[1] = 20 + int'(urand(3000));
     reset_at = 0;
+
+    for (int j = 0; j < num_jobs; j++) room_queue[jobs[j][FCtx]].push_back(j);
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -589,6 +624,8 @@ module tb_pack;
           full_groups += jobs[j][FGroups];
           full_bytes += jobs[j][FBytes];
         end
+        if (room_test && int'(jobs[j][FCtx]) == RoomFlowing && stalled_held) flowed_while_held++;
+        if (room_test && int'(jobs[j][FCtx]) == RoomStalled && stalled) stalled_written++;
         jobs_done++;
         cur_job = -1;
       end
@@ -625,6 +662,8 @@ module tb_pack;
           // wait, and always late on context 2
           read_due[c] = cycle +
               (urand(3) == 0 || c == 2 ? 1000 + longint'(urand(8000)) : longint'(urand(200)));
+          if (room_test) read_due[c] = cycle + longint'(urand(200));
+          if (room_test && c == RoomStalled && stalled) read_due[c] = '1;
         end
         if (read_pending[c] && cycle >= read_due[c]) begin
           ring_read[c] = read_next[c];
@@ -632,6 +671,12 @@ module tb_pack;
         end
         if (ring_wait[c]) begin
           if (cur_job < 0 || int'(jobs[cur_job][FCtx]) != c) fail("ring wait of an idle context");
+          if (room_test)
+            fail($sformatf(
+                 "job %0d of context %0d waits for ring room inside pack after passing the gate",
+                 cur_job,
+                 c
+                 ));
           wait_cycles++;
           job_wait++;
         end
@@ -652,13 +697,51 @@ module tb_pack;
       end
 
       // --- drive ---
-      if (!job_valid && next_job < num_jobs && cur_job < 0 && (urand(
+      if (room_test) begin
+        stalled_held = stalled && room_queue[RoomStalled].size() != 0 &&
+            !has_room(RoomStalled, room_queue[RoomStalled][0]);
+        if (stalled_held) held_cycles++;
+
+        // one job of a context at a time, round robin over those with room
+        if (!job_valid && cur_job < 0) begin
+          for (int step = 1; step <= int'(NumCtx); step++) begin
+            int c;
+            c = (room_rr + step) % int'(NumCtx);
+            if (!job_valid && room_queue[c].size() != 0 && has_room(c, room_queue[c][0])) begin
+              next_job = room_queue[c].pop_front();
+              job_valid = 1'b1;
+              job = job_record(next_job);
+              room_rr = c;
+            end
+          end
+        end
+
+        // the other context is done: software catches up on the full ring
+        if (stalled && room_queue[RoomFlowing].size() == 0 && cur_job < 0 && !job_valid) begin
+          if (room_queue[RoomStalled].size() == 0 || flowed_while_held == 0) begin
+            fail($sformatf(
+                 "ring of context %0d never held a packet while context %0d ran (%0d held cycles)",
+                 RoomStalled,
+                 RoomFlowing,
+                 held_cycles
+                 ));
+          end
+          $display(
+              "ring %0d full after %0d packets with %0d jobs held for %0d cycles; context %0d wrote %0d packets meanwhile",
+              RoomStalled, stalled_written, room_queue[RoomStalled].size(), held_cycles,
+              RoomFlowing, flowed_while_held);
+          stalled = 1'b0;
+          stalled_held = 1'b0;
+          if (read_pending[RoomStalled]) read_due[RoomStalled] = cycle;
+        end
+      end
+      if (!room_test && !job_valid && next_job < num_jobs && cur_job < 0 && (urand(
               4
           ) == 0 || just_released)) begin
         job_valid = 1'b1;
         job = job_record(next_job);
       end
-      if (!job_valid && next_job < num_jobs && cur_job >= 0 && urand(8) == 0) begin
+      if (!room_test && !job_valid && next_job < num_jobs && cur_job >= 0 && urand(8) == 0) begin
         // the next job may wait at the port while this one is packed
         job_valid = 1'b1;
         job = job_record(next_job);
@@ -708,7 +791,13 @@ module tb_pack;
       done_ready = urand(3) != 0;
       err_ready  = urand(3) != 0;
 
-      if (next_job == num_jobs && cur_job < 0 && !job_valid) begin
+      if (room_test && jobs_done == num_jobs && cur_job < 0 && !job_valid) begin
+        $display("jobs %0d, ring bytes checked %0d, waits inside pack %0d", jobs_done,
+                 ring_bytes_checked, waits_seen);
+        $display("TEST PASSED");
+        $finish;
+      end
+      if (!room_test && next_job == num_jobs && cur_job < 0 && !job_valid) begin
         if (waits_seen == 0) fail("no packet ever waited for ring space");
         if (errors_seen != errors_expected)
           fail($sformatf("%0d error entries seen, %0d expected", errors_seen, errors_expected));
