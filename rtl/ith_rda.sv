@@ -18,9 +18,11 @@ module ith_rda
     output logic    cut_ready_o,
     input  cutoff_t cut_i,
 
-    // verilator lint_off UNUSEDSIGNAL
+    // A segment is allocated only while its ring has room for a packet of the
+    // whole budget, so that a full ring holds back only its own context.
     input logic [NumCtx-1:0] pack_room_i,
 
+    // verilator lint_off UNUSEDSIGNAL
     input  logic     job_valid_i,
     output logic     job_ready_o,
     input  rda_job_t job_i,
