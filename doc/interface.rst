@@ -657,12 +657,18 @@ rows it makes vdwt transform and cannot take more than its share that way.
 Each context has a token bucket ``T_c`` in vdwt cycles scaled by ``S``, so that
 no divider is needed. The buckets work as follows:
 
-============================== ================================================
-event                          effect on ``T_c``
-============================== ================================================
-every clock                    ``T_c`` gains ``w_c``, up to ``4096 * S``
-a strip of ``c`` starts        ``T_c`` loses ``C * S``, down to ``-4096 * S``
-============================== ================================================
+================================ ==============================================
+event                            effect on ``T_c``
+================================ ==============================================
+every clock while ``c`` holds a  ``T_c`` gains ``w_c`` if it is below
+vdwt job                         ``4096 * S``
+a strip of ``c`` starts          ``T_c`` loses ``C * S`` if it is above
+                                 ``-4096 * S``
+reset                            ``T_c`` is 0
+================================ ==============================================
+
+A context without a job earns nothing, so it cannot save up idle time and then
+hold vdwt for a long burst.
 
 ``S`` here counts every context that is enabled or still holds a vdwt job, so a
 draining context keeps its weight until its last job is done. A context is
@@ -676,8 +682,8 @@ In strict-share mode vdwt starts a strip only for an eligible context and
 otherwise stays idle, so a lone context gets ``w_c / S`` of the cycles and no
 more. In lending mode, when no context is eligible, vdwt starts a strip of the
 next context in the same round robin that has one ready and charges it the
-same way. The floor of ``-4096 * S`` bounds the debt a context can run up by
-borrowing to two full strips.
+same way. Because a strip is charged only above ``-4096 * S``, the debt a
+context can run up by borrowing stays below three full strips.
 
 For example, with weights 4, 2, 1 and 1 (``S = 8``) and full strips, context 0
 pays 16,384 tokens a strip and earns them back in 4,096 clocks, during which the

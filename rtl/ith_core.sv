@@ -430,6 +430,9 @@ module ith_core
   ) u_vdwt (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .ctx_enable_i   (ctx_enable),
+      .weight_i       (weight),
+      .share_lending_i(share_lending),
       .job_valid_i    (vdwt_job_valid),
       .job_ready_o    (vdwt_job_ready),
       .job_i          (vdwt_job),

@@ -1,10 +1,11 @@
 // Vertical wavelet transform. Every job is one band block of one segment; the
-// active jobs take turns strip by strip, where a strip is one group column
+// active jobs share vdwt strip by strip, where a strip is one group column
 // (4 low and 4 high columns of the segment buffer, or 8 columns at Lxy 0) over
-// all coded rows. The reader folds rows past the true line count, V1 runs in
-// two lanes (even and odd bands), LL1 rows go to the strip engine in ith_hdwt
-// and come back through V2 and V3 (ith_vdwt_v23), and ith_vdwt_write collects
-// each group column and writes its groups to the coefficient store.
+// all coded rows, and a token bucket per context holds each to its weight's
+// share. The reader folds rows past the true line count, V1 runs in two lanes
+// (even and odd bands), LL1 rows go to the strip engine in ith_hdwt and come
+// back through V2 and V3 (ith_vdwt_v23), and ith_vdwt_write collects each group
+// column and writes its groups to the coefficient store.
 
 module ith_vdwt
   import ith_pkg::*;
@@ -12,40 +13,44 @@ module ith_vdwt
 #(
     parameter int unsigned NumCtx = 4
 ) (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  logic        job_valid_i,
-    output logic        job_ready_o,
-    input  vdwt_job_t   job_i,
-    output logic        done_valid_o,
-    input  logic        done_ready_i,
-    output vdwt_done_t  done_o,
-    output logic        rd_req_valid_o,
-    input  logic        rd_req_ready_i,
-    output mem_req_t    rd_req_o,
-    input  logic        rd_data_valid_i,
-    input  mem_rdata_t  rd_data_i,
-    output logic        wr_req_valid_o,
-    input  logic        wr_req_ready_i,
-    output mem_req_t    wr_req_o,
-    output logic        wr_data_valid_o,
-    input  logic        wr_data_ready_i,
-    output mem_wdata_t  wr_data_o,
-    input  logic        wr_done_i,
-    input  logic        wr_err_i,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    // sharing
+    input  logic        [NumCtx-1:0]      ctx_enable_i,
+    input  logic        [NumCtx-1:0][7:0] weight_i,
+    input  logic                          share_lending_i,
+    input  logic                          job_valid_i,
+    output logic                          job_ready_o,
+    input  vdwt_job_t                     job_i,
+    output logic                          done_valid_o,
+    input  logic                          done_ready_i,
+    output vdwt_done_t                    done_o,
+    output logic                          rd_req_valid_o,
+    input  logic                          rd_req_ready_i,
+    output mem_req_t                      rd_req_o,
+    input  logic                          rd_data_valid_i,
+    input  mem_rdata_t                    rd_data_i,
+    output logic                          wr_req_valid_o,
+    input  logic                          wr_req_ready_i,
+    output mem_req_t                      wr_req_o,
+    output logic                          wr_data_valid_o,
+    input  logic                          wr_data_ready_i,
+    output mem_wdata_t                    wr_data_o,
+    input  logic                          wr_done_i,
+    input  logic                          wr_err_i,
     // strip engine
-    output logic        ll1_valid_o,
-    input  logic        ll1_ready_i,
-    output strip_beat_t ll1_o,
-    input  logic        h2_valid_i,
-    output logic        h2_ready_o,
-    input  strip_beat_t h2_i,
-    output logic        ll2_valid_o,
-    input  logic        ll2_ready_i,
-    output strip_beat_t ll2_o,
-    input  logic        h3_valid_i,
-    output logic        h3_ready_o,
-    input  strip_beat_t h3_i
+    output logic                          ll1_valid_o,
+    input  logic                          ll1_ready_i,
+    output strip_beat_t                   ll1_o,
+    input  logic                          h2_valid_i,
+    output logic                          h2_ready_o,
+    input  strip_beat_t                   h2_i,
+    output logic                          ll2_valid_o,
+    input  logic                          ll2_ready_i,
+    output strip_beat_t                   ll2_o,
+    input  logic                          h3_valid_i,
+    output logic                          h3_ready_o,
+    input  strip_beat_t                   h3_i
 );
 
   `include "ith_assert.svh"
@@ -161,19 +166,93 @@ module ith_vdwt
   );
 
   // ---------------------------------------------------------------------------
-  // Strip reader
+  // Share: token buckets in vdwt cycles times S
   // ---------------------------------------------------------------------------
+
+  // A strip costs 8 * Hc * P cycles, which is 64 * units with units = Hc / 8 * P.
+  // The charge units * S * 64 goes through two registers, and no strip starts
+  // while one is on its way, so every pick sees its buckets up to date.
+  localparam int unsigned SumW = $clog2(NumCtx * 255 + 1);
+  localparam int unsigned BucketW = SumW + 14;
+
+  logic [SumW-1:0] sum_q;
+  logic [BucketW-1:0] cap_q;
+  logic signed [BucketW-1:0] bucket_q[NumCtx];
+  logic [NumCtx-1:0][5:0] units_q;
+  logic [NumCtx-1:0] eligible;
+  logic charge0_q, charge1_q;
+  logic [CtxIdxW-1:0] charge0_ctx_q, charge1_ctx_q;
+  logic [5:0] charge0_units_q;
+  logic [BucketW-1:0] charge_amount_q;
 
   logic rd_busy;
   logic [CtxIdxW-1:0] rr_q, pick;
-  logic [NumCtx-1:0] can_start;
+  logic [NumCtx-1:0] can_start, candidates;
   logic start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_q <= '0;
+      cap_q <= '0;
+    end else begin
+      logic [SumW-1:0] sum;
+      sum = '0;
+      for (int c = 0; c < int'(NumCtx); c++) begin
+        if (ctx_enable_i[c] || active_q[c]) sum = sum + SumW'(weight_i[c]);
+      end
+      sum_q <= sum;
+      cap_q <= BucketW'(sum_q) << 12;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charge0_q <= 1'b0;
+      charge1_q <= 1'b0;
+      charge0_ctx_q <= '0;
+      charge1_ctx_q <= '0;
+      charge0_units_q <= '0;
+      charge_amount_q <= '0;
+    end else begin
+      charge0_q <= start;
+      charge1_q <= charge0_q;
+      if (start) begin
+        charge0_ctx_q   <= pick;
+        charge0_units_q <= units_q[pick];
+      end
+      if (charge0_q) begin
+        charge1_ctx_q   <= charge0_ctx_q;
+        charge_amount_q <= BucketW'(charge0_units_q * sum_q) << 6;
+      end
+    end
+  end
+
+  // A context earns while it holds a job, below the cap, and pays at its
+  // strip's start. A borrowed strip is charged only above the floor.
+  for (genvar c = 0; c < int'(NumCtx); c++) begin : g_bucket
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bucket_q[c] <= '0;
+      end else begin
+        logic signed [BucketW-1:0] gain, pay;
+        gain = (active_q[c] && (bucket_q[c] < $signed(cap_q))) ? $signed(BucketW'(weight_i[c])) :
+            '0;
+        pay = (charge1_q && charge1_ctx_q == CtxIdxW'(c) && (bucket_q[c] > -$signed(cap_q))) ?
+            $signed(charge_amount_q) : '0;
+        bucket_q[c] <= bucket_q[c] + gain - pay;
+      end
+    end
+    assign eligible[c] = can_start[c] && !bucket_q[c][BucketW-1];
+  end
 
   for (genvar c = 0; c < int'(NumCtx); c++) begin : g_can
     assign can_start[c] = active_q[c] && (next_gc_q[c] != w8_q[c]) &&
         !next_q[c][next_gc_q[c][1:0]] && !ring_full_q[c][next_gc_q[c][1:0]] &&
         !(filling_q[c][next_gc_q[c][1:0]] && old_q[c][next_gc_q[c][1:0]]);
   end
+
+  // eligible contexts first; in lending mode any context with a strip ready
+  assign candidates = (eligible != '0) ? eligible : (share_lending_i ? can_start : '0);
 
   // round robin from the context after the last one served
   always_comb begin
@@ -184,14 +263,14 @@ module ith_vdwt
       logic [CtxIdxW:0] idx;
       idx = (CtxIdxW + 1)'(rr_q) + (CtxIdxW + 1)'(k);
       if (idx >= (CtxIdxW + 1)'(NumCtx)) idx = idx - (CtxIdxW + 1)'(NumCtx);
-      if (!found && can_start[idx[CtxIdxW-1:0]]) begin
+      if (!found && candidates[idx[CtxIdxW-1:0]]) begin
         pick  = idx[CtxIdxW-1:0];
         found = 1'b1;
       end
     end
   end
 
-  assign start = !rd_busy && (can_start != '0);
+  assign start = !rd_busy && !charge0_q && !charge1_q && (candidates != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) rr_q <= '0;
@@ -629,6 +708,7 @@ module ith_vdwt
       w8_q[job_idx] <= {1'b0, job_i.geom.w8_m1} + 9'd1;
       nb_q[job_idx] <= job_nb;
       hc_q[job_idx] <= job_hc;
+      units_q[job_idx] <= 6'(job_hc[6:3] * job_pairs[2:0]);
       gr_count_q[job_idx] <= 4'(job_hc >> 3);
       bands_q[job_idx] <= job_bands;
       pairs_q[job_idx] <= job_pairs;
@@ -703,5 +783,7 @@ module ith_vdwt
   `ITH_ASSERT(free_old, free_valid |-> old_q[free_job][free_ring])
   `ITH_ASSERT(start_one_ahead, start |-> !next_q[pick][next_gc_q[pick][1:0]])
   `ITH_ASSERT(next_only_when_filling, (next_q & ~filling_q) == '0)
+  `ITH_ASSERT(strict_start_paid, start && !share_lending_i |-> !bucket_q[pick][BucketW-1])
+  `ITH_ASSERT(start_needs_work, start |-> can_start[pick])
 
 endmodule

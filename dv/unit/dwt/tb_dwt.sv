@@ -72,6 +72,9 @@ module tb_dwt;
   ) u_vdwt (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .ctx_enable_i   ('1),
+      .weight_i       ({NumCtx{8'd1}}),
+      .share_lending_i(1'b1),
       .job_valid_i    (job_valid),
       .job_ready_o    (job_ready),
       .job_i          (job),

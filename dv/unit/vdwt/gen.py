@@ -81,6 +81,25 @@ def main():
     runs.insert(4, [(8 * int(rng.integers(1, 21)), int(rng.integers(1, 17)), int(rng.integers(0, 4)), 2)
                     for _ in range(NUM_CTX)])
 
+    # Bench checks of a run: 0 results only, 1 rate, 2 small contexts ahead of a
+    # wide block, 3 shares of backlogged contexts, 4 a lone context held to its
+    # share, 5 a lone context given the idle cycles. Every context with work is
+    # enabled at weight 1 unless the run names weights.
+    kinds = [0] * 5 + [1, 1, 1, 2]
+    lending = [0] * 5 + [0, 0, 1, 0]
+    weights = [None] * len(runs)
+    share = (256, 2, 1)
+    runs += [
+        [share + (16, 8), share + (8, 8), share + (4, 8), share + (4, 8)],
+        [share + (16, 8), share + (8, 8), share + (4, 8), share + (4, 8)],
+        [share + (6, 8), None, None, None],
+        [share + (6, 8), None, None, None],
+        [share + (16, 8), share + (8, 8), share + (4, 8), share + (32, 1)],
+    ]
+    kinds += [3, 3, 4, 5, 3]
+    lending += [0, 1, 0, 1, 0]
+    weights += [[4, 2, 1, 1]] * 5
+
     with open(os.path.join(args.out, "runs.txt"), "w") as f:
         f.write(f"{len(runs)}\n")
 
@@ -95,10 +114,14 @@ def main():
         for ctx in range(NUM_CTX):
             spec = run[ctx]
             if spec is None:
-                cfg.append(f"{ctx} 0 0 0")
+                if weights[ri]:
+                    cfg.append(f"{ctx} 0 0 0 {weights[ri][ctx]} 1")
+                else:
+                    cfg.append(f"{ctx} 0 0 0 0 0")
                 continue
-            w, nb, lxy, nseg = spec
-            cfg.append(f"{ctx} {w // 8 - 1} {nb - 1} {lxy}")
+            w, nb, lxy, nseg = spec[:4]
+            weight = weights[ri][ctx] if weights[ri] else 1
+            cfg.append(f"{ctx} {w // 8 - 1} {nb - 1} {lxy} {weight} 1")
             w8 = w // 8
             nbb = (nb + 7) // 8
             for s in range(nseg):
@@ -110,6 +133,8 @@ def main():
                 if ri == 4:
                     h = int(rng.integers(1, 65))
                     filt = int(rng.integers(0, 2))
+                elif kinds[ri] >= 3:
+                    h, filt = spec[4], s % 2
                 elif ri >= 5:
                     h, filt = 64, 1
                 mag = (1 << 21) if filt else (1 << 17)
@@ -147,7 +172,7 @@ def main():
                     exp_lines.append(f"X {len(exp)}")
                     exp_lines += [f"{o:x} {v:08x}" for o, v in exp]
         with open(os.path.join(args.out, f"run{ri}.cfg"), "w") as f:
-            f.write("\n".join(cfg) + "\n")
+            f.write(f"{kinds[ri]} {lending[ri]}\n" + "\n".join(cfg) + "\n")
         with open(os.path.join(args.out, f"run{ri}.jobs"), "w") as f:
             f.write(f"{len(jobs)}\n" + "\n".join(jobs) + "\n")
         with open(os.path.join(args.out, f"run{ri}.seg"), "w") as f:

@@ -26,6 +26,10 @@ module tb_vdwt;
   logic ll1_valid, ll1_ready, h2_valid, h2_ready, ll2_valid, ll2_ready, h3_valid, h3_ready;
   strip_beat_t ll1, h2, ll2, h3;
   geom_t [NumCtx-1:0] geom;
+  logic [NumCtx-1:0] ctx_enable;
+  logic [NumCtx-1:0][7:0] weight;
+  logic lending;
+  int kind;
   coef_beat_t beat_zero;
   mem_req_t hw_req;
   mem_wdata_t hw_data;
@@ -39,6 +43,9 @@ module tb_vdwt;
   ) dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .ctx_enable_i   (ctx_enable),
+      .weight_i       (weight),
+      .share_lending_i(lending),
       .job_valid_i    (job_valid),
       .job_ready_o    (job_ready),
       .job_i          (job),
@@ -128,8 +135,13 @@ module tb_vdwt;
     return (longint'(store) << 44) | (longint'(ctx) << 40) | (longint'(slot) << 36) | longint'(off);
   endfunction
 
+  // the segment buffer image is kept per segment, as runs reuse slots
+  function automatic longint seg_key(int ctx, int s, int off);
+    return (longint'(ctx) << 56) | (longint'(s) << 40) | longint'(off);
+  endfunction
+
   task automatic load_run(input int r);
-    int fd, code, n, c, w8m1, nbm1, lxy;
+    int fd, code, n, c, w8m1, nbm1, lxy, wt, en, lend;
     string tag;
     for (int i = 0; i < int'(NumCtx); i++) begin
       jobs[i].delete();
@@ -138,12 +150,17 @@ module tb_vdwt;
     segbuf.delete();
     fd = $fopen($sformatf("%s/run%0d.cfg", dir, r), "r");
     if (fd == 0) $fatal(1, "cannot open run%0d.cfg", r);
+    code = $fscanf(fd, "%d %d", kind, lend);
+    lending = lend[0];
     for (int i = 0; i < int'(NumCtx); i++) begin
-      code = $fscanf(fd, "%d %d %d %d", c, w8m1, nbm1, lxy);
+      code = $fscanf(fd, "%d %d %d %d %d %d", c, w8m1, nbm1, lxy, wt, en);
+      if (code != 6) $fatal(1, "run%0d.cfg: bad context line", r);
       geom[c] = '0;
       geom[c].w8_m1 = 8'(w8m1);
       geom[c].nb_m1 = 8'(nbm1);
       geom[c].lxy = 2'(lxy);
+      weight[c] = 8'(wt);
+      ctx_enable[c] = en[0];
     end
     $fclose(fd);
     fd   = $fopen($sformatf("%s/run%0d.jobs", dir, r), "r");
@@ -177,7 +194,7 @@ module tb_vdwt;
       code = $fscanf(fd, "%d %d %d %d", ctx, s, slot, nw);
       for (int i = 0; i < nw; i++) begin
         code = $fscanf(fd, "%h %h", off, val);
-        segbuf[key(0, ctx, slot, off)] = val;
+        segbuf[seg_key(ctx, s, off)] = val;
       end
     end
     $fclose(fd);
@@ -201,6 +218,14 @@ module tb_vdwt;
         end
       end
     end
+    $fclose(fd);
+  endtask
+
+  task automatic peek_kind(input int r);
+    int fd, code, lend;
+    fd = $fopen($sformatf("%s/run%0d.cfg", dir, r), "r");
+    if (fd == 0) $fatal(1, "cannot open run%0d.cfg", r);
+    code = $fscanf(fd, "%d %d", kind, lend);
     $fclose(fd);
   endtask
 
@@ -236,9 +261,35 @@ module tb_vdwt;
   bit gaps;
   bit failed;
   longint first_job, last_done;
-  longint ctx_done_at[NumCtx];
+  longint ctx_done_at [NumCtx];
   longint play_start;
   longint coefs_done;
+
+  // vdwt cycles of each context while every context with work is backlogged:
+  // a read beat holds V1 for one clock per band pair of its job
+  longint share_cycles[NumCtx];
+  longint window_start, window_end;
+
+  function automatic int job_pairs(input int c);
+    int left;
+    left = int'(geom[c].nb_m1) + 1 - 8 * int'(jobs[c][next_job[c]-1].job.band_blk);
+    if (left > 8) left = 8;
+    return (left + 1) / 2;
+  endfunction
+
+  function automatic bit all_started();
+    for (int i = 0; i < int'(NumCtx); i++) begin
+      if (jobs[i].size() > 0 && next_job[i] == 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit any_last_issued();
+    for (int i = 0; i < int'(NumCtx); i++) begin
+      if (jobs[i].size() > 0 && next_job[i] == jobs[i].size()) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   task automatic fail(input string msg);
     if (failed) return;
@@ -345,12 +396,23 @@ module tb_vdwt;
       end
     end
 
+    // share window
+    if (window_start < 0 && all_started()) window_start = cycle;
+    if (window_start >= 0 && window_end < 0 && any_last_issued()) window_end = cycle;
+
     // reads: data in issue order after a random latency, no backpressure
     if (rd_req_valid && rd_req_ready) begin
       longint due;
+      if (window_start >= 0 && window_end < 0) begin
+        share_cycles[rd_req.ctx] += longint'(rd_req.beats_m1 + 1) * job_pairs(int'(rd_req.ctx));
+      end
       if (rd_req.store != STORE_SEGBUF) fail("read of a store other than STORE_SEGBUF");
       if (rd_req.offset % ((int'(rd_req.beats_m1) + 1) * 32) != 0) begin
         fail($sformatf("unaligned read at 0x%0h", rd_req.offset));
+      end
+      if (next_job[rd_req.ctx] == 0 ||
+          rd_req.slot != jobs[rd_req.ctx][next_job[rd_req.ctx]-1].job.seg_slot) begin
+        fail($sformatf("ctx %0d read of a segment buffer slot it holds no job for", rd_req.ctx));
       end
       due = cycle + (gaps ? $urandom_range(2, rd_lat) : 2);
       if (rbeats.size() > 0 && rbeats[$].due >= due) due = rbeats[$].due + 1;
@@ -361,7 +423,11 @@ module tb_vdwt;
         rb.beat.last = (b == int'(rd_req.beats_m1));
         for (int i = 0; i < 8; i++) begin
           longint kk;
-          kk = key(0, int'(rd_req.ctx), int'(rd_req.slot), int'(rd_req.offset) + b * 32 + i * 4);
+          kk = seg_key(
+              int'(rd_req.ctx),
+              jobs[rd_req.ctx][next_job[rd_req.ctx]-1].seg,
+              int'(rd_req.offset) + b * 32 + i * 4
+          );
           if (!segbuf.exists(kk)) begin
             fail($sformatf(
                  "read of an unwritten segment buffer word: ctx %0d slot %0d offset 0x%0h",
@@ -462,7 +528,12 @@ module tb_vdwt;
     gaps = with_gaps;
     first_job = -1;
     play_start = cycle;
-    for (int i = 0; i < int'(NumCtx); i++) ctx_done_at[i] = 0;
+    for (int i = 0; i < int'(NumCtx); i++) begin
+      ctx_done_at[i]  = 0;
+      share_cycles[i] = 0;
+    end
+    window_start = -1;
+    window_end = -1;
     last_done = -1;
     coefs_done = 0;
     start = cycle;
@@ -502,6 +573,45 @@ module tb_vdwt;
     end
   end
 
+  // Shares are checked against w / S of the enabled contexts, within 5% of
+  // the share. A lone context is held to its share in strict mode and must get
+  // nine tenths of the window in lending mode.
+  task automatic check_share(input int r);
+    int sum_w;
+    longint total, span;
+    sum_w = 0;
+    total = 0;
+    for (int i = 0; i < int'(NumCtx); i++) begin
+      if (ctx_enable[i]) sum_w += int'(weight[i]);
+      total += share_cycles[i];
+    end
+    span = window_end - window_start;
+    if (window_end < 0 || span <= 0 || total == 0) fail($sformatf("run %0d: no share window", r));
+    for (int i = 0; i < int'(NumCtx); i++) begin
+      real want, seen;
+      string mode;
+      if (jobs[i].size() == 0) continue;
+      if (lending) mode = "lending";
+      else mode = "strict";
+      want = real'(weight[i]) / real'(sum_w);
+      if (kind == 3) seen = real'(share_cycles[i]) / real'(total);
+      else seen = real'(share_cycles[i]) / real'(span);
+      $display(
+          "run %0d (%s): ctx %0d weight %0d, %0d vdwt cycles of %0d (window %0d clocks), share %0.4f, weight share %0.4f",
+          r, mode, i, weight[i], share_cycles[i], total, span, seen, want);
+      if (kind == 3 && (seen > want * 1.05 || seen < want * 0.95)) begin
+        fail($sformatf("run %0d: ctx %0d share %0.4f, not within 5%% of %0.4f", r, i, seen, want));
+      end
+      if (kind == 4 && seen > want * 1.05) begin
+        fail($sformatf("run %0d: lone ctx %0d drew %0.4f, above its share %0.4f", r, i, seen, want
+             ));
+      end
+      if (kind == 5 && seen < 0.9) begin
+        fail($sformatf("run %0d: lone ctx %0d drew %0.4f in lending mode", r, i, seen));
+      end
+    end
+  endtask
+
   initial begin
     int nruns, fd, code;
     rst_n = 1'b0;
@@ -520,6 +630,9 @@ module tb_vdwt;
     wr_done = 1'b0;
     done_ready = 1'b0;
     geom = '0;
+    ctx_enable = '0;
+    weight = '0;
+    lending = 1'b0;
     rd_lat = 120;
     fd = $fopen($sformatf("%s/runs.txt", dir), "r");
     code = $fscanf(fd, "%d", nruns);
@@ -535,15 +648,18 @@ module tb_vdwt;
 
     for (int r = 1; r < nruns; r++) begin
       bit timed;
-      timed = (r >= 5 && r < nruns - 1);
       apply_reset(2);
+      peek_kind(r);
+      timed = (kind != 0);
       play(r, !timed, 0);
-      if (timed) begin
+      if (kind >= 3) begin
+        check_share(r);
+      end else if (kind == 1) begin
         $display(
             "run %0d: W %0d NB %0d Lxy %0d, %0d coefficients in %0d clocks, %0.3f coefficients per clock",
             r, (geom[0].w8_m1 + 1) * 8, geom[0].nb_m1 + 1, geom[0].lxy, coefs_done,
             last_done - first_job + 1, real'(coefs_done) / real'(last_done - first_job + 1));
-      end else if (r == nruns - 1) begin
+      end else if (kind == 2) begin
         // the small contexts must not wait for the wide band block
         $display("run %0d: W 256 job done at %0d, small contexts done at %0d and %0d", r,
                  ctx_done_at[0], ctx_done_at[1], ctx_done_at[3]);
