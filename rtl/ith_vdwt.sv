@@ -614,6 +614,35 @@ module ith_vdwt
     col_valid = found;
   end
 
+  // Word counts reach the ring state a cycle late, as their words reach the
+  // group buffers; this also keeps the V1 pipeline off the ring state.
+  logic count_a_q, count_b_q;
+  logic [CtxIdxW-1:0] count_a_job_q, count_b_job_q;
+  logic [1:0] count_a_ring_q, count_b_ring_q;
+  logic [3:0] count_a_words_q, count_b_words_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_a_q <= 1'b0;
+      count_b_q <= 1'b0;
+      count_a_job_q <= '0;
+      count_b_job_q <= '0;
+      count_a_ring_q <= '0;
+      count_b_ring_q <= '0;
+      count_a_words_q <= '0;
+      count_b_words_q <= '0;
+    end else begin
+      count_a_q <= vo_valid;
+      count_b_q <= v23_valid;
+      count_a_job_q <= vo.job;
+      count_b_job_q <= v23_job;
+      count_a_ring_q <= vo.gc[1:0];
+      count_b_ring_q <= v23_ring;
+      count_a_words_q <= vo.words;
+      count_b_words_q <= v23_words;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= '0;
@@ -654,11 +683,11 @@ module ith_vdwt
           next = next_q[c][r];
           full = ring_full_q[c][r];
           old = old_q[c][r];
-          if (vo_valid && vo.job == CtxIdxW'(c) && vo.gc[1:0] == 2'(r)) begin
-            cnt = cnt + RingCntW'(vo.words);
+          if (count_a_q && count_a_job_q == CtxIdxW'(c) && count_a_ring_q == 2'(r)) begin
+            cnt = cnt + RingCntW'(count_a_words_q);
           end
-          if (v23_valid && v23_job == CtxIdxW'(c) && v23_ring == 2'(r)) begin
-            cnt = cnt + RingCntW'(v23_words);
+          if (count_b_q && count_b_job_q == CtxIdxW'(c) && count_b_ring_q == 2'(r)) begin
+            cnt = cnt + RingCntW'(count_b_words_q);
           end
           if (col_valid && col_ready && col_job == CtxIdxW'(c) && col_ring == 2'(r)) full = 1'b0;
           if (row_valid && free_job == CtxIdxW'(c) && free_ring == 2'(r)) drained = drained + 1'b1;

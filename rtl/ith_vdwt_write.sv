@@ -3,6 +3,8 @@
 // and 1, the level-1 details above), buffer B the LL1 square that V2 and V3
 // fill at Lxy 2 and 3. A finished group column leaves as one 8-beat burst per
 // group and band (beat y holds local row y), and then frees its ring slot.
+// The two banks of a pair of lanes share one 64-bit RAM, and every RAM input
+// comes from a register of its own group of RAMs, one cycle after its source.
 
 module ith_vdwt_write
   import ith_pkg::*;
@@ -60,7 +62,7 @@ module ith_vdwt_write
 
   localparam int unsigned ReqDepth = 8;
   localparam int unsigned ReqCntW = $clog2(ReqDepth + 1);
-  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutDepth = 6;
   localparam int unsigned OutCntW = $clog2(OutDepth + 1);
   localparam int unsigned DoneDepth = 64;
   localparam int unsigned DoneCntW = $clog2(DoneDepth + 1);
@@ -80,37 +82,101 @@ module ith_vdwt_write
     logic               last;
   } burst_t;
 
-  // buffers
-  logic [63:0] a_re, b_re;
-  logic [AddrAW-1:0] a_raddr;
-  logic [AddrBW-1:0] b_raddr;
-  logic [63:0][WordW-1:0] a_rdata, b_rdata;
+  // Buffers. A pair {x, y[2], y[0]} of A holds banks {x, lane, y[2], y[0]},
+  // a pair {x, y, gr[0]} of B banks {x, lane, y, gr[0]}, lane 1 in the upper
+  // half. The two pairs of a write group differ in y[2] (A) or y[1] (B) and
+  // see one address in any cycle, because the main and the tail row of a
+  // result differ in the other bits. Each address register loads only when
+  // its group is used, which also keeps synthesis from merging the copies.
+  localparam int unsigned NumPairs = 32;
+  localparam int unsigned PairW = 2 * WordW;
 
-  for (genvar b = 0; b < 64; b++) begin : g_bank
+  logic [NumPairs-1:0] a_we_q, b_we_q, a_re_q, b_re_q, a_re_d, b_re_d;
+  logic [15:0][AddrAW-1:0] a_waddr_q;
+  logic [3:0][AddrAW-1:0] a_raddr_q;
+  logic [15:0][AddrBW-1:0] b_waddr_q;
+  logic [7:0][AddrBW-1:0] b_raddr_q;
+  logic [AddrAW-1:0] a_raddr_d;
+  logic [AddrBW-1:0] b_raddr_d;
+  logic [NumPairs-1:0][PairW-1:0] a_wdata_q, b_wdata_q, a_rdata, b_rdata;
+
+  function automatic logic [5:0] a_bank(logic [4:0] pair, logic lane);
+    return {pair[4:2], lane, pair[1:0]};
+  endfunction
+
+  function automatic logic [5:0] b_bank(logic [4:0] pair, logic lane);
+    return {pair[4:3], lane, pair[2:0]};
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_we_q <= '0;
+      b_we_q <= '0;
+      a_re_q <= '0;
+      b_re_q <= '0;
+    end else begin
+      for (int p = 0; p < int'(NumPairs); p++) begin
+        a_we_q[p] <= a_we_i[a_bank(5'(p), 1'b0)];
+        b_we_q[p] <= b_we_i[b_bank(5'(p), 1'b0)];
+      end
+      a_re_q <= a_re_d;
+      b_re_q <= b_re_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < int'(NumPairs); p++) begin
+      if (a_we_i[a_bank(5'(p), 1'b0)]) begin
+        a_wdata_q[p] <= {a_data_i[a_bank(5'(p), 1'b1)], a_data_i[a_bank(5'(p), 1'b0)]};
+      end
+      if (b_we_i[b_bank(5'(p), 1'b0)]) begin
+        b_wdata_q[p] <= {b_data_i[b_bank(5'(p), 1'b1)], b_data_i[b_bank(5'(p), 1'b0)]};
+      end
+    end
+    for (int g = 0; g < 16; g++) begin
+      logic [5:0] first, second;
+      first  = a_bank({3'(g >> 1), 1'b0, 1'(g)}, 1'b0);
+      second = a_bank({3'(g >> 1), 1'b1, 1'(g)}, 1'b0);
+      if (a_we_i[first]) a_waddr_q[g] <= a_addr_i[first];
+      else if (a_we_i[second]) a_waddr_q[g] <= a_addr_i[second];
+      first  = b_bank({2'(g >> 2), 1'b0, 2'(g)}, 1'b0);
+      second = b_bank({2'(g >> 2), 1'b1, 2'(g)}, 1'b0);
+      if (b_we_i[first]) b_waddr_q[g] <= b_addr_i[first];
+      else if (b_we_i[second]) b_waddr_q[g] <= b_addr_i[second];
+    end
+    for (int g = 0; g < 4; g++) begin
+      if (a_re_d[g]) a_raddr_q[g] <= a_raddr_d;
+    end
+    for (int g = 0; g < 8; g++) begin
+      if (b_re_d[g]) b_raddr_q[g] <= b_raddr_d;
+    end
+  end
+
+  for (genvar p = 0; p < int'(NumPairs); p++) begin : g_bank
     ith_ram_1r1w #(
         .Depth(1 << AddrAW),
-        .Width(WordW)
+        .Width(PairW)
     ) u_a (
         .clk_i  (clk_i),
-        .we_i   (a_we_i[b]),
-        .waddr_i(a_addr_i[b]),
-        .wdata_i(a_data_i[b]),
-        .re_i   (a_re[b]),
-        .raddr_i(a_raddr),
-        .rdata_o(a_rdata[b])
+        .we_i   (a_we_q[p]),
+        .waddr_i(a_waddr_q[{p[4:2], p[0]}]),
+        .wdata_i(a_wdata_q[p]),
+        .re_i   (a_re_q[p]),
+        .raddr_i(a_raddr_q[p%4]),
+        .rdata_o(a_rdata[p])
     );
 
     ith_ram_1r1w #(
         .Depth(1 << AddrBW),
-        .Width(WordW)
+        .Width(PairW)
     ) u_b (
         .clk_i  (clk_i),
-        .we_i   (b_we_i[b]),
-        .waddr_i(b_addr_i[b]),
-        .wdata_i(b_data_i[b]),
-        .re_i   (b_re[b]),
-        .raddr_i(b_raddr),
-        .rdata_o(b_rdata[b])
+        .we_i   (b_we_q[p]),
+        .waddr_i(b_waddr_q[{p[4:3], p[1:0]}]),
+        .wdata_i(b_wdata_q[p]),
+        .re_i   (b_re_q[p]),
+        .raddr_i(b_raddr_q[p%8]),
+        .rdata_o(b_rdata[p])
     );
   end
 
@@ -270,72 +336,107 @@ module ith_vdwt_write
   assign done_valid_o = wr_done_i && done_out_valid;
   assign done_job_o = done_head;
 
+  // The head burst moves into a register before any RAM address is formed
+  // from it, so the job queue's read pointer drives only that register.
+  burst_t cur_q;
+  logic cur_valid_q, cur_done, cur_load;
+
   // data beats of accepted requests
   logic [ReqCntW:0] accepted_q;
   logic [2:0] beat_q;
-  logic rd_issue, rd_pend_q, rd_last_q;
+  logic rd_issue, rd_pend_q, rd_out_q;
   logic [OutCntW-1:0] out_count;
   logic out_in_ready;
-  logic [2:0] rd_y_q;
-  logic rd_b_q;
-  logic rd_band0_q, rd_gr0_q;
+
+  typedef struct packed {
+    logic       last;
+    logic [2:0] y;
+    logic       use_b;
+    logic       band0;
+    logic       gr0;
+  } rd_meta_t;
+
+  rd_meta_t meta_pend_q, meta_out_q;
   mem_wdata_t out_in;
 
-  assign rd_issue = job_valid && (accepted_q != '0) &&
-      ((OutCntW + 1)'(out_count) + (OutCntW + 1)'(rd_pend_q) < (OutCntW + 1)'(OutDepth - 1));
-  assign job_pop = rd_issue && (beat_q == 3'd7);
-  assign a_raddr = {job_head.job, job_head.ring, job_head.gr, job_head.band[2:1], beat_q[1]};
-  assign b_raddr = {job_head.job, job_head.ring, job_head.gr[2:1], job_head.band[2:1]};
+  assign rd_issue = cur_valid_q && (accepted_q != '0) &&
+      ((OutCntW + 1)'(out_count) + (OutCntW + 1)'(rd_pend_q) + (OutCntW + 1)'(rd_out_q) <
+       (OutCntW + 1)'(OutDepth - 1));
+  assign cur_done = rd_issue && (beat_q == 3'd7);
+  assign cur_load = job_valid && (!cur_valid_q || cur_done);
+  assign job_pop = cur_load;
+  assign a_raddr_d = {cur_q.job, cur_q.ring, cur_q.gr, cur_q.band[2:1], beat_q[1]};
+  assign b_raddr_d = {cur_q.job, cur_q.ring, cur_q.gr[2:1], cur_q.band[2:1]};
 
+  // every x of a read group is read together
   always_comb begin
-    for (int b = 0; b < 64; b++) begin
-      // every x of a bank group is read together
-      logic [3:0] bi;
-      bi = 4'(b);
-      a_re[b] = rd_issue && (bi[2] == job_head.band[0]) && (bi[1] == beat_q[2]) &&
-          (bi[0] == beat_q[0]);
-      // B bank {x[1:0], parity, y[1:0], gr[0]}
-      b_re[b] = rd_issue && !beat_q[2] && (bi[3] == job_head.band[0]) &&
-          (bi[2:1] == beat_q[1:0]) && (bi[0] == job_head.gr[0]);
+    for (int p = 0; p < int'(NumPairs); p++) begin
+      logic [2:0] group;
+      group = 3'(p);
+      a_re_d[p] = rd_issue && (group[1] == beat_q[2]) && (group[0] == beat_q[0]);
+      b_re_d[p] = rd_issue && !beat_q[2] && (group[2:1] == beat_q[1:0]) &&
+          (group[0] == cur_q.gr[0]);
     end
   end
 
-  assign row_valid_o  = job_pop && job_head.row_last;
-  assign free_valid_o = job_pop && job_head.last;
-  assign free_job_o   = job_head.job;
-  assign free_ring_o  = job_head.ring;
+  // ring events leave one cycle after the burst's last read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_valid_o  <= 1'b0;
+      free_valid_o <= 1'b0;
+      free_job_o   <= '0;
+      free_ring_o  <= '0;
+    end else begin
+      row_valid_o  <= cur_done && cur_q.row_last;
+      free_valid_o <= cur_done && cur_q.last;
+      free_job_o   <= cur_q.job;
+      free_ring_o  <= cur_q.ring;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      cur_valid_q <= 1'b0;
+      cur_q <= '0;
       accepted_q <= '0;
       beat_q <= '0;
       rd_pend_q <= 1'b0;
-      rd_last_q <= 1'b0;
-      rd_y_q <= '0;
-      rd_b_q <= 1'b0;
-      rd_band0_q <= 1'b0;
-      rd_gr0_q <= 1'b0;
+      rd_out_q <= 1'b0;
+      meta_pend_q <= '0;
+      meta_out_q <= '0;
     end else begin
-      accepted_q <= accepted_q + (ReqCntW + 1)'(req_fire) - (ReqCntW + 1)'(job_pop);
+      if (cur_load) begin
+        cur_valid_q <= 1'b1;
+        cur_q <= job_head;
+      end else if (cur_done) begin
+        cur_valid_q <= 1'b0;
+      end
+      accepted_q <= accepted_q + (ReqCntW + 1)'(req_fire) - (ReqCntW + 1)'(cur_done);
       if (rd_issue) beat_q <= beat_q + 1'b1;
       rd_pend_q <= rd_issue;
+      rd_out_q  <= rd_pend_q;
       if (rd_issue) begin
-        rd_last_q <= (beat_q == 3'd7);
-        rd_y_q <= beat_q;
-        rd_b_q <= use_b_i[job_head.job];
-        rd_band0_q <= job_head.band[0];
-        rd_gr0_q <= job_head.gr[0];
+        meta_pend_q.last <= (beat_q == 3'd7);
+        meta_pend_q.y <= beat_q;
+        meta_pend_q.use_b <= use_b_i[cur_q.job];
+        meta_pend_q.band0 <= cur_q.band[0];
+        meta_pend_q.gr0 <= cur_q.gr[0];
       end
+      if (rd_pend_q) meta_out_q <= meta_pend_q;
     end
   end
 
   always_comb begin
+    logic [2:0] y;
+    logic half;
+    y = meta_out_q.y;
+    half = meta_out_q.band0;
     out_in.strb = '1;
-    out_in.last = rd_last_q;
+    out_in.last = meta_out_q.last;
     for (int x = 0; x < 8; x++) begin
-      out_in.data[x*WordW+:WordW] = a_rdata[{3'(x), rd_band0_q, rd_y_q[2], rd_y_q[0]}];
-      if (rd_b_q && !rd_y_q[2] && x < 4) begin
-        out_in.data[x*WordW+:WordW] = b_rdata[{2'(x), rd_band0_q, rd_y_q[1:0], rd_gr0_q}];
+      out_in.data[x*WordW+:WordW] = a_rdata[{3'(x), y[2], y[0]}][half*WordW+:WordW];
+      if (meta_out_q.use_b && !y[2] && x < 4) begin
+        out_in.data[x*WordW+:WordW] = b_rdata[{2'(x), y[1:0], meta_out_q.gr0}][half*WordW+:WordW];
       end
     end
   end
@@ -347,7 +448,7 @@ module ith_vdwt_write
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (rd_pend_q),
+      .in_valid_i (rd_out_q),
       .in_ready_o (out_in_ready),
       .in_data_i  (out_in),
       .out_valid_o(wr_data_valid_o),
@@ -364,7 +465,22 @@ module ith_vdwt_write
 
   `ITH_ASSERT(done_fifo_room, req_fire |-> done_in_ready)
   `ITH_ASSERT(req_fifo_never_full, pipe_valid_q[2] |-> req_in_ready && job_in_ready)
-  `ITH_ASSERT(out_fifo_never_full, rd_pend_q |-> out_in_ready)
+  `ITH_ASSERT(out_fifo_never_full, rd_out_q |-> out_in_ready)
+  for (genvar p = 0; p < int'(NumPairs); p++) begin : g_pair_check
+    `ITH_ASSERT(a_lanes_together, a_we_i[a_bank(5'(p), 1'b0)] == a_we_i[a_bank(5'(p), 1'b1)])
+    `ITH_ASSERT(b_lanes_together, b_we_i[b_bank(5'(p), 1'b0)] == b_we_i[b_bank(5'(p), 1'b1)])
+  end
+
+  for (genvar g = 0; g < 16; g++) begin : g_group_check
+    localparam logic [5:0] AFirst = {3'(g >> 1), 1'b0, 1'b0, 1'(g)};
+    localparam logic [5:0] ASecond = {3'(g >> 1), 1'b0, 1'b1, 1'(g)};
+    localparam logic [5:0] BFirst = {2'(g >> 2), 1'b0, 1'b0, 2'(g)};
+    localparam logic [5:0] BSecond = {2'(g >> 2), 1'b0, 1'b1, 2'(g)};
+    `ITH_ASSERT(a_group_one_address,
+                a_we_i[AFirst] && a_we_i[ASecond] |-> a_addr_i[AFirst] == a_addr_i[ASecond])
+    `ITH_ASSERT(b_group_one_address,
+                b_we_i[BFirst] && b_we_i[BSecond] |-> b_addr_i[BFirst] == b_addr_i[BSecond])
+  end
   `ITH_ASSERT(done_known, wr_done_i |-> done_out_valid)
   `ITH_ASSERT_HANDSHAKE(wr_req_hs, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `ITH_ASSERT_HANDSHAKE(wr_data_hs, wr_data_valid_o, wr_data_ready_i, wr_data_o)
