@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Build and run one testbench: run_unit.sh NAME [SEED]
 # Sources: rtl/ith_NAME.f (or the lists named in dv/unit/NAME/rtl.lists) and dv/unit/NAME/tb.f, top tb_NAME.
-# An optional dv/unit/NAME/gen.py writes its vectors into the build folder first.
+# An optional dv/unit/NAME/gen.py writes its vectors into the build folder first, and an
+# optional dv/unit/NAME/check_packets.py checks the run's output files after it.
 set -euo pipefail
 name=$1
 seed=${2:-1}
@@ -44,6 +45,10 @@ cd "$out"
 set +e
 "$build/obj/Vtb_$name" ${SIM_ARGS:-} +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" +dir="$out" >"$out/run.log" 2>&1
 rc=$?
+# an optional dv/unit/NAME/check_packets.py checks what the run left in its folder
+if [ -f "$dir/check_packets.py" ]; then
+  python3 "$dir/check_packets.py" --dir "$out" --seed "$seed" >>"$out/run.log" 2>&1 || rc=1
+fi
 set -e
 tail -20 "$out/run.log"
 if [ $rc -eq 0 ] && grep -q "^TEST PASSED" "$out/run.log" && ! grep -q "^TEST FAILED\|%Error\|Assertion failed\|assertion .* failed" "$out/run.log"; then

@@ -17,6 +17,7 @@ RING_BASE = 0x40_0000_0000
 RING_STRIDE = 0x00_0100_0000
 RING_SIZE = 0x40000
 LINE_TIMEOUT = 4000
+REG_CTRL = 0x00C
 
 
 def page(size):
@@ -55,34 +56,88 @@ TESTS = {
     'partial_h1': dict(lines=1, width=32, bands=8, lossless=True),
     'partial_h8': dict(lines=8, width=32, bands=8, lossless=True),
     'partial_h63': dict(lines=63, width=32, bands=8, lossless=True),
+    # further keys: ls, lxy, progression, layers, roi, tail (beats of a last line
+    # left incomplete), lanes (CTRL[15:8]), cube ('worst' for full scale), cube_seed,
+    # and checks, which check_packets.py runs on the packets read from the ring
+    'partial_h0': dict(lines=64, width=32, bands=8, lossless=True, tail=5),
+    'nb242_ls5_lxy3': dict(lines=64, width=8, bands=242, lossless=True, ls=5, lxy=3,
+                           watchdog=4_000_000),
+    'nb242_h2_ls0_lxy0': dict(lines=2, width=8, bands=242, lossless=True, ls=0, lxy=0, tail=7),
+    'nb242_h3_ls1_lxy1': dict(lines=3, width=8, bands=242, lossless=True, ls=1, lxy=1),
+    'nb242_h4_ls2_lxy2': dict(lines=4, width=8, bands=242, lossless=True, ls=2, lxy=2,
+                              tail=900),
+    'nb242_h6_ls4_lxy1': dict(lines=6, width=8, bands=242, lossless=True, ls=4, lxy=1),
+    'nb242_h7_ls3_lxy2': dict(lines=7, width=8, bands=242, lossless=True, ls=3, lxy=2,
+                              tail=1),
+    'one_lane': dict(lines=64, width=32, bands=8, lossless=True, lanes=0x01),
+    'full_scale_53': dict(lines=64, width=32, bands=8, lossless=True, cube='worst'),
+    'full_scale_97': dict(lines=64, width=32, bands=8, lossless=True, filter='97',
+                          cube='worst'),
+    'full_scale_97_ls5': dict(lines=64, width=8, bands=64, lossless=True, filter='97', ls=5,
+                              cube='worst', watchdog=4_000_000),
+    'full_scale_53_ls5': dict(lines=64, width=32, bands=32, lossless=True, ls=5, cube='worst',
+                              watchdog=4_000_000),
+    'resolution_prefix': dict(lines=64, width=32, bands=8, lossless=True,
+                              checks=('resolution_prefix',)),
+    'w16_ls2_lxy2_prefix': dict(lines=64, width=16, bands=8, lossless=True, ls=2, lxy=2,
+                                checks=('resolution_prefix',)),
+    'quality_layers': dict(lines=64, width=32, bands=8, lossless=False, filter='97',
+                           bpppb=2.0, progression='quality', layers=4,
+                           checks=('quality_prefix',)),
+    'roi_tier': dict(lines=64, width=32, bands=8, lossless=False, filter='97', bpppb=1.0,
+                     roi=(1, 2, 2, 5), checks=('roi_prefix',)),
+    'roi_tier_quality': dict(lines=64, width=32, bands=8, lossless=False, filter='97',
+                             bpppb=2.0, progression='quality', layers=3, roi=(0, 1, 6, 7),
+                             checks=('roi_prefix', 'quality_prefix')),
+    'w16_lossless': dict(lines=64, width=16, bands=8, lossless=True),
+    'accuracy_seed7': dict(lines=64, width=64, bands=32, lossless=False, filter='97', ls=4,
+                           bpppb=1.0, layers=2, cube_seed=7, watchdog=2_000_000),
+    'accuracy_seed8': dict(lines=64, width=64, bands=32, lossless=False, filter='97', ls=4,
+                           bpppb=1.0, layers=2, cube_seed=8, watchdog=2_000_000),
+    'accuracy_w64_seed7': dict(lines=64, width=64, bands=8, lossless=False, filter='97',
+                               bpppb=1.0, layers=2, cube_seed=7),
+    'accuracy_w64_seed8': dict(lines=64, width=64, bands=8, lossless=False, filter='97',
+                               bpppb=1.0, layers=2, cube_seed=8),
 }
 
 
 def make_config(spec):
     width, bands = spec['width'], spec['bands']
-    ls = min(3, legal_levels(bands))
+    ls = spec.get('ls', min(3, legal_levels(bands)))
     if spec.get('budget'):
         budget = spec['budget']
     elif spec.get('bpppb'):
         budget = int(spec['bpppb'] * 64 * width * bands / 8)
     else:
         budget = 4 * 64 * width * bands
-    return pk.Config(width=width, bands=bands, ls=ls, lxy=3, filter=spec.get('filter', '53'),
-                     lossless=spec['lossless'], budget=budget,
+    return pk.Config(width=width, bands=bands, ls=ls, lxy=spec.get('lxy', 3),
+                     filter=spec.get('filter', '53'), lossless=spec['lossless'], budget=budget,
+                     progression=spec.get('progression', 'resolution'),
+                     layers=spec.get('layers', 1), roi=spec.get('roi'),
                      bin_cap=0x100 if spec['lossless'] else 0x080, sat_level=65535,
                      stuck_band=0, context=0, ring_size=RING_SIZE)
+
+
+def stimulus_cube(spec, seed):
+    config = make_config(spec)
+    if spec.get('cube') == 'worst':
+        data, _ = cube.worst_case(config.width, config.bands, config.ls, config.lxy,
+                                  config.filter, spec['lines'])
+        return data
+    return cube.generate(spec.get('cube_seed', seed), spec['lines'], spec['width'],
+                         spec['bands'], zero=spec.get('zero', False))
 
 
 def write_test(out, name, spec, seed):
     os.makedirs(out, exist_ok=True)
     config = make_config(spec)
-    data = cube.generate(seed, spec['lines'], spec['width'], spec['bands'],
-                         zero=spec.get('zero', False))
-    results = cli.encode_cube(data, config, partial_flags=pk.FLAG_DROPOUT)
+    data = stimulus_cube(spec, seed)
+    results = cli.encode_cube(data, config, partial_flags=pk.FLAG_DROPOUT,
+                              tail=spec.get('tail', 0))
     samples = data.size
 
     with open(os.path.join(out, 'sensor_0.hex'), 'w') as handle:
-        for tuser, tdata in cli.sensor_beats(data):
+        for tuser, tdata in cli.sensor_beats(data, spec.get('tail', 0)):
             handle.write('%x %08x\n' % (tuser, tdata))
     with open(os.path.join(out, 'packets_0.hex'), 'w') as handle:
         for result in results:
@@ -96,6 +151,8 @@ def write_test(out, name, spec, seed):
               (0x1C, ring & 0xFFFFFFFF), (0x20, ring >> 32), (0x24, RING_SIZE)]
     writes += cli.register_writes(config)
     with open(os.path.join(out, 'regs_0.txt'), 'w') as handle:
+        if 'lanes' in spec:
+            handle.write('%04x %08x\n' % (REG_CTRL, spec['lanes'] << 8))
         for offset, value in writes:
             handle.write('%04x %08x\n' % (base + offset, value))
 

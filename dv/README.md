@@ -9,8 +9,11 @@ that covers several units names their file lists in `unit/<name>/rtl.lists`, one
 line.
 
 `scripts/run_unit.sh <name> <seed>` builds the bench into `build/unit/<name>/` and
-runs it with `+dir=` pointing at that folder and `+seed=`. A run passes when it prints
-a line starting with `TEST PASSED` and no `TEST FAILED`, error or failed assertion.
+runs it with `+dir=` pointing at that folder and `+seed=`. When the folder holds
+`check_packets.py`, it runs next with `--dir` and `--seed` and appends its lines to the
+run log. The top bench uses it to decode the packets it read from the ring with the
+model's decoder. A run passes when it prints a line starting with `TEST PASSED` and no
+`TEST FAILED`, error or failed assertion.
 Every bench has a cycle watchdog and prints a short failing case (stimulus, expected,
 seen) on its first mismatch. Expected values come from the reference model in
 `model/` or from an independent implementation in `gen.py`, never from the RTL.
