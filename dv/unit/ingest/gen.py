@@ -641,6 +641,13 @@ def plan_port(port, rng, ctx, barriers):
         port.segment(opener=SOS, lines=rng.randint(2, 4))
         port.idle(TIMEOUT)
         port.sync()
+        # a start of line alone opens the segment after an H = 0 close
+        port.send_line(full_scale, SOS, cut=rng.randrange(1, bpl))
+        port.idle(TIMEOUT)
+        port.sync()
+        port.segment(opener=SOL, lines=rng.randint(2, 4))
+        port.idle(TIMEOUT)
+        port.sync()
         port.last_len = 0
 
     def wait_others(first, second):
