@@ -627,7 +627,7 @@ Changes
 Weights are latched at enable, so ``S`` changes only when a context is enabled
 or becomes disabled. Every bucket then restarts at 0 and refills from the clock
 its new products with ``S`` are ready, within 16 clocks. A change of CTRL[15:8]
-changes ``N`` from the next clock and keeps the buckets, and a lane whose bit is
+changes ``N`` within two clocks and keeps the buckets, and a lane whose bit is
 cleared finishes its group and reports it normally. In lending mode the buckets
 are held at 0, so a switch to strict-share mode starts them at 0, and the switch
 also clears every deficit so that no visit starts above its quantum. Otherwise
