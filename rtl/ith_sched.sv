@@ -901,14 +901,15 @@ module ith_sched
     end
   end
 
-  // rda holds a segment's allocation until its ring has room, so the order in
-  // which it hands segments to pack never waits on a full ring
-  assign pack_room_o = ring_room;
-
-  // Pack jobs read the room a clock late, which keeps the budget sum out of
-  // the job choice, and wait a clock after a new head takes its room.
+  // Pack jobs and rda read the room a clock late, which keeps the budget sum
+  // out of the job choice and off the port, and wait a clock after a new head
+  // takes its room.
   logic [NumCtx-1:0] room_q;
   logic [NumCtx-1:0] head_moved_q;
+
+  // rda holds a segment's allocation until its ring has room, so the order in
+  // which it hands segments to pack never waits on a full ring
+  assign pack_room_o = room_q & ~head_moved_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
