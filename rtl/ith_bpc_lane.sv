@@ -152,9 +152,8 @@ module ith_bpc_lane
   logic [CycleW-1:0] cycles_q;
   chunk_cfg_t cfg_q;
   logic group_init, chunk_load, kill;
-  logic walk_busy, emit_busy, emit_cut, dist_busy, cap_hit, area_full;
+  logic walk_busy, emit_busy, emit_cut, dist_busy, cap_hit, area_stop;
   logic len_fire, len_over;
-  logic [  ChunkW:0] over_q;
   logic [ChunkW-1:0] report_last;
   logic report_done, tables_ready, drained, burst_idle, byte_held, byte_room;
   logic [OutstandingW-1:0] outstanding_q;
@@ -256,22 +255,74 @@ module ith_bpc_lane
   assign last_chunk = (e_t_q == '0) && (e_r_q == num_classes_q - 1'b1);
   assign e_last = last_chunk;
 
-  logic op_fire, cut_offer, cut_fire;
+  logic op_fire, cut_offer, cut_fire, cut_open, hold_ops;
+  logic [ClassW-1:0] cw;
   assign op_fire   = mq_op_valid_o && mq_op_ready_i;
-  assign cut_offer = (state_q == L_RUN) && emit_cut;
+  assign cut_offer = (state_q == L_RUN) && emit_cut && cut_open;
+
+  // Full codeword areas. Once a codeword is near its area, each of its bins
+  // waits until the coder has been quiet for SettleCycles, and so does every
+  // op after such a bin except the cut of its own chunk. The store's count
+  // then tells whether that bin was the one that filled the area.
+  logic [MaxClasses-1:0] near, reach;
+  logic [ClassW-1:0] careful_cw_q;
+  logic [ChunkW-1:0] careful_chunk_q;
+  logic careful_q, area_full_q, quiet;
+  logic [4:0] quiet_q;
+  logic bin_fire, bin_near, bin_open;
+  logic [ChunkW:0] cuts_q;
+
+  assign bin_fire = op_fire && (mq_op_o.op == MQ_BIN);
+  assign bin_near = near[cw];
+  assign bin_open = !hold_ops && !area_stop && (!bin_near || quiet);
+  assign quiet = (quiet_q == 5'(SettleCycles));
+  assign hold_ops = careful_q && !quiet;
+  assign area_stop = careful_q && quiet && reach[careful_cw_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q         <= '0;
+      careful_q       <= 1'b0;
+      careful_cw_q    <= '0;
+      careful_chunk_q <= '0;
+      area_full_q     <= 1'b0;
+      cuts_q          <= '0;
+    end else if (state_q == L_INIT0) begin
+      quiet_q     <= '0;
+      careful_q   <= 1'b0;
+      area_full_q <= 1'b0;
+      cuts_q      <= '0;
+    end else begin
+      if (bin_fire || mq_byte_valid_i || byte_held) begin
+        quiet_q <= '0;
+      end else if (!quiet) begin
+        quiet_q <= quiet_q + 1'b1;
+      end
+      if (bin_fire) begin
+        careful_q       <= bin_near;
+        careful_cw_q    <= cw;
+        careful_chunk_q <= chunk_q;
+      end
+      if (area_stop && (state_q inside {L_RUN, L_CUT, L_FLUSH})) area_full_q <= 1'b1;
+      if (cut_fire) cuts_q <= cuts_q + 1'b1;
+    end
+  end
 
   // A stop on the cap or a full area empties the pipeline, but never while a
-  // bin is offered and not yet taken, so the op handshake is kept.
+  // bin is offered and not yet taken, so the op handshake is kept. A cap
+  // closes the current chunk. A full area keeps its chunk only if that chunk's
+  // cut was already sent.
   logic stop_now, stopping;
-  assign stopping = cap_hit || area_full;
-  assign stop_now = cap_hit || (area_full && (!mq_op_valid_o || mq_op_ready_i));
+  assign stopping = cap_hit || area_stop;
+  assign stop_now = stopping && (!mq_op_valid_o || mq_op_ready_i);
+  assign cut_open = !careful_q || (chunk_q == careful_chunk_q) || (quiet && !reach[careful_cw_q]);
   assign cut_fire = op_fire && (cut_offer || (state_q == L_CUT));
 
   assign walk_load = (state_q == L_RUN) && w_more_q && walk_load_free && !stopping &&
       (walk_inflight <= dep_limit);
 
   logic lens_complete, wait_done;
-  assign lens_complete = (lens_q == (ChunkW + 1)'(chunk_q) + 1'b1);
+  assign lens_complete = (lens_q == cuts_q);
   assign wait_done = (state_q == L_WAIT) && tables_ready &&
       (empty_q || (flush_seen_q && lens_complete && !dist_busy && !mq_byte_valid_i && !byte_held));
 
@@ -339,7 +390,9 @@ module ith_bpc_lane
                 if (e_r_q == num_classes_q - 1'b1) e_t_q <= e_t_q - 1'b1;
               end
             end
-          end else if (stop_now) begin
+          end else if (area_stop) begin
+            state_q <= L_FLUSH;
+          end else if (cap_hit && stop_now) begin
             state_q <= L_CUT;
           end
         end
@@ -468,7 +521,6 @@ module ith_bpc_lane
   // Coder ops
   // ---------------------------------------------------------------------------
 
-  logic [ClassW-1:0] cw;
   assign cw = (job_q.prog == PROG_RES) ? e_r_q : '0;
 
   always_comb begin
@@ -487,7 +539,7 @@ module ith_bpc_lane
         mq_op_o.chunk = chunk_q;
       end
       L_FLUSH: begin
-        mq_op_valid_o = 1'b1;
+        mq_op_valid_o = !hold_ops;
         mq_op_o.op = MQ_FLUSH;
         mq_op_o.chunk = chunk_q;
       end
@@ -498,8 +550,8 @@ module ith_bpc_lane
           mq_op_o.op = MQ_CUT;
           mq_op_o.chunk = chunk_q;
         end else begin
-          mq_op_valid_o = bin_valid;
-          bin_ready = mq_op_ready_i;
+          mq_op_valid_o = bin_valid && bin_open;
+          bin_ready = mq_op_ready_i && bin_open;
           mq_op_o.op = MQ_BIN;
           mq_op_o.cx = bin_cx;
           mq_op_o.bin = bin;
@@ -544,30 +596,15 @@ module ith_bpc_lane
   logic [ChunkW:0] word_index;
   logic [31:0] word;
 
-  // Lengths wait for the class table, which sizes the areas. A cutoff whose
-  // length passes its codeword's area ends the group one chunk earlier, so
-  // pack never reads past an area.
+  // Lengths wait for the class table, which sizes the areas. A stop on a full
+  // area keeps every resolved length inside its area.
   assign mq_len_ready_o = tables_ready && live_q;
   assign len_fire = mq_len_valid_i && mq_len_ready_o;
   assign len_over = (job_q.prog == PROG_QUAL) ? (mq_len_i.len > CwLenW'(areas_end)) :
       (mq_len_i.len > CwLenW'(area_size[mq_len_i.cw]));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      over_q <= '1;
-    end else if (state_q == L_INIT0) begin
-      over_q <= '1;
-    end else if (len_fire && len_over && ((ChunkW + 1)'(mq_len_i.chunk) < over_q)) begin
-      over_q <= (ChunkW + 1)'(mq_len_i.chunk);
-    end
-  end
-
-  always_comb begin
-    report_last = chunk_q;
-    if (over_q <= (ChunkW + 1)'(chunk_q)) begin
-      report_last = (over_q == '0) ? '0 : ChunkW'(over_q - 1'b1);
-    end
-  end
+  // the last cutoff sent, none only for an empty group
+  assign report_last = ChunkW'(cuts_q - 1'b1);
 
   ith_bpc_report u_report (
       .clk_i          (clk_i),
@@ -623,7 +660,8 @@ module ith_bpc_lane
       .byte_ready_o  (byte_room),
       .byte_i        (mq_byte_i),
       .byte_held_o   (byte_held),
-      .area_full_o   (area_full),
+      .near_o        (near),
+      .reach_o       (reach),
       .word_valid_i  (word_valid),
       .word_ready_o  (word_ready),
       .word_index_i  (word_index),
@@ -690,7 +728,7 @@ module ith_bpc_lane
     done_o.slot      = job_q.slot;
     done_o.group     = job_q.group;
     done_o.cycles    = cycles_q;
-    done_o.area_full = area_full || (over_q != '1);
+    done_o.area_full = area_full_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -706,6 +744,12 @@ module ith_bpc_lane
       bank_req |-> bank_addr < GaddrW'({job_q.nb_m1, 6'd0}) + GaddrW'(64) || job_q.nb_m1 == 8'hff)
   `ITH_ASSERT(ops_only_coding, mq_op_valid_o |-> state_q inside {L_START, L_RUN, L_CUT, L_FLUSH})
   `ITH_ASSERT(len_in_group, mq_len_valid_i |-> mq_len_i.chunk <= chunk_q)
+  `ITH_ASSERT(length_in_area, len_fire |-> !len_over)
+  `ITH_ASSERT(cut_before_full_area, state_q == L_WAIT && !empty_q |-> cuts_q != '0)
+  // a codeword reaches its area only through a bin sent one at a time
+  `ITH_ASSERT(
+      area_reached_carefully,
+      (state_q == L_RUN) && quiet |-> ((reach & ~(MaxClasses'(1) << careful_cw_q)) == '0) && (careful_q || (reach == '0)))
   `ITH_ASSERT(bytes_in_group,
               mq_byte_valid_i |-> state_q inside {L_START, L_RUN, L_CUT, L_FLUSH, L_WAIT})
   `ITH_ASSERT(lengths_bounded, lens_q <= (ChunkW + 1)'(chunk_q) + 1'b1)

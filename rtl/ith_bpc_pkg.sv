@@ -14,6 +14,13 @@ package ith_bpc_pkg;
   localparam int unsigned UW = MagW - 1;
   localparam int unsigned AreaW = 17;
   localparam int unsigned ChunkMemDepth = 1024;
+  // A codeword stops once its bytes plus those of a flush pass its area.
+  // Within AreaMargin bytes of that point the lane sends one bin at a time and
+  // reads the byte count after each, once the coder has been quiet for
+  // SettleCycles. The margin covers two bytes for each bin the coder can hold.
+  localparam int unsigned FlushBytes = 3;
+  localparam int unsigned AreaMargin = 48;
+  localparam int unsigned SettleCycles = 16;
 
   typedef logic [NumBands-1:0][SizeW-1:0] band_tab_t;
 

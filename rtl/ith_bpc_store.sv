@@ -23,7 +23,8 @@ module ith_bpc_store
     output logic                                 byte_ready_o,
     input  mq_byte_t                             byte_i,
     output logic                                 byte_held_o,
-    output logic                                 area_full_o,
+    output logic     [MaxClasses-1:0]            near_o,
+    output logic     [MaxClasses-1:0]            reach_o,
     // length table words
     input  logic                                 word_valid_i,
     output logic                                 word_ready_o,
@@ -94,7 +95,7 @@ module ith_bpc_store
   logic [ClassW-1:0] cache_cw_q;
   beat_t cache_q;
   logic [MaxClasses-1:0] held_q;
-  logic area_full_q;
+  logic [MaxClasses-1:0] near_q, reach_q;
 
   logic ram_we, ram_re;
   logic [ClassW-1:0] ram_waddr, ram_raddr;
@@ -139,12 +140,10 @@ module ith_bpc_store
       cache_cw_q    <= '0;
       cache_q       <= '0;
       held_q        <= '0;
-      area_full_q   <= 1'b0;
     end else if (group_init_i) begin
       cache_valid_q <= 1'b0;
       fill_q        <= 1'b0;
       held_q        <= '0;
-      area_full_q   <= 1'b0;
     end else begin
       if (fill_q) begin
         fill_q  <= 1'b0;
@@ -154,9 +153,7 @@ module ith_bpc_store
         cache_valid_q <= 1'b1;
         cache_cw_q    <= byte_cw;
         fill_q        <= 1'b1;
-      end else if (byte_accept && byte_outside) begin
-        area_full_q <= 1'b1;
-      end else if (byte_accept) begin
+      end else if (byte_accept && !byte_outside) begin
         cache_q <= cache_merged;
         if (byte_completes) cache_q.strb <= '0;
       end
@@ -166,6 +163,31 @@ module ith_bpc_store
       if (drain_q == D_READ && beat_in_ready) held_q[scan_q] <= 1'b0;
     end
   end
+
+  // Fill of each codeword: near once fewer than the margin's bytes are left,
+  // reached once its bytes plus the three of a flush pass its area. Bytes past
+  // the area (flush bytes after a stop) are dropped.
+  logic [AreaW:0] byte_left;
+  logic byte_near, byte_reach;
+  assign byte_left  = byte_end - byte_off;
+  assign byte_reach = byte_outside || (byte_left <= (AreaW + 1)'(FlushBytes));
+  assign byte_near  = byte_outside || (byte_left <= (AreaW + 1)'(FlushBytes + AreaMargin));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      near_q  <= '0;
+      reach_q <= '0;
+    end else if (group_init_i) begin
+      near_q  <= '0;
+      reach_q <= '0;
+    end else if (byte_accept) begin
+      if (byte_near) near_q[byte_cw] <= 1'b1;
+      if (byte_reach) reach_q[byte_cw] <= 1'b1;
+    end
+  end
+
+  assign near_o = near_q;
+  assign reach_o = reach_q;
 
   assign ram_we = miss && cache_valid_q;
   assign ram_waddr = cache_cw_q;
@@ -305,7 +327,6 @@ module ith_bpc_store
   assign beat_data_o = beat_out.data;
   assign beat_strb_o = beat_out.strb;
   assign drained_o = (drain_q == D_DONE) && !beat_valid_o;
-  assign area_full_o = area_full_q;
 
   `ITH_ASSERT(push_has_room, beat_push |-> beat_in_ready)
   `ITH_ASSERT(no_word_while_bytes, word_push |-> !byte_push)

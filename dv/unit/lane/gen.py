@@ -44,8 +44,8 @@ class Case:
 
 def case_list(rng):
     # Lossless jobs carry a cap of one bin per coefficient, which the lane must
-    # ignore. No case fills a coded-store area: random 26-bit magnitudes code at
-    # about 3.3 bytes per coefficient against the 4 bytes of an area.
+    # ignore. Random 26-bit magnitudes code at about 3.3 bytes per coefficient
+    # against the 4 bytes of an area, so only the 'area' groups fill one.
     cases = [
         Case('nb1_lossless', 1, 0, 3, batch=0),
         Case('nb3_quality', 3, 1, 2, '97', False, 'quality', 2, 0x020, batch=0),
@@ -90,6 +90,12 @@ def case_list(rng):
         for index in range(3):
             cases.append(Case('rate2_nb%d_%d' % (bands, index), bands, min(3, legal_levels(bands)),
                               3, '97', False, batch=2, rate=2.0))
+
+    # groups that fill the area of a level-3 detail codeword
+    cases += [
+        Case('area_full_res', 64, 0, 3, source='area'),
+        Case('area_full_capped', 64, 0, 3, '53', False, 'resolution', 1, 0xfff, source='area'),
+    ]
     return cases
 
 
@@ -135,8 +141,44 @@ def synthetic_group(case, rng):
     return words
 
 
+def area_group(case, rng):
+    """Words whose level-3 detail codeword outgrows its area.
+
+    Every level-3 node carries 26 bitplanes of noise, and one child and one
+    grandchild at random bitplanes, so its descendant and grand-descendant bins
+    run for many bitplanes: about 5 bytes a node against the area's 4.
+    """
+    tree = group_tree(case.bands, case.ls, case.lxy)
+    magnitude = np.zeros(tree.size, dtype=np.int64)
+    children = [[] for _ in range(tree.size)]
+    for node in range(tree.size):
+        if tree.parent[node] >= 0:
+            children[tree.parent[node]].append(node)
+
+    def noise(top):
+        return (1 << top) | int(rng.integers(0, 1 << top)) if top > 0 else 1
+
+    for root in np.nonzero(tree.is_root)[0]:
+        magnitude[root] = noise(25)
+        for index, node in enumerate(children[root]):
+            magnitude[node] = noise(25)
+            # one child per root at the top keeps its siblings set-active
+            below = 25 if index == 0 else int(rng.integers(0, 25))
+            grand = int(rng.integers(0, below + 1))
+            if not children[node]:
+                continue
+            child = children[node][int(rng.integers(0, len(children[node])))]
+            magnitude[child] = noise(below)
+            if children[child]:
+                magnitude[children[child][int(rng.integers(0, len(children[child])))]] = noise(grand)
+    sign = np.where(rng.random(tree.size) < 0.5, -1, 1)
+    return magnitude * sign
+
+
 def group_words(case, seed, rng):
     size = 64 * case.bands
+    if case.source == 'area':
+        return area_group(case, rng)
     if case.source == 'segment':
         return segment_group(case, seed, rng)
     if case.source == 'zero':
