@@ -73,8 +73,10 @@ module ith_pack_walk
   logic [GroupW:0] group_q;
   logic [GroupW:0] groups_q;
   logic last_group_q;
-  // RAM address, a copy of the group index kept apart for its fan-out
+  // RAM addresses, copies of the group index that drive the RAMs alone. The
+  // lengths are read in the writing pass only, so their copy moves only then.
   logic [GroupW-1:0] ram_addr_q;
+  logic [GroupW-1:0] len_addr_q;
   logic store_q;
   logic [2:0] row_q;
   logic [7:0] col_q;
@@ -129,7 +131,7 @@ module ith_pack_walk
       .waddr_i(len_waddr_i),
       .wdata_i(len_wdata_i),
       .re_i   (ram_re),
-      .raddr_i(ram_raddr),
+      .raddr_i(len_addr_q),
       .rdata_o(lens_rdata)
   );
   assign ram_raddr = ram_addr_q;
@@ -288,6 +290,7 @@ module ith_pack_walk
       groups_q <= '0;
       last_group_q <= 1'b0;
       ram_addr_q <= '0;
+      len_addr_q <= '0;
       store_q <= 1'b0;
       param_q <= '0;
       divisor_q <= '0;
@@ -310,20 +313,24 @@ module ith_pack_walk
       unique case (state_q)
         W_IDLE: begin
           group_q <= '0;
-          ram_addr_q <= '0;
           last_group_q <= (groups_q == (GroupW + 1)'(1));
           row_q <= '0;
           col_q <= '0;
           base_q <= '0;
           portions_q <= 1'b0;
+          // The RAM address is loaded on a start only. Loaded like group_q,
+          // synthesis would merge the two registers again.
           if (start_size_i) begin
-            param_q   <= param_i;
-            writing_q <= 1'b0;
-            groups_q  <= '0;
-            state_q   <= W_TAKE;
+            param_q    <= param_i;
+            writing_q  <= 1'b0;
+            groups_q   <= '0;
+            ram_addr_q <= '0;
+            state_q    <= W_TAKE;
           end else if (start_write_i) begin
-            writing_q <= 1'b1;
-            state_q   <= W_SCAN;
+            writing_q  <= 1'b1;
+            ram_addr_q <= '0;
+            len_addr_q <= '0;
+            state_q    <= W_SCAN;
           end
         end
 
@@ -399,12 +406,13 @@ module ith_pack_walk
       if (advance) begin
         if (!writing_q) begin
           group_q <= group_q + 1'b1;
-          ram_addr_q <= ram_addr_q + 1'b1;
+          ram_addr_q <= group_q[GroupW-1:0] + 1'b1;
           base_q <= base_q + param_q.stride;
           state_q <= last_q ? W_IDLE : W_TAKE;
         end else if (!at_last_group) begin
           group_q <= group_q + 1'b1;
-          ram_addr_q <= ram_addr_q + 1'b1;
+          ram_addr_q <= group_q[GroupW-1:0] + 1'b1;
+          len_addr_q <= group_q[GroupW-1:0] + 1'b1;
           last_group_q <= (group_q + (GroupW + 1)'(2) == groups_q);
           base_q <= base_q + param_q.stride;
           if (col_q == param_q.w8_m1) begin
@@ -417,6 +425,7 @@ module ith_pack_walk
         end else begin
           group_q <= '0;
           ram_addr_q <= '0;
+          len_addr_q <= '0;
           last_group_q <= (groups_q == (GroupW + 1)'(1));
           base_q <= '0;
           row_q <= '0;
@@ -462,6 +471,11 @@ module ith_pack_walk
   `ITH_ASSERT(alloc_in_group_order,
               alloc_valid_i && alloc_ready_o |-> alloc_i.group == group_q[GroupW-1:0])
   `ITH_ASSERT(groups_in_range, group_q <= (GroupW + 1)'(MaxGroups))
+  `ITH_ASSERT(read_address_of_group,
+              state_q == W_SCAN |-> ram_addr_q == group_q[GroupW-1:0] && len_addr_q == ram_addr_q)
+  `ITH_ASSERT(write_address_of_group, store_q |-> ram_addr_q == group_q[GroupW-1:0])
+  `ITH_ASSERT(last_group_flag,
+              writing_q && state_q != W_IDLE |-> last_group_q == (group_q + 1'b1 == groups_q))
   `ITH_ASSERT(requests_fit, (state_q == W_ITEM) |-> req_count <= 3'(MaxReqs))
 
 endmodule
