@@ -65,8 +65,51 @@ module ith_vdwt_v23
     else alive_q <= 1'b1;
   end
 
-  // pick a beat, H3 first
+  // H2 and H3 beats land in two-entry queues, so that the ready of either
+  // channel comes from a register and not from the slot checks below
+  logic h2_push, h3_push, h2_in_ready, h3_in_ready, h2_valid, h3_valid;
   logic take3, take2, credit;
+  strip_beat_t h2, h3;
+  logic [1:0] h2_count, h3_count;
+
+  assign h2_ready_o = alive_q && h2_in_ready;
+  assign h3_ready_o = alive_q && h3_in_ready;
+  assign h2_push = h2_valid_i && h2_ready_o;
+  assign h3_push = h3_valid_i && h3_ready_o;
+
+  ith_fifo #(
+      .Width($bits(strip_beat_t)),
+      .Depth(2)
+  ) u_h2_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (h2_push),
+      .in_ready_o (h2_in_ready),
+      .in_data_i  (h2_i),
+      .out_valid_o(h2_valid),
+      .out_ready_i(take2),
+      .out_data_o (h2),
+      .count_o    (h2_count)
+  );
+
+  ith_fifo #(
+      .Width($bits(strip_beat_t)),
+      .Depth(2)
+  ) u_h3_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (h3_push),
+      .in_ready_o (h3_in_ready),
+      .in_data_i  (h3_i),
+      .out_valid_o(h3_valid),
+      .out_ready_i(take3),
+      .out_data_o (h3),
+      .count_o    (h3_count)
+  );
+
+  // pick a beat, H3 first
   strip_beat_t in;
   op_t op;
   lift_in_t lane_in[2];
@@ -80,22 +123,20 @@ module ith_vdwt_v23
     logic [CtxIdxW-1:0] j2, j3;
     logic [ColW-1:0] w2, w3;
     logic [1:0] s2, s3;
-    j2  = h2_i.ctx[CtxIdxW-1:0];
-    j3  = h3_i.ctx[CtxIdxW-1:0];
+    j2  = h2.ctx[CtxIdxW-1:0];
+    j3  = h3.ctx[CtxIdxW-1:0];
     w2  = ColW'({w8_i[j2], 1'b0});
     w3  = ColW'(w8_i[j3]);
     // only the low bits of the column inside its half matter here
-    s2  = (h2_i.col >= w2) ? h2_i.col[2:1] - w2[2:1] : h2_i.col[2:1];
-    s3  = (h3_i.col >= w3) ? h3_i.col[1:0] - w3[1:0] : h3_i.col[1:0];
-    ok2 = !old_i[j2][s2] || (4'(h2_i.row >> 2) < drained_i[j2][s2]);
-    ok3 = !old_i[j3][s3] || (4'(h3_i.row >> 1) < drained_i[j3][s3]);
+    s2  = (h2.col >= w2) ? h2.col[2:1] - w2[2:1] : h2.col[2:1];
+    s3  = (h3.col >= w3) ? h3.col[1:0] - w3[1:0] : h3.col[1:0];
+    ok2 = !old_i[j2][s2] || (4'(h2.row >> 2) < drained_i[j2][s2]);
+    ok3 = !old_i[j3][s3] || (4'(h3.row >> 1) < drained_i[j3][s3]);
   end
 
-  assign take3 = alive_q && h3_valid_i && ok3;
-  assign take2 = alive_q && !take3 && h2_valid_i && credit && ok2;
-  assign h3_ready_o = take3;
-  assign h2_ready_o = take2;
-  assign in = take3 ? h3_i : h2_i;
+  assign take3 = alive_q && h3_valid && ok3;
+  assign take2 = alive_q && !take3 && h2_valid && credit && ok2;
+  assign in = take3 ? h3 : h2;
 
   always_comb begin
     logic [CtxIdxW-1:0] jb;
@@ -314,10 +355,15 @@ module ith_vdwt_v23
     else if (ll2_valid_o && ll2_ready_i) ll_second_q <= !ll_pop;
   end
 
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_counts;
+  assign unused_counts = ^{h2_count, h3_count};
+  // verilator lint_on UNUSEDSIGNAL
+
   `ITH_ASSERT(b_words_match, o_valid |-> b_words == o.words)
   `ITH_ASSERT(ll2_room, ll_push |-> ll_in_ready)
   `ITH_ASSERT_HANDSHAKE(ll2_hs, ll2_valid_o, ll2_ready_i, ll2_o)
-  `ITH_ASSERT(h2_beat_even, h2_valid_i && h2_ready_o |-> !h2_i.band[0])
-  `ITH_ASSERT(h3_beat_even, h3_valid_i && h3_ready_o |-> !h3_i.band[0])
+  `ITH_ASSERT(h2_beat_even, h2_push |-> !h2_i.band[0])
+  `ITH_ASSERT(h3_beat_even, h3_push |-> !h3_i.band[0])
 
 endmodule
