@@ -9,6 +9,7 @@
 module ith_hdwt
   import ith_pkg::*;
   import ith_dwt_pkg::*;
+  import ith_hdwt_pkg::*;
 #(
     parameter int unsigned NumCtx = 4
 ) (
@@ -47,15 +48,18 @@ module ith_hdwt
   `include "ith_assert.svh"
 
   localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
-  localparam int unsigned SlotsW = 6;
-  localparam int unsigned EntryW = CtxIdxW + SlotsW;
-  localparam int unsigned NumEntries = 1 << EntryW;
+  localparam int unsigned RingW = $clog2(LineRing);
+  localparam int unsigned EntryW = RingW + CtxIdxW;
+  localparam int unsigned NumEntries = LineRing << CtxIdxW;
+  localparam int unsigned UsedW = $clog2(LineRing + 1);
   localparam int unsigned LaneDepth = NumCtx * MaxBands / 2;
   localparam int unsigned LaneAddrW = $clog2(LaneDepth);
   localparam int unsigned Latency = LiftLatency;
-  localparam int unsigned UnitFifoDepth = 512;
+  localparam int unsigned UnitFifoDepth = 256;
   localparam int unsigned UnitCntW = $clog2(UnitFifoDepth + 3);
-  localparam int unsigned CreditLimit = UnitFifoDepth - Latency - 4;
+  // the credit is checked on the count of the clock before, and a unit is
+  // pushed one clock after the lanes
+  localparam int unsigned CreditLimit = UnitFifoDepth - Latency - 6;
 
   // decoded beat
   typedef struct packed {
@@ -82,11 +86,32 @@ module ith_hdwt
     logic                high_done;
     logic                low_half;
     logic                high_half;
-    logic [SlotsW-1:0]   low_slot;
-    logic [SlotsW-1:0]   high_slot;
     logic [WordW-1:0]    x1;
     logic [WordW-1:0]    x0;
   } dec_t;
+
+  // what the write stage needs of a beat
+  typedef struct packed {
+    logic                marker;
+    logic [CtxIdxW-1:0]  ctx;
+    logic [SlotW-1:0]    slot;
+    logic [LineW-1:0]    line;
+    logic [BandBlkW-1:0] bb;
+    logic [2:1]          band_pair;
+    logic                two;
+    logic                raw;
+    logic                half_w_4;
+    logic [ColW-1:0]     col_low;
+    logic [ColW-1:0]     col_high;
+    logic                main_out;
+    logic                tail_out;
+    logic                low_done;
+    logic                high_done;
+    logic                low_half;
+    logic                high_half;
+    logic [EntryW-1:0]   low_entry;
+    logic [EntryW-1:0]   high_entry;
+  } tag_t;
 
   logic alive_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -163,33 +188,30 @@ module ith_hdwt
 
   // decode register and issue
   //
-  // Each context and front has a ring of 64 buffer entries. A unit takes the
-  // next entry at its first write and keeps it (per band block) until drained;
-  // at most 32 units of a front are open at once, so the ring never deadlocks.
-  dec_t d_q, d_issue;
-  logic d_valid_q, issue, entry_free, credit_ok;
-  logic [NumEntries-1:0] busy_low_q, busy_high_q;
-  logic [EntryW-1:0] low_entry, high_entry;
+  // Each context and front has a ring of LineRing buffer entries, entry
+  // {slot, context}. A unit takes the next entry at its first write and keeps
+  // it (per band block) until it has been drained. Entries leave a ring in the
+  // order they were taken, so a count of entries in use per ring is all the
+  // bookkeeping needed.
+  dec_t d_q;
+  logic d_valid_q, issue, entry_free, credit_ok_q;
   logic [UnitCntW-1:0] low_count, high_count;
-  logic [SlotsW-1:0] next_low_q[NumCtx], next_high_q[NumCtx];
-  logic [SlotsW-1:0] cur_low_q[NumCtx][MaxBands/8], cur_high_q[NumCtx][MaxBands/8];
-  logic [SlotsW-1:0] low_slot, high_slot;
+  logic [RingW-1:0] next_low_q[NumCtx], next_high_q[NumCtx];
+  logic [EntryW-1:0] cur_low_q[NumCtx][MaxBands/8], cur_high_q[NumCtx][MaxBands/8];
+  logic [EntryW-1:0] low_entry, high_entry;
+  logic [UsedW-1:0] used_low_q[NumCtx], used_high_q[NumCtx];
+  logic [NumCtx-1:0] full_low_q, full_high_q;
+  logic take_low, take_high;
 
-  assign low_slot = d_q.low_first ? next_low_q[d_q.ctx] : cur_low_q[d_q.ctx][d_q.bb];
-  assign high_slot = d_q.high_first ? next_high_q[d_q.ctx] : cur_high_q[d_q.ctx][d_q.bb];
-  assign low_entry = {d_q.ctx, low_slot};
-  assign high_entry = {d_q.ctx, high_slot};
-  assign entry_free = !(d_q.low_first && busy_low_q[low_entry]) &&
-      !(d_q.high_first && busy_high_q[high_entry]);
-  assign credit_ok = (low_count < UnitCntW'(CreditLimit)) && (high_count < UnitCntW'(CreditLimit));
-  assign issue = d_valid_q && credit_ok && (d_q.marker || entry_free);
+  assign low_entry = d_q.low_first ? {next_low_q[d_q.ctx], d_q.ctx} : cur_low_q[d_q.ctx][d_q.bb];
+  assign high_entry = d_q.high_first ? {next_high_q[d_q.ctx], d_q.ctx} :
+      cur_high_q[d_q.ctx][d_q.bb];
+  assign entry_free = !(d_q.low_first && full_low_q[d_q.ctx]) &&
+      !(d_q.high_first && full_high_q[d_q.ctx]);
+  assign issue = d_valid_q && credit_ok_q && (d_q.marker || entry_free);
   assign in_ready_o = alive_q && (!d_valid_q || issue);
-
-  always_comb begin
-    d_issue = d_q;
-    d_issue.low_slot = low_slot;
-    d_issue.high_slot = high_slot;
-  end
+  assign take_low = issue && !d_q.marker && d_q.low_first;
+  assign take_high = issue && !d_q.marker && d_q.high_first;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -205,6 +227,14 @@ module ith_hdwt
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      credit_ok_q <= 1'b0;
+    end else begin
+      credit_ok_q <= (low_count < UnitCntW'(CreditLimit)) && (high_count < UnitCntW'(CreditLimit));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       for (int c = 0; c < int'(NumCtx); c++) begin
         next_low_q[c]  <= '0;
         next_high_q[c] <= '0;
@@ -213,31 +243,44 @@ module ith_hdwt
           cur_high_q[c][b] <= '0;
         end
       end
-    end else if (issue && !d_q.marker) begin
-      if (d_q.low_first) begin
-        next_low_q[d_q.ctx] <= next_low_q[d_q.ctx] + 1'b1;
-        cur_low_q[d_q.ctx][d_q.bb] <= low_slot;
+    end else begin
+      for (int c = 0; c < int'(NumCtx); c++) begin
+        if (take_low && d_q.ctx == CtxIdxW'(c)) begin
+          next_low_q[c] <= (next_low_q[c] == RingW'(LineRing - 1)) ? '0 : next_low_q[c] + 1'b1;
+        end
+        if (take_high && d_q.ctx == CtxIdxW'(c)) begin
+          next_high_q[c] <= (next_high_q[c] == RingW'(LineRing - 1)) ? '0 : next_high_q[c] + 1'b1;
+        end
       end
-      if (d_q.high_first) begin
-        next_high_q[d_q.ctx] <= next_high_q[d_q.ctx] + 1'b1;
-        cur_high_q[d_q.ctx][d_q.bb] <= high_slot;
-      end
+      if (take_low) cur_low_q[d_q.ctx][d_q.bb] <= low_entry;
+      if (take_high) cur_high_q[d_q.ctx][d_q.bb] <= high_entry;
     end
   end
 
-  // entries in use
+  // entries in use per ring
   logic clr_valid, clr_high;
-  logic [EntryW-1:0] clr_entry;
+  logic [CtxIdxW-1:0] clr_ctx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_low_q  <= '0;
-      busy_high_q <= '0;
+      for (int c = 0; c < int'(NumCtx); c++) begin
+        used_low_q[c]  <= '0;
+        used_high_q[c] <= '0;
+      end
+      full_low_q  <= '0;
+      full_high_q <= '0;
     end else begin
-      if (clr_valid && !clr_high) busy_low_q[clr_entry] <= 1'b0;
-      if (clr_valid && clr_high) busy_high_q[clr_entry] <= 1'b0;
-      if (issue && !d_q.marker && d_q.low_first) busy_low_q[low_entry] <= 1'b1;
-      if (issue && !d_q.marker && d_q.high_first) busy_high_q[high_entry] <= 1'b1;
+      for (int c = 0; c < int'(NumCtx); c++) begin
+        logic [UsedW-1:0] low_next, high_next;
+        low_next = used_low_q[c] + UsedW'(take_low && d_q.ctx == CtxIdxW'(c)) -
+            UsedW'(clr_valid && !clr_high && clr_ctx == CtxIdxW'(c));
+        high_next = used_high_q[c] + UsedW'(take_high && d_q.ctx == CtxIdxW'(c)) -
+            UsedW'(clr_valid && clr_high && clr_ctx == CtxIdxW'(c));
+        used_low_q[c]  <= low_next;
+        used_high_q[c] <= high_next;
+        full_low_q[c]  <= (low_next == UsedW'(LineRing));
+        full_high_q[c] <= (high_next == UsedW'(LineRing));
+      end
     end
   end
 
@@ -273,8 +316,31 @@ module ith_hdwt
   end
 
   // beat descriptions travel beside the lanes
-  dec_t [Latency-1:0] tag_q;
+  tag_t tag_in;
+  tag_t [Latency-1:0] tag_q;
   logic [Latency-1:0] tag_valid_q;
+
+  always_comb begin
+    tag_in.marker = d_q.marker;
+    tag_in.ctx = d_q.ctx;
+    tag_in.slot = d_q.slot;
+    tag_in.line = d_q.line;
+    tag_in.bb = d_q.bb;
+    tag_in.band_pair = d_q.band[2:1];
+    tag_in.two = d_q.two;
+    tag_in.raw = d_q.raw;
+    tag_in.half_w_4 = d_q.half_w[2];
+    tag_in.col_low = d_q.col_low;
+    tag_in.col_high = d_q.col_high;
+    tag_in.main_out = d_q.main_out;
+    tag_in.tail_out = d_q.tail_out;
+    tag_in.low_done = d_q.low_done;
+    tag_in.high_done = d_q.high_done;
+    tag_in.low_half = d_q.low_half;
+    tag_in.high_half = d_q.high_half;
+    tag_in.low_entry = low_entry;
+    tag_in.high_entry = high_entry;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -285,25 +351,23 @@ module ith_hdwt
   end
 
   always_ff @(posedge clk_i) begin
-    tag_q[0] <= d_issue;
+    tag_q[0] <= tag_in;
     for (int i = 1; i < int'(Latency); i++) tag_q[i] <= tag_q[i-1];
   end
 
-  // buffer writes: bank {high, band, column parity}
-  // verilator lint_off UNUSEDSIGNAL
-  // the tag is the whole decoded beat; synthesis drops the fields used before issue
-  dec_t t_out;
-  // verilator lint_on UNUSEDSIGNAL
+  // buffer writes: bank {high, band, column parity}, registered per bank so
+  // that every macro pin is driven by its own flop
+  tag_t t_out;
   logic out_valid;
-  logic [31:0] bank_we;
-  logic [31:0][EntryW+1:0] bank_addr;
-  logic [31:0][WordW-1:0] bank_data;
+  logic [31:0] bank_we, bank_we_q;
+  logic [31:0][EntryW+1:0] bank_addr, bank_addr_q;
+  logic [31:0][WordW-1:0] bank_data, bank_data_q;
   logic [2:1] low_tail_col, high_tail_col;
 
   assign t_out = tag_q[Latency-1];
   assign out_valid = tag_valid_q[Latency-1] && !t_out.marker;
   // in-unit columns of W/2 - 1 and W - 1 (W/2 is a multiple of 4)
-  assign low_tail_col = {~t_out.half_w[2], 1'b1};
+  assign low_tail_col = {~t_out.half_w_4, 1'b1};
   assign high_tail_col = 2'b11;
 
   always_comb begin
@@ -311,15 +375,15 @@ module ith_hdwt
       logic high, par, lane_on;
       logic [2:0] band;
       logic [2:1] c;
-      logic [SlotsW-1:0] slot;
+      logic [EntryW-1:0] entry;
       high = b[4];
       band = 3'(b >> 1);
       par = b[0];
-      lane_on = out_valid && (band[2:1] == t_out.band[2:1]) && (!band[0] || t_out.two);
+      lane_on = out_valid && (band[2:1] == t_out.band_pair) && (!band[0] || t_out.two);
       bank_we[b] = 1'b0;
       bank_data[b] = '0;
       c = '0;
-      slot = high ? t_out.high_slot : t_out.low_slot;
+      entry = high ? t_out.high_entry : t_out.low_entry;
       if (!high) begin
         if (t_out.main_out && t_out.col_low[0] == par) begin
           bank_we[b] = lane_on;
@@ -341,13 +405,23 @@ module ith_hdwt
           c = high_tail_col;
         end
       end
-      bank_addr[b] = {t_out.ctx, slot, c};
+      bank_addr[b] = {entry, c};
     end
   end
 
-  // finished units
-  logic low_push, high_push;
-  hdwt_unit_t low_unit, high_unit;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) bank_we_q <= '0;
+    else bank_we_q <= bank_we;
+  end
+
+  always_ff @(posedge clk_i) begin
+    bank_addr_q <= bank_addr;
+    bank_data_q <= bank_data;
+  end
+
+  // finished units, pushed with their last write
+  logic low_push, high_push, low_push_q, high_push_q;
+  line_unit_t low_unit, high_unit, low_unit_q, high_unit_q;
 
   assign low_push  = tag_valid_q[Latency-1] && (t_out.marker || t_out.low_done);
   assign high_push = tag_valid_q[Latency-1] && (t_out.marker || t_out.high_done);
@@ -360,34 +434,50 @@ module ith_hdwt
     low_unit.line = t_out.line;
     low_unit.bb = t_out.bb;
     low_unit.cb = t_out.col_low[ColW-1:3];
-    low_unit.entry = t_out.low_slot;
+    low_unit.entry = LineEntryW'(t_out.low_entry);
     low_unit.low_half = t_out.low_half;
     high_unit = low_unit;
     high_unit.cb = t_out.col_high[ColW-1:3];
-    high_unit.entry = t_out.high_slot;
+    high_unit.entry = LineEntryW'(t_out.high_entry);
     high_unit.low_half = 1'b0;
     high_unit.high_half = t_out.high_half;
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_push_q  <= 1'b0;
+      high_push_q <= 1'b0;
+    end else begin
+      low_push_q  <= low_push;
+      high_push_q <= high_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    low_unit_q  <= low_unit;
+    high_unit_q <= high_unit;
+  end
+
   ith_hdwt_drain #(
-      .NumCtx   (NumCtx),
-      .FifoDepth(UnitFifoDepth)
+      .NumCtx    (NumCtx),
+      .NumEntries(NumEntries),
+      .FifoDepth (UnitFifoDepth)
   ) u_drain (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .geom_i             (geom_i),
-      .bank_we_i          (bank_we),
-      .bank_addr_i        (bank_addr),
-      .bank_data_i        (bank_data),
-      .low_push_i         (low_push),
-      .low_unit_i         (low_unit),
-      .high_push_i        (high_push),
-      .high_unit_i        (high_unit),
+      .bank_we_i          (bank_we_q),
+      .bank_addr_i        (bank_addr_q),
+      .bank_data_i        (bank_data_q),
+      .low_push_i         (low_push_q),
+      .low_unit_i         (low_unit_q),
+      .high_push_i        (high_push_q),
+      .high_unit_i        (high_unit_q),
       .low_count_o        (low_count),
       .high_count_o       (high_count),
       .clr_valid_o        (clr_valid),
       .clr_high_o         (clr_high),
-      .clr_entry_o        (clr_entry),
+      .clr_ctx_o          (clr_ctx),
       .seg_flushed_valid_o(seg_flushed_valid_o),
       .seg_flushed_ready_i(seg_flushed_ready_i),
       .seg_flushed_o      (seg_flushed_o),
@@ -425,11 +515,20 @@ module ith_hdwt
   `ITH_ASSERT(ctx_in_range, in_valid_i && in_ready_o |-> int'(in_i.ctx) < int'(NumCtx))
   `ITH_ASSERT(band_pairs_even, in_valid_i && in_ready_o && !in_i.seg_end |-> !in_i.band[0])
   `ITH_ASSERT(col_in_range, in_valid_i && in_ready_o && !in_i.seg_end |-> {1'b0, in_i.col} < width)
-  `ITH_ASSERT(busy_low_set_free, issue && !d_q.marker && d_q.low_first |-> !busy_low_q[low_entry])
-  `ITH_ASSERT(busy_high_set_free,
-              issue && !d_q.marker && d_q.high_first |-> !busy_high_q[high_entry])
-  `ITH_ASSERT(clear_busy_entry,
-              clr_valid |-> (clr_high ? busy_high_q[clr_entry] : busy_low_q[clr_entry]))
+  for (genvar c = 0; c < int'(NumCtx); c++) begin : g_ring_check
+    `ITH_ASSERT(low_ring_in_range, used_low_q[c] <= UsedW'(LineRing))
+    `ITH_ASSERT(high_ring_in_range, used_high_q[c] <= UsedW'(LineRing))
+    `ITH_ASSERT(low_clear_in_use,
+                clr_valid && !clr_high && clr_ctx == CtxIdxW'(c) |-> used_low_q[c] != '0)
+    `ITH_ASSERT(high_clear_in_use,
+                clr_valid && clr_high && clr_ctx == CtxIdxW'(c) |-> used_high_q[c] != '0)
+  end
+  `ITH_ASSERT(
+      low_entry_in_ring,
+      take_low |-> low_entry[CtxIdxW-1:0] == d_q.ctx && int'(low_entry[EntryW-1:CtxIdxW]) < int'(LineRing))
+  `ITH_ASSERT(
+      high_entry_in_ring,
+      take_high |-> high_entry[CtxIdxW-1:0] == d_q.ctx && int'(high_entry[EntryW-1:CtxIdxW]) < int'(LineRing))
   `ITH_ASSERT(unit_fifo_room,
               (low_count < UnitCntW'(UnitFifoDepth)) && (high_count < UnitCntW'(UnitFifoDepth)))
 

@@ -2,16 +2,18 @@
 // in two queues (low and high front); each becomes one write request and its
 // beats are read from the 32 word banks, bands past NB forced to zero. A
 // segment end travels through both queues, and seg_flushed goes out once every
-// request issued before it has its wr_done.
+// request issued before it has its wr_done. The job being read sits in a
+// register, and every bank has its own read address and enable flops.
 
 module ith_hdwt_drain
   import ith_pkg::*;
-  import ith_dwt_pkg::*;
+  import ith_hdwt_pkg::*;
 #(
     parameter int unsigned NumCtx = 4,
+    parameter int unsigned NumEntries = 256,
     parameter int unsigned FifoDepth = 512,
     localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1,
-    localparam int unsigned EntryW = CtxIdxW + 6,
+    localparam int unsigned EntryW = $clog2(NumEntries),
     localparam int unsigned UnitCntW = $clog2(FifoDepth + 3)
 ) (
     input  logic                                    clk_i,
@@ -21,14 +23,14 @@ module ith_hdwt_drain
     input  logic         [        31:0][EntryW+1:0] bank_addr_i,
     input  logic         [        31:0][ WordW-1:0] bank_data_i,
     input  logic                                    low_push_i,
-    input  hdwt_unit_t                              low_unit_i,
+    input  line_unit_t                              low_unit_i,
     input  logic                                    high_push_i,
-    input  hdwt_unit_t                              high_unit_i,
+    input  line_unit_t                              high_unit_i,
     output logic         [UnitCntW-1:0]             low_count_o,
     output logic         [UnitCntW-1:0]             high_count_o,
     output logic                                    clr_valid_o,
     output logic                                    clr_high_o,
-    output logic         [  EntryW-1:0]             clr_entry_o,
+    output logic         [ CtxIdxW-1:0]             clr_ctx_o,
     output logic                                    seg_flushed_valid_o,
     input  logic                                    seg_flushed_ready_i,
     output seg_flushed_t                            seg_flushed_o,
@@ -61,7 +63,7 @@ module ith_hdwt_drain
 
   typedef struct packed {
     logic [CtxIdxW-1:0] ctx;
-    logic [5:0]         entry;
+    logic [EntryW-1:0]  entry;
     logic               high;
     logic [2:0]         first_beat;
     logic [2:0]         last_beat;
@@ -75,32 +77,32 @@ module ith_hdwt_drain
   } flush_t;
 
   // word banks {high, band, column parity}
-  logic [31:0] bank_re;
-  logic [EntryW+1:0] rd_addr;
+  logic [31:0] bank_re_q;
+  logic [31:0][EntryW+1:0] bank_raddr_q;
   logic [31:0][WordW-1:0] bank_rdata;
 
   for (genvar b = 0; b < 32; b++) begin : g_bank
     ith_ram_1r1w #(
-        .Depth(1 << (EntryW + 2)),
+        .Depth(NumEntries * 4),
         .Width(WordW)
     ) u_ram (
         .clk_i  (clk_i),
         .we_i   (bank_we_i[b]),
         .waddr_i(bank_addr_i[b]),
         .wdata_i(bank_data_i[b]),
-        .re_i   (bank_re[b]),
-        .raddr_i(rd_addr),
+        .re_i   (bank_re_q[b]),
+        .raddr_i(bank_raddr_q[b]),
         .rdata_o(bank_rdata[b])
     );
   end
 
   // unit queues
   logic low_valid, low_pop, high_valid, high_pop;
-  hdwt_unit_t low_head, high_head;
+  line_unit_t low_head, high_head;
   logic low_in_ready, high_in_ready;
 
   ith_fifo_ram #(
-      .Width($bits(hdwt_unit_t)),
+      .Width($bits(line_unit_t)),
       .Depth(FifoDepth)
   ) u_low_fifo (
       .clk_i      (clk_i),
@@ -116,7 +118,7 @@ module ith_hdwt_drain
   );
 
   ith_fifo_ram #(
-      .Width($bits(hdwt_unit_t)),
+      .Width($bits(line_unit_t)),
       .Depth(FifoDepth)
   ) u_high_fifo (
       .clk_i      (clk_i),
@@ -135,13 +137,16 @@ module ith_hdwt_drain
   logic low_ok, high_ok, both_marker, take_low, take_high, take_marker, room;
   logic rr_q;
   logic [2:0] pipe_valid_q;
-  logic [ReqCntW-1:0] req_count, job_count, queue_count;
+  logic [ReqCntW-1:0] req_count, job_count, jobs_open, queue_count;
+  logic job_valid_q;
   logic [ReqCntW:0] pipe_load;
 
   assign low_ok = low_valid && !low_head.marker;
   assign high_ok = high_valid && !high_head.marker;
   assign both_marker = low_valid && high_valid && low_head.marker && high_head.marker;
-  assign queue_count = (job_count > req_count) ? job_count : req_count;
+  // the job being read counts with those queued
+  assign jobs_open = job_count + ReqCntW'(job_valid_q);
+  assign queue_count = (jobs_open > req_count) ? jobs_open : req_count;
   assign pipe_load = (ReqCntW + 1)'(queue_count) + (ReqCntW + 1)'(pipe_valid_q[0]) +
       (ReqCntW + 1)'(pipe_valid_q[1]) + (ReqCntW + 1)'(pipe_valid_q[2]);
   assign room = pipe_load < (ReqCntW + 1)'(ReqDepth);
@@ -157,7 +162,7 @@ module ith_hdwt_drain
   end
 
   // offset ((line * NBB + bb) * W8 + cb) * 256, in three stages
-  hdwt_unit_t p_unit_q[3];
+  line_unit_t p_unit_q[3];
   logic p_high_q[3];
   logic [11:0] row_q;
   logic [20:0] unit_q;
@@ -201,8 +206,9 @@ module ith_hdwt_drain
   logic req_push, req_valid, req_pop, job_valid, job_pop, job_in_ready, req_in_ready;
 
   // verilator lint_off UNUSEDSIGNAL
-  // line and band block went into the offset already
-  hdwt_unit_t u;
+  // line and band block went into the offset already, and an entry has no
+  // bits past EntryW
+  line_unit_t u;
   // verilator lint_on UNUSEDSIGNAL
   assign u = p_unit_q[2];
 
@@ -213,7 +219,7 @@ module ith_hdwt_drain
     req_in.offset = OffsetW'({unit_q + 21'(u.cb), u.high_half, 7'h00});
     req_in.beats_m1 = (u.low_half || u.high_half) ? 3'd3 : 3'd7;
     job_in.ctx = u.ctx[CtxIdxW-1:0];
-    job_in.entry = u.entry;
+    job_in.entry = u.entry[EntryW-1:0];
     job_in.high = p_high_q[2];
     job_in.first_beat = u.high_half ? 3'd4 : 3'd0;
     job_in.last_beat = u.low_half ? 3'd3 : 3'd7;
@@ -308,61 +314,95 @@ module ith_hdwt_drain
   end
 
   // data beats of accepted requests
+  //
+  // The head job is copied into job_q and read from there, and the read of a
+  // beat is decided one clock before the banks see it, so the job FIFO pointer
+  // and the beat count reach only a few flops.
+  // verilator lint_off UNUSEDSIGNAL
+  // the first beat goes to col_q straight from the FIFO head
+  job_t job_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [2:0] col_q;
   logic [ReqCntW:0] accepted_q;
-  logic [2:0] beat_q;
-  logic rd_issue, rd_last, rd_pend_q, rd_last_q;
+  logic rd_issue, rd_last, job_load;
+  logic [1:0] rd_pend_q;
   logic [OutCntW-1:0] out_count;
   logic out_in_ready;
-  logic [2:0] col;
-  logic rd_high_q, rd_par_q;
-  logic [3:0] rd_bands_q;
+  logic [1:0] rd_high_q, rd_par_q, rd_last_q;
+  logic [1:0][3:0] rd_bands_q;
+  logic clr_valid_q, clr_high_q;
+  logic [CtxIdxW-1:0] clr_ctx_q;
   mem_wdata_t out_in;
 
-  assign col = job_head.first_beat + beat_q;
-  assign rd_issue = job_valid && (accepted_q != '0) &&
-      ((OutCntW + 1)'(out_count) + (OutCntW + 1)'(rd_pend_q) < (OutCntW + 1)'(OutDepth - 1));
-  assign rd_last = (col == job_head.last_beat);
-  assign job_pop = rd_issue && rd_last;
-  assign rd_addr = {job_head.ctx, job_head.entry, col[2:1]};
+  assign rd_issue = job_valid_q && (accepted_q != '0) &&
+      ((OutCntW + 1)'(out_count) + (OutCntW + 1)'(rd_pend_q[0]) + (OutCntW + 1)'(rd_pend_q[1]) <
+       (OutCntW + 1)'(OutDepth));
+  assign rd_last = (col_q == job_q.last_beat);
+  assign job_load = !job_valid_q || (rd_issue && rd_last);
+  assign job_pop = job_load && job_valid;
 
-  always_comb begin
-    for (int b = 0; b < 32; b++) begin
-      bank_re[b] = rd_issue && (b[4] == job_head.high) && (b[0] == col[0]);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_valid_q <= 1'b0;
+      job_q <= '0;
+      col_q <= '0;
+    end else if (job_load) begin
+      job_valid_q <= job_valid;
+      job_q <= job_head;
+      col_q <= job_head.first_beat;
+    end else if (rd_issue) begin
+      col_q <= col_q + 1'b1;
     end
   end
 
-  assign clr_valid_o = job_pop;
-  assign clr_high_o  = job_head.high;
-  assign clr_entry_o = {job_head.ctx, job_head.entry};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_re_q <= '0;
+    end else begin
+      for (int b = 0; b < 32; b++) begin
+        bank_re_q[b] <= rd_issue && (b[4] == job_q.high) && (b[0] == col_q[0]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < 32; b++) bank_raddr_q[b] <= {job_q.entry, col_q[2:1]};
+  end
+
+  assign clr_valid_o = clr_valid_q;
+  assign clr_high_o  = clr_high_q;
+  assign clr_ctx_o   = clr_ctx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       accepted_q <= '0;
-      beat_q <= '0;
-      rd_pend_q <= 1'b0;
-      rd_last_q <= 1'b0;
-      rd_high_q <= 1'b0;
-      rd_par_q <= 1'b0;
+      rd_pend_q <= '0;
+      rd_last_q <= '0;
+      rd_high_q <= '0;
+      rd_par_q <= '0;
       rd_bands_q <= '0;
+      clr_valid_q <= 1'b0;
+      clr_high_q <= 1'b0;
+      clr_ctx_q <= '0;
     end else begin
-      accepted_q <= accepted_q + (ReqCntW + 1)'(req_fire) - (ReqCntW + 1)'(job_pop);
-      if (rd_issue) beat_q <= rd_last ? '0 : beat_q + 1'b1;
-      rd_pend_q <= rd_issue;
-      if (rd_issue) begin
-        rd_last_q  <= rd_last;
-        rd_high_q  <= job_head.high;
-        rd_par_q   <= col[0];
-        rd_bands_q <= job_head.bands;
-      end
+      accepted_q <= accepted_q + (ReqCntW + 1)'(req_fire) - (ReqCntW + 1)'(rd_issue && rd_last);
+      rd_pend_q <= {rd_pend_q[0], rd_issue};
+      rd_last_q <= {rd_last_q[0], rd_last};
+      rd_high_q <= {rd_high_q[0], job_q.high};
+      rd_par_q <= {rd_par_q[0], col_q[0]};
+      rd_bands_q <= {rd_bands_q[0], job_q.bands};
+      clr_valid_q <= rd_issue && rd_last;
+      clr_high_q <= job_q.high;
+      clr_ctx_q <= job_q.ctx;
     end
   end
 
   always_comb begin
     out_in.strb = '1;
-    out_in.last = rd_last_q;
+    out_in.last = rd_last_q[1];
     for (int j = 0; j < 8; j++) begin
-      out_in.data[j*WordW+:WordW] = (4'(j) < rd_bands_q) ?
-          bank_rdata[{rd_high_q, 3'(j), rd_par_q}] : '0;
+      out_in.data[j*WordW+:WordW] = (4'(j) < rd_bands_q[1]) ?
+          bank_rdata[{rd_high_q[1], 3'(j), rd_par_q[1]}] : '0;
     end
   end
 
@@ -373,7 +413,7 @@ module ith_hdwt_drain
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (rd_pend_q),
+      .in_valid_i (rd_pend_q[1]),
       .in_ready_o (out_in_ready),
       .in_data_i  (out_in),
       .out_valid_o(wr_data_valid_o),
@@ -392,7 +432,8 @@ module ith_hdwt_drain
   `ITH_ASSERT(high_fifo_never_full, high_push_i |-> high_in_ready)
   `ITH_ASSERT(req_fifo_never_full, req_push |-> req_in_ready)
   `ITH_ASSERT(job_fifo_never_full, req_push && !req_in.marker |-> job_in_ready)
-  `ITH_ASSERT(out_fifo_never_full, rd_pend_q |-> out_in_ready)
+  `ITH_ASSERT(out_fifo_never_full, rd_pend_q[1] |-> out_in_ready)
+  `ITH_ASSERT(read_job_accepted, rd_issue |-> accepted_q != '0)
   `ITH_ASSERT(done_not_ahead, wr_done_i |-> done_q != issued_q)
   `ITH_ASSERT(accepted_in_range, accepted_q <= (ReqCntW + 1)'(ReqDepth))
   `ITH_ASSERT(

@@ -31,6 +31,7 @@ ith_specdwt_step.sv
 ith_specdwt_level.sv
 ith_specdwt_store.sv
 ith_specdwt.sv
+ith_hdwt_pkg.sv
 ith_hdwt_step.sv
 ith_hdwt_lift.sv
 ith_hdwt_drain.sv
