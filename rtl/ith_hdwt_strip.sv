@@ -31,7 +31,9 @@ module ith_hdwt_strip
   `include "ith_assert.svh"
 
   localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
-  localparam int unsigned Depth = NumCtx * 256;
+  // state words per context: 32 LL1 rows and 16 LL2 rows of four band pairs
+  localparam int unsigned RowSlots = 48;
+  localparam int unsigned Depth = RowSlots << (CtxIdxW + 2);
   localparam int unsigned Latency = LiftLatency;
   localparam int unsigned RecDepth = 48;
   localparam int unsigned RecCntW = $clog2(RecDepth + 1);
@@ -60,52 +62,69 @@ module ith_hdwt_strip
     else alive_q <= 1'b1;
   end
 
-  // issue, LL2 first
-  logic credit2, credit3, take2, take3;
-  strip_beat_t in;
+  // issue into an input register, LL2 first
+  logic credit2_q, credit3_q, take2, take3;
+  logic in_valid_q, in_level3_q;
+  strip_beat_t in_q;
   op_t op;
   lift_in_t lane_in[2];
   logic [$clog2(Depth)-1:0] lane_addr;
 
-  assign take3 = alive_q && ll2_valid_i && credit3;
-  assign take2 = alive_q && !take3 && ll1_valid_i && credit2;
+  assign take3 = alive_q && ll2_valid_i && credit3_q;
+  assign take2 = alive_q && !take3 && ll1_valid_i && credit2_q;
   assign ll2_ready_o = take3;
   assign ll1_ready_o = take2;
-  assign in = take3 ? ll2_i : ll1_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q  <= 1'b0;
+      in_level3_q <= 1'b0;
+    end else begin
+      in_valid_q  <= take2 || take3;
+      in_level3_q <= take3;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take2 || take3) in_q <= take3 ? ll2_i : ll1_i;
+  end
 
   always_comb begin
     logic [CtxIdxW-1:0] c;
     logic [ColW-1:0] width, j;
     logic f97;
-    c = in.ctx[CtxIdxW-1:0];
-    width = take3 ? ColW'({geom_i[c].w8_m1, 1'b0}) + ColW'(2) :
+    c = in_q.ctx[CtxIdxW-1:0];
+    width = in_level3_q ? ColW'({geom_i[c].w8_m1, 1'b0}) + ColW'(2) :
         ColW'({geom_i[c].w8_m1, 2'b00}) + ColW'(4);
-    f97 = (in.filter == FILTER_97);
+    f97 = (in_q.filter == FILTER_97);
     op = '0;
-    op.ctx = in.ctx;
-    op.filter = in.filter;
-    op.level3 = take3;
-    op.row = in.row;
-    op.band = in.band;
+    op.ctx = in_q.ctx;
+    op.filter = in_q.filter;
+    op.level3 = in_level3_q;
+    op.row = in_q.row;
+    op.band = in_q.band;
     op.half = width >> 1;
     lane_in[0] = '0;
-    if (in.col == '0) lane_in[0].op = LIFT_FIRST;
-    else if (in.col == width - 1'b1) lane_in[0].op = LIFT_LAST;
-    else if (in.col[0]) lane_in[0].op = LIFT_ODD;
+    if (in_q.col == '0) lane_in[0].op = LIFT_FIRST;
+    else if (in_q.col == width - 1'b1) lane_in[0].op = LIFT_LAST;
+    else if (in_q.col[0]) lane_in[0].op = LIFT_ODD;
     else lane_in[0].op = LIFT_EVEN;
-    j = (lane_in[0].op == LIFT_LAST) ? op.half : (in.col >> 1);
-    lane_in[0].filter = in.filter;
+    j = (lane_in[0].op == LIFT_LAST) ? op.half : (in_q.col >> 1);
+    lane_in[0].filter = in_q.filter;
     lane_in[0].first = (lane_in[0].op inside {LIFT_EVEN, LIFT_LAST}) && (j == ColW'(1));
     lane_in[0].second = (lane_in[0].op inside {LIFT_EVEN, LIFT_LAST}) && (j == ColW'(2));
     op.main_out = (lane_in[0].op inside {LIFT_EVEN, LIFT_LAST}) && (!f97 || j >= ColW'(2));
     op.tail_out = (lane_in[0].op == LIFT_LAST) && f97;
     op.col_main = j - (f97 ? ColW'(2) : ColW'(1));
     lane_in[1] = lane_in[0];
-    lane_in[0].x = in.coef0;
-    lane_in[1].x = in.coef1;
+    lane_in[0].x = in_q.coef0;
+    lane_in[1].x = in_q.coef1;
   end
 
-  assign lane_addr = $clog2(Depth)'({in.ctx[CtxIdxW-1:0], take3, in.row[4:0], in.band[2:1]});
+  // state word {row slot, context, band pair}, LL2 rows after the LL1 ones
+  logic [5:0] row_slot;
+  assign row_slot  = in_level3_q ? {2'b10, in_q.row[3:0]} : {1'b0, in_q.row[4:0]};
+  assign lane_addr = {row_slot, in_q.ctx[CtxIdxW-1:0], in_q.band[2:1]};
 
   logic [1:0][WordW-1:0] lane_lo, lane_hi, lane_lo_tail, lane_hi_tail;
   for (genvar l = 0; l < 2; l++) begin : g_lane
@@ -114,7 +133,7 @@ module ith_hdwt_strip
     ) u_lift (
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
-        .valid_i  (take2 || take3),
+        .valid_i  (in_valid_q),
         .addr_i   (lane_addr),
         .in_i     (lane_in[l]),
         .lo_o     (lane_lo[l]),
@@ -132,8 +151,8 @@ module ith_hdwt_strip
       valid2_q <= '0;
       valid3_q <= '0;
     end else begin
-      valid2_q <= {valid2_q[Latency-2:0], take2};
-      valid3_q <= {valid3_q[Latency-2:0], take3};
+      valid2_q <= {valid2_q[Latency-2:0], in_valid_q && !in_level3_q};
+      valid3_q <= {valid3_q[Latency-2:0], in_valid_q && in_level3_q};
     end
   end
 
@@ -156,18 +175,31 @@ module ith_hdwt_strip
   };
 
   // per level: record queue and serializer
-  logic [RecCntW:0] inflight2, inflight3;
-  always_comb begin
-    inflight2 = '0;
-    inflight3 = '0;
-    for (int i = 0; i < int'(Latency); i++) begin
-      inflight2 = inflight2 + (RecCntW + 1)'(valid2_q[i]);
-      inflight3 = inflight3 + (RecCntW + 1)'(valid3_q[i]);
+  //
+  // Beats in flight are counted from the take to the end of the lanes. The
+  // credit for the next clock compares against one record less, because the
+  // queue count it uses is a clock old.
+  logic [RecCntW:0] inflight2_q, inflight3_q, inflight2, inflight3;
+  logic [1:0][RecCntW-1:0] count;
+
+  assign inflight2 = inflight2_q + (RecCntW + 1)'(take2) - (RecCntW + 1)'(valid2_q[Latency-1]);
+  assign inflight3 = inflight3_q + (RecCntW + 1)'(take3) - (RecCntW + 1)'(valid3_q[Latency-1]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight2_q <= '0;
+      inflight3_q <= '0;
+      credit2_q   <= 1'b0;
+      credit3_q   <= 1'b0;
+    end else begin
+      inflight2_q <= inflight2;
+      inflight3_q <= inflight3;
+      credit2_q   <= ((RecCntW + 1)'(count[0]) + inflight2) < (RecCntW + 1)'(RecDepth - 2);
+      credit3_q   <= ((RecCntW + 1)'(count[1]) + inflight3) < (RecCntW + 1)'(RecDepth - 2);
     end
   end
 
   logic [1:0] push, in_ready, out_valid, pop;
-  logic [1:0][RecCntW-1:0] count;
   rec_t head[2];
   logic [1:0][1:0] part_q;
   strip_beat_t out_beat[2];
@@ -175,8 +207,6 @@ module ith_hdwt_strip
 
   assign push[0] = valid2_q[Latency-1] && (rec.op.main_out || rec.op.tail_out);
   assign push[1] = valid3_q[Latency-1] && (rec.op.main_out || rec.op.tail_out);
-  assign credit2 = ((RecCntW + 1)'(count[0]) + inflight2) < (RecCntW + 1)'(RecDepth - 1);
-  assign credit3 = ((RecCntW + 1)'(count[1]) + inflight3) < (RecCntW + 1)'(RecDepth - 1);
   assign h2_valid_o = out_valid[0];
   assign h3_valid_o = out_valid[1];
   assign h2_o = out_beat[0];
@@ -234,6 +264,8 @@ module ith_hdwt_strip
   `ITH_ASSERT_HANDSHAKE(h3_hs, h3_valid_o, h3_ready_i, h3_o)
   `ITH_ASSERT(ll1_band_even, ll1_valid_i && ll1_ready_o |-> !ll1_i.band[0])
   `ITH_ASSERT(ll2_band_even, ll2_valid_i && ll2_ready_o |-> !ll2_i.band[0])
-  `ITH_ASSERT(row_in_range, take2 || take3 |-> in.row < LineW'(32))
+  `ITH_ASSERT(row_in_range, in_valid_q |-> in_q.row < (in_level3_q ? LineW'(16) : LineW'(32)))
+  `ITH_ASSERT(inflight2_in_range, inflight2_q <= (RecCntW + 1)'(Latency + 1))
+  `ITH_ASSERT(inflight3_in_range, inflight3_q <= (RecCntW + 1)'(Latency + 1))
 
 endmodule
