@@ -72,6 +72,9 @@ def main():
         [(8, 1, 1, 1, 64), None, None, None],
         [(24, 3, 2, 1, 64), None, None, None],
         [(2048, 2, 1, 1, 64), None, None, None],
+        # every band block open at once, in one context and then in four
+        [(32, 256, 1, 1, 64), None, None, None],
+        [(8, 256, 1, 1, 64), (8, 256, 2, 1, 64), (16, 250, 3, 1, 64), (8, 241, 1, 1, 64)],
     ]
 
     # one run of geometries drawn from the seed
