@@ -9,7 +9,7 @@ that covers several units names their file lists in `unit/<name>/rtl.lists`, one
 line.
 
 `scripts/run_unit.sh <name> <seed>` builds the bench into `build/unit/<name>/` and
-runs it with `+dir=` pointing at that folder and `+seed=`. When the folder holds
+runs it with `+dir=` pointing at that folder and `+seed=`. When `unit/<name>/` holds
 `check_packets.py`, it runs next with `--dir` and `--seed` and appends its lines to the
 run log. The top bench uses it to decode the packets it read from the ring with the
 model's decoder. A run passes when it prints a line starting with `TEST PASSED` and no
