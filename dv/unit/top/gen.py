@@ -94,6 +94,8 @@ TESTS = {
                            bpppb=1.0, layers=2, cube_seed=7, watchdog=2_000_000),
     'accuracy_seed8': dict(lines=64, width=64, bands=32, lossless=False, filter='97', ls=4,
                            bpppb=1.0, layers=2, cube_seed=8, watchdog=2_000_000),
+    'lxy2_lossless': dict(lines=64, width=32, bands=8, lossless=True, lxy=2),
+    'ls2_lossless': dict(lines=64, width=32, bands=8, lossless=True, ls=2),
     'accuracy_w64_seed7': dict(lines=64, width=64, bands=8, lossless=False, filter='97',
                                bpppb=1.0, layers=2, cube_seed=7),
     'accuracy_w64_seed8': dict(lines=64, width=64, bands=8, lossless=False, filter='97',
