@@ -84,11 +84,20 @@ module ith_pack_fetch
   assign first_beat = BeatIdxW'(req_i.table_offset >> 5) + BeatIdxW'(req_i.first >> 3);
   assign run_beats  = 3'((last_word >> 3) - (req_i.first >> 3)) + 3'd1;
 
-  // burst to the end of the run or of the 256-byte block
-  logic [3:0] block_left, run_left, burst_beats;
-  assign block_left  = 4'd8 - {1'b0, beat_q[2:0]};
+  // A burst must start on a multiple of its length rounded up to a power of
+  // two, so it runs to the end of the run or of the largest aligned block that
+  // starts at this beat, whichever comes first.
+  logic [3:0] align_left, run_left, burst_beats;
+  always_comb begin
+    unique casez (beat_q[2:0])
+      3'b??1:  align_left = 4'd1;
+      3'b?10:  align_left = 4'd2;
+      3'b100:  align_left = 4'd4;
+      default: align_left = 4'd8;
+    endcase
+  end
   assign run_left    = {1'b0, beats_left_q};
-  assign burst_beats = (run_left < block_left) ? run_left : block_left;
+  assign burst_beats = (run_left < align_left) ? run_left : align_left;
 
   logic beat_pop;
   logic raise;
