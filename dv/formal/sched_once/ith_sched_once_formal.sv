@@ -86,6 +86,8 @@ module ith_sched_once_formal
         };
   end
 
+  // Lending mode: strict-share buckets would hold the second group of a
+  // context past the depth this proof reaches.
   ith_sched #(
       .NumCtx(NumCtx)
   ) u_dut (
@@ -95,7 +97,8 @@ module ith_sched_once_formal
       .ctx_cfg_ok_i       ('1),
       .geom_i             (geom),
       .weight_i           (weight),
-      .share_lending_i    (1'b0),
+      .share_lending_i    (1'b1),
+      .lane_enable_i      ('1),
       .ctx_reset_req_i    ('0),
       .ctx_resume_i       ('0),
       .ctx_halt_req_i     ('0),

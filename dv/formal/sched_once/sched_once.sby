@@ -1,17 +1,20 @@
 [options]
 mode bmc
-depth 19
+depth 20
 
 [engines]
 abc bmc3
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL ith_pkg.sv ith_fifo.sv ith_sched.sv ith_sched_once_formal.sv --top ith_sched_once_formal
+read_slang -DSYNTHESIS -DFORMAL ith_pkg.sv ith_fifo.sv ith_sched_mul.sv ith_sched_share.sv ith_sched_pick.sv ith_sched.sv ith_sched_once_formal.sv --top ith_sched_once_formal
 prep -top ith_sched_once_formal
 
 [files]
 ../../../rtl/ith_assert.svh
 ../../../rtl/ith_pkg.sv
 ../../../rtl/ith_fifo.sv
+../../../rtl/ith_sched_mul.sv
+../../../rtl/ith_sched_share.sv
+../../../rtl/ith_sched_pick.sv
 ../../../rtl/ith_sched.sv
 ith_sched_once_formal.sv

@@ -9,24 +9,29 @@ timeout or an undecided result as a failure. Work folders go to
 
 The units are read with `read_slang -DSYNTHESIS -DFORMAL`, so their own SVA
 macros are compiled out and the harnesses reach the counters they need by
-hierarchical reference. Neither unit uses a RAM wrapper, so no model had to be
+hierarchical reference. No unit here uses a RAM wrapper, so no model had to be
 replaced.
 
 ## Results
 
-All proofs are bounded: the depth is the number of cycles from reset that the
-solver covers. Run times are wall clock on a shared, loaded host.
+sched_wait is proved for every depth (`mode prove`, abc pdr). The others are
+bounded: the depth is the number of cycles from reset that the solver covers.
+Run times are wall clock on a shared, loaded host.
 
 | proof      | unit      | property                                                        | engine       | depth | result | time |
 |------------|-----------|-----------------------------------------------------------------|--------------|-------|--------|------|
 | mem_quota  | ith_mem   | per context and direction, bursts issued and not retired stay at or below `QuotaPerCtx`; the total stays at or below 32; bursts open at the AXI ports never exceed the unit's total count | smtbmc yices | 24 | pass | 39 s |
 | mem_window | ith_mem   | every AR and AW burst lies inside the work region or ring of the context it was issued for, has 1 to 8 beats, and stays inside one 4 KiB page | smtbmc yices | 23 | pass | 43 s |
-| sched_once | ith_sched | no group of a context's coding slot is dispatched twice before its packet, group indices stay inside the geometry, and a segment goes to pack only with all of its groups dispatched | abc bmc3 | 19 | pass | 92 s |
+| sched_once | ith_sched | no group of a context's coding slot is dispatched twice before its packet, group indices stay inside the geometry, and a segment goes to pack only with all of its groups dispatched | abc bmc3 | 20 | pass | 17 min 25 s |
+| sched_wait | ith_sched_pick | in strict-share mode a context with a group ready and a non-negative bucket is chosen within the bound of the interface specification, `(S - w + K) D + 8` clocks with `D = max(T, J) + 4`: 29 clocks for the weight-2 context and 36 for the weight-1 context | abc pdr | unbounded | pass | 5 s |
 
 Cover runs (mode `cover`, same harnesses) show how much of each depth is past
 the first interesting event: a context first reaches its quota in step 17,
 the first AR and AW bursts reach the ports in step 21, and the first group is
-dispatched in step 13 and the first coded segment goes to pack in step 18.
+dispatched in step 13 and the first coded segment goes to pack in step 19
+(step 18 before pack jobs read the ring room a clock late, so sched_once went
+from depth 19 to 20). In sched_wait a context is chosen after waiting more than
+14 clocks in step 19.
 
 ## Sizes and assumptions
 
@@ -34,11 +39,12 @@ dispatched in step 13 and the first coded segment goes to pack in step 18.
 |------------|---------------------------------------------------------|------------------------------------------------------------------|
 | mem_quota  | `NumCtx = 2`, `QuotaPerCtx = 2`                         | reset in the first cycle only; clients hold a request until taken; R and B only for an accepted burst of their ID, B only after a finished W burst, B held until taken; the slave may end an R burst at any beat; one fixed region and layout per context (64 KiB work region, 4 and 8 KiB slots, 8 KiB ring) |
 | mem_window | `NumCtx = 2`, `QuotaPerCtx = 2`                         | as mem_quota, but region and layout are free and held: fields free in bits 12 to 14, window bases also in bits 36 to 39 |
-| sched_once | `NumCtx = 2`, W8 of 1 or 2, 0, 5, 8 or 16 lines        | reset in the first cycle only; contexts enabled and never reset or halted; segments open on a free slot and close and flush in order; one vdwt block per context in flight; two lane jobs in flight that finish in any order; rda answers once every group of the slot has reported; one packet per context at a time; weights 2 and 1; lane costs of 128, 256, 512 or 1024 cycles |
+| sched_once | `NumCtx = 2`, W8 of 1 or 2, 0, 5, 8 or 16 lines        | reset in the first cycle only; contexts enabled and never reset or halted; lending mode, all lanes enabled; segments open on a free slot and close and flush in order; one vdwt block per context in flight; two lane jobs in flight that finish in any order; rda answers once every group of the slot has reported; one packet per context at a time; weights 2 and 1; lane costs of 128, 256, 512 or 1024 cycles |
+| sched_wait | `NumCtx = 2`, weights 2 and 1, quantum 4, 2 lanes, `T = J = 3` | reset in the first cycle only; strict-share mode throughout; group-ready and bucket flags free every clock; estimates free but at least one quantum, as ith_sched keeps them; treeprep loads a group in 1 to 3 clocks; a lane holds two groups from their dispatch, codes a loaded group and finishes it within 3 clocks; the treeprep handshake and the lowest-free-lane choice are copied from ith_sched into the harness |
 
 ## What the cut-down proofs leave out
 
-* None of the proofs is unbounded. `abc pdr` on mem_quota did not converge in
+* Only sched_wait is unbounded. `abc pdr` on mem_quota did not converge in
   five minutes. k-induction needs invariants over the unit's tracking FIFOs,
   address queue and segment records; with the read side of ith_mem
   strengthened this way, the induction step did not solve in six minutes.
@@ -50,11 +56,19 @@ dispatched in step 13 and the first coded segment goes to pack in step 18.
   solver did not finish step 21, the first step with a burst at the ports.
 * sched_once covers one coded segment per context, so the reuse of a coding
   slot by a third segment is not reached. Drains, context resets and epochs
-  are not driven.
+  are not driven. It runs in lending mode. In strict-share mode a context's
+  second group waits for its bucket to refill, at least 48 clocks at these
+  weights and far past depth 20, so that mode was not run.
+* sched_wait proves the dispatch choice alone. The buckets, the estimate and
+  the group bookkeeping of ith_sched are replaced by free inputs, and the
+  treeprep handshake and lane choice around ith_sched_pick are a copy in the
+  harness, not the unit's own lines. With the bound lowered the proof fails:
+  the longest waits are 17 clocks (weight 2) and 23 clocks (weight 1),
+  and with the lending-mode arrival rule in strict mode it fails at step 106.
+  Lending mode has no bound and is not proved.
 
 ## Not done
 
 | invariant                                             | reason                                                        |
 |-------------------------------------------------------|---------------------------------------------------------------|
-| a backlogged context receives a lane within a bound   | the bound depends on the deficits, which move by up to a lane's cost per job; at any cost range that gives a small bound, the wait lies deeper than bounded checking of ith_sched reaches (about 19 cycles) |
 | ring pointers move only forward per stream            | ith_pack has no file list yet                                 |
