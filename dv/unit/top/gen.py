@@ -8,7 +8,9 @@ import sys
 here = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(here, '..', '..', 'model'))
 
-from ith_model import cli, cube, group, packet as pk  # noqa: E402
+import numpy as np  # noqa: E402
+
+from ith_model import cli, cube, group, packet as pk, segment  # noqa: E402
 from ith_model.tree import group_tree, legal_levels  # noqa: E402
 
 WORK_BASE = 0x01_0000_0000
@@ -176,6 +178,253 @@ def write_test(out, name, spec, seed):
         name, spec['lines'], spec['width'], spec['bands'], config.budget, sizes)
 
 
+# Four-stream tests. Each stream is one port's shape and mode; a test offers all
+# four at once, at rates in proportion to their samples that add up to its load
+# in samples per clock, and compares every packet with the model.
+def shape(width, bands, segments=4, lossless=False, bpppb=2.0, weight=1):
+    return dict(width=width, bands=bands, segments=segments, lossless=lossless,
+                filter='53' if lossless else '97', bpppb=None if lossless else bpppb,
+                weight=weight)
+
+
+def target_streams(lossless, thermal_bands=3):
+    # context camera, thermal, two spectrometers, scaled down for CI; weights in
+    # proportion to the samples, and more for the camera, whose single band costs
+    # vdwt twice the cycles a sample
+    return [shape(64, 1, lossless=lossless, weight=6),
+            shape(32, thermal_bands, lossless=lossless, weight=8),
+            shape(16, 32, lossless=lossless, weight=32),
+            shape(32, 16, lossless=lossless, weight=32)]
+
+
+LARGE_STREAMS = [shape(256, 1, weight=6), shape(256, 3, weight=12), shape(64, 64, weight=50),
+                 shape(256, 64, weight=200)]
+
+
+# the fault-free streams every fault test is measured against; the thermal stream
+# runs eight segments so that a full ring backs it up into its input
+FAULT_STREAMS = [shape(32, 1, weight=1),
+                 shape(16, 3, segments=8, weight=4),
+                 shape(16, 16, weight=8),
+                 shape(16, 16, lossless=True, weight=8)]
+
+# two segments a stream are transformed with the lanes off, so that every
+# context has 256 groups waiting when they start
+FAIR_STREAMS = [shape(128, 8, segments=2, weight=4),
+                shape(128, 8, segments=2, weight=2),
+                shape(128, 8, segments=2, weight=1),
+                shape(128, 8, segments=2, lossless=True, weight=1)]
+
+FAULT_KINDS = {'saturated': 1, 'noise': 2, 'dropout': 3, 'unread_ring': 4, 'reset': 5,
+               'line_segments': 6}
+
+STREAM_TESTS = {
+    'streams_97_2bpppb': dict(streams=target_streams(False, thermal_bands=4), load=1.0),
+    'streams_97_2bpppb_nb3': dict(streams=target_streams(False), load=1.0),
+    'streams_53_lossless': dict(streams=target_streams(True), load=0.5),
+    'streams_97_large': dict(streams=LARGE_STREAMS, load=1.0),
+    'streams_fair_share': dict(streams=FAIR_STREAMS, load=1.0, backlog=2),
+    'streams_fault_saturated': dict(streams=FAULT_STREAMS, load=0.5,
+                                    fault=dict(ctx=2, kind='saturated')),
+    'streams_fault_noise': dict(streams=FAULT_STREAMS, load=0.5,
+                                fault=dict(ctx=2, kind='noise')),
+    'streams_fault_dropout': dict(streams=FAULT_STREAMS, load=0.5,
+                                  fault=dict(ctx=2, kind='dropout', segment=1, line=20)),
+    'streams_fault_unread_ring': dict(streams=FAULT_STREAMS, load=0.5,
+                                      fault=dict(ctx=1, kind='unread_ring')),
+    'streams_fault_reset': dict(streams=FAULT_STREAMS, load=0.5,
+                                fault=dict(ctx=2, kind='reset', segment=2, line=4)),
+    'streams_fault_line_segments': dict(streams=FAULT_STREAMS, load=0.5,
+                                        fault=dict(ctx=2, kind='line_segments')),
+}
+
+
+def stream_config(spec, ctx, ring_size):
+    width, bands = spec['width'], spec['bands']
+    if spec['lossless']:
+        budget = 4 * 64 * width * bands
+    else:
+        budget = int(spec['bpppb'] * 64 * width * bands / 8)
+    return pk.Config(width=width, bands=bands, ls=min(3, legal_levels(bands)), lxy=3,
+                     filter=spec['filter'], lossless=spec['lossless'], budget=budget,
+                     bin_cap=0x100 if spec['lossless'] else 0x080, sat_level=65535,
+                     stuck_band=0, context=ctx, ring_size=ring_size)
+
+
+def beats_of(data, line_segments=False):
+    beats = cli.sensor_beats(data)
+    if line_segments:
+        per_line = data.shape[1] * data.shape[2] // 2
+        beats = [(3 if i % per_line == 0 else tuser, tdata)
+                 for i, (tuser, tdata) in enumerate(beats)]
+    return beats
+
+
+def write_beats(path, beats):
+    with open(path, 'w') as handle:
+        for tuser, tdata in beats:
+            handle.write('%x %08x\n' % (tuser, tdata))
+
+
+def write_packets(path, packets):
+    with open(path, 'w') as handle:
+        for data in packets:
+            cli.write_packet_hex(handle, data)
+
+
+def padded(size):
+    return -(-size // 32) * 32
+
+
+def ring_holds(size, budget, packets, slack):
+    used, held = 0, 0
+    for data in packets:
+        free = size - slack - used
+        if (used and free < budget + 32) or padded(len(data)) > size - 32 - used:
+            break
+        used += padded(len(data))
+        held += 1
+    return held
+
+
+def unread_ring(budget, packets):
+    """Smallest ring that holds exactly two packets and refuses the third
+    allocation, whether or not the room rule counts the ring's last 32 bytes."""
+    for size in range(512, 1 << 24, 256):
+        if ring_holds(size, budget, packets, 32) == ring_holds(size, budget, packets, 0) == 2:
+            return size, 2
+    raise ValueError('no ring size holds two packets')
+
+
+def fault_stream(kind, fault, data, config, seed):
+    """Beats and expected packets of the faulty stream, the beat where the sensor
+    pauses (or -1) and whether its packets are matched loosely."""
+    lines, width, bands = data.shape
+    per_line = width * bands // 2
+    pause = -1
+    loose = False
+    if kind == 'saturated':
+        data = np.full(data.shape, 65535, dtype=np.uint16)
+    elif kind == 'noise':
+        rng = np.random.default_rng(seed + 1000)
+        data = rng.integers(0, 65536, data.shape, dtype=np.uint16)
+        loose = True
+    if kind in ('saturated', 'noise', 'unread_ring'):
+        packets = [r.packet for r in cli.encode_cube(data, config)]
+        return beats_of(data), packets, pause, loose
+    if kind == 'line_segments':
+        packets = [segment.encode_segment(data[y:y + 1], config, y, pk.FLAG_DROPOUT).packet
+                   for y in range(lines)]
+        return beats_of(data, line_segments=True), packets, pause, True
+
+    # dropout and reset: the rest of one segment never arrives
+    first = 64 * fault['segment']
+    cut = first + fault['line']
+    beats = beats_of(data)
+    beats = beats[:cut * per_line] + beats[(first + 64) * per_line:]
+    pause = cut * per_line
+    packets = []
+    for number, part in enumerate(segment.split_segments(data)):
+        if number == fault['segment']:
+            if kind == 'dropout':
+                part = part[:fault['line']]
+                flags = pk.FLAG_DROPOUT
+            else:
+                part = part[:0]
+                flags = pk.FLAG_RESET
+            packets.append(segment.encode_segment(part, config, number, flags).packet)
+        else:
+            packets.append(segment.encode_segment(part, config, number).packet)
+    return beats, packets, pause, loose
+
+
+def worst_cost(config):
+    """W_c of the lane dispatch rule, in lane cycles."""
+    full = 4096 * config.bands
+    cost = full if config.lossless else min(full, 8 * config.bin_cap * config.bands)
+    return max(256, cost)
+
+
+def write_stream_test(out, name, test, seed):
+    os.makedirs(out, exist_ok=True)
+    streams = test['streams']
+    fault = test.get('fault')
+    kind = fault['kind'] if fault else None
+    load = test['load']
+    settings = dict(streams=4, load=int(load * 65536), line_timeout=LINE_TIMEOUT,
+                    fault=FAULT_KINDS.get(kind, 0), fault_ctx=fault['ctx'] if fault else 0,
+                    backlog=test.get('backlog', 0), gap=0, reset=0)
+    if test.get('backlog'):
+        settings['backlog_groups'] = test['backlog'] * 8 * streams[0]['width'] // 8
+        settings['backlog_settle'] = 70_000
+    cubes = [cube.generate(seed + 17 * c, 64 * spec['segments'], spec['width'], spec['bands'])
+             for c, spec in enumerate(streams)]
+    total = sum(data.size for data in cubes)
+    longest = 0
+    text = []
+    for c, (spec, data) in enumerate(zip(streams, cubes)):
+        config = stream_config(spec, c, None)
+        results = cli.encode_cube(data, config)
+        largest = max(len(r.packet) for r in results)
+        ring_size = max(RING_SIZE, -(-4 * (max(largest, config.budget) + 64) // 4096) * 4096)
+        faulty = fault is not None and fault['ctx'] == c
+        held = 0
+        if kind == 'unread_ring' and faulty:
+            ring_size, held = unread_ring(config.budget, [r.packet for r in results])
+        config.ring_size = ring_size
+        results = cli.encode_cube(data, config)
+        packets = [r.packet for r in results]
+        write_beats(os.path.join(out, 'sensor_%d.hex' % c), beats_of(data))
+        write_packets(os.path.join(out, 'packets_%d.hex' % c), packets)
+
+        pause, loose = -1, False
+        if faulty:
+            beats, fault_packets, pause, loose = fault_stream(kind, fault, data, config, seed)
+            if kind == 'unread_ring':
+                fault_packets = fault_packets[:held]
+            write_beats(os.path.join(out, 'fault_sensor_%d.hex' % c), beats)
+            write_packets(os.path.join(out, 'fault_packets_%d.hex' % c), fault_packets)
+
+        work = WORK_BASE + c * WORK_STRIDE
+        ring = RING_BASE + c * RING_STRIDE
+        writes = [(0x10, work & 0xFFFFFFFF), (0x14, work >> 32), (0x18, work_needed(config)),
+                  (0x1C, ring & 0xFFFFFFFF), (0x20, ring >> 32), (0x24, ring_size)]
+        for offset, value in cli.register_writes(config):
+            writes.append((offset, spec['weight'] if offset == cli.REG_WEIGHT else value))
+        with open(os.path.join(out, 'regs_%d.txt' % c), 'w') as handle:
+            for offset, value in writes:
+                handle.write('%04x %08x\n' % (0x100 * (c + 1) + offset, value))
+
+        rate = load * data.size / total / 2
+        longest = max(longest, data.size / 2 / rate)
+        settings.update({
+            'rate_%d' % c: int(rate * 65536), 'samples_%d' % c: data.size,
+            'packets_%d' % c: len(packets), 'budget_%d' % c: config.budget,
+            'work_needed_%d' % c: work_needed(config), 'ring_base_lo_%d' % c: ring & 0xFFFFFFFF,
+            'ring_base_hi_%d' % c: ring >> 32, 'ring_size_%d' % c: ring_size,
+            'weight_%d' % c: spec['weight'], 'pause_beat_%d' % c: pause & 0xFFFFFFFF,
+            'pause_cycles_%d' % c: LINE_TIMEOUT + 2000, 'loose_%d' % c: int(loose),
+            'held_%d' % c: held, 'width_%d' % c: spec['width'],
+            'bands_%d' % c: spec['bands'], 'worst_cost_%d' % c: worst_cost(config)})
+        text.append('  port %d: W %d NB %d %s, %d segments, weight %d, %.4f samples per clock,'
+                    ' packets %s' % (c, spec['width'], spec['bands'],
+                                     '5/3 lossless' if spec['lossless'] else
+                                     '9/7 %.1f bpppb' % spec['bpppb'], spec['segments'],
+                                     spec['weight'], 2 * rate,
+                                     ' '.join(str(len(p)) for p in packets)))
+    phases = 2 if fault else 1
+    settings['watchdog'] = int(phases * (1.5 * longest + 400_000))
+    if test.get('backlog'):
+        # the lanes start after the input, and then code every group
+        settings['watchdog'] += 1_500_000
+    with open(os.path.join(out, 'settings.txt'), 'w') as handle:
+        for key, value in settings.items():
+            handle.write('%s %x\n' % (key, value))
+    return '%s: four streams at %.2f samples per clock%s\n%s' % (
+        name, load, ', fault %s on port %d' % (kind, fault['ctx']) if fault else '',
+        '\n'.join(text))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--out', required=True)
@@ -188,6 +437,11 @@ def main():
         if wanted and name not in wanted:
             continue
         print(write_test(os.path.join(args.out, name), name, spec, args.seed))
+    for name, test in STREAM_TESTS.items():
+        # the large run is generated only when asked for by name
+        if (wanted and name not in wanted) or (not wanted and name == 'streams_97_large'):
+            continue
+        print(write_stream_test(os.path.join(args.out, name), name, test, args.seed))
 
 
 if __name__ == '__main__':

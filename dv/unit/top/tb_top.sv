@@ -281,23 +281,34 @@ module tb_top;
   int unsigned errors = 0;
   longint settings[string];
 
-  // expected packets of context 0, flattened
-  byte unsigned expected_data[$];
-  int expected_start[$];
-  int expected_length[$];
+  // expected packets of each context, flattened
+  byte unsigned expected_data[Ports][$];
+  int expected_start[Ports][$];
+  int expected_length[Ports][$];
 
   // ring reader state
-  logic [39:0] ring_base = '0;
-  longint ring_size = 0;
-  longint ring_read = 0;
-  longint last_ring_write = -1;
-  logic [31:0] last_status = 'x;
-  int received = 0;
+  logic [39:0] ring_base[Ports] = '{default: '0};
+  longint ring_size[Ports] = '{default: 0};
+  longint ring_read[Ports] = '{default: 0};
+  longint last_ring_write[Ports] = '{default: -1};
+  logic [31:0] last_status[Ports] = '{default: 'x};
+  int received[Ports] = '{default: 0};
   int reports = 0;
-  bit reader_stop = 1'b0;
-  bit reader_idle = 1'b1;
-  longint packet_cycle[$];
-  int packet_bytes[$];
+  bit reader_stop[Ports] = '{default: 1'b0};
+  bit reader_idle[Ports] = '{default: 1'b1};
+  longint packet_cycle[Ports][$];
+  int packet_bytes[Ports][$];
+
+  // Packets matched loosely are compared without their segment number against
+  // the expected packets from matched[ctx] on, and may skip some of them.
+  bit loose[Ports] = '{default: 1'b0};
+  int matched[Ports] = '{default: 0};
+  int overrun_packets[Ports] = '{default: 0};
+
+  // the interrupt dispatcher hands each reader its pending bit and when it was seen
+  bit dispatcher_on = 1'b0;
+  bit kick[Ports] = '{default: 1'b0};
+  longint kick_cycle[Ports] = '{default: 0};
   longint watchdog_limit = 3_000_000;
   longint irq_cycles = 0;
   int packet_file[Ports] = '{default: 0};
@@ -343,27 +354,27 @@ module tb_top;
   endfunction
 
   // packets as written by the model: length, then the bytes
-  function automatic void load_packets(string path);
+  function automatic void load_packets(int ctx, string path);
     int fd;
     int length;
     int value;
-    expected_data.delete();
-    expected_start.delete();
-    expected_length.delete();
+    expected_data[ctx].delete();
+    expected_start[ctx].delete();
+    expected_length[ctx].delete();
     fd = $fopen(path, "r");
     if (fd == 0) begin
       fail($sformatf("cannot open %s", path));
       return;
     end
     while ($fscanf(fd, "%h", length) == 1) begin
-      expected_start.push_back(expected_data.size());
-      expected_length.push_back(length);
+      expected_start[ctx].push_back(expected_data[ctx].size());
+      expected_length[ctx].push_back(length);
       for (int i = 0; i < length; i++) begin
         if ($fscanf(fd, "%h", value) != 1) begin
           fail($sformatf("%s ends inside a packet", path));
           break;
         end
-        expected_data.push_back(byte'(value));
+        expected_data[ctx].push_back(byte'(value));
       end
     end
     $fclose(fd);
@@ -416,10 +427,10 @@ module tb_top;
   // Ring reader and scoreboard
   // ---------------------------------------------------------------------------
 
-  function automatic byte unsigned ring_byte(longint offset);
+  function automatic byte unsigned ring_byte(int ctx, longint offset);
     logic [39:0] addr;
     logic [AxiDataW-1:0] word;
-    addr = ring_base + 40'(offset % ring_size);
+    addr = ring_base[ctx] + 40'(offset % ring_size[ctx]);
     word = u_mem.peek({addr[39:5], 5'd0});
     return word[addr[4:0]*8+:8];
   endfunction
@@ -450,17 +461,26 @@ module tb_top;
                      {bytes[23], bytes[22], bytes[21], bytes[20]});
   endfunction
 
-  function automatic void compare_packet(int index, byte unsigned seen[$]);
+  function automatic void expected_packet(int ctx, int index, output byte unsigned want[$]);
+    want.delete();
+    for (int i = 0; i < expected_length[ctx][index]; i++)
+      want.push_back(expected_data[ctx][expected_start[ctx][index]+i]);
+  endfunction
+
+  function automatic void compare_packet(int ctx, int index, byte unsigned seen[$]);
     byte unsigned want[$];
     int table_bytes;
     int first;
-    if (index >= expected_length.size()) begin
-      fail($sformatf("packet %0d is not expected (%0d expected): seen %s", index,
-                     expected_length.size(), header_text(seen)));
+    if (loose[ctx]) begin
+      compare_loose(ctx, index, seen);
       return;
     end
-    for (int i = 0; i < expected_length[index]; i++)
-      want.push_back(expected_data[expected_start[index]+i]);
+    if (index >= expected_length[ctx].size()) begin
+      fail($sformatf("packet %0d of context %0d is not expected (%0d expected): seen %s", index,
+                     ctx, expected_length[ctx].size(), header_text(seen)));
+      return;
+    end
+    expected_packet(ctx, index, want);
     table_bytes = want.size() >= 32 ? int'({want[23], want[22], want[21], want[20]}) : 0;
     first = -1;
     for (int i = 0; i < want.size() && i < seen.size(); i++)
@@ -473,8 +493,8 @@ module tb_top;
     if (first < 0) return;
     errors++;
     if (reports++ < MaxReports) begin
-      $display("TEST FAILED: %s: packet %0d of context 0, first mismatch at byte %0d (%s)",
-               test_name, index, first, field_name(first, table_bytes));
+      $display("TEST FAILED: %s: packet %0d of context %0d, first mismatch at byte %0d (%s)",
+               test_name, index, ctx, first, field_name(first, table_bytes));
       $display("  expected %0d bytes, %s; byte %0d = %s", want.size(), header_text(want),
                first, first < want.size() ? $sformatf("%02h", want[first]) : "past the end");
       $display("  seen     %0d bytes, %s; byte %0d = %s", seen.size(), header_text(seen),
@@ -482,9 +502,43 @@ module tb_top;
     end
   endfunction
 
+  // A packet with the overrun flag closes a segment at a line that depends on
+  // timing, so only its header is checked. Any other packet must equal one of the
+  // expected packets not yet matched, apart from its segment number.
+  function automatic void compare_loose(int ctx, int index, byte unsigned seen[$]);
+    byte unsigned want[$];
+    if (seen.size() >= 8 && seen[2][1]) begin
+      overrun_packets[ctx]++;
+      return;
+    end
+    for (int j = matched[ctx]; j < expected_length[ctx].size(); j++) begin
+      bit same;
+      expected_packet(ctx, j, want);
+      same = want.size() == seen.size();
+      for (int i = 0; i < want.size() && same; i++)
+        if (!(i inside {[4 : 7]}) && want[i] != seen[i]) same = 1'b0;
+      if (same) begin
+        matched[ctx] = j + 1;
+        return;
+      end
+    end
+    errors++;
+    if (reports++ < MaxReports) begin
+      $display("TEST FAILED: %s: packet %0d of context %0d equals no expected packet from %0d on",
+               test_name, index, ctx, matched[ctx]);
+      if (matched[ctx] < expected_length[ctx].size()) begin
+        expected_packet(ctx, matched[ctx], want);
+        $display("  next expected %0d bytes, %s", want.size(), header_text(want));
+      end
+      $display("  seen          %0d bytes, %s", seen.size(), header_text(seen));
+    end
+  endfunction
+
   // waits for the interrupt, polling RING_WRITE every PollCycles in case it is missed
-  task automatic wait_for_packet();
-    for (int i = 0; i < PollCycles && !irq && !reader_stop; i++) @(negedge clk);
+  task automatic wait_for_packet(int ctx);
+    if (dispatcher_on)
+      for (int i = 0; i < PollCycles && !kick[ctx] && !reader_stop[ctx]; i++) @(negedge clk);
+    else for (int i = 0; i < PollCycles && !irq && !reader_stop[ctx]; i++) @(negedge clk);
   endtask
 
   // Every packet read goes to packets_ctx<C>.bin in the run folder, back to back
@@ -502,57 +556,69 @@ module tb_top;
     $fflush(packet_file[ctx]);
   endfunction
 
+  // one packet at ring offset ring_read[ctx], checked and compared
+  task automatic take_packet(int ctx, output longint length);
+    byte unsigned bytes[$];
+    longint at = ring_read[ctx];
+    for (int i = 0; i < 8; i++) bytes.push_back(ring_byte(ctx, at + i));
+    if ({bytes[1], bytes[0]} != 16'h4849)
+      fail($sformatf("packet %0d of context %0d at ring offset %h: sync %02h%02h",
+                     received[ctx], ctx, at, bytes[1], bytes[0]));
+    if (bytes[2][4]) length = 8;
+    else begin
+      for (int i = 8; i < 20; i++) bytes.push_back(ring_byte(ctx, at + i));
+      length = {bytes[19], bytes[18], bytes[17], bytes[16]};
+    end
+    if (length < 8 || length > ring_size[ctx] - 32) begin
+      fail($sformatf("packet %0d of context %0d at ring offset %h: length %0d, header %s",
+                     received[ctx], ctx, at, length, header_text(bytes)));
+      length = 32;
+    end
+    bytes.delete();
+    for (longint i = 0; i < length; i++) bytes.push_back(ring_byte(ctx, at + i));
+    for (longint i = length; i % 32 != 0; i++)
+      if (ring_byte(ctx, at + i) != 0) begin
+        fail($sformatf("packet %0d of context %0d: padding byte %0d is %02h", received[ctx],
+                       ctx, i, ring_byte(ctx, at + i)));
+        break;
+      end
+    compare_packet(ctx, received[ctx], bytes);
+    dump_packet(ctx, bytes);
+    packet_bytes[ctx].push_back(int'(length));
+    received[ctx]++;
+    ring_read[ctx] = (at + ((length + 31) / 32) * 32) % ring_size[ctx];
+  endtask
+
+  // Reads packets up to RING_WRITE and hands the space back. A packet's update
+  // time is the cycle its interrupt was seen, or the read of RING_WRITE without one.
   task automatic ring_reader(int ctx);
     logic [31:0] value;
     longint length;
-    byte unsigned bytes[$];
-    reader_idle = 1'b0;
-    while (received < expected_length.size() && !reader_stop) begin
-      reader_idle = 1'b1;
-      wait_for_packet();
-      if (reader_stop) break;
-      reader_idle = 1'b0;
-      u_axil.write(RegIrqPending, 32'(1) << ctx);
-      u_axil.read(ctx_reg(ctx, CtxStatus), last_status);
+    longint seen;
+    reader_idle[ctx] = 1'b0;
+    while ((loose[ctx] || received[ctx] < expected_length[ctx].size()) && !reader_stop[ctx])
+    begin
+      reader_idle[ctx] = 1'b1;
+      wait_for_packet(ctx);
+      if (reader_stop[ctx]) break;
+      reader_idle[ctx] = 1'b0;
+      seen = cycle;
+      if (dispatcher_on && kick[ctx]) seen = kick_cycle[ctx];
+      kick[ctx] = 1'b0;
+      if (!dispatcher_on) u_axil.write(RegIrqPending, 32'(1) << ctx);
+      u_axil.read(ctx_reg(ctx, CtxStatus), last_status[ctx]);
       u_axil.read(ctx_reg(ctx, CtxRingWrite), value);
-      if (value % 32 != 0 || value >= ring_size)
-        fail($sformatf("RING_WRITE %h is no packet offset in a ring of %0d bytes", value,
-                       ring_size));
-      last_ring_write = value;
-      while (ring_read != longint'(value) && !reader_stop) begin
-        bytes.delete();
-        for (int i = 0; i < 8; i++) bytes.push_back(ring_byte(ring_read + i));
-        if ({bytes[1], bytes[0]} != 16'h4849)
-          fail($sformatf("packet %0d at ring offset %h: sync %02h%02h", received, ring_read,
-                         bytes[1], bytes[0]));
-        if (bytes[2][4]) length = 8;
-        else begin
-          for (int i = 8; i < 20; i++) bytes.push_back(ring_byte(ring_read + i));
-          length = {bytes[19], bytes[18], bytes[17], bytes[16]};
-        end
-        if (length < 8 || length > ring_size - 32) begin
-          fail($sformatf("packet %0d at ring offset %h: length %0d, header %s", received,
-                         ring_read, length, header_text(bytes)));
-          length = 32;
-        end
-        bytes.delete();
-        for (longint i = 0; i < length; i++) bytes.push_back(ring_byte(ring_read + i));
-        for (longint i = length; i % 32 != 0; i++)
-          if (ring_byte(ring_read + i) != 0) begin
-            fail($sformatf("packet %0d: padding byte %0d is %02h", received, i,
-                           ring_byte(ring_read + i)));
-            break;
-          end
-        compare_packet(received, bytes);
-        dump_packet(ctx, bytes);
-        packet_cycle.push_back(cycle);
-        packet_bytes.push_back(int'(length));
-        received++;
-        ring_read = (ring_read + ((length + 31) / 32) * 32) % ring_size;
-        u_axil.write(ctx_reg(ctx, CtxRingRead), 32'(ring_read));
+      if (value % 32 != 0 || value >= ring_size[ctx])
+        fail($sformatf("RING_WRITE %h of context %0d is no packet offset in a ring of %0d bytes",
+                       value, ctx, ring_size[ctx]));
+      last_ring_write[ctx] = value;
+      while (ring_read[ctx] != longint'(value) && !reader_stop[ctx]) begin
+        take_packet(ctx, length);
+        packet_cycle[ctx].push_back(seen);
+        u_axil.write(ctx_reg(ctx, CtxRingRead), 32'(ring_read[ctx]));
       end
     end
-    reader_idle = 1'b1;
+    reader_idle[ctx] = 1'b1;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -562,11 +628,16 @@ module tb_top;
   always @(posedge clk) begin
     if (cycle == watchdog_limit) begin
       $display("TEST FAILED: %s: watchdog at cycle %0d", test_name, cycle);
-      $display("  sensor 0: %0d of %0d beats taken, last at cycle %0d", u_sensor0.accepted,
-               u_sensor0.beats.size(), u_sensor0.last_cycle);
-      $display("  packets: %0d of %0d read, RING_WRITE last seen %0d, ring read %0d", received,
-               expected_length.size(), last_ring_write, ring_read);
-      $display("  context 0 STATUS last read %h, irq_o %b", last_status, irq);
+      $display("  sensors: %0d/%0d %0d/%0d %0d/%0d %0d/%0d beats taken", u_sensor0.accepted,
+               u_sensor0.beats.size(), u_sensor1.accepted, u_sensor1.beats.size(),
+               u_sensor2.accepted, u_sensor2.beats.size(), u_sensor3.accepted,
+               u_sensor3.beats.size());
+      for (int c = 0; c < Ports; c++)
+        if (expected_length[c].size() != 0)
+          $display("  context %0d: %0d of %0d packets read, RING_WRITE last seen %0d, ring read %0d, STATUS %h",
+                   c, received[c], expected_length[c].size(), last_ring_write[c], ring_read[c],
+                   last_status[c]);
+      $display("  irq_o %b", irq);
       $display("  memory: %s", u_monitor.summary());
       $display("  bursts by ID (writes/reads):%s", u_monitor.by_id());
       $finish;
@@ -592,7 +663,7 @@ module tb_top;
       u_axil.read(ctx_reg(ctx, CtxStatus), value);
       if (value[2:0] == 3'd1) break;
     end
-    last_status = value;
+    last_status[ctx] = value;
     if (value[2:0] != 3'd1) begin
       logic [31:0] control, geometry;
       u_axil.read(ctx_reg(ctx, CtxCtrl), control);
@@ -605,19 +676,19 @@ module tb_top;
       fail($sformatf("WORK_NEEDED %0d, expected %0d from the work region layout", value,
                      setting("work_needed")));
     open_packet_file(ctx);
-    ring_base = {8'(setting("ring_base_hi")), 32'(setting("ring_base_lo"))};
-    ring_size = setting("ring_size");
-    ring_read = 0;
-    last_ring_write = -1;
-    received = 0;
+    ring_base[ctx] = {8'(setting("ring_base_hi")), 32'(setting("ring_base_lo"))};
+    ring_size[ctx] = setting("ring_size");
+    ring_read[ctx] = 0;
+    last_ring_write[ctx] = -1;
+    received[ctx] = 0;
     irq_cycles = 0;
-    packet_cycle.delete();
-    packet_bytes.delete();
+    packet_cycle[ctx].delete();
+    packet_bytes[ctx].delete();
   endtask
 
   // plays the stimulus and reads every expected packet
   task automatic stream(int ctx);
-    reader_stop = 1'b0;
+    reader_stop[ctx] = 1'b0;
     fork
       u_sensor0.play(int'(setting("gap")));
       ring_reader(ctx);
@@ -626,13 +697,15 @@ module tb_top;
 
   task automatic final_checks(int ctx);
     logic [31:0] value;
-    int count = expected_length.size();
-    if (received != count) fail($sformatf("%0d packets read, %0d expected", received, count));
-    if (received != 0 && irq_cycles == 0) fail("packets written but irq_o never asserted");
+    int count = expected_length[ctx].size();
+    if (received[ctx] != count)
+      fail($sformatf("context %0d: %0d packets read, %0d expected", ctx, received[ctx], count));
+    if (received[ctx] != 0 && irq_cycles == 0) fail("packets written but irq_o never asserted");
     u_axil.expect_value(ctx_reg(ctx, CtxPackets), 32'(count));
     u_axil.expect_value(ctx_reg(ctx, CtxSegments), 32'(count));
-    u_axil.expect_value(ctx_reg(ctx, CtxRingWrite), 32'(ring_read));
-    if (count > 0) u_axil.expect_value(ctx_reg(ctx, CtxLastBytes), 32'(expected_length[$]));
+    u_axil.expect_value(ctx_reg(ctx, CtxRingWrite), 32'(ring_read[ctx]));
+    if (count > 0)
+      u_axil.expect_value(ctx_reg(ctx, CtxLastBytes), 32'(expected_length[ctx][$]));
     if (u_mem.protocol_errors != 0)
       fail($sformatf("%0d AXI protocol errors in the memory model", u_mem.protocol_errors));
   endtask
@@ -668,17 +741,17 @@ module tb_top;
     longint first = u_sensor0.first_cycle;
     longint samples = setting("samples");
     $display("figures: %s", test_name);
-    for (int i = 0; i < packet_bytes.size(); i++)
+    for (int i = 0; i < packet_bytes[0].size(); i++)
       $display("  packet %0d: %0d bytes of a %0d-byte budget (%.2f%%), read at cycle %0d", i,
-               packet_bytes[i], setting("budget"),
-               100.0 * packet_bytes[i] / real'(setting("budget")), packet_cycle[i]);
+               packet_bytes[0][i], setting("budget"),
+               100.0 * packet_bytes[0][i] / real'(setting("budget")), packet_cycle[0][i]);
     if (first >= 0 && u_sensor0.last_cycle > first)
       $display("  input: %0d beats in %0d cycles (%.3f samples per cycle)", u_sensor0.accepted,
                u_sensor0.last_cycle - first + 1,
                2.0 * u_sensor0.accepted / real'(u_sensor0.last_cycle - first + 1));
-    if (first >= 0 && packet_cycle.size() != 0)
+    if (first >= 0 && packet_cycle[0].size() != 0)
       $display("  first beat to last packet: %0d cycles, %.2f cycles per sample",
-               packet_cycle[$] - first, real'(packet_cycle[$] - first) / real'(samples));
+               packet_cycle[0][$] - first, real'(packet_cycle[0][$] - first) / real'(samples));
     $display("  memory: %s", u_monitor.summary());
     $display("  bursts by ID (writes/reads):%s; most outstanding %0d reads, %0d writes",
              u_monitor.by_id(), u_monitor.max_reads, u_monitor.max_writes);
@@ -704,17 +777,17 @@ module tb_top;
 
     check_identity();
     configure(0);
-    reader_stop = 1'b0;
+    reader_stop[0] = 1'b0;
     fork
       u_sensor0.play(int'(setting("gap")));
       ring_reader(0);
       begin
         while (u_sensor0.accepted < longint'(beats * 3 / 4)) @(negedge clk);
-        reader_stop = 1'b1;
-        wait (reader_idle);
+        reader_stop[0] = 1'b1;
+        wait (reader_idle[0]);
         u_sensor0.stop();
         $display("reset at cycle %0d: %0d beats taken, %0d packets read", cycle,
-                 u_sensor0.accepted, received);
+                 u_sensor0.accepted, received[0]);
         reset_block(8);
       end
     join
@@ -759,6 +832,453 @@ module tb_top;
     dump_error_log();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Four streams at once
+  // ---------------------------------------------------------------------------
+
+  localparam logic [15:0] RegCtrl = 16'h00C;
+  localparam logic [15:0] CtxShortLines = 16'h5C;
+  localparam longint NoPause = 64'hFFFF_FFFF;
+  localparam int unsigned FaultNone = 0;
+  localparam int unsigned FaultSaturated = 1;
+  localparam int unsigned FaultNoise = 2;
+  localparam int unsigned FaultDropout = 3;
+  localparam int unsigned FaultUnreadRing = 4;
+  localparam int unsigned FaultReset = 5;
+  localparam int unsigned FaultLineSegments = 6;
+  localparam real LatencyLimit = 1.10;
+  localparam real ShareLimit = 0.05;
+  localparam int unsigned LoosePoll = 5000;
+  localparam longint LooseLimit = 3_000_000;
+  localparam longint DrainLimit = 2_000_000;
+
+  int phase = 0;
+  bit player_done[Ports] = '{default: 1'b0};
+  bit dispatch_stop = 1'b0;
+  longint latency[2][Ports][$];
+  longint phase_start = 0;
+
+  tb_top_lanes u_lanes (
+      .clk_i       (clk),
+      .job_valid_i (u_dut.u_core.prep_job_valid),
+      .job_ready_i (u_dut.u_core.prep_job_ready),
+      .job_i       (u_dut.u_core.prep_job),
+      .done_valid_i(u_dut.u_core.lane_done_valid),
+      .done_ready_i(u_dut.u_core.lane_done_ready),
+      .done_i      (u_dut.u_core.lane_done)
+  );
+
+  function automatic longint port_setting(string key, int ctx);
+    return setting($sformatf("%s_%0d", key, ctx));
+  endfunction
+
+  function automatic bit faulty(int ctx);
+    return phase == 1 && setting("fault") != FaultNone && setting("fault_ctx") == ctx;
+  endfunction
+
+  function automatic bit fault_is(int kind);
+    return phase == 1 && setting("fault") == kind;
+  endfunction
+
+  function automatic bit software_reads(int ctx);
+    return !(faulty(ctx) && fault_is(FaultUnreadRing));
+  endfunction
+
+  function automatic string port_file(string kind, int ctx);
+    string prefix = "";
+    if (faulty(ctx)) prefix = "fault_";
+    return $sformatf("%s/%s/%s%s_%0d.hex", dir, test_name, prefix, kind, ctx);
+  endfunction
+
+  // the sensor drivers, by port number
+  function automatic int sensor_load(int ctx, string path);
+    case (ctx)
+      0: return u_sensor0.load(path);
+      1: return u_sensor1.load(path);
+      2: return u_sensor2.load(path);
+      default: return u_sensor3.load(path);
+    endcase
+  endfunction
+
+  task automatic sensor_pace(int ctx, int unsigned rate, int from, int to);
+    case (ctx)
+      0: u_sensor0.pace(rate, from, to);
+      1: u_sensor1.pace(rate, from, to);
+      2: u_sensor2.pace(rate, from, to);
+      default: u_sensor3.pace(rate, from, to);
+    endcase
+  endtask
+
+  function automatic void sensor_restart(int ctx);
+    case (ctx)
+      0: u_sensor0.restart();
+      1: u_sensor1.restart();
+      2: u_sensor2.restart();
+      default: u_sensor3.restart();
+    endcase
+  endfunction
+
+  function automatic longint sensor_value(int ctx, string what);
+    case (ctx)
+      0: return what == "first" ? u_sensor0.first_cycle : what == "last" ? u_sensor0.last_cycle :
+                what == "taken" ? longint'(u_sensor0.accepted) : u_sensor0.segment_end.size();
+      1: return what == "first" ? u_sensor1.first_cycle : what == "last" ? u_sensor1.last_cycle :
+                what == "taken" ? longint'(u_sensor1.accepted) : u_sensor1.segment_end.size();
+      2: return what == "first" ? u_sensor2.first_cycle : what == "last" ? u_sensor2.last_cycle :
+                what == "taken" ? longint'(u_sensor2.accepted) : u_sensor2.segment_end.size();
+      default:
+      return what == "first" ? u_sensor3.first_cycle : what == "last" ? u_sensor3.last_cycle :
+             what == "taken" ? longint'(u_sensor3.accepted) : u_sensor3.segment_end.size();
+    endcase
+  endfunction
+
+  function automatic longint segment_end(int ctx, int index);
+    case (ctx)
+      0: return index < u_sensor0.segment_end.size() ? u_sensor0.segment_end[index] : -1;
+      1: return index < u_sensor1.segment_end.size() ? u_sensor1.segment_end[index] : -1;
+      2: return index < u_sensor2.segment_end.size() ? u_sensor2.segment_end[index] : -1;
+      default: return index < u_sensor3.segment_end.size() ? u_sensor3.segment_end[index] : -1;
+    endcase
+  endfunction
+
+  // Reads IRQ_PENDING whenever irq_o is high, clears the packet bits it finds
+  // and tells each reader when its bit was seen.
+  task automatic irq_dispatcher();
+    logic [31:0] pending;
+    longint seen;
+    while (!dispatch_stop) begin
+      @(negedge clk);
+      if (!irq) continue;
+      seen = cycle;
+      u_axil.read(RegIrqPending, pending);
+      if (pending[Ports-1:0] == '0) continue;
+      u_axil.write(RegIrqPending, 32'(pending[Ports-1:0]));
+      for (int c = 0; c < Ports; c++)
+        if (pending[c] && !kick[c]) begin
+          kick[c] = 1'b1;
+          kick_cycle[c] = seen;
+        end
+    end
+  endtask
+
+  task automatic configure_port(int ctx);
+    logic [31:0] value;
+    apply_registers($sformatf("%s/%s/regs_%0d.txt", dir, test_name, ctx));
+    for (int i = 0; i < StatusPolls; i++) begin
+      u_axil.read(ctx_reg(ctx, CtxStatus), value);
+      if (value[2:0] == 3'd1) break;
+    end
+    last_status[ctx] = value;
+    if (value[2:0] != 3'd1)
+      fail($sformatf("context %0d STATUS %h after enable, expected running", ctx, value));
+    u_axil.expect_value(ctx_reg(ctx, CtxWorkNeeded), 32'(port_setting("work_needed", ctx)));
+    ring_base[ctx] = {8'(port_setting("ring_base_hi", ctx)), 32'(port_setting("ring_base_lo", ctx))};
+    ring_size[ctx] = port_setting("ring_size", ctx);
+    ring_read[ctx] = 0;
+    last_ring_write[ctx] = -1;
+    received[ctx] = 0;
+    matched[ctx] = 0;
+    overrun_packets[ctx] = 0;
+    kick[ctx] = 1'b0;
+    reader_stop[ctx] = 1'b0;
+    packet_cycle[ctx].delete();
+    packet_bytes[ctx].delete();
+    loose[ctx] = faulty(ctx) && port_setting("loose", ctx) != 0;
+  endtask
+
+  // CTRL RESET while the sensor holds its beats; they resume at the next segment
+  task automatic reset_context(int ctx);
+    logic [31:0] value;
+    longint start = cycle;
+    u_axil.write(ctx_reg(ctx, CtxCtrl), 32'h3);
+    do begin
+      cycles(50);
+      u_axil.read(ctx_reg(ctx, CtxCtrl), value);
+    end while (value[1] && cycle - start < DrainLimit);
+    $display("context %0d: RESET at cycle %0d, %0d beats in, drain complete after %0d cycles",
+             ctx, start, sensor_value(ctx, "taken"), cycle - start);
+    if (value[1]) fail($sformatf("context %0d: drain not complete after %0d cycles", ctx,
+                                 DrainLimit));
+    u_axil.read(ctx_reg(ctx, CtxStatus), value);
+    if (value[1:0] != 2'd1)
+      fail($sformatf("context %0d STATUS %h after the drain, expected running", ctx, value));
+  endtask
+
+  task automatic play_port(int ctx);
+    int unsigned rate = int'(port_setting("rate", ctx));
+    longint pause = faulty(ctx) ? port_setting("pause_beat", ctx) : NoPause;
+    if (pause == NoPause) sensor_pace(ctx, rate, 0, -1);
+    else begin
+      sensor_pace(ctx, rate, 0, int'(pause));
+      if (fault_is(FaultReset)) reset_context(ctx);
+      else cycles(int'(port_setting("pause_cycles", ctx)));
+      sensor_pace(ctx, rate, int'(pause), -1);
+    end
+    player_done[ctx] = 1'b1;
+  endtask
+
+  // A loosely matched stream has no known packet count: its reader stops once
+  // every opened segment has its packet.
+  task automatic stop_when_settled(int ctx);
+    logic [31:0] segments, packets;
+    longint start;
+    wait (player_done[ctx]);
+    start = cycle;
+    forever begin
+      cycles(LoosePoll);
+      u_axil.read(ctx_reg(ctx, CtxSegments), segments);
+      u_axil.read(ctx_reg(ctx, CtxPackets), packets);
+      if (segments == packets && received[ctx] == int'(packets)) break;
+      if (cycle - start > LooseLimit) begin
+        fail($sformatf("context %0d: %0d segments opened, %0d packets written, %0d read",
+                       ctx, segments, packets, received[ctx]));
+        break;
+      end
+    end
+    reader_stop[ctx] = 1'b1;
+  endtask
+
+  task automatic port_flow(int ctx);
+    fork
+      play_port(ctx);
+      if (software_reads(ctx)) ring_reader(ctx);
+      if (software_reads(ctx) && loose[ctx]) stop_when_settled(ctx);
+    join
+  endtask
+
+  // lanes held off until every stream has its first segments in, then released
+  task automatic release_backlog();
+    int segments = int'(setting("backlog"));
+    if (segments == 0) return;
+    for (int c = 0; c < Ports; c++) while (sensor_value(c, "ends") < segments) @(negedge clk);
+    cycles(int'(setting("backlog_settle")));
+    $display("backlog: lanes enabled at cycle %0d, strict share", cycle);
+    u_lanes.start();
+    u_axil.write(RegCtrl, 32'h0000_FF00);
+  endtask
+
+  task automatic check_port(int ctx);
+    logic [31:0] overrun, value;
+    int count = expected_length[ctx].size();
+    u_axil.read(ctx_reg(ctx, CtxOverrunBeats), overrun);
+    if (loose[ctx]) begin
+      u_axil.expect_value(ctx_reg(ctx, CtxPackets), 32'(received[ctx]));
+      $display("  port %0d: %0d packets read, %0d of %0d expected packets matched (last %0d), %0d with the overrun flag, OVERRUN_BEATS %0d",
+               ctx, received[ctx], matched[ctx] == 0 ? 0 : received[ctx] - overrun_packets[ctx],
+               count, matched[ctx] - 1, overrun_packets[ctx], overrun);
+      return;
+    end
+    final_checks(ctx);
+    u_axil.expect_value(ctx_reg(ctx, CtxSegments), 32'(count));
+    if (setting("fault") == FaultNone && overrun != 0)
+      fail($sformatf("context %0d: OVERRUN_BEATS %0d, expected none", ctx, overrun));
+    if (faulty(ctx) && fault_is(FaultDropout))
+      u_axil.expect_value(ctx_reg(ctx, CtxDropouts), 32'd1);
+    u_axil.read(ctx_reg(ctx, CtxShortLines), value);
+    if (value != 0) fail($sformatf("context %0d: SHORT_LINES %0d", ctx, value));
+    for (int k = 0; k < count && k < packet_cycle[ctx].size(); k++)
+      latency[phase][ctx].push_back(packet_cycle[ctx][k] - segment_end(ctx, k));
+  endtask
+
+  // A ring that is never read keeps the packets that fit and then holds its
+  // context: RING_WRITE stays, the context waits for space, and its input overruns.
+  task automatic check_unread_ring(int ctx);
+    logic [31:0] status, overrun, value;
+    longint length;
+    longint bytes = 0;
+    int held = int'(port_setting("held", ctx));
+    for (int k = 0; k < held; k++) bytes += (expected_length[ctx][k] + 31) / 32 * 32;
+    u_axil.read(ctx_reg(ctx, CtxStatus), status);
+    u_axil.read(ctx_reg(ctx, CtxOverrunBeats), overrun);
+    u_axil.read(ctx_reg(ctx, CtxRingWrite), value);
+    $display("  port %0d: ring never read, RING_WRITE %0d, STATUS %h, OVERRUN_BEATS %0d", ctx,
+             value, status, overrun);
+    if (value != 32'(bytes))
+      fail($sformatf("context %0d: RING_WRITE %0d, expected %0d after %0d packets", ctx, value,
+                     bytes, held));
+    if (!status[3]) fail($sformatf("context %0d: STATUS %h, not waiting for ring space", ctx,
+                                   status));
+    if (overrun == 0) fail($sformatf("context %0d: no beat counted as overrun", ctx));
+    u_axil.expect_value(ctx_reg(ctx, CtxPackets), 32'(held));
+    while (ring_read[ctx] != longint'(value) && received[ctx] < held) take_packet(ctx, length);
+    if (received[ctx] != held)
+      fail($sformatf("context %0d: %0d packets in the ring, %0d expected", ctx, received[ctx],
+                     held));
+  endtask
+
+  task automatic run_phase();
+    int loaded;
+    $display("phase %0d (%s) at cycle %0d", phase, phase == 0 ? "fault-free" : "with the fault",
+             cycle);
+    phase_start = cycle;
+    u_lanes.clear();
+    for (int c = 0; c < Ports; c++) begin
+      load_packets(c, port_file("packets", c));
+      loaded = sensor_load(c, port_file("sensor", c));
+      if (loaded <= 0) fail($sformatf("no stimulus for port %0d", c));
+      sensor_restart(c);
+      player_done[c] = 1'b0;
+    end
+    check_identity();
+    u_axil.write(RegLineTimeout, 32'(setting("line_timeout")));
+    u_axil.write(RegIrqEnable, 32'((1 << Ports) - 1));
+    if (setting("backlog") != 0) u_axil.write(RegCtrl, 32'h0000_0001);
+    for (int c = 0; c < Ports; c++) configure_port(c);
+    // stale bytes of the fault-free run must not pass for packets
+    for (int c = 0; c < Ports; c++)
+      if (!software_reads(c))
+        for (longint a = 0; a < ring_size[c]; a += 32) u_mem.preload(ring_base[c] + 40'(a), '0);
+
+    dispatcher_on = 1'b1;
+    dispatch_stop = 1'b0;
+    fork
+      irq_dispatcher();
+    join_none
+    fork
+      port_flow(0);
+      port_flow(1);
+      port_flow(2);
+      port_flow(3);
+      release_backlog();
+    join
+    dispatch_stop = 1'b1;
+    cycles(20);
+
+    for (int c = 0; c < Ports; c++)
+      if (software_reads(c)) check_port(c);
+      else check_unread_ring(c);
+    dispatcher_on = 1'b0;
+    if (errors != 0) dump_error_log();
+    if (u_mem.protocol_errors != 0)
+      fail($sformatf("%0d AXI protocol errors in the memory model", u_mem.protocol_errors));
+  endtask
+
+  function automatic void report_streams();
+    longint first = -1, last = -1, samples = 0, written = -1;
+    $display("figures: %s, phase %0d", test_name, phase);
+    for (int c = 0; c < Ports; c++) begin
+      longint worst = 0;
+      longint from = sensor_value(c, "first");
+      longint to = sensor_value(c, "last");
+      foreach (latency[phase][c][k]) if (latency[phase][c][k] > worst) worst = latency[phase][c][k];
+      if (from >= 0 && (first < 0 || from < first)) first = from;
+      if (to > last) last = to;
+      samples += 2 * sensor_value(c, "taken");
+      if (packet_cycle[c].size() != 0 && packet_cycle[c][$] > written)
+        written = packet_cycle[c][$];
+      $display("  port %0d: W %0d NB %0d, %0d samples offered at %.4f a clock, taken in cycles %0d to %0d; %0d packets, longest segment latency %0d cycles",
+               c, port_setting("width", c), port_setting("bands", c), 2 * sensor_value(c, "taken"),
+               2.0 * real'(port_setting("rate", c)) / 65536.0, from, to, received[c], worst);
+    end
+    if (last > first)
+      $display("  input: %0d samples in %0d cycles, %.3f samples per clock (offered %.3f)", samples,
+               last - first + 1, real'(samples) / real'(last - first + 1),
+               real'(setting("load")) / 65536.0);
+    if (written > first && first >= 0)
+      $display("  first beat to last packet: %0d cycles, %.3f samples per clock end to end",
+               written - first, real'(samples) / real'(written - first));
+    $display("  memory: %s", u_monitor.summary());
+  endfunction
+
+  function automatic void compare_latency();
+    real worst_all = 0.0;
+    for (int c = 0; c < Ports; c++) begin
+      real worst = 0.0;
+      int at = -1;
+      if (c == int'(setting("fault_ctx"))) continue;
+      if (latency[0][c].size() != latency[1][c].size()) begin
+        fail($sformatf("context %0d: %0d latencies without the fault, %0d with it", c,
+                       latency[0][c].size(), latency[1][c].size()));
+        continue;
+      end
+      foreach (latency[1][c][k]) begin
+        real ratio = real'(latency[1][c][k]) / real'(latency[0][c][k]);
+        if (ratio > worst) begin
+          worst = ratio;
+          at = k;
+        end
+      end
+      if (at >= 0)
+        $display("  port %0d: worst segment latency ratio %.3f (segment %0d: %0d cycles with the fault, %0d without)",
+                 c, worst, at, latency[1][c][at], latency[0][c][at]);
+      if (worst > worst_all) worst_all = worst;
+    end
+    $display("latency: worst ratio %.3f over the three other streams (limit %.2f)", worst_all,
+             LatencyLimit);
+    if (worst_all > LatencyLimit)
+      fail($sformatf("segment latency of another stream rose by %.1f%%, above 10%%",
+                     100.0 * (worst_all - 1.0)));
+  endfunction
+
+  // Share of lane cycles over the dispatches made while every context still had
+  // preloaded groups, and the longest time between two dispatches of a context.
+  function automatic void report_share();
+    int weight[4];
+    real worst[4];
+    int windows;
+    int first;
+    int last;
+    int count[4] = '{default: 0};
+    int groups = int'(setting("backlog_groups"));
+    longint wait_limit[4];
+    longint d;
+    int weight_sum = 0;
+    for (int c = 0; c < Ports; c++) begin
+      weight[c] = int'(port_setting("weight", c));
+      weight_sum += weight[c];
+    end
+    first = u_lanes.started;
+    if (first != 0)
+      fail($sformatf("%0d groups dispatched while every lane was disabled", first));
+    if (first < 0) first = 0;
+    last = u_lanes.dispatch_cycle.size();
+    foreach (u_lanes.dispatch_ctx[i]) begin
+      count[u_lanes.dispatch_ctx[i]]++;
+      if (count[u_lanes.dispatch_ctx[i]] == groups) begin
+        last = i;
+        break;
+      end
+    end
+    u_lanes.share_error(first, last, weight, worst, windows);
+    $display("fair share over %0d windows of 256 dispatches (dispatches %0d to %0d of %0d, until a context had dispatched all %0d of its preloaded groups), weights %0d:%0d:%0d:%0d",
+             windows, first, last, u_lanes.dispatch_cycle.size(), groups, weight[0], weight[1],
+             weight[2], weight[3]);
+    $display("  dispatches per context: %0d %0d %0d %0d", count[0], count[1], count[2], count[3]);
+    if (windows == 0) fail("no window of 256 dispatches while every context was backlogged");
+    // D from the longest dispatch-to-result time seen, which covers T and J
+    d = u_lanes.longest_job + 4;
+    for (int c = 0; c < Ports; c++) begin
+      longint gap = u_lanes.longest_gap(c, first, last);
+      longint worst_cost = port_setting("worst_cost", c);
+      longint refill = (worst_cost * weight_sum + 8 * weight[c] - 1) / (8 * weight[c]);
+      wait_limit[c] = (weight_sum - weight[c] + Ports) * d + 8 + refill;
+      $display("  port %0d: weight %0d, worst share error %.3f, longest wait %0d cycles (bound %0d = (S - w + K) D + 8 with D = %0d, plus a refill of %0d)",
+               c, weight[c], worst[c], gap, wait_limit[c], d, refill);
+      if (worst[c] > ShareLimit)
+        fail($sformatf("context %0d: share of lane cycles %.1f%% from its weight share", c,
+                       100.0 * worst[c]));
+      if (gap > wait_limit[c])
+        fail($sformatf("context %0d waited %0d cycles for a lane, bound %0d", c, gap,
+                       wait_limit[c]));
+    end
+    $display("  largest lane cost reported %0d cycles, longest dispatch to result %0d cycles",
+             u_lanes.largest_cost(), u_lanes.longest_job);
+  endfunction
+
+  task automatic test_streams();
+    phase = 0;
+    run_phase();
+    report_streams();
+    if (setting("backlog") != 0) report_share();
+    if (setting("fault") == FaultNone) return;
+    reset_block(8);
+    cycles(4);
+    phase = 1;
+    run_phase();
+    report_streams();
+    compare_latency();
+  endtask
+
   initial begin
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("dir=%s", dir));
@@ -773,23 +1293,35 @@ module tb_top;
     u_sensor3.seed(seed);
 
     load_settings($sformatf("%s/%s/settings.txt", dir, test_name));
-    load_packets($sformatf("%s/%s/packets_0.hex", dir, test_name));
-    if (u_sensor0.load($sformatf("%s/%s/sensor_0.hex", dir, test_name)) <= 0)
-      fail("no sensor stimulus");
-    if (errors != 0) $finish;
-    watchdog_limit = setting("watchdog");
-    $display("test %s: %0d beats, %0d packets expected, watchdog at %0d cycles", test_name,
-             u_sensor0.beats.size(), expected_length.size(), watchdog_limit);
-
-    reset_block(10);
-    cycles(4);
-    if (test_name == "reset_mid_traffic") test_reset();
-    else test_stream();
-
+    if (settings.exists("streams")) begin
+      if (errors != 0) $finish;
+      watchdog_limit = setting("watchdog");
+      $display("test %s: four streams, watchdog at %0d cycles", test_name, watchdog_limit);
+      reset_block(10);
+      cycles(4);
+      test_streams();
+    end else begin
+      run_single();
+    end
     errors += u_axil.errors + u_monitor.errors;
     if (errors == 0) $display("TEST PASSED: %s", test_name);
     else $display("TEST FAILED: %s: %0d errors", test_name, errors);
     $finish;
   end
+
+  task automatic run_single();
+    load_packets(0, $sformatf("%s/%s/packets_0.hex", dir, test_name));
+    if (u_sensor0.load($sformatf("%s/%s/sensor_0.hex", dir, test_name)) <= 0)
+      fail("no sensor stimulus");
+    if (errors != 0) $finish;
+    watchdog_limit = setting("watchdog");
+    $display("test %s: %0d beats, %0d packets expected, watchdog at %0d cycles", test_name,
+             u_sensor0.beats.size(), expected_length[0].size(), watchdog_limit);
+
+    reset_block(10);
+    cycles(4);
+    if (test_name == "reset_mid_traffic") test_reset();
+    else test_stream();
+  endtask
 
 endmodule

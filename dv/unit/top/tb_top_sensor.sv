@@ -25,6 +25,10 @@ module tb_top_sensor #(
   longint last_cycle = -1;
   bit busy = 1'b0;
   bit abort = 1'b0;
+
+  // the cycle each segment's last beat was taken, in segment order
+  bit segment_last[$];
+  longint segment_end[$];
   int unsigned rng = 1;
 
   initial begin
@@ -56,6 +60,10 @@ module tb_top_sensor #(
     if (fd == 0) return -1;
     while ($fscanf(fd, "%h %h", beat.tuser, beat.tdata) == 2) beats.push_back(beat);
     $fclose(fd);
+    segment_last.delete();
+    foreach (beats[i])
+      segment_last.push_back(i + 1 == beats.size() || beats[i+1].tuser[1]);
+    segment_end.delete();
     return beats.size();
   endfunction
 
@@ -89,6 +97,29 @@ module tb_top_sensor #(
         @(negedge clk_i);
       end
       present(beats[i]);
+    end
+    tvalid_o = 1'b0;
+    busy = 1'b0;
+  endtask
+
+  // Plays beats [from, to) at a steady rate in 1/65536 beats per cycle, as a
+  // sensor with a fixed line period would.
+  task automatic pace(int unsigned rate, int from = 0, int to = -1);
+    longint credit = 65536;
+    busy = 1'b1;
+    if (to < 0) to = beats.size();
+    @(negedge clk_i);
+    for (int i = from; i < to && !abort;) begin
+      if (credit >= 65536) begin
+        credit -= 65536;
+        present(beats[i]);
+        if (!abort && segment_last[i]) segment_end.push_back(last_cycle);
+        i++;
+      end else begin
+        tvalid_o = 1'b0;
+        @(negedge clk_i);
+      end
+      credit += rate;
     end
     tvalid_o = 1'b0;
     busy = 1'b0;
