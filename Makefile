@@ -6,7 +6,7 @@ JOBS ?= $(shell nproc)
 TOP_LIST := rtl/ith_payload_top.f
 LIST_FILES := $(sort $(wildcard rtl/ith_*.f))
 
-.PHONY: all lint test test-unit test-model test-regs elab formal mutants synth clean
+.PHONY: all lint test test-unit test-model test-regs test-streams-large elab formal mutants synth clean
 
 all: lint test elab
 
@@ -21,6 +21,10 @@ test:
 
 test-unit-%:
 	scripts/run_unit.sh $* $(or $(SEED),1)
+
+# four streams at one sample per clock at W up to 256 and NB up to 64, outside CI
+test-streams-large:
+	SIM_ARGS=+test=streams_97_large scripts/run_unit.sh top 1
 
 test-model:
 	cd dv/model && python3 -m pytest -q tests
