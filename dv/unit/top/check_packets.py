@@ -332,6 +332,11 @@ def main():
         wanted = [a.split('=', 1)[1] for a in os.environ.get('SIM_ARGS', '').split()
                   if a.startswith('+test=')]
         name = wanted[0] if wanted else 'one_stream_lossless'
+    if name in gen.STREAM_TESTS:
+        # not decoded here: the bench compares every packet of these byte for byte
+        print('check_packets %s: four-stream test, not decoded (packets compared with the '
+              'model by the bench)' % name)
+        return 0
     try:
         run(args.dir, name, args.seed)
     except Failed as failure:
