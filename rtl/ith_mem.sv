@@ -75,7 +75,7 @@ module ith_mem
 
   `include "ith_assert.svh"
 
-  localparam int unsigned NumStores = 4;
+  localparam int unsigned NumStores = 5;
   localparam logic [2:0] BeatSize = 3'd5;
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [3:0] CacheModifiable = 4'b0011;
@@ -92,6 +92,43 @@ module ith_mem
     end
   end
 
+  // Work stores by index. The staging store of a BIL context follows the RD
+  // table and takes what WORK_NEEDED holds beyond it, two slots; a BIP context
+  // has nothing beyond, so its staging slots are empty and every staging
+  // burst is refused.
+  logic [NumCtx-1:0][NumStores-1:0][OffsetW-1:0] store_base, store_slot;
+  logic [NumCtx-1:0][OffsetW-1:0] stage_base_q, stage_slot_q;
+  logic [NumCtx-1:0][OffsetW:0] stage_room;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_stores
+    assign stage_room[c] = {1'b0, layout_i[c].needed} - {1'b0, stage_base_q[c]};
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stage_base_q[c] <= '0;
+        stage_slot_q[c] <= '0;
+      end else begin
+        stage_base_q[c] <= layout_i[c].rdtab_base + (layout_i[c].rdtab_slot << 1);
+        stage_slot_q[c] <= stage_room[c][OffsetW] ? '0 : (stage_room[c][OffsetW-1:0] >> 1);
+      end
+    end
+
+    assign store_base[c] = {
+      stage_base_q[c],
+      layout_i[c].rdtab_base,
+      layout_i[c].coded_base,
+      layout_i[c].coef_base,
+      layout_i[c].segbuf_base
+    };
+    assign store_slot[c] = {
+      stage_slot_q[c],
+      layout_i[c].rdtab_slot,
+      layout_i[c].coded_slot,
+      layout_i[c].coef_slot,
+      layout_i[c].segbuf_slot
+    };
+  end
+
   // firewall limits
   logic [NumCtx-1:0][NumStores-1:0][1:0][OffsetW-1:0] limit;
   logic limit_valid;
@@ -99,12 +136,13 @@ module ith_mem
   ith_mem_window #(
       .NumCtx(NumCtx)
   ) u_window (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .region_i(region_i),
-      .layout_i(layout_i),
-      .limit_o (limit),
-      .valid_o (limit_valid)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .region_i    (region_i),
+      .store_base_i(store_base),
+      .store_slot_i(store_slot),
+      .limit_o     (limit),
+      .valid_o     (limit_valid)
   );
 
   // read side
@@ -122,7 +160,8 @@ module ith_mem
       .rst_ni         (rst_ni),
       .active_i       (active_q),
       .region_i       (region_i),
-      .layout_i       (layout_i),
+      .store_base_i   (store_base),
+      .store_slot_i   (store_slot),
       .limit_i        (limit),
       .limit_valid_i  (limit_valid),
       .rd_req_valid_i (rd_req_valid_i),
@@ -162,7 +201,8 @@ module ith_mem
       .rst_ni         (rst_ni),
       .active_i       (active_q),
       .region_i       (region_i),
-      .layout_i       (layout_i),
+      .store_base_i   (store_base),
+      .store_slot_i   (store_slot),
       .limit_i        (limit),
       .limit_valid_i  (limit_valid),
       .wr_req_valid_i (wr_req_valid_i),

@@ -10,27 +10,28 @@ module ith_mem_addr
     parameter  int unsigned NumCtx     = 4,
     parameter  int unsigned NumClients = 5,
     parameter  int unsigned Depth      = 8,
-    localparam int unsigned ClientW    = $clog2(NumClients)
+    localparam int unsigned ClientW    = $clog2(NumClients),
+    localparam int unsigned NumStores  = 5
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  region_t  [  NumCtx-1:0] region_i,
-    input  layout_t  [  NumCtx-1:0] layout_i,
-    input  logic                    in_valid_i,
-    input  logic     [ ClientW-1:0] in_client_i,
-    input  mem_req_t                in_req_i,
-    output logic                    credit_o,
-    output logic                    out_valid_o,
-    input  logic                    out_ready_i,
-    output logic     [AxiAddrW-1:0] out_addr_o,
-    output logic     [  BeatsW-1:0] out_beats_m1_o,
-    output logic     [ ClientW-1:0] out_client_o
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    input  region_t  [  NumCtx-1:0]                             region_i,
+    input  logic     [  NumCtx-1:0][NumStores-1:0][OffsetW-1:0] store_base_i,
+    input  logic     [  NumCtx-1:0][NumStores-1:0][OffsetW-1:0] store_slot_i,
+    input  logic                                                in_valid_i,
+    input  logic     [ ClientW-1:0]                             in_client_i,
+    input  mem_req_t                                            in_req_i,
+    output logic                                                credit_o,
+    output logic                                                out_valid_o,
+    input  logic                                                out_ready_i,
+    output logic     [AxiAddrW-1:0]                             out_addr_o,
+    output logic     [  BeatsW-1:0]                             out_beats_m1_o,
+    output logic     [ ClientW-1:0]                             out_client_o
 );
 
   `include "ith_assert.svh"
 
   localparam int unsigned CtxIdxW = $clog2(NumCtx);
-  localparam int unsigned NumStores = 4;
   localparam int unsigned SplitW = 20;
   localparam int unsigned RelW = OffsetW + 2;
   localparam int unsigned OccW = $clog2(Depth + 1);
@@ -90,22 +91,17 @@ module ith_mem_addr
   logic [CtxIdxW-1:0] s1_ctx;
   logic s1_ring;
   logic s1_work;
-  logic [NumCtx-1:0][NumStores-1:0][OffsetW-1:0] base;
-  logic [NumCtx-1:0][NumStores-1:0][OffsetW-1:0] slot;
-
-  for (genvar c = 0; c < NumCtx; c++) begin : g_fields
-    assign base[c] = {
-      layout_i[c].rdtab_base, layout_i[c].coded_base, layout_i[c].coef_base, layout_i[c].segbuf_base
-    };
-    assign slot[c] = {
-      layout_i[c].rdtab_slot, layout_i[c].coded_slot, layout_i[c].coef_slot, layout_i[c].segbuf_slot
-    };
-  end
+  logic [$clog2(NumStores)-1:0] s1_store;
   logic [AxiAddrW-SplitW-1:0] high;
 
-  assign s1_ctx  = s1_req_q.ctx[CtxIdxW-1:0];
+  assign s1_ctx = s1_req_q.ctx[CtxIdxW-1:0];
   assign s1_ring = (s1_req_q.store == STORE_RING);
-  assign s1_work = (s1_req_q.store <= STORE_RDTAB);
+  assign s1_work = (s1_req_q.store <= STORE_RDTAB) || (s1_req_q.store == STORE_STAGE);
+  assign s1_store = (s1_req_q.store == STORE_STAGE) ? $bits(
+      s1_store
+  )'(NumStores - 1) : $bits(
+      s1_store
+  )'(s1_req_q.store[1:0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -133,8 +129,8 @@ module ith_mem_addr
         ring: s1_ring,
         beats_m1: s1_req_q.beats_m1
     };
-    s2_base_q <= s1_work ? base[s1_ctx][s1_req_q.store[1:0]] : '0;
-    s2_slot_q <= (s1_work && s1_req_q.slot[0]) ? slot[s1_ctx][s1_req_q.store[1:0]] : '0;
+    s2_base_q <= s1_work ? store_base_i[s1_ctx][s1_store] : '0;
+    s2_slot_q <= (s1_work && s1_req_q.slot[0]) ? store_slot_i[s1_ctx][s1_store] : '0;
     s2_offset_q <= s1_req_q.offset;
     s2_window_q <= s1_ring ? region_i[s1_ctx].ring_base : region_i[s1_ctx].work_base;
 
@@ -199,7 +195,7 @@ module ith_mem_addr
   `ITH_ASSERT(grant_has_credit, in_valid_i |-> credit_o)
   `ITH_ASSERT(queue_never_full, queue_push |-> queue_ready)
   `ITH_ASSERT(occupancy_bound, occupancy_q <= OccW'(Depth))
-  `ITH_ASSERT(request_window, in_valid_i |-> in_req_i.store <= STORE_RING)
+  `ITH_ASSERT(request_window, in_valid_i |-> in_req_i.store <= STORE_STAGE)
 
 `ifndef SYNTHESIS
   // The burst at the channel head lies inside its context's work region or

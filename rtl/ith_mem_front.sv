@@ -8,7 +8,7 @@ module ith_mem_front
 #(
     parameter  int unsigned NumCtx    = 4,
     parameter  int unsigned Depth     = 2,
-    localparam int unsigned NumStores = 4
+    localparam int unsigned NumStores = 5
 ) (
     input  logic                                                   clk_i,
     input  logic                                                   rst_ni,
@@ -103,6 +103,7 @@ module ith_mem_front
         STORE_SEGBUF, STORE_COEF, STORE_CODED, STORE_RDTAB: begin
           limit = limit_i[ctx_index][fifo_req.store[1:0]][fifo_req.slot];
         end
+        STORE_STAGE: limit = limit_i[ctx_index][NumStores-1][fifo_req.slot];
         STORE_RING: limit = region_i[ctx_index].ring_size;
         default: limit = '0;
       endcase
@@ -141,7 +142,7 @@ module ith_mem_front
 
   `ITH_ASSERT_HANDSHAKE(req_hs, req_valid_i, req_ready_o, req_i)
   `ITH_ASSERT(pop_needs_head, head_pop_i |-> head_valid_q)
-  `ITH_ASSERT(ok_in_store, head_valid_q && head_ok_q |-> head_req_q.store <= STORE_RING)
+  `ITH_ASSERT(ok_in_store, head_valid_q && head_ok_q |-> head_req_q.store <= STORE_STAGE)
   `ITH_ASSERT(ok_in_ctx, head_valid_q && head_ok_q |-> 32'(head_req_q.ctx) < NumCtx)
   `ITH_ASSERT_KNOWN(head_valid_known, head_valid_q)
 

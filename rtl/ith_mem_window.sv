@@ -1,27 +1,30 @@
 // Firewall limits of the work region stores. We visit one (context, store)
 // pair per cycle and keep, for both slots, the largest burst end offset that
 // stays inside the slot and inside the work region. A sweep takes
-// 4 * NumCtx cycles, so a region or layout change is seen within one sweep
-// plus three cycles; both only change while their context is disabled.
+// 5 * NumCtx cycles, so a region or layout change is seen within one sweep
+// plus five cycles; both only change while their context is disabled.
 
 module ith_mem_window
   import ith_pkg::*;
 #(
     parameter  int unsigned NumCtx    = 4,
-    localparam int unsigned NumStores = 4
+    localparam int unsigned NumStores = 5
 ) (
-    input  logic                                                  clk_i,
-    input  logic                                                  rst_ni,
-    input  region_t [NumCtx-1:0]                                  region_i,
-    input  layout_t [NumCtx-1:0]                                  layout_i,
-    output logic    [NumCtx-1:0][NumStores-1:0][1:0][OffsetW-1:0] limit_o,
-    output logic                                                  valid_o
+    input  logic                                                          clk_i,
+    input  logic                                                          rst_ni,
+    input  region_t [NumCtx-1:0]                                          region_i,
+    input  logic    [NumCtx-1:0][NumStores-1:0][OffsetW-1:0]              store_base_i,
+    input  logic    [NumCtx-1:0][NumStores-1:0][OffsetW-1:0]              store_slot_i,
+    output logic    [NumCtx-1:0][NumStores-1:0][        1:0][OffsetW-1:0] limit_o,
+    output logic                                                          valid_o
 );
 
   `include "ith_assert.svh"
 
   localparam int unsigned NumEntries = NumCtx * NumStores;
   localparam int unsigned IndexW = $clog2(NumEntries);
+  localparam int unsigned CtxIdxW = $clog2(NumCtx);
+  localparam int unsigned StoreIdxW = $clog2(NumStores);
   localparam int unsigned StartW = OffsetW + 1;
 
   // room left in the region past a slot start, zero when the start is past it
@@ -33,6 +36,8 @@ module ith_mem_window
   endfunction
 
   logic [IndexW-1:0] index_q;
+  logic [CtxIdxW-1:0] sel_ctx_q;
+  logic [StoreIdxW-1:0] sel_store_q;
 
   logic s1_valid_q;
   logic [IndexW-1:0] s1_index_q;
@@ -56,28 +61,12 @@ module ith_mem_window
   logic [NumEntries-1:0][1:0][OffsetW-1:0] table_q;
   logic valid_q;
 
-  logic [IndexW-1:0] sel_ctx;
-  logic [1:0] sel_store;
-
-  logic [NumCtx-1:0][NumStores-1:0][OffsetW-1:0] base;
-  logic [NumCtx-1:0][NumStores-1:0][OffsetW-1:0] slot;
-
-  for (genvar c = 0; c < NumCtx; c++) begin : g_fields
-    assign base[c] = {
-      layout_i[c].rdtab_base, layout_i[c].coded_base, layout_i[c].coef_base, layout_i[c].segbuf_base
-    };
-    assign slot[c] = {
-      layout_i[c].rdtab_slot, layout_i[c].coded_slot, layout_i[c].coef_slot, layout_i[c].segbuf_slot
-    };
-  end
-
-  assign sel_ctx   = index_q >> 2;
-  assign sel_store = index_q[1:0];
-
-  // sweep and field select
+  // sweep and field select; the table index is ctx * NumStores + store
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       index_q <= '0;
+      sel_ctx_q <= '0;
+      sel_store_q <= '0;
       s1_valid_q <= 1'b0;
       s1_index_q <= '0;
       s1_base_q <= '0;
@@ -85,11 +74,17 @@ module ith_mem_window
       s1_work_q <= '0;
     end else begin
       index_q <= (index_q == IndexW'(NumEntries - 1)) ? '0 : index_q + 1'b1;
+      if (sel_store_q == StoreIdxW'(NumStores - 1)) begin
+        sel_store_q <= '0;
+        sel_ctx_q   <= (sel_ctx_q == CtxIdxW'(NumCtx - 1)) ? '0 : sel_ctx_q + 1'b1;
+      end else begin
+        sel_store_q <= sel_store_q + 1'b1;
+      end
       s1_valid_q <= 1'b1;
       s1_index_q <= index_q;
-      s1_base_q <= base[sel_ctx][sel_store];
-      s1_slot_q <= slot[sel_ctx][sel_store];
-      s1_work_q <= region_i[sel_ctx].work_size;
+      s1_base_q  <= store_base_i[sel_ctx_q][sel_store_q];
+      s1_slot_q  <= store_slot_i[sel_ctx_q][sel_store_q];
+      s1_work_q  <= region_i[sel_ctx_q].work_size;
     end
   end
 
@@ -144,5 +139,6 @@ module ith_mem_window
   `ITH_ASSERT_INIT(num_ctx_range, NumCtx >= 2 && NumCtx <= MaxCtx)
   `ITH_ASSERT(valid_sticky, valid_q |=> valid_q)
   `ITH_ASSERT(index_in_range, 32'(index_q) < NumEntries)
+  `ITH_ASSERT(index_matches, 32'(index_q) == 32'(sel_ctx_q) * NumStores + 32'(sel_store_q))
 
 endmodule

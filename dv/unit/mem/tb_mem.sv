@@ -250,7 +250,12 @@ module tb_mem;
   localparam longint unsigned CodedBase = CoefBase + 2 * CoefSlot;
   localparam longint unsigned RdtabBase = CodedBase + 2 * CodedSlot;
   localparam longint unsigned Needed = RdtabBase + 2 * RdtabSlot;
+  localparam longint unsigned StageSlot = 'h2000;
+  localparam longint unsigned StageBase = Needed;
+  localparam longint unsigned NeededBil = StageBase + 2 * StageSlot;
   localparam longint unsigned RingSize = 'h1800;
+  // contexts 0 to 2 take BIL input and have a staging store, context 3 none
+  localparam logic [NumCtx-1:0] BilCtx = 4'b0111;
 
   // The bases sit just below bit 20 and bit 32 boundaries, so offsets carry
   // across both halves of the address add. Context 3 gets a region 4 KiB
@@ -258,7 +263,7 @@ module tb_mem;
   function automatic void set_regions();
     for (int c = 0; c < NumCtx; c++) begin
       region[c].work_base = 40'h0C_FFFF_8000 + addr_t'(c) * 40'h21_0000_0000;
-      region[c].work_size = 32'(Needed - ((c == 3) ? 'h1000 : 0));
+      region[c].work_size = 32'((BilCtx[c] ? NeededBil : Needed) - ((c == 3) ? 'h1000 : 0));
       region[c].ring_base = 40'h05_000F_FF00 + addr_t'(c) * 40'h21_0000_0000;
       region[c].ring_size = 32'(RingSize);
       layout[c].segbuf_base = 32'(SegbufBase);
@@ -269,7 +274,7 @@ module tb_mem;
       layout[c].coded_slot = 32'(CodedSlot);
       layout[c].rdtab_base = 32'(RdtabBase);
       layout[c].rdtab_slot = 32'(RdtabSlot);
-      layout[c].needed = 32'(Needed);
+      layout[c].needed = 32'(BilCtx[c] ? NeededBil : Needed);
     end
   endfunction
 
@@ -280,6 +285,7 @@ module tb_mem;
       STORE_CODED: return CodedSlot;
       STORE_RDTAB: return RdtabSlot;
       STORE_RING: return RingSize;
+      STORE_STAGE: return StageSlot;
       default: return 0;
     endcase
   endfunction
@@ -289,6 +295,7 @@ module tb_mem;
       STORE_SEGBUF: return SegbufBase;
       STORE_COEF: return CoefBase;
       STORE_CODED: return CodedBase;
+      STORE_STAGE: return StageBase;
       default: return RdtabBase;
     endcase
   endfunction
@@ -310,7 +317,8 @@ module tb_mem;
       addr = addr_t'(longint'(region[r.ctx].ring_base) + longint'(r.offset));
       return 1'b1;
     end
-    if (r.store > STORE_RDTAB) return 1'b0;
+    if (r.store > STORE_RDTAB && r.store != STORE_STAGE) return 1'b0;
+    if (r.store == STORE_STAGE && !BilCtx[r.ctx]) return 1'b0;
     if (burst_end > slot_size(r.store)) return 1'b0;
     start = store_base(r.store) + (r.slot ? slot_size(r.store) : 0);
     if (start + burst_end > longint'(region[r.ctx].work_size)) return 1'b0;
@@ -464,6 +472,9 @@ module tb_mem;
   int unsigned aw_client_count[NumWr];
   bit quota_isolation_seen = 1'b0;
   int unsigned rd_done_client[NumRd];
+  int unsigned stage_ar = 0;
+  int unsigned stage_aw = 0;
+  int unsigned stage_refused = 0;
 
   function automatic string counts(int unsigned values[]);
     string text = "";
@@ -524,6 +535,7 @@ module tb_mem;
   // random request: aligned to its size rounded up to a power of two
   int unsigned refuse_pct = 0;
   int unsigned ring_pct = 10;
+  int unsigned stage_pct = 15;
   int unsigned min_beats = 1;
   int unsigned max_beats = 8;
   logic [NumCtx-1:0] ctx_mask = '1;
@@ -537,7 +549,7 @@ module tb_mem;
     mem_req_t probe;
     addr_t unused_addr;
     do ctx = CtxW'(urand(NumCtx)); while (!ctx_mask[ctx]);
-    store = chance(ring_pct) ? STORE_RING : store_e'(urand(4));
+    store = chance(ring_pct) ? STORE_RING : chance(stage_pct) ? STORE_STAGE : store_e'(urand(4));
     slot  = chance(50);
     beats = int'(min_beats + urand(max_beats - min_beats + 1));
     align = 32;
@@ -561,7 +573,10 @@ module tb_mem;
           offset = size - 32;
           beats  = 2 + int'(urand(7));
         end
-        2: store = STORE_STAGE;
+        2: begin
+          ctx   = 3;
+          store = STORE_STAGE;
+        end
         3: ctx = CtxW'(NumCtx + urand(MaxCtx - NumCtx));
         4: begin
           store  = STORE_RING;
@@ -592,6 +607,7 @@ module tb_mem;
     txn_t t = rd_plan[k].pop_front();
     if (t.allowed) rd_axi[k].push_back(t);
     else expected_events.push_back('{ERR_FIREWALL, t.req.ctx, t.req.offset});
+    if (!t.allowed && t.req.store == STORE_STAGE) stage_refused++;
     if (t.axi_err) rd_errors_expected[t.req.ctx]++;
     rd_wait[k].push_back(t);
   endfunction
@@ -600,6 +616,7 @@ module tb_mem;
     txn_t t = wr_plan[k].pop_front();
     if (t.allowed) wr_axi[k].push_back(t);
     else expected_events.push_back('{ERR_FIREWALL, t.req.ctx, t.req.offset});
+    if (!t.allowed && t.req.store == STORE_STAGE) stage_refused++;
     if (t.axi_err) expected_events.push_back('{ERR_AXI_RESPONSE, t.req.ctx, 32'(t.resp) | 32'h10});
     wr_wait[k].push_back(t);
     wr_presented[k] = 1'b0;
@@ -716,6 +733,10 @@ module tb_mem;
     t = is_read ? rd_axi[k].pop_front() : wr_axi[k].pop_front();
     if (is_read) ar_client_count[k]++;
     else aw_client_count[k]++;
+    if (t.req.store == STORE_STAGE) begin
+      if (is_read) stage_ar++;
+      else stage_aw++;
+    end
     if (addr !== t.addr || len !== 8'(t.req.beats_m1)) begin
       fail($sformatf(
            "%s client %0d %s: seen address %h len %0d",
@@ -940,7 +961,7 @@ module tb_mem;
   task automatic phase_directed();
     int k;
     $display("phase directed");
-    for (int s = 0; s < 5; s++) begin
+    for (int s = 0; s < 6; s++) begin
       for (int slot = 0; slot < 2; slot++) begin
         store_e store = store_e'(s);
         longint unsigned size = slot_size(store);
@@ -950,7 +971,7 @@ module tb_mem;
       end
     end
     drain();
-    for (int s = 0; s < 5; s++) begin
+    for (int s = 0; s < 6; s++) begin
       for (int slot = 0; slot < 2; slot++) begin
         store_e store = store_e'(s);
         longint unsigned size = slot_size(store);
@@ -971,7 +992,9 @@ module tb_mem;
       void'(plan(is_read, k, 0, STORE_SEGBUF, 1'b0, 'h40, 3));
       void'(plan(is_read, k, 0, STORE_SEGBUF, 1'b0, 'h80, 3));
       void'(plan(is_read, k, 2, STORE_RING, 1'b0, 'h7E0, 1));
-      void'(plan(is_read, k, 0, STORE_STAGE, 1'b0, 0, 1));
+      void'(plan(is_read, k, 3, STORE_STAGE, 1'b0, 0, 1));
+      void'(plan(is_read, k, 1, STORE_STAGE, 1'b1, 32'(StageSlot), 1));
+      void'(plan(is_read, k, 2, STORE_STAGE, 1'b1, 32'(StageSlot - 256), 8));
       void'(plan(is_read, k, 5, STORE_COEF, 1'b0, 0, 1));
       void'(plan(is_read, k, 2, STORE_RING, 1'b0, 32'(RingSize), 1));
       void'(plan(is_read, k, 2, STORE_RING, 1'b0, 32'(RingSize - 256), 8));
@@ -1091,13 +1114,13 @@ module tb_mem;
   endtask
 
   // A context is re-enabled with its region elsewhere while the block runs.
-  // The firewall table follows within one sweep of 4 * NumCtx + 3 cycles.
+  // The firewall table follows within one sweep of 5 * NumCtx + 5 cycles.
   task automatic phase_move_region();
     $display("phase move region");
     region[2].work_base = region[2].work_base + 40'h1_0000_3000;
     region[2].ring_base = region[2].ring_base + 40'h1_0000_0100;
-    region[2].work_size = 32'(Needed - 'h3000);
-    repeat (4 * NumCtx + 8) @(negedge clk);
+    region[2].work_size = 32'(NeededBil - 'h3000);
+    repeat (5 * NumCtx + 10) @(negedge clk);
     phase_random("after the move", 1500, 10);
   endtask
 
@@ -1204,6 +1227,11 @@ module tb_mem;
         beats_checked, throttle_cycles);
     $display("events: %0d error events matched, %0d drains with merged read error events",
              events_seen, merged_events);
+    $display("staging: %0d AR and %0d AW bursts in staging slots, %0d staging requests refused",
+             stage_ar, stage_aw, stage_refused);
+    if (stage_ar == 0 || stage_aw == 0 || stage_refused == 0) begin
+      fail("the staging store was not reached both ways, or never refused");
+    end
   endtask
 
   initial begin
