@@ -369,12 +369,12 @@ burst (strobes on the low 16 bytes only for an 8-pixel tile), because a line
 arrives one band row at a time. It reads a tile back with ``NBB`` 8-beat bursts
 of 256 bytes, which hold two complete column blocks of 8 pixels by all bands
 (one for an 8-pixel tile), and sends them on in BIP order, dropping the bands
-past NB. A line that stopped early is written up to its last received beat and
-filled on the way out. For W a multiple of 16 the staging adds 2 bytes written
-and ``16 NBB / NB`` bytes read per sample, so 4 bytes per sample when NB is a
-multiple of 8.
+past NB. A line that stopped early is written up to its last received beat, its
+last unit with strobes on the received samples only, and is filled on the way
+out. For W a multiple of 16 the staging adds 2 bytes written and ``16 NBB / NB``
+bytes read per sample, so 4 bytes per sample when NB is a multiple of 8.
 
-Lines of a context use slots 0 and 1 in turn, starting with slot 0 at enable. A
+Lines of a context use slots 0 and 1 in turn (slot 0 first after ``rst_ni``). A
 line is read only after the B responses of all its writes, and a slot takes its
 next line only after the last B response of its writes and the last read beat
 of the line it held. A staging burst that is refused or answered with an error

@@ -204,14 +204,6 @@ module ith_core
   mem_wdata_t [NumWrClients-1:0] wr_data;
   logic [NumWrClients-1:0] wr_done, wr_err;
 
-  // BIL staging is reserved in this variant
-  assign rd_req_valid[RC_STAGE] = 1'b0;
-  assign rd_req[RC_STAGE] = '0;
-  assign wr_req_valid[WC_STAGE] = 1'b0;
-  assign wr_req[WC_STAGE] = '0;
-  assign wr_data_valid[WC_STAGE] = 1'b0;
-  assign wr_data[WC_STAGE] = '0;
-
   // A memory error halts its context through the same drain as a reset.
   always_comb begin
     ctx_halt_req = '0;
@@ -345,31 +337,44 @@ module ith_core
       .NumCtx   (NumCtx),
       .ReadyHold(0)
   ) u_ingest (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .s_tvalid_i       (s_sensor_tvalid_i),
-      .s_tready_o       (s_sensor_tready_o),
-      .s_tdata_i        (s_sensor_tdata_i),
-      .s_tuser_i        (s_sensor_tuser_i),
-      .ctx_state_i      (ctx_state),
-      .geom_i           (geom),
-      .segcfg_i         (segcfg),
-      .line_timeout_i   (line_timeout),
-      .slot_avail_i     (slot_avail),
-      .slot_id_i        (slot_id),
-      .seg_open_valid_o (seg_open_valid),
-      .seg_open_ready_i (seg_open_ready),
-      .seg_open_o       (seg_open),
-      .seg_close_valid_o(seg_close_valid),
-      .seg_close_ready_i(seg_close_ready),
-      .seg_close_o      (seg_close),
-      .out_valid_o      (smp_valid),
-      .out_ready_i      (smp_ready),
-      .out_o            (smp),
-      .evt_o            (ingest_evt),
-      .err_valid_o      (err_valid[ErrIngest]),
-      .err_ready_i      (err_ready[ErrIngest]),
-      .err_o            (err[ErrIngest])
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .s_tvalid_i           (s_sensor_tvalid_i),
+      .s_tready_o           (s_sensor_tready_o),
+      .s_tdata_i            (s_sensor_tdata_i),
+      .s_tuser_i            (s_sensor_tuser_i),
+      .ctx_state_i          (ctx_state),
+      .geom_i               (geom),
+      .segcfg_i             (segcfg),
+      .line_timeout_i       (line_timeout),
+      .slot_avail_i         (slot_avail),
+      .slot_id_i            (slot_id),
+      .seg_open_valid_o     (seg_open_valid),
+      .seg_open_ready_i     (seg_open_ready),
+      .seg_open_o           (seg_open),
+      .seg_close_valid_o    (seg_close_valid),
+      .seg_close_ready_i    (seg_close_ready),
+      .seg_close_o          (seg_close),
+      .out_valid_o          (smp_valid),
+      .out_ready_i          (smp_ready),
+      .out_o                (smp),
+      .evt_o                (ingest_evt),
+      .err_valid_o          (err_valid[ErrIngest]),
+      .err_ready_i          (err_ready[ErrIngest]),
+      .err_o                (err[ErrIngest]),
+      .stage_wr_req_valid_o (wr_req_valid[WC_STAGE]),
+      .stage_wr_req_ready_i (wr_req_ready[WC_STAGE]),
+      .stage_wr_req_o       (wr_req[WC_STAGE]),
+      .stage_wr_data_valid_o(wr_data_valid[WC_STAGE]),
+      .stage_wr_data_ready_i(wr_data_ready[WC_STAGE]),
+      .stage_wr_data_o      (wr_data[WC_STAGE]),
+      .stage_wr_done_i      (wr_done[WC_STAGE]),
+      .stage_wr_err_i       (wr_err[WC_STAGE]),
+      .stage_rd_req_valid_o (rd_req_valid[RC_STAGE]),
+      .stage_rd_req_ready_i (rd_req_ready[RC_STAGE]),
+      .stage_rd_req_o       (rd_req[RC_STAGE]),
+      .stage_rd_data_valid_i(rd_data_valid[RC_STAGE]),
+      .stage_rd_data_i      (rd_data)
   );
 
   ith_specdwt #(
@@ -677,8 +682,5 @@ module ith_core
   );
 
   `ITH_ASSERT(one_halt_source, $onehot0(ctx_halt_req))
-  `ITH_ASSERT(
-      staging_client_silent,
-      !rd_data_valid[RC_STAGE] && !wr_done[WC_STAGE] && !wr_err[WC_STAGE] && !wr_data_ready[WC_STAGE] && !(rd_req_ready[RC_STAGE] && rd_req_valid[RC_STAGE]) && !(wr_req_ready[WC_STAGE] && wr_req_valid[WC_STAGE]))
 
 endmodule

@@ -5,4 +5,6 @@ ith_ingest_errq.sv
 ith_ingest_stats.sv
 ith_ingest_port.sv
 ith_ingest_merge.sv
+ith_ingest_stage_wr.sv
+ith_ingest_stage_rd.sv
 ith_ingest.sv

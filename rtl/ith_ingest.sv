@@ -1,8 +1,11 @@
 // Sensor ingest. Each port frames its stream into 64-line segments in its own
 // front end and buffers it in an input FIFO; the merge engine then sends the
-// contexts to specdwt one column block at a time. Segment open and close
-// records and error entries queue per context and are merged round robin, so a
-// context whose events are not taken never holds another context's beats.
+// contexts to specdwt one column block at a time. A BIL context goes through
+// the staging store on the way: its FIFO feeds the staging writer, and the
+// staging reader refills a BIL FIFO in BIP order that the merge engine takes
+// instead. Segment open and close records and error entries queue per context
+// and are merged round robin, so a context whose events are not taken never
+// holds another context's beats.
 
 module ith_ingest
   import ith_pkg::*;
@@ -35,7 +38,20 @@ module ith_ingest
     output ingest_evt_t [NumCtx-1:0]            evt_o,
     output logic                                err_valid_o,
     input  logic                                err_ready_i,
-    output err_evt_t                            err_o
+    output err_evt_t                            err_o,
+    output logic                                stage_wr_req_valid_o,
+    input  logic                                stage_wr_req_ready_i,
+    output mem_req_t                            stage_wr_req_o,
+    output logic                                stage_wr_data_valid_o,
+    input  logic                                stage_wr_data_ready_i,
+    output mem_wdata_t                          stage_wr_data_o,
+    input  logic                                stage_wr_done_i,
+    input  logic                                stage_wr_err_i,
+    output logic                                stage_rd_req_valid_o,
+    input  logic                                stage_rd_req_ready_i,
+    output mem_req_t                            stage_rd_req_o,
+    input  logic                                stage_rd_data_valid_i,
+    input  mem_rdata_t                          stage_rd_data_i
 );
 
   `include "ith_assert.svh"
@@ -46,11 +62,36 @@ module ith_ingest
   seg_close_t [NumCtx-1:0] close_data;
   logic [NumCtx-1:0] err_valid, err_ready;
   err_evt_t [NumCtx-1:0] err_data;
-  logic [NumCtx-1:0] head_valid, head_ready;
-  in_entry_t [NumCtx-1:0] head;
+  logic [NumCtx-1:0] head_valid, head_ready, merge_valid;
+  in_entry_t [NumCtx-1:0] head, merge_head;
   logic [NumCtx-1:0] seg_valid, seg_ready;
   seg_info_t [NumCtx-1:0] seg;
   logic [NumCtx-1:0][UnitIncW-1:0] unit_inc;
+
+  // ---------------------------------------------------------------------------
+  // Input order, taken from the geometry at the edge that enables the context
+  // (and in every cycle before it) and held while the context is enabled
+  // ---------------------------------------------------------------------------
+
+  logic [NumCtx-1:0] bil_q;
+  ctx_state_e [NumCtx-1:0] state_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bil_q   <= '0;
+      state_q <= {NumCtx{CTX_DISABLED}};
+    end else begin
+      state_q <= ctx_state_i;
+      for (int c = 0; c < NumCtx; c++) begin
+        if (state_q[c] == CTX_DISABLED) begin
+          bil_q[c] <= (geom_i[c].order == ORDER_BIL);
+        end
+      end
+    end
+  end
+
+  logic [NumCtx-1:0] port_ready;
+  logic [NumCtx-1:0][UnitIncW-1:0] port_inc;
 
   // ---------------------------------------------------------------------------
   // Port front ends
@@ -68,6 +109,7 @@ module ith_ingest
         .s_tdata_i      (s_tdata_i[c]),
         .s_tuser_i      (s_tuser_i[c]),
         .ctx_state_i    (ctx_state_i[c]),
+        .bil_i          (bil_q[c]),
         .geom_i         (geom_i[c]),
         .segcfg_i       (segcfg_i[c]),
         .line_timeout_i (line_timeout_i),
@@ -85,15 +127,128 @@ module ith_ingest
         .err_o          (err_data[c]),
         .evt_o          (evt_o[c]),
         .head_valid_o   (head_valid[c]),
-        .head_ready_i   (head_ready[c]),
+        .head_ready_i   (port_ready[c]),
         .head_o         (head[c]),
         .seg_valid_o    (seg_valid[c]),
         .seg_ready_i    (seg_ready[c]),
         .seg_o          (seg[c]),
-        .unit_inc_o     (unit_inc[c])
+        .unit_inc_o     (port_inc[c])
     );
 
     assign open_accepted[c] = seg_open_valid_o && seg_open_ready_i && (seg_open_o.ctx == CtxW'(c));
+  end
+
+  // ---------------------------------------------------------------------------
+  // BIL staging
+  // ---------------------------------------------------------------------------
+
+  logic [NumCtx-1:0] stage_ready;
+  logic [NumCtx-1:0] line_valid, line_ready;
+  stage_line_t [NumCtx-1:0] line;
+  logic [NumCtx-1:0][1:0] written;
+  logic release_valid;
+  logic [CtxW-1:0] release_ctx;
+  logic [SlotW-1:0] release_slot;
+  logic [NumCtx-1:0] bil_push, bil_room, bil_valid;
+  in_entry_t bil_word;
+  in_entry_t [NumCtx-1:0] bil_head;
+  logic [NumCtx-1:0][UnitIncW-1:0] bil_inc;
+
+  ith_ingest_stage_wr #(
+      .NumCtx(NumCtx)
+  ) u_stage_wr (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .bil_i          (bil_q),
+      .geom_i         (geom_i),
+      .head_valid_i   (head_valid),
+      .head_ready_o   (stage_ready),
+      .head_i         (head),
+      .line_valid_o   (line_valid),
+      .line_ready_i   (line_ready),
+      .line_o         (line),
+      .written_o      (written),
+      .release_valid_i(release_valid),
+      .release_ctx_i  (release_ctx),
+      .release_slot_i (release_slot),
+      .wr_req_valid_o (stage_wr_req_valid_o),
+      .wr_req_ready_i (stage_wr_req_ready_i),
+      .wr_req_o       (stage_wr_req_o),
+      .wr_data_valid_o(stage_wr_data_valid_o),
+      .wr_data_ready_i(stage_wr_data_ready_i),
+      .wr_data_o      (stage_wr_data_o),
+      .wr_done_i      (stage_wr_done_i),
+      .wr_err_i       (stage_wr_err_i)
+  );
+
+  ith_ingest_stage_rd #(
+      .NumCtx(NumCtx)
+  ) u_stage_rd (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .geom_i         (geom_i),
+      .line_valid_i   (line_valid),
+      .line_ready_o   (line_ready),
+      .line_i         (line),
+      .written_i      (written),
+      .release_valid_o(release_valid),
+      .release_ctx_o  (release_ctx),
+      .release_slot_o (release_slot),
+      .rd_req_valid_o (stage_rd_req_valid_o),
+      .rd_req_ready_i (stage_rd_req_ready_i),
+      .rd_req_o       (stage_rd_req_o),
+      .rd_data_valid_i(stage_rd_data_valid_i),
+      .rd_data_i      (stage_rd_data_i),
+      .out_valid_o    (bil_push),
+      .out_o          (bil_word),
+      .out_room_i     (bil_room),
+      .unit_inc_o     (bil_inc)
+  );
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_bil
+    logic bil_in_ready;
+    logic [BilFifoCntW-1:0] bil_count;
+
+    logic bil_push_q;
+    in_entry_t bil_word_q;
+
+    // one input register per FIFO keeps the fanout to its RAM macros local
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bil_push_q <= 1'b0;
+        bil_word_q <= '0;
+      end else begin
+        bil_push_q <= bil_push[c];
+        bil_word_q <= bil_word;
+      end
+    end
+
+    ith_fifo_ram #(
+        .Width($bits(in_entry_t)),
+        .Depth(BilFifoDepth)
+    ) u_bil_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (bil_push_q),
+        .in_ready_o (bil_in_ready),
+        .in_data_i  (bil_word_q),
+        .out_valid_o(bil_valid[c]),
+        .out_ready_i(head_ready[c] && bil_q[c]),
+        .out_data_o (bil_head[c]),
+        .count_o    (bil_count)
+    );
+
+    // a word reaches the FIFO four cycles after the reader checks its room
+    assign bil_room[c] = (bil_count < BilFifoCntW'(BilFifoDepth - 6));
+
+    // the merge engine takes a BIL context from its BIL FIFO
+    assign merge_valid[c] = bil_q[c] ? bil_valid[c] : head_valid[c];
+    assign merge_head[c] = bil_q[c] ? bil_head[c] : head[c];
+    assign port_ready[c] = bil_q[c] ? stage_ready[c] : head_ready[c];
+    assign unit_inc[c] = port_inc[c] + bil_inc[c];
+
+    `ITH_ASSERT(bil_push_fits, bil_push_q |-> bil_in_ready)
   end
 
   // ---------------------------------------------------------------------------
@@ -105,9 +260,9 @@ module ith_ingest
   ) u_merge (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .head_valid_i(head_valid),
+      .head_valid_i(merge_valid),
       .head_ready_o(head_ready),
-      .head_i      (head),
+      .head_i      (merge_head),
       .seg_valid_i (seg_valid),
       .seg_ready_o (seg_ready),
       .seg_i       (seg),

@@ -22,6 +22,7 @@ module ith_ingest_port
     input  logic        [   WordW-1:0] s_tdata_i,
     input  logic        [         1:0] s_tuser_i,
     input  ctx_state_e                 ctx_state_i,
+    input  logic                       bil_i,
     input  geom_t                      geom_i,
     input  segcfg_t                    segcfg_i,
     input  logic        [        31:0] line_timeout_i,
@@ -142,7 +143,8 @@ module ith_ingest_port
   logic nb_one;
   logic [7:0] w8_m1;
 
-  // the rest of the geometry matters only downstream
+  // the rest of the geometry matters only downstream, and the order comes
+  // latched at enable
   logic unused_geom;
   assign unused_geom = ^{geom_i.ls, geom_i.lxy, geom_i.order, geom_i.prog};
 
@@ -158,8 +160,17 @@ module ith_ingest_port
 
   assign band_plus2 = BandCntW'(band_q) + BandCntW'(2);
 
+  // In BIL a line is band rows of W samples. Column blocks are counted by the
+  // staging reader, not here.
+  logic row_end;
+
+  assign row_end = (col_q[ColW-1:3] == w8_m1) && (col_q[2:0] == 3'd6);
+
   always_comb begin
-    if (nb_one) begin
+    if (bil_i) begin
+      cont_col  = row_end ? '0 : col_q + ColW'(2);
+      cont_band = row_end ? band_q + BandW'(1) : band_q;
+    end else if (nb_one) begin
       cont_col  = col_q + ColW'(2);
       cont_band = '0;
     end else if (band_plus2 < nb) begin
@@ -172,12 +183,18 @@ module ith_ingest_port
       cont_col  = col_q + ColW'(1);
       cont_band = BandW'(1);
     end
-    if (nb_one) begin
+    if (bil_i) begin
+      cont_blk_end = 1'b0;
+    end else if (nb_one) begin
       cont_blk_end = (col_q[2:0] == 3'd6);
     end else begin
       cont_blk_end = (band_plus2 == nb) && (col_q[2:0] == 3'd7);
     end
-    cont_line_end = cont_blk_end && (col_q[ColW-1:3] == w8_m1);
+    if (bil_i) begin
+      cont_line_end = row_end && (band_q == nb_m1_q);
+    end else begin
+      cont_line_end = cont_blk_end && (col_q[ColW-1:3] == w8_m1);
+    end
   end
 
   // next position after the first beat of a line
@@ -185,7 +202,7 @@ module ith_ingest_port
   logic [BandW-1:0] fresh_band;
 
   always_comb begin
-    if (nb_one) begin
+    if (nb_one || bil_i) begin
       fresh_col  = ColW'(2);
       fresh_band = '0;
     end else if (nb == BandCntW'(2)) begin
@@ -351,7 +368,15 @@ module ith_ingest_port
           op1.ctl.pre_commit = 1'b1;
           unit_inc = rest_blocks;
           if (line_q == '0) begin
-            ref_limit_d = RefW'(col_q) + RefW'(stuck_band_q < band_q);
+            if (!bil_i) begin
+              ref_limit_d = RefW'(col_q) + RefW'(stuck_band_q < band_q);
+            end else if (stuck_band_q < band_q) begin
+              ref_limit_d = RefW'(MaxWidth);
+            end else if (stuck_band_q == band_q) begin
+              ref_limit_d = RefW'(col_q);
+            end else begin
+              ref_limit_d = '0;
+            end
           end
           if (line_q == LastLine) begin
             close_now = 1'b1;
@@ -500,7 +525,10 @@ module ith_ingest_port
   assign stuck_hit0 = (pos_band == stuck_band);
 
   always_comb begin
-    if (nb_one || (pos_band_plus1 >= nb)) begin
+    if (bil_i) begin
+      stuck_col1 = pos_col + ColW'(1);
+      stuck_hit1 = (pos_band == stuck_band);
+    end else if (nb_one || (pos_band_plus1 >= nb)) begin
       stuck_col1 = pos_col + ColW'(1);
       stuck_hit1 = (stuck_band == '0);
     end else begin
@@ -648,7 +676,7 @@ module ith_ingest_port
       unit_inc_q <= '0;
       unit_inc_o <= '0;
     end else begin
-      unit_inc_q <= unit_inc;
+      unit_inc_q <= bil_i ? '0 : unit_inc;
       unit_inc_o <= unit_inc_q;
     end
   end

@@ -24,6 +24,8 @@ ith_ingest_errq.sv
 ith_ingest_stats.sv
 ith_ingest_port.sv
 ith_ingest_merge.sv
+ith_ingest_stage_wr.sv
+ith_ingest_stage_rd.sv
 ith_ingest.sv
 ith_specdwt_csa.sv
 ith_lift_step.sv

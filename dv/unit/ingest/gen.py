@@ -37,9 +37,14 @@ def pack_cfg(cfg):
     return word
 
 
-def pack_geom(width, bands):
+def pack_geom(width, bands, bil=False):
     # w8_m1, nb_m1, ls, lxy, order, prog
-    return ((width // 8 - 1) << 15) | ((bands - 1) << 7)
+    return ((width // 8 - 1) << 15) | ((bands - 1) << 7) | (int(bil) << 1)
+
+
+def bil_to_bip(vals, width, bands):
+    """A BIL line (band rows of `width` samples) in BIP order (pixels of `bands`)."""
+    return [vals[b * width + x] for x in range(width) for b in range(bands)]
 
 
 def random_cfg(rng, bands):
@@ -59,6 +64,7 @@ class Model:
         self.state = DISABLED
         self.width = 8
         self.bands = 1
+        self.bil = False
         self.cfg = None
         self.blocked = False
         self.open_held = False
@@ -158,18 +164,22 @@ class Model:
         self.seg_beats = 1
         self.write(s0, s1)
 
+    def order(self, vals):
+        return bil_to_bip(vals, self.width, self.bands) if self.bil else vals
+
     def write(self, s0, s1):
         self.cut = False
         self.buf += [s0, s1]
         if len(self.buf) == self.line_samples:
-            self.lines.append((self.buf, [True] * len(self.buf)))
+            self.lines.append((self.order(self.buf), [True] * len(self.buf)))
             self.buf = []
             if len(self.lines) == SEG_LINES and not self.vseg:
                 self.close("complete")
 
     def fill_line(self):
         rest = self.line_samples - len(self.buf)
-        self.lines.append((self.buf + [FILL] * rest, [True] * len(self.buf) + [False] * rest))
+        self.lines.append((self.order(self.buf + [FILL] * rest),
+                           self.order([True] * len(self.buf) + [False] * rest)))
         self.buf = []
         if len(self.lines) == SEG_LINES:
             self.close("complete")
@@ -211,7 +221,7 @@ class Model:
             self.emit_line(y, vals)
         if self.buf:
             rest = self.line_samples - len(self.buf)
-            self.emit_line(full, self.buf + [FILL] * rest)
+            self.emit_line(full, self.order(self.buf + [FILL] * rest))
         self.out.append("M")
         sat, stuck = self.counts(lines)
         self.closes.append(f"Z {lines} {flags:x} {sat:x} {stuck:x}")
@@ -288,10 +298,11 @@ class Port:
         self.emit(f"C {pack_cfg(cfg):x}")
         self.model.cfg = cfg
 
-    def set_geom(self, width, bands):
-        self.emit(f"G {pack_geom(width, bands):x}")
+    def set_geom(self, width, bands, bil=False):
+        self.emit(f"G {pack_geom(width, bands, bil):x}")
         self.model.width = width
         self.model.bands = bands
+        self.model.bil = bil
         self.pace = max(1, round(13 * out_ratio(bands)) - 1)
 
     def set_pace(self, gap):
@@ -429,9 +440,9 @@ def pick_geometry(rng, max_line_beats, odd=None):
             return width, bands
 
 
-def enable(port, rng, geometry):
+def enable(port, rng, geometry, bil=False):
     width, bands = geometry
-    port.set_geom(width, bands)
+    port.set_geom(width, bands, bil)
     port.set_cfg(random_cfg(rng, bands))
     port.set_state(RUNNING)
     port.set_pace(port.pace)
@@ -705,6 +716,31 @@ def plan_port(port, rng, ctx, barriers):
     steps.append(zero_line_close)
     for step in steps:
         step()
+
+    # BIL: lines go through the staging store; the same framing cases again,
+    # with lines that stop inside a band row
+    def bil_run():
+        port.sync()
+        port.idle(20)
+        port.set_state(DISABLED)
+        port.idle(5)
+        odd_width = ctx % 2 == 1
+        while True:
+            width, bands = pick_geometry(rng, 200)
+            if (width % 16 == 8) == odd_width:
+                break
+        enable(port, rng, (width, bands), bil=True)
+        port.idle(5)
+        normal(opener=SOS, shorts=rng.randint(1, 3), longs=rng.randint(0, 2))
+        early_pair()
+        normal(opener=SOL, shorts=1, burst=True)
+        timeout_seg()
+        drain_seg(DRAINING)
+        normal(opener=SOS, shorts=2, cfg_change=True)
+        port.sync()
+        port.last_len = 0
+
+    bil_run()
     port.idle(50)
     port.sync()
 

@@ -40,35 +40,57 @@ module tb_ingest;
   ingest_evt_t [NumCtx-1:0] evt;
   logic err_valid, err_ready;
   err_evt_t err;
+  logic stage_wr_req_valid, stage_wr_req_ready;
+  mem_req_t stage_wr_req;
+  logic stage_wr_data_valid, stage_wr_data_ready;
+  mem_wdata_t stage_wr_data;
+  logic stage_wr_done, stage_wr_err;
+  logic stage_rd_req_valid, stage_rd_req_ready;
+  mem_req_t stage_rd_req;
+  logic stage_rd_data_valid;
+  mem_rdata_t stage_rd_data;
 
   ith_ingest #(
       .NumCtx(NumCtx)
   ) dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .s_tvalid_i       (s_tvalid),
-      .s_tready_o       (s_tready),
-      .s_tdata_i        (s_tdata),
-      .s_tuser_i        (s_tuser),
-      .ctx_state_i      (ctx_state),
-      .geom_i           (geom),
-      .segcfg_i         (segcfg),
-      .line_timeout_i   (line_timeout),
-      .slot_avail_i     (slot_avail),
-      .slot_id_i        (slot_id),
-      .seg_open_valid_o (seg_open_valid),
-      .seg_open_ready_i (seg_open_ready),
-      .seg_open_o       (seg_open),
-      .seg_close_valid_o(seg_close_valid),
-      .seg_close_ready_i(seg_close_ready),
-      .seg_close_o      (seg_close),
-      .out_valid_o      (out_valid),
-      .out_ready_i      (out_ready),
-      .out_o            (out),
-      .evt_o            (evt),
-      .err_valid_o      (err_valid),
-      .err_ready_i      (err_ready),
-      .err_o            (err)
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .s_tvalid_i           (s_tvalid),
+      .s_tready_o           (s_tready),
+      .s_tdata_i            (s_tdata),
+      .s_tuser_i            (s_tuser),
+      .ctx_state_i          (ctx_state),
+      .geom_i               (geom),
+      .segcfg_i             (segcfg),
+      .line_timeout_i       (line_timeout),
+      .slot_avail_i         (slot_avail),
+      .slot_id_i            (slot_id),
+      .seg_open_valid_o     (seg_open_valid),
+      .seg_open_ready_i     (seg_open_ready),
+      .seg_open_o           (seg_open),
+      .seg_close_valid_o    (seg_close_valid),
+      .seg_close_ready_i    (seg_close_ready),
+      .seg_close_o          (seg_close),
+      .out_valid_o          (out_valid),
+      .out_ready_i          (out_ready),
+      .out_o                (out),
+      .evt_o                (evt),
+      .err_valid_o          (err_valid),
+      .err_ready_i          (err_ready),
+      .err_o                (err),
+      .stage_wr_req_valid_o (stage_wr_req_valid),
+      .stage_wr_req_ready_i (stage_wr_req_ready),
+      .stage_wr_req_o       (stage_wr_req),
+      .stage_wr_data_valid_o(stage_wr_data_valid),
+      .stage_wr_data_ready_i(stage_wr_data_ready),
+      .stage_wr_data_o      (stage_wr_data),
+      .stage_wr_done_i      (stage_wr_done),
+      .stage_wr_err_i       (stage_wr_err),
+      .stage_rd_req_valid_o (stage_rd_req_valid),
+      .stage_rd_req_ready_i (stage_rd_req_ready),
+      .stage_rd_req_o       (stage_rd_req),
+      .stage_rd_data_valid_i(stage_rd_data_valid),
+      .stage_rd_data_i      (stage_rd_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -164,6 +186,155 @@ module tb_ingest;
       end
     end
     update_slots();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Memory behind the BIL staging clients: random readiness and latency, writes
+  // answered in order, reads returned in order with gaps between beats. It
+  // checks the staging store rules: single-beat writes and 8-beat reads inside
+  // the slot, no read of a slot with writes unanswered, and no write to a slot
+  // while a read of it is still returning. Its own generator keeps the
+  // bench's random sequence as it was.
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    mem_req_t req;
+    int due;
+  } mem_txn_t;
+
+  logic [AxiDataW-1:0] stage_mem[longint];
+  mem_txn_t wr_wait_data[$];
+  mem_txn_t wr_wait_done[$];
+  mem_txn_t rd_wait[$];
+  int rd_beat;
+  int wr_open[NumCtx][2];
+  int rd_open[NumCtx][2];
+  longint stage_wr_beats;
+  longint stage_rd_beats;
+  longint bil_samples;
+  longint unsigned mem_rng = 64'h9E37_79B9_7F4A_7C15;
+  int mem_ready_pct = 70;
+  int mem_latency = 40;
+
+  function automatic int mem_rand(int range);
+    mem_rng ^= mem_rng << 13;
+    mem_rng ^= mem_rng >> 7;
+    mem_rng ^= mem_rng << 17;
+    return int'(mem_rng % longint'(range));
+  endfunction
+
+  function automatic longint stage_key(mem_req_t r, int beat);
+    return (longint'(r.ctx) << 40) | (longint'(r.slot) << 36) | longint'((r.offset >> 5) + beat);
+  endfunction
+
+  // staging slot size of a context: ceil(W / 16) tiles of NBB 256-byte units
+  function automatic int stage_slot_bytes(int c);
+    int w8 = int'(geom[c].w8_m1) + 1;
+    int nbb = int'(geom[c].nb_m1[7:3]) + 1;
+    return ((w8 + 1) / 2) * nbb * 256;
+  endfunction
+
+  function automatic void check_stage_req(mem_req_t r, bit is_read);
+    int c = r.ctx;
+    int bytes = (int'(r.beats_m1) + 1) * BeatBytes;
+    if (c >= NumCtx || r.store != STORE_STAGE || (is_read ? r.beats_m1 != 7 : r.beats_m1 != 0) ||
+        r.offset % bytes != 0 || r.offset + bytes > stage_slot_bytes(
+            c
+        ))
+      fail($sformatf("staging %s request %p", is_read ? "read" : "write", r));
+  endfunction
+
+  function automatic void mem_reset();
+    wr_wait_data = {};
+    wr_wait_done = {};
+    rd_wait = {};
+    rd_beat = 0;
+    wr_open = '{default: 0};
+    rd_open = '{default: 0};
+    stage_wr_req_ready = 1'b0;
+    stage_wr_data_ready = 1'b0;
+    stage_rd_req_ready = 1'b0;
+    stage_wr_done = 1'b0;
+    stage_wr_err = 1'b0;
+    stage_rd_data_valid = 1'b0;
+    stage_rd_data = '0;
+  endfunction
+
+  function automatic void mem_step();
+    mem_txn_t t;
+    int lat;
+    // transfers of the coming edge
+    stage_wr_req_ready = (mem_rand(100) < mem_ready_pct);
+    stage_wr_data_ready = (mem_rand(100) < mem_ready_pct) && (wr_wait_data.size() > 0);
+    stage_rd_req_ready = (mem_rand(100) < mem_ready_pct);
+    lat = mem_latency / 2 + mem_rand(mem_latency);
+    if (stage_wr_req_valid && stage_wr_req_ready) begin
+      check_stage_req(stage_wr_req, 1'b0);
+      if (rd_open[stage_wr_req.ctx%NumCtx][stage_wr_req.slot] != 0)
+        fail($sformatf(
+             "ctx %0d: staging write to slot %0d while it is read",
+             stage_wr_req.ctx,
+             stage_wr_req.slot
+             ));
+      wr_open[stage_wr_req.ctx%NumCtx][stage_wr_req.slot]++;
+      t.req = stage_wr_req;
+      t.due = 0;
+      wr_wait_data.push_back(t);
+    end
+    if (stage_wr_data_valid && stage_wr_data_ready) begin
+      logic [AxiDataW-1:0] word;
+      longint key;
+      t = wr_wait_data.pop_front();
+      key = stage_key(t.req, 0);
+      word = stage_mem.exists(key) ? stage_mem[key] : '0;
+      for (int i = 0; i < AxiStrbW; i++) begin
+        if (stage_wr_data.strb[i]) word[i*8+:8] = stage_wr_data.data[i*8+:8];
+      end
+      stage_mem[key] = word;
+      if (!stage_wr_data.last) fail("staging write beat without last");
+      stage_wr_beats++;
+      t.due = cycle + lat;
+      if (wr_wait_done.size() > 0 && wr_wait_done[$].due > t.due) t.due = wr_wait_done[$].due;
+      wr_wait_done.push_back(t);
+    end
+    if (stage_rd_req_valid && stage_rd_req_ready) begin
+      check_stage_req(stage_rd_req, 1'b1);
+      if (wr_open[stage_rd_req.ctx%NumCtx][stage_rd_req.slot] != 0)
+        fail($sformatf(
+             "ctx %0d: staging read of slot %0d before its writes are answered",
+             stage_rd_req.ctx,
+             stage_rd_req.slot
+             ));
+      rd_open[stage_rd_req.ctx%NumCtx][stage_rd_req.slot]++;
+      t.req = stage_rd_req;
+      t.due = cycle + lat;
+      if (rd_wait.size() > 0 && rd_wait[$].due > t.due) t.due = rd_wait[$].due;
+      rd_wait.push_back(t);
+    end
+    // responses for the coming edge
+    stage_wr_done = 1'b0;
+    stage_wr_err  = 1'b0;
+    if (wr_wait_done.size() > 0 && wr_wait_done[0].due <= cycle) begin
+      t = wr_wait_done.pop_front();
+      wr_open[t.req.ctx%NumCtx][t.req.slot]--;
+      stage_wr_done = 1'b1;
+    end
+    stage_rd_data_valid = 1'b0;
+    if (rd_wait.size() > 0 && rd_wait[0].due <= cycle && mem_rand(100) < 85) begin
+      longint key = stage_key(rd_wait[0].req, rd_beat);
+      stage_rd_data_valid = 1'b1;
+      stage_rd_data.data  = stage_mem.exists(key) ? stage_mem[key] : {8{32'hDEAD_BEEF}};
+      stage_rd_data.err   = 1'b0;
+      stage_rd_data.last  = (rd_beat == int'(rd_wait[0].req.beats_m1));
+      stage_rd_beats++;
+      if (stage_rd_data.last) begin
+        rd_open[rd_wait[0].req.ctx%NumCtx][rd_wait[0].req.slot]--;
+        void'(rd_wait.pop_front());
+        rd_beat = 0;
+      end else begin
+        rd_beat++;
+      end
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -453,6 +624,7 @@ module tb_ingest;
       return;
     end
     check_data_fields(c, b, e, s0, s1);
+    if (geom[c].order == ORDER_BIL) bil_samples += b.two ? 2 : 1;
     if (b.smp0 != SampleW'(s0) || b.smp1 != SampleW'(s1))
       fail($sformatf("ctx %0d: samples %h %h, expected %s", c, b.smp0, b.smp1, e));
   endfunction
@@ -577,6 +749,7 @@ module tb_ingest;
     err_evt_t   r;
     smp_beat_t  b;
     sched_tick();
+    mem_step();
     for (int p = 0; p < NumCtx; p++) drive_port(p);
 
     seg_open_ready = !open_hold && ($urandom_range(0, 9) < 7);
@@ -635,6 +808,7 @@ module tb_ingest;
     seg_close_ready = $urandom_range(0, 1);
     err_ready = $urandom_range(0, 1);
     out_ready = $urandom_range(0, 1);
+    mem_step();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -794,6 +968,7 @@ module tb_ingest;
     end
     slot_avail = '0;
     slot_id = '0;
+    mem_reset();
     seg_open_ready = 1'b0;
     seg_close_ready = 1'b0;
     err_ready = 1'b0;
@@ -819,6 +994,11 @@ module tb_ingest;
     end
     s_tvalid = '0;
     update_slots();
+    mem_reset();
+    stage_mem.delete();
+    stage_wr_beats = 0;
+    stage_rd_beats = 0;
+    bil_samples = 0;
     seg_open_ready = 1'b0;
     seg_close_ready = 1'b0;
     err_ready = 1'b0;
@@ -858,6 +1038,15 @@ module tb_ingest;
     if (cycle >= MaxCycles) fail("timeout");
     if (rate_windows != 1) fail("output rate not measured");
     final_checks();
+    if (wr_wait_data.size() != 0 || wr_wait_done.size() != 0 || rd_wait.size() != 0)
+      fail("staging transfers left open");
+    if (bil_samples > 0)
+      $display(
+          "staging traffic: %0d samples out of BIL contexts, %.2f bytes written and %.2f bytes read per sample",
+          bil_samples,
+          real'(stage_wr_beats * BeatBytes) / real'(bil_samples),
+          real'(stage_rd_beats * BeatBytes) / real'(bil_samples)
+      );
     $display("%0d cycles", cycle);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
