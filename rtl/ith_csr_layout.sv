@@ -2,7 +2,8 @@
 // enable. The slot sizes are products of the column block count with small
 // geometry terms; we form them with a shift-and-add multiplier that takes one
 // bit of W/8 per cycle, then round each slot up to 4 KiB and add up the bases
-// one per cycle. A run takes 19 cycles from start to done.
+// one per cycle. A BIL context adds its two staging slots at the end. A run
+// takes 20 cycles from start to done.
 
 module ith_csr_layout
   import ith_pkg::*;
@@ -43,6 +44,7 @@ module ith_csr_layout
     StCodedBase,
     StRdtabBase,
     StNeeded,
+    StStage,
     StCheck
   } step_e;
 
@@ -64,6 +66,7 @@ module ith_csr_layout
   logic done_q;
   logic cfg_ok_q;
   logic [NumCfgChecks-1:0] cfg_err_q;
+  logic [OffsetW-1:0] stage_bytes_q, stage_slot_q;
 
   // geometry terms
   logic [MultBits-1:0] w8;
@@ -122,7 +125,7 @@ module ith_csr_layout
     cfg_err[CfgErrBands] = {1'b0, geom_q.nb_m1} > MultBits'(MaxBands - 1);
     cfg_err[CfgErrLs] = ls_too_deep;
     cfg_err[CfgErrLxy] = {1'b0, geom_q.lxy} > 3'(MaxLxy);
-    cfg_err[CfgErrOrder] = (geom_q.order == ORDER_BIL);
+    cfg_err[CfgErrOrder] = 1'b0;
     cfg_err[CfgErrWeight] = (weight_q == '0);
     cfg_err[CfgErrWorkSize] = (work_size_q < layout_q.needed);
     cfg_err[CfgErrRingSize] = (ring_size_q < RingSizeMin);
@@ -141,6 +144,8 @@ module ith_csr_layout
       acc_q <= '0;
       bit_q <= '0;
       layout_q <= '0;
+      stage_bytes_q <= '0;
+      stage_slot_q <= '0;
       done_q <= 1'b0;
       cfg_ok_q <= 1'b0;
       cfg_err_q <= '0;
@@ -196,11 +201,14 @@ module ith_csr_layout
           layout_q.coef_slot <= round_page(acc_q[PrCoef] << 11);
           layout_q.coded_slot <= round_page(acc_q[PrCoded] << 3);
           layout_q.rdtab_slot <= round_page(acc_q[PrRdtab] << 3);
+          // staging: ceil(W8 / 2) tiles of NBB units of 256 bytes
+          stage_bytes_q <= (acc_q[PrSegbuf] + (w8[0] ? OffsetW'(nbb) : '0)) << 7;
           step_q <= StCoefBase;
         end
 
         StCoefBase: begin
           layout_q.coef_base <= layout_q.segbuf_slot << 1;
+          stage_slot_q <= round_page(stage_bytes_q);
           step_q <= StCodedBase;
         end
 
@@ -216,6 +224,13 @@ module ith_csr_layout
 
         StNeeded: begin
           layout_q.needed <= layout_q.rdtab_base + (layout_q.rdtab_slot << 1);
+          step_q <= StStage;
+        end
+
+        StStage: begin
+          if (geom_q.order == ORDER_BIL) begin
+            layout_q.needed <= layout_q.needed + (stage_slot_q << 1);
+          end
           step_q <= StCheck;
         end
 

@@ -96,7 +96,7 @@ def round_page(x):
     return ceil_div(x, 4096) * 4096
 
 
-def layout(w8m1, nbm1, ls, lxy):
+def layout(w8m1, nbm1, ls, lxy, order=0):
     w8 = w8m1 + 1
     nb = nbm1 + 1
     nbb = ceil_div(nb, 8)
@@ -115,7 +115,11 @@ def layout(w8m1, nbm1, ls, lxy):
     bases = [0]
     for s in slots:
         bases.append(bases[-1] + 2 * s)
-    return slots, bases[:4], bases[4]
+    needed = bases[4]
+    if order == 1:
+        # BIL staging: two slots of ceil(W / 16) tiles of NBB 256-byte units
+        needed += 2 * round_page(ceil_div(w8, 2) * nbb * 256)
+    return slots, bases[:4], needed
 
 
 def floor_log2(n):
@@ -132,8 +136,6 @@ def check(w8m1, nbm1, ls, lxy, order, weight, work_size, ring_size, needed):
         err |= 1 << CFG_LS
     if lxy > 3:
         err |= 1 << CFG_LXY
-    if order == 1:
-        err |= 1 << CFG_ORDER
     if weight == 0:
         err |= 1 << CFG_WEIGHT
     if work_size < needed:
@@ -147,7 +149,7 @@ def write_layouts(out, rng):
     cases = []
 
     def add(w8m1, nbm1, ls, lxy, order=0, prog=0, weight=1, work=None, ring=0x10000):
-        slots, bases, needed = layout(w8m1, nbm1, ls, lxy)
+        slots, bases, needed = layout(w8m1, nbm1, ls, lxy, order)
         geom_ok = ls <= min(5, floor_log2(nbm1 + 1))
         if work is None:
             work = round_page(needed)
@@ -174,7 +176,10 @@ def write_layouts(out, rng):
     add(15, 255, 6, 1)  # Ls above 5
     add(15, 255, 7, 0)
     add(15, 0, 1, 0)  # NB = 1 allows no spectral level
-    add(15, 31, 2, 2, order=1)  # BIL
+    add(15, 31, 2, 2, order=1)  # BIL: two staging slots more
+    add(6, 13, 2, 0, order=1)  # BIL, W an odd multiple of 8
+    add(255, 255, 5, 3, order=1)
+    add(0, 0, 0, 0, order=1, work="short")
     add(15, 31, 2, 2, weight=0)
     add(15, 31, 2, 2, work="short")
     add(15, 31, 2, 2, ring=0x100)
