@@ -84,7 +84,8 @@ def main():
     # Bench checks of a run: 0 results only, 1 rate, 2 small contexts ahead of a
     # wide block, 3 shares of backlogged contexts, 4 a lone context held to its
     # share, 5 a lone context given the idle cycles. Every context with work is
-    # enabled at weight 1 unless the run names weights.
+    # enabled at weight 1 unless the run names weights. The two-context rate run
+    # lends, so that it measures the engine and not the strict shares.
     kinds = [0] * 5 + [1, 1, 1, 2]
     lending = [0] * 5 + [0, 0, 1, 0]
     weights = [None] * len(runs)
