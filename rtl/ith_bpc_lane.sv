@@ -68,8 +68,7 @@ module ith_bpc_lane
     L_FLUSH,
     L_WAIT,
     L_REPORT,
-    L_STORE,
-    L_DONE
+    L_STORE
   } lane_state_e;
 
   // ---------------------------------------------------------------------------
@@ -155,7 +154,7 @@ module ith_bpc_lane
   logic walk_busy, emit_busy, emit_cut, dist_busy, cap_hit, area_stop;
   logic len_fire, len_over;
   logic [ChunkW-1:0] report_last;
-  logic report_done, tables_ready, drained, burst_idle, byte_held, byte_room;
+  logic report_done, tables_ready, drained, burst_idle, byte_held, byte_room, hand_off;
   logic [OutstandingW-1:0] outstanding_q;
   logic last_chunk;
 
@@ -400,8 +399,7 @@ module ith_bpc_lane
         L_FLUSH:  if (op_fire) state_q <= L_WAIT;
         L_WAIT:   if (wait_done) state_q <= L_REPORT;
         L_REPORT: if (report_done && tables_ready) state_q <= L_STORE;
-        L_STORE:  if (drained && burst_idle && (outstanding_q == '0)) state_q <= L_DONE;
-        L_DONE:   if (done_ready_i) state_q <= L_IDLE;
+        L_STORE:  if (hand_off) state_q <= L_IDLE;
         default:  state_q <= L_IDLE;
       endcase
       if (walk_load) begin
@@ -436,7 +434,7 @@ module ith_bpc_lane
       end else begin
         if (mq_flush_done_i) flush_seen_q <= 1'b1;
         if (len_fire) lens_q <= lens_q + 1'b1;
-        if ((state_q != L_IDLE) && (state_q != L_DONE) && (cycles_q != '1)) begin
+        if ((state_q != L_IDLE) && (cycles_q != '1)) begin
           cycles_q <= cycles_q + 1'b1;
         end
       end
@@ -719,17 +717,39 @@ module ith_bpc_lane
   // Done record
   // ---------------------------------------------------------------------------
 
-  assign done_valid_o = (state_q == L_DONE);
-  always_comb begin
-    done_o           = '0;
-    done_o.lane      = job_q.lane;
-    done_o.ctx       = job_q.ctx;
-    done_o.epoch     = job_q.epoch;
-    done_o.slot      = job_q.slot;
-    done_o.group     = job_q.group;
-    done_o.cycles    = cycles_q;
-    done_o.area_full = area_full_q;
+  // Once a group's bursts are all out, its record waits here for their write
+  // responses and the lane takes its next group. Responses come back in order,
+  // so the first ones counted are this group's.
+  logic done_pend_q;
+  lane_done_t done_rec_q;
+  logic [OutstandingW-1:0] resp_left_q;
+
+  assign hand_off = (state_q == L_STORE) && drained && burst_idle && !done_pend_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_pend_q <= 1'b0;
+      done_rec_q  <= '0;
+      resp_left_q <= '0;
+    end else if (hand_off) begin
+      done_pend_q          <= 1'b1;
+      done_rec_q           <= '0;
+      done_rec_q.lane      <= job_q.lane;
+      done_rec_q.ctx       <= job_q.ctx;
+      done_rec_q.epoch     <= job_q.epoch;
+      done_rec_q.slot      <= job_q.slot;
+      done_rec_q.group     <= job_q.group;
+      done_rec_q.cycles    <= cycles_q;
+      done_rec_q.area_full <= area_full_q;
+      resp_left_q          <= outstanding_q - OutstandingW'(wr_done_i);
+    end else begin
+      if (wr_done_i && (resp_left_q != '0)) resp_left_q <= resp_left_q - 1'b1;
+      if (done_valid_o && done_ready_i) done_pend_q <= 1'b0;
+    end
   end
+
+  assign done_valid_o = done_pend_q && (resp_left_q == '0);
+  assign done_o = done_rec_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -759,6 +779,8 @@ module ith_bpc_lane
   `ITH_ASSERT(walker_ahead, walk_load |-> w_t_q <= e_t_q)
   `ITH_ASSERT(outstanding_bounded, outstanding_q <= OutstandingW'(MaxOutstanding))
   `ITH_ASSERT(no_done_without_write, wr_done_i |-> outstanding_q != '0)
+  `ITH_ASSERT(hand_off_without_requests, hand_off |-> !(wr_req_valid_o && wr_req_ready_i))
+  `ITH_ASSERT(responses_of_record, resp_left_q <= outstanding_q)
   `ITH_ASSERT_HANDSHAKE(op_out, mq_op_valid_o, mq_op_ready_i, mq_op_o)
   `ITH_ASSERT_HANDSHAKE(done_out, done_valid_o, done_ready_i, done_o)
   `ITH_ASSERT_KNOWN(op_valid_known, mq_op_valid_o)

@@ -257,7 +257,7 @@ module ith_bpc_store
           end
         end
         D_SCAN: begin
-          if (scan_q == ClassW'(MaxClasses)) begin
+          if ((scan_q == ClassW'(MaxClasses)) || (held_q == '0)) begin
             drain_q <= D_TABLE;
           end else if (held_q[scan_q]) begin
             drain_q <= D_READ;
