@@ -515,23 +515,37 @@ module ith_rda
     end
   end
 
-  // histogram add of a finalized step, read then write
-  logic hist_add_q;
-  logic [SlopeW-1:0] hist_bin_q;
-  logic [RateW-1:0] hist_step_q;
-  logic [SegIdxW-1:0] hist_seg_q;
+  // Histogram add of a finalized step: read, register the old count, then
+  // write the sum. The count is registered because the macro read data and a
+  // 32-bit add do not fit in one cycle. Points of a group are three cycles
+  // apart and have falling bins, so a bin is never read before its write.
+  logic hist_add_q, hist_write_q;
+  logic [SlopeW-1:0] hist_bin_q, hist_write_bin_q;
+  logic [RateW-1:0] hist_step_q, hist_write_step_q, hist_old_q;
+  logic [SegIdxW-1:0] hist_seg_q, hist_write_seg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hist_add_q  <= 1'b0;
-      hist_bin_q  <= '0;
+      hist_add_q <= 1'b0;
+      hist_bin_q <= '0;
       hist_step_q <= '0;
-      hist_seg_q  <= '0;
+      hist_seg_q <= '0;
+      hist_write_q <= 1'b0;
+      hist_write_bin_q <= '0;
+      hist_write_step_q <= '0;
+      hist_write_seg_q <= '0;
+      hist_old_q <= '0;
     end else begin
-      hist_add_q  <= (hull_state_q == HULL_FIN_WRITE) && (writer_free || fin_lane_q != 2'd3);
-      hist_bin_q  <= fin_point_q.bin;
+      hist_add_q <= (hull_state_q == HULL_FIN_WRITE) && (writer_free || fin_lane_q != 2'd3);
+      hist_bin_q <= fin_point_q.bin;
       hist_step_q <= fin_point_q.rate - fin_prev_rate_q;
-      hist_seg_q  <= group_seg_q;
+      hist_seg_q <= group_seg_q;
+
+      hist_write_q <= hist_add_q;
+      hist_write_bin_q <= hist_bin_q;
+      hist_write_step_q <= hist_step_q;
+      hist_write_seg_q <= hist_seg_q;
+      hist_old_q <= hist_rdata[hist_seg_q];
     end
   end
 
@@ -551,6 +565,8 @@ module ith_rda
 
   typedef enum logic [3:0] {
     WALK_IDLE,
+    WALK_AVAIL,
+    WALK_TARGET,
     WALK_SCAN,
     WALK_SCAN_LAST,
     WALK_DONE,
@@ -614,10 +630,10 @@ module ith_rda
     // the hull stage owns the segment it adds to, the walk the one it scans
     hist_re[group_seg_q] = (hull_state_q == HULL_FIN_WRITE);
     hist_raddr[group_seg_q] = fin_point_q.bin;
-    if (hist_add_q) begin
-      hist_we[hist_seg_q] = 1'b1;
-      hist_waddr[hist_seg_q] = hist_bin_q;
-      hist_wdata[hist_seg_q] = hist_rdata[hist_seg_q] + hist_step_q;
+    if (hist_write_q) begin
+      hist_we[hist_write_seg_q] = 1'b1;
+      hist_waddr[hist_write_seg_q] = hist_write_bin_q;
+      hist_wdata[hist_write_seg_q] = hist_old_q + hist_write_step_q;
     end
     if (walk_state_q == WALK_SCAN) begin
       hist_re[walk_seg_q] = 1'b1;
@@ -697,29 +713,39 @@ module ith_rda
     end else begin
       scan_read_q <= 1'b0;
       unique case (walk_state_q)
+        // The segment is taken in one cycle, its available rate computed in the
+        // next and the layer targets in the one after, so that the room gate
+        // of the ring and the budget sums sit in different cycles.
         WALK_IDLE: begin
           if (seg_complete) begin
-            logic signed [AvailW:0] avail;
-            walk_seg_q <= seg_complete_index;
-            avail = $signed({1'b0, AvailW'(seg_q[seg_complete_index].budget) << 3}) -
-                $signed((AvailW + 1)'(8 * HeaderBytes)) -
-                $signed({1'b0, seg_q[seg_complete_index].fixed_bits}) - $signed((AvailW + 1)'(7));
-            avail_q <= avail;
-            for (int l = 0; l < MaxLayers; l++) begin
-              logic [AvailW:0] positive;
-              positive = (avail < 0) ? '0 : (AvailW + 1)'(avail);
-              target_q[l] <= '0;
-              // layer l of NL uses fraction 1 / 2^(NL-1-l)
-              if (l <= int'(seg_q[seg_complete_index].layers_m1)) begin
-                target_q[l] <= positive >> (int'(seg_q[seg_complete_index].layers_m1) - l);
-              end
-            end
-            sum_q <= '0;
-            scan_bin_q <= (SlopeW + 1)'(SlopeBins - 1);
-            threshold_q <= (SlopeW + 1)'(SlopeBins);
-            layer_threshold_q <= {MaxLayers{(SlopeW + 1)'(SlopeBins)}};
-            walk_state_q <= WALK_SCAN;
+            walk_seg_q   <= seg_complete_index;
+            walk_state_q <= WALK_AVAIL;
           end
+        end
+
+        WALK_AVAIL: begin
+          logic signed [AvailW:0] budget_bits, fixed_bits;
+          budget_bits = $signed({1'b0, AvailW'(seg_q[walk_seg_q].budget) << 3});
+          fixed_bits  = $signed({1'b0, seg_q[walk_seg_q].fixed_bits});
+          avail_q <= budget_bits - fixed_bits - $signed((AvailW + 1)'(8 * HeaderBytes + 7));
+          walk_state_q <= WALK_TARGET;
+        end
+
+        WALK_TARGET: begin
+          logic [AvailW:0] positive;
+          positive = (avail_q < 0) ? '0 : (AvailW + 1)'(avail_q);
+          for (int l = 0; l < MaxLayers; l++) begin
+            target_q[l] <= '0;
+            // layer l of NL uses fraction 1 / 2^(NL-1-l)
+            if (l <= int'(seg_q[walk_seg_q].layers_m1)) begin
+              target_q[l] <= positive >> (int'(seg_q[walk_seg_q].layers_m1) - l);
+            end
+          end
+          sum_q <= '0;
+          scan_bin_q <= (SlopeW + 1)'(SlopeBins - 1);
+          threshold_q <= (SlopeW + 1)'(SlopeBins);
+          layer_threshold_q <= {MaxLayers{(SlopeW + 1)'(SlopeBins)}};
+          walk_state_q <= WALK_SCAN;
         end
 
         // one bin per cycle from the top, reading and clearing the bank
@@ -877,6 +903,9 @@ module ith_rda
       (cut_valid_i && cut_ready_o && group_open_q) |-> (cut_i.group == group_q && cut_seg == group_seg_q))
   `ITH_ASSERT(no_segment_before_init, init_q |-> !seg_complete)
   `ITH_ASSERT(stack_in_range, depth_q < StackW'(StackDepth - 1))
+  `ITH_ASSERT(
+      hist_no_read_of_pending_bin,
+      hist_write_q && hist_re[hist_write_seg_q] |-> hist_raddr[hist_write_seg_q] != hist_write_bin_q)
   `ITH_ASSERT(stack_read_below_top,
               hull_state_q == HULL_DECIDE && depth_q != '0 |-> stack_raddr_q == depth_q - 1'b1)
   `ITH_ASSERT(stack_read_in_walk, hull_state_q == HULL_FIN_WAIT |-> stack_raddr_q == fin_index_q)
