@@ -675,12 +675,16 @@ module ith_pack
   assign unused = ^{job_q.epoch, job_q.geom.order, job_q.cfg.sat_level, job_q.cfg.stuck_band,
                     beat_last, walk_busy, item_count, portion_count, slice_count, region_i};
 
-  // the offset past the packet, for the checks only
+  // the offset past the packet and the bytes in use, for the checks only
   logic [32:0] expected_sum;
   logic [31:0] expected_end;
+  logic [31:0] ring_in_use;
   assign expected_sum = {1'b0, ring_write_q[ctx_q]} + {1'b0, write_bytes_q};
   assign expected_end = (expected_sum >= {1'b0, ring_size_q}) ? 32'(expected_sum - {1'b0, ring_size_q}) :
       32'(expected_sum);
+  assign ring_in_use = (ring_write_q[ctx_q] >= ring_read_i[ctx_q]) ?
+      ring_write_q[ctx_q] - ring_read_i[ctx_q] :
+      ring_write_q[ctx_q] + ring_size_q - ring_read_i[ctx_q];
 
   // ---------------------------------------------------------------------------
   // Checks
@@ -700,6 +704,16 @@ module ith_pack
   `ITH_ASSERT(packet_fits_ring, ring_start |-> fits_q)
   `ITH_ASSERT(ring_write_after_finish, $changed(ring_write_q) |-> $past(ring_finished))
   `ITH_ASSERT(ring_write_moves_by_packet, ring_finished |-> ring_end == expected_end)
+  // RING_WRITE moves only forward: by the padded packet, at most RING_SIZE - 32
+  // bytes, modulo the ring, and never past RING_READ. dv/formal/ring_forward
+  // proves the same.
+  `ITH_ASSERT(
+      ring_write_forward,
+      ring_finished |-> write_bytes_q[4:0] == '0 && write_bytes_q <= ring_limit_q && ring_in_use + write_bytes_q <= ring_limit_q)
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ring_check
+    `ITH_ASSERT(ring_write_of_own_packet,
+                $changed(ring_write_q[c]) |-> $past(ring_finished && 32'(ctx_q) == c))
+  end
   `ITH_ASSERT(one_packet_per_job, ring_finished |-> state_q == S_WRITE)
   `ITH_COVER(waited_for_room, ring_wait_o != '0)
   `ITH_COVER(stub_for_budget, ring_start && kind_q == KIND_STUB)
