@@ -74,6 +74,72 @@ against the simulation models for 2,112 x 35, 24 x 300, 64 x 258, 1,024 x 32
 and 8,192 x 37, and 32 x 63 in flops (45,780 random reads), with plain behavioural models of the
 macros that are not kept in the project.
 
+## RAM inventory
+
+Every array of more than 4,096 bits in `ith_payload_top` is listed below with
+its size at the payload top's parameters (four contexts, eight lanes). The list
+was read from the elaborated design: `yosys` with `read_slang -DSYNTHESIS -F
+rtl/ith_payload_top.f`, then `memory_collect` and the `$mem_v2` cells, all of
+which come from `ith_ram_1p` and `ith_ram_1r1w`, directly or inside
+`ith_fifo_ram`. Instances are named from `u_core`, and the macros are those of
+one instance under the tiling rule above. The ith_hdwt and ith_vdwt rows will
+change with the restructuring of those units.
+
+| unit | instance | depth x width | count | holds | macros each | size |
+| --- | --- | --- | ---: | --- | --- | --- |
+| ith_ingest | `u_ingest.g_port[*].u_port.u_in_fifo` | 2,112 x 35 | 4 | input FIFO of a sensor port, two samples and flags an entry | 17 `fakeregfile_128x64` | two column blocks at NB 256 (2,048 entries) plus 64 of slack |
+| ith_ingest | `u_ingest.g_port[*].u_port.u_stats.g_bank[*]` | 1,024 x 22 | 8 | stuck-column word of each column (line-0 value, last matching line), even and odd columns in two banks | 8 `fakeregfile_128x64` | one word per column at W 2,048 |
+| ith_specdwt | `u_specdwt.g_store[0].u_store.g_bank[*]` | 512 x 32 | 2 | word ring of spectral level 0, even and odd words | 4 `fakeregfile_128x64` | larger than needed: three pixels of 256 words (768) rounded up to 1,024 |
+| ith_specdwt | `u_specdwt.g_store[1].u_store.g_bank[*]` | 256 x 32 | 2 | word ring of level 1 | 2 `fakeregfile_128x64` | larger than needed: three pixels of 128 words (384) rounded up to 512 |
+| ith_specdwt | `u_specdwt.u_desc_fifo` | 256 x 90 | 1 | one descriptor per pixel or marker in the stores | 4 `fakeregfile_128x64` | not derived in the RTL |
+| ith_hdwt | `u_hdwt.g_lane[*].u_lift.g_state[*]` | 512 x 32 | 10 | lifting state of the line engine, five words per signal, two lanes | 4 `fakeregfile_128x64` | four contexts of 256 bands, half of them per lane |
+| ith_hdwt | `u_hdwt.u_drain.g_bank[*]` | 1,024 x 32 | 32 | write-combining buffer, one bank per high/low front, band and column parity | 8 `fakeregfile_128x64` | 64 entries per context, four words of an entry per bank |
+| ith_hdwt | `u_hdwt.u_drain.u_low_fifo`, `u_high_fifo` | 512 x 32 | 2 | finished units waiting for their write request | 4 `fakeregfile_128x64` | every unit the buffer can hold (256 entries, low and high) |
+| ith_hdwt | `u_hdwt.u_strip.g_lane[*].u_lift.g_state[*]` | 1,024 x 32 | 10 | lifting state of the strip engine (H2, H3) per context, level, row and band, two lanes | 8 `fakeregfile_128x64` | 256 signals per context |
+| ith_hdwt | `u_hdwt.u_strip.g_level[*].u_rec_fifo` | 48 x 294 | 2 | H2 and H3 output records towards vdwt | 5 `fakeregfile_64x64` | records in flight in the lifting pipeline, 48 set in the RTL |
+| ith_vdwt | `u_vdwt.u_read.u_data_fifo` | 64 x 258 | 1 | read beats of the strip reader with their tags | 5 `fakeregfile_64x64` | eight 8-beat bursts in flight |
+| ith_vdwt | `u_vdwt.u_ll1_fifo` | 48 x 158 | 1 | LL1 records towards H2 | 3 `fakeregfile_64x64` | 48 set in the RTL |
+| ith_vdwt | `u_vdwt.u_v23.u_ll2_fifo` | 48 x 156 | 1 | LL2 records towards H3 | 3 `fakeregfile_64x64` | 48 set in the RTL |
+| ith_vdwt | `u_vdwt.u_write.g_bank[*].u_a` | 1,024 x 64 | 32 | group buffer A (V1 output), a ring of four group columns per job, two lane banks a word | 8 `fakeregfile_128x64` | four jobs of four group columns |
+| ith_vdwt | `u_vdwt.u_write.g_bank[*].u_b` | 256 x 64 | 32 | group buffer B, the LL1 square of V2 and V3, two lane banks a word | 2 `fakeregfile_128x64` | four jobs of four group columns |
+| ith_treeprep | `u_treeprep.u_beat_fifo` | 64 x 258 | 1 | coefficient beats read from the coefficient store | 5 `fakeregfile_64x64` | 64 beats of read credit |
+| ith_treeprep | `u_treeprep.u_band_table` | 256 x 640 | 1 | per band, the map words of the 64 positions | 20 `fakeregfile_128x64` | one row per band at NB 256 |
+| ith_bpc | `u_bpc.gen_lane[*].u_lane.u_banks.gen_bank[*].gen_half[*]` (`ith_ram_1p`) | 8,192 x 37 | 32 | node banks, two per lane (one filled while the other is coded), each in even and odd halves | 4 `fakeram7_2048x39` | a group of 16,384 coefficients at NB 256 |
+| ith_bpc | `u_bpc.gen_lane[*].u_lane.u_walk.u_sig_ram` | 1,024 x 128 | 8 | significance map of each 64-node word, two bits a position | 16 `fakeregfile_128x64` | four spatial classes of 256 spectral indices |
+| ith_bpc | `u_bpc.gen_lane[*].u_lane.u_report.u_len_ram` | 1,024 x 20 | 8 | resolved length of each chunk | 8 `fakeregfile_128x64` | larger than needed: 624 chunks (26 x 24) of 1,024 |
+| ith_bpc | `u_bpc.gen_lane[*].u_lane.u_report.u_dist_ram` | 1,024 x 64 | 8 | running distortion of each chunk | 8 `fakeregfile_128x64` | larger than needed: 624 chunks of 1,024 |
+| ith_bpc | `u_bpc.gen_lane[*].u_lane.u_store.u_partial_ram` | 24 x 300 | 8 | partial beat of each codeword waiting for its next byte | 7 `fakeregfile_32x46` | one per class (24) |
+| ith_mqc | `g_mqc[*].u_mqc.u_interval.u_ctx_ram` | 456 x 23 | 8 | coder contexts, 19 per codeword | 4 `fakeregfile_128x64` | 24 codewords of 19 contexts |
+| ith_mqc | `g_mqc[*].u_mqc.u_walk.u_links` | 624 x 10 | 8 | lists of pending cutoffs, linked by chunk number | 5 `fakeregfile_128x64` | one link per chunk (26 x 24) |
+| ith_rda | `u_rda.u_stack` | 1,024 x 115 | 1 | hull stack of the group being finalized | 16 `fakeregfile_128x64` | larger than needed: at most 624 points (one per chunk) |
+| ith_rda | `u_rda.g_hist[*].u_bank` | 512 x 32 | 8 | slope histogram of a segment, one bank per context and slot | 4 `fakeregfile_128x64` | 512 slope bins |
+| ith_pack | `u_pack.u_walk.u_records` | 2,048 x 64 | 1 | group record kept from the sizing to the writing pass | 16 `fakeregfile_128x64` | one per group at W 2,048 (256 columns of 8 rows) |
+| ith_pack | `u_pack.u_walk.u_lengths` | 2,048 x 80 | 1 | up to four codeword lengths per group kept from the sizing pass | 32 `fakeregfile_128x64` | one per group |
+| ith_pack | `u_pack.u_fetch.u_beats` | 32 x 256 | 1 | length-table beats on their way to the fetch stage | 6 `fakeregfile_32x46` | four 8-beat bursts in flight |
+| ith_pack | `u_pack.u_read.u_data` | 32 x 256 | 1 | coded-store beats on their way to the aligner | 6 `fakeregfile_32x46` | four 8-beat bursts in flight |
+
+| unit | bits | macros |
+| --- | ---: | ---: |
+| ith_ingest | 475,904 | 132 |
+| ith_specdwt | 72,192 | 16 |
+| ith_hdwt | 1,601,088 | 394 |
+| ith_vdwt | 2,653,024 | 331 |
+| ith_treeprep | 180,352 | 25 |
+| ith_bpc | 11,493,632 | 440 |
+| ith_mqc (eight) | 133,824 | 72 |
+| ith_rda | 248,832 | 48 |
+| ith_pack | 311,296 | 60 |
+| total | 17,170,144 | 1,518 |
+
+The macro counts agree with the unit synthesis runs below for ith_ingest,
+ith_specdwt, ith_treeprep, ith_bpc, ith_mqc, ith_rda and ith_pack. The
+ith_hdwt and ith_vdwt runs below were made before their record FIFOs moved to
+`ith_fifo_ram` and before the vdwt group buffers were paired into 64-bit words,
+so their counts differ. Two kinds of array are not in the table. The state table of `ith_mqc_table` (64 x 65, 4,160 bits per coder)
+is a constant table that stays in logic. Register arrays that are indexed only
+by constants or loop variables are not inferred as memories and were not
+counted.
+
 ## Results
 
 All figures are from the WC corner (SS, 0.63 V, 100 C, RVT) with an ideal
