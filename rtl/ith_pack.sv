@@ -413,6 +413,8 @@ module ith_pack
   logic [OffsetW-1:0] len_rd_offset;
   logic [BeatsW-1:0] len_rd_beats_m1;
   logic len_beat_valid;
+  logic fetch_word_valid, fetch_word_ready;
+  logic [CwLenW-1:0] fetch_word;
   logic word_valid, word_ready;
   logic [CwLenW-1:0] word;
 
@@ -428,9 +430,29 @@ module ith_pack
       .rd_beats_m1_o(len_rd_beats_m1),
       .beat_valid_i (len_beat_valid),
       .beat_i       (rd_data_i.data),
-      .word_valid_o (word_valid),
-      .word_ready_i (word_ready),
-      .word_o       (word)
+      .word_valid_o (fetch_word_valid),
+      .word_ready_i (fetch_word_ready),
+      .word_o       (fetch_word)
+  );
+
+  // register slice: the fetch stage's word select and the table's length
+  // sums would not fit in one cycle
+  logic [1:0] word_count;
+
+  ith_fifo #(
+      .Width(CwLenW),
+      .Depth(2)
+  ) u_word_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (fetch_word_valid),
+      .in_ready_o (fetch_word_ready),
+      .in_data_i  (fetch_word),
+      .out_valid_o(word_valid),
+      .out_ready_i(word_ready),
+      .out_data_o (word),
+      .count_o    (word_count)
   );
 
   logic table_item_ready, table_word_ready;
@@ -673,7 +695,8 @@ module ith_pack
 
   logic unused;
   assign unused = ^{job_q.epoch, job_q.geom.order, job_q.cfg.sat_level, job_q.cfg.stuck_band,
-                    beat_last, walk_busy, item_count, portion_count, slice_count, region_i};
+                    beat_last, walk_busy, item_count, portion_count, slice_count, word_count,
+                    region_i};
 
   // the offset past the packet and the bytes in use, for the checks only
   logic [32:0] expected_sum;
