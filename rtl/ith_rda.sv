@@ -569,6 +569,7 @@ module ith_rda
     WALK_TARGET,
     WALK_SCAN,
     WALK_SCAN_LAST,
+    WALK_SCAN_END,
     WALK_DONE,
     WALK_READ,
     WALK_WAIT,
@@ -581,6 +582,11 @@ module ith_rda
   logic [SlopeW:0] scan_bin_q;
   logic scan_read_q;
   logic [SlopeW:0] scan_data_bin;
+  // The count of a bin is registered before it is summed, because the macro
+  // read data and the 41-bit sum and compares do not fit in one cycle.
+  logic scan_take_q;
+  logic [RateW-1:0] scan_count_q;
+  logic [SlopeW:0] scan_take_bin_q;
   logic signed [AvailW:0] avail_q;
   logic [MaxLayers-1:0][AvailW:0] target_q;
   logic [AvailW:0] sum_q;
@@ -691,6 +697,9 @@ module ith_rda
       walk_seg_q <= '0;
       scan_bin_q <= '0;
       scan_read_q <= 1'b0;
+      scan_take_q <= 1'b0;
+      scan_count_q <= '0;
+      scan_take_bin_q <= '0;
       avail_q <= '0;
       target_q <= '0;
       sum_q <= '0;
@@ -712,6 +721,9 @@ module ith_rda
       walk_stop_q <= 1'b0;
     end else begin
       scan_read_q <= 1'b0;
+      scan_take_q <= scan_read_q;
+      scan_count_q <= hist_rdata[walk_seg_q];
+      scan_take_bin_q <= scan_data_bin;
       unique case (walk_state_q)
         // The segment is taken in one cycle, its available rate computed in the
         // next and the layer targets in the one after, so that the room gate
@@ -759,6 +771,11 @@ module ith_rda
         end
 
         WALK_SCAN_LAST: begin
+          walk_state_q <= WALK_SCAN_END;
+        end
+
+        // the count of bin 0 is summed here
+        WALK_SCAN_END: begin
           walk_state_q <= WALK_DONE;
         end
 
@@ -849,12 +866,12 @@ module ith_rda
         burst_beats_q <= burst_beats_q + 1'b1;
       end
 
-      // scan: the read of bin b returns a cycle later
-      if (scan_read_q) begin
+      // scan: the count of bin b is summed two cycles after its read
+      if (scan_take_q) begin
         logic [AvailW:0] sum;
         logic [SlopeW:0] bin;
-        bin = scan_data_bin;
-        sum = sum_q + (AvailW + 1)'(hist_rdata[walk_seg_q]);
+        bin = scan_take_bin_q;
+        sum = sum_q + (AvailW + 1)'(scan_count_q);
         if (avail_q >= 0 && sum <= (AvailW + 1)'(avail_q) && threshold_q == bin + 1'b1) begin
           threshold_q <= bin;
           sum_q <= sum;
