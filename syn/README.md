@@ -93,9 +93,9 @@ change with the restructuring of those units.
 | ith_specdwt | `u_specdwt.g_store[1].u_store.g_bank[*]` | 256 x 32 | 2 | word ring of level 1 | 2 `fakeregfile_128x64` | larger than needed: three pixels of 128 words (384) rounded up to 512 |
 | ith_specdwt | `u_specdwt.u_desc_fifo` | 256 x 90 | 1 | one descriptor per pixel or marker in the stores | 4 `fakeregfile_128x64` | not derived in the RTL |
 | ith_hdwt | `u_hdwt.g_lane[*].u_lift.g_state[*]` | 512 x 32 | 10 | lifting state of the line engine, five words per signal, two lanes | 4 `fakeregfile_128x64` | four contexts of 256 bands, half of them per lane |
-| ith_hdwt | `u_hdwt.u_drain.g_bank[*]` | 1,024 x 32 | 32 | write-combining buffer, one bank per high/low front, band and column parity | 8 `fakeregfile_128x64` | 64 entries per context, four words of an entry per bank |
-| ith_hdwt | `u_hdwt.u_drain.u_low_fifo`, `u_high_fifo` | 512 x 32 | 2 | finished units waiting for their write request | 4 `fakeregfile_128x64` | every unit the buffer can hold (256 entries, low and high) |
-| ith_hdwt | `u_hdwt.u_strip.g_lane[*].u_lift.g_state[*]` | 1,024 x 32 | 10 | lifting state of the strip engine (H2, H3) per context, level, row and band, two lanes | 8 `fakeregfile_128x64` | 256 signals per context |
+| ith_hdwt | `u_hdwt.u_drain.g_bank[*]` | 768 x 32 | 32 | write-combining buffer, one bank per high/low front, band and column parity | 6 `fakeregfile_128x64` | a ring of 48 entries per context, four words of an entry per bank |
+| ith_hdwt | `u_hdwt.u_drain.u_low_fifo`, `u_high_fifo` | 256 x 35 | 2 | finished units waiting for their write request | 2 `fakeregfile_128x64` | 256 set in the RTL, above the buffer's 192 entries |
+| ith_hdwt | `u_hdwt.u_strip.g_lane[*].u_lift.g_state[*]` | 768 x 32 | 10 | lifting state of the strip engine (H2, H3) per context, level, row and band, two lanes | 6 `fakeregfile_128x64` | 192 words per context, the LL1 rows then the LL2 rows |
 | ith_hdwt | `u_hdwt.u_strip.g_level[*].u_rec_fifo` | 48 x 294 | 2 | H2 and H3 output records towards vdwt | 5 `fakeregfile_64x64` | records in flight in the lifting pipeline, 48 set in the RTL |
 | ith_vdwt | `u_vdwt.u_read.u_data_fifo` | 64 x 258 | 1 | read beats of the strip reader with their tags | 5 `fakeregfile_64x64` | eight 8-beat bursts in flight |
 | ith_vdwt | `u_vdwt.u_ll1_fifo` | 48 x 158 | 1 | LL1 records towards H2 | 3 `fakeregfile_64x64` | 48 set in the RTL |
@@ -122,20 +122,20 @@ change with the restructuring of those units.
 | --- | ---: | ---: |
 | ith_ingest | 475,904 | 132 |
 | ith_specdwt | 72,192 | 16 |
-| ith_hdwt | 1,601,088 | 394 |
+| ith_hdwt | 1,242,176 | 306 |
 | ith_vdwt | 2,653,024 | 331 |
 | ith_treeprep | 180,352 | 25 |
 | ith_bpc | 11,493,632 | 440 |
 | ith_mqc (eight) | 133,824 | 72 |
 | ith_rda | 248,832 | 48 |
 | ith_pack | 311,296 | 60 |
-| total | 17,170,144 | 1,518 |
+| total | 16,811,232 | 1,430 |
 
 The macro counts agree with the unit synthesis runs below for ith_ingest,
 ith_specdwt, ith_treeprep, ith_bpc, ith_mqc, ith_rda and ith_pack. The
-ith_hdwt and ith_vdwt runs below were made before their record FIFOs moved to
-`ith_fifo_ram` and before the vdwt group buffers were paired into 64-bit words,
-so their counts differ. Two kinds of array are not in the table. The state table of `ith_mqc_table` (64 x 65, 4,160 bits per coder)
+ith_hdwt and ith_vdwt runs below were made before the restructuring of both
+units (record FIFOs on `ith_fifo_ram`, smaller hdwt buffers, vdwt group
+buffers paired into 64-bit words), so their counts differ. Two kinds of array are not in the table. The state table of `ith_mqc_table` (64 x 65, 4,160 bits per coder)
 is a constant table that stays in logic. Register arrays that are indexed only
 by constants or loop variables are not inferred as memories and were not
 counted.
