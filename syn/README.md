@@ -89,6 +89,8 @@ change with the restructuring of those units.
 | --- | --- | --- | ---: | --- | --- | --- |
 | ith_ingest | `u_ingest.g_port[*].u_port.u_in_fifo` | 2,112 x 35 | 4 | input FIFO of a sensor port, two samples and flags an entry | 17 `fakeregfile_128x64` | two column blocks at NB 256 (2,048 entries) plus 64 of slack |
 | ith_ingest | `u_ingest.g_port[*].u_port.u_stats.g_bank[*]` | 1,024 x 22 | 8 | stuck-column word of each column (line-0 value, last matching line), even and odd columns in two banks | 8 `fakeregfile_128x64` | one word per column at W 2,048 |
+| ith_ingest | `u_ingest.u_stage_rd.g_bank[*]` | 256 x 256 | 2 | beats read back from the BIL staging store, even and odd bands in two banks | 8 `fakeregfile_128x64` | a ring of 512 beats, set in the RTL |
+| ith_ingest | `u_ingest.g_bil[*].u_bil_fifo` | 1,056 x 35 | 4 | BIL samples of a context in BIP order, two per entry | 9 `fakeregfile_128x64` | one column block at NB 256 (1,024 entries) plus 32 of slack |
 | ith_specdwt | `u_specdwt.g_store[0].u_store.g_bank[*]` | 512 x 32 | 2 | word ring of spectral level 0, even and odd words | 4 `fakeregfile_128x64` | larger than needed: three pixels of 256 words (768) rounded up to 1,024 |
 | ith_specdwt | `u_specdwt.g_store[1].u_store.g_bank[*]` | 256 x 32 | 2 | word ring of level 1 | 2 `fakeregfile_128x64` | larger than needed: three pixels of 128 words (384) rounded up to 512 |
 | ith_specdwt | `u_specdwt.u_desc_fifo` | 256 x 90 | 1 | one descriptor per pixel or marker in the stores | 4 `fakeregfile_128x64` | not derived in the RTL |
@@ -120,7 +122,7 @@ change with the restructuring of those units.
 
 | unit | bits | macros |
 | --- | ---: | ---: |
-| ith_ingest | 475,904 | 132 |
+| ith_ingest | 754,816 | 184 |
 | ith_specdwt | 72,192 | 16 |
 | ith_hdwt | 1,242,176 | 306 |
 | ith_vdwt | 2,653,024 | 331 |
@@ -129,13 +131,13 @@ change with the restructuring of those units.
 | ith_mqc (eight) | 133,824 | 72 |
 | ith_rda | 248,832 | 48 |
 | ith_pack | 311,296 | 60 |
-| total | 16,811,232 | 1,430 |
+| total | 17,090,144 | 1,482 |
 
-The macro counts agree with the unit synthesis runs below for ith_ingest,
-ith_specdwt, ith_treeprep, ith_bpc, ith_mqc, ith_rda and ith_pack. The
-ith_hdwt and ith_vdwt runs below were made before the restructuring of both
-units (record FIFOs on `ith_fifo_ram`, smaller hdwt buffers, vdwt group
-buffers paired into 64-bit words), so their counts differ. Two kinds of array are not in the table. The state table of `ith_mqc_table` (64 x 65, 4,160 bits per coder)
+The macro counts agree with the unit synthesis runs below for ith_specdwt,
+ith_treeprep, ith_bpc, ith_mqc, ith_rda and ith_pack. The ith_ingest run
+predates the BIL staging arrays, and the ith_hdwt and ith_vdwt runs predate
+the restructuring of both units (record FIFOs on `ith_fifo_ram`, smaller hdwt
+buffers, vdwt group buffers paired into 64-bit words), so their counts differ. Two kinds of array are not in the table. The state table of `ith_mqc_table` (64 x 65, 4,160 bits per coder)
 is a constant table that stays in logic. Register arrays that are indexed only
 by constants or loop variables are not inferred as memories and were not
 counted.
