@@ -358,7 +358,12 @@ module ith_mqc_byte
   `ITH_ASSERT(
       stay_bits_fit,
       head_valid_q && is_bin && !byteout |-> (stay_in[LowW-1:HighW] == '0) && (stay_wide[2*HighW-1:HighW] == '0))
-  `ITH_ASSERT(rest_bits_fit, head_valid_q && is_bin && byteout |-> rest_in[LowW-1:HighW] == '0)
+  // A rest of seven or more shifts is not applied in this cycle. Its bits stay
+  // in bits_q and enter the next cycle's first segment, so only an applied
+  // rest must fit above the kept bits of C.
+  `ITH_ASSERT(
+      rest_bits_fit,
+      head_valid_q && is_bin && byteout && rest_fits |-> (rest_in[LowW-1:HighW] == '0) && ((high_new >> (ShiftW'(HighW) - rest_shift)) == '0))
   `ITH_ASSERT(pos_inc_matches, head_valid_q |-> cur_q.pos_inc == cur_q.pos + 1'b1)
   `ITH_ASSERT(kind_matches_head, head_valid_q |-> is_bin == (head_q.kind == KIND_BIN))
   `ITH_ASSERT(ct_in_range, head_valid_q && (is_bin || is_flush) |-> (ct >= 1) && (ct <= 12))
@@ -367,6 +372,7 @@ module ith_mqc_byte
 
   `ITH_COVER(cover_two_byteouts, step && is_bin && byteout && !rest_fits)
   `ITH_COVER(cover_second_segment, step && is_bin && byteout && rest_fits && (rest_shift != '0))
+  `ITH_COVER(cover_long_rest, step && is_bin && byteout && (rest_in[LowW-1:HighW] != '0))
   `ITH_COVER(cover_stuffing, step && byteout && have_byte && (waiting == 8'hFF))
   `ITH_COVER(cover_carry_to_ff, step && byteout && high_mid[11] && (waiting_inc == 8'hFF))
   `ITH_COVER(cover_carry_after_ff, step && emit && after_ff && out_data[7])
