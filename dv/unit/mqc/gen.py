@@ -51,6 +51,7 @@ class Encoder:
         self.seen = set()  # rare coder paths taken
         self.marks = set()  # bins where they were taken
         self.byteouts = 0
+        self.long_rests = 0  # renormalizations with 13 or more shifts after a byteout
 
     def emit(self):
         if self.have_byte:
@@ -91,16 +92,21 @@ class Encoder:
             self.ct = 8
 
     def renorm(self):
+        ct_start = self.ct
+        shifts = 0
         while True:
             self.a <<= 1
             self.c <<= 1
             self.lo <<= 1
             self.e += 1
             self.ct -= 1
+            shifts += 1
             if self.ct == 0:
                 self.byteout()
             if self.a & 0x8000:
                 break
+        if shifts - ct_start >= 13:
+            self.long_rests += 1
 
     def add(self, q):
         self.c += q
@@ -465,7 +471,8 @@ def group_behind(rng):
 
 
 def group_deep_lps(rng, rounds):
-    """Contexts driven to small Qe by long MPS runs, then an LPS: shifts of 9 to 15."""
+    """Contexts driven to small Qe by long MPS runs, then an LPS. Runs this short
+    reach state 40 at most, so an LPS shifts 11 times at most."""
     g = Group(rng, "deep-lps")
     for _ in range(rounds):
         cw = int(rng.integers(0, 2))
@@ -475,6 +482,29 @@ def group_deep_lps(rng, rounds):
         g.bin(cw, cx, 1 - g.enc[cw].mps(cx))
         if g.next_chunk < MAX_CHUNKS:
             g.cut(cw)
+    return g
+
+
+def group_long_rest(rng, rounds):
+    """Context 0 driven to the smallest Qe, then its LPS when CT is 1 or 2: of
+    its 15 shifts, 13 or 14 follow the first byteout. Bins of other contexts
+    move CT and C until a one sits among the low bits of C that cross after
+    that byteout (bits 14 and 13 for CT 1, bit 13 for CT 2)."""
+    g = Group(rng, "long-rest")
+    cw = 5
+    e = g.enc[cw]
+    for k in range(rounds):
+        while e.ctx[0][0] != 45:
+            g.bin(cw, 0, e.mps(0))
+        while True:
+            crossing = (e.c >> 13) & (0b11 if e.ct == 1 else 0b01)
+            if e.ct <= 2 and crossing:
+                break
+            cx = int(rng.integers(1, 4))
+            g.bin(cw, cx, skewed_bin(rng, g, cw, cx, 0.3))
+        g.bin(cw, 0, 1 - e.mps(0))
+        assert e.long_rests == k + 1
+        g.cut(cw)
     return g
 
 
@@ -525,6 +555,7 @@ def main():
     groups.append(g)
     groups.append(group_quality(rng, 624, 40, 0.05))
     groups.append(group_interleaved(rng, 1500, 0.4))
+    groups.append(group_long_rest(rng, 6))
 
     spec_rule_diffs = 0
     spec_rule_case = None
