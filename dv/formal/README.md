@@ -14,9 +14,10 @@ replaced.
 
 ## Results
 
-sched_wait is proved for every depth (`mode prove`, abc pdr). The others are
-bounded: the depth is the number of cycles from reset that the solver covers.
-Run times are wall clock on a shared, loaded host.
+sched_wait and ring_forward are proved for every depth (sched_wait by
+abc pdr, ring_forward by k-induction over 3 cycles). The others are
+bounded: the depth is the number of cycles from reset that the solver
+covers. Run times are wall clock on a shared, loaded host.
 
 | proof      | unit      | property                                                        | engine       | depth | result | time |
 |------------|-----------|-----------------------------------------------------------------|--------------|-------|--------|------|
@@ -24,6 +25,7 @@ Run times are wall clock on a shared, loaded host.
 | mem_window | ith_mem   | every AR and AW burst lies inside the work region or ring of the context it was issued for, has 1 to 8 beats, and stays inside one 4 KiB page | smtbmc yices | 23 | pass | 43 s |
 | sched_once | ith_sched | no group of a context's coding slot is dispatched twice before its packet, group indices stay inside the geometry, and a segment goes to pack only with all of its groups dispatched | abc bmc3 | 20 | pass | 17 min 25 s |
 | sched_wait | ith_sched_pick | in strict-share mode a context with a group ready and a non-negative bucket is chosen within the bound of the interface specification, `(S - w + K) D + 8` clocks with `D = max(T, J) + 4`: 29 clocks for the weight-2 context and 36 for the weight-1 context | abc pdr | unbounded | pass | 5 s |
+| ring_forward | ith_pack | per context, RING_WRITE stays 32-byte aligned inside the ring and changes only by the padded packet length (a multiple of 32, at most `RING_SIZE - 32`) modulo `RING_SIZE`, and the bytes in use from RING_READ plus the packet stay at most `RING_SIZE - 32` | smtbmc bitwuzla, k-induction | 3 (unbounded) | pass | 315 s |
 
 Cover runs (mode `cover`, same harnesses) show how much of each depth is past
 the first interesting event: a context first reaches its quota in step 17,
@@ -41,10 +43,25 @@ from depth 19 to 20). In sched_wait a context is chosen after waiting more than
 | mem_window | `NumCtx = 2`, `QuotaPerCtx = 2`                         | as mem_quota, but region and layout are free and held: fields free in bits 12 to 14, window bases also in bits 36 to 39 |
 | sched_once | `NumCtx = 2`, W8 of 1 or 2, 0, 5, 8 or 16 lines        | reset in the first cycle only; contexts enabled and never reset or halted; lending mode, all lanes enabled; segments open on a free slot and close and flush in order; one vdwt block per context in flight; two lane jobs in flight that finish in any order; rda answers once every group of the slot has reported; one packet per context at a time; weights 2 and 1; lane costs of 128, 256, 512 or 1024 cycles |
 | sched_wait | `NumCtx = 2`, weights 2 and 1, quantum 4, 2 lanes, `T = J = 3` | reset in the first cycle only; strict-share mode throughout; group-ready and bucket flags free every clock; estimates free but at least one quantum, as ith_sched keeps them; treeprep loads a group in 1 to 3 clocks; a lane holds two groups from their dispatch, codes a loaded group and finishes it within 3 clocks; the treeprep handshake and the lowest-free-lane choice are copied from ith_sched into the harness |
+| ring_forward | `NumCtx = 2`, rings of 512 bytes to 4 KiB in steps of 256 | reset in the first cycle only; ring sizes fixed; software moves RING_READ forward in 32-byte steps and never past RING_WRITE; B responses only for accepted bursts; jobs, allocation records and read data free; the stage outputs that reach the job sequence and the ring writer are free (cut points), except that the table bits and portion bytes stay below 2^30 |
 
 ## What the cut-down proofs leave out
 
-* Only sched_wait is unbounded. `abc pdr` on mem_quota did not converge in
+* ring_forward keeps the packet writer's job sequence and its ring writer.
+  read_slang flattens the design, so the script cuts the nets that carry the
+  other stages' results into them (setup and table done, table bits, fixed
+  bits, portion bytes, the aligner's beat valid and idle) with `cutpoint`,
+  and the logic behind those nets drops out. Sizes, beats and their timing
+  are therefore arbitrary: the property holds for every behaviour of setup,
+  walk, fetch, table, planner and aligner, but nothing is said about the
+  packet contents. pack's RAM wrappers are read as their simulation models,
+  and no RAM contents reach the properties. The harness adds invariants on
+  pack's state (sizes kept with the job, each stage of the room check, the
+  ring writer's offset against the packet start) so that the properties are
+  3-inductive; they are proved along with them. yices did not finish the
+  last induction step in 15 minutes on the loaded host, so the proof runs on
+  bitwuzla. A cover run reaches the first packet in the ring in step 16.
+* The other proofs are bounded. `abc pdr` on mem_quota did not converge in
   five minutes. k-induction needs invariants over the unit's tracking FIFOs,
   address queue and segment records; with the read side of ith_mem
   strengthened this way, the induction step did not solve in six minutes.
@@ -66,9 +83,3 @@ from depth 19 to 20). In sched_wait a context is chosen after waiting more than
   the longest waits are 17 clocks (weight 2) and 23 clocks (weight 1),
   and with the lending-mode arrival rule in strict mode it fails at step 106.
   Lending mode has no bound and is not proved.
-
-## Not done
-
-| invariant                                             | reason                                                        |
-|-------------------------------------------------------|---------------------------------------------------------------|
-| ring pointers move only forward per stream            | ith_pack has no file list yet                                 |
