@@ -414,9 +414,15 @@ module ith_hdwt
     else bank_we_q <= bank_we;
   end
 
+  // Load a bank's address and data only with its own write, so that synthesis
+  // cannot merge the copies of different banks into one register.
   always_ff @(posedge clk_i) begin
-    bank_addr_q <= bank_addr;
-    bank_data_q <= bank_data;
+    for (int b = 0; b < 32; b++) begin
+      if (bank_we[b]) begin
+        bank_addr_q[b] <= bank_addr[b];
+        bank_data_q[b] <= bank_data[b];
+      end
+    end
   end
 
   // finished units, pushed with their last write

@@ -171,10 +171,10 @@ module ith_hdwt_drain
   logic [5:0] nbb;
   logic [8:0] nb;
   logic [9:0] bands_left;
-  logic [8:0] w8;
+  logic [8:0] w8, w8_q;
 
   assign nb_m1 = geom_i[p_unit_q[0].ctx[CtxIdxW-1:0]].nb_m1;
-  assign w8_m1 = geom_i[p_unit_q[1].ctx[CtxIdxW-1:0]].w8_m1;
+  assign w8_m1 = geom_i[p_unit_q[0].ctx[CtxIdxW-1:0]].w8_m1;
   assign nbb = {1'b0, nb_m1[7:3]} + 6'd1;
   assign nb = {1'b0, nb_m1} + 9'd1;
   assign bands_left = {1'b0, nb} - {2'b00, p_unit_q[0].bb, 3'b000};
@@ -198,7 +198,8 @@ module ith_hdwt_drain
     row_q <= 12'(p_unit_q[0].line * nbb) + 12'(p_unit_q[0].bb);
     bands_q[0] <= (bands_left >= 10'd8) ? 4'd8 : bands_left[3:0];
     bands_q[1] <= bands_q[0];
-    unit_q <= 21'(row_q * w8);
+    w8_q <= w8;
+    unit_q <= 21'(row_q * w8_q);
   end
 
   req_t req_in, req_head;
@@ -355,18 +356,26 @@ module ith_hdwt_drain
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bank_re_q <= '0;
-    end else begin
-      for (int b = 0; b < 32; b++) begin
-        bank_re_q[b] <= rd_issue && (b[4] == job_q.high) && (b[0] == col_q[0]);
-      end
+  // Bands past NB are not read. A bank's address loads only with its own read,
+  // so that synthesis cannot merge the copies of different banks.
+  logic [31:0] bank_rd;
+
+  always_comb begin
+    for (int b = 0; b < 32; b++) begin
+      bank_rd[b] = rd_issue && (b[4] == job_q.high) && (b[0] == col_q[0]) &&
+          (4'(b[3:1]) < job_q.bands);
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) bank_re_q <= '0;
+    else bank_re_q <= bank_rd;
+  end
+
   always_ff @(posedge clk_i) begin
-    for (int b = 0; b < 32; b++) bank_raddr_q[b] <= {job_q.entry, col_q[2:1]};
+    for (int b = 0; b < 32; b++) begin
+      if (bank_rd[b]) bank_raddr_q[b] <= {job_q.entry, col_q[2:1]};
+    end
   end
 
   assign clr_valid_o = clr_valid_q;
