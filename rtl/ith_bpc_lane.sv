@@ -777,6 +777,7 @@ module ith_bpc_lane
   `ITH_ASSERT(bitplane_in_group, state_q inside {L_RUN, L_CUT} |-> e_t_q <= top_q)
   `ITH_ASSERT(class_in_range, state_q inside {L_RUN, L_CUT} |-> e_r_q < num_classes_q)
   `ITH_ASSERT(walker_ahead, walk_load |-> w_t_q <= e_t_q)
+  `ITH_ASSERT(group_starts_idle, group_init |-> !walk_busy && !emit_busy)
   `ITH_ASSERT(outstanding_bounded, outstanding_q <= OutstandingW'(MaxOutstanding))
   `ITH_ASSERT(no_done_without_write, wr_done_i |-> outstanding_q != '0)
   `ITH_ASSERT(hand_off_without_requests, hand_off |-> !(wr_req_valid_o && wr_req_ready_i))

@@ -15,7 +15,10 @@ module ith_bpc_walk
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  logic                    group_init_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // only the first band's size is needed at the start of a group
     input  chunk_cfg_t              init_cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                    chunk_load_i,
     input  chunk_cfg_t              load_cfg_i,
     output logic                    load_free_o,
@@ -178,7 +181,10 @@ module ith_bpc_walk
   logic sig_we;
   logic [SigAw-1:0] sig_waddr, sig_raddr;
   logic [2*Positions-1:0] sig_wdata, sig_rdata;
-  chunk_cfg_t head_cfg;
+  // verilator lint_off UNUSEDSIGNAL
+  // each stage reads only the fields it needs from its chunk's tables
+  chunk_cfg_t head_cfg, stage_cfg, read_cfg;
+  // verilator lint_on UNUSEDSIGNAL
   logic head_root;
   assign head_cfg  = cfg_q[word_head.tag];
   assign head_root = (head_cfg.q == '0) && (head_cfg.s == '0);
@@ -219,7 +225,6 @@ module ith_bpc_walk
 
   logic word_stage_q;
   word_item_t stage_q;
-  chunk_cfg_t stage_cfg;
   logic stage_root;
   logic word_load;
   logic [Positions-1:0] vis_mask, act_mask;
@@ -358,7 +363,6 @@ module ith_bpc_walk
   logic read_fire;
   logic out_valid_q;
   node_bins_t out_q;
-  chunk_cfg_t read_cfg;
   assign read_cfg  = cfg_q[read_tag_q];
 
   assign read_fire = read_q && (!out_valid_q || node_ready_i);
