@@ -564,7 +564,7 @@ module ith_bpc_lane
   // ---------------------------------------------------------------------------
 
   logic [MaxClasses-1:0][4:0] widths;
-  logic [MaxClasses-1:0][AreaW-1:0] area_lo, area_hi, area_size;
+  logic [MaxClasses-1:0][AreaW-1:0] area_lo, area_size;
   logic [AreaW-1:0] areas_end;
   logic [4:0] width_quality;
   logic [ChunkW:0] top_word;
@@ -582,7 +582,10 @@ module ith_bpc_lane
       .ready_o        (tables_ready),
       .width_o        (widths),
       .area_lo_o      (area_lo),
-      .area_hi_o      (area_hi),
+      // verilator lint_off PINCONNECTEMPTY
+      // the store compares positions with the sizes
+      .area_hi_o      (),
+      // verilator lint_on PINCONNECTEMPTY
       .area_size_o    (area_size),
       .areas_end_o    (areas_end),
       .width_quality_o(width_quality),
@@ -651,7 +654,7 @@ module ith_bpc_lane
       .tables_ready_i(tables_ready && live_q),
       .prog_i        (job_q.prog),
       .area_lo_i     (area_lo),
-      .area_hi_i     (area_hi),
+      .area_size_i   (area_size),
       .areas_end_i   (areas_end),
       .group_base_i  (group_base),
       .byte_valid_i  (mq_byte_valid_i && live_q),

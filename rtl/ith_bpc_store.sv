@@ -15,7 +15,7 @@ module ith_bpc_store
     input  logic                                 tables_ready_i,
     input  prog_e                                prog_i,
     input  logic     [MaxClasses-1:0][AreaW-1:0] area_lo_i,
-    input  logic     [MaxClasses-1:0][AreaW-1:0] area_hi_i,
+    input  logic     [MaxClasses-1:0][AreaW-1:0] area_size_i,
     input  logic     [     AreaW-1:0]            areas_end_i,
     input  logic     [   OffsetW-1:0]            group_base_i,
     // codeword bytes
@@ -102,16 +102,19 @@ module ith_bpc_store
   beat_t ram_rdata;
 
   logic [ClassW-1:0] byte_cw;
-  logic [AreaW:0] byte_off, byte_end;
+  logic [AreaW-1:0] byte_off;
   logic byte_outside, byte_hit, byte_completes;
   logic [4:0] byte_lane;
   logic byte_push;
   logic beat_in_ready;
 
-  assign byte_cw = (prog_i == PROG_QUAL) ? '0 : byte_in.cw;
-  assign byte_off = (AreaW + 1)'(area_lo_i[byte_cw]) + (AreaW + 1)'(byte_in.pos);
-  assign byte_end = (prog_i == PROG_QUAL) ? (AreaW + 1)'(areas_end_i) : (AreaW + 1)'(area_hi_i[byte_cw]);
-  assign byte_outside = (byte_in.pos >= CwLenW'(1 << AreaW)) || (byte_off >= byte_end);
+  assign byte_cw  = (prog_i == PROG_QUAL) ? '0 : byte_in.cw;
+  assign byte_off = area_lo_i[byte_cw] + AreaW'(byte_in.pos);
+  // the position is compared with the area's size rather than the offset with
+  // its end, which keeps an adder off the path into the held flags
+  logic [AreaW-1:0] byte_limit;
+  assign byte_limit = (prog_i == PROG_QUAL) ? areas_end_i : area_size_i[byte_cw];
+  assign byte_outside = (byte_in.pos >= CwLenW'(byte_limit));
   assign byte_lane = byte_off[4:0];
   assign byte_hit = cache_valid_q && (cache_cw_q == byte_cw) && !fill_q;
   assign byte_completes = (byte_lane == 5'd31);
@@ -169,7 +172,7 @@ module ith_bpc_store
   // the area (flush bytes after a stop) are dropped.
   logic [AreaW:0] byte_left;
   logic byte_near, byte_reach;
-  assign byte_left  = byte_end - byte_off;
+  assign byte_left  = (AreaW + 1)'(byte_limit) - (AreaW + 1)'(byte_in.pos);
   assign byte_reach = byte_outside || (byte_left <= (AreaW + 1)'(FlushBytes));
   assign byte_near  = byte_outside || (byte_left <= (AreaW + 1)'(FlushBytes + AreaMargin));
 
