@@ -218,11 +218,14 @@ FAIR_STREAMS = [shape(128, 8, segments=2, weight=4),
 FAULT_KINDS = {'saturated': 1, 'noise': 2, 'dropout': 3, 'unread_ring': 4, 'reset': 5,
                'line_segments': 6}
 
+# The throughput tests run in lending mode, where an idle lane or vdwt serves any
+# context; the fault tests and the share run keep the strict-share reset value.
 STREAM_TESTS = {
-    'streams_97_2bpppb': dict(streams=target_streams(False, thermal_bands=4), load=1.0),
-    'streams_97_2bpppb_nb3': dict(streams=target_streams(False), load=1.0),
-    'streams_53_lossless': dict(streams=target_streams(True), load=0.5),
-    'streams_97_large': dict(streams=LARGE_STREAMS, load=1.0),
+    'streams_97_2bpppb': dict(streams=target_streams(False, thermal_bands=4), load=1.0,
+                              lending=True),
+    'streams_97_2bpppb_nb3': dict(streams=target_streams(False), load=1.0, lending=True),
+    'streams_53_lossless': dict(streams=target_streams(True), load=0.5, lending=True),
+    'streams_97_large': dict(streams=LARGE_STREAMS, load=1.0, lending=True),
     'streams_fair_share': dict(streams=FAIR_STREAMS, load=1.0, backlog=2),
     'streams_fault_saturated': dict(streams=FAULT_STREAMS, load=0.5,
                                     fault=dict(ctx=2, kind='saturated')),
@@ -353,7 +356,8 @@ def write_stream_test(out, name, test, seed):
     load = test['load']
     settings = dict(streams=4, load=int(load * 65536), line_timeout=LINE_TIMEOUT,
                     fault=FAULT_KINDS.get(kind, 0), fault_ctx=fault['ctx'] if fault else 0,
-                    backlog=test.get('backlog', 0), gap=0, reset=0)
+                    backlog=test.get('backlog', 0), gap=0, reset=0,
+                    lending=int(test.get('lending', False)))
     if test.get('backlog'):
         settings['backlog_groups'] = test['backlog'] * 8 * streams[0]['width'] // 8
         settings['backlog_settle'] = 70_000
@@ -413,10 +417,12 @@ def write_stream_test(out, name, test, seed):
                                      spec['weight'], 2 * rate,
                                      ' '.join(str(len(p)) for p in packets)))
     phases = 2 if fault else 1
-    settings['watchdog'] = int(phases * (1.5 * longest + 400_000))
+    # coding may end well after the input when the lanes fall behind it
+    tail = 3 * longest if test.get('lending') else 400_000
+    settings['watchdog'] = int(phases * (1.5 * longest + tail))
     if test.get('backlog'):
         # the lanes start after the input, and then code every group
-        settings['watchdog'] += 1_500_000
+        settings['watchdog'] += 2_500_000
     with open(os.path.join(out, 'settings.txt'), 'w') as handle:
         for key, value in settings.items():
             handle.write('%s %x\n' % (key, value))

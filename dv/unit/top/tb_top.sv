@@ -1108,8 +1108,8 @@ module tb_top;
 
   task automatic run_phase();
     int loaded;
-    $display("phase %0d (%s) at cycle %0d", phase, phase == 0 ? "fault-free" : "with the fault",
-             cycle);
+    $display("phase %0d at cycle %0d, %s mode", phase, cycle,
+             setting("lending") != 0 ? "lending" : "strict-share");
     phase_start = cycle;
     u_lanes.clear();
     for (int c = 0; c < Ports; c++) begin
@@ -1123,6 +1123,7 @@ module tb_top;
     u_axil.write(RegLineTimeout, 32'(setting("line_timeout")));
     u_axil.write(RegIrqEnable, 32'((1 << Ports) - 1));
     if (setting("backlog") != 0) u_axil.write(RegCtrl, 32'h0000_0001);
+    else if (setting("lending") != 0) u_axil.write(RegCtrl, 32'h0000_FF01);
     for (int c = 0; c < Ports; c++) configure_port(c);
     // stale bytes of the fault-free run must not pass for packets
     for (int c = 0; c < Ports; c++)
@@ -1166,9 +1167,10 @@ module tb_top;
       samples += 2 * sensor_value(c, "taken");
       if (packet_cycle[c].size() != 0 && packet_cycle[c][$] > written)
         written = packet_cycle[c][$];
-      $display("  port %0d: W %0d NB %0d, %0d samples offered at %.4f a clock, taken in cycles %0d to %0d; %0d packets, longest segment latency %0d cycles",
+      $display("  port %0d: W %0d NB %0d, %0d samples offered at %.4f a clock, taken in cycles %0d to %0d; %0d packets, longest segment latency %0d cycles, %0d lane cycles",
                c, port_setting("width", c), port_setting("bands", c), 2 * sensor_value(c, "taken"),
-               2.0 * real'(port_setting("rate", c)) / 65536.0, from, to, received[c], worst);
+               2.0 * real'(port_setting("rate", c)) / 65536.0, from, to, received[c], worst,
+               u_lanes.lane_cycles(c));
     end
     if (last > first)
       $display("  input: %0d samples in %0d cycles, %.3f samples per clock (offered %.3f)", samples,

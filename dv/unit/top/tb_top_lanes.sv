@@ -114,6 +114,12 @@ module tb_top_lanes
     return gap;
   endfunction
 
+  function automatic longint lane_cycles(int ctx);
+    longint sum = 0;
+    foreach (done_cost[j]) if (done_ctx[j] == ctx) sum += done_cost[j];
+    return sum;
+  endfunction
+
   function automatic longint largest_cost();
     longint most = 0;
     foreach (done_cost[j]) if (done_cost[j] > most) most = done_cost[j];
