@@ -74,14 +74,20 @@ First review
      - high
      - Reset, abort and halt are drains with per-context epochs; in-flight work
        retires and is discarded; ring pointers are kept.
-     - ``sched`` bench (reset drain and halt in mid-traffic); no four-stream
-       top-level test yet
+     - ``sched`` bench (reset drain and halt in mid-traffic); ``top`` bench
+       ``streams_fault_reset`` (a reset in mid-segment under four streams) fails,
+       known issue: every packet equals the model's, but another stream's
+       segment latency rises 11%
    * - L3
      - Work-conserving shared engines let a faulty stream's early partial segment
        raise a healthy stream's latency by 15% to 36%.
      - high
      - Strict-share mode with token buckets on lanes and vdwt.
-     - not built: dispatch is work-conserving in both modes (known issue)
+     - ``top`` bench ``streams_fault_dropout``, ``streams_fault_saturated`` and
+       ``streams_fault_noise`` (the other streams' segment latency within 10% of
+       the fault-free run); ``streams_fault_reset``,
+       ``streams_fault_unread_ring`` and ``streams_fault_line_segments`` fail,
+       known issue
    * - L4
      - A segment with no complete line had no groups and never freed its slot; at
        H = 3 a single reflection read row -1.
@@ -103,8 +109,8 @@ First review
      - high
      - Strict share caps it; the bin cap of a partial group row scales with its
        real line count.
-     - bin cap scaling in the ``lane`` bench (rows 1, 3, 5); strict share not
-       built (known issue)
+     - bin cap scaling in the ``lane`` bench (rows 1, 3, 5); ``top`` bench
+       ``streams_fault_line_segments`` fails, known issue: the block stalls
    * - B2
      - A two-stage interval loop in the arithmetic coder halves lane throughput.
      - medium
@@ -119,7 +125,9 @@ First review
      - Share measured in lane cycles within each 256-dispatch interval, charged
        at dispatch.
      - ``sched`` bench (lossless weight-1 stream, share measured in lane cycles
-       per 256-dispatch window)
+       per 256-dispatch window); ``top`` bench ``streams_fair_share`` fails,
+       known issue: the lossless stream is within 3.0%, a 9/7 weight-1 stream
+       5.6% off
 
 Second review
 -------------
@@ -158,7 +166,10 @@ Second review
      - Segments received before the reset finish normally; the current one is
        discarded and written as a header-only packet with the reset flag.
      - ``sched`` bench (segments in flight finish during a drain); ``ingest``
-       bench (the open segment closes with H = 0)
+       bench (the open segment closes with H = 0); ``top`` bench
+       ``streams_fault_reset`` fails, known issue: the earlier segments and the
+       H = 0 packet equal the model's, but another stream's segment latency
+       rises 11%
    * - S4
      - After rst_ni, the memory controller delivered responses of transactions
        the block had forgotten, and continued a half-written burst.
