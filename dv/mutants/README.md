@@ -4,7 +4,7 @@
 line, whether the line is control or data logic, the bench and seed that must
 kill it, the old and the new text, and a waiver reason where a survivor was shown
 to be equivalent. The lines were drawn with `shuf` by `scripts/mutants.py draw`
-(seeds 20261220 to 20261225), which also picked each fault
+(seeds 20261220 to 20261226), which also picked each fault
 from its fixed operator list. Rows are only added by later draws; a row leaves
 the table only when it no longer builds or its line is gone.
 
