@@ -123,21 +123,27 @@ def draw(args):
     print(f"table: {len(rows)} rows")
 
 
-def run_one(row):
-    work = ROOT / "build" / "mutants" / row["id"]
-    shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(ROOT / "rtl", work / "rtl")
-    target = work / row["file"]
-    lines = target.read_text().splitlines()
+def apply_row(row, lines):
+    """The file's lines with the row's fault in place, or None if its line is gone."""
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
         # the file moved under the row: follow the line if it is still there once
         found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
         if len(found) != 1:
-            return row, "line gone"
+            return None
         index = found[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
+    return lines[:index] + [indent + row["new"]] + lines[index + 1:]
+
+
+def run_one(row):
+    work = ROOT / "build" / "mutants" / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    target = work / row["file"]
+    lines = apply_row(row, target.read_text().splitlines())
+    if lines is None:
+        return row, "line gone"
     target.write_text("\n".join(lines) + "\n")
     env = dict(os.environ, RTL_DIR=str(work / "rtl"), BUILD_DIR=str(work / "build"))
     result = subprocess.run([str(ROOT / "scripts/run_unit.sh"), row["test"], row["seed"]],
@@ -147,32 +153,79 @@ def run_one(row):
     return row, "killed" if result.returncode != 0 else "survived"
 
 
+def proof_in_formal(row):
+    """The waiver's proof folder, if make formal runs it as an unbounded proof of this row."""
+    match = re.match(r"proved equivalent: (dv/formal/[\w-]+) \(", row["waiver"])
+    if not match:
+        return None
+    folder = ROOT / match.group(1)
+    jobs = sorted(folder.glob("*.sby"))
+    makefile = (ROOT / "Makefile").read_text()
+    formal = (ROOT / "scripts/formal.sh").read_text()
+    if len(jobs) != 1 or not re.search(r"^formal:\s*\n\tscripts/formal\.sh", makefile, re.M) \
+            or "dv/formal/*/*.sby" not in formal:
+        return None
+    text = jobs[0].read_text()
+    if not re.search(r"^mode prove\s*$", text, re.M) or f"mutants.py apply {row['id']} " not in text:
+        return None
+    return match.group(1)
+
+
 def run(args):
     enabled = set()
     if UNITS.exists():
         enabled = {x.split()[0] for x in UNITS.read_text().splitlines() if x.strip() and not x.startswith("#")}
     rows = [r for r in read_table() if r["unit"] in enabled]
-    counts = {"killed": 0, "survived": 0, "waived": 0, "known issue": 0, "no build": 0,
-              "line gone": 0}
+    counts = {"killed": 0, "survived": 0, "proved": 0, "waived": 0, "known issue": 0,
+              "no build": 0, "line gone": 0}
     with concurrent.futures.ThreadPoolExecutor(args.j) as pool:
         for row, status in pool.map(run_one, rows):
-            # a waiver says why a survivor is accepted: "equivalent: ..." for a
-            # fault shown to change nothing (two at most), "known issue: ..."
-            # for one that still needs a test and is listed in the README
-            if status == "survived" and row["waiver"].startswith("equivalent"):
+            # a waiver says why a survivor is accepted: "proved equivalent: ..."
+            # for a fault whose equivalence proof runs in make formal,
+            # "equivalent: ..." for a fault shown to change nothing by other
+            # means (two at most), "known issue: ..." for one that still needs a
+            # test and is listed in the README
+            if status == "survived" and row["waiver"].startswith("proved equivalent"):
+                status = "proved" if proof_in_formal(row) else "survived"
+            elif status == "survived" and row["waiver"].startswith("equivalent"):
                 status = "waived"
             elif status == "survived" and row["waiver"].startswith("known issue"):
                 status = "known issue"
             counts[status] += 1
             print(f"{row['id']} {row['unit']:9} {row['test']:10} {status}"
-                  + (f" ({row['waiver']})" if status in ("waived", "known issue") else ""))
+                  + (f" ({row['waiver']})" if status in ("proved", "waived", "known issue") else ""))
     bad = counts["survived"] + counts["no build"] + counts["line gone"]
     if counts["waived"] > 2:
         print("mutants: more than two rows waived as equivalent")
         bad += counts["waived"] - 2
     print("mutants: " + ", ".join(f"{v} {k}" for k, v in counts.items()))
-    print(f"mutants: {counts['killed'] + counts['waived']} passed, {bad} failed")
+    print(f"mutants: {counts['killed'] + counts['proved'] + counts['waived']} passed, {bad} failed")
     return 1 if bad else 0
+
+
+def apply(args):
+    # a copy of one row's file with the fault in place and the module renamed,
+    # so that a proof can read both versions side by side
+    rows = [r for r in read_table() if r["id"] == args.id]
+    if len(rows) != 1:
+        print(f"mutants: no row {args.id}")
+        return 1
+    row = rows[0]
+    source = Path(args.source)
+    lines = apply_row(row, source.read_text().splitlines())
+    if lines is None:
+        print(f"mutants: {row['id']}: line gone from {source}")
+        return 1
+    module = Path(row["file"]).stem
+    header = re.compile(rf"^module\s+{module}\b")
+    renamed = [i for i, text in enumerate(lines) if header.match(text)]
+    if len(renamed) != 1:
+        print(f"mutants: {row['id']}: module {module} not found in {source}")
+        return 1
+    lines[renamed[0]] = header.sub(f"module {module}{args.suffix}", lines[renamed[0]])
+    Path(args.out).write_text("\n".join(lines) + "\n")
+    print(f"{row['id']}: {row['old']} -> {row['new']}")
+    return 0
 
 
 def main():
@@ -186,10 +239,17 @@ def main():
     d.add_argument("--control-first", action="store_true", help="an odd row goes to control logic")
     r = sub.add_parser("run")
     r.add_argument("-j", type=int, default=4)
+    a = sub.add_parser("apply")
+    a.add_argument("id")
+    a.add_argument("source")
+    a.add_argument("out")
+    a.add_argument("--suffix", default="_mutant", help="appended to the module name")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "apply":
+        return apply(args)
     return run(args)
 
 
