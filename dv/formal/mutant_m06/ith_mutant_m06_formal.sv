@@ -3,10 +3,10 @@ module ith_mutant_m06_formal
   import ith_pkg::*;
   import ith_ingest_pkg::*;
 (
-    input logic                         clk_i,
-    input stat_op_t                     op_i,
+    input logic                              clk_i,
+    input stat_op_t                          op_i,
     // read data of the stuck banks
-    input logic     [LineW+SampleW-1:0] stuck_word
+    input logic     [1:0][LineW+SampleW-1:0] stuck_word
 );
 
   logic rst_ni;
@@ -33,6 +33,12 @@ module ith_mutant_m06_formal
       .close_valid_o(mut_close_valid),
       .close_o      (mut_close)
   );
+
+  // bank numbers for the RAM model
+  bind u_orig.g_bank[0].u_ram ith_mutant_m06_bank #(.Bank(0)) u_bank ();
+  bind u_orig.g_bank[1].u_ram ith_mutant_m06_bank #(.Bank(1)) u_bank ();
+  bind u_mut.g_bank[0].u_ram ith_mutant_m06_bank #(.Bank(0)) u_bank ();
+  bind u_mut.g_bank[1].u_ram ith_mutant_m06_bank #(.Bank(1)) u_bank ();
 
   // Segment opened and no line complete yet, after the op of ctl
   function automatic logic fresh_after(input logic fresh, input stat_ctl_t ctl);

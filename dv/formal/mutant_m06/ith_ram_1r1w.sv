@@ -1,6 +1,7 @@
-// RAM of free contents for the M06 miter. Every instance returns the free word
-// of the harness, so the two stuck banks of a copy read the same word, and the
-// harness asserts that both copies drive the same reads and writes.
+// RAM of free contents for the M06 miter. Each stuck bank returns its own free
+// word from the harness, picked by the bank number that the harness binds into
+// the instance, so bank b of both copies reads the same word. The harness
+// asserts that both copies drive the same reads and writes.
 module ith_ram_1r1w #(
     parameter  int unsigned Depth = 1024,
     parameter  int unsigned Width = 32,
@@ -15,6 +16,6 @@ module ith_ram_1r1w #(
     output logic [Width-1:0] rdata_o
 );
 
-  assign rdata_o = Width'(ith_mutant_m06_formal.stuck_word);
+  assign rdata_o = Width'(ith_mutant_m06_formal.stuck_word[u_bank.Bank]);
 
 endmodule

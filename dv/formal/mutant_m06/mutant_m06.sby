@@ -7,7 +7,7 @@ smtbmc yices
 
 [script]
 !MUTANT_TABLE=table.tsv python3 mutants.py apply M06 ith_ingest_stats.sv ith_ingest_stats_mutant.sv
-read_slang -DSYNTHESIS -DFORMAL ith_pkg.sv ith_ingest_pkg.sv ith_ram_1r1w.sv ith_ingest_stats.sv ith_ingest_stats_mutant.sv ith_mutant_m06_formal.sv --top ith_mutant_m06_formal
+read_slang -DSYNTHESIS -DFORMAL ith_pkg.sv ith_ingest_pkg.sv ith_mutant_m06_bank.sv ith_ram_1r1w.sv ith_ingest_stats.sv ith_ingest_stats_mutant.sv ith_mutant_m06_formal.sv --top ith_mutant_m06_formal
 prep -top ith_mutant_m06_formal
 
 [files]
@@ -17,5 +17,6 @@ prep -top ith_mutant_m06_formal
 ../../../rtl/ith_pkg.sv
 ../../../rtl/ith_ingest_pkg.sv
 ../../../rtl/ith_ingest_stats.sv
+ith_mutant_m06_bank.sv
 ith_ram_1r1w.sv
 ith_mutant_m06_formal.sv

@@ -50,8 +50,8 @@ from depth 19 to 20). In sched_wait a context is chosen after waiting more than
 | sched_once | `NumCtx = 2`, W8 of 1 or 2, 0, 5, 8 or 16 lines        | reset in the first cycle only; contexts enabled and never reset or halted; lending mode, all lanes enabled; segments open on a free slot and close and flush in order; one vdwt block per context in flight; two lane jobs in flight that finish in any order; rda answers once every group of the slot has reported; one packet per context at a time; weights 2 and 1; lane costs of 128, 256, 512 or 1024 cycles |
 | sched_wait | `NumCtx = 2`, weights 2 and 1, quantum 4, 2 lanes, `T = J = 3` | reset in the first cycle only; strict-share mode throughout; group-ready and bucket flags free every clock; estimates free but at least one quantum, as ith_sched keeps them; treeprep loads a group in 1 to 3 clocks; a lane holds two groups from their dispatch, codes a loaded group and finishes it within 3 clocks; the treeprep handshake and the lowest-free-lane choice are copied from ith_sched into the harness |
 | ring_forward | `NumCtx = 2`, rings of 512 bytes to 4 KiB in steps of 256 | reset in the first cycle only; ring sizes fixed; software moves RING_READ forward in 32-byte steps and never past RING_WRITE; B responses only for accepted bursts; jobs, allocation records and read data free; the stage outputs that reach the job sequence and the ring writer are free (cut points), except that the table bits and portion bytes stay below 2^30 |
-| mutant_m06 | `CtxIndex = 0` | reset in the first cycle only; op_i free, except that a close record with lines above zero needs a line end or a filled line since the last segment start; both stuck banks read the same free word |
-| mutant_m06_port | `CtxIndex = 0`, `ReadyHold = 2` | reset in the first cycle only; every input free; the RAMs are the wrapper itself |
+| mutant_m06 | `CtxIndex = 0` | reset in the first cycle only; op_i free, except that a close record with lines above zero needs a line end or a filled line since the last segment start; each stuck bank reads a free word, the same in both copies |
+| mutant_m06_port | `CtxIndex = 0`, `ReadyHold = 2` | reset in the first cycle only; every input free; the RAMs are the wrapper itself; `CtxIndex` enters only the records, not the ops |
 | mutant_m12 | `NumCw = 24`, `RunDepth = 8` | reset in the first cycle only; events free, with a codeword below 24; the run queue powers up alike in both copies |
 | mutant_m14 | `NumCtx = 4`, `FifoBeats = 64` | reset in the first cycle only; every input free; both RAMs read a free word, the same in both copies; flops without reset power up alike in both copies |
 
@@ -81,9 +81,15 @@ In mutant_m06 and mutant_m14 the RAM wrapper is replaced by a model in the
 job's folder. Its read port returns a free word taken from the harness, and the
 harness asserts that both copies issue the same reads and writes to it. This
 stands for a real RAM because two RAMs with the same writes return the same word
-for the same read. In mutant_m06 the model cannot tell the two stuck banks of a
-copy apart, so both read the same word. This restricts the stuck count path,
-which the fault does not touch, and is why row M06 stays a known issue.
+for the same read. Each RAM instance of a copy gets a word of its own: in
+mutant_m14 the model picks it by the width of the instance, and in mutant_m06
+the harness binds a bank number (`ith_mutant_m06_bank`) into each stuck bank.
+
+Row M06 stays a known issue. ith_ingest_stats drives the close record every
+clock, and with the fault its saturated count differs while the valid is low
+(it is the line count of a segment with no complete line). That ith_ingest_port
+writes the record into its close queue only with the valid is read from the
+RTL, not proved.
 
 Flops without reset (the run queue of ith_mqc_cut, the maps and output buffers
 of ith_treeprep) are assumed to power up alike in both copies. Reads past the
