@@ -26,7 +26,7 @@ def page(size):
     return -(-size // 4096) * 4096
 
 
-def work_needed(config):
+def work_needed(config, order='bip'):
     """Both slots of every store, each slot rounded up to 4 KiB."""
     w8 = config.width // 8
     nbb = -(-config.bands // 8)
@@ -38,7 +38,61 @@ def work_needed(config):
              groups * 256 * config.bands,
              groups * group.coded_stride(config.bands, classes),
              groups * rd_table]
+    if order == 'bil':
+        slots.append(-(-config.width // 16) * nbb * 256)
     return sum(2 * page(size) for size in slots)
+
+
+def register_writes(config, order='bip'):
+    writes = cli.register_writes(config)
+    if order == 'bil':
+        writes = [(offset, value | (1 << 24) if offset == cli.REG_GEOMETRY else value)
+                  for offset, value in writes]
+    return writes
+
+
+def bil_beats(data, tail=0, short=()):
+    """(tuser, tdata) of every beat in BIL order, each line NB band rows of W pixels.
+
+    short holds (line, beats) pairs: that line stops after its first beats and
+    the next start of line cuts it. tail is as in cli.sensor_beats.
+    """
+    lines, width, bands = data.shape
+    rows = data.transpose(0, 2, 1).reshape(lines, width * bands).astype(np.uint32)
+    words = rows[:, 0::2] | (rows[:, 1::2] << 16)
+    stops = dict(short)
+    beats = []
+    for line in range(lines):
+        for i, word in enumerate(words[line][:stops.get(line, len(words[line]))]):
+            tuser = 0
+            if i == 0:
+                tuser = 1 | (2 if line % 64 == 0 else 0)
+            beats.append((tuser, int(word)))
+    if tail:
+        if tail >= width * bands // 2:
+            raise ValueError('a tail of %d beats is a whole line' % tail)
+        beats.append((1 | (2 if lines % 64 == 0 else 0), cli.TAIL_WORD))
+        beats += [(0, cli.TAIL_WORD)] * (tail - 1)
+    return beats
+
+
+def stream_beats(spec, data):
+    if spec.get('order') == 'bil':
+        return bil_beats(data)
+    return beats_of(data)
+
+
+def fill_short_lines(data, short):
+    """The cube as the block codes it: a short BIL line keeps its first beats and
+    holds 0x8000 at every later position, in the rest of its band row and in the
+    band rows after it."""
+    data = data.copy()
+    _, width, bands = data.shape
+    for line, beats in short:
+        rows = data[line].T.copy().reshape(-1)
+        rows[2 * beats:] = 0x8000
+        data[line] = rows.reshape(bands, width).T
+    return data
 
 
 # cube lines, geometry, mode and sensor gap (percent) of every test
@@ -105,6 +159,26 @@ TESTS = {
                                bpppb=1.0, layers=2, cube_seed=7),
     'accuracy_w64_seed8': dict(lines=64, width=64, bands=8, lossless=False, filter='97',
                                bpppb=1.0, layers=2, cube_seed=8),
+    # Order 'bil' sends the cube in BIL order and expects the model's packets for
+    # it; short lists (line, beats) of BIL lines cut by the next start of line. A
+    # gap of 50% offers one sample a clock, the block's rate, because one BIL port
+    # at two samples a clock may overrun its staging slots.
+    'bil_53_nb8': dict(lines=64, width=32, bands=8, lossless=True, gap=50, order='bil'),
+    'bil_97_nb8': dict(lines=64, width=32, bands=8, lossless=False, filter='97', bpppb=2.0,
+                       gap=50, order='bil'),
+    'bil_53_nb13': dict(lines=64, width=32, bands=13, lossless=True, gap=50, order='bil'),
+    'bil_97_nb13': dict(lines=64, width=32, bands=13, lossless=False, filter='97',
+                        bpppb=2.0, gap=50, order='bil'),
+    'bip_97_nb13': dict(lines=64, width=32, bands=13, lossless=False, filter='97',
+                        bpppb=2.0),
+    'bil_53_w24_nb13': dict(lines=64, width=24, bands=13, lossless=True, gap=50,
+                            order='bil'),
+    'bip_53_w24_nb13': dict(lines=64, width=24, bands=13, lossless=True),
+    'bil_dropout_mid_row': dict(lines=21, width=32, bands=8, lossless=True, tail=53,
+                                gap=50, order='bil'),
+    'bil_short_lines': dict(lines=40, width=32, bands=8, lossless=True, gap=50, order='bil',
+                            short=((9, 53), (20, 5), (36, 36))),
+    'bil_53_nb8_full_rate': dict(lines=64, width=32, bands=8, lossless=True, order='bil'),
 }
 
 
@@ -131,8 +205,11 @@ def stimulus_cube(spec, seed):
         data, _ = cube.worst_case(config.width, config.bands, config.ls, config.lxy,
                                   config.filter, spec['lines'])
         return data
-    return cube.generate(spec.get('cube_seed', seed), spec['lines'], spec['width'],
+    data = cube.generate(spec.get('cube_seed', seed), spec['lines'], spec['width'],
                          spec['bands'], zero=spec.get('zero', False))
+    if spec.get('short'):
+        data = fill_short_lines(data, spec['short'])
+    return data
 
 
 def write_test(out, name, spec, seed):
@@ -143,8 +220,18 @@ def write_test(out, name, spec, seed):
                               tail=spec.get('tail', 0))
     samples = data.size
 
+    order = spec.get('order', 'bip')
+    for number in sorted({line // 64 for line, _ in spec.get('short', ())}):
+        part = segment.split_segments(data)[number]
+        flags = pk.FLAG_SHORT_LINE | (pk.FLAG_DROPOUT if part.shape[0] < 64 else 0)
+        results[number] = segment.encode_segment(part, config, number, flags)
+
+    if order == 'bil':
+        beats = bil_beats(data, spec.get('tail', 0), spec.get('short', ()))
+    else:
+        beats = cli.sensor_beats(data, spec.get('tail', 0))
     with open(os.path.join(out, 'sensor_0.hex'), 'w') as handle:
-        for tuser, tdata in cli.sensor_beats(data, spec.get('tail', 0)):
+        for tuser, tdata in beats:
             handle.write('%x %08x\n' % (tuser, tdata))
     with open(os.path.join(out, 'packets_0.hex'), 'w') as handle:
         for result in results:
@@ -154,9 +241,10 @@ def write_test(out, name, spec, seed):
     base = 0x100
     work = WORK_BASE
     ring = RING_BASE
-    writes = [(0x10, work & 0xFFFFFFFF), (0x14, work >> 32), (0x18, work_needed(config)),
+    writes = [(0x10, work & 0xFFFFFFFF), (0x14, work >> 32),
+              (0x18, work_needed(config, order)),
               (0x1C, ring & 0xFFFFFFFF), (0x20, ring >> 32), (0x24, RING_SIZE)]
-    writes += cli.register_writes(config)
+    writes += register_writes(config, order)
     with open(os.path.join(out, 'regs_0.txt'), 'w') as handle:
         if 'lanes' in spec:
             handle.write('%04x %08x\n' % (REG_CTRL, spec['lanes'] << 8))
@@ -165,7 +253,7 @@ def write_test(out, name, spec, seed):
 
     # one line per key: the bench reads them with %s %h
     settings = dict(packets=len(results), beats=samples // 2, samples=samples,
-                    budget=config.budget, work_needed=work_needed(config),
+                    budget=config.budget, work_needed=work_needed(config, order),
                     ring_base_lo=ring & 0xFFFFFFFF, ring_base_hi=ring >> 32,
                     ring_size=RING_SIZE, line_timeout=LINE_TIMEOUT,
                     gap=spec.get('gap', 0), reset=int(spec.get('reset', False)),
@@ -174,8 +262,9 @@ def write_test(out, name, spec, seed):
         for key, value in settings.items():
             handle.write('%s %x\n' % (key, value))
     sizes = ' '.join(str(len(r.packet)) for r in results)
-    return '%-20s %3d lines  W %d NB %2d  budget %6d  packets %s' % (
-        name, spec['lines'], spec['width'], spec['bands'], config.budget, sizes)
+    return '%-20s %3d lines  W %d NB %2d  budget %6d  packets %s%s' % (
+        name, spec['lines'], spec['width'], spec['bands'], config.budget, sizes,
+        '  (BIL)' if order == 'bil' else '')
 
 
 # Four-stream tests. Each stream is one port's shape and mode; a test offers all
@@ -215,6 +304,16 @@ FAIR_STREAMS = [shape(128, 8, segments=2, weight=4),
                 shape(128, 8, segments=2, weight=1),
                 shape(128, 8, segments=2, lossless=True, weight=1)]
 
+def bil(spec):
+    return dict(spec, order='bil')
+
+
+# ports 2 and 3 of the target mix in BIL, and ports 1 and 2 of the lossless mix
+BIL_TARGET_STREAMS = [bil(spec) if c in (2, 3) else spec
+                      for c, spec in enumerate(target_streams(False, thermal_bands=4))]
+BIL_LOSSLESS_STREAMS = [bil(spec) if c in (1, 2) else spec
+                        for c, spec in enumerate(target_streams(True))]
+
 FAULT_KINDS = {'saturated': 1, 'noise': 2, 'dropout': 3, 'unread_ring': 4, 'reset': 5,
                'line_segments': 6}
 
@@ -239,6 +338,8 @@ STREAM_TESTS = {
                                 fault=dict(ctx=2, kind='reset', segment=2, line=4)),
     'streams_fault_line_segments': dict(streams=FAULT_STREAMS, load=0.5,
                                         fault=dict(ctx=2, kind='line_segments')),
+    'streams_97_2bpppb_bil': dict(streams=BIL_TARGET_STREAMS, load=1.0),
+    'streams_53_lossless_bil': dict(streams=BIL_LOSSLESS_STREAMS, load=0.5),
 }
 
 
@@ -378,7 +479,7 @@ def write_stream_test(out, name, test, seed):
         config.ring_size = ring_size
         results = cli.encode_cube(data, config)
         packets = [r.packet for r in results]
-        write_beats(os.path.join(out, 'sensor_%d.hex' % c), beats_of(data))
+        write_beats(os.path.join(out, 'sensor_%d.hex' % c), stream_beats(spec, data))
         write_packets(os.path.join(out, 'packets_%d.hex' % c), packets)
 
         pause, loose = -1, False
@@ -391,9 +492,11 @@ def write_stream_test(out, name, test, seed):
 
         work = WORK_BASE + c * WORK_STRIDE
         ring = RING_BASE + c * RING_STRIDE
-        writes = [(0x10, work & 0xFFFFFFFF), (0x14, work >> 32), (0x18, work_needed(config)),
+        order = spec.get('order', 'bip')
+        writes = [(0x10, work & 0xFFFFFFFF), (0x14, work >> 32),
+                  (0x18, work_needed(config, order)),
                   (0x1C, ring & 0xFFFFFFFF), (0x20, ring >> 32), (0x24, ring_size)]
-        for offset, value in cli.register_writes(config):
+        for offset, value in register_writes(config, order):
             writes.append((offset, spec['weight'] if offset == cli.REG_WEIGHT else value))
         with open(os.path.join(out, 'regs_%d.txt' % c), 'w') as handle:
             for offset, value in writes:
@@ -404,14 +507,15 @@ def write_stream_test(out, name, test, seed):
         settings.update({
             'rate_%d' % c: int(rate * 65536), 'samples_%d' % c: data.size,
             'packets_%d' % c: len(packets), 'budget_%d' % c: config.budget,
-            'work_needed_%d' % c: work_needed(config), 'ring_base_lo_%d' % c: ring & 0xFFFFFFFF,
+            'work_needed_%d' % c: work_needed(config, order), 'ring_base_lo_%d' % c: ring & 0xFFFFFFFF,
             'ring_base_hi_%d' % c: ring >> 32, 'ring_size_%d' % c: ring_size,
             'weight_%d' % c: spec['weight'], 'pause_beat_%d' % c: pause & 0xFFFFFFFF,
             'pause_cycles_%d' % c: LINE_TIMEOUT + 2000, 'loose_%d' % c: int(loose),
             'held_%d' % c: held, 'width_%d' % c: spec['width'],
             'bands_%d' % c: spec['bands'], 'worst_cost_%d' % c: worst_cost(config)})
-        text.append('  port %d: W %d NB %d %s, %d segments, weight %d, %.4f samples per clock,'
+        text.append('  port %d: W %d NB %d%s %s, %d segments, weight %d, %.4f samples per clock,'
                     ' packets %s' % (c, spec['width'], spec['bands'],
+                                     ' BIL' if order == 'bil' else '',
                                      '5/3 lossless' if spec['lossless'] else
                                      '9/7 %.1f bpppb' % spec['bpppb'], spec['segments'],
                                      spec['weight'], 2 * rate,
