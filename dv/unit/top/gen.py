@@ -338,8 +338,8 @@ STREAM_TESTS = {
                                 fault=dict(ctx=2, kind='reset', segment=2, line=4)),
     'streams_fault_line_segments': dict(streams=FAULT_STREAMS, load=0.5,
                                         fault=dict(ctx=2, kind='line_segments')),
-    'streams_97_2bpppb_bil': dict(streams=BIL_TARGET_STREAMS, load=1.0),
-    'streams_53_lossless_bil': dict(streams=BIL_LOSSLESS_STREAMS, load=0.5),
+    'streams_97_2bpppb_bil': dict(streams=BIL_TARGET_STREAMS, load=1.0, lending=True),
+    'streams_53_lossless_bil': dict(streams=BIL_LOSSLESS_STREAMS, load=0.5, lending=True),
 }
 
 
