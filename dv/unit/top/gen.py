@@ -179,6 +179,9 @@ TESTS = {
     'bil_short_lines': dict(lines=40, width=32, bands=8, lossless=True, gap=50, order='bil',
                             short=((9, 53), (20, 5), (36, 36))),
     'bil_53_nb8_full_rate': dict(lines=64, width=32, bands=8, lossless=True, order='bil'),
+    # W 24: lines that stop inside the last tile, which holds 8 pixels
+    'bil_w24_short_dropout': dict(lines=30, width=24, bands=13, lossless=True, gap=50,
+                                  order='bil', short=((7, 70), (12, 3)), tail=70),
 }
 
 
