@@ -510,7 +510,8 @@ def write_stream_test(out, name, test, seed):
         settings.update({
             'rate_%d' % c: int(rate * 65536), 'samples_%d' % c: data.size,
             'packets_%d' % c: len(packets), 'budget_%d' % c: config.budget,
-            'work_needed_%d' % c: work_needed(config, order), 'ring_base_lo_%d' % c: ring & 0xFFFFFFFF,
+            'work_needed_%d' % c: work_needed(config, order),
+            'ring_base_lo_%d' % c: ring & 0xFFFFFFFF,
             'ring_base_hi_%d' % c: ring >> 32, 'ring_size_%d' % c: ring_size,
             'weight_%d' % c: spec['weight'], 'pause_beat_%d' % c: pause & 0xFFFFFFFF,
             'pause_cycles_%d' % c: LINE_TIMEOUT + 2000, 'loose_%d' % c: int(loose),
