@@ -598,10 +598,30 @@ module ith_sched
   assign prep_fire = prep_job_valid_q && prep_job_ready_i;
   assign lane_open = bank_free_i & lane_enable_i;
 
+  // rda takes the complete segments of a context by coding slot, not by age, so
+  // we hold back the last group of the coding head while an older segment of
+  // the same context waits for its allocation. Otherwise both could be complete
+  // at once and rda could hand pack the younger one first, which pack never
+  // takes, and the allocation order then blocks every context.
+  logic [NumCtx-1:0] older_unallocated;
+  logic [NumCtx-1:0] last_group;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      older_unallocated[c] = 1'b0;
+      for (int r = 0; r < Records; r++) begin
+        if (rec_q[c][r].stage inside {SEG_CODE_WAIT, SEG_ALLOC} && !rec_q[c][r].allocated) begin
+          older_unallocated[c] = 1'b1;
+        end
+      end
+      last_group[c] = (group_next_q[c] + 1'b1 == group_total_q[c]);
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       group_want[c] = (rec_q[c][code_ptr_q[c]].stage == SEG_CODE) &&
-          (group_next_q[c] != group_total_q[c]);
+          (group_next_q[c] != group_total_q[c]) && !(last_group[c] && older_unallocated[c]);
       ctx_active[c] = (state_q[c] != CTX_DISABLED);
     end
     lane_free_valid = 1'b0;
@@ -1016,6 +1036,9 @@ module ith_sched
 
   `ITH_ASSERT(rda_order_fits, rda_done_valid_i |-> order_in_ready)
   `ITH_ASSERT(rda_order_bounded, 32'(order_count) <= 2 * NumCtx)
+  `ITH_ASSERT(
+      rda_order_matches_pack_head,
+      order_valid && rec_q[order_head.ctx[CtxIdxW-1:0]][pack_ptr_q[order_head.ctx[CtxIdxW-1:0]]].stage == SEG_PACK_READY && rec_q[order_head.ctx[CtxIdxW-1:0]][pack_ptr_q[order_head.ctx[CtxIdxW-1:0]]].lines != '0 |-> rec_q[order_head.ctx[CtxIdxW-1:0]][pack_ptr_q[order_head.ctx[CtxIdxW-1:0]]].code_slot == order_head.slot)
 
   // verilator lint_on UNUSEDSIGNAL
 

@@ -62,6 +62,7 @@ module tb_sched;
   pack_done_t pack_done;
   logic err_valid, err_ready;
   err_evt_t err;
+  logic [NumCtx-1:0] pack_room;
 
   ith_sched #(
       .NumCtx(NumCtx)
@@ -113,7 +114,7 @@ module tb_sched;
       .rda_done_ready_o(rda_done_ready),
       .rda_done_i(rda_done),
       .ring_free_i({NumCtx{32'h0010_0000}}),
-      .pack_room_o(),
+      .pack_room_o(pack_room),
       .pack_job_valid_o(pack_job_valid),
       .pack_job_ready_i(pack_job_ready),
       .pack_job_o(pack_job),
@@ -307,6 +308,13 @@ module tb_sched;
         lane_item_t item;
         item.job  = prep_held;
         item.cost = (prep_held.lossless ? 2 : 1) * (800 + $urandom_range(0, 400));
+        // One-line segments of context 0 before the share is measured: slot 0
+        // has a dear group and slot 1 is cheap, so a younger segment can finish
+        // coding before an older one.
+        if (prep_held.rows == 4'd1 && prep_held.ctx == '0 && !record_fairness) begin
+          item.cost = (prep_held.slot == '0 && prep_held.group == '0) ? 4000 :
+              $urandom_range(100, 300);
+        end
         lane_q[prep_held.lane].push_back(item);
         if (lane_q[prep_held.lane].size() == 0) lane_busy_until[prep_held.lane] = 0;
         prep_busy <= 1'b0;
@@ -355,6 +363,7 @@ module tb_sched;
   seg_flushed_t rda_out[$];
   pack_job_t pack_held[$];
   longint pack_due[$];
+  longint rda_walk_until;
 
   always @(posedge clk) begin
     rda_done_valid  <= 1'b0;
@@ -364,20 +373,35 @@ module tb_sched;
       rda_out.delete();
       pack_held.delete();
       pack_due.delete();
+      rda_walk_until = 0;
       for (int c = 0; c < NumCtx; c++) coded_groups[c] = '{0, 0};
     end else begin
-      if (rda_job_valid && rda_job_ready) rda_jobs.push_back(rda_job);
+      if (rda_job_valid && rda_job_ready) begin
+        rda_jobs.push_back(rda_job);
+      end
       if (lane_done_valid) coded_groups[lane_done.ctx][lane_done.slot]++;
-      for (int j = 0; j < rda_jobs.size(); j++) begin
-        if (coded_groups[rda_jobs[j].ctx][rda_jobs[j].slot] == int'(rda_jobs[j].groups)) begin
+      // Like ith_rda, one segment is walked at a time, and of the complete
+      // segments whose ring has room the one of the lowest context and slot
+      // is taken first, whatever its age.
+      if (rda_walk_until <= cycle) begin
+        int pick;
+        pick = -1;
+        for (int j = 0; j < rda_jobs.size(); j++) begin
+          if (coded_groups[rda_jobs[j].ctx][rda_jobs[j].slot] == int'(rda_jobs[j].groups) &&
+              pack_room[rda_jobs[j].ctx] &&
+              (pick < 0 || 2 * rda_jobs[j].ctx + rda_jobs[j].slot <
+               2 * rda_jobs[pick].ctx + rda_jobs[pick].slot))
+            pick = j;
+        end
+        if (pick >= 0) begin
           seg_flushed_t r;
-          r.ctx = rda_jobs[j].ctx;
-          r.slot = rda_jobs[j].slot;
+          r.ctx = rda_jobs[pick].ctx;
+          r.slot = rda_jobs[pick].slot;
           coded_groups[r.ctx][r.slot] = 0;
           group_seen[r.ctx][r.slot].delete();
           rda_out.push_back(r);
-          rda_jobs.delete(j);
-          break;
+          rda_jobs.delete(pick);
+          rda_walk_until = cycle + $urandom_range(20, 600);
         end
       end
       if (rda_out.size() > 0 && $urandom_range(0, 3) == 0) begin
@@ -575,6 +599,8 @@ module tb_sched;
     // a few partial and empty segments early on
     lines_plan[1]   = '{64, 17, 0, 64};
     lines_plan[2]   = '{1, 64};
+    // one-line segments back to back, so that two of them can be complete at once
+    lines_plan[0]   = '{1, 1, 1, 1, 1, 1, 64};
     record_fairness = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -734,6 +760,7 @@ module tb_sched;
       $display("wait: context %0d (weight %0d) waited at most %0d clocks, bound %0d", c, weight[c],
                wait_max[c], wait_bound[c]);
     end
+
     if (worst > 0.05) missed.push_back($sformatf("fair share error %0.3f above 0.05", worst));
     if (missed.size() > 0) begin
       foreach (missed[m]) $display("MISSED: %s", missed[m]);
