@@ -928,8 +928,22 @@ module ith_sched
   logic [NumCtx-1:0] head_moved_q;
 
   // rda holds a segment's allocation until its ring has room, so the order in
-  // which it hands segments to pack never waits on a full ring
-  assign pack_room_o = room_q & ~head_moved_q;
+  // which it hands segments to pack never waits on a full ring. The room is
+  // offered only while the head record is the coded segment still to be
+  // allocated, because a header-only or an allocated packet ahead of it would
+  // take the room it was checked against.
+  logic [NumCtx-1:0] head_unallocated;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      seg_rec_t rec;
+      rec = rec_q[c][pack_ptr_q[c]];
+      head_unallocated[c] = rec.stage inside {SEG_CODE, SEG_CODE_WAIT, SEG_ALLOC} &&
+          !rec.allocated && (rec.lines != '0);
+    end
+  end
+
+  assign pack_room_o = room_q & ~head_moved_q & head_unallocated;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -63,6 +63,19 @@ module tb_sched;
   logic err_valid, err_ready;
   err_evt_t err;
   logic [NumCtx-1:0] pack_room;
+  logic [NumCtx-1:0][31:0] ring_free;
+
+  // Rings: every ring has room for any packet unless the bench holds its reads,
+  // when it takes exactly one unread packet.
+  bit ring_held[NumCtx];
+  int unread[NumCtx];
+  int order_stuck;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      ring_free[c] = (ring_held[c] && unread[c] > 0) ? 32'd0 : 32'h0010_0000;
+    end
+  end
 
   ith_sched #(
       .NumCtx(NumCtx)
@@ -113,7 +126,7 @@ module tb_sched;
       .rda_done_valid_i(rda_done_valid),
       .rda_done_ready_o(rda_done_ready),
       .rda_done_i(rda_done),
-      .ring_free_i({NumCtx{32'h0010_0000}}),
+      .ring_free_i(ring_free),
       .pack_room_o(pack_room),
       .pack_job_valid_o(pack_job_valid),
       .pack_job_ready_i(pack_job_ready),
@@ -409,6 +422,7 @@ module tb_sched;
         rda_done <= rda_out.pop_front();
       end
       if (pack_job_valid && pack_job_ready) begin
+        if (ring_held[pack_job.ctx]) unread[pack_job.ctx]++;
         if (pack_job.seg_num != SegNumW'(next_pack_seg[pack_job.ctx]))
           fail($sformatf(
                "context %0d packed segment %0d, expected %0d",
@@ -431,6 +445,20 @@ module tb_sched;
         pack_done.stub  <= 1'b0;
         packed_count[p.ctx]++;
       end
+    end
+  end
+
+  // A full ring holds back only its own context: the next allocation in pack
+  // order never waits for ring room.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      order_stuck <= 0;
+    end else begin
+      if (dut.order_valid && ring_free[dut.order_head.ctx] == '0) order_stuck <= order_stuck + 1;
+      else order_stuck <= 0;
+      if (order_stuck > 2000)
+        fail($sformatf("allocation of context %0d waits for its full ring ahead of the others",
+                       dut.order_head.ctx));
     end
   end
 
@@ -579,6 +607,7 @@ module tb_sched;
   initial begin
     real worst;
     int  first_window;
+    int  packed_before;
     ctx_enable = '0;
     ctx_reset_req = '0;
     ctx_resume = '0;
@@ -761,6 +790,42 @@ module tb_sched;
                wait_max[c], wait_bound[c]);
     end
 
+    // Ring of context 1 takes one unread packet: a 17-line segment fills it,
+    // then a header-only packet and a full segment queue behind it.
+    stop_ingest[1] = 1'b1;
+    for (int t = 0; t < 1000000 && dut.ctx_empty[1] !== 1'b1; t++) @(posedge clk);
+    if (dut.ctx_empty[1] !== 1'b1) fail("context 1 did not run out of work");
+    packed_before = next_pack_seg[1];
+    ring_held[1] = 1'b1;
+    unread[1] = 0;
+    lines_plan[1] = '{17, 0, 64};
+    stop_ingest[1] = 1'b0;
+    for (int t = 0; t < 1000000 && unread[1] == 0; t++) @(posedge clk);
+    if (unread[1] == 0) fail("context 1 wrote no packet into its held ring");
+    // the full segment is coded while the header-only packet waits
+    begin
+      bit coded;
+      coded = 1'b0;
+      for (int t = 0; t < 2000000 && !coded; t++) begin
+        @(posedge clk);
+        for (int r = 0; r < 4; r++) begin
+          if (dut.rec_q[1][r].stage == 4'd8 && dut.rec_q[1][r].lines == 7'd64) coded = 1'b1;
+        end
+      end
+      if (!coded) fail("full segment of context 1 was not coded");
+    end
+    repeat (200) @(posedge clk);
+    // one packet read: the header-only packet takes the room, and the coded
+    // segment must wait in rda rather than in pack order
+    unread[1]--;
+    repeat (10000) @(posedge clk);
+    $display("full ring: context 1 held %0d unread packet, others packed on (%0d %0d %0d)",
+             unread[1], packed_count[0], packed_count[2], packed_count[3]);
+    unread[1] = 0;
+    repeat (5) @(posedge clk);
+    ring_held[1] = 1'b0;
+    repeat (20000) @(posedge clk);
+    if (next_pack_seg[1] < packed_before + 3) fail("context 1 did not pack its segments after the read");
     if (worst > 0.05) missed.push_back($sformatf("fair share error %0.3f above 0.05", worst));
     if (missed.size() > 0) begin
       foreach (missed[m]) $display("MISSED: %s", missed[m]);
