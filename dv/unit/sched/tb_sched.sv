@@ -390,6 +390,11 @@ module tb_sched;
       for (int c = 0; c < NumCtx; c++) coded_groups[c] = '{0, 0};
     end else begin
       if (rda_job_valid && rda_job_ready) begin
+        foreach (rda_jobs[j]) begin
+          if (rda_jobs[j].ctx == rda_job.ctx && rda_jobs[j].slot == rda_job.slot)
+            fail($sformatf("slot %0d of context %0d registered with rda twice", rda_job.slot,
+                           rda_job.ctx));
+        end
         rda_jobs.push_back(rda_job);
       end
       if (lane_done_valid) coded_groups[lane_done.ctx][lane_done.slot]++;
