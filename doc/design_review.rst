@@ -77,15 +77,15 @@ First review
      - ``sched`` bench (reset drain and halt in mid-traffic); ``top`` bench
        ``streams_fault_reset`` (a reset in mid-segment under four streams) fails,
        known issue: every packet equals the model's, but another stream's
-       segment latency rises 11%
+       segment latency rises 25%
    * - L3
      - Work-conserving shared engines let a faulty stream's early partial segment
        raise a healthy stream's latency by 15% to 36%.
      - high
      - Strict-share mode with token buckets on lanes and vdwt.
-     - ``top`` bench ``streams_fault_dropout``, ``streams_fault_saturated`` and
-       ``streams_fault_noise`` (the other streams' segment latency within 10% of
-       the fault-free run); ``streams_fault_reset``,
+     - ``top`` bench ``streams_fault_saturated`` and ``streams_fault_noise``
+       (the other streams' segment latency within 10% of the fault-free run);
+       ``streams_fault_dropout`` (16% on one stream), ``streams_fault_reset``,
        ``streams_fault_unread_ring`` and ``streams_fault_line_segments`` fail,
        known issue
    * - L4
@@ -126,8 +126,8 @@ First review
        at dispatch.
      - ``sched`` bench (lossless weight-1 stream, share measured in lane cycles
        per 256-dispatch window); ``top`` bench ``streams_fair_share`` fails,
-       known issue: the lossless stream is within 3.0%, a 9/7 weight-1 stream
-       5.6% off
+       known issue: the lossless stream is within 2.9%, a 9/7 weight-1 stream
+       5.7% off
 
 Second review
 -------------
@@ -169,7 +169,7 @@ Second review
        bench (the open segment closes with H = 0); ``top`` bench
        ``streams_fault_reset`` fails, known issue: the earlier segments and the
        H = 0 packet equal the model's, but another stream's segment latency
-       rises 11%
+       rises 25%
    * - S4
      - After rst_ni, the memory controller delivered responses of transactions
        the block had forgotten, and continued a half-written burst.
