@@ -30,8 +30,8 @@ a shared, loaded host.
 | ring_forward | ith_pack | per context, RING_WRITE stays 32-byte aligned inside the ring and changes only by the padded packet length (a multiple of 32, at most `RING_SIZE - 32`) modulo `RING_SIZE`, and the bytes in use from RING_READ plus the packet stay at most `RING_SIZE - 32` | smtbmc bitwuzla, k-induction | 3 (unbounded) | pass | 315 s |
 | mutant_m06 | ith_ingest_stats | with fault M06 in a second copy, both copies give the same close valid every clock and the same close record with it, under the op stream that mutant_m06_port proves | smtbmc yices, k-induction | 1 (unbounded) | pass | 1 s |
 | mutant_m06_port | ith_ingest_port | the ops to the statistics close a segment with a line count above zero only after a line end or a filled line since its start | smtbmc yices, k-induction | 1 (unbounded) | pass | 1 s |
-| mutant_m12 | ith_mqc_cut | with fault M12 in a second copy, every output of both copies is equal every clock | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 16 s |
-| mutant_m14 | ith_treeprep | with fault M14 in a second copy, every output of both copies is equal every clock | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 158 s |
+| mutant_m12 | ith_mqc_cut | with fault M12 in a second copy, every output of both copies is equal every clock | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 22 s |
+| mutant_m14 | ith_treeprep | with fault M14 in a second copy, every output of both copies is equal every clock | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 152 s |
 
 Cover runs (mode `cover`, same harnesses) show how much of each depth is past
 the first interesting event: a context first reaches its quota in step 17,
