@@ -82,8 +82,7 @@ was read from the elaborated design: `yosys` with `read_slang -DSYNTHESIS -F
 rtl/ith_payload_top.f`, then `memory_collect` and the `$mem_v2` cells, all of
 which come from `ith_ram_1p` and `ith_ram_1r1w`, directly or inside
 `ith_fifo_ram`. Instances are named from `u_core`, and the macros are those of
-one instance under the tiling rule above. The ith_hdwt and ith_vdwt rows will
-change with the restructuring of those units.
+one instance under the tiling rule above.
 
 | unit | instance | depth x width | count | holds | macros each | size |
 | --- | --- | --- | ---: | --- | --- | --- |
@@ -133,14 +132,11 @@ change with the restructuring of those units.
 | ith_pack | 311,296 | 60 |
 | total | 17,090,144 | 1,482 |
 
-The macro counts agree with the unit synthesis runs below for ith_specdwt,
-ith_treeprep, ith_bpc, ith_mqc, ith_rda and ith_pack. The ith_ingest run
-predates the BIL staging arrays, and the ith_hdwt and ith_vdwt runs predate
-the restructuring of both units (record FIFOs on `ith_fifo_ram`, smaller hdwt
-buffers, vdwt group buffers paired into 64-bit words), so their counts differ. Two kinds of array are not in the table. The state table of `ith_mqc_table` (64 x 65, 4,160 bits per coder)
-is a constant table that stays in logic. Register arrays that are indexed only
-by constants or loop variables are not inferred as memories and were not
-counted.
+The macro counts agree with the unit synthesis runs below. Two kinds of array
+are not in the table. The state table of `ith_mqc_table` (64 x 65, 4,160 bits
+per coder) is a constant table that stays in logic. Register arrays that are
+indexed only by constants or loop variables are not inferred as memories and
+were not counted.
 
 ## Results
 
@@ -150,81 +146,57 @@ and tie cells included. The sized slack is the same netlist after
 `repair_design` has resized drivers for slew and load. Without placement it
 inserts no buffer, so a net with hundreds of sinks stays slow in both columns.
 The fakeram Liberty files have one characterization (0.7 V, 25 C), which is
-used at both corners.
+used at both corners. Every unit below was synthesized at the flow's default
+memory limit (4,096 bits), and the flow accepts each of them.
 
 | unit | cells | RAM macros | worst setup slack (ps) | after sizing (ps) | worst path |
 | --- | ---: | ---: | ---: | ---: | --- |
 | ith_csr | 32,731 | 0 | 497.6 | 497.6 | `packet_valid_i` -> `packets_q[31]` |
-| ith_ingest | 43,051 | 132 | 474.0 | 497.4 | `g_port[1].u_port.u_stats.g_bank[0].wdata[20]` -> macro `wen_in` of that bank |
-| ith_mem | 76,850 | 0 | 518.1 | 518.1 | `wr_req_valid_i[4]` -> `u_wr.pending_q[23]` |
+| ith_ingest | 72,479 | 184 | 266.1 | 372.7 | `u_stage_rd.arrived_q[7]` -> `u_stage_rd.g_bank[1]` macro `raddr_in[0]` |
+| ith_mem | 86,276 | 0 | 355.3 | 355.3 | `layout_i[577]` -> `stage_slot_q[67]` |
 | ith_mqc | 49,571 | 9 | 431.0 | 483.4 | `op_i[22]` -> `u_interval.s1_ctx_valid_q` |
 | ith_specdwt | 164,654 | 16 | 534.7 | 534.7 | `u_in_fifo.rd_ptr_q` -> `u_desc_fifo.wr_ptr_q[7]` |
-| ith_treeprep | 64,951 | 25 | 45.9 | 45.9 | `band_buf_q[643]` -> `map_desc_q[1]` |
-| ith_sched | 35,242 | 0 | -112.9 | -112.9 | `lane_done_i[42]` -> `estimate_q[62]` |
-| ith_rda | 33,312 | 48 | -222.5 | 9.2 | `diff_rate_q[2]` -> `u_stack` macro `raddr_in[4]` |
-| ith_bpc | 536,501 | 440 | -161.5 | -159.0 | `mq_byte_i[160]` -> `gen_lane[4].u_lane.u_store.held_q[22]` |
-| ith_pack | 92,106 | 60 | -1,516.9 | -205.2 | `u_walk.group_q[4]` -> `u_walk.group_q[3]` |
-| ith_hdwt (see below) | 295,228 | 384 | -11,104.6 | -5,060.9 | `u_drain.u_job_fifo.rd_ptr_q[1]` -> `busy_high_q[179]` |
-| ith_vdwt (see below) | 421,186 | 645 | -27,018.4 | -9,282.3 | `u_write.u_job_fifo.rd_ptr_q[1]` -> `drained_q[30]` |
+| ith_treeprep | 67,629 | 25 | 285.6 | 285.6 | `read_bands_left_q[0]` -> `rd_req_o[33]` |
+| ith_sched | 53,537 | 0 | 114.1 | 114.1 | `code_ptr_q[2]` -> `prep_job_o[44]` |
+| ith_rda | 33,167 | 48 | 18.6 | 18.6 | `entry_q[3]` -> `left_q[34]` |
+| ith_bpc | 554,345 | 440 | -63.5 | -59.6 | `gen_lane[7].u_lane.u_walk.u_word_fifo.rd_ptr_q` -> `u_sig_ram` macro `raddr_in[6]` |
+| ith_pack | 92,864 | 60 | 28.7 | 212.1 | `u_walk.item_o[38]` -> `u_walk.index_q[3]` |
+| ith_hdwt | 155,486 | 306 | 237.0 | 237.0 | `in_i[94]` -> `d_q[82]` |
+| ith_vdwt | 368,561 | 331 | 177.0 | 177.0 | `u_v23.u_h3_fifo.rd_ptr_q` -> `u_v23.op_q[0][12]` |
 
-The flow refuses ith_hdwt and ith_vdwt as they stand, because they hold arrays
-over 4,096 bits outside the RAM wrappers: the record FIFOs `u_rec_fifo` of
-`ith_hdwt_strip` (48 x 294) and `u_ll1_fifo`, `u_ll2_fifo` of `ith_vdwt` and
-`ith_vdwt_v23` (48 x 156), all `ith_fifo` in flops, and the tag pipeline
-`tag_q` of `ith_hdwt` (2 x 2,288, inferred as a memory). Their rows in the
-table were measured with `SYNTH_MEMORY_MAX_BITS=16384`, so these arrays are in
-flops there.
+Each row was measured by `scripts/synth.sh UNIT` on the unit as it stood after
+its own last timing change. Some units changed after their run, in ways that
+were not synthesized again: ith_csr (the lane-enable field and the BIL check),
+ith_sched (the ring-room and last-group holds), ith_pack (the length-table
+reads split at power-of-two alignment), and ith_bpc (the coded-store area stop
+and the byte-position compare that takes an adder off the `held_q` path). One
+lane of ith_bpc with that last change, synthesized alone from a file list kept
+outside the project, has +15.9 ps (+158.5 ps after sizing) on the same walker
+path. ith_mqc and ith_specdwt have not changed since their rows were measured.
 
 ## Failing paths
 
-`failing.txt` and `sized_failing.txt` in each unit's build folder list every
-failing endpoint with its start point. Grouped by register, the synthesized
-netlists fail as follows (worst slack in ps, then endpoints).
+Only ith_bpc fails, by 63.5 ps before sizing (93 endpoints) and 59.6 ps after
+(6 endpoints). The walker reads its significance RAM at an address computed in
+the same cycle from the word FIFO's head and the chunk tables (64 endpoints),
+and the coded store sets its held flags from the byte FIFO's read pointer
+through a compare (29 endpoints). The second path is the one the byte-position
+compare now shortens. The walker address should come from a register, which
+costs one more stage in the walker's pipeline.
 
-| unit | from | to | worst | endpoints |
-| --- | --- | --- | ---: | ---: |
-| ith_sched | `lane_done_i` | `estimate_q` | -112.9 | 80 |
-| ith_sched | `lane_done_i` | `deficit_q` | -33.5 | 28 |
-| ith_rda | `diff_rate_q` | `u_stack` macro `raddr_in` | -222.5 | 64 |
-| ith_bpc | `mq_byte_i` | `gen_lane.u_lane.u_store.held_q` | -161.5 | 115 |
-| ith_bpc | `mq_byte_i` | `u_store.u_partial_ram` macro `raddr_in`, `ren_in`, `wen_in` | -139.6 | 294 |
-| ith_bpc | `mq_byte_i` | `mq_byte_ready_o` | -118.6 | 7 |
-| ith_bpc | `mq_byte_i` | `u_store.u_beat_fifo`, `u_store.table_q` | -53.9 | 1,266 |
-| ith_bpc | `mq_byte_i` | `u_report.u_word_fifo.count_o` | -9.0 | 2 |
-| ith_pack | `u_walk.group_q` | `u_walk` state (`group_q`, `index_q`, `base_q`, `state_q`, `col_q`, `row_q` and others) | -1,516.9 | 60 |
-| ith_pack | `u_walk.group_q` | `u_items.mem_q` | -1,428.3 | 32 |
-| ith_pack | `u_walk.group_q` | `u_records`, `u_lengths` macro addresses | -501.2 | 448 |
-| ith_pack | `u_setup.param_o` | `u_walk.item_o` | -328.0 | 6 |
-| ith_pack | `u_setup.param_o` | `u_records` macro `wdata_in` | -260.9 | 80 |
-| ith_hdwt | `u_drain.u_job_fifo.rd_ptr_q` | `busy_high_q`, `busy_low_q` | -11,104.6 | 512 |
-| ith_hdwt | `u_drain.u_job_fifo.rd_ptr_q`, `u_drain.beat_q` | `u_drain.g_bank` macro `raddr_in` | -6,990.4 | 1,792 |
-| ith_hdwt | `u_drain.beat_q` | `u_drain` control (`u_job_fifo`, `accepted_q`, `rd_last_q`, `beat_q`) | -8,539.1 | 14 |
-| ith_hdwt | `tag_q` | `u_drain.g_bank` macro `waddr_in` | -2,147.6 | 320 |
-| ith_hdwt | `u_strip.valid3_q` | `u_strip.op_q`, `u_strip.g_lane.u_lift.ctl_q`, lift RAM `raddr_in` | -573.2 | 238 |
-| ith_hdwt | `d_issue` | `in_ready_o` | -57.6 | 1 |
-| ith_vdwt | `u_write.u_job_fifo.rd_ptr_q` | `drained_q`, `old_q`, `u_write.rd_gr0_q`, `u_write.rd_y_q` | -27,018.4 | 42 |
-| ith_vdwt | `u_write.u_job_fifo.rd_ptr_q`, `u_write.beat_q` | `u_write.g_bank` macro `raddr_in`, `ren_in` and `read_row_q` | -19,644.1 | 4,951 |
-| ith_vdwt | `vop_q` | ring state (`ring_gc_q`, `full_gc_q`, `ring_cnt_q` and others), `u_ll1_fifo`, `u_write.g_bank` macro `waddr_in` | -4,789.6 | 2,232 |
-| ith_vdwt | `u_v23.op_q` | `u_write.g_bank` macro `waddr_in` | -603.7 | 256 |
-| ith_vdwt | `h3_i`, `h2_i` | `u_v23` lift RAM read data, `u_v23.op_q`, `h3_ready_o`, `h2_ready_o` | -211.6 | 143 |
-
-Most of these are of two kinds. The first is an input port that goes through
-arithmetic before its first register (`lane_done_i` in ith_sched, `mq_byte_i`
-in ith_bpc), which leaves about 1.4 ns after the 348 ps input delay. The second
-is a read address that is computed in the same cycle and drives every macro of
-a banked RAM. In ith_hdwt one NAND2 drives 259 sinks (1.28 pF), and in ith_vdwt
-one drives 517 sinks (2.56 pF). A buffer tree in layout removes most of that
-delay but still costs several stages, so these addresses should come straight
-from registers, replicated per group of banks. In ith_rda the address path
-passes once its driver is sized, and in ith_pack the `u_walk.group_q` paths
-do, but `u_setup.param_o` -> `u_walk.item_o` still fails by 205 ps (six
-endpoints) and `u_setup.param_o` -> `u_records` data by 138 ps (64 endpoints).
+Three units pass with less than the 10% of the period (174 ps) that wires will
+take in layout: ith_rda (+18.6 ps, the hull walk's entry into the remaining
+rate), ith_pack (+28.7 ps before sizing, the walk's advance), and ith_sched
+(+114.1 ps, the context pointer into the dispatched job).
 
 ## Not run
 
-The whole core has not been synthesized. A run of `ith_payload_top` would be
-refused for the same arrays as ith_hdwt and ith_vdwt, and the units add up to
-over two million cells (ith_mqc counted once per lane). At the rate measured
-on ith_bpc (25 minutes of synthesis for 536,501 cells) that is a run of
-several hours, which has not been made. Hold timing is reported (`hold_paths.rpt`) but not judged,
-because before clock tree synthesis it means little. No layout has been run.
+The whole core has not been synthesized. A run of `ith_payload_top` with the
+memory limit raised to 16,384 bits was started on the design as it stood before
+the restructuring of ith_hdwt and ith_vdwt and stopped after 60 minutes, still
+in Yosys's coarse optimization passes, when the machine ran short of memory
+(7.5 GB at that point, with several unit runs beside it). The units add up to
+about two million cells (ith_mqc counted once per lane), so a whole-core run
+takes several hours on its own. Hold timing is reported (`hold_paths.rpt`) but
+not judged, because before clock tree synthesis it means little. No layout has
+been run.
