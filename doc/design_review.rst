@@ -27,10 +27,9 @@ First review
      - The mqc checkpoints the interval top and byte count per cutoff and
        resolves each length from later bytes or at the flush, by the
        first-differing-bit rule of the algorithm specification.
-     - ``mqc`` bench (about 2,600 terminated lengths a seed, each decoded by an
-       independent coder); model tests ``test_mq.py``; ``lane`` bench decodes
-       every cutoff (listed as a known issue until the lanes follow the coded
-       store layout)
+     - ``mqc`` bench (about 4,900 terminated lengths a seed, of which about
+       2,600 are decoded by an independent coder); model tests ``test_mq.py``;
+       ``lane`` bench decodes every cutoff
    * - O2
      - With 24 classes, a cutoff after chunk (9, 6) needs codewords 0 to 9 at
        their t = 6 ends and the rest at t = 7, but only summed rates were kept.
@@ -38,7 +37,9 @@ First review
      - Each lane writes a per-chunk length table into the coded store, and pack
        reads it with the chosen cutoff.
      - ``pack`` bench (lengths read back from the length table at each cut);
-       no top-level packet comparison yet
+       ``top`` bench, packets byte for byte against the model in resolution
+       order at 1.0 and 2.0 bpppb and lossless (``lossy_97_1bpppb``,
+       ``lossy_97_2bpppb``, ``resolution_prefix``)
    * - O3
      - NB = 200 with Ls = 5 leaves H3[24] without a parent, and NB = 242 leaves
        H1[120], so those coefficients were never coded.
@@ -109,15 +110,17 @@ First review
      - high
      - Strict share caps it; the bin cap of a partial group row scales with its
        real line count.
-     - bin cap scaling in the ``lane`` bench (rows 1, 3, 5); ``top`` bench
-       ``streams_fault_line_segments`` fails, known issue: the block stalls
+     - bin cap scaling in the ``lane`` bench (rows 1, 3, 5); ``vdwt`` bench
+       (one context sending H = 1 segments leaves the others within 0.7% of
+       their weight share); ``top`` bench ``streams_fault_line_segments``
+       fails, known issue: the block stalls
    * - B2
      - A two-stage interval loop in the arithmetic coder halves lane throughput.
      - medium
      - Renormalization shifts from the state table; carry and byte output after
        the loop.
-     - ``mqc`` bench (1.0 bin per clock on back-to-back bins); no synthesis
-       timing of the lane yet
+     - ``mqc`` bench (1.0 bin per clock on back-to-back bins); ``make synth``
+       of ith_mqc (+431 ps at the slow corner)
    * - B3
      - With a lossless weight-1 stream, whole-group counting misses the 5% fair
        share either way.
@@ -150,7 +153,8 @@ Second review
        context at strip boundaries (about 2,048 clocks).
      - ``vdwt`` bench (up to four contexts interleaved; a W = 256 job finishes
        at about 82,000 clocks while two small contexts finish at 6,000 to
-       15,000); no top-level rate test yet
+       15,000); ``top`` bench ``streams_97_2bpppb`` (four streams of NB 1 to
+       32 at one sample a clock over four segments, no beat dropped)
    * - S2
      - A packet larger than its whole ring waits for room that never comes, and
        the stream reports only overruns.
