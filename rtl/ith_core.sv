@@ -109,6 +109,8 @@ module ith_core
   logic        [NumCtx-1:0][      31:0] ring_write;
   logic        [NumCtx-1:0][      31:0] ring_read;
   logic        [NumCtx-1:0]             ring_wait;
+  logic        [NumCtx-1:0]             pack_ring_wait;
+  logic        [NumCtx-1:0]             sched_ring_wait;
 
   ingest_evt_t [NumCtx-1:0]             ingest_evt;
 
@@ -130,6 +132,9 @@ module ith_core
       end
     end
   end
+
+  // an allocation held by sched or a packet held by pack
+  assign ring_wait = sched_ring_wait | pack_ring_wait;
 
   logic     [NumErrSrc-1:0]            err_valid;
   logic     [NumErrSrc-1:0]            err_ready;
@@ -322,6 +327,7 @@ module ith_core
       .rda_done_i         (rda_done),
       .ring_free_i        (ring_free),
       .pack_room_o        (pack_room),
+      .ring_wait_o        (sched_ring_wait),
       .pack_job_valid_o   (pack_job_valid),
       .pack_job_ready_i   (pack_job_ready),
       .pack_job_o         (pack_job),
@@ -600,7 +606,7 @@ module ith_core
       .alloc_i        (alloc),
       .ring_read_i    (ring_read),
       .ring_write_o   (ring_write),
-      .ring_wait_o    (ring_wait),
+      .ring_wait_o    (pack_ring_wait),
       .done_valid_o   (pack_done_valid),
       .done_ready_i   (pack_done_ready),
       .done_o         (pack_done),

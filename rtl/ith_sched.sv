@@ -78,6 +78,7 @@ module ith_sched
     // full ring while other contexts' packets queue behind it.
     input  logic         [NumCtx-1:0][31:0] ring_free_i,
     output logic         [NumCtx-1:0]       pack_room_o,
+    output logic         [NumCtx-1:0]       ring_wait_o,
     output logic                            pack_job_valid_o,
     input  logic                            pack_job_ready_i,
     output pack_job_t                       pack_job_o,
@@ -944,6 +945,19 @@ module ith_sched
   end
 
   assign pack_room_o = room_q & ~head_moved_q & head_unallocated;
+
+  // STATUS[3]: an allocation that has every group coded, or the packet at the
+  // head, waits for the ring
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      logic waiting;
+      waiting = (rec_q[c][pack_ptr_q[c]].stage == SEG_PACK_READY);
+      for (int r = 0; r < Records; r++) begin
+        if (rec_q[c][r].stage == SEG_ALLOC && !rec_q[c][r].allocated) waiting = 1'b1;
+      end
+      ring_wait_o[c] = waiting && !room_q[c];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -63,6 +63,7 @@ module tb_sched;
   logic err_valid, err_ready;
   err_evt_t err;
   logic [NumCtx-1:0] pack_room;
+  logic [NumCtx-1:0] ring_wait;
   logic [NumCtx-1:0][31:0] ring_free;
 
   // Rings: every ring has room for any packet unless the bench holds its reads,
@@ -128,6 +129,7 @@ module tb_sched;
       .rda_done_i(rda_done),
       .ring_free_i(ring_free),
       .pack_room_o(pack_room),
+      .ring_wait_o(ring_wait),
       .pack_job_valid_o(pack_job_valid),
       .pack_job_ready_i(pack_job_ready),
       .pack_job_o(pack_job),
@@ -454,7 +456,8 @@ module tb_sched;
   end
 
   // A full ring holds back only its own context: the next allocation in pack
-  // order never waits for ring room.
+  // order never waits for ring room, and STATUS[3] is raised only for a ring
+  // without room.
   always @(posedge clk) begin
     if (!rst_n) begin
       order_stuck <= 0;
@@ -464,6 +467,9 @@ module tb_sched;
       if (order_stuck > 2000)
         fail($sformatf("allocation of context %0d waits for its full ring ahead of the others",
                        dut.order_head.ctx));
+      for (int c = 0; c < NumCtx; c++) begin
+        if (ring_wait[c] && !ring_held[c]) fail($sformatf("STATUS[3] of context %0d with room", c));
+      end
     end
   end
 
@@ -805,8 +811,8 @@ module tb_sched;
     unread[1] = 0;
     lines_plan[1] = '{17, 0, 64};
     stop_ingest[1] = 1'b0;
-    for (int t = 0; t < 1000000 && unread[1] == 0; t++) @(posedge clk);
-    if (unread[1] == 0) fail("context 1 wrote no packet into its held ring");
+    for (int t = 0; t < 1000000 && !ring_wait[1]; t++) @(posedge clk);
+    if (!ring_wait[1]) fail("STATUS[3] of context 1 never rose at its full ring");
     // the full segment is coded while the header-only packet waits
     begin
       bit coded;
@@ -820,10 +826,12 @@ module tb_sched;
       if (!coded) fail("full segment of context 1 was not coded");
     end
     repeat (200) @(posedge clk);
+    if (!ring_wait[1]) fail("STATUS[3] of context 1 low while its allocation waits");
     // one packet read: the header-only packet takes the room, and the coded
     // segment must wait in rda rather than in pack order
     unread[1]--;
     repeat (10000) @(posedge clk);
+    if (!ring_wait[1]) fail("STATUS[3] of context 1 low while its allocation waits");
     $display("full ring: context 1 held %0d unread packet, others packed on (%0d %0d %0d)",
              unread[1], packed_count[0], packed_count[2], packed_count[3]);
     unread[1] = 0;
