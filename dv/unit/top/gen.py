@@ -311,6 +311,17 @@ def bil(spec):
     return dict(spec, order='bil')
 
 
+# The target mix in strict share, with BIN_CAP set for 2.0 bpppb instead of 8
+# bins a coefficient and weights in proportion to the samples. With seed 1 the
+# model's packets fill 99.1% or more of every budget at 2.0 bins a coefficient and
+# less than 80% at 1.5. The generator stops on a cap whose packets fall below 97%.
+RATE_CAP = 0x020
+RATE_FILL = 0.97
+RATE_STREAMS = [dict(shape(64, 1, segments=6, weight=4), bin_cap=RATE_CAP),
+                dict(shape(32, 4, segments=6, weight=8), bin_cap=RATE_CAP),
+                dict(shape(16, 32, segments=6, weight=32), bin_cap=RATE_CAP),
+                dict(shape(32, 16, segments=6, weight=32), bin_cap=RATE_CAP)]
+
 # ports 2 and 3 of the target mix in BIL, and ports 1 and 2 of the lossless mix
 BIL_TARGET_STREAMS = [bil(spec) if c in (2, 3) else spec
                       for c, spec in enumerate(target_streams(False, thermal_bands=4))]
@@ -343,6 +354,8 @@ STREAM_TESTS = {
                                         fault=dict(ctx=2, kind='line_segments')),
     'streams_97_2bpppb_bil': dict(streams=BIL_TARGET_STREAMS, load=1.0, lending=True),
     'streams_53_lossless_bil': dict(streams=BIL_LOSSLESS_STREAMS, load=0.5, lending=True),
+    'streams_97_2bpppb_rate_cap': dict(streams=RATE_STREAMS, load=1.0),
+    'streams_97_2bpppb_rate_cap_lending': dict(streams=RATE_STREAMS, load=1.0, lending=True),
 }
 
 
@@ -354,8 +367,8 @@ def stream_config(spec, ctx, ring_size):
         budget = int(spec['bpppb'] * 64 * width * bands / 8)
     return pk.Config(width=width, bands=bands, ls=min(3, legal_levels(bands)), lxy=3,
                      filter=spec['filter'], lossless=spec['lossless'], budget=budget,
-                     bin_cap=0x100 if spec['lossless'] else 0x080, sat_level=65535,
-                     stuck_band=0, context=ctx, ring_size=ring_size)
+                     bin_cap=spec.get('bin_cap') or (0x100 if spec['lossless'] else 0x080),
+                     sat_level=65535, stuck_band=0, context=ctx, ring_size=ring_size)
 
 
 def beats_of(data, line_segments=False):
@@ -484,6 +497,10 @@ def write_stream_test(out, name, test, seed):
         packets = [r.packet for r in results]
         write_beats(os.path.join(out, 'sensor_%d.hex' % c), stream_beats(spec, data))
         write_packets(os.path.join(out, 'packets_%d.hex' % c), packets)
+        fill = min(len(p) for p in packets) / config.budget
+        if spec.get('bin_cap') and fill < RATE_FILL:
+            sys.exit('%s port %d: BIN_CAP %03x fills %.2f%% of the budget, below %.0f%%' % (
+                name, c, config.bin_cap, 100 * fill, 100 * RATE_FILL))
 
         pause, loose = -1, False
         if faulty:
@@ -524,6 +541,10 @@ def write_stream_test(out, name, test, seed):
                                      '9/7 %.1f bpppb' % spec['bpppb'], spec['segments'],
                                      spec['weight'], 2 * rate,
                                      ' '.join(str(len(p)) for p in packets)))
+        if spec.get('bin_cap'):
+            text.append('    BIN_CAP %03x (%.2f bins a coefficient), smallest packet %.2f%% of'
+                        ' the %d-byte budget' % (config.bin_cap, config.bin_cap / 16,
+                                                 100 * fill, config.budget))
     phases = 2 if fault else 1
     # coding may end well after the input when the lanes fall behind it
     tail = 3 * longest if test.get('lending') else 400_000
