@@ -113,7 +113,8 @@ First review
      - bin cap scaling in the ``lane`` bench (rows 1, 3, 5); ``vdwt`` bench
        (one context sending H = 1 segments leaves the others within 0.7% of
        their weight share); ``top`` bench ``streams_fault_line_segments``
-       fails, known issue: the block stalls
+       runs to the end but fails, known issue: another stream's segment
+       latency rises by 46%
    * - B2
      - A two-stage interval loop in the arithmetic coder halves lane throughput.
      - medium
