@@ -84,11 +84,11 @@ First review
        raise a healthy stream's latency by 15% to 36%.
      - high
      - Strict-share mode with token buckets on lanes and vdwt.
-     - ``top`` bench ``streams_fault_saturated`` and ``streams_fault_noise``
-       (the other streams' segment latency within 10% of the fault-free run);
-       ``streams_fault_dropout`` (16% on one stream), ``streams_fault_reset``,
-       ``streams_fault_unread_ring`` and ``streams_fault_line_segments`` fail,
-       known issue
+     - ``top`` bench ``streams_fault_saturated``, ``streams_fault_noise`` and
+       ``streams_fault_unread_ring`` (the other streams' segment latency within
+       10% of the fault-free run); ``streams_fault_dropout`` (16% on one
+       stream), ``streams_fault_reset`` (25%) and
+       ``streams_fault_line_segments`` (46%) fail, known issue
    * - L4
      - A segment with no complete line had no groups and never freed its slot; at
        H = 3 a single reflection read row -1.
