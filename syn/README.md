@@ -151,7 +151,7 @@ memory limit (4,096 bits), and the flow accepts each of them.
 
 | unit | cells | RAM macros | worst setup slack (ps) | after sizing (ps) | worst path |
 | --- | ---: | ---: | ---: | ---: | --- |
-| ith_csr | 32,731 | 0 | 497.6 | 497.6 | `packet_valid_i` -> `packets_q[31]` |
+| ith_csr | 33,445 | 0 | 577.4 | 577.4 | `ingest_evt_i[11]` -> `segments_q[95]` |
 | ith_ingest | 72,479 | 184 | 266.1 | 372.7 | `u_stage_rd.arrived_q[7]` -> `u_stage_rd.g_bank[1]` macro `raddr_in[0]` |
 | ith_mem | 86,276 | 0 | 355.3 | 355.3 | `layout_i[577]` -> `stage_slot_q[67]` |
 | ith_mqc | 49,571 | 9 | 431.0 | 483.4 | `op_i[22]` -> `u_interval.s1_ctx_valid_q` |
@@ -160,16 +160,15 @@ memory limit (4,096 bits), and the flow accepts each of them.
 | ith_sched | 53,537 | 0 | 114.1 | 114.1 | `code_ptr_q[2]` -> `prep_job_o[44]` |
 | ith_rda | 33,167 | 48 | 18.6 | 18.6 | `entry_q[3]` -> `left_q[34]` |
 | ith_bpc | 554,345 | 440 | -63.5 | -59.6 | `gen_lane[7].u_lane.u_walk.u_word_fifo.rd_ptr_q` -> `u_sig_ram` macro `raddr_in[6]` |
-| ith_pack | 92,864 | 60 | 28.7 | 212.1 | `u_walk.item_o[38]` -> `u_walk.index_q[3]` |
+| ith_pack | 93,255 | 60 | 73.8 | 142.1 | `u_walk.item_o[38]` -> `u_walk.base_q[22]` |
 | ith_hdwt | 155,486 | 306 | 237.0 | 237.0 | `in_i[94]` -> `d_q[82]` |
 | ith_vdwt | 368,561 | 331 | 177.0 | 177.0 | `u_v23.u_h3_fifo.rd_ptr_q` -> `u_v23.op_q[0][12]` |
 
 Each row was measured by `scripts/synth.sh UNIT` on the unit as it stood after
 its own last timing change. Some units changed after their run, in ways that
-were not synthesized again: ith_csr (the lane-enable field and the BIL check),
-ith_sched (the ring-room and last-group holds), ith_pack (the length-table
-reads split at power-of-two alignment), and ith_bpc (the coded-store area stop
-and the byte-position compare that takes an adder off the `held_q` path). One
+were not synthesized again: ith_sched (the ring-room and last-group holds and
+the ring-wait status), and ith_bpc (the coded-store area stop and the
+byte-position compare that takes an adder off the `held_q` path). One
 lane of ith_bpc with that last change, synthesized alone from a file list kept
 outside the project, has +15.9 ps (+158.5 ps after sizing) on the same walker
 path. ith_mqc and ith_specdwt have not changed since their rows were measured.
@@ -186,7 +185,7 @@ costs one more stage in the walker's pipeline.
 
 Three units pass with less than the 10% of the period (174 ps) that wires will
 take in layout: ith_rda (+18.6 ps, the hull walk's entry into the remaining
-rate), ith_pack (+28.7 ps before sizing, the walk's advance), and ith_sched
+rate), ith_pack (+73.8 ps before sizing, the walk's advance), and ith_sched
 (+114.1 ps, the context pointer into the dispatched job).
 
 ## Not run
