@@ -58,38 +58,43 @@ what covers them). Software sees the block through `sw/include/ith_regs.h`.
 
 ## Running
 
-The machine needs Verilator 5, slang, Yosys with read_slang, Python 3.11 with
-NumPy and pytest. `.ci/run` installs the Python packages and checks that the
-tools are present.
+The machine needs Verilator 5, slang, Yosys with read_slang, SymbiYosys with
+yices and bitwuzla, Python 3.11 with NumPy and pytest. `.ci/run` installs the
+Python packages, checks that the tools are present, and runs lint, test, elab,
+formal and mutants.
 
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every file list in `rtl/` |
 | `make test` | every bench of `dv/tests.list`, the model's tests and the register header check |
 | `make elab` | Yosys reads the whole design and fails on a latch, a loop, or an undriven or multiply driven net |
+| `make formal` | the SymbiYosys proofs of `dv/formal/` |
 | `make mutants` | the mutant rows of units whose benches pass, each against its bench |
-| `make test-unit-NAME SEED=N` | one bench |
+| `make test-unit-NAME SEED=N` | one bench (top-level tests take `SIM_ARGS=+test=NAME scripts/run_unit.sh top 1`) |
 | `make test-model` | the model's tests alone |
+| `make test-streams-large` | the four-stream throughput test at W up to 256 and NB up to 64, outside CI |
+| `make synth` | ASAP7 synthesis and slow-corner timing of every unit, outside CI (`syn/README.md`) |
 
 ## Features
 
-All twelve units are built and wired in `ith_core`, and one stream goes end to
-end through the payload top: samples in on a sensor port, packets out in the
-ring, byte for byte equal to the reference model's packets.
+All twelve units are built and wired in `ith_core`. Streams go end to end
+through the payload top, one at a time and four at once, in BIP and BIL:
+samples in on the sensor ports, packets out in the rings, byte for byte equal
+to the reference model's packets, and decoded again by the model.
 
 | unit | what works today |
 | --- | --- |
-| ith_ingest | four ports, per-port FIFO, framing, short and long lines, dropout and overrun closure, saturation and stuck-column counts, merge by column block |
+| ith_ingest | four ports, per-port FIFO, framing, short and long lines, dropout and overrun closure, saturation and stuck-column counts, merge by column block, BIL input through a staging store in memory (two line slots per context, tiles read back in BIP order) |
 | ith_specdwt | 5/3 and 9/7 spectral lifting for NB 1 to 256 and Ls 0 to 5, one beat a cycle |
 | ith_hdwt | level-1 line engine with per-band state, write combining into 256-byte bursts, strip engine for H2 and H3 |
-| ith_vdwt | V1 to V3 over column strips, partial segments by row fold, group-major writes, contexts interleaved strip by strip |
-| ith_mem | AXI4 master with IDs per unit, firewall, per-context quota, weighted arbitration, 32 bursts in flight per direction |
+| ith_vdwt | V1 to V3 over column strips, partial segments by row fold, group-major writes, contexts interleaved strip by strip and served by weight from token buckets (strict share or lending) |
+| ith_mem | AXI4 master with IDs per unit, firewall, per-context quota, weighted arbitration, 32 bursts in flight per direction, BIL staging clients |
 | ith_treeprep | group loading, rounding, descendant and grand-descendant maps at two nodes a cycle |
-| ith_bpc | eight list-free set-partitioning lanes with subtree skipping, distortion, length tables, cutoff reports |
+| ith_bpc | eight list-free set-partitioning lanes with subtree skipping, a walker up to four chunks ahead of the coder, distortion, length tables, cutoff reports, the coded-store area stop |
 | ith_mqc | arithmetic coder, one bin a cycle, terminated lengths resolved after the cutoff |
 | ith_rda | hull, slope histogram, threshold, fill in group order, quality layers |
 | ith_pack | header, group table, resolution and quality order, ROI tier, stub, ring writes |
-| ith_sched | segment lifecycle, deficit-weighted group dispatch with estimate and correction, drains with epochs |
+| ith_sched | segment lifecycle, group dispatch by deficit-weighted round robin with strict-share token buckets (the default) or lending, estimate and correction, lane-enable mask, drains with epochs |
 | ith_csr | register map, shadow set with commit, layout at enable, error log, interrupt |
 
 The reference model in `dv/model/` encodes and decodes segments (full decode,
@@ -100,69 +105,108 @@ impact sur la qualité des données" (E. Christophe, 2006), section 2.1.
 ## Measured results
 
 Every figure below was printed by the bench or command named beside it; `make
-test` runs all of the benches. None of them comes from synthesis or layout.
+test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 
 | figure | value | target | measured by |
 | --- | --- | --- | --- |
-| packets equal to the model, one stream (5/3 lossless at NB 1, 8, 13 and 200; 9/7 at 2.0 and 1.0 bpppb; H = 1, 5, 8, 63; all-zero; a budget below the headers; reset in mid-traffic) | 13 of 13 tests | all | `make test`, bench `top` |
+| packets equal to the model, one stream | 47 of 50 tests pass: 5/3 lossless at NB 1 to 242, Ls 0 to 5, Lxy 0 to 3, H 0 to 8 and 63, 9/7 at 1.0 and 2.0 bpppb, quality order, ROI, full-scale cubes, an all-zero cube, a budget below the headers, one lane, rst_ni in mid-traffic, BIL against BIP; the 3 known failures are two target 4 misses (packets equal) and one BIL overrun | all | `make test`, bench `top` |
+| lossless round trip of the RTL's packets decoded by the model | every sample exact in every passing lossless test, NB 1 to 242, Ls 0 to 5, Lxy 0 to 3, H 0 to 8 and 63 | bit exact (use case 2) | `make test`, bench `top` (`check_packets.py`) |
 | 9/7 segment size, W 32, NB 8 | 4,094 of 4,096 bytes (99.95%) at 2.0 bpppb, 2,044 of 2,048 (99.80%) at 1.0 bpppb | 97% to 100% (target 3) | `make test`, bench `top` (`lossy_97_2bpppb`, `lossy_97_1bpppb`) |
 | segment size against budget, model | 99.34% to 99.98% over 10 cases | 97% to 100% (target 3) | `make test-model` (`test_rate_fill`) |
-| RRMSE against the float64 model at 1.0 bpppb, seeds 7 to 11 | ratio 0.986 to 1.011 | within 2% (target 4) | `python3 -m ith_model accuracy` in `dv/model` |
-| MAD against the float64 model at 1.0 bpppb, seeds 7 to 11 | ratio 0.94 to 0.97, and 1.63 for seed 7 | within 2% (target 4) | `python3 -m ith_model accuracy` in `dv/model` |
-| fair share of lane cycles, weights 4:2:1:1, one lossless stream, every window of 256 dispatches | worst 3.8% from the weight share | 5% (target 2) | `make test`, bench `sched` (lanes are modelled) |
+| RRMSE and MAD of the RTL's packets at 1.0 bpppb against the float64 model | RRMSE ratio 0.9999 (W 32, NB 8), 1.0024 and 1.0091 (W 64, NB 8, seeds 8 and 7), 1.0010 (W 64, NB 32, seed 7); MAD ratio 1.0017, 0.9625, 1.150 and 1.627 | within 2% (target 4) | `make test`, bench `top` (`lossy_97_1bpppb`, `accuracy_*`) |
+| prefixes of the RTL's packets | every class prefix decodes the coarser classes exactly; quality layers at 684, 1,115, 2,107 and 4,091 bytes give sample MSE 3,367,228, 550,160, 56,948 and 4,817; the ROI tier decodes whole from the first 1,001 of 2,044 bytes | use case 5 | `make test`, bench `top` (`resolution_prefix`, `quality_layers`, `roi_tier`, `roi_tier_quality`) |
+| one lane against eight (CTRL[15:8] = 0x01) | same packets; 298,299 against 85,667 cycles | same packets | `make test`, bench `top` (`one_lane`) |
+| four streams, 9/7 at 2.0 bpppb, W/NB 64/1, 32/4, 16/32, 32/16, four segments each, lending mode | 311,296 samples in 311,374 cycles (1.000 a clock), no beat dropped, every packet equal to the model's; 0.448 samples a clock from the first beat to the last packet | one sample a clock, no drop (target 1) | `make test`, bench `top` (`streams_97_2bpppb`, and `_nb3` with NB 3) |
+| four streams, 5/3 lossless, the same shapes with NB 3 | 0.500 samples a clock taken, no beat dropped; 0.377 end to end | half a sample a clock (target 1) | `make test`, bench `top` (`streams_53_lossless`) |
+| four streams, 9/7 at 2.0 bpppb, BIN_CAP 2.0 bins a coefficient, weights in proportion to the rates, six segments each, lending mode | 1.000 samples a clock taken, every packet equal to the model's; 0.692 samples a clock from the first beat to the last packet | one sample a clock (target 1) | `make test`, bench `top` (`streams_97_2bpppb_rate_cap_lending`) |
+| four streams, two of them BIL, 9/7 at 2.0 bpppb | 1.000 samples a clock taken, no beat dropped, every packet equal to the model's; staging adds 2.0 B written and 2.0 B read per BIL sample | target 1; 4 B a sample by the specification (NB a multiple of 8) | `make test`, bench `top` (`streams_97_2bpppb_bil`) |
+| one BIL stream against BIP (5/3 and 9/7, NB 8 and 13, W 24 and 32, dropouts and short lines that stop inside a band row) | 8 of 8 packets equal to the model's BIP packets at one sample a clock | all | `make test`, bench `top` (`bil_*`) |
+| fair share of lane cycles at the top, strict share, weights 4:2:1:1, one lossless stream, every window of 256 dispatches | worst 2.3%, 3.4%, 5.7% and 2.9% from the weight shares | 5% (target 2) | `make test`, bench `top` (`streams_fair_share`) |
+| fair share of lane cycles, modelled lanes, strict share, the same weights | worst 4.9% (seeds 1 and 2); a context without work leaves its share idle, lending gives one context 0.999 of the lanes | 5% (target 2) | `make test`, bench `sched` |
+| longest wait for a lane in strict share | 40,719 cycles at the top (weight 1 of 21); 2,588 against a bound of 19,368 to 26,628 with modelled lanes | the bound of `doc/interface.rst` | `make test`, benches `top` (`streams_fair_share`) and `sched` |
+| share of vdwt cycles, weights 4:2:1:1, strict and lending, and with one context sending H = 1 segments | worst 0.7% from the weight shares; a lone context at a share of 0.5 draws 0.4995 (strict) and 0.966 (lending) | 5% | `make test`, bench `vdwt` |
+| other streams' segment latency under a fault, four streams | all-saturated 1.061, noise 1.058, unread ring 1.038, dropout 1.159, context reset 1.252 times the fault-free run; one stream closing a segment after every line 1.462 | at most 1.10 (use case 3) | `make test`, bench `top` (`streams_fault_*`) |
 | spectral transform rate | 2.0 samples a cycle for even NB, one beat a cycle always | 2 | `make test`, bench `specdwt` |
-| level-1 horizontal rate | 2.0 coefficients a cycle for even NB | 2 | `make test`, bench `hdwt` |
-| vertical transform rate | 1.93 (Lxy 1), 1.78 (Lxy 3, one context), 1.87 (two contexts) coefficients a cycle | 2 | `make test`, bench `vdwt` |
+| level-1 horizontal rate | 2.000 coefficients a cycle for even NB (NB 8 and 256), 1.998 with four contexts at NB 241 to 256 | 2 | `make test`, bench `hdwt` |
+| vertical transform rate | 1.93 (Lxy 1), 1.77 (Lxy 3, 9/7, one context), 1.87 (two contexts) coefficients a cycle | 2 | `make test`, bench `vdwt` |
 | arithmetic coder rate | 1.000 bins a cycle, back to back | 1 | `make test`, bench `mqc` |
-| lane cost | 1.07 to 1.09 cycles a bin, about 6 to 9 cycles more a chunk | about 1 a bin | `make test`, benches `bpc` and `lane` |
+| lane cost | 1.017 cycles a bin and 1.71 cycles a chunk beyond its bins; a group capped at 2.0 bpppb takes at most 250, 1,411 and 5,132 cycles at NB 1, 8 and 32 | within the lane's share of one sample a clock (480, 3,840 and 15,360 cycles) | `make test`, benches `bpc` and `lane` |
 | memory channels at 115 cycles of latency | 1.0 read and 1.0 write beat a cycle, 32 bursts in flight | 32 bursts | `make test`, bench `mem` |
 | word growth, worst 3D gain | 21.3 (5/3), 100.4 (9/7) | fits the 32-bit word | `python3 -m ith_model bounds` in `dv/model` |
 | fixed-point 9/7 against float64, per coefficient | rounding alone: max 0.41, RMS 0.048; with the constants: max 406, RMS 7.0 on coefficients up to 1.1e6 | stated in the algorithm specification | `python3 -m ith_model error` in `dv/model` |
-| mutants | 24 killed, 2 waived as equivalent, 4 listed below | all killed or waived | `make mutants` |
-| bounded proofs: memory quota, memory window, each group dispatched once | pass at depths 24, 23 and 19 | proved invariants | `make formal` |
-| worst setup slack at the slow corner after synthesis, ideal clock, no wires | csr +498, ingest +474, mem +518, mqc +431, specdwt +535, treeprep +46, rda -223 (+9 after sizing), sched -113 (before its lane results were registered), bpc -162, pack -1,517 (-205 after sizing) ps | 0 at 1,739 ps | `make synth` (`syn/README.md`) |
+| proofs | mem_quota (depth 24), mem_window (23) and sched_once (20) bounded; sched_wait (wait bound) and ring_forward (RING_WRITE only forward) unbounded; mutants M12 and M14 proved equivalent, unbounded | proved invariants | `make formal` |
+| mutants | @@MUT@@ | all killed or waived | `make mutants` |
+| worst setup slack at the slow corner after synthesis, ideal clock, no wires | csr +498, ingest +266, mem +355, mqc +431, specdwt +535, treeprep +286, sched +114, rda +19, pack +29 (+212 after sizing), hdwt +237, vdwt +177, bpc -64 (-60 after sizing) ps | 0 at 1,739 ps | `make synth` (`syn/README.md`) |
 
 We read target 4 as "at most 2% worse than the float64 model": the fixed-point
-path lands below the float64 MAD in four of five seeds, which a two-sided reading
-would count as misses.
+path lands below the float64 MAD in most seeds, which a two-sided reading would
+count as misses.
 
 ## Known issues
 
-Each line is a missed target, a feature not built yet, or a test that fails.
+Each line is a missed target, a feature not built yet, a test that fails, or a
+weakness found by reading or by a probe.
 
-- Strict-share mode is not built: lanes are dispatched work-conserving in both
-  modes, and vdwt serves contexts round robin without weights or token buckets, so
-  the isolation latency bound (use case 3) is not enforced.
-- Only one stream has been run end to end. Four-stream traffic, the isolation
-  cases of use case 3, the fair share at the top level, and throughput target 1
-  (one sample a cycle over four segments per stream with no drop) have no test
-  yet.
-- Target 4 on MAD is missed for seed 7 (1.63 times the float64 MAD) in the model,
-  and has not been measured on the RTL.
-- vdwt reaches 1.78 coefficients a cycle for one context at Lxy 3, below 2; two
-  interleaved contexts reach 1.87.
-- RAM is above the plan: about 1.5 Mbit in ith_hdwt, 2.6 Mbit in ith_vdwt and
-  1.44 Mbit per lane in ith_bpc.
-- A lane spends about 6 to 9 cycles per chunk beyond its bins and starts its next
-  group only after the previous group's report and writes, so groups with NB of 8
-  or less miss the lane budget of the lossy rate.
-- The bin where a full coded-store area stops a group differs between the lanes
-  (the latest chunk whose lengths all fit) and the model (the last whole chunk
-  before the stopping bin); no test reaches a full area.
-- The ring-room gate that keeps a full ring from holding other contexts' packets
-  is only exercised with one context (an empty ring always counts as room); no
-  test fills one ring while another context is running.
-- The archive variant and BIL input are not built; their registers and memory
-  clients are reserved.
-- Timing is not closed: bpc (-162 ps, byte path into the coded-store writer),
-  pack (-205 ps after sizing), sched (-113 ps, measured before its lane results
-  were registered), and hdwt and vdwt, whose FIFO-driven RAM addresses fan out to
-  hundreds of macro pins (-5 ns and -9 ns after sizing, measured with a raised
-  memory limit). Layout (`make pnr`), the whole-core synthesis and the
-  gate-level check have not been run.
-- Coverage collection is not set up. Two of the four invariants are not proved:
-  the bound on a backlogged stream's wait for a lane, and ring pointers moving
-  only forward. The three proofs that exist are bounded.
-- Four mutants survive and need tests (rows M01, M06, M12 and M14 of
-  `dv/mutants/table.tsv`; M14 is equivalent by reading but its proof did not
-  finish).
+- Target 1 holds only as long as the block's buffering lasts: over four
+  segments per stream no beat is dropped at one sample a clock, but the lanes
+  finish at 0.448 samples a clock end to end with a bin cap of 8.0 bins a
+  coefficient, which gives the lanes no headroom. With BIN_CAP at 2.0 (every segment still at least 99.4% of its budget) and lending, the end-to-end rate is 0.692. The NB 1 stream costs about 30 lane cycles a sample, because a 64-sample group still pays the per-group overhead of a lane. The larger run
+  (`make test-streams-large`) has no figure yet.
+- In strict-share mode the four-stream mix at BIN_CAP 2.0 and six segments
+  (`streams_97_2bpppb_rate_cap`) writes a packet one byte longer than the
+  model's (its group table 383 bits against 391), and two contexts stop
+  writing packets until the watchdog. At BIN_CAP 8.0 a packet is two bytes
+  short. The lending twin passes, so a packet depends on dispatch timing here.
+  This is data corruption and a hang, and it is not diagnosed yet.
+- One-line segments on one port raise another stream's segment latency by
+  46%, against 10% (`streams_fault_line_segments`). The block no longer
+  stalls on them.
+- Use case 3 misses its latency limit for two faults: a line dropout raises
+  another stream's segment latency by 16% and a context reset by 25%, against
+  10% (`streams_fault_dropout`, `streams_fault_reset`). Every packet of the
+  other streams is still byte-identical to the fault-free run.
+- Target 2 at the top misses by 0.7 points: a weight-1 9/7 stream is 5.7% off
+  its share in one window of 256 dispatches (`streams_fair_share`). The
+  scheduler bench, with modelled lanes, passes with 4.2% to 4.4%.
+- Target 4 on MAD is missed for seed 7, in the model and on the RTL's packets
+  (1.627 at W 64, NB 32 and 1.150 at W 64, NB 8), while RRMSE stays within
+  1%. The fill of the allocation, taken from the specification, moves one
+  bitplane of one group when a slope bin differs by one, and MAD follows that
+  group (`dv/model/README.md`, accuracy).
+- vdwt reaches 1.77 coefficients a cycle at Lxy 3 with 9/7 (5/3 reaches 1.96):
+  V1 waits for a group-buffer slot while V2 and V3 of the slot's previous
+  column run up to three strips behind.
+- One BIL port sent faster than about 1.0 to 1.3 samples a clock overruns its
+  two staging slots (W 32, NB 8: the segment closes at line 30 at 2.0 samples
+  a clock, and is whole at 0.99), where BIP takes 2.0
+  (`bil_53_nb8_full_rate`). Staging writes are single beats, and a change of
+  input order at re-enable before the staged lines have drained is not
+  guarded.
+- RAM is above the plan: 1.24 Mbit in ith_hdwt (four contexts by two fronts by
+  32 open units need 512 kbit alone), 2.65 Mbit in ith_vdwt (four group
+  columns per context), 1.44 Mbit per lane in ith_bpc, and about 0.28 Mbit of
+  BIL staging in ith_ingest (`syn/README.md`, RAM inventory).
+- A lane starts its next group only after the previous group's report, so the
+  report and the store drain are not overlapped with coding.
+- rda allocates a context's next segment only after that context's previous
+  packet has been packed, so a context's allocation and packing do not
+  overlap. The cost in throughput has not been measured.
+- Timing is not closed in ith_bpc (-63.5 ps, the walker's significance-RAM
+  address). ith_rda (+18.6 ps), ith_pack (+28.7 ps before sizing) and
+  ith_sched (+114.1 ps) pass inside the 10% margin that wires will take.
+  Several units changed after their last synthesis run (`syn/README.md`). The
+  whole core has not been synthesized: a run was stopped after 60 minutes for
+  memory. Layout (`make pnr`) and the gate-level check have not been run.
+- The archive variant is not built; its registers are reserved.
+- Coverage collection is not set up. sched_once, mem_quota and mem_window are
+  bounded proofs; sched_wait proves the dispatch choice of ith_sched_pick with
+  the buckets as free inputs; ring_forward proves ith_pack with its other
+  stages free.
+- Mutant M06 survives: its miter proves the close valid and the close record
+  while valid, but the port's use of the record only with its valid is by
+  reading.
+- A probe of the ingest bench, not in the suite and not analysed in the RTL:
+  three back-to-back segments of one context whose first lines never complete
+  carried the third segment's samples where the second's were expected, with
+  a DROPOUT entry one segment number low. It may be the probe's model of slot
+  offers rather than the design.
