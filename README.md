@@ -50,6 +50,7 @@ what covers them). Software sees the block through `sw/include/ith_regs.h`.
 | `dv/model/` | the Python reference model (encoder, decoder, cube generator, quality criteria) and its tests |
 | `dv/unit/` | unit testbenches, each with the independent Python generator of its expected values |
 | `dv/common/` | testbench components shared by benches (AXI4 memory model) |
+| `dv/formal/` | the SymbiYosys proofs, each with its harness |
 | `dv/mutants/` | the mutant table and the list of units whose mutants run |
 | `doc/` | specification |
 | `syn/` | synthesis and layout setup |
@@ -153,11 +154,20 @@ weakness found by reading or by a probe.
   coefficient, which gives the lanes no headroom. With BIN_CAP at 2.0 (every segment still at least 99.4% of its budget) and lending, the end-to-end rate is 0.692. The NB 1 stream costs about 30 lane cycles a sample, because a 64-sample group still pays the per-group overhead of a lane. The larger run
   (`make test-streams-large`) has no figure yet.
 - In strict-share mode the four-stream mix at BIN_CAP 2.0 and six segments
-  (`streams_97_2bpppb_rate_cap`) writes a packet one byte longer than the
-  model's (its group table 383 bits against 391), and two contexts stop
-  writing packets until the watchdog. At BIN_CAP 8.0 a packet is two bytes
-  short. The lending twin passes, so a packet depends on dispatch timing here.
-  This is data corruption and a hang, and it is not diagnosed yet.
+  (`streams_97_2bpppb_rate_cap`) cannot keep up: contexts 0 and 1 find no free
+  segment slot and drop whole input segments as overrun, as the specification
+  requires. Every packet written equals the model's packet of the segment it
+  holds, but the bench matches packets by position and waits for the dropped
+  ones until the watchdog. Two causes were found. The NB 1 stream at weight 4
+  of 76 gets exactly the vdwt cycles it needs, with nothing to spare. A lane
+  reports as its cost the clocks up to the hand-off of its group, including
+  the wait for rda's single cutoff input, which other contexts' groups share,
+  where the specification counts the clocks the lane holds the group's bank
+  (1,252 against 290 cycles a group for the NB 1 stream). The lending twin
+  passes.
+- A segment dropped at its start (no free slot) takes no segment number, so
+  its OVERRUN entry and the next packet carry the same number. The
+  specification does not say which is intended.
 - One-line segments on one port raise another stream's segment latency by
   46%, against 10% (`streams_fault_line_segments`). The block no longer
   stalls on them.
