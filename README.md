@@ -136,7 +136,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | word growth, worst 3D gain | 21.3 (5/3), 100.4 (9/7) | fits the 32-bit word | `python3 -m ith_model bounds` in `dv/model` |
 | fixed-point 9/7 against float64, per coefficient | rounding alone: max 0.41, RMS 0.048; with the constants: max 406, RMS 7.0 on coefficients up to 1.1e6 | stated in the algorithm specification | `python3 -m ith_model error` in `dv/model` |
 | proofs | mem_quota (depth 24), mem_window (23) and sched_once (20) bounded; sched_wait (wait bound) and ring_forward (RING_WRITE only forward) unbounded; mutants M12 and M14 proved equivalent, unbounded | proved invariants | `make formal` |
-| mutants | @@MUT@@ | all killed or waived | `make mutants` |
+| mutants | 25 killed, 2 proved equivalent (M12, M14), 2 waived as equivalent (M03, M09), 1 known issue (M06) | all killed or waived | `make mutants` |
 | worst setup slack at the slow corner after synthesis, ideal clock, no wires | csr +498, ingest +266, mem +355, mqc +431, specdwt +535, treeprep +286, sched +114, rda +19, pack +29 (+212 after sizing), hdwt +237, vdwt +177, bpc -64 (-60 after sizing) ps | 0 at 1,739 ps | `make synth` (`syn/README.md`) |
 
 We read target 4 as "at most 2% worse than the float64 model": the fixed-point
