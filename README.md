@@ -124,7 +124,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | one BIL stream against BIP (5/3 and 9/7, NB 8 and 13, W 24 and 32, dropouts and short lines that stop inside a band row) | 8 of 8 packets equal to the model's BIP packets at one sample a clock | all | `make test`, bench `top` (`bil_*`) |
 | fair share of lane cycles at the top, strict share, weights 4:2:1:1, one lossless stream, every window of 256 dispatches | worst 2.3%, 3.4%, 5.7% and 2.9% from the weight shares | 5% (target 2) | `make test`, bench `top` (`streams_fair_share`) |
 | fair share of lane cycles, modelled lanes, strict share, the same weights | worst 4.9% (seeds 1 and 2); a context without work leaves its share idle, lending gives one context 0.999 of the lanes | 5% (target 2) | `make test`, bench `sched` |
-| longest wait for a lane in strict share | 40,719 cycles at the top (weight 1 of 21); 2,588 against a bound of 19,368 to 26,628 with modelled lanes | the bound of `doc/interface.rst` | `make test`, benches `top` (`streams_fair_share`) and `sched` |
+| longest wait for a lane in strict share | 40,719 cycles at the top (weight 1, bound 356,504 from the largest dispatch-to-result time seen); 4,104 against a bound of 19,368 to 26,628 with modelled lanes | the bound of `doc/interface.rst` | `make test`, benches `top` (`streams_fair_share`) and `sched` |
 | share of vdwt cycles, weights 4:2:1:1, strict and lending, and with one context sending H = 1 segments | worst 0.7% from the weight shares; a lone context at a share of 0.5 draws 0.4995 (strict) and 0.966 (lending) | 5% | `make test`, bench `vdwt` |
 | other streams' segment latency under a fault, four streams | all-saturated 1.061, noise 1.058, unread ring 1.038, dropout 1.159, context reset 1.252 times the fault-free run; one stream closing a segment after every line 1.462 | at most 1.10 (use case 3) | `make test`, bench `top` (`streams_fault_*`) |
 | spectral transform rate | 2.0 samples a cycle for even NB, one beat a cycle always | 2 | `make test`, bench `specdwt` |
@@ -137,7 +137,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | fixed-point 9/7 against float64, per coefficient | rounding alone: max 0.41, RMS 0.048; with the constants: max 406, RMS 7.0 on coefficients up to 1.1e6 | stated in the algorithm specification | `python3 -m ith_model error` in `dv/model` |
 | proofs | mem_quota (depth 24), mem_window (23) and sched_once (20) bounded; sched_wait (wait bound) and ring_forward (RING_WRITE only forward) unbounded; mutants M12 and M14 proved equivalent, unbounded | proved invariants | `make formal` |
 | mutants | 25 killed, 2 proved equivalent (M12, M14), 2 waived as equivalent (M03, M09), 1 known issue (M06) | all killed or waived | `make mutants` |
-| worst setup slack at the slow corner after synthesis, ideal clock, no wires | csr +498, ingest +266, mem +355, mqc +431, specdwt +535, treeprep +286, sched +114, rda +19, pack +29 (+212 after sizing), hdwt +237, vdwt +177, bpc -64 (-60 after sizing) ps | 0 at 1,739 ps | `make synth` (`syn/README.md`) |
+| worst setup slack at the slow corner after synthesis, ideal clock, no wires | csr +577, ingest +266, mem +355, mqc +431, specdwt +535, treeprep +286, sched +114, rda +19, pack +74, hdwt +237, vdwt +177, bpc -64 (-60 after sizing) ps | 0 at 1,739 ps | `make synth` (`syn/README.md`) |
 
 We read target 4 as "at most 2% worse than the float64 model": the fixed-point
 path lands below the float64 MAD in most seeds, which a two-sided reading would
@@ -148,11 +148,14 @@ count as misses.
 Each line is a missed target, a feature not built yet, a test that fails, or a
 weakness found by reading or by a probe.
 
-- Target 1 holds only as long as the block's buffering lasts: over four
-  segments per stream no beat is dropped at one sample a clock, but the lanes
-  finish at 0.448 samples a clock end to end with a bin cap of 8.0 bins a
-  coefficient, which gives the lanes no headroom. With BIN_CAP at 2.0 (every segment still at least 99.4% of its budget) and lending, the end-to-end rate is 0.692. The NB 1 stream costs about 30 lane cycles a sample, because a 64-sample group still pays the per-group overhead of a lane. The larger run
-  (`make test-streams-large`) has no figure yet.
+- Target 1 holds only as long as the block's buffering lasts. Over four
+  segments per stream no beat is dropped at one sample a clock, but with a bin
+  cap of 8.0 bins a coefficient, which gives the lanes no headroom, the block
+  finishes at 0.448 samples a clock from the first beat to the last packet.
+  With BIN_CAP at 2.0 (every segment still at least 99.4% of its budget) and
+  lending it finishes at 0.692. The NB 1 stream costs about 30 lane cycles a
+  sample, because a 64-sample group still pays a lane's per-group overhead.
+  The larger run (`make test-streams-large`) has no figure yet.
 - In strict-share mode the four-stream mix at BIN_CAP 2.0 and six segments
   (`streams_97_2bpppb_rate_cap`) cannot keep up: contexts 0 and 1 find no free
   segment slot and drop whole input segments as overrun, as the specification
@@ -177,7 +180,7 @@ weakness found by reading or by a probe.
   other streams is still byte-identical to the fault-free run.
 - Target 2 at the top misses by 0.7 points: a weight-1 9/7 stream is 5.7% off
   its share in one window of 256 dispatches (`streams_fair_share`). The
-  scheduler bench, with modelled lanes, passes with 4.2% to 4.4%.
+  scheduler bench, with modelled lanes, passes with 4.9%.
 - Target 4 on MAD is missed for seed 7, in the model and on the RTL's packets
   (1.627 at W 64, NB 32 and 1.150 at W 64, NB 8), while RRMSE stays within
   1%. The fill of the allocation, taken from the specification, moves one
@@ -202,7 +205,7 @@ weakness found by reading or by a probe.
   packet has been packed, so a context's allocation and packing do not
   overlap. The cost in throughput has not been measured.
 - Timing is not closed in ith_bpc (-63.5 ps, the walker's significance-RAM
-  address). ith_rda (+18.6 ps), ith_pack (+28.7 ps before sizing) and
+  address). ith_rda (+18.6 ps), ith_pack (+73.8 ps before sizing) and
   ith_sched (+114.1 ps) pass inside the 10% margin that wires will take.
   Several units changed after their last synthesis run (`syn/README.md`). The
   whole core has not been synthesized: a run was stopped after 60 minutes for
@@ -219,4 +222,5 @@ weakness found by reading or by a probe.
   three back-to-back segments of one context whose first lines never complete
   carried the third segment's samples where the second's were expected, with
   a DROPOUT entry one segment number low. It may be the probe's model of slot
-  offers rather than the design.
+  offers, or the segment numbering of dropped segments above, rather than a
+  fault of the design.
