@@ -89,7 +89,10 @@ start of segment while a segment is open      the open one is closed as partial 
 (early SOS)                                   complete line (dropout), a new one opens
 ============================================= ==============================================
 
-A closed segment keeps its true line count H (0 to 64). A segment closed with
+Every segment that opens takes the next segment number of its context, also
+one that is dropped whole for want of a free slot. A lost segment thus leaves a
+gap in the numbers of the context's packets, and its OVERRUN entry carries the
+missing number. A closed segment keeps its true line count H (0 to 64). A segment closed with
 H = 0 gives a header-only packet. A line left incomplete by an early close is
 completed with 0x8000 before the segment ends, so the transform always receives
 whole lines and ignores the lines at H and beyond. Disabling a context with a
@@ -236,7 +239,7 @@ offset name            type fields
 0x44   SAT_LEVEL       RW   shadow: [15:0] saturation level
 0x48   STUCK_BAND      RW   shadow: [7:0] monitored band
 0x4C   COMMIT          WO   write 1: the shadow set becomes the committed set
-0x50   SEGMENTS        RO   segments opened
+0x50   SEGMENTS        RO   segments opened, dropped ones included
 0x54   PACKETS         RO   packets written to the ring
 0x58   OVERRUN_BEATS   RO   beats dropped
 0x5C   SHORT_LINES     RO   lines filled or cut
