@@ -4,7 +4,8 @@ Interface specification
 This document describes everything that can be seen at the ports of the payload
 top level, ``ith_payload_top``: the sensor streams, the memory master, the
 register port, the interrupt, the packets in memory, and what happens on errors
-and resets. The algorithm that produces the packet contents is specified in
+and resets. The archive variant, ``ith_archive_top``, differs only where its
+own section says. The algorithm that produces the packet contents is specified in
 ``algorithm.rst``. A verification engineer should be able to build the reference
 model and every top-level test from these two documents alone.
 
@@ -153,6 +154,8 @@ ID  client                                    dir
 6   pack, coded store                         R
 7   pack, ring                                W
 8   ingest, BIL staging                       R, W
+9   archive job queues: descriptors and cube  R, W
+    (R), completion records (W)
 === ========================================= ====
 
 A read or write response of SLVERR or DECERR puts the context of the burst in
@@ -203,8 +206,9 @@ offset name           type fields
 Context registers
 ~~~~~~~~~~~~~~~~~
 
-Context ``i`` (0 to 3) has its registers at ``0x100 * (i + 1)``. Offsets 0x1000 and
-above are reserved for the archive job queues.
+Context ``i`` (0 to 3, 0 to 7 in the archive variant) has its registers at
+``0x100 * (i + 1)``. Offsets 0x1000 and above hold the archive job queues
+(see Archive variant) and read as zero in the payload variant.
 
 ====== =============== ==== =====================================================
 offset name            type fields
@@ -274,7 +278,8 @@ overflow bit is set until IRQ_PENDING[17] is written with 1.
 word       fields
 ========== ==================================================================
 DATA0      [31:28] code, [26:24] context, [23:0] segment number (low bits, 0
-           for memory errors, which do not know the segment)
+           for memory errors, which do not know the segment, and the entry
+           index for BAD_DESCRIPTOR)
 DATA1      code specific detail, below
 ========== ==================================================================
 
@@ -291,6 +296,7 @@ CONFIG_INVALID     failed checks: [2] Ls, [4] input order, [5] weight, [6] work
 BUDGET_STUB        the budget in bytes
 PACKET_TOO_LARGE   the packet length in bytes
 RESET_DRAIN        the new epoch
+BAD_DESCRIPTOR     failed checks, as word 13 of the completion record
 ================== =============================================================
 
 ==== =================== ==============================================
@@ -305,6 +311,7 @@ code name                action
 7    PACKET_TOO_LARGE    stub packet written (packet can never fit the ring)
 8    CODED_AREA_FULL     group coded only to where its area ended
 9    RESET_DRAIN         context drained on software request
+10   BAD_DESCRIPTOR      descriptor refused, completion record written
 ==== =================== ==============================================
 
 Interrupt
@@ -691,6 +698,198 @@ context can run up by borrowing stays below three full strips.
 For example, with weights 4, 2, 1 and 1 (``S = 8``) and full strips, context 0
 pays 16,384 tokens a strip and earns them back in 4,096 clocks, during which the
 other three contexts run the remaining 2,048 of every 4,096 cycles.
+
+Archive variant
+---------------
+
+``ith_archive_top`` recompresses cubes from memory to memory. It has the ports
+of the payload top without the sensor ports, and eight contexts, each fed by a
+job queue instead of a sensor port. CONFIG reads 8 contexts, 8 lanes and the
+archive bit. Everything after the input (transforms, coding, allocation, the
+packet format, the shared engines, errors and drains) is the payload's, so a
+job's packets are exactly those of a payload context that received the job's
+lines with the job's settings. The differences are listed here.
+
+Job queues
+~~~~~~~~~~
+
+Software writes 64-byte descriptors into a ring of ``Q_ENTRIES`` entries at
+``Q_BASE`` (entry ``n`` at ``Q_BASE + 64 n``) and then writes the index after
+the last new entry to ``Q_TAIL``. The block works through the entries from
+``Q_HEAD`` in order, one job at a time per queue, and moves ``Q_HEAD`` past an
+entry once the entry's completion record is in memory. ``Q_HEAD == Q_TAIL``
+means the queue is empty, so at most ``Q_ENTRIES - 1`` entries are pending. A
+queue runs while its context is enabled (CTRL[0]). Its next descriptor is
+read as soon as the one before it has been checked, but the job starts only
+when the previous job of the queue is complete, because a job sets its
+context's geometry and layout (below).
+
+Descriptor (little-endian 32-bit words):
+
+==== ==========================================================================
+word fields
+==== ==========================================================================
+0    [31:5] source address bits 31:5 (the cube starts on 32 bytes)
+1    [7:0] source address bits 39:32, [31:16] line count L (1 to 65,535)
+2    geometry, as the GEOMETRY register ([7:0] W/8 - 1, [15:8] NB - 1, [18:16]
+     Ls, [21:20] Lxy, [24] input order, [25] progression)
+3    [4:0] as SEG_MODE, [27:16] bin cap as BIN_CAP
+4    budget in bytes per segment
+5    [7:0] ROI first group column, [15:8] last, [18:16] first group row, [22:20]
+     last
+6    [15:0] saturation level, [23:16] monitored band
+7    tag, copied to the completion record
+8    [31:8] job buffer address bits 31:8 (256-byte aligned)
+9    [7:0] job buffer address bits 39:32
+10   job buffer size in bytes, a multiple of 32
+11   reserved, 0
+12   reserved, 0
+13   reserved, 0
+14   reserved, 0
+15   reserved, 0
+==== ==========================================================================
+
+The cube is ``L`` lines of ``W * NB`` samples of 16 bits, back to back from the
+source address in the descriptor's input order (the line layout of "Sensor
+streams"). The job is cut into ``ceil(L / 64)`` segments numbered from 0; every
+segment has 64 lines except the last, which has ``L mod 64`` lines when that is
+not 0 and is then flagged partial (only partial). The committed set of every
+segment of the job is taken from words 3 to 6.
+
+Completion record. When the job's last packet is written (its last B response
+in), the block writes one 32-byte beat over bytes 32 to 63 of the entry, then
+moves ``Q_HEAD`` and sets the queue's IRQ_PENDING bit:
+
+==== ==========================================================================
+word fields
+==== ==========================================================================
+8    [7:0] status (below), [11:8] error code of the job's first error entry, 0
+     if none, [31] 1 (record written)
+9    bytes written to the job buffer
+10   packets written
+11   [7:0] OR of the flags bytes of the job's packets
+12   tag (word 7)
+13   [15:0] failed checks of a refused descriptor (below), 0 otherwise
+14   0
+15   0
+==== ==========================================================================
+
+====== =========== ===========================================================
+status name        meaning
+====== =========== ===========================================================
+0      DONE        every segment was coded and written
+1      REFUSED     the descriptor failed a check; nothing was read or written
+2      ABORTED     the queue was aborted during the job
+3      TRUNCATED   at least one packet did not fit the job buffer (stub or
+                   missing, below)
+4      ERROR       a firewall or AXI error halted the context during the job
+====== =========== ===========================================================
+
+Checks. A descriptor is refused, with an error entry BAD_DESCRIPTOR and its
+completion record, when any of these holds (bit of word 13 and of DATA1):
+[0] L is 0; [1] Ls is above ``min(5, floor(log2 NB))``; [2] the budget is below
+8; [3] a reserved word is not 0; [4] the source range (``L W NB 2`` bytes) is
+not inside the input window; [5] the job buffer is not aligned, is smaller than
+32 bytes, or is not inside the output window; [6] WORK_SIZE is below the work
+region the geometry needs; [7] the descriptor's read was answered with an
+error. A refused descriptor never halts the queue or its context, and the next
+descriptor is taken.
+
+Output. The packets of a job are written to its job buffer back to back from
+offset 0, each padded to 32 bytes, with no wrap and no waiting for space.
+A packet whose padded length does not fit the space left becomes the stub with
+the stub and truncated flags and a PACKET_TOO_LARGE entry, written if 32 bytes
+are left, and otherwise not written at all (the status is then TRUNCATED and
+the packet counts as not written). RING_WRITE reads the bytes written to the
+current job's buffer, and RING_READ has no effect.
+
+Input. The context reads the cube through the memory master (ID 9) in bursts
+that follow the rules of "Memory master", and feeds its ingest in line order.
+It starts a segment only when the context has a free segment slot and sends a
+beat only when the input FIFO has room, so an archive job never drops a beat:
+OVERRUN_BEATS stays 0, and LINE_TIMEOUT has no effect in the archive variant.
+A read answered with an error halts the context like any other AXI error.
+
+Job start. A job starts when its descriptor has passed the checks, the previous
+job of the queue is complete and the context is running. Its start has the
+effect that enabling a payload context has on the latched fields: the geometry
+and layout (WORK_NEEDED) come from the descriptor, the output window of pack is
+the job buffer, the segment number and RING_WRITE restart from 0. The weight,
+the work region and the windows are those latched at enable. A job start never
+changes the weight sum ``S`` of "Shared engines", so one queue's jobs do not
+disturb another queue's share.
+
+Queue registers
+~~~~~~~~~~~~~~~
+
+Queue ``i`` (0 to 7) has its registers at ``0x1000 + 0x40 * i``, next to the
+context registers of context ``i`` at ``0x100 * (i + 1)``. Q_BASE, Q_ENTRIES
+and the windows are latched with the other fields when ENABLE goes from 0 to 1.
+
+====== ============== ==== ====================================================
+offset name           type fields
+====== ============== ==== ====================================================
+0x00   Q_BASE_LO      RW   [31:6] descriptor ring base, 64-byte aligned
+0x04   Q_BASE_HI      RW   [7:0] address bits 39:32
+0x08   Q_ENTRIES      RW   [15:0] entries in the ring (2 to 65,535)
+0x0C   Q_TAIL         RW   [15:0] index after the last entry written; a value
+                           not below Q_ENTRIES is refused with SLVERR
+0x10   Q_HEAD         RO   [15:0] index of the next entry to complete
+0x14   Q_CTRL         RW   [0] ABORT (write 1; reads 1 until the abort is done)
+0x18   Q_STATUS       RO   [0] job in progress, [1] descriptor fetched and
+                           waiting, [15:8] status of the last completion
+0x1C   Q_JOBS         RO   completion records written
+0x20   Q_SKIPPED      RO   entries skipped by aborts
+0x24   IN_BASE_LO     RW   [31:12] input window base, 4 KiB aligned
+0x28   IN_BASE_HI     RW   [7:0] address bits 39:32
+0x2C   IN_SIZE        RW   [31:12] input window size in bytes
+====== ============== ==== ====================================================
+
+In the archive variant, RING_BASE and RING_SIZE of a context give its output
+window, inside which every job buffer must lie; the descriptor ring must lie
+inside the input window. GEOMETRY, COMMIT and the shadow registers are not
+used and read as written. The configuration check at enable leaves out the
+geometry (checked per descriptor) and requires Q_ENTRIES of 2 or more.
+IRQ_PENDING[7:0] is set per completion record of queue ``i`` and [15:8] when
+context ``i`` is in error or halted; bits 16 and 17 are as in the payload
+variant.
+
+Abort
+~~~~~
+
+Writing 1 to Q_CTRL[0] drains the context exactly like a context reset (same
+epoch rule, the segment being read is written as a header-only packet with
+the reset flag, segments read completely before the abort are coded and
+written). When the drain is complete, the job in progress, if any, gets its
+completion record with status ABORTED and what it wrote so far, and the queue
+skips every later entry up to the Q_TAIL value of the cycle in which ABORT was
+written: Q_HEAD moves to that value, Q_SKIPPED counts them, and those entries
+are neither read nor written. Q_CTRL[0] then reads 0 and the queue takes the
+entries that software adds from there on. An abort of one queue never changes
+another queue's packets or completion records.
+
+A firewall or AXI error of a context halts it through the same drain; the job
+in progress is completed with status ERROR, and the queue waits for RESUME
+before it takes its next entry.
+
+Meeting requests of the queues
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============================================ ===================================================
+requests that meet                           outcome
+============================================ ===================================================
+Q_TAIL write and Q_HEAD move in the same     both take effect; the queue is empty only when the
+cycle                                        two are equal after the cycle
+Q_TAIL write while the queue is working      the new entries are taken after the ones before
+                                             them; an entry already fetched is never read again
+Q_TAIL write in the cycle ABORT is written   the abort skips up to the old Q_TAIL; the new
+                                             entries run after the abort
+ABORT while no job is in progress            the drain finds nothing; pending entries up to
+                                             Q_TAIL are skipped
+ABORT while an abort is in progress          no further effect
+two queues at the memory master or an engine as two payload contexts: weighted, and no packet
+                                             depends on the order
+============================================ ===================================================
 
 Meeting requests
 ----------------
