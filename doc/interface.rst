@@ -489,16 +489,16 @@ Errors and drains
 A segment's packet depends only on its samples and its committed set. A fault in
 one context never changes another context's packets.
 
-============================== ====================================================
-event                          action
-============================== ====================================================
-firewall violation, AXI error  entry logged, the segment flagged (error), the
-response, invalid configuration context halted through a drain until RESUME
-ring lacks room for a packet   the packet waits, the context draws no new work;
-                               upstream overrun then closes its segments as partial
-packet can never fit the ring  stub, entry logged, slots freed
-context RESET                  drain (below), entry logged
-============================== ====================================================
+================================ ====================================================
+event                            action
+================================ ====================================================
+firewall violation, AXI error    entry logged, the segment flagged (error), the
+response, invalid configuration  context halted through a drain until RESUME
+ring lacks room for a packet     the packet waits, the context draws no new work;
+                                 upstream overrun then closes its segments as partial
+packet can never fit the ring    stub, entry logged, slots freed
+context RESET                    drain (below), entry logged
+================================ ====================================================
 
 A drain (context reset, or halt) is not a clear. The context stops drawing new
 work and its port drops beats. Segments that were received completely before the
