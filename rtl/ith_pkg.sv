@@ -487,6 +487,49 @@ package ith_pkg;
   } ingest_evt_t;
 
   // ---------------------------------------------------------------------------
+  // Archive job queues
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned QueueIdxW = 16;
+  localparam int unsigned DescBytes = 64;
+
+  typedef enum logic [7:0] {
+    JOB_DONE      = 8'd0,
+    JOB_REFUSED   = 8'd1,
+    JOB_ABORTED   = 8'd2,
+    JOB_TRUNCATED = 8'd3,
+    JOB_ERROR     = 8'd4
+  } job_status_e;
+
+  // queue registers and windows, latched at enable
+  typedef struct packed {
+    logic [AxiAddrW-1:0]  queue_base;
+    logic [QueueIdxW-1:0] entries;
+    logic [AxiAddrW-1:0]  in_base;
+    logic [OffsetW-1:0]   in_size;
+  } queue_cfg_t;
+
+  // queue state shown in the queue registers
+  typedef struct packed {
+    logic [QueueIdxW-1:0] head;
+    logic                 busy;
+    logic                 waiting;
+    logic                 aborting;
+    job_status_e          last_status;
+    logic [CountW-1:0]    jobs;
+    logic [CountW-1:0]    skipped;
+  } queue_status_t;
+
+  // a checked descriptor's settings, handed over at job start
+  typedef struct packed {
+    logic [CtxW-1:0]     ctx;
+    geom_t               geom;
+    segcfg_t             cfg;
+    logic [AxiAddrW-1:0] out_base;
+    logic [OffsetW-1:0]  out_size;
+  } job_start_t;
+
+  // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
 
