@@ -2,12 +2,15 @@
 // twelve units: ingest feeds the spectral and spatial transforms, vdwt fills the
 // coefficient store, sched hands groups to treeprep and the eight coder lanes,
 // rda picks each group's cutoffs and pack writes the packets to the rings.
+// With Archive set, the job queues read the cubes from memory and feed ingest
+// in place of the sensor ports.
 
 module ith_core
   import ith_pkg::*;
   import ith_dwt_pkg::*;
 #(
-    parameter int unsigned NumCtx = 4
+    parameter int unsigned NumCtx  = 4,
+    parameter bit          Archive = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -82,7 +85,8 @@ module ith_core
   localparam int unsigned ErrRda = 2;
   localparam int unsigned ErrPack = 3;
   localparam int unsigned ErrSched = 4;
-  localparam int unsigned NumErrSrc = 5;
+  localparam int unsigned ErrJobq = 5;
+  localparam int unsigned NumErrSrc = 6;
 
   // ---------------------------------------------------------------------------
   // Configuration and context control
@@ -113,6 +117,7 @@ module ith_core
   logic        [NumCtx-1:0]             sched_ring_wait;
 
   ingest_evt_t [NumCtx-1:0]             ingest_evt;
+  logic        [NumCtx-1:0]             ingest_seg_opened;
 
   // free bytes of each ring, keeping the 32 bytes that tell full from empty
   logic        [NumCtx-1:0][      31:0] ring_free;
@@ -125,7 +130,8 @@ module ith_core
       if (ring_write[c] < ring_read[c]) used = used + region[c].ring_size;
       // An empty ring counts as room for any packet: one larger than the ring
       // becomes a stub, so it must not wait for space that never comes.
-      if (used == '0) begin
+      // An archive job buffer never waits for space: pack fits or stubs.
+      if (used == '0 || Archive) begin
         ring_free[c] = '1;
       end else begin
         ring_free[c] = (region[c].ring_size > used + 32'd32) ? region[c].ring_size - used - 32'd32 : '0;
@@ -133,19 +139,76 @@ module ith_core
     end
   end
 
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      ingest_seg_opened[c] = ingest_evt[c].segment;
+    end
+  end
+
   // an allocation held by sched or a packet held by pack
   assign ring_wait = sched_ring_wait | pack_ring_wait;
 
-  logic     [NumErrSrc-1:0]            err_valid;
-  logic     [NumErrSrc-1:0]            err_ready;
-  err_evt_t [NumErrSrc-1:0]            err;
+  logic          [NumErrSrc-1:0]                err_valid;
+  logic          [NumErrSrc-1:0]                err_ready;
+  err_evt_t      [NumErrSrc-1:0]                err;
+
+  // ---------------------------------------------------------------------------
+  // Archive job queues
+  // ---------------------------------------------------------------------------
+
+  queue_cfg_t    [   NumCtx-1:0]                queue_cfg;
+  logic          [   NumCtx-1:0][QueueIdxW-1:0] queue_tail;
+  logic          [   NumCtx-1:0]                queue_abort;
+  queue_status_t [   NumCtx-1:0]                queue_status;
+  logic          [   NumCtx-1:0]                queue_done;
+  logic job_start_valid, job_start_ready;
+  job_start_t job_start;
+  logic job_ack_valid, job_ack_ok;
+  logic [  CtxW-1:0] job_ack_ctx;
+  logic [NumCtx-1:0] ctx_job_start;
+
+  // ingest input, from the sensor ports or from the job queues
+  logic [NumCtx-1:0] in_tvalid, in_tready;
+  logic [NumCtx-1:0][WordW-1:0] in_tdata;
+  logic [NumCtx-1:0][1:0] in_tuser;
+  logic [NumCtx-1:0] ingest_close;
+  logic [NumCtx-1:0] ingest_open_room;
+
+  // error entries as the log takes them
+  logic log_taken;
+  err_evt_t log_entry;
+
+  always_comb begin
+    log_taken = 1'b0;
+    log_entry = '0;
+    for (int unsigned i = 0; i < NumErrSrc; i++) begin
+      if (err_valid[i] && err_ready[i]) begin
+        log_taken = 1'b1;
+        log_entry = err[i];
+      end
+    end
+  end
+
+  // queue state and job starts for csr, which does not take them yet
+  logic unused_queue;
+  assign unused_queue = ^{queue_status, queue_done, job_start_valid, job_start};
+
+  // csr side of the queues, tied off until csr drives it
+  assign queue_cfg = '0;
+  assign queue_tail = '0;
+  assign queue_abort = '0;
+  assign job_start_ready = 1'b0;
+  assign job_ack_valid = 1'b0;
+  assign job_ack_ok = 1'b0;
+  assign job_ack_ctx = '0;
+  assign ctx_job_start = '0;
 
   // ---------------------------------------------------------------------------
   // Unit-to-unit channels
   // ---------------------------------------------------------------------------
 
-  logic     [   NumCtx-1:0]            slot_avail;
-  logic     [   NumCtx-1:0][SlotW-1:0] slot_id;
+  logic [NumCtx-1:0]            slot_avail;
+  logic [NumCtx-1:0][SlotW-1:0] slot_id;
   logic seg_open_valid, seg_open_ready;
   seg_open_t seg_open;
   logic seg_close_valid, seg_close_ready;
@@ -341,14 +404,18 @@ module ith_core
 
   ith_ingest #(
       .NumCtx   (NumCtx),
-      .ReadyHold(0)
+      .ReadyHold(0),
+      .Archive  (Archive)
   ) u_ingest (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
-      .s_tvalid_i           (s_sensor_tvalid_i),
-      .s_tready_o           (s_sensor_tready_o),
-      .s_tdata_i            (s_sensor_tdata_i),
-      .s_tuser_i            (s_sensor_tuser_i),
+      .s_tvalid_i           (in_tvalid),
+      .s_tready_o           (in_tready),
+      .s_tdata_i            (in_tdata),
+      .s_tuser_i            (in_tuser),
+      .job_start_i          (ctx_job_start),
+      .close_i              (ingest_close),
+      .open_room_o          (ingest_open_room),
       .ctx_state_i          (ctx_state),
       .geom_i               (geom),
       .segcfg_i             (segcfg),
@@ -628,6 +695,99 @@ module ith_core
       .err_o          (err[ErrPack])
   );
 
+  if (Archive) begin : g_jobq
+    logic unused_sensor;
+    assign unused_sensor = ^{s_sensor_tvalid_i, s_sensor_tdata_i, s_sensor_tuser_i};
+    assign s_sensor_tready_o = '0;
+
+    ith_jobq #(
+        .NumCtx(NumCtx)
+    ) u_jobq (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .ctx_enable_i     (ctx_enable),
+        .ctx_state_i      (ctx_state),
+        .ctx_mem_idle_i   (ctx_mem_idle),
+        .region_i         (region),
+        .queue_cfg_i      (queue_cfg),
+        .queue_tail_i     (queue_tail),
+        .queue_abort_i    (queue_abort),
+        .queue_status_o   (queue_status),
+        .queue_done_o     (queue_done),
+        .job_start_valid_o(job_start_valid),
+        .job_start_ready_i(job_start_ready),
+        .job_start_o      (job_start),
+        .job_ack_valid_i  (job_ack_valid),
+        .job_ack_ok_i     (job_ack_ok),
+        .job_ack_ctx_i    (job_ack_ctx),
+        .slot_avail_i     (slot_avail),
+        .open_room_i      (ingest_open_room),
+        .seg_opened_i     (ingest_seg_opened),
+        .src_tvalid_o     (in_tvalid),
+        .src_tready_i     (in_tready),
+        .src_tdata_o      (in_tdata),
+        .src_tuser_o      (in_tuser),
+        .close_o          (ingest_close),
+        .packet_valid_i   (pack_done_valid && pack_done_ready),
+        .packet_i         (pack_done),
+        .log_valid_i      (log_taken),
+        .log_i            (log_entry),
+        .err_valid_o      (err_valid[ErrJobq]),
+        .err_ready_i      (err_ready[ErrJobq]),
+        .err_o            (err[ErrJobq]),
+        .rd_req_valid_o   (rd_req_valid[RC_JOBQ]),
+        .rd_req_ready_i   (rd_req_ready[RC_JOBQ]),
+        .rd_req_o         (rd_req[RC_JOBQ]),
+        .rd_data_valid_i  (rd_data_valid[RC_JOBQ]),
+        .rd_data_i        (rd_data),
+        .wr_req_valid_o   (wr_req_valid[WC_JOBQ]),
+        .wr_req_ready_i   (wr_req_ready[WC_JOBQ]),
+        .wr_req_o         (wr_req[WC_JOBQ]),
+        .wr_data_valid_o  (wr_data_valid[WC_JOBQ]),
+        .wr_data_ready_i  (wr_data_ready[WC_JOBQ]),
+        .wr_data_o        (wr_data[WC_JOBQ]),
+        .wr_done_i        (wr_done[WC_JOBQ]),
+        .wr_err_i         (wr_err[WC_JOBQ])
+    );
+  end else begin : g_sensors
+    logic unused_jobs;
+    assign unused_jobs = ^{
+      queue_tail,
+      queue_abort,
+      job_start_ready,
+      job_ack_valid,
+      job_ack_ok,
+      job_ack_ctx,
+      ingest_open_room,
+      ingest_seg_opened,
+      log_taken,
+      log_entry,
+      rd_req_ready[RC_JOBQ],
+      rd_data_valid[RC_JOBQ],
+      wr_req_ready[WC_JOBQ],
+      wr_data_ready[WC_JOBQ],
+      wr_done[WC_JOBQ],
+      wr_err[WC_JOBQ]
+    };
+    assign in_tvalid = s_sensor_tvalid_i;
+    assign in_tdata = s_sensor_tdata_i;
+    assign in_tuser = s_sensor_tuser_i;
+    assign s_sensor_tready_o = in_tready;
+    assign ingest_close = '0;
+    assign queue_status = '0;
+    assign queue_done = '0;
+    assign job_start_valid = 1'b0;
+    assign job_start = '0;
+    assign err_valid[ErrJobq] = 1'b0;
+    assign err[ErrJobq] = '0;
+    assign rd_req_valid[RC_JOBQ] = 1'b0;
+    assign rd_req[RC_JOBQ] = '0;
+    assign wr_req_valid[WC_JOBQ] = 1'b0;
+    assign wr_req[WC_JOBQ] = '0;
+    assign wr_data_valid[WC_JOBQ] = 1'b0;
+    assign wr_data[WC_JOBQ] = '0;
+  end
+
   ith_mem #(
       .NumCtx(NumCtx)
   ) u_mem (
@@ -635,6 +795,7 @@ module ith_core
       .rst_ni         (rst_ni),
       .region_i       (region),
       .layout_i       (layout),
+      .queue_cfg_i    (queue_cfg),
       .rd_req_valid_i (rd_req_valid),
       .rd_req_ready_o (rd_req_ready),
       .rd_req_i       (rd_req),

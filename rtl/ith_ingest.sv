@@ -12,7 +12,9 @@ module ith_ingest
   import ith_ingest_pkg::*;
 #(
     parameter int unsigned NumCtx = 4,
-    parameter int unsigned ReadyHold = 2
+    parameter int unsigned ReadyHold = 2,
+    // job queues feed the ports: tready follows input FIFO room
+    parameter bit Archive = 1'b0
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -20,6 +22,9 @@ module ith_ingest
     output logic        [NumCtx-1:0]            s_tready_o,
     input  logic        [NumCtx-1:0][     31:0] s_tdata_i,
     input  logic        [NumCtx-1:0][      1:0] s_tuser_i,
+    input  logic        [NumCtx-1:0]            job_start_i,
+    input  logic        [NumCtx-1:0]            close_i,
+    output logic        [NumCtx-1:0]            open_room_o,
     input  ctx_state_e  [NumCtx-1:0]            ctx_state_i,
     input  geom_t       [NumCtx-1:0]            geom_i,
     input  segcfg_t     [NumCtx-1:0]            segcfg_i,
@@ -70,20 +75,26 @@ module ith_ingest
 
   // ---------------------------------------------------------------------------
   // Input order, taken from the geometry at the edge that enables the context
-  // (and in every cycle before it) and held while the context is enabled
+  // (and in every cycle before it) and held while the context is enabled. An
+  // archive job brings its own geometry, so its start takes the order again.
   // ---------------------------------------------------------------------------
 
   logic [NumCtx-1:0] bil_q;
+  logic [NumCtx-1:0] job_start_q;
   ctx_state_e [NumCtx-1:0] state_q;
 
+  // the order is taken a cycle after a job's start pulse, when csr holds the
+  // job's geometry
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bil_q   <= '0;
-      state_q <= {NumCtx{CTX_DISABLED}};
+      bil_q       <= '0;
+      job_start_q <= '0;
+      state_q     <= {NumCtx{CTX_DISABLED}};
     end else begin
-      state_q <= ctx_state_i;
+      job_start_q <= Archive ? job_start_i : '0;
+      state_q     <= ctx_state_i;
       for (int c = 0; c < NumCtx; c++) begin
-        if (state_q[c] == CTX_DISABLED) begin
+        if ((state_q[c] == CTX_DISABLED) || job_start_q[c]) begin
           bil_q[c] <= (geom_i[c].order == ORDER_BIL);
         end
       end
@@ -100,7 +111,8 @@ module ith_ingest
   for (genvar c = 0; c < NumCtx; c++) begin : g_port
     ith_ingest_port #(
         .CtxIndex (c),
-        .ReadyHold(ReadyHold)
+        .ReadyHold(ReadyHold),
+        .Archive  (Archive)
     ) u_port (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
@@ -108,6 +120,9 @@ module ith_ingest
         .s_tready_o     (s_tready_o[c]),
         .s_tdata_i      (s_tdata_i[c]),
         .s_tuser_i      (s_tuser_i[c]),
+        .job_start_i    (job_start_i[c]),
+        .close_i        (close_i[c]),
+        .open_room_o    (open_room_o[c]),
         .ctx_state_i    (ctx_state_i[c]),
         .bil_i          (bil_q[c]),
         .geom_i         (geom_i[c]),

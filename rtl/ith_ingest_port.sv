@@ -13,7 +13,10 @@ module ith_ingest_port
     parameter int unsigned CtxIndex  = 0,
     // cycles tready stays low after reset release; 0 where the reset already
     // comes from a synchronizer that provides the window
-    parameter int unsigned ReadyHold = 2
+    parameter int unsigned ReadyHold = 2,
+    // fed by a job queue: tready follows input FIFO room, and a job's last
+    // segment is closed on request
+    parameter bit          Archive   = 1'b0
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -21,6 +24,9 @@ module ith_ingest_port
     output logic                       s_tready_o,
     input  logic        [   WordW-1:0] s_tdata_i,
     input  logic        [         1:0] s_tuser_i,
+    input  logic                       job_start_i,
+    input  logic                       close_i,
+    output logic                       open_room_o,
     input  ctx_state_e                 ctx_state_i,
     input  logic                       bil_i,
     input  geom_t                      geom_i,
@@ -55,10 +61,16 @@ module ith_ingest_port
   localparam int unsigned RefW = ColW + 1;
   localparam int unsigned OwedW = $clog2(CloseQueueDepth + 1);
   localparam logic [LineW-1:0] LastLine = LineW'(SegLines - 1);
+  // A fed beat reaches the FIFO count four cycles after its tready, and a
+  // close marker can join it, so tready falls six entries short of the limit.
+  localparam int unsigned FeedMargin = 6;
 
   // ---------------------------------------------------------------------------
   // Readiness and input registers
   // ---------------------------------------------------------------------------
+
+  logic out_of_reset;
+  logic feed_room_q;
 
   if (ReadyHold > 0) begin : g_hold
     logic [ReadyHold-1:0] ready_q;
@@ -71,13 +83,23 @@ module ith_ingest_port
       end
     end
 
-    assign s_tready_o = ready_q[ReadyHold-1];
+    assign out_of_reset = ready_q[ReadyHold-1];
     `ITH_ASSERT(tready_after_reset, $rose(s_tready_o) |-> $past(rst_ni, ReadyHold))
   end else begin : g_no_hold
-    assign s_tready_o = rst_ni;
+    assign out_of_reset = rst_ni;
+  end
+
+  if (Archive) begin : g_feed_ready
+    assign s_tready_o = out_of_reset && feed_room_q;
+  end else begin : g_sensor_ready
+    logic unused_room;
+    assign unused_room = feed_room_q;
+    assign s_tready_o  = out_of_reset;
   end
 
   logic beat_q;
+  logic close_q;
+  logic job_start_q;
   logic slot_avail_q;
   logic [SlotW-1:0] slot_id_q;
   logic [WordW-1:0] data_q;
@@ -90,6 +112,8 @@ module ith_ingest_port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q <= 1'b0;
+      close_q <= 1'b0;
+      job_start_q <= 1'b0;
       slot_avail_q <= 1'b0;
       slot_id_q <= '0;
       user_q <= '0;
@@ -100,6 +124,8 @@ module ith_ingest_port
       cfg_q <= '0;
     end else begin
       beat_q <= s_tvalid_i && s_tready_o;
+      close_q <= Archive && close_i;
+      job_start_q <= Archive && job_start_i;
       slot_avail_q <= slot_avail_i;
       slot_id_q <= slot_id_i;
       user_q <= s_tuser_i;
@@ -137,6 +163,7 @@ module ith_ingest_port
   logic [31:0] remain_q, remain_d;
   logic [OwedW-1:0] owed_q;
   logic room_q;
+  logic can_open_q;
 
   // geometry
   logic [BandCntW-1:0] nb;
@@ -316,6 +343,10 @@ module ith_ingest_port
         seg_count_d = '0;
       end
 
+    end else if (job_start_q) begin
+      // a job's segments are numbered from 0
+      seg_count_d = '0;
+
     end else if (beat_q) begin
       remain_d = timeout_q;
 
@@ -438,6 +469,17 @@ module ith_ingest_port
           err_b = '{code: ERR_OVERRUN, ctx: Ctx, seg_num: seg_count_q[23:0], detail: '0};
         end
       end
+
+    end else if (open_q && close_q) begin
+      // last segment of a job, closed at its last complete line
+      close_now = 1'b1;
+      pre_close = 1'b1;
+      op1.ctl.pre_close = 1'b1;
+      op1.ctl.lines = LineCntW'(line_q);
+      op1.ctl.flags.partial = 1'b1;
+      op1.ctl.slot = slot_q;
+      unit_inc = close_units;
+      open_d = 1'b0;
 
     end else if (open_q && (remain_q == 32'd1)) begin
       // dropout by line timeout
@@ -579,6 +621,7 @@ module ith_ingest_port
       accepted_q <= 1'b0;
       owed_q <= '0;
       room_q <= 1'b0;
+      feed_room_q <= 1'b0;
     end else begin
       open_q <= open_d;
       skip_q <= skip_d;
@@ -607,6 +650,19 @@ module ith_ingest_port
       // decision, so the count can rise by two before the entry decided on
       // this compare is written.
       room_q <= (fifo_count < InFifoCntW'(DataLimit - 2));
+      feed_room_q <= (fifo_count < InFifoCntW'(DataLimit - FeedMargin));
+    end
+  end
+
+  // A job queue may open a segment when this port could open it now; slots
+  // and queues change only by this port's own opens and closes in between.
+  assign open_room_o = can_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      can_open_q <= 1'b0;
+    end else begin
+      can_open_q <= Archive && running && !open_q && can_open;
     end
   end
 
@@ -799,6 +855,8 @@ module ith_ingest_port
   // ---------------------------------------------------------------------------
 
   `ITH_ASSERT(fifo_push_fits, fifo_push_q |-> fifo_in_ready)
+  `ITH_ASSERT(close_not_with_beat, close_q |-> !beat_q)
+  `ITH_ASSERT(fed_beat_never_dropped, Archive && beat_q && running |-> !evt.overrun_beat)
   `ITH_ASSERT(data_within_limit,
               fifo_push_q && fifo_wdata_q.has_data |-> (fifo_count < InFifoCntW'(DataLimit)))
   `ITH_ASSERT(marker_single, fifo_push |-> !(fifo_wdata.pre_fill && fifo_wdata.pre_close))

@@ -1,7 +1,8 @@
 // AXI4 memory front end. Clients name a context, store, slot and offset; we
 // check the burst against the context's work region or ring, add the window
 // and store bases, and issue it on the AXI4 master under a per-context quota
-// with weighted arbitration per direction. A refused burst raises a firewall
+// with weighted arbitration per direction. The job queues of the archive
+// variant read and write through the input window and the descriptor ring. A refused burst raises a firewall
 // event and is answered locally, so its client never hangs.
 
 module ith_mem
@@ -9,15 +10,16 @@ module ith_mem
 #(
     parameter int unsigned NumCtx = 4,
     parameter int unsigned QuotaPerCtx = 12,
-    // read weights in bursts, from stage down to vdwt
-    parameter logic [NumRdClients-1:0][3:0] RdWeight = {4'd1, 4'd2, 4'd1, 4'd4, 4'd4},
-    // write weights in bursts, from stage down to hdwt
-    parameter logic [NumWrClients-1:0][3:0] WrWeight = {4'd1, 4'd2, 4'd1, 4'd4, 4'd4, 4'd4}
+    // read weights in bursts, from jobq down to vdwt
+    parameter logic [NumRdClients-1:0][3:0] RdWeight = {4'd2, 4'd1, 4'd2, 4'd1, 4'd4, 4'd4},
+    // write weights in bursts, from jobq down to hdwt
+    parameter logic [NumWrClients-1:0][3:0] WrWeight = {4'd1, 4'd1, 4'd2, 4'd1, 4'd4, 4'd4, 4'd4}
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  region_t    [      NumCtx-1:0] region_i,
     input  layout_t    [      NumCtx-1:0] layout_i,
+    input  queue_cfg_t [      NumCtx-1:0] queue_cfg_i,
     // read clients
     input  logic       [NumRdClients-1:0] rd_req_valid_i,
     output logic       [NumRdClients-1:0] rd_req_ready_o,
@@ -129,6 +131,44 @@ module ith_mem
     };
   end
 
+  // Input window and descriptor ring of each job queue. The ring limit is the
+  // smaller of the ring and what is left of the input window past the ring
+  // base, so a ring placed outside the window takes no request. Both settle
+  // three cycles after the queue registers, which change only while disabled.
+  logic [NumCtx-1:0][1:0][AxiAddrW-1:0] io_base;
+  logic [NumCtx-1:0][1:0][ OffsetW-1:0] io_limit;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_io
+    logic [ AxiAddrW:0] ring_rel_q;
+    logic [ AxiAddrW:0] ring_room;
+    logic [OffsetW-1:0] room_q;
+    logic [OffsetW-1:0] ring_bytes_q;
+    logic [OffsetW-1:0] queue_limit_q;
+
+    assign ring_room = (AxiAddrW + 1)'(queue_cfg_i[c].in_size) - ring_rel_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ring_rel_q <= '0;
+        room_q <= '0;
+        ring_bytes_q <= '0;
+        queue_limit_q <= '0;
+      end else begin
+        ring_rel_q <= {1'b0, queue_cfg_i[c].queue_base} - {1'b0, queue_cfg_i[c].in_base};
+        if (ring_rel_q[AxiAddrW] || ring_room[AxiAddrW]) begin
+          room_q <= '0;
+        end else begin
+          room_q <= OffsetW'(ring_room);
+        end
+        ring_bytes_q  <= OffsetW'(queue_cfg_i[c].entries) << $clog2(DescBytes);
+        queue_limit_q <= (room_q < ring_bytes_q) ? room_q : ring_bytes_q;
+      end
+    end
+
+    assign io_base[c]  = {queue_cfg_i[c].queue_base, queue_cfg_i[c].in_base};
+    assign io_limit[c] = {queue_limit_q, queue_cfg_i[c].in_size};
+  end
+
   // firewall limits
   logic [NumCtx-1:0][NumStores-1:0][1:0][OffsetW-1:0] limit;
   logic limit_valid;
@@ -162,6 +202,8 @@ module ith_mem
       .region_i       (region_i),
       .store_base_i   (store_base),
       .store_slot_i   (store_slot),
+      .io_base_i      (io_base),
+      .io_limit_i     (io_limit),
       .limit_i        (limit),
       .limit_valid_i  (limit_valid),
       .rd_req_valid_i (rd_req_valid_i),
@@ -203,6 +245,8 @@ module ith_mem
       .region_i       (region_i),
       .store_base_i   (store_base),
       .store_slot_i   (store_slot),
+      .io_base_i      (io_base),
+      .io_limit_i     (io_limit),
       .limit_i        (limit),
       .limit_valid_i  (limit_valid),
       .wr_req_valid_i (wr_req_valid_i),

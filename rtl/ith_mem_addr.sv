@@ -1,5 +1,6 @@
 // Address pipeline of one AXI direction. A granted request becomes
-// window base + store base + slot term + offset over five stages, with the
+// window base + store base + slot term + offset over five stages (the input
+// window and the descriptor ring have no store term), with the
 // 40-bit add split at bit 20, and then waits in the channel queue. The
 // pipeline never stalls: the arbiter only grants while the queue has room
 // for everything already in flight.
@@ -13,20 +14,22 @@ module ith_mem_addr
     localparam int unsigned ClientW    = $clog2(NumClients),
     localparam int unsigned NumStores  = 5
 ) (
-    input  logic                                                clk_i,
-    input  logic                                                rst_ni,
-    input  region_t  [  NumCtx-1:0]                             region_i,
-    input  logic     [  NumCtx-1:0][NumStores-1:0][OffsetW-1:0] store_base_i,
-    input  logic     [  NumCtx-1:0][NumStores-1:0][OffsetW-1:0] store_slot_i,
-    input  logic                                                in_valid_i,
-    input  logic     [ ClientW-1:0]                             in_client_i,
-    input  mem_req_t                                            in_req_i,
-    output logic                                                credit_o,
-    output logic                                                out_valid_o,
-    input  logic                                                out_ready_i,
-    output logic     [AxiAddrW-1:0]                             out_addr_o,
-    output logic     [  BeatsW-1:0]                             out_beats_m1_o,
-    output logic     [ ClientW-1:0]                             out_client_o
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  region_t  [  NumCtx-1:0]                              region_i,
+    input  logic     [  NumCtx-1:0][NumStores-1:0][ OffsetW-1:0] store_base_i,
+    input  logic     [  NumCtx-1:0][NumStores-1:0][ OffsetW-1:0] store_slot_i,
+    input  logic     [  NumCtx-1:0][          1:0][AxiAddrW-1:0] io_base_i,
+    input  logic     [  NumCtx-1:0][          1:0][ OffsetW-1:0] io_limit_i,
+    input  logic                                                 in_valid_i,
+    input  logic     [ ClientW-1:0]                              in_client_i,
+    input  mem_req_t                                             in_req_i,
+    output logic                                                 credit_o,
+    output logic                                                 out_valid_o,
+    input  logic                                                 out_ready_i,
+    output logic     [AxiAddrW-1:0]                              out_addr_o,
+    output logic     [  BeatsW-1:0]                              out_beats_m1_o,
+    output logic     [ ClientW-1:0]                              out_client_o
 );
 
   `include "ith_assert.svh"
@@ -36,10 +39,17 @@ module ith_mem_addr
   localparam int unsigned RelW = OffsetW + 2;
   localparam int unsigned OccW = $clog2(Depth + 1);
 
+  typedef enum logic [1:0] {
+    WINDOW_WORK  = 2'd0,
+    WINDOW_RING  = 2'd1,
+    WINDOW_INPUT = 2'd2,
+    WINDOW_QUEUE = 2'd3
+  } window_e;
+
   typedef struct packed {
     logic [ClientW-1:0] client;
     logic [CtxW-1:0]    ctx;
-    logic               ring;
+    window_e            window;
     logic [BeatsW-1:0]  beats_m1;
   } tag_t;
 
@@ -89,13 +99,22 @@ module ith_mem_addr
   logic [RelW-SplitW-1:0] s5_rel_high_q;
 
   logic [CtxIdxW-1:0] s1_ctx;
-  logic s1_ring;
+  window_e s1_window;
   logic s1_work;
   logic [$clog2(NumStores)-1:0] s1_store;
   logic [AxiAddrW-SplitW-1:0] high;
 
   assign s1_ctx = s1_req_q.ctx[CtxIdxW-1:0];
-  assign s1_ring = (s1_req_q.store == STORE_RING);
+
+  always_comb begin
+    case (s1_req_q.store)
+      STORE_RING: s1_window = WINDOW_RING;
+      STORE_INPUT: s1_window = WINDOW_INPUT;
+      STORE_QUEUE: s1_window = WINDOW_QUEUE;
+      default: s1_window = WINDOW_WORK;
+    endcase
+  end
+
   assign s1_work = (s1_req_q.store <= STORE_RDTAB) || (s1_req_q.store == STORE_STAGE);
   assign s1_store = (s1_req_q.store == STORE_STAGE) ? $bits(
       s1_store
@@ -126,13 +145,18 @@ module ith_mem_addr
     s2_tag_q <= '{
         client: s1_client_q,
         ctx: s1_req_q.ctx,
-        ring: s1_ring,
+        window: s1_window,
         beats_m1: s1_req_q.beats_m1
     };
     s2_base_q <= s1_work ? store_base_i[s1_ctx][s1_store] : '0;
     s2_slot_q <= (s1_work && s1_req_q.slot[0]) ? store_slot_i[s1_ctx][s1_store] : '0;
     s2_offset_q <= s1_req_q.offset;
-    s2_window_q <= s1_ring ? region_i[s1_ctx].ring_base : region_i[s1_ctx].work_base;
+    case (s1_window)
+      WINDOW_RING: s2_window_q <= region_i[s1_ctx].ring_base;
+      WINDOW_INPUT: s2_window_q <= io_base_i[s1_ctx][0];
+      WINDOW_QUEUE: s2_window_q <= io_base_i[s1_ctx][1];
+      default: s2_window_q <= region_i[s1_ctx].work_base;
+    endcase
 
     s3_tag_q <= s2_tag_q;
     s3_part_q <= {1'b0, s2_base_q} + {1'b0, s2_slot_q};
@@ -195,20 +219,39 @@ module ith_mem_addr
   `ITH_ASSERT(grant_has_credit, in_valid_i |-> credit_o)
   `ITH_ASSERT(queue_never_full, queue_push |-> queue_ready)
   `ITH_ASSERT(occupancy_bound, occupancy_q <= OccW'(Depth))
-  `ITH_ASSERT(request_window, in_valid_i |-> in_req_i.store <= STORE_STAGE)
 
 `ifndef SYNTHESIS
-  // The burst at the channel head lies inside its context's work region or
-  // ring. This is the property the formal proof of the firewall reuses.
+  // The burst at the channel head lies inside its context's work region,
+  // ring, input window or descriptor ring. This is the property the formal
+  // proof of the firewall reuses.
   logic [AxiAddrW:0] window_low;
   logic [AxiAddrW:0] window_high;
   logic [AxiAddrW:0] burst_high;
+  logic [AxiAddrW:0] window_size;
+  logic [CtxIdxW-1:0] head_ctx;
   region_t head_region;
 
-  assign head_region = region_i[queue_out.tag.ctx[CtxIdxW-1:0]];
-  assign window_low = {1'b0, queue_out.tag.ring ? head_region.ring_base : head_region.work_base};
-  assign window_high = window_low +
-      (AxiAddrW + 1)'(queue_out.tag.ring ? head_region.ring_size : head_region.work_size);
+  assign head_ctx = queue_out.tag.ctx[CtxIdxW-1:0];
+  assign head_region = region_i[head_ctx];
+
+  always_comb begin
+    case (queue_out.tag.window)
+      WINDOW_RING: begin
+        window_low  = {1'b0, head_region.ring_base};
+        window_size = (AxiAddrW + 1)'(head_region.ring_size);
+      end
+      WINDOW_INPUT, WINDOW_QUEUE: begin
+        window_low  = {1'b0, io_base_i[head_ctx][0]};
+        window_size = (AxiAddrW + 1)'(io_limit_i[head_ctx][0]);
+      end
+      default: begin
+        window_low  = {1'b0, head_region.work_base};
+        window_size = (AxiAddrW + 1)'(head_region.work_size);
+      end
+    endcase
+  end
+
+  assign window_high = window_low + window_size;
   assign burst_high = {1'b0, queue_out.addr} +
       (AxiAddrW + 1)'({queue_out.tag.beats_m1, 5'd0}) + (AxiAddrW + 1)'(BeatBytes);
 

@@ -10,19 +10,20 @@ module ith_mem_front
     parameter  int unsigned Depth     = 2,
     localparam int unsigned NumStores = 5
 ) (
-    input  logic                                                   clk_i,
-    input  logic                                                   rst_ni,
-    input  logic                                                   active_i,
-    input  logic     [NumCtx-1:0][NumStores-1:0][1:0][OffsetW-1:0] limit_i,
-    input  logic                                                   limit_valid_i,
-    input  region_t  [NumCtx-1:0]                                  region_i,
-    input  logic                                                   req_valid_i,
-    output logic                                                   req_ready_o,
-    input  mem_req_t                                               req_i,
-    output logic                                                   head_valid_o,
-    output logic                                                   head_ok_o,
-    output mem_req_t                                               head_o,
-    input  logic                                                   head_pop_i
+    input  logic                                                           clk_i,
+    input  logic                                                           rst_ni,
+    input  logic                                                           active_i,
+    input  logic     [NumCtx-1:0][NumStores-1:0][        1:0][OffsetW-1:0] limit_i,
+    input  logic                                                           limit_valid_i,
+    input  region_t  [NumCtx-1:0]                                          region_i,
+    input  logic     [NumCtx-1:0][          1:0][OffsetW-1:0]              io_limit_i,
+    input  logic                                                           req_valid_i,
+    output logic                                                           req_ready_o,
+    input  mem_req_t                                                       req_i,
+    output logic                                                           head_valid_o,
+    output logic                                                           head_ok_o,
+    output mem_req_t                                                       head_o,
+    input  logic                                                           head_pop_i
 );
 
   `include "ith_assert.svh"
@@ -105,6 +106,8 @@ module ith_mem_front
         end
         STORE_STAGE: limit = limit_i[ctx_index][NumStores-1][fifo_req.slot];
         STORE_RING: limit = region_i[ctx_index].ring_size;
+        STORE_INPUT: limit = io_limit_i[ctx_index][0];
+        STORE_QUEUE: limit = io_limit_i[ctx_index][1];
         default: limit = '0;
       endcase
     end
@@ -142,7 +145,6 @@ module ith_mem_front
 
   `ITH_ASSERT_HANDSHAKE(req_hs, req_valid_i, req_ready_o, req_i)
   `ITH_ASSERT(pop_needs_head, head_pop_i |-> head_valid_q)
-  `ITH_ASSERT(ok_in_store, head_valid_q && head_ok_q |-> head_req_q.store <= STORE_STAGE)
   `ITH_ASSERT(ok_in_ctx, head_valid_q && head_ok_q |-> 32'(head_req_q.ctx) < NumCtx)
   `ITH_ASSERT_KNOWN(head_valid_known, head_valid_q)
 

@@ -12,34 +12,36 @@ module ith_mem_rd
     parameter  logic        [NumRdClients-1:0][3:0] Weight      = '1,
     localparam int unsigned                         NumStores   = 5
 ) (
-    input  logic                                                                   clk_i,
-    input  logic                                                                   rst_ni,
-    input  logic                                                                   active_i,
-    input  region_t    [      NumCtx-1:0]                                          region_i,
-    input  logic       [      NumCtx-1:0][NumStores-1:0][OffsetW-1:0]              store_base_i,
-    input  logic       [      NumCtx-1:0][NumStores-1:0][OffsetW-1:0]              store_slot_i,
-    input  logic       [      NumCtx-1:0][NumStores-1:0][        1:0][OffsetW-1:0] limit_i,
-    input  logic                                                                   limit_valid_i,
-    input  logic       [NumRdClients-1:0]                                          rd_req_valid_i,
-    output logic       [NumRdClients-1:0]                                          rd_req_ready_o,
-    input  mem_req_t   [NumRdClients-1:0]                                          rd_req_i,
-    output logic       [NumRdClients-1:0]                                          rd_data_valid_o,
-    output mem_rdata_t                                                             rd_data_o,
-    output logic       [      NumCtx-1:0]                                          busy_o,
-    output logic                                                                   err_valid_o,
-    input  logic                                                                   err_ready_i,
-    output err_evt_t                                                               err_o,
-    output logic       [      AxiIdW-1:0]                                          m_axi_arid_o,
-    output logic       [    AxiAddrW-1:0]                                          m_axi_araddr_o,
-    output logic       [     AxiLenW-1:0]                                          m_axi_arlen_o,
-    output logic                                                                   m_axi_arvalid_o,
-    input  logic                                                                   m_axi_arready_i,
-    input  logic       [      AxiIdW-1:0]                                          m_axi_rid_i,
-    input  logic       [    AxiDataW-1:0]                                          m_axi_rdata_i,
-    input  logic       [             1:0]                                          m_axi_rresp_i,
-    input  logic                                                                   m_axi_rlast_i,
-    input  logic                                                                   m_axi_rvalid_i,
-    output logic                                                                   m_axi_rready_o
+    input  logic                                                                    clk_i,
+    input  logic                                                                    rst_ni,
+    input  logic                                                                    active_i,
+    input  region_t    [      NumCtx-1:0]                                           region_i,
+    input  logic       [      NumCtx-1:0][NumStores-1:0][ OffsetW-1:0]              store_base_i,
+    input  logic       [      NumCtx-1:0][NumStores-1:0][ OffsetW-1:0]              store_slot_i,
+    input  logic       [      NumCtx-1:0][          1:0][AxiAddrW-1:0]              io_base_i,
+    input  logic       [      NumCtx-1:0][          1:0][ OffsetW-1:0]              io_limit_i,
+    input  logic       [      NumCtx-1:0][NumStores-1:0][         1:0][OffsetW-1:0] limit_i,
+    input  logic                                                                    limit_valid_i,
+    input  logic       [NumRdClients-1:0]                                           rd_req_valid_i,
+    output logic       [NumRdClients-1:0]                                           rd_req_ready_o,
+    input  mem_req_t   [NumRdClients-1:0]                                           rd_req_i,
+    output logic       [NumRdClients-1:0]                                           rd_data_valid_o,
+    output mem_rdata_t                                                              rd_data_o,
+    output logic       [      NumCtx-1:0]                                           busy_o,
+    output logic                                                                    err_valid_o,
+    input  logic                                                                    err_ready_i,
+    output err_evt_t                                                                err_o,
+    output logic       [      AxiIdW-1:0]                                           m_axi_arid_o,
+    output logic       [    AxiAddrW-1:0]                                           m_axi_araddr_o,
+    output logic       [     AxiLenW-1:0]                                           m_axi_arlen_o,
+    output logic                                                                    m_axi_arvalid_o,
+    input  logic                                                                    m_axi_arready_i,
+    input  logic       [      AxiIdW-1:0]                                           m_axi_rid_i,
+    input  logic       [    AxiDataW-1:0]                                           m_axi_rdata_i,
+    input  logic       [             1:0]                                           m_axi_rresp_i,
+    input  logic                                                                    m_axi_rlast_i,
+    input  logic                                                                    m_axi_rvalid_i,
+    output logic                                                                    m_axi_rready_o
 );
 
   `include "ith_assert.svh"
@@ -52,6 +54,7 @@ module ith_mem_rd
 
   typedef struct packed {
     logic [CtxW-1:0]   ctx;
+    logic              quiet;
     logic [BeatsW-1:0] beats_m1;
   } track_t;
 
@@ -72,6 +75,7 @@ module ith_mem_rd
         .limit_i      (limit_i),
         .limit_valid_i(limit_valid_i),
         .region_i     (region_i),
+        .io_limit_i   (io_limit_i),
         .req_valid_i  (rd_req_valid_i[i]),
         .req_ready_o  (rd_req_ready_o[i]),
         .req_i        (rd_req_i[i]),
@@ -141,6 +145,8 @@ module ith_mem_rd
       .region_i      (region_i),
       .store_base_i  (store_base_i),
       .store_slot_i  (store_slot_i),
+      .io_base_i     (io_base_i),
+      .io_limit_i    (io_limit_i),
       .in_valid_i    (grant_valid),
       .in_client_i   (grant_index),
       .in_req_i      (grant_req),
@@ -164,7 +170,13 @@ module ith_mem_rd
     logic   track_ready;
     logic   track_valid;
     track_t track_in;
-    assign track_in = '{ctx: head[i].ctx, beats_m1: head[i].beats_m1};
+    // A descriptor read answered with an error refuses the descriptor but
+    // must not halt the context, so it raises no event here.
+    assign track_in = '{
+            ctx: head[i].ctx,
+            quiet: (head[i].store == STORE_QUEUE),
+            beats_m1: head[i].beats_m1
+        };
     ith_fifo #(
         .Width($bits(track_t)),
         .Depth(MaxOutstanding)
@@ -292,7 +304,7 @@ module ith_mem_rd
   end
 
   // first error beat of each burst
-  assign r_report   = r_beat && r_error && !r_reported_q[r_client];
+  assign r_report   = r_beat && r_error && !r_reported_q[r_client] && !r_track.quiet;
   assign event_slot = err_ready && !flag_found && event_found;
   assign beat_last  = (local_count_q[beat_client] == head[beat_client].beats_m1);
 

@@ -119,7 +119,9 @@ package ith_pkg;
     STORE_CODED  = 3'd2,
     STORE_RDTAB  = 3'd3,
     STORE_RING   = 3'd4,
-    STORE_STAGE  = 3'd5
+    STORE_STAGE  = 3'd5,
+    STORE_INPUT  = 3'd6,
+    STORE_QUEUE  = 3'd7
   } store_e;
 
   // memory clients, read side
@@ -128,9 +130,10 @@ package ith_pkg;
     RC_TREEPREP = 3'd1,
     RC_RDA      = 3'd2,
     RC_PACK     = 3'd3,
-    RC_STAGE    = 3'd4
+    RC_STAGE    = 3'd4,
+    RC_JOBQ     = 3'd5
   } rd_client_e;
-  localparam int unsigned NumRdClients = 5;
+  localparam int unsigned NumRdClients = 6;
 
   // memory clients, write side
   typedef enum logic [2:0] {
@@ -139,13 +142,22 @@ package ith_pkg;
     WC_LANES = 3'd2,
     WC_RDA   = 3'd3,
     WC_PACK  = 3'd4,
-    WC_STAGE = 3'd5
+    WC_STAGE = 3'd5,
+    WC_JOBQ  = 3'd6
   } wr_client_e;
-  localparam int unsigned NumWrClients = 6;
+  localparam int unsigned NumWrClients = 7;
 
   // AXI ID of each client
-  localparam logic [AxiIdW-1:0] RdClientId[NumRdClients] = '{6'd1, 6'd3, 6'd5, 6'd6, 6'd8};
-  localparam logic [AxiIdW-1:0] WrClientId[NumWrClients] = '{6'd0, 6'd2, 6'd4, 6'd5, 6'd7, 6'd8};
+  localparam logic [AxiIdW-1:0] RdClientId[NumRdClients] = '{6'd1, 6'd3, 6'd5, 6'd6, 6'd8, 6'd9};
+  localparam logic [AxiIdW-1:0] WrClientId[NumWrClients] = '{
+      6'd0,
+      6'd2,
+      6'd4,
+      6'd5,
+      6'd7,
+      6'd8,
+      6'd9
+  };
 
   typedef enum logic [3:0] {
     ERR_NONE             = 4'd0,
@@ -157,7 +169,8 @@ package ith_pkg;
     ERR_BUDGET_STUB      = 4'd6,
     ERR_PACKET_TOO_LARGE = 4'd7,
     ERR_CODED_AREA_FULL  = 4'd8,
-    ERR_RESET_DRAIN      = 4'd9
+    ERR_RESET_DRAIN      = 4'd9,
+    ERR_BAD_DESCRIPTOR   = 4'd10
   } err_code_e;
 
   typedef enum logic [1:0] {

@@ -80,6 +80,7 @@ module ith_mem_quota_formal
       .rst_ni         (rst_ni),
       .region_i       (region),
       .layout_i       (layout),
+      .queue_cfg_i    ('0),
       .rd_req_valid_i (rd_req_valid_i),
       .rd_req_ready_o (rd_req_ready),
       .rd_req_i       (rd_req_i),

@@ -93,6 +93,7 @@ module ith_mem_window_formal
       .rst_ni         (rst_ni),
       .region_i       (region_i),
       .layout_i       (layout_i),
+      .queue_cfg_i    ('0),
       .rd_req_valid_i (rd_req_valid_i),
       .rd_req_ready_o (rd_req_ready),
       .rd_req_i       (rd_req_i),
@@ -236,17 +237,21 @@ module ith_mem_window_formal
   logic aw_ring;
 
   assign ar_ctx = u_dut.u_rd.u_addr.queue_out.tag.ctx;
-  assign ar_ring = u_dut.u_rd.u_addr.queue_out.tag.ring;
+  // the job queue windows are left closed here (no queue configuration), so
+  // every burst is in the work region or the ring
+  assign ar_ring = (u_dut.u_rd.u_addr.queue_out.tag.window == 2'd1);
   assign aw_ctx = u_dut.u_wr.u_addr.queue_out.tag.ctx;
-  assign aw_ring = u_dut.u_wr.u_addr.queue_out.tag.ring;
+  assign aw_ring = (u_dut.u_wr.u_addr.queue_out.tag.window == 2'd1);
 
   ar_inside_window :
   assert property (@(posedge clk_i) !rst_ni || !arvalid ||
                    (ar_ctx < CtxW'(NumCtx) && arlen < AxiLenW'(BurstBeats) &&
+                    u_dut.u_rd.u_addr.queue_out.tag.window[1] == 1'b0 &&
                     inside_window(araddr, arlen, region_i[ar_ctx[0]], ar_ring)));
   aw_inside_window :
   assert property (@(posedge clk_i) !rst_ni || !awvalid ||
                    (aw_ctx < CtxW'(NumCtx) && awlen < AxiLenW'(BurstBeats) &&
+                    u_dut.u_wr.u_addr.queue_out.tag.window[1] == 1'b0 &&
                     inside_window(awaddr, awlen, region_i[aw_ctx[0]], aw_ring)));
   ar_inside_page :
   assert property (@(posedge clk_i) !rst_ni || !arvalid || inside_page(araddr, arlen));

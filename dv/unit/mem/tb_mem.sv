@@ -46,6 +46,7 @@ module tb_mem;
 
   region_t [NumCtx-1:0] region;
   layout_t [NumCtx-1:0] layout;
+  queue_cfg_t [NumCtx-1:0] queue_cfg;
 
   logic [NumRd-1:0] rd_req_valid;
   logic [NumRd-1:0] rd_req_ready;
@@ -84,6 +85,7 @@ module tb_mem;
       .rst_ni         (rst_n),
       .region_i       (region),
       .layout_i       (layout),
+      .queue_cfg_i    (queue_cfg),
       .rd_req_valid_i (rd_req_valid),
       .rd_req_ready_o (rd_req_ready),
       .rd_req_i       (rd_req),
@@ -256,6 +258,11 @@ module tb_mem;
   localparam longint unsigned RingSize = 'h1800;
   // contexts 0 to 2 take BIL input and have a staging store, context 3 none
   localparam logic [NumCtx-1:0] BilCtx = 4'b0111;
+  // Input windows straddle a bit 32 boundary and descriptor rings a bit 20
+  // one. Context 2's ring starts below its input window and takes nothing,
+  // and context 3's ring runs 2 KiB past the end of its window.
+  localparam longint unsigned InSize = 'h20_0000;
+  localparam longint unsigned QueueEntries = 64;
 
   // The bases sit just below bit 20 and bit 32 boundaries, so offsets carry
   // across both halves of the address add. Context 3 gets a region 4 KiB
@@ -275,7 +282,25 @@ module tb_mem;
       layout[c].rdtab_base = 32'(RdtabBase);
       layout[c].rdtab_slot = 32'(RdtabSlot);
       layout[c].needed = 32'(BilCtx[c] ? NeededBil : Needed);
+      queue_cfg[c].in_base = 40'h12_FFF0_0000 + addr_t'(c) * 40'h21_0000_0000;
+      queue_cfg[c].in_size = 32'(InSize);
+      queue_cfg[c].entries = 16'(QueueEntries);
+      case (c)
+        2: queue_cfg[c].queue_base = queue_cfg[c].in_base - 40'h1000;
+        3: queue_cfg[c].queue_base = queue_cfg[c].in_base + addr_t'(InSize) - 40'h800;
+        default: queue_cfg[c].queue_base = queue_cfg[c].in_base + 40'h10_0000 - 40'h400;
+      endcase
     end
+  endfunction
+
+  // room of a descriptor ring: the ring, cut at the end of the input window
+  function automatic longint unsigned queue_room(int c);
+    longint unsigned low, high;
+    if (queue_cfg[c].queue_base < queue_cfg[c].in_base) return 0;
+    low  = longint'(queue_cfg[c].queue_base - queue_cfg[c].in_base);
+    high = low + QueueEntries * DescBytes;
+    if (low >= InSize) return 0;
+    return (high > InSize) ? InSize - low : high - low;
   endfunction
 
   function automatic longint unsigned slot_size(store_e store);
@@ -286,6 +311,8 @@ module tb_mem;
       STORE_RDTAB: return RdtabSlot;
       STORE_RING: return RingSize;
       STORE_STAGE: return StageSlot;
+      STORE_INPUT: return InSize;
+      STORE_QUEUE: return QueueEntries * DescBytes;
       default: return 0;
     endcase
   endfunction
@@ -317,6 +344,16 @@ module tb_mem;
       addr = addr_t'(longint'(region[r.ctx].ring_base) + longint'(r.offset));
       return 1'b1;
     end
+    if (r.store == STORE_INPUT) begin
+      if (burst_end > InSize) return 1'b0;
+      addr = addr_t'(longint'(queue_cfg[r.ctx].in_base) + longint'(r.offset));
+      return 1'b1;
+    end
+    if (r.store == STORE_QUEUE) begin
+      if (burst_end > queue_room(int'(r.ctx))) return 1'b0;
+      addr = addr_t'(longint'(queue_cfg[r.ctx].queue_base) + longint'(r.offset));
+      return 1'b1;
+    end
     if (r.store > STORE_RDTAB && r.store != STORE_STAGE) return 1'b0;
     if (r.store == STORE_STAGE && !BilCtx[r.ctx]) return 1'b0;
     if (burst_end > slot_size(r.store)) return 1'b0;
@@ -330,6 +367,7 @@ module tb_mem;
     for (int c = 0; c < NumCtx; c++) begin
       if (addr >= region[c].work_base && addr < region[c].work_base + region[c].work_size) return c;
       if (addr >= region[c].ring_base && addr < region[c].ring_base + region[c].ring_size) return c;
+      if (addr >= queue_cfg[c].in_base && addr < queue_cfg[c].in_base + addr_t'(InSize)) return c;
     end
     return -1;
   endfunction
@@ -475,6 +513,9 @@ module tb_mem;
   int unsigned stage_ar = 0;
   int unsigned stage_aw = 0;
   int unsigned stage_refused = 0;
+  int unsigned io_ar[2] = '{0, 0};
+  int unsigned io_aw[2] = '{0, 0};
+  int unsigned io_refused = 0;
 
   function automatic string counts(int unsigned values[]);
     string text = "";
@@ -536,6 +577,7 @@ module tb_mem;
   int unsigned refuse_pct = 0;
   int unsigned ring_pct = 10;
   int unsigned stage_pct = 15;
+  int unsigned io_pct = 10;
   int unsigned min_beats = 1;
   int unsigned max_beats = 8;
   logic [NumCtx-1:0] ctx_mask = '1;
@@ -550,6 +592,7 @@ module tb_mem;
     addr_t unused_addr;
     do ctx = CtxW'(urand(NumCtx)); while (!ctx_mask[ctx]);
     store = chance(ring_pct) ? STORE_RING : chance(stage_pct) ? STORE_STAGE : store_e'(urand(4));
+    if (chance(io_pct)) store = chance(50) ? STORE_INPUT : STORE_QUEUE;
     slot  = chance(50);
     beats = int'(min_beats + urand(max_beats - min_beats + 1));
     align = 32;
@@ -608,6 +651,7 @@ module tb_mem;
     if (t.allowed) rd_axi[k].push_back(t);
     else expected_events.push_back('{ERR_FIREWALL, t.req.ctx, t.req.offset});
     if (!t.allowed && t.req.store == STORE_STAGE) stage_refused++;
+    if (!t.allowed && t.req.store inside {STORE_INPUT, STORE_QUEUE}) io_refused++;
     if (t.axi_err) rd_errors_expected[t.req.ctx]++;
     rd_wait[k].push_back(t);
   endfunction
@@ -617,6 +661,7 @@ module tb_mem;
     if (t.allowed) wr_axi[k].push_back(t);
     else expected_events.push_back('{ERR_FIREWALL, t.req.ctx, t.req.offset});
     if (!t.allowed && t.req.store == STORE_STAGE) stage_refused++;
+    if (!t.allowed && t.req.store inside {STORE_INPUT, STORE_QUEUE}) io_refused++;
     if (t.axi_err) expected_events.push_back('{ERR_AXI_RESPONSE, t.req.ctx, 32'(t.resp) | 32'h10});
     wr_wait[k].push_back(t);
     wr_presented[k] = 1'b0;
@@ -736,6 +781,10 @@ module tb_mem;
     if (t.req.store == STORE_STAGE) begin
       if (is_read) stage_ar++;
       else stage_aw++;
+    end
+    if (t.req.store inside {STORE_INPUT, STORE_QUEUE}) begin
+      if (is_read) io_ar[t.req.store == STORE_QUEUE]++;
+      else io_aw[t.req.store == STORE_QUEUE]++;
     end
     if (addr !== t.addr || len !== 8'(t.req.beats_m1)) begin
       fail($sformatf(
@@ -1008,6 +1057,35 @@ module tb_mem;
     drain();
   endtask
 
+  // The job queue clients in their own windows: every edge of an input window
+  // and of a descriptor ring, the ring cut by the window end (context 3) and a
+  // ring outside its window (context 2).
+  task automatic phase_job_queues();
+    $display("phase job queues");
+    for (int c = 0; c < NumCtx; c++) begin
+      void'(plan(1'b0, WC_JOBQ, CtxW'(c), STORE_INPUT, 1'b0, 0, 8));
+      void'(plan(1'b0, WC_JOBQ, CtxW'(c), STORE_INPUT, 1'b0, 32'(InSize - 256), 8));
+      void'(plan(1'b0, WC_JOBQ, CtxW'(c), STORE_INPUT, 1'b0, 32'(InSize), 1));
+      void'(plan(1'b0, WC_JOBQ, CtxW'(c), STORE_QUEUE, 1'b0, 'h3E0, 1));
+      void'(plan(1'b0, WC_JOBQ, CtxW'(c), STORE_QUEUE, 1'b0, 'h7C0, 2));
+      void'(plan(1'b0, WC_JOBQ, CtxW'(c), STORE_QUEUE, 1'b0, 'h800, 1));
+      void'(plan(1'b0, WC_JOBQ, CtxW'(c), STORE_QUEUE, 1'b0, 'hFE0, 1));
+      void'(plan(1'b0, WC_JOBQ, CtxW'(c), STORE_QUEUE, 1'b0, 'h1000, 1));
+    end
+    drain();
+    for (int c = 0; c < NumCtx; c++) begin
+      void'(plan(1'b1, RC_JOBQ, CtxW'(c), STORE_INPUT, 1'b0, 0, 8));
+      void'(plan(1'b1, RC_JOBQ, CtxW'(c), STORE_INPUT, 1'b0, 32'(InSize - 256), 8));
+      void'(plan(1'b1, RC_JOBQ, CtxW'(c), STORE_INPUT, 1'b0, 32'(InSize - 32), 2));
+      void'(plan(1'b1, RC_JOBQ, CtxW'(c), STORE_QUEUE, 1'b0, 'h3C0, 2));
+      void'(plan(1'b1, RC_JOBQ, CtxW'(c), STORE_QUEUE, 1'b0, 'h7C0, 2));
+      void'(plan(1'b1, RC_JOBQ, CtxW'(c), STORE_QUEUE, 1'b0, 'h800, 2));
+      void'(plan(1'b1, RC_JOBQ, CtxW'(c), STORE_QUEUE, 1'b0, 'hFC0, 2));
+      void'(plan(1'b1, RC_JOBQ, CtxW'(c), STORE_QUEUE, 1'b0, 'h1000, 1));
+    end
+    drain();
+  endtask
+
   task automatic phase_random(string name, int unsigned requests, int unsigned bp,
                               int unsigned log_ready_pct = 100, int unsigned refusals = 4);
     $display("phase %s", name);
@@ -1232,6 +1310,11 @@ module tb_mem;
     if (stage_ar == 0 || stage_aw == 0 || stage_refused == 0) begin
       fail("the staging store was not reached both ways, or never refused");
     end
+    $display("job queues: %0d/%0d AR and %0d/%0d AW bursts in input windows/descriptor rings, %0d refused",
+             io_ar[0], io_ar[1], io_aw[0], io_aw[1], io_refused);
+    if (io_ar[0] == 0 || io_ar[1] == 0 || io_aw[0] == 0 || io_aw[1] == 0 || io_refused < 8) begin
+      fail("the input windows and descriptor rings were not reached both ways, or seldom refused");
+    end
   endtask
 
   initial begin
@@ -1279,6 +1362,7 @@ module tb_mem;
     repeat (2) @(negedge clk);
 
     phase_directed();
+    phase_job_queues();
     phase_random("random", 3000, 0);
     phase_random("backpressure", 3000, 35);
     phase_random("slow error log", 1500, 10, 8, 10);
