@@ -32,9 +32,10 @@ test-model:
 test-regs:
 	python3 dv/regs/check_regs.py
 
-# Yosys with read_slang on the whole design
+# Yosys with read_slang on the whole design, both variants
 elab:
 	scripts/elab.sh $(TOP_LIST) ith_payload_top
+	scripts/elab.sh rtl/ith_archive_top.f ith_archive_top
 
 # SymbiYosys proofs under dv/formal (bounded, depths in dv/formal/README.md)
 formal:
