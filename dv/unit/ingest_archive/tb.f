@@ -1,0 +1,1 @@
+tb_ingest_archive.sv
