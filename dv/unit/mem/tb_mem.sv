@@ -516,6 +516,7 @@ module tb_mem;
   int unsigned io_ar[2] = '{0, 0};
   int unsigned io_aw[2] = '{0, 0};
   int unsigned io_refused = 0;
+  int unsigned quiet_errors = 0;
 
   function automatic string counts(int unsigned values[]);
     string text = "";
@@ -652,7 +653,10 @@ module tb_mem;
     else expected_events.push_back('{ERR_FIREWALL, t.req.ctx, t.req.offset});
     if (!t.allowed && t.req.store == STORE_STAGE) stage_refused++;
     if (!t.allowed && t.req.store inside {STORE_INPUT, STORE_QUEUE}) io_refused++;
-    if (t.axi_err) rd_errors_expected[t.req.ctx]++;
+    // a descriptor read answered with an error raises no event, so that it
+    // refuses the descriptor without halting the context
+    if (t.axi_err && t.req.store == STORE_QUEUE) quiet_errors++;
+    else if (t.axi_err) rd_errors_expected[t.req.ctx]++;
     rd_wait[k].push_back(t);
   endfunction
 
@@ -1078,6 +1082,7 @@ module tb_mem;
       void'(plan(1'b1, RC_JOBQ, CtxW'(c), STORE_INPUT, 1'b0, 32'(InSize - 256), 8));
       void'(plan(1'b1, RC_JOBQ, CtxW'(c), STORE_INPUT, 1'b0, 32'(InSize - 32), 2));
       void'(plan(1'b1, RC_JOBQ, CtxW'(c), STORE_QUEUE, 1'b0, 'h3C0, 2));
+      void'(plan(1'b1, RC_JOBQ, CtxW'(c), STORE_QUEUE, 1'b0, 'h240, 2));
       void'(plan(1'b1, RC_JOBQ, CtxW'(c), STORE_QUEUE, 1'b0, 'h7C0, 2));
       void'(plan(1'b1, RC_JOBQ, CtxW'(c), STORE_QUEUE, 1'b0, 'h800, 2));
       void'(plan(1'b1, RC_JOBQ, CtxW'(c), STORE_QUEUE, 1'b0, 'hFC0, 2));
@@ -1310,9 +1315,10 @@ module tb_mem;
     if (stage_ar == 0 || stage_aw == 0 || stage_refused == 0) begin
       fail("the staging store was not reached both ways, or never refused");
     end
-    $display("job queues: %0d/%0d AR and %0d/%0d AW bursts in input windows/descriptor rings, %0d refused",
-             io_ar[0], io_ar[1], io_aw[0], io_aw[1], io_refused);
-    if (io_ar[0] == 0 || io_ar[1] == 0 || io_aw[0] == 0 || io_aw[1] == 0 || io_refused < 8) begin
+    $display("job queues: %0d/%0d AR and %0d/%0d AW bursts in input windows/descriptor rings, %0d refused, %0d descriptor reads with an error and no event",
+             io_ar[0], io_ar[1], io_aw[0], io_aw[1], io_refused, quiet_errors);
+    if (io_ar[0] == 0 || io_ar[1] == 0 || io_aw[0] == 0 || io_aw[1] == 0 || io_refused < 8 ||
+        quiet_errors == 0) begin
       fail("the input windows and descriptor rings were not reached both ways, or seldom refused");
     end
   endtask
@@ -1356,6 +1362,8 @@ module tb_mem;
                     region[1].work_base + addr_t'(CodedBase + 2 * CodedSlot), AxiRespSlvErr);
     add_error_range(region[2].work_base + addr_t'(SegbufBase + SegbufSlot),
                     region[2].work_base + addr_t'(SegbufBase + SegbufSlot + 'h1000), AxiRespDecErr);
+    add_error_range(queue_cfg[1].queue_base + 40'h200, queue_cfg[1].queue_base + 40'h400,
+                    AxiRespSlvErr);
 
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
