@@ -601,7 +601,8 @@ module ith_csr
 
   // Unused event fields
   logic unused_fields;
-  assign unused_fields = ^{packet_i.slot, packet_i.stub, log_evt.code, log_evt.seg_num,
+  assign unused_fields = ^{packet_i.slot, packet_i.stub, packet_i.flags, packet_i.written,
+                           log_evt.code, log_evt.seg_num,
                            log_evt.detail};
 
   // Checks

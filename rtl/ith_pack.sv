@@ -682,6 +682,8 @@ module ith_pack
     done_o.slot = job_q.slot;
     done_o.stub = (kind_q == KIND_STUB) || (kind_q == KIND_LARGE);
     done_o.bytes = done_o.stub ? 32'(StubBytes) : packet_bytes_q;
+    done_o.flags = flags;
+    done_o.written = 1'b1;
   end
 
   assign err_valid_o = err_valid_q;

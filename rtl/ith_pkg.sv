@@ -452,6 +452,8 @@ package ith_pkg;
     logic [SlotW-1:0] slot;
     logic [31:0]      bytes;
     logic             stub;
+    seg_flags_t       flags;
+    logic             written;
   } pack_done_t;
 
   // ---------------------------------------------------------------------------
