@@ -336,6 +336,21 @@ module ith_core
       .err_valid_i      (err_valid),
       .err_ready_o      (err_ready),
       .err_i            (err),
+      // the job queues are not wired yet
+      // verilator lint_off PINCONNECTEMPTY
+      .queue_cfg_o      (),
+      .queue_tail_o     (),
+      .queue_abort_o    (),
+      .queue_status_i   ('0),
+      .queue_done_i     ('0),
+      .job_start_valid_i(1'b0),
+      .job_start_ready_o(),
+      .job_start_i      ('0),
+      .job_ack_valid_o  (),
+      .job_ack_ok_o     (),
+      .job_ack_ctx_o    (),
+      .ctx_job_start_o  (),
+      // verilator lint_on PINCONNECTEMPTY
       .irq_o            (irq_o)
   );
 

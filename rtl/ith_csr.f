@@ -5,4 +5,5 @@ ith_ram_1r1w.sv
 ith_csr_axil.sv
 ith_csr_layout.sv
 ith_csr_errlog.sv
+ith_csr_queue.sv
 ith_csr.sv

@@ -13,7 +13,9 @@ module ith_csr
     parameter int unsigned NumErrSrc = 4,
     // cycles the port stays closed after reset release; 0 where the reset
     // already comes from a synchronizer that provides the window
-    parameter int unsigned ReadyHold = 2
+    parameter int unsigned ReadyHold = 2,
+    // eight job queues in place of the sensor ports
+    parameter bit Archive = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -76,6 +78,20 @@ module ith_csr
     output logic        [NumErrSrc-1:0] err_ready_o,
     input  err_evt_t    [NumErrSrc-1:0] err_i,
 
+    // archive job queues
+    output queue_cfg_t    [NumCtx-1:0]                queue_cfg_o,
+    output logic          [NumCtx-1:0][QueueIdxW-1:0] queue_tail_o,
+    output logic          [NumCtx-1:0]                queue_abort_o,
+    input  queue_status_t [NumCtx-1:0]                queue_status_i,
+    input  logic          [NumCtx-1:0]                queue_done_i,
+    input  logic                                      job_start_valid_i,
+    output logic                                      job_start_ready_o,
+    input  job_start_t                                job_start_i,
+    output logic                                      job_ack_valid_o,
+    output logic                                      job_ack_ok_o,
+    output logic          [  CtxW-1:0]                job_ack_ctx_o,
+    output logic          [NumCtx-1:0]                ctx_job_start_o,
+
     output logic irq_o
 );
 
@@ -89,7 +105,9 @@ module ith_csr
   localparam logic [LiteDataW-1:0] CtxBits = LiteDataW'((64'd1 << NumCtx) - 1);
   localparam logic [LiteDataW-1:0] IrqMask = CtxBits << IrqPacketLsb | CtxBits << IrqCtxErrLsb |
       (32'd1 << IrqLogBit) | (32'd1 << IrqOverflowBit);
-  localparam logic ArchiveVariant = (NumCtx > NumPorts);
+  // the archive variant checks the geometry per descriptor, not at enable
+  localparam logic [NumCfgChecks-1:0] ArchiveEnableChecks = NumCfgChecks'(
+      (1 << CfgErrWeight) | (1 << CfgErrRingSize));
 
   typedef logic [NumCtxWords-1:0][LiteDataW-1:0] ctx_words_t;
 
@@ -110,7 +128,8 @@ module ith_csr
 
   ith_csr_axil #(
       .NumCtx   (NumCtx),
-      .ReadyHold(ReadyHold)
+      .ReadyHold(ReadyHold),
+      .Archive  (Archive)
   ) u_axil (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -217,9 +236,10 @@ module ith_csr
     end
   end
 
+  // an archive job never waits for its source, so no dropout timeout
   assign share_lending_o = share_lending_q;
   assign lane_enable_o   = lane_enable_q;
-  assign line_timeout_o  = line_timeout_q;
+  assign line_timeout_o  = Archive ? '0 : line_timeout_q;
 
   // Context register words
   ctx_words_t [NumCtx-1:0] words_q;
@@ -229,11 +249,14 @@ module ith_csr
   for (genvar i = 0; i < NumCtx; i++) begin : g_budget
     logic [LiteDataW-1:0] budget_next;
     assign budget_next = merge(words_q[i][CtxBudget], wr.data, wr.mask);
-    assign budget_refused[i] = ctx_wr[i] && (wr.sel.word == CtxBudget) && (budget_next < BudgetMin);
+    // the archive variant keeps BUDGET as plain storage, read as written
+    assign budget_refused[i] = !Archive && ctx_wr[i] && (wr.sel.word == CtxBudget) &&
+        (budget_next < BudgetMin);
     assign enable_bit[i] = words_q[i][CtxCtrl][CtrlEnableBit];
   end
 
-  assign wr_refused = |budget_refused;
+  logic tail_refused;
+  assign wr_refused = |budget_refused || tail_refused;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -276,14 +299,45 @@ module ith_csr
     end
   end
 
+  // Job starts share the calculator and wait for enables. The job's own
+  // geometry is laid out against the work region latched at enable.
+  logic job_grant, job_busy_q, job_done, job_ok;
+  job_start_t job_q;
+  logic [CtxIdxW-1:0] job_idx;
+  region_t [NumCtx-1:0] region_q;
+
+  assign job_start_ready_o = Archive && !calc_busy && (calc_request == '0) && !job_busy_q;
+  assign job_grant = job_start_valid_i && job_start_ready_o;
+  assign job_idx = CtxIdxW'(job_start_i.ctx);
+  assign job_done = calc_done && job_busy_q;
+  assign job_ok = !calc_err[CfgErrWorkSize];
+
+  geom_t calc_geom;
+  logic [7:0] calc_weight;
+  logic [OffsetW-1:0] calc_work_size, calc_ring_size;
+
+  always_comb begin
+    if (job_grant) begin
+      calc_geom = job_start_i.geom;
+      calc_weight = 8'd1;
+      calc_work_size = region_q[job_idx].work_size;
+      calc_ring_size = RingSizeMin;
+    end else begin
+      calc_geom = geom_from(words_q[grant_idx][CtxGeometry]);
+      calc_weight = words_q[grant_idx][CtxWeight][7:0];
+      calc_work_size = words_q[grant_idx][CtxWorkSize];
+      calc_ring_size = words_q[grant_idx][CtxRingSize];
+    end
+  end
+
   ith_csr_layout u_layout (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .start_i    (|calc_grant),
-      .geom_i     (geom_from(words_q[grant_idx][CtxGeometry])),
-      .weight_i   (words_q[grant_idx][CtxWeight][7:0]),
-      .work_size_i(words_q[grant_idx][CtxWorkSize]),
-      .ring_size_i(words_q[grant_idx][CtxRingSize]),
+      .start_i    ((|calc_grant) || job_grant),
+      .geom_i     (calc_geom),
+      .weight_i   (calc_weight),
+      .work_size_i(calc_work_size),
+      .ring_size_i(calc_ring_size),
       .busy_o     (calc_busy),
       .done_o     (calc_done),
       .layout_o   (calc_layout),
@@ -291,20 +345,36 @@ module ith_csr
       .cfg_err_o  (calc_err)
   );
 
+  // checks at enable; the archive variant adds Q_ENTRIES and leaves out the geometry
+  logic [NumCtx-1:0] entries_short;
+  logic entries_short_q;
+  logic [NumCfgChecks-1:0] enable_err;
+  logic enable_ok;
+
+  always_comb begin
+    enable_err = calc_err;
+    if (Archive) begin
+      enable_err = calc_err & ArchiveEnableChecks;
+      enable_err[CfgErrEntries] = entries_short_q;
+    end
+  end
+
+  assign enable_ok = Archive ? (enable_err == '0) : calc_ok;
+
   geom_t [NumCtx-1:0] geom_q;
   logic [NumCtx-1:0][7:0] weight_q;
-  region_t [NumCtx-1:0] region_q;
   layout_t [NumCtx-1:0] layout_q;
   segcfg_t [NumCtx-1:0] segcfg_q;
   logic [NumCtx-1:0] cfg_ok_q, cfg_invalid_q;
   logic [NumCtx-1:0] cfg_err_req_q;
   logic [NumCtx-1:0][NumCfgChecks-1:0] cfg_err_detail_q;
-  logic [NumCtx-1:0] calc_finish, commit;
+  logic [NumCtx-1:0] calc_finish, commit, job_latch;
 
   for (genvar i = 0; i < NumCtx; i++) begin : g_finish
-    assign calc_finish[i] = calc_done && (calc_ctx_q == CtxIdxW'(i)) && (en_state_q[i] == EnCalc) &&
-        enable_bit[i];
-    assign commit[i] = ctx_wr[i] && (wr.sel.word == CtxCommit) && wr_ones[0];
+    assign calc_finish[i] = calc_done && !job_busy_q && (calc_ctx_q == CtxIdxW'(i)) &&
+        (en_state_q[i] == EnCalc) && enable_bit[i];
+    assign commit[i] = !Archive && ctx_wr[i] && (wr.sel.word == CtxCommit) && wr_ones[0];
+    assign job_latch[i] = job_done && job_ok && (job_q.ctx == CtxW'(i));
   end
 
   logic cfg_src_valid_q, cfg_src_ready;
@@ -323,8 +393,12 @@ module ith_csr
       cfg_invalid_q <= '0;
       cfg_err_req_q <= '0;
       cfg_err_detail_q <= '0;
+      entries_short_q <= 1'b0;
     end else begin
-      if (|calc_grant) calc_ctx_q <= grant_idx;
+      if (|calc_grant) begin
+        calc_ctx_q <= grant_idx;
+        entries_short_q <= entries_short[grant_idx];
+      end
 
       for (int unsigned i = 0; i < NumCtx; i++) begin
         if (!enable_bit[i]) begin
@@ -338,24 +412,32 @@ module ith_csr
           endcase
         end
 
-        // enabling latches the geometry group and commits the shadow set
+        // Enabling latches the geometry group and commits the shadow set. An
+        // archive context gets its geometry, settings and job buffer from each
+        // job instead, and until its first job the ring is the output window.
         if (calc_grant[i]) begin
-          geom_q[i]   <= geom_from(words_q[i][CtxGeometry]);
+          geom_q[i]   <= Archive ? '0 : geom_from(words_q[i][CtxGeometry]);
           weight_q[i] <= words_q[i][CtxWeight][7:0];
           region_q[i] <= region_from(words_q[i]);
-          segcfg_q[i] <= segcfg_from(words_q[i]);
+          segcfg_q[i] <= Archive ? '0 : segcfg_from(words_q[i]);
+        end else if (job_latch[i]) begin
+          geom_q[i] <= job_q.geom;
+          segcfg_q[i] <= job_q.cfg;
+          region_q[i].ring_base <= job_q.out_base;
+          region_q[i].ring_size <= job_q.out_size;
+          layout_q[i] <= calc_layout;
         end else if (commit[i]) begin
           segcfg_q[i] <= segcfg_from(words_q[i]);
         end
 
         if (calc_finish[i]) begin
-          layout_q[i] <= calc_layout;
-          cfg_ok_q[i] <= calc_ok;
-          cfg_invalid_q[i] <= !calc_ok;
-          cfg_err_detail_q[i] <= calc_err;
+          layout_q[i] <= Archive ? '0 : calc_layout;
+          cfg_ok_q[i] <= enable_ok;
+          cfg_invalid_q[i] <= !enable_ok;
+          cfg_err_detail_q[i] <= enable_err;
         end
 
-        if (calc_finish[i] && !calc_ok) begin
+        if (calc_finish[i] && !enable_ok) begin
           cfg_err_req_q[i] <= 1'b1;
         end else if (cfg_src_ready && (cfg_src_ctx_q == CtxIdxW'(i))) begin
           cfg_err_req_q[i] <= 1'b0;
@@ -367,6 +449,38 @@ module ith_csr
   for (genvar i = 0; i < NumCtx; i++) begin : g_enable_out
     assign ctx_enable_o[i] = (en_state_q[i] == EnOn);
   end
+
+  // job answers, one cycle after the latch so that the new fields are visible
+  logic job_ack_valid_q, job_ack_ok_q;
+  logic [  CtxW-1:0] job_ack_ctx_q;
+  logic [NumCtx-1:0] ctx_job_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_busy_q <= 1'b0;
+      job_q <= '0;
+      job_ack_valid_q <= 1'b0;
+      job_ack_ok_q <= 1'b0;
+      job_ack_ctx_q <= '0;
+      ctx_job_start_q <= '0;
+    end else begin
+      if (job_grant) begin
+        job_busy_q <= 1'b1;
+        job_q <= job_start_i;
+      end else if (job_done) begin
+        job_busy_q <= 1'b0;
+      end
+      job_ack_valid_q <= job_done;
+      job_ack_ok_q <= job_done && job_ok;
+      if (job_done) job_ack_ctx_q <= job_q.ctx;
+      ctx_job_start_q <= job_latch;
+    end
+  end
+
+  assign job_ack_valid_o = job_ack_valid_q;
+  assign job_ack_ok_o = job_ack_ok_q;
+  assign job_ack_ctx_o = job_ack_ctx_q;
+  assign ctx_job_start_o = ctx_job_start_q;
 
   assign ctx_cfg_ok_o = cfg_ok_q;
   assign geom_o = geom_q;
@@ -397,14 +511,55 @@ module ith_csr
     end
   end
 
-  // Context control pulses
+  // Queue registers
+  logic [NumCtx-1:0] abort_write, ctx_on;
+  logic [LiteDataW-1:0] queue_rd_data;
+
+  for (genvar i = 0; i < NumCtx; i++) begin : g_ctx_on
+    assign ctx_on[i] = (en_state_q[i] == EnOn);
+  end
+
+  if (Archive) begin : g_queues
+    ith_csr_queue #(
+        .NumCtx(NumCtx)
+    ) u_queue (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .wr_valid_i     (wr_valid),
+        .wr_i           (wr),
+        .tail_refused_o (tail_refused),
+        .rd_sel_i       (rd_sel),
+        .rd_data_o      (queue_rd_data),
+        .latch_i        (calc_grant),
+        .ctx_on_i       (ctx_on),
+        .abort_write_o  (abort_write),
+        .queue_cfg_o    (queue_cfg_o),
+        .queue_tail_o   (queue_tail_o),
+        .queue_abort_o  (queue_abort_o),
+        .queue_status_i (queue_status_i),
+        .entries_short_o(entries_short)
+    );
+  end else begin : g_no_queues
+    logic unused_queues;
+    assign unused_queues = ^{queue_status_i, queue_done_i, job_start_valid_i, job_start_i, ctx_on};
+    assign tail_refused  = 1'b0;
+    assign queue_rd_data = '0;
+    assign abort_write   = '0;
+    assign entries_short = '0;
+    assign queue_cfg_o   = '0;
+    assign queue_tail_o  = '0;
+    assign queue_abort_o = '0;
+  end
+
+  // Context control pulses; an ABORT drains the context as a RESET does
   logic [NumCtx-1:0] reset_req_q, resume_q, reset_pending_q;
   logic [NumCtx-1:0] reset_write, resume_write, reset_over;
 
   for (genvar i = 0; i < NumCtx; i++) begin : g_control
     logic ctrl_write;
     assign ctrl_write = ctx_wr[i] && (wr.sel.word == CtxCtrl);
-    assign reset_write[i] = ctrl_write && wr_ones[CtrlResetBit] && (en_state_q[i] == EnOn);
+    assign reset_write[i] = (ctrl_write && wr_ones[CtrlResetBit] || abort_write[i]) &&
+        (en_state_q[i] == EnOn);
     assign resume_write[i] = ctrl_write && wr_ones[CtrlResumeBit];
     assign reset_over[i] = ctx_drain_done_i[i] ||
         ((ctx_state_i[i] == CTX_DISABLED) && (en_state_q[i] != EnOn));
@@ -477,10 +632,12 @@ module ith_csr
   logic irq_q;
   logic [LiteDataW-1:0] irq_pending;
 
-  logic [NumCtx-1:0] packet_hit, error_hit, halt_rise, clear_packet, clear_error;
+  logic [NumCtx-1:0] packet_hit, packet_event, error_hit, halt_rise, clear_packet, clear_error;
 
   for (genvar i = 0; i < NumCtx; i++) begin : g_events
-    assign packet_hit[i] = packet_valid_i && (packet_i.ctx == CtxW'(i));
+    assign packet_hit[i] = packet_valid_i && (packet_i.ctx == CtxW'(i)) && (packet_i.written || !Archive);
+    // an archive queue signals its completion records instead of packets
+    assign packet_event[i] = Archive ? queue_done_i[i] : packet_hit[i];
     assign error_hit[i] = log_evt_valid && (log_evt.ctx == CtxW'(i));
     assign halt_rise[i] = (ctx_state_i[i] == CTX_HALTED) && !halted_q[i];
     assign clear_packet[i] = glb_wr && (wr.sel.word == GlbIrqPending) && wr_ones[IrqPacketLsb+i];
@@ -516,7 +673,7 @@ module ith_csr
       end
 
       // a new event wins over a write-1-to-clear in the same cycle
-      packet_pending_q <= packet_hit | (packet_pending_q & ~clear_packet);
+      packet_pending_q <= packet_event | (packet_pending_q & ~clear_packet);
       error_pending_q  <= error_hit | halt_rise | (error_pending_q & ~clear_error);
     end
   end
@@ -548,7 +705,7 @@ module ith_csr
     unique case (word)
       GlbId: glb_word = IdValue;
       GlbVersion: glb_word = VersionValue;
-      GlbConfig: glb_word = {23'b0, ArchiveVariant, 4'(NumLanes), 4'(NumCtx)};
+      GlbConfig: glb_word = {23'b0, Archive, 4'(NumLanes), 4'(NumCtx)};
       GlbCtrl: glb_word = {16'b0, lane_enable_q, 7'b0, share_lending_q};
       GlbLineTimeout: glb_word = line_timeout_q;
       GlbIrqPending: glb_word = irq_pending;
@@ -593,7 +750,7 @@ module ith_csr
   end
 
   always_comb begin
-    rd_data = rd_sel.glb ? glb_word(rd_sel.word) : '0;
+    rd_data = rd_sel.glb ? glb_word(rd_sel.word) : queue_rd_data;
     for (int unsigned i = 0; i < NumCtx; i++) begin
       if (rd_sel.ctx[i]) rd_data = rd_data | ctx_rd_word[i];
     end
@@ -601,7 +758,7 @@ module ith_csr
 
   // Unused event fields
   logic unused_fields;
-  assign unused_fields = ^{packet_i.slot, packet_i.stub, packet_i.flags, packet_i.written,
+  assign unused_fields = ^{packet_i.slot, packet_i.stub, packet_i.flags,
                            log_evt.code, log_evt.seg_num,
                            log_evt.detail};
 
@@ -610,7 +767,13 @@ module ith_csr
   `ITH_ASSERT_INIT(err_sources_present, NumErrSrc >= 1)
   `ITH_ASSERT(packet_ctx_in_range, packet_valid_i |-> 32'(packet_i.ctx) < NumCtx)
   `ITH_ASSERT(single_calc_grant, $onehot0(calc_grant))
-  `ITH_ASSERT(read_sel_onehot, $onehot0({rd_sel.glb, rd_sel.ctx}))
+  `ITH_ASSERT(read_sel_onehot, $onehot0({rd_sel.glb, rd_sel.ctx, rd_sel.job_queue}))
+  `ITH_ASSERT_HANDSHAKE(job_start_handshake, job_start_valid_i, job_start_ready_o, job_start_i)
+  `ITH_ASSERT(job_ack_once, job_ack_valid_o |-> $past(job_busy_q) && !job_busy_q)
+  `ITH_ASSERT(job_start_with_ok_ack, (|ctx_job_start_o) |-> job_ack_valid_o && job_ack_ok_o)
+  `ITH_ASSERT(job_start_of_acked_ctx,
+              job_ack_ok_o |-> ctx_job_start_o == NumCtx'(1) << job_ack_ctx_o[CtxIdxW-1:0])
+  `ITH_ASSERT(job_and_enable_apart, !(job_grant && (|calc_grant)))
   `ITH_ASSERT(irq_follows_pending, irq_o == $past(|(irq_pending & irq_enable_q)))
   `ITH_ASSERT_HANDSHAKE(cfg_src_handshake, cfg_src_valid_q, cfg_src_ready, log_src[CfgSrc])
   `ITH_ASSERT_KNOWN(outputs_known, {ctx_enable_o, ctx_cfg_ok_o, ctx_reset_req_o, ctx_resume_o,
@@ -630,10 +793,17 @@ module ith_csr
                     region_o[i]
                 ) && $stable(
                     layout_o[i]
+                ) || $past(
+                    job_latch[i]
                 ))
-    `ITH_ASSERT(
-        segcfg_changes_on_commit,
-        ctx_enable_o[i] && $past(ctx_enable_o[i]) && !$stable(segcfg_o[i]) |-> $past(commit[i]))
+    `ITH_ASSERT(segcfg_changes_on_commit,
+                ctx_enable_o[i] && $past(
+                    ctx_enable_o[i]
+                ) && !$stable(
+                    segcfg_o[i]
+                ) |-> $past(
+                    commit[i] || job_latch[i]
+                ))
     `ITH_ASSERT(pulses_single, ctx_reset_req_o[i] |=> !ctx_reset_req_o[i])
   end
 

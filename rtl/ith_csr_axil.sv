@@ -9,7 +9,8 @@ module ith_csr_axil
   import ith_csr_pkg::*;
 #(
     parameter int unsigned NumCtx = 4,
-    parameter int unsigned ReadyHold = 2
+    parameter int unsigned ReadyHold = 2,
+    parameter bit Archive = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -81,6 +82,14 @@ module ith_csr_axil
         for (int unsigned i = 0; i < NumCtx; i++) begin
           if (block == BlockW'(i + 1)) decode.ctx[i] = 1'b1;
         end
+      end
+    end
+
+    // queue i at 0x1000 + 0x40 i, twelve words each
+    if (Archive && (addr[LiteAddrW-1:QueueBlockLsb] == 4'd1) && (addr[11:9] == '0)) begin
+      decode.word = {2'b0, addr[5:2]};
+      for (int unsigned i = 0; i < NumCtx; i++) begin
+        if (addr[8:6] == 3'(i)) decode.job_queue[i] = 1'b1;
       end
     end
   endfunction

@@ -86,6 +86,40 @@ package ith_csr_pkg;
       32'h0000_0000  // WORK_NEEDED
   };
 
+  // queue words, archive variant
+  localparam int unsigned NumQueueWords = 12;
+  localparam logic [WordIdxW-1:0] QBaseLo = 6'd0;
+  localparam logic [WordIdxW-1:0] QBaseHi = 6'd1;
+  localparam logic [WordIdxW-1:0] QEntries = 6'd2;
+  localparam logic [WordIdxW-1:0] QTail = 6'd3;
+  localparam logic [WordIdxW-1:0] QHead = 6'd4;
+  localparam logic [WordIdxW-1:0] QCtrl = 6'd5;
+  localparam logic [WordIdxW-1:0] QStatus = 6'd6;
+  localparam logic [WordIdxW-1:0] QJobs = 6'd7;
+  localparam logic [WordIdxW-1:0] QSkipped = 6'd8;
+  localparam logic [WordIdxW-1:0] QInBaseLo = 6'd9;
+  localparam logic [WordIdxW-1:0] QInBaseHi = 6'd10;
+  localparam logic [WordIdxW-1:0] QInSize = 6'd11;
+
+  // stored bits of the queue words; Q_CTRL keeps none, ABORT is a pulse
+  localparam logic [LiteDataW-1:0] QueueRwMask[NumQueueWords] = '{
+      32'hFFFF_FFC0,  // Q_BASE_LO
+      32'h0000_00FF,  // Q_BASE_HI
+      32'h0000_FFFF,  // Q_ENTRIES
+      32'h0000_FFFF,  // Q_TAIL
+      32'h0000_0000,  // Q_HEAD
+      32'h0000_0000,  // Q_CTRL
+      32'h0000_0000,  // Q_STATUS
+      32'h0000_0000,  // Q_JOBS
+      32'h0000_0000,  // Q_SKIPPED
+      32'hFFFF_F000,  // IN_BASE_LO
+      32'h0000_00FF,  // IN_BASE_HI
+      32'hFFFF_F000  // IN_SIZE
+  };
+
+  localparam int unsigned QueueBlockLsb = 12;
+  localparam logic [QueueIdxW-1:0] QueueEntriesMin = 16'd2;
+
   // first lane-enable bit of the global CTRL
   localparam int unsigned CtrlLaneLsb = 8;
 
@@ -105,7 +139,7 @@ package ith_csr_pkg;
   localparam logic [OffsetW-1:0] RingSizeMin = 32'd512;
 
   // detail word of a CONFIG_INVALID entry, one bit per failed check
-  localparam int unsigned NumCfgChecks = 8;
+  localparam int unsigned NumCfgChecks = 9;
   localparam int unsigned CfgErrWidth = 0;
   localparam int unsigned CfgErrBands = 1;
   localparam int unsigned CfgErrLs = 2;
@@ -114,6 +148,7 @@ package ith_csr_pkg;
   localparam int unsigned CfgErrWeight = 5;
   localparam int unsigned CfgErrWorkSize = 6;
   localparam int unsigned CfgErrRingSize = 7;
+  localparam int unsigned CfgErrEntries = 8;
 
   localparam int unsigned ErrlogDepth = 32;
   localparam int unsigned ErrlogCountW = 6;
@@ -122,6 +157,7 @@ package ith_csr_pkg;
   typedef struct packed {
     logic                glb;
     logic [MaxCtx-1:0]   ctx;
+    logic [MaxCtx-1:0]   job_queue;
     logic [WordIdxW-1:0] word;
   } reg_sel_t;
 

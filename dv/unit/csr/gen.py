@@ -203,6 +203,38 @@ def write_layouts(out, rng):
             f.write(" ".join(f"{v:08x}" for v in vals) + "\n")
 
 
+def write_archive_jobs(out, rng):
+    """Job starts of the archive instance: the job's geometry against the work
+    region latched at enable, which is too small for some of them."""
+    cases = []
+
+    def add(w8m1, nbm1, ls, lxy, order=0, prog=0, short=False):
+        slots, bases, needed = layout(w8m1, nbm1, ls, lxy, order)
+        work = round_page(needed) - 4096 if short else round_page(needed)
+        geometry = w8m1 | (nbm1 << 8) | (ls << 16) | (lxy << 20) | (order << 24) | (prog << 25)
+        cases.append((geometry, work, slots, bases, needed, 0 if short else 1))
+
+    add(3, 7, 3, 3)
+    add(255, 255, 5, 3, prog=1)
+    add(15, 31, 2, 2, order=1)
+    add(6, 13, 2, 0, order=1)
+    add(0, 0, 0, 0)
+    add(15, 31, 2, 2, short=True)
+    add(63, 15, 4, 1, order=1, short=True)
+    for _ in range(6):
+        nbm1 = int(rng.integers(0, 256))
+        ls = int(rng.integers(0, min(5, floor_log2(nbm1 + 1)) + 1))
+        add(int(rng.integers(0, 256)), nbm1, ls, int(rng.integers(0, 4)),
+            order=int(rng.integers(0, 2)), prog=int(rng.integers(0, 2)),
+            short=bool(rng.random() < 0.3))
+
+    with open(out / "archive_jobs.txt", "w") as f:
+        f.write(f"{len(cases)}\n")
+        for geometry, work, slots, bases, needed, ok in cases:
+            vals = [geometry, work] + slots + bases + [needed, ok]
+            f.write(" ".join(f"{v:08x}" for v in vals) + "\n")
+
+
 def main():
     ap = argparse.ArgumentParser(description=__doc__)
     ap.add_argument("--out", required=True, type=Path)
@@ -212,6 +244,7 @@ def main():
     rng = np.random.default_rng(args.seed)
     write_regs(args.out)
     write_layouts(args.out, rng)
+    write_archive_jobs(args.out, rng)
 
 
 if __name__ == "__main__":

@@ -1,1 +1,2 @@
+tb_csr_archive.sv
 tb_csr.sv

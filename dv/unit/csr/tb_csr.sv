@@ -148,6 +148,8 @@ module tb_csr;
       .irq_o            (irq)
   );
 
+  tb_csr_archive u_archive ();
+
   // ---------------------------------------------------------------------------
   // Failure, watchdog
   // ---------------------------------------------------------------------------
@@ -1369,6 +1371,8 @@ module tb_csr;
     packet = '0;
     err_valid = '0;
     err = '0;
+    // the archive instance runs on its own
+    if ($test$plusargs("test=archive")) wait (0);
     for (int i = 0; i < NumCtx; i++) begin
       sched_state[i] = CTX_DISABLED;
       drain_left[i] = 0;
