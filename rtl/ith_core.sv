@@ -680,6 +680,7 @@ module ith_core
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .region_i       (region),
+      .ctx_job_start_i('0),
       .job_valid_i    (pack_job_valid),
       .job_ready_o    (pack_job_ready),
       .job_i          (pack_job),

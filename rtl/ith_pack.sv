@@ -3,18 +3,24 @@
 // the table and packet lengths, then, once the ring has room for the whole
 // packet, the writing pass sends the header, replays the table and copies the
 // portions from the coded store into the ring. RING_WRITE moves past the
-// packet after the B response of its last burst.
+// packet after the B response of its last burst. In the archive variant the
+// ring is the current job buffer: packets go back to back from offset 0 with
+// no wrap and no wait, and one that does not fit the space left becomes the
+// stub, written only if 32 bytes are left.
 
 module ith_pack
   import ith_pkg::*;
   import ith_pack_pkg::*;
 #(
-    parameter int unsigned NumCtx = 4
+    parameter int unsigned NumCtx  = 4,
+    parameter bit          Archive = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     input region_t [NumCtx-1:0] region_i,
+    // archive variant: a job starts, RING_WRITE goes back to 0
+    input logic    [NumCtx-1:0] ctx_job_start_i,
 
     input  logic      job_valid_i,
     output logic      job_ready_o,
@@ -92,6 +98,8 @@ module ith_pack
   logic [32:0] fixed_limit_q;
   logic stub_budget_q, too_large_q;
   packet_kind_e kind_q;
+  // archive variant: fewer than 32 bytes left in the job buffer
+  logic buffer_full;
 
   // ring pointers and free space
   logic [NumCtx-1:0][31:0] ring_write_q;
@@ -189,7 +197,10 @@ module ith_pack
             ctx_q <= CtxIdxW'(job_i.ctx);
             read_error_q <= 1'b0;
             ring_size_q <= region_i[CtxIdxW'(job_i.ctx)].ring_size;
-            ring_limit_q <= region_i[CtxIdxW'(job_i.ctx)].ring_size - 32'(HeaderBytes);
+            // the space left in a job buffer, or the most a ring can hold
+            ring_limit_q <= Archive ?
+                region_i[CtxIdxW'(job_i.ctx)].ring_size - ring_write_q[CtxIdxW'(job_i.ctx)] :
+                region_i[CtxIdxW'(job_i.ctx)].ring_size - 32'(HeaderBytes);
             if (job_i.lines == '0) begin
               kind_q <= KIND_HEAD;
               table_bytes_q <= '0;
@@ -229,7 +240,11 @@ module ith_pack
             default: begin
               step_q  <= '0;
               state_q <= S_ROOM;
-              if (stub_budget_q) begin
+              if (buffer_full) begin
+                kind_q <= KIND_LARGE;
+                write_bytes_q <= '0;
+                need_q <= '0;
+              end else if (stub_budget_q) begin
                 kind_q <= KIND_STUB;
                 write_bytes_q <= 32'(HeaderBytes);
                 need_q <= 32'(2 * HeaderBytes);
@@ -255,10 +270,16 @@ module ith_pack
           ring_diff_q <= $signed({1'b0, ring_write_q[ctx_q]}) - $signed({1'b0, ring_read_q});
           ring_used_q <= ring_diff_q[32] ? 32'(ring_diff_q) + ring_size_q : 32'(ring_diff_q);
           ring_free_q <= ring_size_q - ring_used_q;
-          fits_q <= need_q <= ring_free_q;
+          fits_q <= Archive || (need_q <= ring_free_q);
+          // a header-only packet skips the sizing steps
+          if (buffer_full && kind_q == KIND_HEAD) begin
+            kind_q <= KIND_LARGE;
+            write_bytes_q <= '0;
+            need_q <= '0;
+          end
           if (ring_start) begin
             state_q <= S_WRITE;
-            head_valid_q <= 1'b1;
+            head_valid_q <= (write_bytes_q != '0);
             if (kind_q == KIND_LARGE) err_valid_q <= 1'b1;
           end
         end
@@ -286,9 +307,17 @@ module ith_pack
 
         default: state_q <= S_IDLE;
       endcase
+
+      // a job start finds its context idle in pack
+      if (Archive) begin
+        for (int unsigned c = 0; c < NumCtx; c++) begin
+          if (ctx_job_start_i[c]) ring_write_q[c] <= '0;
+        end
+      end
     end
   end
 
+  assign buffer_full = Archive && (ring_limit_q < 32'(BeatBytes));
   assign job_ready_o = (state_q == S_IDLE) && active_q;
 
   always_comb begin
@@ -637,7 +666,9 @@ module ith_pack
   logic [AxiDataW-1:0] wr_data;
   logic wr_data_last;
 
-  ith_pack_ring u_ring (
+  ith_pack_ring #(
+      .Archive(Archive)
+  ) u_ring (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .start_i        (ring_start),
@@ -683,7 +714,7 @@ module ith_pack
     done_o.stub = (kind_q == KIND_STUB) || (kind_q == KIND_LARGE);
     done_o.bytes = done_o.stub ? 32'(StubBytes) : packet_bytes_q;
     done_o.flags = flags;
-    done_o.written = 1'b1;
+    done_o.written = (write_bytes_q != '0);
   end
 
   assign err_valid_o = err_valid_q;
@@ -698,15 +729,15 @@ module ith_pack
   logic unused;
   assign unused = ^{job_q.epoch, job_q.geom.order, job_q.cfg.sat_level, job_q.cfg.stuck_band,
                     beat_last, walk_busy, item_count, portion_count, slice_count, word_count,
-                    region_i};
+                    region_i, ctx_job_start_i};
 
   // the offset past the packet and the bytes in use, for the checks only
   logic [32:0] expected_sum;
   logic [31:0] expected_end;
   logic [31:0] ring_in_use;
   assign expected_sum = {1'b0, ring_write_q[ctx_q]} + {1'b0, write_bytes_q};
-  assign expected_end = (expected_sum >= {1'b0, ring_size_q}) ? 32'(expected_sum - {1'b0, ring_size_q}) :
-      32'(expected_sum);
+  assign expected_end = (!Archive && expected_sum >= {1'b0, ring_size_q}) ?
+      32'(expected_sum - {1'b0, ring_size_q}) : 32'(expected_sum);
   assign ring_in_use = (ring_write_q[ctx_q] >= ring_read_i[ctx_q]) ?
       ring_write_q[ctx_q] - ring_read_i[ctx_q] :
       ring_write_q[ctx_q] + ring_size_q - ring_read_i[ctx_q];
@@ -727,17 +758,32 @@ module ith_pack
       alloc_valid_i && alloc_ready_o |-> alloc_i.ctx == job_q.ctx && alloc_i.slot == job_q.slot)
   `ITH_ASSERT(ring_write_aligned, ring_write_q[ctx_q][4:0] == '0)
   `ITH_ASSERT(packet_fits_ring, ring_start |-> fits_q)
-  `ITH_ASSERT(ring_write_after_finish, $changed(ring_write_q) |-> $past(ring_finished))
+  `ITH_ASSERT(ring_write_after_finish, $changed(ring_write_q) |-> $past
+                                       (ring_finished || (|ctx_job_start_i)))
   `ITH_ASSERT(ring_write_moves_by_packet, ring_finished |-> ring_end == expected_end)
   // RING_WRITE moves only forward: by the padded packet, at most RING_SIZE - 32
   // bytes, modulo the ring, and never past RING_READ. dv/formal/ring_forward
   // proves the same.
   `ITH_ASSERT(
       ring_write_forward,
-      ring_finished |-> write_bytes_q[4:0] == '0 && write_bytes_q <= ring_limit_q && ring_in_use + write_bytes_q <= ring_limit_q)
+      ring_finished && !Archive |-> write_bytes_q[4:0] == '0 && write_bytes_q <= ring_limit_q && ring_in_use + write_bytes_q <= ring_limit_q)
+  // a job buffer is filled from 0 and never past its end
+  `ITH_ASSERT(buffer_not_passed,
+              ring_finished && Archive |-> write_bytes_q <= ring_limit_q && ring_end <= ring_size_q)
+  `ITH_ASSERT(
+      stub_written_with_room,
+      ring_start && Archive && kind_q == KIND_LARGE |-> (write_bytes_q != '0) == !buffer_full)
   for (genvar c = 0; c < NumCtx; c++) begin : g_ring_check
     `ITH_ASSERT(ring_write_of_own_packet,
-                $changed(ring_write_q[c]) |-> $past(ring_finished && 32'(ctx_q) == c))
+                $changed(
+                    ring_write_q[c]
+                ) |-> $past(
+                    ring_finished && 32'(ctx_q) == c
+                ) || $past(
+                    Archive && ctx_job_start_i[c]
+                ))
+    `ITH_ASSERT(job_start_while_idle,
+                Archive && ctx_job_start_i[c] |-> state_q == S_IDLE || 32'(ctx_q) != c)
   end
   `ITH_ASSERT(one_packet_per_job, ring_finished |-> state_q == S_WRITE)
   `ITH_COVER(waited_for_room, ring_wait_o != '0)

@@ -2,12 +2,15 @@
 // burst is raised once all its beats are held. A burst runs to the end of its
 // 256-byte block or of the packet; the ring size is a multiple of 256, so no
 // burst crosses the ring end. The packet is finished when the B response of
-// its last burst has arrived.
+// its last burst has arrived. An archive job buffer does not wrap, so a packet
+// that ends at its last byte leaves the offset at the buffer size.
 
 module ith_pack_ring
   import ith_pkg::*;
   import ith_pack_pkg::*;
-(
+#(
+    parameter bit Archive = 1'b0
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -114,7 +117,7 @@ module ith_pack_ring
   // no longer than the alignment of the first beat, which the memory unit needs
   assign block_left = (offset_q[7:5] == 3'd0) ? 4'd8 : offset_q[5] ? 4'd1 : offset_q[6] ? 4'd2 : 4'd4;
   assign burst_beats = (remain_q < OffsetW'(block_left)) ? 4'(remain_q) : block_left;
-  assign wrap = (offset_q == ring_size_i);
+  assign wrap = !Archive && (offset_q == ring_size_i);
 
   logic pushed;
   logic raise;

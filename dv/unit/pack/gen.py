@@ -409,6 +409,10 @@ def main():
           (len(room), min(j['packet_bytes'] for j in room), max(j['packet_bytes'] for j in room),
            {c: sum(1 for j in room if j['ctx'] == c) for c in ROOM_CTX}))
 
+    # the archive run, +test=archive
+    import gen_archive
+    gen_archive.write(args.out, args.seed)
+
 
 if __name__ == '__main__':
     sys.exit(main())

@@ -1,1 +1,2 @@
+tb_pack_archive.sv
 tb_pack.sv

@@ -396,7 +396,11 @@ module tb_pack;
   // Main loop, at the falling edge
   // ---------------------------------------------------------------------------
 
+  // the archive instance runs on its own
+  tb_pack_archive u_archive ();
+
   initial begin
+    if ($test$plusargs("test=archive")) wait (0);
     load();
     for (int c = 0; c < int'(NumCtx); c++) begin
       region[c] = '0;
