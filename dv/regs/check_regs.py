@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Compare the register tables of doc/interface.rst with sw/include/ith_regs.h."""
+"""Compare the register tables of doc/interface.rst with sw/include/ith_regs.h,
+the archive variant's queue registers and job status codes included."""
 
 import argparse
 import re
@@ -75,8 +76,9 @@ def doc_fields(text):
 def parse_doc(path):
     lines = path.read_text().splitlines()
     secs = sections(lines)
-    regs = {"global": {}, "context": {}}
-    for key, title in (("global", "Global registers"), ("context", "Context registers")):
+    regs = {"global": {}, "context": {}, "queue": {}}
+    for key, title in (("global", "Global registers"), ("context", "Context registers"),
+                       ("queue", "Queue registers")):
         for row in simple_tables(secs[title])[0]:
             offset, name, kind, text = row
             regs[key][name] = {"offset": int(offset, 16), "type": kind, "text": text,
@@ -90,9 +92,15 @@ def parse_doc(path):
     for word, text in words:
         regs["global"]["ERRLOG_" + word]["fields"] = doc_fields(text)
     errors = {name: int(code) for code, name, _ in codes}
-    m = re.search(r"registers at ``([^`]+)``", "\n".join(secs["Context registers"]))
-    ctx_base = m.group(1) if m else None
-    return regs, errors, ctx_base
+    bases = {}
+    for key, title in (("context", "Context registers"), ("queue", "Queue registers")):
+        m = re.search(r"registers at\s+``([^`]+)``", "\n".join(secs[title]))
+        bases[key] = m.group(1) if m else None
+    status = {}
+    for table in simple_tables(secs["Job queues"]):
+        if table and len(table[0]) == 3 and table[0][1] == "DONE":
+            status = {name: int(code) for code, name, _ in table}
+    return regs, errors, bases, status
 
 
 def parse_header(path):
@@ -125,11 +133,12 @@ def main():
     ap.add_argument("--header", default=ROOT / "sw" / "include" / "ith_regs.h", type=Path)
     args = ap.parse_args()
 
-    regs, errors, ctx_base = parse_doc(args.doc)
+    regs, errors, bases, status = parse_doc(args.doc)
     defines, macros = parse_header(args.header)
     diffs = []
 
-    scopes = (("global", "ITH_REG_", "ITH_"), ("context", "ITH_CTX_REG_", "ITH_CTX_"))
+    scopes = (("global", "ITH_REG_", "ITH_"), ("context", "ITH_CTX_REG_", "ITH_CTX_"),
+              ("queue", "ITH_QUEUE_REG_", "ITH_QUEUE_"))
     all_prefixes = []
     for key, reg_prefix, field_prefix in scopes:
         all_prefixes += [field_prefix + name for name in regs[key]]
@@ -196,21 +205,29 @@ def main():
         if macro.startswith("ITH_ERR_") and macro[8:] not in errors:
             diffs.append(f"{macro}: no error code {macro[8:]} in the doc")
 
-    # context base, both formulas evaluated for every context
-    if "ITH_CTX_BASE" not in macros or ctx_base is None:
-        diffs.append("context base: ITH_CTX_BASE(i) or the doc formula is missing")
-    else:
-        arg, body = macros["ITH_CTX_BASE"]
+    if not status:
+        diffs.append("job status table missing from the doc")
+    for name, code in status.items():
+        if defines.get("ITH_JOB_" + name) != code:
+            diffs.append(f"job status {name}: code {code} in the doc, "
+                         f"{defines.get('ITH_JOB_' + name)} in the header")
+
+    # context and queue bases, both formulas evaluated for every index
+    for key, macro in (("context", "ITH_CTX_BASE"), ("queue", "ITH_QUEUE_BASE")):
+        if macro not in macros or bases[key] is None:
+            diffs.append(f"{key} base: {macro}(i) or the doc formula is missing")
+            continue
+        arg, body = macros[macro]
         expr = re.sub(r"(0x[0-9A-Fa-f]+|\d+)[uU]", r"\1", body)
         for i in range(8):
-            doc_value = eval(ctx_base, {}, {"i": i})  # noqa: S307, formula from the doc
+            doc_value = eval(bases[key], {}, {"i": i})  # noqa: S307, formula from the doc
             hdr_value = eval(expr, {}, {arg.strip(): i})  # noqa: S307
             if doc_value != hdr_value:
-                diffs.append(f"context {i}: base 0x{doc_value:X} in the doc, "
+                diffs.append(f"{key} {i}: base 0x{doc_value:X} in the doc, "
                              f"0x{hdr_value:X} in the header")
                 break
 
-    count = len(regs["global"]) + len(regs["context"])
+    count = len(regs["global"]) + len(regs["context"]) + len(regs["queue"])
     if diffs:
         for line in diffs:
             print("regs: " + line)

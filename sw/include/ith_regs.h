@@ -56,6 +56,9 @@
 #define ITH_IRQ_PACKET(i)    (1u << (i))
 #define ITH_IRQ_CTX_ERROR(i) (1u << (8u + (i)))
 
+/* Archive variant: [7:0] completion record of queue i, [15:8] context i in error */
+#define ITH_IRQ_QUEUE_DONE(i) (1u << (i))
+
 /* ERRLOG_STATUS */
 #define ITH_ERRLOG_STATUS_COUNT_SHIFT    0u
 #define ITH_ERRLOG_STATUS_COUNT_MASK     0x0000003Fu
@@ -82,6 +85,7 @@
 #define ITH_ERR_PACKET_TOO_LARGE 7u
 #define ITH_ERR_CODED_AREA_FULL  8u
 #define ITH_ERR_RESET_DRAIN      9u
+#define ITH_ERR_BAD_DESCRIPTOR   10u
 
 /* Detail word of a CONFIG_INVALID entry, one bit per failed check */
 #define ITH_CFGERR_WIDTH     (1u << 0)
@@ -92,6 +96,8 @@
 #define ITH_CFGERR_WEIGHT    (1u << 5)
 #define ITH_CFGERR_WORK_SIZE (1u << 6)
 #define ITH_CFGERR_RING_SIZE (1u << 7)
+/* archive variant: Q_ENTRIES below 2 (no bit is given for it in the interface text) */
+#define ITH_CFGERR_ENTRIES   (1u << 8)
 
 /* Context registers */
 #define ITH_CTX_BASE(i)         (0x100u * ((i) + 1u))
@@ -210,5 +216,115 @@
 #define ITH_CTX_SAT_LEVEL_LEVEL_MASK   0x0000FFFFu
 #define ITH_CTX_STUCK_BAND_BAND_SHIFT  0u
 #define ITH_CTX_STUCK_BAND_BAND_MASK   0x000000FFu
+
+/* Queue registers, archive variant */
+#define ITH_QUEUE_BASE(i)      (0x1000u + 0x40u * (i))
+#define ITH_QUEUE_ADDR(i, reg) (ITH_QUEUE_BASE(i) + (reg))
+
+#define ITH_QUEUE_REG_Q_BASE_LO  0x00u
+#define ITH_QUEUE_REG_Q_BASE_HI  0x04u
+#define ITH_QUEUE_REG_Q_ENTRIES  0x08u
+#define ITH_QUEUE_REG_Q_TAIL     0x0Cu
+#define ITH_QUEUE_REG_Q_HEAD     0x10u
+#define ITH_QUEUE_REG_Q_CTRL     0x14u
+#define ITH_QUEUE_REG_Q_STATUS   0x18u
+#define ITH_QUEUE_REG_Q_JOBS     0x1Cu
+#define ITH_QUEUE_REG_Q_SKIPPED  0x20u
+#define ITH_QUEUE_REG_IN_BASE_LO 0x24u
+#define ITH_QUEUE_REG_IN_BASE_HI 0x28u
+#define ITH_QUEUE_REG_IN_SIZE    0x2Cu
+
+#define ITH_QUEUE_Q_BASE_LO_ADDR_SHIFT       6u
+#define ITH_QUEUE_Q_BASE_LO_ADDR_MASK        0xFFFFFFC0u
+#define ITH_QUEUE_Q_BASE_HI_ADDR_SHIFT       0u
+#define ITH_QUEUE_Q_BASE_HI_ADDR_MASK        0x000000FFu
+#define ITH_QUEUE_Q_ENTRIES_ENTRIES_SHIFT    0u
+#define ITH_QUEUE_Q_ENTRIES_ENTRIES_MASK     0x0000FFFFu
+#define ITH_QUEUE_Q_TAIL_INDEX_SHIFT         0u
+#define ITH_QUEUE_Q_TAIL_INDEX_MASK          0x0000FFFFu
+#define ITH_QUEUE_Q_HEAD_INDEX_SHIFT         0u
+#define ITH_QUEUE_Q_HEAD_INDEX_MASK          0x0000FFFFu
+#define ITH_QUEUE_Q_CTRL_ABORT_SHIFT         0u
+#define ITH_QUEUE_Q_CTRL_ABORT_MASK          0x00000001u
+#define ITH_QUEUE_Q_STATUS_BUSY_SHIFT        0u
+#define ITH_QUEUE_Q_STATUS_BUSY_MASK         0x00000001u
+#define ITH_QUEUE_Q_STATUS_WAITING_SHIFT     1u
+#define ITH_QUEUE_Q_STATUS_WAITING_MASK      0x00000002u
+#define ITH_QUEUE_Q_STATUS_LAST_STATUS_SHIFT 8u
+#define ITH_QUEUE_Q_STATUS_LAST_STATUS_MASK  0x0000FF00u
+#define ITH_QUEUE_IN_BASE_LO_ADDR_SHIFT      12u
+#define ITH_QUEUE_IN_BASE_LO_ADDR_MASK       0xFFFFF000u
+#define ITH_QUEUE_IN_BASE_HI_ADDR_SHIFT      0u
+#define ITH_QUEUE_IN_BASE_HI_ADDR_MASK       0x000000FFu
+#define ITH_QUEUE_IN_SIZE_SIZE_SHIFT         12u
+#define ITH_QUEUE_IN_SIZE_SIZE_MASK          0xFFFFF000u
+
+#define ITH_QUEUE_ENTRIES_MIN 2u
+
+/* Descriptor, 16 little-endian words at Q_BASE + 64 n */
+#define ITH_DESC_BYTES            64u
+#define ITH_DESC_WORD_SRC_LO      0u
+#define ITH_DESC_WORD_SRC_HI      1u
+#define ITH_DESC_WORD_GEOMETRY    2u
+#define ITH_DESC_WORD_MODE        3u
+#define ITH_DESC_WORD_BUDGET      4u
+#define ITH_DESC_WORD_ROI         5u
+#define ITH_DESC_WORD_MONITOR     6u
+#define ITH_DESC_WORD_TAG         7u
+#define ITH_DESC_WORD_OUT_LO      8u
+#define ITH_DESC_WORD_OUT_HI      9u
+#define ITH_DESC_WORD_OUT_SIZE    10u
+#define ITH_DESC_SRC_LO_MASK      0xFFFFFFE0u
+#define ITH_DESC_SRC_HI_MASK      0x000000FFu
+#define ITH_DESC_LINES_SHIFT      16u
+#define ITH_DESC_LINES_MASK       0xFFFF0000u
+#define ITH_DESC_MODE_SEG_MASK    0x0000001Fu
+#define ITH_DESC_MODE_BIN_CAP_SHIFT 16u
+#define ITH_DESC_MODE_BIN_CAP_MASK  0x0FFF0000u
+#define ITH_DESC_ROI_COL0_SHIFT   0u
+#define ITH_DESC_ROI_COL0_MASK    0x000000FFu
+#define ITH_DESC_ROI_COL1_SHIFT   8u
+#define ITH_DESC_ROI_COL1_MASK    0x0000FF00u
+#define ITH_DESC_ROI_ROW0_SHIFT   16u
+#define ITH_DESC_ROI_ROW0_MASK    0x00070000u
+#define ITH_DESC_ROI_ROW1_SHIFT   20u
+#define ITH_DESC_ROI_ROW1_MASK    0x00700000u
+#define ITH_DESC_SAT_LEVEL_SHIFT  0u
+#define ITH_DESC_SAT_LEVEL_MASK   0x0000FFFFu
+#define ITH_DESC_STUCK_BAND_SHIFT 16u
+#define ITH_DESC_STUCK_BAND_MASK  0x00FF0000u
+#define ITH_DESC_OUT_LO_MASK      0xFFFFFF00u
+#define ITH_DESC_OUT_HI_MASK      0x000000FFu
+
+/* Completion record, words 8 to 15 of the entry */
+#define ITH_DONE_WORD_STATUS  8u
+#define ITH_DONE_WORD_BYTES   9u
+#define ITH_DONE_WORD_PACKETS 10u
+#define ITH_DONE_WORD_FLAGS   11u
+#define ITH_DONE_WORD_TAG     12u
+#define ITH_DONE_WORD_CHECKS  13u
+#define ITH_DONE_STATUS_SHIFT  0u
+#define ITH_DONE_STATUS_MASK   0x000000FFu
+#define ITH_DONE_ERROR_SHIFT   8u
+#define ITH_DONE_ERROR_MASK    0x00000F00u
+#define ITH_DONE_WRITTEN_SHIFT 31u
+#define ITH_DONE_WRITTEN_MASK  0x80000000u
+
+/* Job status of a completion record and Q_STATUS[15:8] */
+#define ITH_JOB_DONE      0u
+#define ITH_JOB_REFUSED   1u
+#define ITH_JOB_ABORTED   2u
+#define ITH_JOB_TRUNCATED 3u
+#define ITH_JOB_ERROR     4u
+
+/* Failed checks of a refused descriptor: record word 13 and BAD_DESCRIPTOR DATA1 */
+#define ITH_DESC_CHECK_LINES      (1u << 0)
+#define ITH_DESC_CHECK_LS         (1u << 1)
+#define ITH_DESC_CHECK_BUDGET     (1u << 2)
+#define ITH_DESC_CHECK_RESERVED   (1u << 3)
+#define ITH_DESC_CHECK_SOURCE     (1u << 4)
+#define ITH_DESC_CHECK_BUFFER     (1u << 5)
+#define ITH_DESC_CHECK_WORK_SIZE  (1u << 6)
+#define ITH_DESC_CHECK_READ_ERROR (1u << 7)
 
 #endif /* ITH_REGS_H */
