@@ -541,7 +541,7 @@ module ith_csr
     );
   end else begin : g_no_queues
     logic unused_queues;
-    assign unused_queues = ^{queue_status_i, queue_done_i, job_start_valid_i, job_start_i, ctx_on};
+    assign unused_queues = ^{queue_status_i, job_start_valid_i, job_start_i, ctx_on};
     assign tail_refused  = 1'b0;
     assign queue_rd_data = '0;
     assign abort_write   = '0;
@@ -624,77 +624,40 @@ module ith_csr
       .overflow_o    (log_overflow)
   );
 
-  // Counters and interrupt sources
-  logic [NumCtx-1:0][CountW-1:0] segments_q, overruns_q, short_lines_q, dropouts_q;
-  logic [NumCtx-1:0][CountW-1:0] packets_q, errors_q, last_bytes_q;
-  logic [NumCtx-1:0][31:0] ring_write_q;
-  logic [NumCtx-1:0] packet_pending_q, error_pending_q, halted_q;
-  logic irq_q;
+  // Counters and interrupt
+  logic [NumCtx-1:0] clear_packet, clear_error;
+  logic [NumCtx-1:0][LiteDataW-1:0] stat_rd_word;
   logic [LiteDataW-1:0] irq_pending;
 
-  logic [NumCtx-1:0] packet_hit, packet_event, error_hit, halt_rise, clear_packet, clear_error;
-
-  for (genvar i = 0; i < NumCtx; i++) begin : g_events
-    assign packet_hit[i] = packet_valid_i && (packet_i.ctx == CtxW'(i)) && (packet_i.written || !Archive);
-    // an archive queue signals its completion records instead of packets
-    assign packet_event[i] = Archive ? queue_done_i[i] : packet_hit[i];
-    assign error_hit[i] = log_evt_valid && (log_evt.ctx == CtxW'(i));
-    assign halt_rise[i] = (ctx_state_i[i] == CTX_HALTED) && !halted_q[i];
+  for (genvar i = 0; i < NumCtx; i++) begin : g_clear
     assign clear_packet[i] = glb_wr && (wr.sel.word == GlbIrqPending) && wr_ones[IrqPacketLsb+i];
-    assign clear_error[i] = glb_wr && (wr.sel.word == GlbIrqPending) && wr_ones[IrqCtxErrLsb+i];
+    assign clear_error[i]  = glb_wr && (wr.sel.word == GlbIrqPending) && wr_ones[IrqCtxErrLsb+i];
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      segments_q <= '0;
-      overruns_q <= '0;
-      short_lines_q <= '0;
-      dropouts_q <= '0;
-      packets_q <= '0;
-      errors_q <= '0;
-      last_bytes_q <= '0;
-      ring_write_q <= '0;
-      packet_pending_q <= '0;
-      error_pending_q <= '0;
-      halted_q <= '0;
-    end else begin
-      ring_write_q <= ring_write_i;
-      for (int unsigned i = 0; i < NumCtx; i++) begin
-        halted_q[i] <= (ctx_state_i[i] == CTX_HALTED);
-        if (ingest_evt_i[i].segment) segments_q[i] <= segments_q[i] + 1'b1;
-        if (ingest_evt_i[i].overrun_beat) overruns_q[i] <= overruns_q[i] + 1'b1;
-        if (ingest_evt_i[i].short_line) short_lines_q[i] <= short_lines_q[i] + 1'b1;
-        if (ingest_evt_i[i].dropout) dropouts_q[i] <= dropouts_q[i] + 1'b1;
-        if (packet_hit[i]) begin
-          packets_q[i] <= packets_q[i] + 1'b1;
-          last_bytes_q[i] <= packet_i.bytes;
-        end
-        if (error_hit[i]) errors_q[i] <= errors_q[i] + 1'b1;
-      end
-
-      // a new event wins over a write-1-to-clear in the same cycle
-      packet_pending_q <= packet_event | (packet_pending_q & ~clear_packet);
-      error_pending_q  <= error_hit | halt_rise | (error_pending_q & ~clear_error);
-    end
-  end
-
-  always_comb begin
-    irq_pending = '0;
-    irq_pending[IrqPacketLsb+:NumCtx] = packet_pending_q;
-    irq_pending[IrqCtxErrLsb+:NumCtx] = error_pending_q;
-    irq_pending[IrqLogBit] = (log_count != '0);
-    irq_pending[IrqOverflowBit] = log_overflow;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_q <= 1'b0;
-    end else begin
-      irq_q <= |(irq_pending & irq_enable_q);
-    end
-  end
-
-  assign irq_o = irq_q;
+  ith_csr_stats #(
+      .NumCtx (NumCtx),
+      .Archive(Archive)
+  ) u_stats (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ingest_evt_i   (ingest_evt_i),
+      .packet_valid_i (packet_valid_i),
+      .packet_i       (packet_i),
+      .queue_done_i   (queue_done_i),
+      .log_evt_valid_i(log_evt_valid),
+      .log_evt_i      (log_evt),
+      .ctx_state_i    (ctx_state_i),
+      .ring_write_i   (ring_write_i),
+      .clear_packet_i (clear_packet),
+      .clear_error_i  (clear_error),
+      .log_count_i    (log_count),
+      .log_overflow_i (log_overflow),
+      .irq_enable_i   (irq_enable_q),
+      .rd_word_i      (rd_sel.word),
+      .rd_data_o      (stat_rd_word),
+      .irq_pending_o  (irq_pending),
+      .irq_o          (irq_o)
+  );
 
   for (genvar i = 0; i < NumCtx; i++) begin : g_ring_read
     assign ring_read_o[i] = words_q[i][CtxRingRead];
@@ -732,14 +695,9 @@ module ith_csr
           cfg_invalid_q[i],
           ctx_state_i[i]
         };
-        CtxRingWrite: ctx_rd_word[i] = ring_write_q[i];
-        CtxSegments: ctx_rd_word[i] = segments_q[i];
-        CtxPackets: ctx_rd_word[i] = packets_q[i];
-        CtxOverrunBeats: ctx_rd_word[i] = overruns_q[i];
-        CtxShortLines: ctx_rd_word[i] = short_lines_q[i];
-        CtxDropouts: ctx_rd_word[i] = dropouts_q[i];
-        CtxErrors: ctx_rd_word[i] = errors_q[i];
-        CtxLastBytes: ctx_rd_word[i] = last_bytes_q[i];
+        CtxRingWrite, CtxSegments, CtxPackets, CtxOverrunBeats, CtxShortLines, CtxDropouts,
+            CtxErrors, CtxLastBytes:
+        ctx_rd_word[i] = stat_rd_word[i];
         CtxWorkNeeded: ctx_rd_word[i] = layout_q[i].needed;
         default: begin
           ctx_rd_word[i] = (rd_sel.word < WordIdxW'(NumCtxWords)) ?
@@ -756,16 +714,9 @@ module ith_csr
     end
   end
 
-  // Unused event fields
-  logic unused_fields;
-  assign unused_fields = ^{packet_i.slot, packet_i.stub, packet_i.flags,
-                           log_evt.code, log_evt.seg_num,
-                           log_evt.detail};
-
   // Checks
   `ITH_ASSERT_INIT(ctx_count_in_range, NumCtx >= 1 && NumCtx <= MaxCtx)
   `ITH_ASSERT_INIT(err_sources_present, NumErrSrc >= 1)
-  `ITH_ASSERT(packet_ctx_in_range, packet_valid_i |-> 32'(packet_i.ctx) < NumCtx)
   `ITH_ASSERT(single_calc_grant, $onehot0(calc_grant))
   `ITH_ASSERT(read_sel_onehot, $onehot0({rd_sel.glb, rd_sel.ctx, rd_sel.job_queue}))
   `ITH_ASSERT_HANDSHAKE(job_start_handshake, job_start_valid_i, job_start_ready_o, job_start_i)
@@ -774,7 +725,6 @@ module ith_csr
   `ITH_ASSERT(job_start_of_acked_ctx,
               job_ack_ok_o |-> ctx_job_start_o == NumCtx'(1) << job_ack_ctx_o[CtxIdxW-1:0])
   `ITH_ASSERT(job_and_enable_apart, !(job_grant && (|calc_grant)))
-  `ITH_ASSERT(irq_follows_pending, irq_o == $past(|(irq_pending & irq_enable_q)))
   `ITH_ASSERT_HANDSHAKE(cfg_src_handshake, cfg_src_valid_q, cfg_src_ready, log_src[CfgSrc])
   `ITH_ASSERT_KNOWN(outputs_known, {ctx_enable_o, ctx_cfg_ok_o, ctx_reset_req_o, ctx_resume_o,
                                     err_ready_o, irq_o})
