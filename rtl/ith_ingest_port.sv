@@ -462,8 +462,11 @@ module ith_ingest_port
           op1.ctl.seg_start = 1'b1;
           evt.segment = 1'b1;
         end else begin
-          // no slot or no room: the whole segment is dropped
+          // No slot or no room: the whole segment is dropped. It still takes
+          // its segment number, so the context's packets show the gap.
           skip_d = 1'b1;
+          seg_count_d = seg_count_q + SegNumW'(1);
+          evt.segment = 1'b1;
           evt.overrun_beat = 1'b1;
           err_b_valid = 1'b1;
           err_b = '{code: ERR_OVERRUN, ctx: Ctx, seg_num: seg_count_q[23:0], detail: '0};

@@ -67,6 +67,8 @@ class Model:
         self.bil = False
         self.cfg = None
         self.blocked = False
+        # slots taken while sched keeps them, or None while it frees them
+        self.kept = None
         self.open_held = False
         self.open_waiting = False
         self.open = False
@@ -145,12 +147,17 @@ class Model:
 
     def try_open(self, s0, s1):
         # sched offers a slot again only after it has taken the open record
-        if self.blocked or self.open_waiting:
+        if self.blocked or self.open_waiting or self.kept == 2:
             self.skip = True
             self.overrun += 1
             self.errs.append(f"E {ERR_OVERRUN} {self.seg_count & 0xFFFFFF:x} 0")
+            # a dropped segment takes its number all the same
+            self.seg_count += 1
+            self.segments += 1
             return
         self.open = True
+        if self.kept is not None:
+            self.kept += 1
         self.open_num = self.seg_count
         self.seg_count += 1
         self.segments += 1
@@ -314,6 +321,14 @@ class Port:
 
     def hold(self, on):
         self.emit(f"H {int(on)}")
+
+    def keep_slots(self, on):
+        # sched frees none of the context's slots while on
+        if on:
+            assert not self.model.open
+            self.sync()
+        self.emit(f"F {int(on)}")
+        self.model.kept = 0 if on else None
 
     def hold_open(self, on):
         self.emit(f"Q {int(on)}")
@@ -661,6 +676,41 @@ def plan_port(port, rng, ctx, barriers):
         port.sync()
         port.last_len = 0
 
+    def no_slot_runs():
+        # Segments whose first lines never complete, back to back, while
+        # sched keeps every slot it gives out. The first two take the two
+        # slots, the next two are dropped whole and take their numbers, and
+        # the segment after the release is kept.
+        bpl = m.line_samples // 2
+        port.start_segment(True)
+        port.keep_slots(True)
+        for _ in range(4):
+            vals = [port.value() for _ in range(m.line_samples)]
+            port.send_line(vals, SOS, cut=rng.randrange(1, bpl) if bpl > 1 else None)
+            # room for sched to take the open record
+            port.idle(20)
+        port.keep_slots(False)
+        port.sync()
+        port.segment(opener=SOS, lines=rng.randint(1, 3))
+        port.idle(TIMEOUT)
+        port.sync()
+        port.last_len = 0
+
+    def drop_after_enable():
+        # the first segment after enable finds no slot and takes number 0
+        port.sync()
+        port.idle(20)
+        port.set_state(DISABLED)
+        port.idle(5)
+        enable(port, rng, (m.width, m.bands))
+        port.block(True)
+        port.send_line([port.value() for _ in range(m.line_samples)], SOS)
+        port.idle(5)
+        port.block(False)
+        port.idle(5)
+        port.last_len = 0
+        normal(opener=SOS, shorts=rng.randint(0, 2))
+
     def wait_others(first, second):
         port.barrier(first)
         port.barrier(second)
@@ -714,6 +764,8 @@ def plan_port(port, rng, ctx, barriers):
     steps.insert(at[0], lambda: shared[0](1, 2))
     # drawn after the others, so the steps above keep their stimulus
     steps.append(zero_line_close)
+    steps.append(no_slot_runs)
+    steps.append(drop_after_enable)
     for step in steps:
         step()
 

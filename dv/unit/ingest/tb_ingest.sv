@@ -135,11 +135,13 @@ module tb_ingest;
 
   // ---------------------------------------------------------------------------
   // Sched model: two slots per context, freed once both the close record and
-  // the end marker of a segment have been seen
+  // the end marker of a segment have been seen, unless the stimulus keeps the
+  // context's slots
   // ---------------------------------------------------------------------------
 
   bit busy[NumCtx][2];
   bit block[NumCtx];
+  bit keep[NumCtx];
   int opens_seen[NumCtx];
   int closes_seen[NumCtx];
   int markers_seen[NumCtx];
@@ -166,7 +168,7 @@ module tb_ingest;
 
   function automatic void try_free(int c);
     // segments are freed in order
-    while (freed[c] + free_at[c].size() < opens_seen[c] &&
+    while (!keep[c] && freed[c] + free_at[c].size() < opens_seen[c] &&
            freed[c] + free_at[c].size() < closes_seen[c] &&
            freed[c] + free_at[c].size() < markers_seen[c]) begin
       int k = freed[c] + free_at[c].size();
@@ -428,6 +430,11 @@ module tb_ingest;
           void'($sscanf(cmd, "X %d", value));
           block[p] = value[0];
           update_slots();
+        end
+        "F": begin
+          void'($sscanf(cmd, "F %d", value));
+          keep[p] = value[0];
+          try_free(p);
         end
         "H": begin
           void'($sscanf(cmd, "H %d", value));
@@ -992,6 +999,7 @@ module tb_ingest;
       ctx_state[c] = CTX_DISABLED;
       busy[c] = '{1'b0, 1'b0};
       block[c] = 1'b0;
+      keep[c] = 1'b0;
       first_beat[c] = 1'b1;
       reached[c] = 0;
     end
