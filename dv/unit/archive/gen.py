@@ -59,7 +59,7 @@ IN_SIZE = 0x2C
 
 OKAY = 0
 SLVERR = 2
-POLL = 400_000
+POLL = 1_500_000
 
 
 def ctx_reg(ctx, offset):

@@ -11,7 +11,7 @@ module tb_archive;
 
   localparam int unsigned Latency = 115;
   localparam int unsigned PollGap = 200;
-  localparam longint Watchdog = 40_000_000;
+  localparam longint Watchdog = 10_000_000;
   localparam longint LateLimit = 3000;
   localparam logic [15:0] RegErrlogStatus = 16'h01C;
   localparam logic [15:0] RegErrlogData0 = 16'h020;
@@ -22,8 +22,8 @@ module tb_archive;
   // Clock, reset, DUT and memory
   // ---------------------------------------------------------------------------
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b1;
   longint cycle = 0;
 
   // a falling rst_ni before the first clock edge, so that every asynchronous reset fires
@@ -264,9 +264,12 @@ module tb_archive;
     if (!rst_n) since_release = 0;
     else since_release++;
     if ((!rst_n || since_release <= 2) && (lite_awready || lite_wready || lite_arready))
-      fail($sformatf("register port ready %s", rst_n ? $sformatf("in cycle %0d after reset",
-                                                                 since_release)
-                                                     : "while rst_ni is asserted"));
+      fail($sformatf(
+           "register port ready %s",
+           rst_n ? $sformatf(
+               "in cycle %0d after reset", since_release
+           ) : "while rst_ni is asserted"
+           ));
   end
 
   // ---------------------------------------------------------------------------
@@ -312,8 +315,19 @@ module tb_archive;
       fail($sformatf("cannot open %s", path));
       return;
     end
-    while ($fscanf(fd, "%h %h %h %h %h %h %h %h %h", addr, word[0], word[1], word[2], word[3],
-                   word[4], word[5], word[6], word[7]) == 9) begin
+    while ($fscanf(
+        fd,
+        "%h %h %h %h %h %h %h %h %h",
+        addr,
+        word[0],
+        word[1],
+        word[2],
+        word[3],
+        word[4],
+        word[5],
+        word[6],
+        word[7]
+    ) == 9) begin
       for (int i = 0; i < 8; i++) data[32*i+:32] = word[i];
       u_mem.preload(addr, data);
       count++;
@@ -347,13 +361,19 @@ module tb_archive;
     forever begin
       u_axil.read(addr, data);
       if ((data & mask) == (value & mask)) begin
-        $display("cycle %0d: %s: %h = %h after %0d cycles", cycle, what, addr, data,
-                 cycle - start);
+        $display("cycle %0d: %s: %h = %h after %0d cycles", cycle, what, addr, data, cycle - start);
         return;
       end
       if (cycle - start > limit) begin
-        fail($sformatf("%s: %h = %h, waited %0d cycles for %h under mask %h", what, addr, data,
-                       limit, value, mask));
+        fail($sformatf(
+             "%s: %h = %h, waited %0d cycles for %h under mask %h",
+             what,
+             addr,
+             data,
+             limit,
+             value,
+             mask
+             ));
         timeouts++;
         $display("  %s", u_monitor.summary());
         return;
@@ -362,8 +382,7 @@ module tb_archive;
     end
   endtask
 
-  task automatic read_check(logic [15:0] addr, logic [31:0] value, logic [31:0] mask,
-                            string what);
+  task automatic read_check(logic [15:0] addr, logic [31:0] value, logic [31:0] mask, string what);
     logic [31:0] data;
     u_axil.read(addr, data);
     if ((data & mask) !== (value & mask))
@@ -373,7 +392,9 @@ module tb_archive;
   task automatic wait_read(logic [39:0] low, logic [39:0] high, longint limit);
     longint start = cycle;
     if (timeouts >= 3 && limit > LateLimit) limit = LateLimit;
-    while (!read_seen(low, high)) begin
+    while (!read_seen(
+        low, high
+    )) begin
       if (cycle - start > limit) begin
         fail($sformatf("no ID 9 read of %h to %h in %0d cycles", low, high, limit));
         timeouts++;
@@ -421,14 +442,16 @@ module tb_archive;
       fail($sformatf("cannot open %s (run gen.py)", path));
       return;
     end
-    while ($fgets(line, fd)) begin
+    while ($fgets(
+        line, fd
+    )) begin
       line_number++;
       if ($sscanf(line, "%s", command) != 1) continue;
       case (command)
         "phase": begin
           void'($sscanf(line, "%s %h", command, a));
           if (traffic != 0) $fclose(traffic);
-          phase = int'(a);
+          phase   = int'(a);
           traffic = $fopen($sformatf("%s/p%0d_traffic.txt", dir, phase), "w");
           read_addr.delete();
           $display("phase %0d at cycle %0d", phase, cycle);
@@ -492,7 +515,7 @@ module tb_archive;
           void'($sscanf(line, "%s %s %h %h", command, text, a, b));
           dump(text, 40'(a), longint'(b));
         end
-        default: fail($sformatf("%s line %0d: unknown command %s", path, line_number, command));
+        default:   fail($sformatf("%s line %0d: unknown command %s", path, line_number, command));
       endcase
     end
     $fclose(fd);

@@ -62,8 +62,8 @@ module tb_archive_lanes
     end
     $fdisplay(fd, "S %0d", started);
     foreach (event_cycle[i])
-      if (event_done[i]) $fdisplay(fd, "R %0d %0d %0d", event_cycle[i], event_ctx[i], event_cost[i]);
-      else $fdisplay(fd, "D %0d %0d", event_cycle[i], event_ctx[i]);
+    if (event_done[i]) $fdisplay(fd, "R %0d %0d %0d", event_cycle[i], event_ctx[i], event_cost[i]);
+    else $fdisplay(fd, "D %0d %0d", event_cycle[i], event_ctx[i]);
     $fclose(fd);
   endfunction
 
