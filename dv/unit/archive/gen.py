@@ -131,6 +131,7 @@ class Writer:
         self.out = os.path.join(out, name)
         os.makedirs(self.out, exist_ok=True)
         self.lines = []
+        self.memories = []
         self.memory = {}
         self.expect = dict(phases=[])
         self.phase = None
@@ -158,7 +159,9 @@ class Writer:
         self.expect['phases'].append(self.phase)
         self.command('noerror')
         self.command('reset', 8)
-        self.command('load', 'memory.txt')
+        self.memory = {}
+        self.memories.append(self.memory)
+        self.command('load', 'memory_p%d.txt' % number)
 
     def dump(self, name, addr, size):
         self.command('dump', name, addr, size)
@@ -167,10 +170,11 @@ class Writer:
     def finish(self):
         with open(os.path.join(self.out, 'script.txt'), 'w') as handle:
             handle.write('\n'.join(self.lines) + '\n')
-        with open(os.path.join(self.out, 'memory.txt'), 'w') as handle:
-            for addr in sorted(self.memory):
-                words = struct.unpack('<8I', self.memory[addr])
-                handle.write('%010x %s\n' % (addr, ' '.join('%08x' % w for w in words)))
+        for number, memory in enumerate(self.memories):
+            with open(os.path.join(self.out, 'memory_p%d.txt' % number), 'w') as handle:
+                for addr in sorted(memory):
+                    words = struct.unpack('<8I', memory[addr])
+                    handle.write('%010x %s\n' % (addr, ' '.join('%08x' % w for w in words)))
         with open(os.path.join(self.out, 'expect.json'), 'w') as handle:
             json.dump(self.expect, handle, indent=1)
 
@@ -551,7 +555,8 @@ def main():
         writer = Writer(args.out, name)
         TESTS[name](writer, args.seed)
         writer.finish()
-        print('%s: %d commands, %d memory words' % (name, len(writer.lines), len(writer.memory)))
+        print('%s: %d commands, %s memory words' % (
+            name, len(writer.lines), ' and '.join(str(len(m)) for m in writer.memories)))
 
 
 if __name__ == '__main__':
