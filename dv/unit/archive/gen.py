@@ -333,6 +333,9 @@ def close_phase(writer, plan, kinds, extra=None, abort=None):
         status = ar.REFUSED if kinds[ctx][-1] == 'refused' else last['output'].status
         final_queue_checks(writer, ctx, entries, len(entries), 0, status)
         writer.read(ctx_reg(ctx, CTX_STATUS), 1, 3, 'context %d running' % ctx)
+        if kinds[ctx][-1] == 'done':
+            writer.read(ctx_reg(ctx, CTX_RING_WRITE), last['output'].written,
+                        what='context %d RING_WRITE after its last job' % ctx)
     writer.read(REG_IRQ_PENDING, 0xFF, 0xFF, 'a completion on every queue')
     writer.command('errlog', 'p%d_errlog' % writer.phase['number'])
     writer.phase['errlog'] = 'p%d_errlog' % writer.phase['number']
