@@ -32,6 +32,7 @@ WORK_SIZE = 0x40_0000
 # global and context registers
 REG_CONFIG = 0x008
 REG_CTRL = 0x00C
+REG_LINE_TIMEOUT = 0x010
 REG_IRQ_PENDING = 0x014
 REG_IRQ_ENABLE = 0x018
 CTX_CTRL = 0x00
@@ -102,6 +103,7 @@ REFUSED_QUEUE = 2
 REFUSED_WORK = ar.work_needed(pk.Config(width=32, bands=8, ls=3, lxy=3))
 ERROR_QUEUE = 3
 ERROR_LINE = 70
+SHORT_TIMEOUT = 32
 
 # fair share: two segments a queue transformed with the lanes off
 FAIR_WEIGHTS = [1, 1, 1, 1, 2, 2, 3, 3]
@@ -276,8 +278,10 @@ def expectation(writer, ctx, entry, kind):
                             roi=config.roi, context=ctx))
 
 
-def global_setup(writer, lanes=0xFF):
+def global_setup(writer, lanes=0xFF, line_timeout=None):
     writer.write(REG_CTRL, lanes << 8)
+    if line_timeout is not None:
+        writer.write(REG_LINE_TIMEOUT, line_timeout)
     writer.write(REG_IRQ_ENABLE, 0xFFFF)
 
 
@@ -292,13 +296,13 @@ def run_queues(writer, queues, weights, seed, abort=None):
 
 
 def start_queues(writer, plan, weights, work_sizes=None, extra=None, before_tail=None,
-                 lanes=0xFF):
+                 lanes=0xFF, line_timeout=None):
     work_sizes = work_sizes or [WORK_SIZE] * CONTEXTS
     for entries in plan:
         fill_buffers(writer, entries)
     if extra:
         fill_buffers(writer, extra)
-    global_setup(writer, lanes)
+    global_setup(writer, lanes, line_timeout)
     for ctx, entries in enumerate(plan):
         configure_queue(writer, ctx, entries, weights[ctx], work_sizes[ctx])
     for ctx in range(CONTEXTS):
@@ -436,7 +440,9 @@ def fault_test(writer, seed, kind):
 
             def before_tail():
                 writer.command('error', low, high, SLVERR, 1, 0)
-        start_queues(writer, plan, [1] * CONTEXTS, work_sizes, before_tail=before_tail)
+        # a short LINE_TIMEOUT in the truncation runs, which the archive variant ignores
+        start_queues(writer, plan, [1] * CONTEXTS, work_sizes, before_tail=before_tail,
+                     line_timeout=SHORT_TIMEOUT if kind == 'truncated' else None)
         if fault == 'axi_error':
             halted(writer, ERROR_QUEUE)
         writer.phase['faults'] = dict(kind=fault) if fault else {}
