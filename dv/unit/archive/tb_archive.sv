@@ -295,8 +295,12 @@ module tb_archive;
     end
   end
 
-  function automatic bit read_seen(logic [39:0] low, logic [39:0] high);
-    foreach (read_addr[i]) if (read_addr[i] >= low && read_addr[i] < high) return 1'b1;
+  // reads from index from on; from moves past the reads looked at
+  function automatic bit read_seen(logic [39:0] low, logic [39:0] high, inout int from);
+    while (from < read_addr.size()) begin
+      if (read_addr[from] >= low && read_addr[from] < high) return 1'b1;
+      from ++;
+    end
     return 1'b0;
   endfunction
 
@@ -391,9 +395,10 @@ module tb_archive;
 
   task automatic wait_read(logic [39:0] low, logic [39:0] high, longint limit);
     longint start = cycle;
+    int from = 0;
     if (timeouts >= 3 && limit > LateLimit) limit = LateLimit;
     while (!read_seen(
-        low, high
+        low, high, from
     )) begin
       if (cycle - start > limit) begin
         fail($sformatf("no ID 9 read of %h to %h in %0d cycles", low, high, limit));
