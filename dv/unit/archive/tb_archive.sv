@@ -295,11 +295,11 @@ module tb_archive;
     end
   end
 
-  // reads from index from on; from moves past the reads looked at
-  function automatic bit read_seen(logic [39:0] low, logic [39:0] high, inout int from);
-    while (from < read_addr.size()) begin
-      if (read_addr[from] >= low && read_addr[from] < high) return 1'b1;
-      from ++;
+  // reads from index position on; position moves past the reads looked at
+  function automatic bit read_seen(logic [39:0] low, logic [39:0] high, inout int position);
+    while (position < read_addr.size()) begin
+      if (read_addr[position] >= low && read_addr[position] < high) return 1'b1;
+      position++;
     end
     return 1'b0;
   endfunction
@@ -395,10 +395,10 @@ module tb_archive;
 
   task automatic wait_read(logic [39:0] low, logic [39:0] high, longint limit);
     longint start = cycle;
-    int from = 0;
+    int position = 0;
     if (timeouts >= 3 && limit > LateLimit) limit = LateLimit;
     while (!read_seen(
-        low, high, from
+        low, high, position
     )) begin
       if (cycle - start > limit) begin
         fail($sformatf("no ID 9 read of %h to %h in %0d cycles", low, high, limit));
