@@ -797,6 +797,40 @@ def plan_port(port, rng, ctx, barriers):
     port.sync()
 
 
+def plan_open_window(port, rng):
+    # A start of segment one beat after the one before, while the open record
+    # of that segment is still on its way to sched. Sched has the second slot
+    # free, so the second segment is kept.
+    m = port.model
+    enable(port, rng, pick_geometry(rng, 64))
+    port.idle(5)
+    port.start_segment(True)
+    port.segment(opener=SOS, lines=rng.randint(1, 3))
+    port.idle(TIMEOUT)
+    port.sync()
+    for _ in range(3):
+        port.set_pace(0)
+        port.send_line([port.value() for _ in range(m.line_samples)], SOS, cut=1)
+        port.segment(opener=SOS, lines=rng.randint(1, 3))
+        port.set_pace(port.pace)
+        port.idle(TIMEOUT)
+        port.sync()
+    port.idle(50)
+    port.sync()
+
+
+def write_port(out, port):
+    m = port.model
+    ctx = port.ctx
+    write_lines(os.path.join(out, f"stim_{ctx}.txt"), port.cmds + ["END"])
+    write_lines(os.path.join(out, f"out_{ctx}.txt"), m.out + ["END"])
+    write_lines(os.path.join(out, f"open_{ctx}.txt"), m.opens + ["END"])
+    write_lines(os.path.join(out, f"close_{ctx}.txt"), m.closes + ["END"])
+    write_lines(os.path.join(out, f"err_{ctx}.txt"), m.errs + ["END"])
+    write_lines(os.path.join(out, f"count_{ctx}.txt"),
+                [f"K {m.segments} {m.overrun} {m.short_lines} {m.dropouts}", "END"])
+
+
 def write_lines(path, lines):
     with open(path, "w") as f:
         for line in lines:
@@ -817,15 +851,18 @@ def main():
     for ctx in range(NUM_CTX):
         port = Port(ctx, random.Random(rng.getrandbits(64)))
         plan_port(port, port.rng, ctx, (overflow_port, held_port, overflow_first))
-        m = port.model
-        write_lines(os.path.join(args.out, f"stim_{ctx}.txt"), port.cmds + ["END"])
-        write_lines(os.path.join(args.out, f"out_{ctx}.txt"), m.out + ["END"])
-        write_lines(os.path.join(args.out, f"open_{ctx}.txt"), m.opens + ["END"])
-        write_lines(os.path.join(args.out, f"close_{ctx}.txt"), m.closes + ["END"])
-        write_lines(os.path.join(args.out, f"err_{ctx}.txt"), m.errs + ["END"])
-        write_lines(os.path.join(args.out, f"count_{ctx}.txt"),
-                    [f"K {m.segments} {m.overrun} {m.short_lines} {m.dropouts}", "END"])
+        write_port(args.out, port)
     write_lines(os.path.join(args.out, "config.txt"), [f"T {TIMEOUT}", "END"])
+
+    # cases run on their own, selected by +test=NAME
+    window = os.path.join(args.out, "open_window")
+    os.makedirs(window, exist_ok=True)
+    window_rng = random.Random(args.seed + 1000)
+    for ctx in range(NUM_CTX):
+        port = Port(ctx, random.Random(window_rng.getrandbits(64)))
+        plan_open_window(port, port.rng)
+        write_port(window, port)
+    write_lines(os.path.join(window, "config.txt"), [f"T {TIMEOUT}", "END"])
 
 
 if __name__ == "__main__":

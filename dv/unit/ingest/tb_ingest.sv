@@ -933,7 +933,10 @@ module tb_ingest;
     string cfg_lines[$];
     int seed;
     int timeout;
+    string test;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
+    // a case of its own reads its files from a subfolder
+    if ($value$plusargs("test=%s", test)) dir = {dir, "/", test};
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
 
@@ -1028,11 +1031,14 @@ module tb_ingest;
         cycle++;
       end
       step();
-      if (!s_tvalid[0]) fail("first beat after reset not offered");
       if (s_tready != ((i == 2) ? '1 : '0))
         fail($sformatf("tready %b in cycle %0d after reset", s_tready, i + 1));
-      if (taken[0] != (i == 2))
-        fail($sformatf("first beat taken %0d in cycle %0d", taken[0], i + 1));
+      // only the main plan starts with a beat
+      if (test == "") begin
+        if (!s_tvalid[0]) fail("first beat after reset not offered");
+        if (taken[0] != (i == 2))
+          fail($sformatf("first beat taken %0d in cycle %0d", taken[0], i + 1));
+      end
     end
     ready_checked = 1'b1;
 
@@ -1047,7 +1053,7 @@ module tb_ingest;
       step();
     end
     if (cycle >= MaxCycles) fail("timeout");
-    if (rate_windows != 1) fail("output rate not measured");
+    if (test == "" && rate_windows != 1) fail("output rate not measured");
     final_checks();
     if (wr_wait_data.size() != 0 || wr_wait_done.size() != 0 || rd_wait.size() != 0)
       fail("staging transfers left open");
