@@ -2,17 +2,16 @@
 module ith_mutant_m14_formal
   import ith_pkg::*;
 (
-    input logic                         clk_i,
-    input logic                         job_valid_i,
-    input lane_job_t                    job_i,
-    input logic                         rd_req_ready_i,
-    input logic                         rd_data_valid_i,
-    input mem_rdata_t                   rd_data_i,
-    input logic                         bank_ready_ready_i,
-    input logic       [   NumLanes-1:0] bank_free_i,
-    // read data of the beat FIFO and band table RAMs
-    input mem_rdata_t                   beat_word,
-    input logic       [64*2*NbitsW-1:0] table_word
+    input logic                                       clk_i,
+    input logic                                       job_valid_i,
+    input lane_job_t                                  job_i,
+    input logic                                       rd_req_ready_i,
+    input logic                                       rd_data_valid_i,
+    input mem_rdata_t                                 rd_data_i,
+    input logic                                       bank_ready_ready_i,
+    input logic       [NumLanes-1:0]                  bank_free_i,
+    // read data of the band table and beat FIFO RAMs, each cut to its width
+    input logic       [         1:0][64*2*NbitsW-1:0] ram_word
 );
 
   logic rst_ni;
@@ -69,6 +68,12 @@ module ith_mutant_m14_formal
       .bank_ready_o      (mut_bank_ready),
       .bank_free_i       (bank_free_i)
   );
+
+  // RAM keys
+  bind u_orig.u_band_table ith_formal_ram_key #(.Key(0)) u_key ();
+  bind u_orig.u_beat_fifo.u_ram ith_formal_ram_key #(.Key(1)) u_key ();
+  bind u_mut.u_band_table ith_formal_ram_key #(.Key(0)) u_key ();
+  bind u_mut.u_beat_fifo.u_ram ith_formal_ram_key #(.Key(1)) u_key ();
 
   // same reads and writes at both RAMs
   always_comb begin

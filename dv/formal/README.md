@@ -9,9 +9,10 @@ timeout or an undecided result as a failure. Work folders go to
 
 The units are read with `read_slang -DSYNTHESIS -DFORMAL`, so their own SVA
 macros are compiled out and the harnesses reach the counters they need by
-hierarchical reference. The mutant proofs of ith_ingest_stats and
-ith_treeprep replace the RAM wrapper with a model, as described below. The
-other proofs read it as its simulation model where the unit has one.
+hierarchical reference. The mutant proofs of ith_ingest_port and
+ith_treeprep replace the RAM wrapper with the model in `ram_model/`, as
+described below. The other proofs read it as its simulation model where the
+unit has one.
 
 ## Results
 
@@ -28,10 +29,10 @@ a shared, loaded host.
 | sched_once | ith_sched | no group of a context's coding slot is dispatched twice before its packet, group indices stay inside the geometry, and a segment goes to pack only with all of its groups dispatched | abc bmc3 | 20 | pass | 17 min 25 s |
 | sched_wait | ith_sched_pick | in strict-share mode a context with a group ready and a non-negative bucket is chosen within the bound of the interface specification, `(S - w + K) D + 8` clocks with `D = max(T, J) + 4`: 29 clocks for the weight-2 context and 36 for the weight-1 context | abc pdr | unbounded | pass | 5 s |
 | ring_forward | ith_pack | per context, RING_WRITE stays 32-byte aligned inside the ring and changes only by the padded packet length (a multiple of 32, at most `RING_SIZE - 32`) modulo `RING_SIZE`, and the bytes in use from RING_READ plus the packet stay at most `RING_SIZE - 32` | smtbmc bitwuzla, k-induction | 3 (unbounded) | pass | 315 s |
-| mutant_m06 | ith_ingest_stats | with fault M06 in a second copy, both copies give the same close valid every clock and the same close record with it, under the op stream that mutant_m06_port proves | smtbmc yices, k-induction | 1 (unbounded) | pass | 1 s |
+| mutant_m06 | ith_ingest_port | with fault M06 in the statistics of a second copy, every output of both copies is equal every clock, the close record included | smtbmc yices, k-induction | 1 (unbounded) | pass | 73 s |
 | mutant_m06_port | ith_ingest_port | the ops to the statistics close a segment with a line count above zero only after a line end or a filled line since its start | smtbmc yices, k-induction | 1 (unbounded) | pass | 1 s |
 | mutant_m12 | ith_mqc_cut | with fault M12 in a second copy, every output of both copies is equal every clock | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 22 s |
-| mutant_m14 | ith_treeprep | with fault M14 in a second copy, every output of both copies is equal every clock | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 152 s |
+| mutant_m14 | ith_treeprep | with fault M14 in a second copy, every output of both copies is equal every clock | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 263 s |
 
 Cover runs (mode `cover`, same harnesses) show how much of each depth is past
 the first interesting event: a context first reaches its quota in step 17,
@@ -50,7 +51,7 @@ from depth 19 to 20). In sched_wait a context is chosen after waiting more than
 | sched_once | `NumCtx = 2`, W8 of 1 or 2, 0, 5, 8 or 16 lines        | reset in the first cycle only; contexts enabled and never reset or halted; lending mode, all lanes enabled; segments open on a free slot and close and flush in order; one vdwt block per context in flight; two lane jobs in flight that finish in any order; rda answers once every group of the slot has reported; one packet per context at a time; weights 2 and 1; lane costs of 128, 256, 512 or 1024 cycles |
 | sched_wait | `NumCtx = 2`, weights 2 and 1, quantum 4, 2 lanes, `T = J = 3` | reset in the first cycle only; strict-share mode throughout; group-ready and bucket flags free every clock; estimates free but at least one quantum, as ith_sched keeps them; treeprep loads a group in 1 to 3 clocks; a lane holds two groups from their dispatch, codes a loaded group and finishes it within 3 clocks; the treeprep handshake and the lowest-free-lane choice are copied from ith_sched into the harness |
 | ring_forward | `NumCtx = 2`, rings of 512 bytes to 4 KiB in steps of 256 | reset in the first cycle only; ring sizes fixed; software moves RING_READ forward in 32-byte steps and never past RING_WRITE; B responses only for accepted bursts; jobs, allocation records and read data free; the stage outputs that reach the job sequence and the ring writer are free (cut points), except that the table bits and portion bytes stay below 2^30 |
-| mutant_m06 | `CtxIndex = 0` | reset in the first cycle only; op_i free, except that a close record with lines above zero needs a line end or a filled line since the last segment start; each stuck bank reads a free word, the same in both copies |
+| mutant_m06 | `CtxIndex = 0`, `ReadyHold = 2` | reset in the first cycle only; every input free; flops without reset power up alike in both copies; the input FIFO RAM and both stuck banks each read a free word, the same in both copies |
 | mutant_m06_port | `CtxIndex = 0`, `ReadyHold = 2` | reset in the first cycle only; every input free; the RAMs are the wrapper itself; `CtxIndex` enters only the records, not the ops |
 | mutant_m12 | `NumCw = 24`, `RunDepth = 8` | reset in the first cycle only; events free, with a codeword below 24; the run queue powers up alike in both copies |
 | mutant_m14 | `NumCtx = 4`, `FifoBeats = 64` | reset in the first cycle only; every input free; both RAMs read a free word, the same in both copies; flops without reset power up alike in both copies |
@@ -66,33 +67,33 @@ leaves a value that is never read, which is the invariant that lets k-induction
 close at depth 1:
 
 * M06 (`sat_line_d` set to all ones at a segment start): the saturated line
-  count may differ only while the segment has no complete line. The close
-  record is compared only with its valid, because the port takes it into its
-  close queue only then. The miter assumes that op_i closes a segment with a
-  line count above zero only after a line end or a filled line since the
-  segment start, and mutant_m06_port proves that ith_ingest_port sends its
-  statistics exactly such ops.
+  count may differ only while the segment has no complete line. The miter
+  holds two whole ports, so the close queue and everything behind it is part
+  of the proof. The statistics drive their close record every clock, and with
+  the fault it differs while its valid is low, but the close queue takes it
+  only with the valid, so the port's close record is equal every clock. The
+  harness also proves, as mutant_m06_port does, that the port closes a segment
+  with a line count above zero only after a line end or a filled line since
+  its start, which the invariant on the saturated line count needs.
 * M12 (`bound_new` after an immediate cutoff): the bounds of a codeword may
   differ only while none of its cutoffs is pending.
 * M14 (default child bands of all ones): the child bands may differ only at
   indices at or past the child count, where the band table is not read.
 
-In mutant_m06 and mutant_m14 the RAM wrapper is replaced by a model in the
-job's folder. Its read port returns a free word taken from the harness, and the
+In mutant_m06 and mutant_m14 the RAM wrapper is replaced by the model in
+`ram_model/`. Its read port returns a free word taken from the harness, and the
 harness asserts that both copies issue the same reads and writes to it. This
 stands for a real RAM because two RAMs with the same writes return the same word
-for the same read. Each RAM instance of a copy gets a word of its own: in
-mutant_m14 the model picks it by the width of the instance, and in mutant_m06
-the harness binds a bank number (`ith_mutant_m06_bank`) into each stuck bank.
-
-Row M06 stays a known issue. ith_ingest_stats drives the close record every
-clock, and with the fault its saturated count differs while the valid is low
-(it is the line count of a segment with no complete line). That ith_ingest_port
-writes the record into its close queue only with the valid is read from the
-RTL, not proved.
+for the same read. Each RAM instance of a copy gets a word of its own: the
+harness binds a key (`ith_formal_ram_key`) into every instance, and the model
+reads the key's entry of the harness input named by the `ITH_RAM_WORDS` define.
+The copy of ith_ingest_port that holds the faulty statistics is made by the job
+with `sed` from the port's file, and the job stops if the copy does not name
+`ith_ingest_stats_mutant`.
 
 Flops without reset (the run queue of ith_mqc_cut, the maps and output buffers
-of ith_treeprep) are assumed to power up alike in both copies. Reads past the
+of ith_treeprep, the input registers and queue entries of ith_ingest_port) are
+assumed to power up alike in both copies. Reads past the
 end of an array are undefined in the RTL and would give each copy its own free
 value, so the two jobs deal with them. mutant_m12 assumes every event's
 codeword is below 24, because a larger one reads an entry of the codeword state
@@ -100,9 +101,6 @@ that the unit does not have. mutant_m14 runs `setundef -zero`, which makes such
 reads return zero in both copies. With free inputs ith_treeprep makes them,
 for instance with a job whose `Ls` is above 5.
 
-Without its assumption, mutant_m06 fails in four clocks: one op carries a
-segment start and a post close with 64 lines and no line end, and the close
-record carries a saturated count of 0 in the unit and 0xFFFFFFFF in the copy.
 As a check of the harnesses, mutant_m06 and mutant_m12 were run once with a
 fault that is not equivalent in place of their row (`rec_sat = '1` for a close
 without lines, `resolved_new = total` after an immediate cutoff), and both
