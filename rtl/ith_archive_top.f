@@ -14,6 +14,8 @@ ith_pack_pkg.sv
 ith_csr_axil.sv
 ith_csr_layout.sv
 ith_csr_errlog.sv
+ith_csr_queue.sv
+ith_csr_stats.sv
 ith_csr.sv
 ith_sched_mul.sv
 ith_sched_share.sv
