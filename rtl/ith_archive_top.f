@@ -11,6 +11,7 @@ ith_specdwt_pkg.sv
 ith_bpc_pkg.sv
 ith_mqc_pkg.sv
 ith_pack_pkg.sv
+ith_jobq_pkg.sv
 ith_csr_axil.sv
 ith_csr_layout.sv
 ith_csr_errlog.sv
@@ -82,6 +83,10 @@ ith_pack_align.sv
 ith_pack_ring.sv
 ith_pack_read.sv
 ith_pack.sv
-ith_core.sv
+ith_jobq_fetch.sv
+ith_jobq_source.sv
+ith_jobq_record.sv
+ith_jobq_queue.sv
 ith_jobq.sv
+ith_core.sv
 ith_archive_top.sv

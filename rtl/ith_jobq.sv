@@ -1,8 +1,13 @@
-// Archive job queues: descriptor fetch and checks, the memory source that
-// feeds ingest with each job's cube, and the completion records.
+// Archive job queues. Every queue keeps its own bookkeeping, but the queues
+// share one descriptor fetch engine, one read issuer and one record writer:
+// descriptors and records come once per job, and the issuer reads 8-beat
+// bursts far faster than the ports take them, so one copy of each saves the
+// area of seven. Only the word FIFOs and serializers are per context, so that
+// every port can take a beat each clock.
 
 module ith_jobq
   import ith_pkg::*;
+  import ith_jobq_pkg::*;
 #(
     parameter int unsigned NumCtx = 8
 ) (
@@ -55,56 +60,326 @@ module ith_jobq
 
   `include "ith_assert.svh"
 
-  logic unused_inputs;
-  assign unused_inputs = ^{
-    clk_i,
-    rst_ni,
-    ctx_enable_i,
-    ctx_state_i,
-    ctx_mem_idle_i,
-    region_i,
-    queue_cfg_i,
-    queue_tail_i,
-    queue_abort_i,
-    job_start_ready_i,
-    job_ack_valid_i,
-    job_ack_ok_i,
-    job_ack_ctx_i,
-    slot_avail_i,
-    open_room_i,
-    seg_opened_i,
-    src_tready_i,
-    packet_valid_i,
-    packet_i,
-    log_valid_i,
-    log_i,
-    err_ready_i,
-    rd_req_ready_i,
-    rd_data_valid_i,
-    rd_data_i,
-    wr_req_ready_i,
-    wr_data_ready_i,
-    wr_done_i,
-    wr_err_i
-  };
+  localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
 
-  assign queue_status_o = '0;
-  assign queue_done_o = '0;
-  assign job_start_valid_o = 1'b0;
-  assign job_start_o = '0;
-  assign src_tvalid_o = '0;
-  assign src_tdata_o = '0;
-  assign src_tuser_o = '0;
-  assign close_o = '0;
-  assign err_valid_o = 1'b0;
-  assign err_o = '0;
-  assign rd_req_valid_o = 1'b0;
-  assign rd_req_o = '0;
-  assign wr_req_valid_o = 1'b0;
-  assign wr_req_o = '0;
-  assign wr_data_valid_o = 1'b0;
-  assign wr_data_o = '0;
+  // the log entries matter by context and code only
+  logic unused_log;
+  assign unused_log = ^{log_i.seg_num, log_i.detail};
+
+  // ---------------------------------------------------------------------------
+  // Queues
+  // ---------------------------------------------------------------------------
+
+  logic [NumCtx-1:0] fetch_want, fetch_take, fetch_done;
+  logic [NumCtx-1:0][QueueIdxW-1:0] fetch_index;
+  desc_t fetch_desc;
+  logic [NumCtx-1:0] start_want, start_take, ack;
+  desc_t [NumCtx-1:0] queue_job;
+  logic [NumCtx-1:0] stream_start, stream_run, stream_done, stream_idle;
+  logic [NumCtx-1:0] packet, log_hit;
+  logic [NumCtx-1:0] rec_want, rec_take, rec_done;
+  record_t [NumCtx-1:0] rec;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_queue
+    assign ack[c] = job_ack_valid_i && (32'(job_ack_ctx_i) == c);
+    assign packet[c] = packet_valid_i && (32'(packet_i.ctx) == c);
+    assign log_hit[c] = log_valid_i && (32'(log_i.ctx) == c);
+
+    ith_jobq_queue #(
+        .CtxIndex(c)
+    ) u_queue (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .enable_i      (ctx_enable_i[c]),
+        .state_i       (ctx_state_i[c]),
+        .mem_idle_i    (ctx_mem_idle_i[c]),
+        .entries_i     (queue_cfg_i[c].entries),
+        .tail_i        (queue_tail_i[c]),
+        .abort_i       (queue_abort_i[c]),
+        .status_o      (queue_status_o[c]),
+        .done_o        (queue_done_o[c]),
+        .fetch_want_o  (fetch_want[c]),
+        .fetch_index_o (fetch_index[c]),
+        .fetch_take_i  (fetch_take[c]),
+        .fetch_done_i  (fetch_done[c]),
+        .desc_i        (fetch_desc),
+        .start_want_o  (start_want[c]),
+        .desc_o        (queue_job[c]),
+        .start_take_i  (start_take[c]),
+        .ack_valid_i   (ack[c]),
+        .ack_ok_i      (job_ack_ok_i),
+        .stream_start_o(stream_start[c]),
+        .stream_run_o  (stream_run[c]),
+        .stream_done_i (stream_done[c]),
+        .stream_idle_i (stream_idle[c]),
+        .opened_i      (seg_opened_i[c]),
+        .packet_i      (packet[c]),
+        .packet_info_i (packet_i),
+        .log_i         (log_hit[c]),
+        .log_code_i    (log_i.code),
+        .rec_want_o    (rec_want[c]),
+        .rec_o         (rec[c]),
+        .rec_take_i    (rec_take[c]),
+        .rec_done_i    (rec_done[c])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Job start channel, one start held until csr takes it
+  // ---------------------------------------------------------------------------
+
+  logic start_valid_q;
+  job_start_t start_q;
+  logic [CtxIdxW-1:0] start_pointer_q;
+  logic start_found;
+  logic [CtxIdxW-1:0] start_ctx;
+  logic start_free;
+
+  assign start_free = !start_valid_q || job_start_ready_i;
+
+  always_comb begin
+    start_found = 1'b0;
+    start_ctx   = '0;
+    for (int unsigned k = 0; k < NumCtx; k++) begin
+      int unsigned index;
+      index = 32'(start_pointer_q) + k;
+      if (index >= NumCtx) index = index - NumCtx;
+      if (!start_found && start_want[index]) begin
+        start_found = 1'b1;
+        start_ctx   = CtxIdxW'(index);
+      end
+    end
+  end
+
+  always_comb begin
+    start_take = '0;
+    start_take[start_ctx] = start_free && start_found;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_valid_q <= 1'b0;
+      start_q <= '0;
+      start_pointer_q <= '0;
+    end else if (start_free) begin
+      start_valid_q <= start_found;
+      if (start_found) begin
+        start_q <= '{
+            ctx: CtxW'(start_ctx),
+            geom: queue_job[start_ctx].geom,
+            cfg: queue_job[start_ctx].cfg,
+            out_base: queue_job[start_ctx].out_base,
+            out_size: queue_job[start_ctx].out_size
+        };
+        start_pointer_q <= (32'(start_ctx) == NumCtx - 1) ? '0 : start_ctx + 1'b1;
+      end
+    end
+  end
+
+  assign job_start_valid_o = start_valid_q;
+  assign job_start_o = start_q;
+
+  // ---------------------------------------------------------------------------
+  // Descriptor fetch
+  // ---------------------------------------------------------------------------
+
+  logic fetch_req_valid, fetch_req_ready;
+  mem_req_t fetch_req;
+  logic fetch_data_valid;
+
+  ith_jobq_fetch #(
+      .NumCtx(NumCtx)
+  ) u_fetch (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .want_i      (fetch_want),
+      .index_i     (fetch_index),
+      .queue_cfg_i (queue_cfg_i),
+      .region_i    (region_i),
+      .take_o      (fetch_take),
+      .req_valid_o (fetch_req_valid),
+      .req_ready_i (fetch_req_ready),
+      .req_o       (fetch_req),
+      .data_valid_i(fetch_data_valid),
+      .data_i      (rd_data_i),
+      .done_o      (fetch_done),
+      .desc_o      (fetch_desc)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Memory source
+  // ---------------------------------------------------------------------------
+
+  logic source_req_valid, source_req_ready;
+  mem_req_t source_req;
+  logic [NumCtx-1:0] source_push;
+  stream_t stream;
+
+  always_comb begin
+    stream = '0;
+    for (int unsigned c = 0; c < NumCtx; c++) begin
+      if (stream_start[c]) stream = queue_job[c].stream;
+    end
+  end
+
+  ith_jobq_source #(
+      .NumCtx(NumCtx)
+  ) u_source (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (stream_start),
+      .stream_i    (stream),
+      .run_i       (stream_run),
+      .slot_avail_i(slot_avail_i),
+      .open_room_i (open_room_i),
+      .tvalid_o    (src_tvalid_o),
+      .tready_i    (src_tready_i),
+      .tdata_o     (src_tdata_o),
+      .tuser_o     (src_tuser_o),
+      .close_o     (close_o),
+      .done_o      (stream_done),
+      .idle_o      (stream_idle),
+      .req_valid_o (source_req_valid),
+      .req_ready_i (source_req_ready),
+      .req_o       (source_req),
+      .push_i      (source_push),
+      .push_data_i (rd_data_i.data),
+      .push_err_i  (rd_data_i.err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read requests and the order of their data
+  // ---------------------------------------------------------------------------
+
+  // A request is loaded into the output register, and its tag queued, in one
+  // step: data of one ID return in request order, so the tag queue tells
+  // where each beat goes.
+  logic out_valid_q;
+  mem_req_t out_q;
+  logic out_free;
+  logic tag_ready;
+  logic load_fetch, load_source;
+  logic tag_valid;
+  read_tag_t tag_in, tag_head;
+  logic [BeatsW-1:0] beat_q;
+  logic tag_pop;
+
+  assign out_free = (!out_valid_q || rd_req_ready_i) && tag_ready;
+  assign load_fetch = out_free && fetch_req_valid;
+  assign load_source = out_free && !fetch_req_valid && source_req_valid;
+  assign fetch_req_ready = load_fetch;
+  assign source_req_ready = load_source;
+  assign tag_in = load_fetch ?
+      '{desc: 1'b1, ctx: fetch_req.ctx, beats_m1: fetch_req.beats_m1} :
+      '{desc: 1'b0, ctx: source_req.ctx, beats_m1: source_req.beats_m1};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_q <= '0;
+    end else begin
+      if (load_fetch || load_source) begin
+        out_valid_q <= 1'b1;
+        out_q <= load_fetch ? fetch_req : source_req;
+      end else if (rd_req_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign rd_req_valid_o = out_valid_q;
+  assign rd_req_o = out_q;
+
+  ith_fifo #(
+      .Width($bits(read_tag_t)),
+      .Depth(TagDepth)
+  ) u_tags (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (load_fetch || load_source),
+      .in_ready_o (tag_ready),
+      .in_data_i  (tag_in),
+      .out_valid_o(tag_valid),
+      .out_ready_i(tag_pop),
+      .out_data_o (tag_head),
+      // verilator lint_off PINCONNECTEMPTY
+      // fill level unused, the ready output is enough
+      .count_o    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign tag_pop = rd_data_valid_i && rd_data_i.last;
+  assign fetch_data_valid = rd_data_valid_i && tag_head.desc;
+
+  always_comb begin
+    source_push = '0;
+    source_push[tag_head.ctx[CtxIdxW-1:0]] = rd_data_valid_i && !tag_head.desc;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+    end else if (rd_data_valid_i) begin
+      beat_q <= rd_data_i.last ? '0 : beat_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completion records
+  // ---------------------------------------------------------------------------
+
+  logic rec_valid, rec_ready;
+  record_t rec_pick;
+  logic [CtxIdxW-1:0] rec_ctx;
+
+  always_comb begin
+    rec_valid = 1'b0;
+    rec_ctx   = '0;
+    for (int c = NumCtx - 1; c >= 0; c--) begin
+      if (rec_want[c]) begin
+        rec_valid = 1'b1;
+        rec_ctx   = CtxIdxW'(c);
+      end
+    end
+  end
+
+  assign rec_pick = rec[rec_ctx];
+
+  always_comb begin
+    rec_take = '0;
+    rec_take[rec_ctx] = rec_valid && rec_ready;
+  end
+
+  ith_jobq_record #(
+      .NumCtx(NumCtx)
+  ) u_record (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rec_valid_i    (rec_valid),
+      .rec_ready_o    (rec_ready),
+      .rec_i          (rec_pick),
+      .done_o         (rec_done),
+      .wr_req_valid_o (wr_req_valid_o),
+      .wr_req_ready_i (wr_req_ready_i),
+      .wr_req_o       (wr_req_o),
+      .wr_data_valid_o(wr_data_valid_o),
+      .wr_data_ready_i(wr_data_ready_i),
+      .wr_data_o      (wr_data_o),
+      .wr_done_i      (wr_done_i),
+      .wr_err_i       (wr_err_i),
+      .err_valid_o    (err_valid_o),
+      .err_ready_i    (err_ready_i),
+      .err_o          (err_o)
+  );
 
   `ITH_ASSERT_INIT(num_ctx_range, NumCtx >= 1 && NumCtx <= MaxCtx)
+  `ITH_ASSERT_HANDSHAKE(rd_req_hs, rd_req_valid_o, rd_req_ready_i, rd_req_o)
+  `ITH_ASSERT_HANDSHAKE(job_start_hs, job_start_valid_o, job_start_ready_i, job_start_o)
+  `ITH_ASSERT(data_has_tag, rd_data_valid_i |-> tag_valid)
+  `ITH_ASSERT(data_last_matches,
+              rd_data_valid_i |-> rd_data_i.last == (beat_q == tag_head.beats_m1))
+  `ITH_ASSERT(ack_single, $onehot0(stream_start))
+  `ITH_ASSERT(out_stage_ready, (load_fetch || load_source) |-> tag_ready)
 
 endmodule
