@@ -1,0 +1,2 @@
+../../common/ith_axi_mem_model.sv
+tb_jobq.sv
