@@ -24,7 +24,7 @@ module tb_ingest_archive;
 
   logic [NumCtx-1:0] s_tvalid, s_tready;
   logic [NumCtx-1:0][31:0] s_tdata;
-  logic [NumCtx-1:0][1:0] s_tuser;
+  logic [NumCtx-1:0][ 1:0] s_tuser;
   logic [NumCtx-1:0] job_start, close, open_room;
   ctx_state_e [NumCtx-1:0] ctx_state;
   geom_t [NumCtx-1:0] geom;
@@ -98,7 +98,7 @@ module tb_ingest_archive;
   endfunction
 
   // sample at a position of a job, a hash of all its coordinates
-  function automatic logic [15:0] sample(int c, int job, int line, int col, int band);
+  function automatic logic [15:0] sample (int c, int job, int line, int col, int band);
     longint unsigned x;
     x = longint'(line) * 64'h9E37_79B9_7F4A_7C15 + longint'(col * 613 + band * 37 + job * 7919 +
                                                              c * 131 + 5);
@@ -176,12 +176,12 @@ module tb_ingest_archive;
       if (feeding[c] && beat_index[c] < job_beats[c]) begin
         beat_position(c, beat_index[c], line, col, band);
         first_of_line = (col == 0 && band == 0);
-        first_of_seg = first_of_line && (line % 64 == 0);
+        first_of_seg  = first_of_line && (line % 64 == 0);
         s_tvalid[c] <= !first_of_seg || (slot_avail[c] && open_room[c]);
         s_tuser[c] <= {first_of_seg, first_of_line};
         s_tdata[c] <= {
-          sample(c, job_index[c], line, col + (band + 1) / bands[c], (band + 1) % bands[c]),
-          sample(c, job_index[c], line, col, band)
+          sample (c, job_index[c], line, col + (band + 1) / bands[c], (band + 1) % bands[c]),
+          sample (c, job_index[c], line, col, band)
         };
       end else begin
         s_tvalid[c] <= 1'b0;
@@ -195,7 +195,7 @@ module tb_ingest_archive;
         if (s_tvalid[c] && s_tready[c]) begin
           beat_index[c]++;
           if (beat_index[c] == job_beats[c]) begin
-            feeding[c] = 1'b0;
+            feeding[c]   = 1'b0;
             close_due[c] = (job_lines[c][0] % 64) != 0;
           end
         end
@@ -241,9 +241,15 @@ module tb_ingest_archive;
           flags_want = '0;
           flags_want.partial = (exp_lines[c][closed[c]] != 64);
           if (int'(seg_close.lines) != exp_lines[c][closed[c]] || seg_close.flags != flags_want) begin
-            fail($sformatf("ctx %0d close %0d with %0d lines flags %h, expected %0d lines flags %h",
-                           c, closed[c], seg_close.lines, seg_close.flags,
-                           exp_lines[c][closed[c]], flags_want));
+            fail($sformatf(
+                 "ctx %0d close %0d with %0d lines flags %h, expected %0d lines flags %h",
+                 c,
+                 closed[c],
+                 seg_close.lines,
+                 seg_close.flags,
+                 exp_lines[c][closed[c]],
+                 flags_want
+                 ));
           end
         end
         closed[c]++;
@@ -289,12 +295,21 @@ module tb_ingest_archive;
         job  = seg_job[c][out_seg[c]];
         if (int'(out.line) < exp_lines[c][out_seg[c]]) begin
           logic [15:0] want0, want1;
-          want0 = sample(c, job, base + int'(out.line), int'(out.col), int'(out.band));
-          want1 = sample(c, job, base + int'(out.line), int'(out.col), int'(out.band) + 1);
+          want0 = sample (c, job, base + int'(out.line), int'(out.col), int'(out.band));
+          want1 = sample (c, job, base + int'(out.line), int'(out.col), int'(out.band) + 1);
           if (out.smp0 !== want0 || (out.two && out.smp1 !== want1)) begin
-            fail($sformatf("ctx %0d segment %0d line %0d col %0d band %0d: %h %h, expected %h %h",
-                           c, out_seg[c], out.line, out.col, out.band, out.smp0, out.smp1, want0,
-                           want1));
+            fail($sformatf(
+                 "ctx %0d segment %0d line %0d col %0d band %0d: %h %h, expected %h %h",
+                 c,
+                 out_seg[c],
+                 out.line,
+                 out.col,
+                 out.band,
+                 out.smp0,
+                 out.smp1,
+                 want0,
+                 want1
+                 ));
           end
           samples_seen[c] += out.two ? 2 : 1;
         end
@@ -311,8 +326,15 @@ module tb_ingest_archive;
     while (closed[c] < exp_lines[c].size() || out_seg[c] < exp_lines[c].size() || feeding[c]) begin
       @(negedge clk);
       if (cycle - start > MaxCycles) begin
-        fail($sformatf("ctx %0d stalls: %0d beats fed of %0d, %0d opens %0d closes %0d ends",
-                       c, beat_index[c], job_beats[c], opened[c], closed[c], out_seg[c]));
+        fail($sformatf(
+             "ctx %0d stalls: %0d beats fed of %0d, %0d opens %0d closes %0d ends",
+             c,
+             beat_index[c],
+             job_beats[c],
+             opened[c],
+             closed[c],
+             out_seg[c]
+             ));
         break;
       end
     end
@@ -370,9 +392,10 @@ module tb_ingest_archive;
       wait_done(0);
       wait_done(1);
     join
-    $display("first jobs: %0d and %0d samples out, %0d and %0d due, beats held by tready %0d and %0d cycles",
-             samples_seen[0], samples_seen[1], samples_due[0], samples_due[1], held_beats[0],
-             held_beats[1]);
+    $display(
+        "first jobs: %0d and %0d samples out, %0d and %0d due, beats held by tready %0d and %0d cycles",
+        samples_seen[0], samples_seen[1], samples_due[0], samples_due[1], held_beats[0],
+        held_beats[1]);
     if (held_beats[0] == 0) fail("the slow consumer never filled port 0's input FIFO");
 
     // the next job of port 0 numbers its segments from 0, at full consumer speed
@@ -392,8 +415,9 @@ module tb_ingest_archive;
       end
     end
     if (overrun_beats != 0) fail($sformatf("%0d beats dropped", overrun_beats));
-    $display("segments: port 0 %0d opened %0d closed, port 1 %0d opened %0d closed; %0d beats dropped",
-             opened[0], closed[0], opened[1], closed[1], overrun_beats);
+    $display(
+        "segments: port 0 %0d opened %0d closed, port 1 %0d opened %0d closed; %0d beats dropped",
+        opened[0], closed[0], opened[1], closed[1], overrun_beats);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
