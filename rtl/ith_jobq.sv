@@ -125,6 +125,28 @@ module ith_jobq
   end
 
   // ---------------------------------------------------------------------------
+  // Output windows
+  // ---------------------------------------------------------------------------
+
+  // csr shows RING_BASE and RING_SIZE as latched at enable until a context's
+  // first job starts, and the job buffer from then on, so we keep the window
+  // for the buffer check from the cycle the context is enabled.
+  region_t [NumCtx-1:0] window_q;
+  logic [NumCtx-1:0] enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_q <= '0;
+      enable_q <= '0;
+    end else begin
+      enable_q <= ctx_enable_i;
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if (ctx_enable_i[c] && !enable_q[c]) window_q[c] <= region_i[c];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Job start channel, one start held until csr takes it
   // ---------------------------------------------------------------------------
 
@@ -195,7 +217,7 @@ module ith_jobq
       .want_i      (fetch_want),
       .index_i     (fetch_index),
       .queue_cfg_i (queue_cfg_i),
-      .region_i    (region_i),
+      .region_i    (window_q),
       .take_o      (fetch_take),
       .req_valid_o (fetch_req_valid),
       .req_ready_i (fetch_req_ready),

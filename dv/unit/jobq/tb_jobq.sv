@@ -607,7 +607,12 @@ module tb_jobq;
           job_ack_valid <= 1'b1;
           job_ack_ctx <= CtxW'(pending_ack_ctx);
           job_ack_ok <= !jobs[pending_ack_job].csr_refuse;
-          if (!jobs[pending_ack_job].csr_refuse) expect_cube(pending_ack_ctx, pending_ack_job);
+          if (!jobs[pending_ack_job].csr_refuse) begin
+            expect_cube(pending_ack_ctx, pending_ack_job);
+            // csr shows the job buffer in place of the output window from here
+            region[pending_ack_ctx].ring_base <= jobs[pending_ack_job].out_base;
+            region[pending_ack_ctx].ring_size <= 32'(jobs[pending_ack_job].out_size);
+          end
           started_job[pending_ack_ctx] = pending_ack_job;
           pending_ack_ctx = -1;
         end else begin
