@@ -345,7 +345,7 @@ module ith_csr
       .cfg_err_o  (calc_err)
   );
 
-  // checks at enable; the archive variant adds Q_ENTRIES and leaves out the geometry
+  // checks at enable, with Q_ENTRIES and without the geometry in the archive variant
   logic [NumCtx-1:0] entries_short;
   logic entries_short_q;
   logic [NumCfgChecks-1:0] enable_err;

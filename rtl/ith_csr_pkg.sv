@@ -101,7 +101,7 @@ package ith_csr_pkg;
   localparam logic [WordIdxW-1:0] QInBaseHi = 6'd10;
   localparam logic [WordIdxW-1:0] QInSize = 6'd11;
 
-  // stored bits of the queue words; Q_CTRL keeps none, ABORT is a pulse
+  // stored bits of the queue words, none for the Q_CTRL pulse
   localparam logic [LiteDataW-1:0] QueueRwMask[NumQueueWords] = '{
       32'hFFFF_FFC0,  // Q_BASE_LO
       32'h0000_00FF,  // Q_BASE_HI

@@ -19,7 +19,7 @@ module ith_pack
     input logic rst_ni,
 
     input region_t [NumCtx-1:0] region_i,
-    // archive variant: a job starts, RING_WRITE goes back to 0
+    // archive variant, RING_WRITE back to 0 at a job start
     input logic    [NumCtx-1:0] ctx_job_start_i,
 
     input  logic      job_valid_i,
