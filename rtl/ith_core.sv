@@ -189,20 +189,6 @@ module ith_core
     end
   end
 
-  // queue state and job starts for csr, which does not take them yet
-  logic unused_queue;
-  assign unused_queue = ^{queue_status, queue_done, job_start_valid, job_start};
-
-  // csr side of the queues, tied off until csr drives it
-  assign queue_cfg = '0;
-  assign queue_tail = '0;
-  assign queue_abort = '0;
-  assign job_start_ready = 1'b0;
-  assign job_ack_valid = 1'b0;
-  assign job_ack_ok = 1'b0;
-  assign job_ack_ctx = '0;
-  assign ctx_job_start = '0;
-
   // ---------------------------------------------------------------------------
   // Unit-to-unit channels
   // ---------------------------------------------------------------------------
@@ -288,7 +274,8 @@ module ith_core
   ith_csr #(
       .NumCtx   (NumCtx),
       .NumErrSrc(NumErrSrc),
-      .ReadyHold(0)
+      .ReadyHold(0),
+      .Archive  (Archive)
   ) u_csr (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -336,21 +323,18 @@ module ith_core
       .err_valid_i      (err_valid),
       .err_ready_o      (err_ready),
       .err_i            (err),
-      // the job queues are not wired yet
-      // verilator lint_off PINCONNECTEMPTY
-      .queue_cfg_o      (),
-      .queue_tail_o     (),
-      .queue_abort_o    (),
-      .queue_status_i   ('0),
-      .queue_done_i     ('0),
-      .job_start_valid_i(1'b0),
-      .job_start_ready_o(),
-      .job_start_i      ('0),
-      .job_ack_valid_o  (),
-      .job_ack_ok_o     (),
-      .job_ack_ctx_o    (),
-      .ctx_job_start_o  (),
-      // verilator lint_on PINCONNECTEMPTY
+      .queue_cfg_o      (queue_cfg),
+      .queue_tail_o     (queue_tail),
+      .queue_abort_o    (queue_abort),
+      .queue_status_i   (queue_status),
+      .queue_done_i     (queue_done),
+      .job_start_valid_i(job_start_valid),
+      .job_start_ready_o(job_start_ready),
+      .job_start_i      (job_start),
+      .job_ack_valid_o  (job_ack_valid),
+      .job_ack_ok_o     (job_ack_ok),
+      .job_ack_ctx_o    (job_ack_ctx),
+      .ctx_job_start_o  (ctx_job_start),
       .irq_o            (irq_o)
   );
 
@@ -675,12 +659,13 @@ module ith_core
   );
 
   ith_pack #(
-      .NumCtx(NumCtx)
+      .NumCtx (NumCtx),
+      .Archive(Archive)
   ) u_pack (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .region_i       (region),
-      .ctx_job_start_i('0),
+      .ctx_job_start_i(ctx_job_start),
       .job_valid_i    (pack_job_valid),
       .job_ready_o    (pack_job_ready),
       .job_i          (pack_job),
