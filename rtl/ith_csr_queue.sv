@@ -56,7 +56,7 @@ module ith_csr_queue
   queue_words_t [NumCtx-1:0] words_q;
   queue_cfg_t   [NumCtx-1:0] cfg_q;
   logic [NumCtx-1:0] queue_wr, tail_refused, abort_write;
-  logic [NumCtx-1:0] abort_q, abort_seen_q;
+  logic [NumCtx-1:0] abort_q, abort_hold_q;
 
   // Q_TAIL check, against the register and, while enabled, the latched ring
   for (genvar i = 0; i < NumCtx; i++) begin : g_write
@@ -70,7 +70,7 @@ module ith_csr_queue
          (ctx_on_i[i] && (tail_next >= cfg_q[i].entries)));
 
     // a second ABORT while one runs has no effect
-    assign aborting = queue_status_i[i].aborting || abort_q[i] || abort_seen_q[i];
+    assign aborting = queue_status_i[i].aborting || abort_q[i] || abort_hold_q[i];
     assign abort_write[i] = queue_wr[i] && (wr_i.sel.word == QCtrl) && wr_i.mask[0] &&
         wr_i.data[0] && ctx_on_i[i] && !aborting;
   end
@@ -83,9 +83,11 @@ module ith_csr_queue
       words_q <= '0;
       cfg_q <= '0;
       abort_q <= '0;
-      abort_seen_q <= '0;
+      abort_hold_q <= '0;
     end else begin
+      // Q_CTRL[0] reads 1 from the write until the queue's own flag takes over
       abort_q <= abort_write;
+      abort_hold_q <= abort_q;
       for (int unsigned i = 0; i < NumCtx; i++) begin
         for (int unsigned w = 0; w < NumQueueWords; w++) begin
           if (queue_wr[i] && (wr_i.sel.word == WordIdxW'(w)) && !tail_refused[i]) begin
@@ -93,13 +95,6 @@ module ith_csr_queue
           end
         end
         if (latch_i[i]) cfg_q[i] <= cfg_from(words_q[i]);
-
-        // Q_CTRL[0] reads 1 from the write until the queue reports the abort done
-        if (abort_q[i]) begin
-          abort_seen_q[i] <= 1'b1;
-        end else if (queue_status_i[i].aborting) begin
-          abort_seen_q[i] <= 1'b0;
-        end
       end
     end
   end
@@ -122,7 +117,7 @@ module ith_csr_queue
     always_comb begin
       unique case (rd_sel_i.word)
         QHead: queue_rd_word[i] = 32'(status.head);
-        QCtrl: queue_rd_word[i] = {31'b0, status.aborting || abort_q[i] || abort_seen_q[i]};
+        QCtrl: queue_rd_word[i] = {31'b0, status.aborting || abort_q[i] || abort_hold_q[i]};
         QStatus: queue_rd_word[i] = {16'b0, status.last_status, 6'b0, status.waiting, status.busy};
         QJobs: queue_rd_word[i] = status.jobs;
         QSkipped: queue_rd_word[i] = status.skipped;

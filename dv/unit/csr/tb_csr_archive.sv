@@ -270,7 +270,11 @@ module tb_csr_archive;
     for (int i = 0; i < NumCtx; i++) begin
       ctx_drain_done[i] = 1'b0;
       if (ctx_reset_req[i]) reset_pulses[i]++;
-      if (queue_abort[i]) abort_pulses[i]++;
+      // the job queue raises its flag in the cycle after the pulse
+      if (queue_abort[i]) begin
+        abort_pulses[i]++;
+        queue_status[i].aborting = 1'b1;
+      end
       if (queue_abort[i] && ctx_reset_req[i]) abort_with_reset++;
       if (ctx_job_start[i]) start_pulses[i]++;
       if (!rst_n) begin
@@ -614,7 +618,6 @@ module tb_csr_archive;
            abort_with_reset - together
            ));
     end
-    queue_status[0].aborting = 1'b1;
     wr(qaddr(0, QCtrl), 32'h1);
     cycles(3);
     if (reset_pulses[0] != resets + 1 || abort_pulses[0] != aborts + 1)
