@@ -7,6 +7,8 @@ module ith_mutant_m06_formal
     input logic                                          s_tvalid_i,
     input logic       [WordW-1:0]                        s_tdata_i,
     input logic       [      1:0]                        s_tuser_i,
+    input logic                                          job_start_i,
+    input logic                                          close_i,
     input ctx_state_e                                    ctx_state_i,
     input logic                                          bil_i,
     input geom_t                                         geom_i,
@@ -32,6 +34,7 @@ module ith_mutant_m06_formal
 
   typedef struct packed {
     logic                tready;
+    logic                open_room;
     logic                open_valid;
     seg_open_t           open;
     logic                close_valid;
@@ -55,6 +58,9 @@ module ith_mutant_m06_formal
       .s_tready_o     (orig.tready),
       .s_tdata_i      (s_tdata_i),
       .s_tuser_i      (s_tuser_i),
+      .job_start_i    (job_start_i),
+      .close_i        (close_i),
+      .open_room_o    (orig.open_room),
       .ctx_state_i    (ctx_state_i),
       .bil_i          (bil_i),
       .geom_i         (geom_i),
@@ -89,6 +95,9 @@ module ith_mutant_m06_formal
       .s_tready_o     (mut.tready),
       .s_tdata_i      (s_tdata_i),
       .s_tuser_i      (s_tuser_i),
+      .job_start_i    (job_start_i),
+      .close_i        (close_i),
+      .open_room_o    (mut.open_room),
       .ctx_state_i    (ctx_state_i),
       .bil_i          (bil_i),
       .geom_i         (geom_i),
@@ -185,6 +194,10 @@ module ith_mutant_m06_formal
     if (rst_ni) begin
       assert (u_orig.g_hold.ready_q == u_mut.g_hold.ready_q);
       assert (u_orig.beat_q == u_mut.beat_q);
+      assert (u_orig.close_q == u_mut.close_q);
+      assert (u_orig.job_start_q == u_mut.job_start_q);
+      assert (u_orig.feed_room_q == u_mut.feed_room_q);
+      assert (u_orig.can_open_q == u_mut.can_open_q);
       assert (u_orig.slot_avail_q == u_mut.slot_avail_q);
       assert (u_orig.slot_id_q == u_mut.slot_id_q);
       assert (u_orig.data_q == u_mut.data_q);

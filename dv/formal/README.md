@@ -29,7 +29,7 @@ a shared, loaded host.
 | sched_once | ith_sched | no group of a context's coding slot is dispatched twice before its packet, group indices stay inside the geometry, and a segment goes to pack only with all of its groups dispatched | abc bmc3 | 20 | pass | 17 min 25 s |
 | sched_wait | ith_sched_pick | in strict-share mode a context with a group ready and a non-negative bucket is chosen within the bound of the interface specification, `(S - w + K) D + 8` clocks with `D = max(T, J) + 4`: 29 clocks for the weight-2 context and 36 for the weight-1 context | abc pdr | unbounded | pass | 5 s |
 | ring_forward | ith_pack | per context, RING_WRITE stays 32-byte aligned inside the ring and changes only by the padded packet length (a multiple of 32, at most `RING_SIZE - 32`) modulo `RING_SIZE`, and the bytes in use from RING_READ plus the packet stay at most `RING_SIZE - 32` | smtbmc bitwuzla, k-induction | 3 (unbounded) | pass | 315 s |
-| mutant_m06 | ith_ingest_port | with fault M06 in the statistics of a second copy, every output of both copies is equal every clock, the close record included | smtbmc yices, k-induction | 1 (unbounded) | pass | 73 s |
+| mutant_m06 | ith_ingest_port | with fault M06 in the statistics of a second copy, every output of both copies is equal every clock, the close record included | smtbmc yices, k-induction | 1 (unbounded) | pass | 683 s |
 | mutant_m06_port | ith_ingest_port | the ops to the statistics close a segment with a line count above zero only after a line end or a filled line since its start | smtbmc yices, k-induction | 1 (unbounded) | pass | 1 s |
 | mutant_m12 | ith_mqc_cut | with fault M12 in a second copy, every output of both copies is equal every clock | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 22 s |
 | mutant_m14 | ith_treeprep | with fault M14 in a second copy, every output of both copies is equal every clock | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 263 s |
@@ -51,7 +51,7 @@ from depth 19 to 20). In sched_wait a context is chosen after waiting more than
 | sched_once | `NumCtx = 2`, W8 of 1 or 2, 0, 5, 8 or 16 lines        | reset in the first cycle only; contexts enabled and never reset or halted; lending mode, all lanes enabled; segments open on a free slot and close and flush in order; one vdwt block per context in flight; two lane jobs in flight that finish in any order; rda answers once every group of the slot has reported; one packet per context at a time; weights 2 and 1; lane costs of 128, 256, 512 or 1024 cycles |
 | sched_wait | `NumCtx = 2`, weights 2 and 1, quantum 4, 2 lanes, `T = J = 3` | reset in the first cycle only; strict-share mode throughout; group-ready and bucket flags free every clock; estimates free but at least one quantum, as ith_sched keeps them; treeprep loads a group in 1 to 3 clocks; a lane holds two groups from their dispatch, codes a loaded group and finishes it within 3 clocks; the treeprep handshake and the lowest-free-lane choice are copied from ith_sched into the harness |
 | ring_forward | `NumCtx = 2`, rings of 512 bytes to 4 KiB in steps of 256 | reset in the first cycle only; ring sizes fixed; software moves RING_READ forward in 32-byte steps and never past RING_WRITE; B responses only for accepted bursts; jobs, allocation records and read data free; the stage outputs that reach the job sequence and the ring writer are free (cut points), except that the table bits and portion bytes stay below 2^30 |
-| mutant_m06 | `CtxIndex = 0`, `ReadyHold = 2` | reset in the first cycle only; every input free; flops without reset power up alike in both copies; the input FIFO RAM and both stuck banks each read a free word, the same in both copies |
+| mutant_m06 | `CtxIndex = 0`, `ReadyHold = 2`, `Archive = 0` | reset in the first cycle only; every input free; flops without reset power up alike in both copies; the input FIFO RAM and both stuck banks each read a free word, the same in both copies |
 | mutant_m06_port | `CtxIndex = 0`, `ReadyHold = 2` | reset in the first cycle only; every input free; the RAMs are the wrapper itself; `CtxIndex` enters only the records, not the ops |
 | mutant_m12 | `NumCw = 24`, `RunDepth = 8` | reset in the first cycle only; events free, with a codeword below 24; the run queue powers up alike in both copies |
 | mutant_m14 | `NumCtx = 4`, `FifoBeats = 64` | reset in the first cycle only; every input free; both RAMs read a free word, the same in both copies; flops without reset power up alike in both copies |
