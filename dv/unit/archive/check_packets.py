@@ -108,8 +108,9 @@ class Checker:
         self.fail('%s: job buffer differs at byte %d (packet %d, byte %d): seen %s, expected %s'
                   % (where, first, number, first - offset, buffer[first:first + 8].hex(),
                      image[first:first + 8].hex()))
-        print('  short case: %s, %d lines, segment %d; expected header %s, seen %s' % (
-            config_text(self.entry_config(name)), len(packets), number,
+        print('  short case: %s, %d packets, first difference in packet %d; '
+              'expected header %s, seen %s' % (
+                  config_text(self.entry_config(name)), len(packets), number,
             image[offset:offset + 32].hex(), buffer[offset:offset + 32].hex()))
 
     def entry_config(self, name):
