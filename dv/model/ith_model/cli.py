@@ -1,6 +1,7 @@
 """Command line: generate, encode, decode, testbench files, bounds, error, accuracy."""
 
 import argparse
+import dataclasses
 import os
 import sys
 
@@ -73,6 +74,47 @@ def encode_cube(data, config, mode='fixed', partial_flags=0, tail=0):
         flags = partial_flags if part.shape[0] < 64 else 0
         results.append(segment.encode_segment(part, config, number, flags, mode=mode))
     return results
+
+
+def segment_beats(data, tail=0):
+    """Sensor beats of each segment of a cube, with the tail as in encode_cube."""
+    per_line = data.shape[1] * data.shape[2] // 2
+    beats = [part.shape[0] * per_line for part in segment.split_segments(data)]
+    if tail and data.shape[0] % 64 == 0:
+        beats.append(tail)
+    elif tail:
+        beats[-1] += tail
+    return beats
+
+
+@dataclasses.dataclass
+class Stream:
+    numbers: list             # segment number of each packet, in ring order
+    packets: list
+    overruns: list            # segment numbers of the OVERRUN entries
+    overrun_beats: int
+    segments: int             # SEGMENTS, dropped segments included
+
+
+def encode_stream(data, config, dropped=(), mode='fixed', partial_flags=0, tail=0):
+    """What one context writes for a cube when the segments numbered in dropped
+    find no free slot. A dropped segment still takes its number, so it leaves a gap
+    in the packets' numbers, and shows only as its OVERRUN entry and its beats."""
+    parts = segment.split_segments(data)
+    if tail and data.shape[0] % 64 == 0:
+        parts.append(data[:0])
+    beats = segment_beats(data, tail)
+    dropped = sorted(set(dropped))
+    if dropped and not 0 <= dropped[0] <= dropped[-1] < len(parts):
+        raise ValueError('dropped segments %s outside 0 to %d' % (dropped, len(parts) - 1))
+    numbers, packets = [], []
+    for number, part in enumerate(parts):
+        if number in dropped:
+            continue
+        flags = partial_flags if part.shape[0] < 64 else 0
+        numbers.append(number)
+        packets.append(segment.encode_segment(part, config, number, flags, mode=mode).packet)
+    return Stream(numbers, packets, dropped, sum(beats[n] for n in dropped), len(parts))
 
 
 def write_packet_hex(handle, packet):

@@ -81,3 +81,20 @@ def test_incomplete_last_line(lines):
         assert len(last) == pk.HEADER_BYTES and last[3] == 0
     with pytest.raises(ValueError):
         cli.sensor_beats(data, tail=16)
+
+
+def test_stream_with_dropped_segments():
+    config = pk.Config(width=16, bands=4, ls=2, lxy=2, lossless=True)
+    data = np.arange(200 * 16 * 4, dtype=np.uint16).reshape(200, 16, 4) % 4099
+    whole = [r.packet for r in cli.encode_cube(data, config)]
+    stream = cli.encode_stream(data, config, dropped=(1, 2))
+    assert stream.numbers == [0, 3]
+    assert stream.packets == [whole[0], whole[3]]
+    assert [pk.unpack_header(p).segment for p in stream.packets] == [0, 3]
+    assert stream.overruns == [1, 2]
+    assert stream.overrun_beats == 2 * 64 * 16 * 4 // 2
+    assert stream.segments == 4
+    assert cli.segment_beats(data) == [2048, 2048, 2048, 8 * 32]
+    assert cli.segment_beats(data[:128], tail=5) == [2048, 2048, 5]
+    with pytest.raises(ValueError):
+        cli.encode_stream(data, config, dropped=(4,))

@@ -54,6 +54,13 @@ the samples. Unit benches can take their expected values from
 list holds `('start', cw)`, `('bin', cw, context, bin, chunk)`, `('cut', cw,
 chunk)` and `('flush', cw)` in coding order, as the lane hands them to the mqc.
 
+A context numbers its segments in the order they open, and a segment dropped
+whole for want of a free slot takes its number too. `cli.encode_stream(cube,
+config, dropped=(...))` gives what the context shows for a cube when the listed
+segments are dropped: the packets with their segment numbers (a gap at each
+dropped one), the OVERRUN entries, the beats counted in OVERRUN_BEATS and the
+SEGMENTS count. The top bench matches packets to the model by that number.
+
 ## Decoding
 
 The decoder needs the packet alone. The group table gives each group its top
