@@ -321,6 +321,47 @@ def run(directory, name, seed):
         check_lanes(spec, results, os.path.join(directory, 'run.log'))
 
 
+def read_settings(path):
+    settings = {}
+    with open(path) as handle:
+        for line in handle:
+            key, value = line.split()
+            settings[key] = int(value, 16)
+    return settings
+
+
+def run_streams(directory, name, seed):
+    """Every port's packets, in ring order, against the model's stream with the
+    segments the bench saw dropped."""
+    test = gen.STREAM_TESTS[name]
+    if test.get('fault'):
+        # both runs of a fault test go to one packet file; the bench compares them
+        print('check_packets %s: fault test, packets compared by the bench only' % name)
+        return False
+    settings = read_settings(os.path.join(directory, name, 'settings.txt'))
+    for c, (spec, data) in enumerate(zip(test['streams'], gen.stream_cubes(test, seed))):
+        config = gen.stream_config(spec, c, settings['ring_size_%d' % c])
+        path = os.path.join(directory, 'dropped_ctx%d.txt' % c)
+        if not os.path.exists(path):
+            raise Failed('%s is missing' % path)
+        with open(path) as handle:
+            dropped = [int(token) for token in handle.read().split()]
+        stream = cli.encode_stream(data, config, dropped)
+        packets = read_packets(os.path.join(directory, 'packets_ctx%d.bin' % c))
+        if len(packets) != len(stream.packets):
+            raise Failed('port %d: %d packets read, the model\'s stream has %d with segments %s '
+                         'dropped' % (c, len(packets), len(stream.packets), dropped))
+        for number, seen, want in zip(stream.numbers, packets, stream.packets):
+            if seen != want:
+                raise Failed('port %d: the packet read for segment %d differs from the '
+                             'model\'s' % (c, number))
+        print('  port %d: %d segments, %d packets equal to the model\'s stream, segments '
+              'dropped: %s, %d beats in them' % (c, stream.segments, len(packets),
+                                                ' '.join(map(str, dropped)) or 'none',
+                                                stream.overrun_beats))
+    return True
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--dir', required=True, help='run folder of the bench')
@@ -332,13 +373,12 @@ def main():
         wanted = [a.split('=', 1)[1] for a in os.environ.get('SIM_ARGS', '').split()
                   if a.startswith('+test=')]
         name = wanted[0] if wanted else 'one_stream_lossless'
-    if name in gen.STREAM_TESTS:
-        # not decoded here: the bench compares every packet of these byte for byte
-        print('check_packets %s: four-stream test, not decoded (packets compared with the '
-              'model by the bench)' % name)
-        return 0
     try:
-        run(args.dir, name, args.seed)
+        if name in gen.STREAM_TESTS:
+            if not run_streams(args.dir, name, args.seed):
+                return 0
+        else:
+            run(args.dir, name, args.seed)
     except Failed as failure:
         print('TEST FAILED: %s: check_packets: %s' % (name, failure))
         return 1

@@ -465,6 +465,11 @@ def worst_cost(config):
     return max(256, cost)
 
 
+def stream_cubes(test, seed):
+    return [cube.generate(seed + 17 * c, 64 * spec['segments'], spec['width'], spec['bands'])
+            for c, spec in enumerate(test['streams'])]
+
+
 def write_stream_test(out, name, test, seed):
     os.makedirs(out, exist_ok=True)
     streams = test['streams']
@@ -478,8 +483,7 @@ def write_stream_test(out, name, test, seed):
     if test.get('backlog'):
         settings['backlog_groups'] = test['backlog'] * 8 * streams[0]['width'] // 8
         settings['backlog_settle'] = 70_000
-    cubes = [cube.generate(seed + 17 * c, 64 * spec['segments'], spec['width'], spec['bands'])
-             for c, spec in enumerate(streams)]
+    cubes = stream_cubes(test, seed)
     total = sum(data.size for data in cubes)
     longest = 0
     text = []

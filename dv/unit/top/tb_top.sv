@@ -305,6 +305,15 @@ module tb_top;
   int matched[Ports] = '{default: 0};
   int overrun_packets[Ports] = '{default: 0};
 
+  // Four-stream runs match each packet by the segment number in its header, and
+  // a segment dropped for want of a slot is accounted for by its OVERRUN entry.
+  bit by_number = 1'b0;
+  longint read_cycle[Ports][int];
+  bit overrun_flag[Ports][int];
+  int last_number[Ports] = '{default: -1};
+  int overrun_entries[Ports][int];
+  bit numbers_read[Ports][int];
+
   // the interrupt dispatcher hands each reader its pending bit and when it was seen
   bit dispatcher_on = 1'b0;
   bit kick[Ports] = '{default: 1'b0};
@@ -534,6 +543,50 @@ module tb_top;
     end
   endfunction
 
+  function automatic int segment_number(byte unsigned bytes[$]);
+    return int'({bytes[7], bytes[6], bytes[5], bytes[4]});
+  endfunction
+
+  // expected packet that equals seen apart from its segment number, or -1
+  function automatic int same_but_number(int ctx, byte unsigned seen[$]);
+    byte unsigned want[$];
+    for (int j = 0; j < expected_length[ctx].size(); j++) begin
+      bit same;
+      expected_packet(ctx, j, want);
+      same = want.size() == seen.size();
+      for (int i = 0; i < want.size() && same; i++)
+        if (!(i inside {[4 : 7]}) && want[i] != seen[i]) same = 1'b0;
+      if (same) return j;
+    end
+    return -1;
+  endfunction
+
+  // compared with the model's packet of the segment its header names
+  function automatic void compare_numbered(int ctx, byte unsigned seen[$]);
+    int number;
+    int errors_before = errors;
+    int other;
+    if (seen.size() < 8) return;
+    number = segment_number(seen);
+    if (read_cycle[ctx].exists(number)) begin
+      fail($sformatf("context %0d: a second packet of segment %0d: %s", ctx, number,
+                     header_text(seen)));
+      return;
+    end
+    if (number <= last_number[ctx])
+      fail($sformatf("context %0d: packet of segment %0d read after segment %0d", ctx, number,
+                     last_number[ctx]));
+    last_number[ctx] = number;
+    read_cycle[ctx][number] = cycle;
+    overrun_flag[ctx][number] = seen[2][1];
+    compare_packet(ctx, number, seen);
+    if (errors == errors_before) return;
+    other = same_but_number(ctx, seen);
+    if (other >= 0 && other != number)
+      $display("  the packet of segment %0d equals the model's packet of input segment %0d apart from its number",
+               number, other);
+  endfunction
+
   // waits for the interrupt, polling RING_WRITE every PollCycles in case it is missed
   task automatic wait_for_packet(int ctx);
     if (dispatcher_on)
@@ -582,12 +635,22 @@ module tb_top;
                        ctx, i, ring_byte(ctx, at + i)));
         break;
       end
-    compare_packet(ctx, received[ctx], bytes);
+    if (bytes.size() >= 8) numbers_read[ctx][segment_number(bytes)] = 1'b1;
+    if (by_number && !loose[ctx]) compare_numbered(ctx, bytes);
+    else compare_packet(ctx, received[ctx], bytes);
     dump_packet(ctx, bytes);
     packet_bytes[ctx].push_back(int'(length));
     received[ctx]++;
     ring_read[ctx] = (at + ((length + 31) / 32) * 32) % ring_size[ctx];
   endtask
+
+  // every segment of the stimulus has its packet or, in four-stream runs, its OVERRUN entry
+  function automatic bit accounted(int ctx);
+    if (!by_number) return received[ctx] >= expected_length[ctx].size();
+    for (int k = 0; k < expected_length[ctx].size(); k++)
+      if (!read_cycle[ctx].exists(k) && !overrun_entries[ctx].exists(k)) return 1'b0;
+    return 1'b1;
+  endfunction
 
   // Reads packets up to RING_WRITE and hands the space back. A packet's update
   // time is the cycle its interrupt was seen, or the read of RING_WRITE without one.
@@ -596,8 +659,7 @@ module tb_top;
     longint length;
     longint seen;
     reader_idle[ctx] = 1'b0;
-    while ((loose[ctx] || received[ctx] < expected_length[ctx].size()) && !reader_stop[ctx])
-    begin
+    while ((loose[ctx] || !accounted(ctx)) && !reader_stop[ctx]) begin
       reader_idle[ctx] = 1'b1;
       wait_for_packet(ctx);
       if (reader_stop[ctx]) break;
@@ -615,6 +677,8 @@ module tb_top;
       while (ring_read[ctx] != longint'(value) && !reader_stop[ctx]) begin
         take_packet(ctx, length);
         packet_cycle[ctx].push_back(seen);
+        if (by_number && !loose[ctx] && last_number[ctx] >= 0)
+          read_cycle[ctx][last_number[ctx]] = seen;
         u_axil.write(ctx_reg(ctx, CtxRingRead), 32'(ring_read[ctx]));
       end
     end
@@ -634,9 +698,9 @@ module tb_top;
                u_sensor3.beats.size());
       for (int c = 0; c < Ports; c++)
         if (expected_length[c].size() != 0)
-          $display("  context %0d: %0d of %0d packets read, RING_WRITE last seen %0d, ring read %0d, STATUS %h",
-                   c, received[c], expected_length[c].size(), last_ring_write[c], ring_read[c],
-                   last_status[c]);
+          $display("  context %0d: %0d of %0d packets read, %0d OVERRUN entries, RING_WRITE last seen %0d, ring read %0d, STATUS %h",
+                   c, received[c], expected_length[c].size(), overrun_entries[c].num(),
+                   last_ring_write[c], ring_read[c], last_status[c]);
       $display("  irq_o %b", irq);
       $display("  memory: %s", u_monitor.summary());
       $display("  bursts by ID (writes/reads):%s", u_monitor.by_id());
@@ -852,7 +916,13 @@ module tb_top;
   localparam longint LooseLimit = 3_000_000;
   localparam longint DrainLimit = 2_000_000;
 
+  localparam int unsigned LogPoll = 500;
+  localparam logic [3:0] ErrOverrun = 4'd1;
+
   int phase = 0;
+  bit log_done = 1'b1;
+  bit log_overflow = 1'b0;
+  string log_entries[$];
   bit player_done[Ports] = '{default: 1'b0};
   bit dispatch_stop = 1'b0;
   longint latency[2][Ports][$];
@@ -932,6 +1002,15 @@ module tb_top;
     endcase
   endfunction
 
+  function automatic longint sensor_segment_beats(int ctx, int index);
+    case (ctx)
+      0: return index < u_sensor0.segment_beats.size() ? u_sensor0.segment_beats[index] : 0;
+      1: return index < u_sensor1.segment_beats.size() ? u_sensor1.segment_beats[index] : 0;
+      2: return index < u_sensor2.segment_beats.size() ? u_sensor2.segment_beats[index] : 0;
+      default: return index < u_sensor3.segment_beats.size() ? u_sensor3.segment_beats[index] : 0;
+    endcase
+  endfunction
+
   function automatic longint segment_end(int ctx, int index);
     case (ctx)
       0: return index < u_sensor0.segment_end.size() ? u_sensor0.segment_end[index] : -1;
@@ -961,6 +1040,45 @@ module tb_top;
     end
   endtask
 
+  // Pops the error log every LogPoll cycles, so that it cannot overflow and an
+  // OVERRUN entry accounts for its segment soon after it is logged.
+  task automatic log_reader();
+    log_done = 1'b0;
+    while (!dispatch_stop) begin
+      cycles(LogPoll);
+      read_error_log();
+    end
+    log_done = 1'b1;
+  endtask
+
+  task automatic read_error_log();
+    logic [31:0] status, data0, data1;
+    int ctx;
+    u_axil.read(RegErrlogStatus, status);
+    if (status[8] && !log_overflow) begin
+      log_overflow = 1'b1;
+      fail("error log overflow: entries were lost");
+    end
+    for (int i = 0; i < int'(status[5:0]); i++) begin
+      u_axil.read(RegErrlogData0, data0);
+      u_axil.read(RegErrlogData1, data1);
+      log_entries.push_back($sformatf("cycle %0d: code %0d context %0d segment %0d detail %h",
+                                      cycle, data0[31:28], data0[26:24], data0[23:0], data1));
+      ctx = int'(data0[26:24]);
+      if (data0[31:28] == ErrOverrun && ctx < Ports) begin
+        int number = int'(data0[23:0]);
+        if (overrun_entries[ctx].exists(number)) overrun_entries[ctx][number]++;
+        else overrun_entries[ctx][number] = 1;
+      end
+    end
+  endtask
+
+  function automatic void print_log_entries();
+    foreach (log_entries[i])
+      if (i < 24) $display("  error log: %s", log_entries[i]);
+    if (log_entries.size() > 24) $display("  error log: %0d more entries", log_entries.size() - 24);
+  endfunction
+
   task automatic configure_port(int ctx);
     logic [31:0] value;
     apply_registers($sformatf("%s/%s/regs_%0d.txt", dir, test_name, ctx));
@@ -972,6 +1090,7 @@ module tb_top;
     if (value[2:0] != 3'd1)
       fail($sformatf("context %0d STATUS %h after enable, expected running", ctx, value));
     u_axil.expect_value(ctx_reg(ctx, CtxWorkNeeded), 32'(port_setting("work_needed", ctx)));
+    open_packet_file(ctx);
     ring_base[ctx] = {8'(port_setting("ring_base_hi", ctx)), 32'(port_setting("ring_base_lo", ctx))};
     ring_size[ctx] = port_setting("ring_size", ctx);
     ring_read[ctx] = 0;
@@ -979,6 +1098,11 @@ module tb_top;
     received[ctx] = 0;
     matched[ctx] = 0;
     overrun_packets[ctx] = 0;
+    read_cycle[ctx].delete();
+    overrun_flag[ctx].delete();
+    numbers_read[ctx].delete();
+    last_number[ctx] = -1;
+    overrun_entries[ctx].delete();
     kick[ctx] = 1'b0;
     reader_stop[ctx] = 1'b0;
     packet_cycle[ctx].delete();
@@ -1017,8 +1141,15 @@ module tb_top;
     player_done[ctx] = 1'b1;
   endtask
 
+  // segments with an OVERRUN entry and no packet read
+  function automatic int whole_drops(int ctx);
+    int count = 0;
+    foreach (overrun_entries[ctx][k]) if (!numbers_read[ctx].exists(k)) count++;
+    return count;
+  endfunction
+
   // A loosely matched stream has no known packet count: its reader stops once
-  // every opened segment has its packet.
+  // every opened segment has its packet or was dropped.
   task automatic stop_when_settled(int ctx);
     logic [31:0] segments, packets;
     longint start;
@@ -1028,10 +1159,12 @@ module tb_top;
       cycles(LoosePoll);
       u_axil.read(ctx_reg(ctx, CtxSegments), segments);
       u_axil.read(ctx_reg(ctx, CtxPackets), packets);
-      if (segments == packets && received[ctx] == int'(packets)) break;
+      if ((segments == packets || segments == packets + whole_drops(ctx)) &&
+          received[ctx] == int'(packets))
+        break;
       if (cycle - start > LooseLimit) begin
-        fail($sformatf("context %0d: %0d segments opened, %0d packets written, %0d read",
-                       ctx, segments, packets, received[ctx]));
+        fail($sformatf("context %0d: %0d segments opened, %0d packets written, %0d read, %0d dropped",
+                       ctx, segments, packets, received[ctx], whole_drops(ctx)));
         break;
       end
     end
@@ -1057,27 +1190,109 @@ module tb_top;
     u_axil.write(RegCtrl, 32'h0000_FF00);
   endtask
 
+  // dropped segment numbers for check_packets.py
+  function automatic void write_dropped(int ctx, string numbers);
+    int fd = $fopen($sformatf("%s/dropped_ctx%0d.txt", dir, ctx), "w");
+    if (fd == 0) begin
+      fail($sformatf("cannot write %s/dropped_ctx%0d.txt", dir, ctx));
+      return;
+    end
+    $fwrite(fd, "%s\n", numbers);
+    $fclose(fd);
+  endfunction
+
+  // A loosely matched port may drop segments; each drop still has its own number.
+  task automatic check_loose_accounts(int ctx, logic [31:0] overrun);
+    int count = expected_length[ctx].size();
+    int drops = whole_drops(ctx);
+    longint dropped_beats = 0;
+    foreach (overrun_entries[ctx][k]) begin
+      if (overrun_entries[ctx][k] > 1)
+        fail($sformatf("context %0d: %0d OVERRUN entries for segment %0d", ctx,
+                       overrun_entries[ctx][k], k));
+      if (!numbers_read[ctx].exists(k)) dropped_beats += sensor_segment_beats(ctx, k);
+    end
+    $display("  port %0d: %0d segments sent, %0d packets read, %0d of %0d expected packets matched (last %0d), %0d with the overrun flag, %0d segments dropped, OVERRUN_BEATS %0d (%0d beats in the dropped segments)",
+             ctx, count, received[ctx], matched[ctx] == 0 ? 0 : received[ctx] -
+             overrun_packets[ctx], count, matched[ctx] - 1, overrun_packets[ctx], drops, overrun,
+             dropped_beats);
+    u_axil.expect_value(ctx_reg(ctx, CtxPackets), 32'(received[ctx]));
+    u_axil.expect_value(ctx_reg(ctx, CtxSegments), 32'(received[ctx] + drops));
+    if (overrun_packets[ctx] == 0 && longint'(overrun) != dropped_beats)
+      fail($sformatf("context %0d: OVERRUN_BEATS %0d, expected %0d, the beats of the dropped segments",
+                     ctx, overrun, dropped_beats));
+  endtask
+
+  // Each segment of the stimulus has exactly one packet, compared with the model's
+  // packet of that number, or was dropped whole with exactly one OVERRUN entry.
+  task automatic check_accounts(int ctx, logic [31:0] overrun);
+    int count = expected_length[ctx].size();
+    int dropped = 0;
+    int flagged = 0;
+    longint dropped_beats = 0;
+    string numbers = "";
+    for (int k = 0; k < count; k++) begin
+      int entries = overrun_entries[ctx].exists(k) ? overrun_entries[ctx][k] : 0;
+      if (entries > 1)
+        fail($sformatf("context %0d: %0d OVERRUN entries for segment %0d", ctx, entries, k));
+      if (read_cycle[ctx].exists(k)) begin
+        if (overrun_flag[ctx][k]) flagged++;
+        if (entries != 0 && !overrun_flag[ctx][k])
+          fail($sformatf("context %0d: an OVERRUN entry for segment %0d, whose packet has no overrun flag",
+                         ctx, k));
+        if (entries == 0 && overrun_flag[ctx][k] && !log_overflow)
+          fail($sformatf("context %0d: the packet of segment %0d has the overrun flag and no OVERRUN entry",
+                         ctx, k));
+      end else if (entries != 0) begin
+        dropped++;
+        dropped_beats += sensor_segment_beats(ctx, k);
+        numbers = {numbers, $sformatf(" %0d", k)};
+      end else begin
+        fail($sformatf("context %0d: segment %0d has neither a packet nor an OVERRUN entry", ctx,
+                       k));
+      end
+    end
+    if (setting("fault") == FaultNone) write_dropped(ctx, numbers);
+    foreach (overrun_entries[ctx][k])
+      if (k >= count)
+        fail($sformatf("context %0d: an OVERRUN entry for segment %0d, the stimulus has %0d segments",
+                       ctx, k, count));
+    $display("  port %0d: %0d segments sent, %0d packets, %0d segments dropped%s, OVERRUN_BEATS %0d (%0d beats in the dropped segments)",
+             ctx, count, received[ctx], dropped, dropped == 0 ? "" : {" (", numbers.substr(1,
+             numbers.len() - 1), ")"}, overrun, dropped_beats);
+    if (flagged == 0 && longint'(overrun) != dropped_beats)
+      fail($sformatf("context %0d: OVERRUN_BEATS %0d, expected %0d, the beats of the dropped segments",
+                     ctx, overrun, dropped_beats));
+    if (flagged != 0 && longint'(overrun) < dropped_beats)
+      fail($sformatf("context %0d: OVERRUN_BEATS %0d, below the %0d beats of the dropped segments",
+                     ctx, overrun, dropped_beats));
+    if (!faulty(ctx) && (dropped != 0 || flagged != 0 || overrun != 0))
+      fail($sformatf("context %0d: %0d segments dropped, %0d closed by overrun, %0d beats dropped; no drop is allowed on this port",
+                     ctx, dropped, flagged, overrun));
+    if (received[ctx] != 0 && irq_cycles == 0) fail("packets written but irq_o never asserted");
+    u_axil.expect_value(ctx_reg(ctx, CtxPackets), 32'(received[ctx]));
+    u_axil.expect_value(ctx_reg(ctx, CtxSegments), 32'(count));
+    u_axil.expect_value(ctx_reg(ctx, CtxRingWrite), 32'(ring_read[ctx]));
+    if (last_number[ctx] >= 0 && last_number[ctx] < count)
+      u_axil.expect_value(ctx_reg(ctx, CtxLastBytes), 32'(expected_length[ctx][last_number[ctx]]));
+  endtask
+
   task automatic check_port(int ctx);
     logic [31:0] overrun, value;
     int count = expected_length[ctx].size();
     u_axil.read(ctx_reg(ctx, CtxOverrunBeats), overrun);
     if (loose[ctx]) begin
-      u_axil.expect_value(ctx_reg(ctx, CtxPackets), 32'(received[ctx]));
-      $display("  port %0d: %0d packets read, %0d of %0d expected packets matched (last %0d), %0d with the overrun flag, OVERRUN_BEATS %0d",
-               ctx, received[ctx], matched[ctx] == 0 ? 0 : received[ctx] - overrun_packets[ctx],
-               count, matched[ctx] - 1, overrun_packets[ctx], overrun);
+      check_loose_accounts(ctx, overrun);
       return;
     end
-    final_checks(ctx);
-    u_axil.expect_value(ctx_reg(ctx, CtxSegments), 32'(count));
-    if (setting("fault") == FaultNone && overrun != 0)
-      fail($sformatf("context %0d: OVERRUN_BEATS %0d, expected none", ctx, overrun));
+    check_accounts(ctx, overrun);
     if (faulty(ctx) && fault_is(FaultDropout))
       u_axil.expect_value(ctx_reg(ctx, CtxDropouts), 32'd1);
     u_axil.read(ctx_reg(ctx, CtxShortLines), value);
     if (value != 0) fail($sformatf("context %0d: SHORT_LINES %0d", ctx, value));
-    for (int k = 0; k < count && k < packet_cycle[ctx].size(); k++)
-      latency[phase][ctx].push_back(packet_cycle[ctx][k] - segment_end(ctx, k));
+    for (int k = 0; k < count; k++)
+      latency[phase][ctx].push_back(read_cycle[ctx].exists(k) ? read_cycle[ctx][k] -
+                                    segment_end(ctx, k) : -1);
   endtask
 
   // A ring that is never read keeps the packets that fit and then holds its
@@ -1132,8 +1347,11 @@ module tb_top;
 
     dispatcher_on = 1'b1;
     dispatch_stop = 1'b0;
+    log_entries.delete();
+    log_overflow = 1'b0;
     fork
       irq_dispatcher();
+      log_reader();
     join_none
     fork
       port_flow(0);
@@ -1144,12 +1362,14 @@ module tb_top;
     join
     dispatch_stop = 1'b1;
     cycles(20);
+    wait (log_done);
+    read_error_log();
 
     for (int c = 0; c < Ports; c++)
       if (software_reads(c)) check_port(c);
       else check_unread_ring(c);
     dispatcher_on = 1'b0;
-    if (errors != 0) dump_error_log();
+    if (errors != 0) print_log_entries();
     if (u_mem.protocol_errors != 0)
       fail($sformatf("%0d AXI protocol errors in the memory model", u_mem.protocol_errors));
   endtask
@@ -1194,7 +1414,9 @@ module tb_top;
         continue;
       end
       foreach (latency[1][c][k]) begin
-        real ratio = real'(latency[1][c][k]) / real'(latency[0][c][k]);
+        real ratio;
+        if (latency[1][c][k] < 0 || latency[0][c][k] < 0) continue;
+        ratio = real'(latency[1][c][k]) / real'(latency[0][c][k]);
         if (ratio > worst) begin
           worst = ratio;
           at = k;
@@ -1297,6 +1519,7 @@ module tb_top;
     load_settings($sformatf("%s/%s/settings.txt", dir, test_name));
     if (settings.exists("streams")) begin
       if (errors != 0) $finish;
+      by_number = 1'b1;
       watchdog_limit = setting("watchdog");
       $display("test %s: four streams, watchdog at %0d cycles", test_name, watchdog_limit);
       reset_block(10);

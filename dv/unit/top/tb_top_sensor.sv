@@ -29,6 +29,9 @@ module tb_top_sensor #(
   // the cycle each segment's last beat was taken, in segment order
   bit segment_last[$];
   longint segment_end[$];
+
+  // beats of each segment of the loaded file
+  longint segment_beats[$];
   int unsigned rng = 1;
 
   initial begin
@@ -61,8 +64,12 @@ module tb_top_sensor #(
     while ($fscanf(fd, "%h %h", beat.tuser, beat.tdata) == 2) beats.push_back(beat);
     $fclose(fd);
     segment_last.delete();
-    foreach (beats[i])
+    segment_beats.delete();
+    foreach (beats[i]) begin
       segment_last.push_back(i + 1 == beats.size() || beats[i+1].tuser[1]);
+      if (i == 0 || beats[i].tuser[1]) segment_beats.push_back(0);
+      segment_beats[$]++;
+    end
     segment_end.delete();
     return beats.size();
   endfunction
