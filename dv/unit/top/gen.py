@@ -289,8 +289,10 @@ def target_streams(lossless, thermal_bands=3):
             shape(32, 16, lossless=lossless, weight=32)]
 
 
-LARGE_STREAMS = [shape(256, 1, weight=6), shape(256, 3, weight=12), shape(64, 64, weight=50),
-                 shape(256, 64, weight=200)]
+# two segments a stream keep the large run near five million cycles, so that it ends
+# within about 40 minutes on a shared machine
+LARGE_STREAMS = [shape(256, 1, segments=2, weight=6), shape(256, 3, segments=2, weight=12),
+                 shape(64, 64, segments=2, weight=50), shape(256, 64, segments=2, weight=200)]
 
 
 # the fault-free streams every fault test is measured against; the thermal stream
