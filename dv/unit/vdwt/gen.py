@@ -101,6 +101,15 @@ def main():
     lending += [0, 1, 0, 1, 0]
     weights += [[4, 2, 1, 1]] * 5
 
+    # rate of full strips for each filter and Lxy, one context and four in lending
+    for filt in (0, 1):
+        for lxy in (1, 2, 3):
+            runs.append([(256, 8, lxy, 1, 64, filt), None, None, None])
+            runs.append([(128, 8, lxy, 2, 64, filt)] * NUM_CTX)
+            kinds += [1, 1]
+            lending += [0, 1]
+            weights += [None, None]
+
     with open(os.path.join(args.out, "runs.txt"), "w") as f:
         f.write(f"{len(runs)}\n")
 
@@ -134,6 +143,8 @@ def main():
                 if ri == 4:
                     h = int(rng.integers(1, 65))
                     filt = int(rng.integers(0, 2))
+                elif len(spec) == 6:
+                    h, filt = spec[4], spec[5]
                 elif kinds[ri] >= 3:
                     h, filt = spec[4], s % 2
                 elif ri >= 5:

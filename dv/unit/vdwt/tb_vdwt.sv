@@ -261,20 +261,28 @@ module tb_vdwt;
   bit gaps;
   bit failed;
   longint first_job, last_done;
-  longint ctx_done_at [NumCtx];
+  longint ctx_done_at[NumCtx];
   longint play_start;
   longint coefs_done;
+
+  // coefficients read from the segment buffer, and the clocks from the first
+  // read request to the last
+  longint coefs_read, first_read, last_read;
 
   // vdwt cycles of each context while every context with work is backlogged:
   // a read beat holds V1 for one clock per band pair of its job
   longint share_cycles[NumCtx];
   longint window_start, window_end;
 
-  function automatic int job_pairs(input int c);
+  function automatic int job_bands(input int c);
     int left;
     left = int'(geom[c].nb_m1) + 1 - 8 * int'(jobs[c][next_job[c]-1].job.band_blk);
     if (left > 8) left = 8;
-    return (left + 1) / 2;
+    return left;
+  endfunction
+
+  function automatic int job_pairs(input int c);
+    return (job_bands(c) + 1) / 2;
   endfunction
 
   function automatic bit all_started();
@@ -406,6 +414,9 @@ module tb_vdwt;
       if (window_start >= 0 && window_end < 0) begin
         share_cycles[rd_req.ctx] += longint'(rd_req.beats_m1 + 1) * job_pairs(int'(rd_req.ctx));
       end
+      if (first_read < 0) first_read = cycle;
+      last_read = cycle;
+      coefs_read += longint'(rd_req.beats_m1 + 1) * job_bands(int'(rd_req.ctx));
       if (rd_req.store != STORE_SEGBUF) fail("read of a store other than STORE_SEGBUF");
       if (rd_req.offset % ((int'(rd_req.beats_m1) + 1) * 32) != 0) begin
         fail($sformatf("unaligned read at 0x%0h", rd_req.offset));
@@ -536,6 +547,9 @@ module tb_vdwt;
     window_end = -1;
     last_done = -1;
     coefs_done = 0;
+    coefs_read = 0;
+    first_read = -1;
+    last_read = -1;
     start = cycle;
     while (!run_done()) begin
       @(posedge clk);
@@ -655,10 +669,15 @@ module tb_vdwt;
       if (kind >= 3) begin
         check_share(r);
       end else if (kind == 1) begin
+        int active;
+        active = 0;
+        for (int i = 0; i < int'(NumCtx); i++) active += (jobs[i].size() > 0);
         $display(
-            "run %0d: W %0d NB %0d Lxy %0d, %0d coefficients in %0d clocks, %0.3f coefficients per clock",
-            r, (geom[0].w8_m1 + 1) * 8, geom[0].nb_m1 + 1, geom[0].lxy, coefs_done,
-            last_done - first_job + 1, real'(coefs_done) / real'(last_done - first_job + 1));
+            "run %0d: %0d context(s), W %0d NB %0d Lxy %0d %s, %0d coefficients in %0d clocks, %0.3f coefficients per clock; read %0.3f per clock over %0d clocks",
+            r, active, (geom[0].w8_m1 + 1) * 8, geom[0].nb_m1 + 1, geom[0].lxy,
+            jobs[0][0].job.filter == FILTER_97 ? "9/7" : "5/3", coefs_done,
+            last_done - first_job + 1, real'(coefs_done) / real'(last_done - first_job + 1),
+            real'(coefs_read) / real'(last_read - first_read + 1), last_read - first_read + 1);
       end else if (kind == 2) begin
         // the small contexts must not wait for the wide band block
         $display("run %0d: W 256 job done at %0d, small contexts done at %0d and %0d", r,
