@@ -4,8 +4,10 @@
 // all coded rows, and a token bucket per context holds each to its weight's
 // share. The reader folds rows past the true line count, V1 runs in two lanes
 // (even and odd bands), LL1 rows go to the strip engine in ith_hdwt and come
-// back through V2 and V3 (ith_vdwt_v23), and ith_vdwt_write collects each group
-// column and writes its groups to the coefficient store.
+// back through V2 and V3 (ith_vdwt_v23), and ith_vdwt_write writes each group
+// row of a group column to the coefficient store as soon as all its words are
+// in. A slot's drained group rows take the next column of the slot while V2
+// and V3 still finish the last rows of the previous one.
 
 module ith_vdwt
   import ith_pkg::*;
@@ -59,7 +61,7 @@ module ith_vdwt
   localparam int unsigned AddrAW = CtxIdxW + 2 + 3 + 2 + 1;
   localparam int unsigned AddrBW = CtxIdxW + 2 + 2 + 2;
   localparam int unsigned Latency = LiftLatency;
-  localparam int unsigned RingCntW = 13;
+  localparam int unsigned RowCntW = 10;
 
   // V1 operation, as it travels beside the lanes
   typedef struct packed {
@@ -92,13 +94,14 @@ module ith_vdwt
   logic [NumCtx-1:0][8:0] w8_q, nb_q;
   logic [NumCtx-1:0][6:0] hc_q;
   logic [NumCtx-1:0][3:0] gr_count_q, bands_q, pairs_q;
-  logic [NumCtx-1:0][RingCntW-1:0] target_q;
+  logic [NumCtx-1:0][RowCntW-1:0] row_target_q;
   logic [NumCtx-1:0][8:0] next_gc_q, cols_left_q;
   logic [NumCtx-1:0][7:0] pending_q;
-  logic [NumCtx-1:0][3:0] filling_q, next_q, ring_full_q, old_q;
-  logic [NumCtx-1:0][3:0][3:0] drained_q;
-  logic [RingCntW-1:0] ring_cnt_q[NumCtx][4];
-  logic [7:0] ring_gc_q[NumCtx][4], full_gc_q[NumCtx][4];
+  logic [NumCtx-1:0][3:0] busy_q, newer_q, slot_par;
+  logic [NumCtx-1:0][3:0][3:0] queued_q, drained_q;
+  logic [NumCtx-1:0][3:0][7:0] row_done_q;
+  logic [RowCntW-1:0] row_cnt_q[NumCtx][4][8];
+  logic [7:0] slot_gc_q[NumCtx][4];
   logic [NumCtx-1:0][4:0] bb_q;
   logic [NumCtx-1:0] use_b_q, lxy3_q;
   logic [NumCtx-1:0][CtxW-1:0] ctx_q;
@@ -120,9 +123,10 @@ module ith_vdwt
   assign job_pairs = (job_bands + 4'd1) >> 1;
 
   // write side events
-  logic row_valid, free_valid, wdone_valid, issue_valid;
-  logic [CtxIdxW-1:0] free_job, wdone_job, issue_job;
-  logic [1:0] free_ring;
+  logic drain_valid, free_valid, wdone_valid, issue_valid;
+  logic [CtxIdxW-1:0] drain_job, wdone_job, issue_job;
+  logic [1:0] drain_ring;
+  logic [2:0] drain_row;
 
   // finished jobs
   logic [NumCtx-1:0] finished;
@@ -245,10 +249,10 @@ module ith_vdwt
     assign eligible[c] = can_start[c] && !bucket_q[c][BucketW-1];
   end
 
+  // a slot holds at most its older column and one newer one
   for (genvar c = 0; c < int'(NumCtx); c++) begin : g_can
     assign can_start[c] = active_q[c] && (next_gc_q[c] != w8_q[c]) &&
-        !next_q[c][next_gc_q[c][1:0]] && !ring_full_q[c][next_gc_q[c][1:0]] &&
-        !(filling_q[c][next_gc_q[c][1:0]] && old_q[c][next_gc_q[c][1:0]]);
+        !newer_q[c][next_gc_q[c][1:0]];
   end
 
   // eligible contexts first; in lending mode any context with a strip ready
@@ -366,14 +370,15 @@ module ith_vdwt
   end
 
   assign pair_last = ({2'b00, pair_q} == pairs_q[tag_head.job[CtxIdxW-1:0]] - 1'b1);
-  // a reused ring slot takes rows only where its previous column has drained
+  // the newer column of a slot takes only group rows its older one has drained
   logic gate_ok;
   logic [CtxIdxW-1:0] gate_job;
   logic [1:0] gate_ring;
   assign gate_job = tag_head.job[CtxIdxW-1:0];
   assign gate_ring = tag_head.gc[1:0];
-  assign gate_ok = (ring_gc_q[gate_job][gate_ring] == tag_head.gc) &&
-      (!old_q[gate_job][gate_ring] || (4'(tag_head.row >> 3) < drained_q[gate_job][gate_ring]));
+  assign gate_ok = (slot_gc_q[gate_job][gate_ring] == tag_head.gc) ||
+      (newer_q[gate_job][gate_ring] &&
+       (4'(tag_head.row >> 3) < drained_q[gate_job][gate_ring]));
   assign feed = data_valid && tag_valid && ll1_credit && gate_ok;
   assign data_pop = feed && pair_last;
   assign tag_pop = data_pop && (beat_q == tag_head.beats_m1);
@@ -560,7 +565,15 @@ module ith_vdwt
   logic v23_valid;
   logic [CtxIdxW-1:0] v23_job;
   logic [1:0] v23_ring;
-  logic [3:0] v23_words;
+  logic [2:0] v23_row_main, v23_row_tail;
+  logic [3:0] v23_words_main, v23_words_tail;
+
+  for (genvar c = 0; c < int'(NumCtx); c++) begin : g_par
+    for (genvar r = 0; r < 4; r++) begin : g_slot
+      assign slot_par[c][r] = slot_gc_q[c][r][2];
+    end
+  end
+
   ith_vdwt_v23 #(
       .NumCtx(NumCtx)
   ) u_v23 (
@@ -578,7 +591,7 @@ module ith_vdwt
       .ll2_ready_i  (ll2_ready_i),
       .ll2_o        (ll2_o),
       .lxy3_i       (lxy3_q),
-      .old_i        (old_q),
+      .par_i        (slot_par),
       .drained_i    (drained_q),
       .b_we_o       (b_we),
       .b_addr_o     (b_addr),
@@ -586,40 +599,58 @@ module ith_vdwt
       .words_valid_o(v23_valid),
       .words_job_o  (v23_job),
       .words_ring_o (v23_ring),
-      .words_o      (v23_words)
+      .row_main_o   (v23_row_main),
+      .words_main_o (v23_words_main),
+      .row_tail_o   (v23_row_tail),
+      .words_tail_o (v23_words_tail)
   );
 
   // ---------------------------------------------------------------------------
-  // Group columns
+  // Group rows
   // ---------------------------------------------------------------------------
 
-  logic col_valid, col_ready;
-  logic [CtxIdxW-1:0] col_job;
-  logic [1:0] col_ring;
+  // A group row goes to the writer once its count reaches 128 words a band
+  // pair. Rows of a slot go in order, and only those of its older column.
+  logic row_valid, row_ready, row_last;
+  logic [CtxIdxW-1:0] row_job;
+  logic [1:0] row_ring;
+  logic [2:0] row_gr;
 
   always_comb begin
     logic found;
     found = 1'b0;
-    col_job = '0;
-    col_ring = '0;
+    row_job = '0;
+    row_ring = '0;
     for (int c = 0; c < int'(NumCtx); c++) begin
       for (int r = 0; r < 4; r++) begin
-        if (!found && ring_full_q[c][r]) begin
+        if (!found && busy_q[c][r] && (queued_q[c][r] < gr_count_q[c]) &&
+            row_done_q[c][r][queued_q[c][r][2:0]]) begin
           found = 1'b1;
-          col_job = CtxIdxW'(c);
-          col_ring = 2'(r);
+          row_job = CtxIdxW'(c);
+          row_ring = 2'(r);
         end
       end
     end
-    col_valid = found;
+    row_valid = found;
+    row_gr = queued_q[row_job][row_ring][2:0];
+    row_last = ({1'b0, row_gr} == gr_count_q[row_job] - 4'd1);
   end
 
-  // Word counts reach the ring state a cycle late, as their words reach the
-  // group buffers; this also keeps the V1 pipeline off the ring state.
+  // Word counts reach the slot state a cycle late, as their words reach the
+  // group buffers; this also keeps the V1 pipeline off the slot state.
   logic count_a_q, count_b_q;
   logic [CtxIdxW-1:0] count_a_job_q, count_b_job_q;
   logic [1:0] count_a_ring_q, count_b_ring_q;
-  logic [3:0] count_a_words_q, count_b_words_q;
+  logic [2:0] count_a_row_q, count_b_main_row_q, count_b_tail_row_q;
+  logic [3:0] count_a_words_q, count_b_main_words_q, count_b_tail_words_q;
+  logic [2:0] vo_row;
+
+  // main and tail rows of a V1 result share their group row
+  always_comb begin
+    if (vo.raw) vo_row = vo.row[5:3];
+    else if (vo.main_out) vo_row = vo.row_main[4:2];
+    else vo_row = vo.row_tail[4:2];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -629,8 +660,12 @@ module ith_vdwt
       count_b_job_q <= '0;
       count_a_ring_q <= '0;
       count_b_ring_q <= '0;
+      count_a_row_q <= '0;
+      count_b_main_row_q <= '0;
+      count_b_tail_row_q <= '0;
       count_a_words_q <= '0;
-      count_b_words_q <= '0;
+      count_b_main_words_q <= '0;
+      count_b_tail_words_q <= '0;
     end else begin
       count_a_q <= vo_valid;
       count_b_q <= v23_valid;
@@ -638,8 +673,43 @@ module ith_vdwt
       count_b_job_q <= v23_job;
       count_a_ring_q <= vo.gc[1:0];
       count_b_ring_q <= v23_ring;
+      count_a_row_q <= vo_row;
+      count_b_main_row_q <= v23_row_main;
+      count_b_tail_row_q <= v23_row_tail;
       count_a_words_q <= vo.words;
-      count_b_words_q <= v23_words;
+      count_b_main_words_q <= v23_words_main;
+      count_b_tail_words_q <= v23_words_tail;
+    end
+  end
+
+  // row counts
+  for (genvar c = 0; c < int'(NumCtx); c++) begin : g_count
+    for (genvar r = 0; r < 4; r++) begin : g_slot
+      for (genvar g = 0; g < 8; g++) begin : g_row
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            row_cnt_q[c][r][g]  <= '0;
+            row_done_q[c][r][g] <= 1'b0;
+          end else begin
+            logic [RowCntW-1:0] cnt;
+            cnt = row_cnt_q[c][r][g];
+            if (drain_valid && drain_job == CtxIdxW'(c) && drain_ring == 2'(r) &&
+                drain_row == 3'(g)) begin
+              cnt = '0;
+            end
+            if (count_a_q && count_a_job_q == CtxIdxW'(c) && count_a_ring_q == 2'(r) &&
+                count_a_row_q == 3'(g)) begin
+              cnt = cnt + RowCntW'(count_a_words_q);
+            end
+            if (count_b_q && count_b_job_q == CtxIdxW'(c) && count_b_ring_q == 2'(r)) begin
+              if (count_b_main_row_q == 3'(g)) cnt = cnt + RowCntW'(count_b_main_words_q);
+              if (count_b_tail_row_q == 3'(g)) cnt = cnt + RowCntW'(count_b_tail_words_q);
+            end
+            row_cnt_q[c][r][g]  <= cnt;
+            row_done_q[c][r][g] <= (cnt == row_target_q[c]);
+          end
+        end
+      end
     end
   end
 
@@ -649,17 +719,12 @@ module ith_vdwt
       next_gc_q <= '0;
       cols_left_q <= '0;
       pending_q <= '0;
-      filling_q <= '0;
-      next_q <= '0;
-      ring_full_q <= '0;
-      old_q <= '0;
+      busy_q <= '0;
+      newer_q <= '0;
+      queued_q <= '0;
       drained_q <= '0;
       for (int c = 0; c < int'(NumCtx); c++) begin
-        for (int r = 0; r < 4; r++) begin
-          ring_cnt_q[c][r] <= '0;
-          ring_gc_q[c][r]  <= '0;
-          full_gc_q[c][r]  <= '0;
-        end
+        for (int r = 0; r < 4; r++) slot_gc_q[c][r] <= '0;
       end
     end else begin
       for (int c = 0; c < int'(NumCtx); c++) begin
@@ -668,59 +733,49 @@ module ith_vdwt
         if (issue_valid && issue_job == CtxIdxW'(c)) pend = pend + 1'b1;
         if (wdone_valid && wdone_job == CtxIdxW'(c)) pend = pend - 1'b1;
         pending_q[c] <= pend;
-        // Ring slot life: filling, then full (queued for the writer) and old
-        // (draining). One later strip may already be started on a filling
-        // slot; it takes the slot over when the column completes.
+        // Slot life: a started column is the slot's older one until its last
+        // group row has drained, and then the newer one, if started, takes
+        // its place.
         for (int r = 0; r < 4; r++) begin
-          logic [RingCntW-1:0] cnt;
+          logic busy, newer;
+          logic [3:0] queued, drained;
           logic [7:0] gc;
-          logic [3:0] drained;
-          logic filling, next, full, old;
-          cnt = ring_cnt_q[c][r];
-          gc = ring_gc_q[c][r];
+          busy = busy_q[c][r];
+          newer = newer_q[c][r];
+          queued = queued_q[c][r];
           drained = drained_q[c][r];
-          filling = filling_q[c][r];
-          next = next_q[c][r];
-          full = ring_full_q[c][r];
-          old = old_q[c][r];
-          if (count_a_q && count_a_job_q == CtxIdxW'(c) && count_a_ring_q == 2'(r)) begin
-            cnt = cnt + RingCntW'(count_a_words_q);
+          gc = slot_gc_q[c][r];
+          if (row_valid && row_ready && row_job == CtxIdxW'(c) && row_ring == 2'(r)) begin
+            queued = queued + 1'b1;
           end
-          if (count_b_q && count_b_job_q == CtxIdxW'(c) && count_b_ring_q == 2'(r)) begin
-            cnt = cnt + RingCntW'(count_b_words_q);
+          if (drain_valid && drain_job == CtxIdxW'(c) && drain_ring == 2'(r)) begin
+            drained = drained + 1'b1;
           end
-          if (col_valid && col_ready && col_job == CtxIdxW'(c) && col_ring == 2'(r)) full = 1'b0;
-          if (row_valid && free_job == CtxIdxW'(c) && free_ring == 2'(r)) drained = drained + 1'b1;
-          if (free_valid && free_job == CtxIdxW'(c) && free_ring == 2'(r)) old = 1'b0;
-          if (filling && cnt == target_q[c]) begin
-            full_gc_q[c][r] <= gc;
-            full = 1'b1;
-            old = 1'b1;
+          if (free_valid && drain_job == CtxIdxW'(c) && drain_ring == 2'(r)) begin
+            busy = newer;
+            newer = 1'b0;
+            queued = '0;
             drained = '0;
-            filling = next;
-            next = 1'b0;
-            cnt = '0;
             gc = gc + 8'd4;
           end
           if (start && pick == CtxIdxW'(c) && next_gc_q[c][1:0] == 2'(r)) begin
-            if (filling) begin
-              next = 1'b1;
+            if (busy) begin
+              newer = 1'b1;
             end else begin
-              filling = 1'b1;
-              cnt = '0;
+              busy = 1'b1;
+              queued = '0;
+              drained = '0;
               gc = next_gc_q[c][7:0];
             end
           end
-          ring_cnt_q[c][r] <= cnt;
-          ring_gc_q[c][r] <= gc;
+          busy_q[c][r] <= busy;
+          newer_q[c][r] <= newer;
+          queued_q[c][r] <= queued;
           drained_q[c][r] <= drained;
-          filling_q[c][r] <= filling;
-          next_q[c][r] <= next;
-          ring_full_q[c][r] <= full;
-          old_q[c][r] <= old;
+          slot_gc_q[c][r] <= gc;
         end
       end
-      if (free_valid) cols_left_q[free_job] <= cols_left_q[free_job] - 1'b1;
+      if (free_valid) cols_left_q[drain_job] <= cols_left_q[drain_job] - 1'b1;
       if (start) next_gc_q[pick] <= next_gc_q[pick] + 1'b1;
       if (done_push) active_q[done_idx] <= 1'b0;
       if (job_take) begin
@@ -741,7 +796,7 @@ module ith_vdwt
       gr_count_q[job_idx] <= 4'(job_hc >> 3);
       bands_q[job_idx] <= job_bands;
       pairs_q[job_idx] <= job_pairs;
-      target_q[job_idx] <= RingCntW'(job_hc * 7'(job_pairs) * 7'd16);
+      row_target_q[job_idx] <= RowCntW'({job_pairs, 7'b0});
       bb_q[job_idx] <= job_i.band_blk;
       raw_q[job_idx] <= (job_i.geom.lxy == '0);
       nbb_q[job_idx] <= {1'b0, job_i.geom.nb_m1[7:3]} + 6'd1;
@@ -762,7 +817,6 @@ module ith_vdwt
       .w8_i           (w8_q),
       .nb_i           (nb_q),
       .bb_i           (bb_q),
-      .gr_count_i     (gr_count_q),
       .bands_i        (bands_q),
       .use_b_i        (use_b_q),
       .ctx_i          (ctx_q),
@@ -773,15 +827,18 @@ module ith_vdwt
       .b_we_i         (b_we),
       .b_addr_i       (b_addr),
       .b_data_i       (b_data),
-      .col_valid_i    (col_valid),
-      .col_ready_o    (col_ready),
-      .col_job_i      (col_job),
-      .col_ring_i     (col_ring),
-      .col_gc_i       (full_gc_q[col_job][col_ring]),
-      .row_valid_o    (row_valid),
+      .row_valid_i    (row_valid),
+      .row_ready_o    (row_ready),
+      .row_job_i      (row_job),
+      .row_ring_i     (row_ring),
+      .row_gc_i       (slot_gc_q[row_job][row_ring]),
+      .row_gr_i       (row_gr),
+      .row_last_i     (row_last),
+      .drain_valid_o  (drain_valid),
       .free_valid_o   (free_valid),
-      .free_job_o     (free_job),
-      .free_ring_o    (free_ring),
+      .drain_job_o    (drain_job),
+      .drain_ring_o   (drain_ring),
+      .drain_row_o    (drain_row),
       .done_valid_o   (wdone_valid),
       .done_job_o     (wdone_job),
       .issue_valid_o  (issue_valid),
@@ -807,11 +864,23 @@ module ith_vdwt
   `ITH_ASSERT(job_lines_legal, job_valid_i |-> job_i.lines != '0 && job_i.lines <= 7'd64)
   `ITH_ASSERT(job_ctx_legal, job_valid_i |-> int'(job_i.ctx) < int'(NumCtx))
   `ITH_ASSERT(ll1_room, ll_push |-> ll_in_ready)
-  `ITH_ASSERT(col_room, col_valid |-> col_ready)
   `ITH_ASSERT(a_words_match, vo_valid |-> a_words == vo.words)
-  `ITH_ASSERT(free_old, free_valid |-> old_q[free_job][free_ring])
-  `ITH_ASSERT(start_one_ahead, start |-> !next_q[pick][next_gc_q[pick][1:0]])
-  `ITH_ASSERT(next_only_when_filling, (next_q & ~filling_q) == '0)
+  `ITH_ASSERT(
+      drain_in_order,
+      drain_valid |-> busy_q[drain_job][drain_ring] && {1'b0, drain_row} == drained_q[drain_job][drain_ring] && drained_q[drain_job][drain_ring] < queued_q[drain_job][drain_ring])
+  `ITH_ASSERT(free_last_row,
+              free_valid |-> drain_valid && {1'b0, drain_row} == gr_count_q[drain_job] - 4'd1)
+  `ITH_ASSERT(start_one_ahead, start |-> !newer_q[pick][next_gc_q[pick][1:0]])
+  `ITH_ASSERT(newer_only_when_busy, (newer_q & ~busy_q) == '0)
+  `ITH_ASSERT(
+      a_row_in_range,
+      count_a_q && count_a_words_q != '0 |-> {1'b0, count_a_row_q} < gr_count_q[count_a_job_q])
+  `ITH_ASSERT(
+      b_main_in_range,
+      count_b_q && count_b_main_words_q != '0 |-> {1'b0, count_b_main_row_q} < gr_count_q[count_b_job_q])
+  `ITH_ASSERT(
+      b_tail_in_range,
+      count_b_q && count_b_tail_words_q != '0 |-> {1'b0, count_b_tail_row_q} < gr_count_q[count_b_job_q])
   `ITH_ASSERT(strict_start_paid, start && !share_lending_i |-> !bucket_q[pick][BucketW-1])
   `ITH_ASSERT(start_needs_work, start |-> can_start[pick])
 

@@ -17,7 +17,7 @@ module ith_vdwt_v23
     input  logic        [ NumCtx-1:0][       6:0]      hc_i,
     input  logic        [ NumCtx-1:0][       8:0]      w8_i,
     input  logic        [ NumCtx-1:0]                  lxy3_i,
-    input  logic        [ NumCtx-1:0][       3:0]      old_i,
+    input  logic        [ NumCtx-1:0][       3:0]      par_i,
     input  logic        [ NumCtx-1:0][       3:0][3:0] drained_i,
     input  logic                                       h2_valid_i,
     output logic                                       h2_ready_o,
@@ -34,7 +34,10 @@ module ith_vdwt_v23
     output logic                                       words_valid_o,
     output logic        [CtxIdxW-1:0]                  words_job_o,
     output logic        [        1:0]                  words_ring_o,
-    output logic        [        3:0]                  words_o
+    output logic        [        2:0]                  row_main_o,
+    output logic        [        3:0]                  words_main_o,
+    output logic        [        2:0]                  row_tail_o,
+    output logic        [        3:0]                  words_tail_o
 );
 
   `include "ith_assert.svh"
@@ -56,7 +59,7 @@ module ith_vdwt_v23
     logic               tail_out;
     logic [4:0]         row_main;
     logic [4:0]         row_tail;
-    logic [3:0]         words;     // words this op writes to buffer B
+    logic [3:0]         words;     // words of one result row in buffer B
   } op_t;
 
   logic alive_q;
@@ -115,23 +118,24 @@ module ith_vdwt_v23
   lift_in_t lane_in[2];
   logic [5:0] lane_addr;
 
-  // A ring slot reused before its previous group column has left is written
-  // only in group rows already drained. Rows up to row / 2 (V3) or row / 4 (V2)
-  // bound the group rows a beat can reach.
+  // The newer column of a slot writes only group rows its older column has
+  // drained. The two differ in bit 2 of the group column, and rows up to
+  // row / 2 (V3) or row / 4 (V2) bound the group rows a beat can reach.
   logic ok2, ok3;
   always_comb begin
     logic [CtxIdxW-1:0] j2, j3;
     logic [ColW-1:0] w2, w3;
-    logic [1:0] s2, s3;
+    logic [3:1] i2;
+    logic [2:0] i3;
     j2  = h2.ctx[CtxIdxW-1:0];
     j3  = h3.ctx[CtxIdxW-1:0];
     w2  = ColW'({w8_i[j2], 1'b0});
     w3  = ColW'(w8_i[j3]);
     // only the low bits of the column inside its half matter here
-    s2  = (h2.col >= w2) ? h2.col[2:1] - w2[2:1] : h2.col[2:1];
-    s3  = (h3.col >= w3) ? h3.col[1:0] - w3[1:0] : h3.col[1:0];
-    ok2 = !old_i[j2][s2] || (4'(h2.row >> 2) < drained_i[j2][s2]);
-    ok3 = !old_i[j3][s3] || (4'(h3.row >> 1) < drained_i[j3][s3]);
+    i2  = (h2.col >= w2) ? h2.col[3:1] - w2[3:1] : h2.col[3:1];
+    i3  = (h3.col >= w3) ? h3.col[2:0] - w3[2:0] : h3.col[2:0];
+    ok2 = (i2[3] == par_i[j2][i2[2:1]]) || (4'(h2.row >> 2) < drained_i[j2][i2[2:1]]);
+    ok3 = (i3[2] == par_i[j3][i3[1:0]]) || (4'(h3.row >> 1) < drained_i[j3][i3[1:0]]);
   end
 
   assign take3 = alive_q && h3_valid && ok3;
@@ -171,7 +175,7 @@ module ith_vdwt_v23
     op.tail_out = (lane_in[0].op == LIFT_LAST) && f97;
     op.row_main = 5'(j - (f97 ? 6'd2 : 6'd1));
     op.row_tail = 5'(half - 6'd1);
-    op.words = (op.to_ll2 ? 4'd2 : 4'd4) * (4'(op.main_out) + 4'(op.tail_out));
+    op.words = op.to_ll2 ? 4'd2 : 4'd4;
     lane_in[1] = lane_in[0];
     lane_in[0].x = in.coef0;
     lane_in[1].x = in.coef1;
@@ -280,10 +284,14 @@ module ith_vdwt_v23
     end
   end
 
+  // group rows: one L3 row (V3) or two L2 rows (V2) each
   assign words_valid_o = o_valid;
-  assign words_o = o.words;
   assign words_job_o = o.job;
   assign words_ring_o = o_ring;
+  assign words_main_o = o.main_out ? o.words : '0;
+  assign words_tail_o = o.tail_out ? o.words : '0;
+  assign row_main_o = o.level3 ? o.row_main[2:0] : o.row_main[3:1];
+  assign row_tail_o = o.level3 ? o.row_tail[2:0] : o.row_tail[3:1];
 
   // LL2 rows back to the strip engine
   typedef struct packed {
@@ -360,7 +368,7 @@ module ith_vdwt_v23
   assign unused_counts = ^{h2_count, h3_count};
   // verilator lint_on UNUSEDSIGNAL
 
-  `ITH_ASSERT(b_words_match, o_valid |-> b_words == o.words)
+  `ITH_ASSERT(b_words_match, o_valid |-> b_words == words_main_o + words_tail_o)
   `ITH_ASSERT(ll2_room, ll_push |-> ll_in_ready)
   `ITH_ASSERT_HANDSHAKE(ll2_hs, ll2_valid_o, ll2_ready_i, ll2_o)
   `ITH_ASSERT(h2_beat_even, h2_push |-> !h2_i.band[0])

@@ -1,8 +1,8 @@
 // Group buffer and coefficient store writer of ith_vdwt. Every job has a ring
 // of four group columns. Buffer A holds what V1 writes (everything at Lxy 0
 // and 1, the level-1 details above), buffer B the LL1 square that V2 and V3
-// fill at Lxy 2 and 3. A finished group column leaves as one 8-beat burst per
-// group and band (beat y holds local row y), and then frees its ring slot.
+// fill at Lxy 2 and 3. A finished group row leaves as one 8-beat burst per
+// band (beat y holds local row y), and then frees its rows of the slot.
 // The two banks of a pair of lanes share one 64-bit RAM, and every RAM input
 // comes from a register of its own group of RAMs, one cycle after its source.
 
@@ -21,7 +21,6 @@ module ith_vdwt_write
     input  logic       [ NumCtx-1:0][       8:0] w8_i,
     input  logic       [ NumCtx-1:0][       8:0] nb_i,
     input  logic       [ NumCtx-1:0][       4:0] bb_i,
-    input  logic       [ NumCtx-1:0][       3:0] gr_count_i,
     input  logic       [ NumCtx-1:0][       3:0] bands_i,
     input  logic       [ NumCtx-1:0]             use_b_i,
     input  logic       [ NumCtx-1:0][  CtxW-1:0] ctx_i,
@@ -34,16 +33,19 @@ module ith_vdwt_write
     input  logic       [       63:0]             b_we_i,
     input  logic       [       63:0][AddrBW-1:0] b_addr_i,
     input  logic       [       63:0][ WordW-1:0] b_data_i,
-    // finished group columns
-    input  logic                                 col_valid_i,
-    output logic                                 col_ready_o,
-    input  logic       [CtxIdxW-1:0]             col_job_i,
-    input  logic       [        1:0]             col_ring_i,
-    input  logic       [        7:0]             col_gc_i,
-    output logic                                 row_valid_o,
+    // finished group rows
+    input  logic                                 row_valid_i,
+    output logic                                 row_ready_o,
+    input  logic       [CtxIdxW-1:0]             row_job_i,
+    input  logic       [        1:0]             row_ring_i,
+    input  logic       [        7:0]             row_gc_i,
+    input  logic       [        2:0]             row_gr_i,
+    input  logic                                 row_last_i,
+    output logic                                 drain_valid_o,
     output logic                                 free_valid_o,
-    output logic       [CtxIdxW-1:0]             free_job_o,
-    output logic       [        1:0]             free_ring_o,
+    output logic       [CtxIdxW-1:0]             drain_job_o,
+    output logic       [        1:0]             drain_ring_o,
+    output logic       [        2:0]             drain_row_o,
     output logic                                 done_valid_o,
     output logic       [CtxIdxW-1:0]             done_job_o,
     output logic                                 issue_valid_o,
@@ -71,7 +73,9 @@ module ith_vdwt_write
     logic [CtxIdxW-1:0] job;
     logic [1:0]         ring;
     logic [7:0]         gc;
-  } col_t;
+    logic [2:0]         gr;
+    logic               last;
+  } row_t;
 
   typedef struct packed {
     logic [CtxIdxW-1:0] job;
@@ -180,34 +184,36 @@ module ith_vdwt_write
     );
   end
 
-  // finished columns
-  col_t col_in, col_head;
-  logic col_valid, col_pop;
-  logic [$clog2(NumCtx*4+1)-1:0] col_count;
+  // finished group rows
+  row_t row_in, row_head;
+  logic row_valid, row_pop;
+  logic [$clog2(NumCtx*4+1)-1:0] row_count;
 
-  assign col_in.job  = col_job_i;
-  assign col_in.ring = col_ring_i;
-  assign col_in.gc   = col_gc_i;
+  assign row_in.job  = row_job_i;
+  assign row_in.ring = row_ring_i;
+  assign row_in.gc   = row_gc_i;
+  assign row_in.gr   = row_gr_i;
+  assign row_in.last = row_last_i;
 
   ith_fifo #(
-      .Width($bits(col_t)),
+      .Width($bits(row_t)),
       .Depth(NumCtx * 4)
-  ) u_col_fifo (
+  ) u_row_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (col_valid_i),
-      .in_ready_o (col_ready_o),
-      .in_data_i  (col_in),
-      .out_valid_o(col_valid),
-      .out_ready_i(col_pop),
-      .out_data_o (col_head),
-      .count_o    (col_count)
+      .in_valid_i (row_valid_i),
+      .in_ready_o (row_ready_o),
+      .in_data_i  (row_in),
+      .out_valid_o(row_valid),
+      .out_ready_i(row_pop),
+      .out_data_o (row_head),
+      .count_o    (row_count)
   );
 
-  // bursts of the head column: group rows, then bands
-  logic [2:0] gr_q, band_q;
-  logic seq_go, seq_last_band, seq_last_gr;
+  // bursts of the head group row, one a band
+  logic [2:0] band_q;
+  logic seq_go, seq_last_band;
   logic [2:0] pipe_valid_q;
   logic [ReqCntW-1:0] req_count, job_count;
   logic [ReqCntW:0] pipe_load;
@@ -218,28 +224,21 @@ module ith_vdwt_write
       (ReqCntW + 1)'(pipe_valid_q[0]) + (ReqCntW + 1)'(pipe_valid_q[1]) +
       (ReqCntW + 1)'(pipe_valid_q[2]);
   assign done_room = done_count < DoneCntW'(DoneDepth - ReqDepth - 4);
-  assign seq_go = col_valid && (pipe_load < (ReqCntW + 1)'(ReqDepth)) && done_room;
-  assign seq_last_band = ({1'b0, band_q} == bands_i[col_head.job] - 1'b1);
-  assign seq_last_gr = ({1'b0, gr_q} == gr_count_i[col_head.job] - 1'b1);
-  assign col_pop = seq_go && seq_last_band && seq_last_gr;
+  assign seq_go = row_valid && (pipe_load < (ReqCntW + 1)'(ReqDepth)) && done_room;
+  assign seq_last_band = ({1'b0, band_q} == bands_i[row_head.job] - 1'b1);
+  assign row_pop = seq_go && seq_last_band;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      gr_q   <= '0;
       band_q <= '0;
     end else if (seq_go) begin
-      if (seq_last_band) begin
-        band_q <= '0;
-        gr_q   <= seq_last_gr ? '0 : gr_q + 1'b1;
-      end else begin
-        band_q <= band_q + 1'b1;
-      end
+      band_q <= seq_last_band ? '0 : band_q + 1'b1;
     end
   end
 
   // offset ((gr * W8 + gc) * NB + 8 bb + band) * 256
   burst_t p_burst_q[3];
-  col_t p_col_q[2];
+  row_t p_row_q[2];
   logic [10:0] group_q;
   logic [19:0] unit_q;
 
@@ -249,18 +248,18 @@ module ith_vdwt_write
   end
 
   always_ff @(posedge clk_i) begin
-    p_burst_q[0].job <= col_head.job;
-    p_burst_q[0].ring <= col_head.ring;
-    p_burst_q[0].gr <= gr_q;
+    p_burst_q[0].job <= row_head.job;
+    p_burst_q[0].ring <= row_head.ring;
+    p_burst_q[0].gr <= row_head.gr;
     p_burst_q[0].band <= band_q;
     p_burst_q[0].row_last <= seq_last_band;
-    p_burst_q[0].last <= seq_last_band && seq_last_gr;
-    p_col_q[0] <= col_head;
+    p_burst_q[0].last <= seq_last_band && row_head.last;
+    p_row_q[0] <= row_head;
     p_burst_q[1] <= p_burst_q[0];
-    p_col_q[1] <= p_col_q[0];
+    p_row_q[1] <= p_row_q[0];
     p_burst_q[2] <= p_burst_q[1];
-    group_q <= 11'(p_burst_q[0].gr * w8_i[p_col_q[0].job]) + 11'(p_col_q[0].gc);
-    unit_q <= 20'(group_q * nb_i[p_col_q[1].job]);
+    group_q <= 11'(p_burst_q[0].gr * w8_i[p_row_q[0].job]) + 11'(p_row_q[0].gc);
+    unit_q <= 20'(group_q * nb_i[p_row_q[1].job]);
   end
 
   mem_req_t req_in, req_head;
@@ -379,18 +378,20 @@ module ith_vdwt_write
     end
   end
 
-  // ring events leave one cycle after the burst's last read
+  // slot events leave one cycle after the burst's last read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_valid_o  <= 1'b0;
-      free_valid_o <= 1'b0;
-      free_job_o   <= '0;
-      free_ring_o  <= '0;
+      drain_valid_o <= 1'b0;
+      free_valid_o  <= 1'b0;
+      drain_job_o   <= '0;
+      drain_ring_o  <= '0;
+      drain_row_o   <= '0;
     end else begin
-      row_valid_o  <= cur_done && cur_q.row_last;
-      free_valid_o <= cur_done && cur_q.last;
-      free_job_o   <= cur_q.job;
-      free_ring_o  <= cur_q.ring;
+      drain_valid_o <= cur_done && cur_q.row_last;
+      free_valid_o  <= cur_done && cur_q.last;
+      drain_job_o   <= cur_q.job;
+      drain_ring_o  <= cur_q.ring;
+      drain_row_o   <= cur_q.gr;
     end
   end
 
@@ -458,9 +459,9 @@ module ith_vdwt_write
   );
 
   // verilator lint_off UNUSEDSIGNAL
-  // the column queue holds every ring slot of every job, so its count is not needed
+  // the row queue is pushed only when it has room, so its count is not needed
   logic unused_count;
-  assign unused_count = ^col_count;
+  assign unused_count = ^row_count;
   // verilator lint_on UNUSEDSIGNAL
 
   `ITH_ASSERT(done_fifo_room, req_fire |-> done_in_ready)
