@@ -652,6 +652,17 @@ all of its coded rows. The V1 column state lives inside its strip, and V2 and
 V3 finish earlier strips in their own group buffer slots, so vdwt changes
 context only between strips and never in the middle of one.
 
+Each context has four group buffer slots of one group column each, and group
+column ``g`` uses slot ``g mod 4``. A group row leaves for the coefficient
+store as soon as all of its words are in, and the slot's next column writes
+only the group rows that have left. This matters at Lxy 3, where V3 of a group
+column needs the V1 output of the strip three columns later, because the 9/7
+lifting of H2 and H3 reaches past the strip's right edge. Its last group rows
+are done only after that strip, and the next column of the slot starts on its
+first rows meanwhile, so V1 keeps its rate of two coefficients a clock. The
+coefficient store holds the same words whatever the order of the group rows,
+and a job is done only after the B response of its last burst.
+
 The work of a strip is counted in vdwt cycles, the clocks for which it holds
 the V1 lanes. V1 takes one band pair of one column per clock, so a strip costs
 
