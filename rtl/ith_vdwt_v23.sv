@@ -68,12 +68,31 @@ module ith_vdwt_v23
     else alive_q <= 1'b1;
   end
 
+  // a beat with its column inside its half, found before the queue
+  typedef struct packed {
+    strip_beat_t beat;
+    logic        high;
+    logic [8:0]  index;
+  } beat_t;
+
   // H2 and H3 beats land in two-entry queues, so that the ready of either
   // channel comes from a register and not from the slot checks below
   logic h2_push, h3_push, h2_in_ready, h3_in_ready, h2_valid, h3_valid;
   logic take3, take2, credit;
-  strip_beat_t h2, h3;
+  beat_t h2_in, h3_in, h2, h3;
   logic [1:0] h2_count, h3_count;
+
+  always_comb begin
+    logic [ColW-1:0] w2, w3;
+    w2 = ColW'({w8_i[h2_i.ctx[CtxIdxW-1:0]], 1'b0});
+    w3 = ColW'(w8_i[h3_i.ctx[CtxIdxW-1:0]]);
+    h2_in.beat = h2_i;
+    h2_in.high = (h2_i.col >= w2);
+    h2_in.index = h2_in.high ? 9'(h2_i.col - w2) : 9'(h2_i.col);
+    h3_in.beat = h3_i;
+    h3_in.high = (h3_i.col >= w3);
+    h3_in.index = h3_in.high ? 9'(h3_i.col - w3) : 9'(h3_i.col);
+  end
 
   assign h2_ready_o = alive_q && h2_in_ready;
   assign h3_ready_o = alive_q && h3_in_ready;
@@ -81,7 +100,7 @@ module ith_vdwt_v23
   assign h3_push = h3_valid_i && h3_ready_o;
 
   ith_fifo #(
-      .Width($bits(strip_beat_t)),
+      .Width($bits(beat_t)),
       .Depth(2)
   ) u_h2_fifo (
       .clk_i      (clk_i),
@@ -89,7 +108,7 @@ module ith_vdwt_v23
       .flush_i    (1'b0),
       .in_valid_i (h2_push),
       .in_ready_o (h2_in_ready),
-      .in_data_i  (h2_i),
+      .in_data_i  (h2_in),
       .out_valid_o(h2_valid),
       .out_ready_i(take2),
       .out_data_o (h2),
@@ -97,7 +116,7 @@ module ith_vdwt_v23
   );
 
   ith_fifo #(
-      .Width($bits(strip_beat_t)),
+      .Width($bits(beat_t)),
       .Depth(2)
   ) u_h3_fifo (
       .clk_i      (clk_i),
@@ -105,7 +124,7 @@ module ith_vdwt_v23
       .flush_i    (1'b0),
       .in_valid_i (h3_push),
       .in_ready_o (h3_in_ready),
-      .in_data_i  (h3_i),
+      .in_data_i  (h3_in),
       .out_valid_o(h3_valid),
       .out_ready_i(take3),
       .out_data_o (h3),
@@ -113,52 +132,48 @@ module ith_vdwt_v23
   );
 
   // pick a beat, H3 first
+  beat_t pick;
   strip_beat_t in;
   op_t op;
   lift_in_t lane_in[2];
   logic [5:0] lane_addr;
 
   // The newer column of a slot writes only group rows its older column has
-  // drained. The two differ in bit 2 of the group column, and rows up to
-  // row / 2 (V3) or row / 4 (V2) bound the group rows a beat can reach.
+  // drained. The two differ in bit 2 of the group column (index / 2 for V2,
+  // index for V3), and rows up to row / 2 (V3) or row / 4 (V2) bound the
+  // group rows a beat can reach.
   logic ok2, ok3;
   always_comb begin
     logic [CtxIdxW-1:0] j2, j3;
-    logic [ColW-1:0] w2, w3;
-    logic [3:1] i2;
-    logic [2:0] i3;
-    j2  = h2.ctx[CtxIdxW-1:0];
-    j3  = h3.ctx[CtxIdxW-1:0];
-    w2  = ColW'({w8_i[j2], 1'b0});
-    w3  = ColW'(w8_i[j3]);
-    // only the low bits of the column inside its half matter here
-    i2  = (h2.col >= w2) ? h2.col[3:1] - w2[3:1] : h2.col[3:1];
-    i3  = (h3.col >= w3) ? h3.col[2:0] - w3[2:0] : h3.col[2:0];
-    ok2 = (i2[3] == par_i[j2][i2[2:1]]) || (4'(h2.row >> 2) < drained_i[j2][i2[2:1]]);
-    ok3 = (i3[2] == par_i[j3][i3[1:0]]) || (4'(h3.row >> 1) < drained_i[j3][i3[1:0]]);
+    logic [2:0] g2, g3;
+    j2  = h2.beat.ctx[CtxIdxW-1:0];
+    j3  = h3.beat.ctx[CtxIdxW-1:0];
+    g2  = h2.index[3:1];
+    g3  = h3.index[2:0];
+    ok2 = (g2[2] == par_i[j2][g2[1:0]]) || (4'(h2.beat.row >> 2) < drained_i[j2][g2[1:0]]);
+    ok3 = (g3[2] == par_i[j3][g3[1:0]]) || (4'(h3.beat.row >> 1) < drained_i[j3][g3[1:0]]);
   end
 
   assign take3 = alive_q && h3_valid && ok3;
   assign take2 = alive_q && !take3 && h2_valid && credit && ok2;
-  assign in = take3 ? h3 : h2;
+  assign pick = take3 ? h3 : h2;
+  assign in = pick.beat;
 
   always_comb begin
     logic [CtxIdxW-1:0] jb;
     logic [5:0] rows, half, j;
-    logic [ColW-1:0] width;
     logic f97;
     jb = in.ctx[CtxIdxW-1:0];
     rows = take3 ? 6'(hc_i[jb] >> 2) : 6'(hc_i[jb] >> 1);
     half = rows >> 1;
-    width = take3 ? ColW'(w8_i[jb]) : ColW'({w8_i[jb], 1'b0});
     f97 = (in.filter == FILTER_97);
     op = '0;
     op.job = jb;
     op.ctx = in.ctx;
     op.filter = in.filter;
     op.level3 = take3;
-    op.high = (in.col >= width);
-    op.index = op.high ? 9'(in.col - width) : 9'(in.col);
+    op.high = pick.high;
+    op.index = pick.index;
     op.band = in.band;
     op.to_ll2 = !take3 && !op.high && lxy3_i[jb];
     lane_in[0] = '0;
@@ -364,8 +379,9 @@ module ith_vdwt_v23
   end
 
   // verilator lint_off UNUSEDSIGNAL
-  logic unused_counts;
-  assign unused_counts = ^{h2_count, h3_count};
+  // the column travels as its half and index
+  logic unused;
+  assign unused = ^{h2_count, h3_count, in.col};
   // verilator lint_on UNUSEDSIGNAL
 
   `ITH_ASSERT(b_words_match, o_valid |-> b_words == words_main_o + words_tail_o)
