@@ -709,6 +709,8 @@ module ith_vdwt
             row_done_q[c][r][g] <= (cnt == row_target_q[c]);
           end
         end
+
+        `ITH_ASSERT(count_bound, row_cnt_q[c][r][g] <= row_target_q[c])
       end
     end
   end

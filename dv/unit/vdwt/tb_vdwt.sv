@@ -269,6 +269,22 @@ module tb_vdwt;
   // read request to the last
   longint coefs_read, first_read, last_read;
 
+  // Group rows of the group buffers that hold words, per context: a row holds
+  // words from its first counted word until it has left for the store. This
+  // looks inside the design and only feeds the printed figure.
+  int rows_held_max[NumCtx];
+
+  task automatic count_rows_held();
+    for (int c = 0; c < int'(NumCtx); c++) begin
+      int held;
+      held = 0;
+      for (int r = 0; r < 4; r++) begin
+        for (int g = 0; g < 8; g++) held += (dut.row_cnt_q[c][r][g] != '0);
+      end
+      if (held > rows_held_max[c]) rows_held_max[c] = held;
+    end
+  endtask
+
   // vdwt cycles of each context while every context with work is backlogged:
   // a read beat holds V1 for one clock per band pair of its job
   longint share_cycles[NumCtx];
@@ -550,11 +566,13 @@ module tb_vdwt;
     coefs_read = 0;
     first_read = -1;
     last_read = -1;
+    for (int i = 0; i < int'(NumCtx); i++) rows_held_max[i] = 0;
     start = cycle;
     while (!run_done()) begin
       @(posedge clk);
       cycle++;
       env_step();
+      count_rows_held();
       if (stop_after > 0 && cycle - start >= stop_after) break;
       if (cycle - start > Watchdog) begin
         for (int i = 0; i < int'(NumCtx); i++) begin
@@ -673,11 +691,12 @@ module tb_vdwt;
         active = 0;
         for (int i = 0; i < int'(NumCtx); i++) active += (jobs[i].size() > 0);
         $display(
-            "run %0d: %0d context(s), W %0d NB %0d Lxy %0d %s, %0d coefficients in %0d clocks, %0.3f coefficients per clock; read %0.3f per clock over %0d clocks",
+            "run %0d: %0d context(s), W %0d NB %0d Lxy %0d %s, %0d coefficients in %0d clocks, %0.3f coefficients per clock; read %0.3f per clock over %0d clocks; at most %0d of 32 group rows held by context 0",
             r, active, (geom[0].w8_m1 + 1) * 8, geom[0].nb_m1 + 1, geom[0].lxy,
             jobs[0][0].job.filter == FILTER_97 ? "9/7" : "5/3", coefs_done,
             last_done - first_job + 1, real'(coefs_done) / real'(last_done - first_job + 1),
-            real'(coefs_read) / real'(last_read - first_read + 1), last_read - first_read + 1);
+            real'(coefs_read) / real'(last_read - first_read + 1), last_read - first_read + 1,
+            rows_held_max[0]);
       end else if (kind == 2) begin
         // the small contexts must not wait for the wide band block
         $display("run %0d: W 256 job done at %0d, small contexts done at %0d and %0d", r,
