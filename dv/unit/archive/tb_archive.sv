@@ -278,6 +278,7 @@ module tb_archive;
 
   // ID 9 reads and the writes of IDs 7 and 9 of the phase, for the checker
   logic [39:0] read_addr[$];
+  logic [39:0] read_end[$];
   longint last_aw[64];
 
   initial foreach (last_aw[i]) last_aw[i] = 0;
@@ -286,6 +287,7 @@ module tb_archive;
     #20ps;
     if (rst_n && arvalid && arready && arid == JobqId) begin
       read_addr.push_back(araddr);
+      read_end.push_back(araddr + 40'(32 * (int'(arlen) + 1)));
       if (traffic != 0) $fdisplay(traffic, "R %0d %0d %h %0d", cycle, arid, araddr, arlen + 1);
     end
     if (rst_n && awvalid && awready) begin
@@ -295,10 +297,11 @@ module tb_archive;
     end
   end
 
-  // reads from index position on; position moves past the reads looked at
+  // a read that overlaps [low, high), from index position on; position moves past
+  // the reads looked at
   function automatic bit read_seen(logic [39:0] low, logic [39:0] high, inout int position);
     while (position < read_addr.size()) begin
-      if (read_addr[position] >= low && read_addr[position] < high) return 1'b1;
+      if (read_addr[position] < high && read_end[position] > low) return 1'b1;
       position++;
     end
     return 1'b0;
@@ -459,12 +462,14 @@ module tb_archive;
           phase   = int'(a);
           traffic = $fopen($sformatf("%s/p%0d_traffic.txt", dir, phase), "w");
           read_addr.delete();
+          read_end.delete();
           $display("phase %0d at cycle %0d", phase, cycle);
         end
         "reset": begin
           void'($sscanf(line, "%s %h", command, a));
           reset_block(int'(a));
           read_addr.delete();
+          read_end.delete();
           u_lanes.clear();
         end
         "load": begin
