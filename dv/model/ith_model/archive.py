@@ -94,7 +94,8 @@ def descriptor_words(job):
             gc0 | (gc1 << 8) | (gr0 << 16) | (gr1 << 20),
             (config.sat_level & 0xFFFF) | ((config.stuck_band & 0xFF) << 16),
             job.tag & 0xFFFFFFFF,
-            job.out_base & 0xFFFFFF00,
+            # the low bits go in as given, so that a misaligned buffer can be written
+            job.out_base & 0xFFFFFFFF,
             (job.out_base >> 32) & 0xFF,
             job.out_size & 0xFFFFFFFF] + list(job.reserved)
 

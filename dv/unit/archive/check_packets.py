@@ -236,9 +236,10 @@ class Checker:
         return codes
 
     def faulty_contexts(self, phase):
-        return {entry['ctx'] for queue in phase['queues'] for entry in queue
-                if entry['kind'] != 'done'} | (
-            {phase['faults']['abort']} if 'abort' in phase.get('faults', {}) else set())
+        faults = phase.get('faults', {})
+        named = {faults[key] for key in ('abort', 'ctx') if faults.get(key) is not None}
+        return named | {entry['ctx'] for queue in phase['queues'] for entry in queue
+                        if entry['kind'] != 'done'}
 
     def check_traffic(self, phase):
         path = os.path.join(self.folder, 'p%d_traffic.txt' % phase['number'])

@@ -445,7 +445,9 @@ def fault_test(writer, seed, kind):
                      line_timeout=SHORT_TIMEOUT if kind == 'truncated' else None)
         if fault == 'axi_error':
             halted(writer, ERROR_QUEUE)
-        writer.phase['faults'] = dict(kind=fault) if fault else {}
+        queue = {'truncated': TRUNCATED_QUEUE, 'refused': REFUSED_QUEUE,
+                 'axi_error': ERROR_QUEUE}.get(fault)
+        writer.phase['faults'] = dict(kind=fault, ctx=queue) if fault else {}
         close_phase(writer, plan, kinds)
 
 
