@@ -162,8 +162,11 @@ Second review
      - high
      - A packet that can never fit is replaced by a flagged stub, logged, and
        its slots are freed.
-     - ``pack`` bench (packets that can never fit a 512-byte ring); the job
-       buffers of the archive variant are not built
+     - ``pack`` bench (packets that can never fit a 512-byte ring);
+       ``archive`` bench ``truncated`` (job buffers too small for their
+       packets: a stub while 32 bytes are left, nothing once fewer are, records
+       and buffers equal to the model, the other queues byte-identical to the
+       run without the fault)
    * - S3
      - A context reset discarded complete earlier segments while only the current
        one was closed as partial.

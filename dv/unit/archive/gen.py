@@ -319,9 +319,9 @@ def start_queues(writer, plan, weights, work_sizes=None, extra=None, before_tail
         writer.write(queue_reg(ctx, Q_TAIL), len(entries))
 
 
-def final_queue_checks(writer, ctx, entries, jobs, skipped, last_status):
+def final_queue_checks(writer, ctx, entries, jobs, skipped, last_status, limit=POLL):
     tail = entries[-1]['index'] + 1
-    writer.poll(queue_reg(ctx, Q_JOBS), jobs, what='queue %d jobs' % ctx)
+    writer.poll(queue_reg(ctx, Q_JOBS), jobs, what='queue %d jobs' % ctx, limit=limit)
     writer.poll(queue_reg(ctx, Q_HEAD), tail, 0xFFFF, 'queue %d head' % ctx, 4000)
     writer.read(queue_reg(ctx, Q_SKIPPED), skipped, what='queue %d skipped' % ctx)
     writer.read(queue_reg(ctx, Q_STATUS), last_status << 8, 0xFF03, 'queue %d status' % ctx)
@@ -329,13 +329,13 @@ def final_queue_checks(writer, ctx, entries, jobs, skipped, last_status):
     writer.read(ctx_reg(ctx, CTX_OVERRUN), 0, what='context %d overrun beats' % ctx)
 
 
-def close_phase(writer, plan, kinds, extra=None, abort=None):
+def close_phase(writer, plan, kinds, extra=None, abort=None, limit=POLL):
     for ctx, entries in enumerate(plan):
         if ctx == abort:
             continue
         last = entries[-1]
         status = ar.REFUSED if kinds[ctx][-1] == 'refused' else last['output'].status
-        final_queue_checks(writer, ctx, entries, len(entries), 0, status)
+        final_queue_checks(writer, ctx, entries, len(entries), 0, status, limit)
         writer.read(ctx_reg(ctx, CTX_STATUS), 1, 3, 'context %d running' % ctx)
         if kinds[ctx][-1] == 'done':
             writer.read(ctx_reg(ctx, CTX_RING_WRITE), last['output'].written,
@@ -477,9 +477,13 @@ def fair_share(writer, seed):
     writer.command('wait_quiet', 2, 5000, 2 * POLL)
     writer.command('lanes_start')
     writer.write(REG_CTRL, 0xFF00)
-    close_phase(writer, plan, [['done'] for _ in plan])
+    # a weight-1 queue takes about 14 / 8 of its lane cycles in clocks
+    close_phase(writer, plan, [['done'] for _ in plan], limit=3 * POLL)
     writer.command('lanes_dump', 'lanes')
-    groups = [len(e[0]['results']) * 8 * (e[0]['job'].config.width // 8) for e in plan]
+    # Only the first segment of a queue is sure to be transformed while the lanes are
+    # off (vdwt waits for a free coefficient slot), so a queue is backlogged until it
+    # has dispatched that segment's groups.
+    groups = [8 * (e[0]['job'].config.width // 8) for e in plan]
     writer.expect['fair'] = dict(weights=FAIR_WEIGHTS, groups=groups, lanes='lanes')
 
 
