@@ -6,7 +6,7 @@ JOBS ?= $(shell nproc)
 TOP_LIST := rtl/ith_payload_top.f
 LIST_FILES := $(sort $(wildcard rtl/ith_*.f))
 
-.PHONY: all lint test test-unit test-model test-regs test-streams-large elab formal mutants synth clean
+.PHONY: all lint test test-unit test-model test-regs test-streams-large coverage elab formal mutants synth clean
 
 all: lint test elab
 
@@ -18,6 +18,11 @@ lint:
 # register header check
 test:
 	scripts/run_tests.sh -j $(JOBS)
+
+# the same suite with every bench built for line and cover-point coverage,
+# then the merged figures per unit against 90% (dv/coverage/ holds the exclusions)
+coverage:
+	scripts/coverage.py -j $(JOBS)
 
 test-unit-%:
 	scripts/run_unit.sh $* $(or $(SEED),1)

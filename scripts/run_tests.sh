@@ -5,7 +5,14 @@
 # issue and does not count as failed, and its unexpected pass is reported too.
 set -uo pipefail
 jobs=4
-[ "${1:-}" = "-j" ] && jobs=$2
+while [ $# -gt 0 ]; do
+  case $1 in
+    -j) jobs=$2; shift 2 ;;
+    # every bench built with coverage (scripts/coverage.py merges the data)
+    --coverage) export COVERAGE=1; shift ;;
+    *) echo "run_tests.sh: unknown option $1"; exit 1 ;;
+  esac
+done
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 out=${BUILD_DIR:-$root/build}/results

@@ -27,14 +27,25 @@ fi
 extra=()
 [ -f "$dir/verilator.args" ] && read -r -a extra < "$dir/verilator.args"
 
+# COVERAGE=1 builds with line and cover-point coverage into a model of its own,
+# and the run writes coverage.dat into its folder
+obj=$build/obj
+cover_args=()
+cover_run=()
+if [ -n "${COVERAGE:-}" ]; then
+  obj=$build/obj_cov
+  cover_args=(--coverage-line --coverage-user)
+  cover_run=(+verilator+coverage+file+"$out/coverage.dat")
+fi
+
 # runs of one bench share its build; the lock keeps two builds apart
 (
   flock 9
   verilator --binary --timing --assert -j "$(nproc)" -O1 \
     -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique \
-    -I"$rtl_dir" "${rtl_args[@]}" -F "$dir/tb.f" "${extra[@]}" \
-    --top-module "tb_$name" -Mdir "$build/obj" >"$build/build.log" 2>&1
+    -I"$rtl_dir" "${rtl_args[@]}" -F "$dir/tb.f" "${extra[@]}" "${cover_args[@]}" \
+    --top-module "tb_$name" -Mdir "$obj" >"$build/build.log" 2>&1
 ) 9>"$build/.lock" || {
   tail -40 "$build/build.log"
   echo "BUILD FAILED: $name"
@@ -43,7 +54,7 @@ extra=()
 
 cd "$out"
 set +e
-"$build/obj/Vtb_$name" ${SIM_ARGS:-} +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" +dir="$out" >"$out/run.log" 2>&1
+"$obj/Vtb_$name" ${SIM_ARGS:-} "${cover_run[@]}" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" +dir="$out" >"$out/run.log" 2>&1
 rc=$?
 # an optional dv/unit/NAME/check_packets.py checks what the run left in its folder
 if [ -f "$dir/check_packets.py" ]; then
