@@ -12,6 +12,7 @@ ith_bpc_pkg.sv
 ith_mqc_pkg.sv
 ith_pack_pkg.sv
 ith_jobq_pkg.sv
+ith_rda_pkg.sv
 ith_csr_axil.sv
 ith_csr_layout.sv
 ith_csr_errlog.sv
@@ -72,6 +73,8 @@ ith_mqc_digits.sv
 ith_mqc_cut.sv
 ith_mqc_walk.sv
 ith_mqc.sv
+ith_rda_hull.sv
+ith_rda_fin.sv
 ith_rda.sv
 ith_pack_setup.sv
 ith_pack_walk.sv

@@ -1,3 +1,8 @@
 ith_pkg.sv
 ith_ram_1r1w.sv
+ith_rda_pkg.sv
+ith_fifo.sv
+ith_fifo_ram.sv
+ith_rda_hull.sv
+ith_rda_fin.sv
 ith_rda.sv

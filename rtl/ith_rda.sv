@@ -1,13 +1,15 @@
 // Rate allocation. The hull stage takes each group's cutoffs (the records of a
-// group arrive together), keeps the upper convex hull on a stack, then adds its
-// steps to the segment's slope histogram and writes the hull to the RD table.
-// Once every group of a segment is in, the walk stage scans the histogram for
-// the threshold and the layer thresholds, reports the segment to sched, and
-// walks the groups in index order through the RD table to emit one allocation
-// record per group, filling the leftover rate from the bin below the threshold.
+// group arrive together) one a clock and keeps the upper convex hull on a
+// stack, and the finalize stage adds its steps to the segment's slope
+// histogram and writes the hull to the RD table. Once every group of a segment
+// is in, the walk stage scans the histogram for the threshold and the layer
+// thresholds, reports the segment to sched, and walks the groups in index
+// order through the RD table to emit one allocation record per group, filling
+// the leftover rate from the bin below the threshold.
 
 module ith_rda
   import ith_pkg::*;
+  import ith_rda_pkg::*;
 #(
     parameter int unsigned NumCtx = 4
 ) (
@@ -67,21 +69,11 @@ module ith_rda
   localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
   localparam int unsigned Segs = 2 * NumCtx;
   localparam int unsigned SegIdxW = CtxIdxW + 1;
-  localparam int unsigned StackDepth = 1024;
-  localparam int unsigned StackW = $clog2(StackDepth);
   localparam int unsigned AvailW = 40;
   localparam int unsigned EntriesPerBurst = 32;
-  localparam logic [SlopeW-1:0] BinMax = '1;
 
   // Records and words below are read in part.
   // verilator lint_off UNUSEDSIGNAL
-
-  typedef struct packed {
-    logic [RateW-1:0]  rate;
-    logic [DistW-1:0]  distortion;
-    logic [ChunkW-1:0] chunk;
-    logic [SlopeW-1:0] bin;
-  } point_t;
 
   typedef struct packed {
     logic               valid;
@@ -95,28 +87,6 @@ module ith_rda
     logic [ClassW-1:0]  classes;
     logic [OffsetW-1:0] group_stride;
   } seg_t;
-
-  // log-domain size: eight times the leading-one position plus three bits
-  function automatic logic [9:0] log_q(input logic [DistW-1:0] x);
-    logic [5:0] lead;
-    logic [DistW-1:0] shifted;
-    lead = '0;
-    for (int i = 0; i < DistW; i++) begin
-      if (x[i]) lead = 6'(i);
-    end
-    shifted = x << (6'(DistW - 1) - lead);
-    return {1'b0, lead, shifted[DistW-2-:3]};
-  endfunction
-
-  function automatic logic [SlopeW-1:0] slope_bin(input logic [DistW-1:0] d_dist,
-                                                  input logic [RateW-1:0] d_rate);
-    logic signed [11:0] value;
-    if (d_rate == '0) return BinMax;
-    value = $signed({2'b00, log_q(d_dist)}) - $signed({2'b00, log_q(DistW'(d_rate))}) + 12'sd64;
-    if (value < 0) return '0;
-    if (value > 12'sd511) return BinMax;
-    return SlopeW'(value);
-  endfunction
 
   function automatic logic [SegIdxW-1:0] seg_index(input logic [CtxW-1:0] ctx,
                                                    input logic [SlotW-1:0] slot);
@@ -144,74 +114,96 @@ module ith_rda
   assign job_ready_o = 1'b1;
 
   // ---------------------------------------------------------------------------
-  // Hull stage
+  // Hull and finalize
   // ---------------------------------------------------------------------------
 
-  typedef enum logic [3:0] {
-    HULL_IDLE,
-    HULL_DIFF,
-    HULL_DECIDE,
-    HULL_POP_WAIT,
-    HULL_FIN_READ,
-    HULL_FIN_WAIT,
-    HULL_FIN_ADD,
-    HULL_FIN_WRITE,
-    HULL_FIN_LAST,
-    HULL_FIN_DONE
-  } hull_state_e;
+  // After reset every histogram bank is swept to zero; later the scan clears
+  // each bin as it reads it.
+  logic init_q;
+  logic [SlopeW-1:0] init_bin_q;
 
-  hull_state_e hull_state_q;
-  cutoff_t rec_q;
-  point_t top_q;
-  logic [StackW-1:0] depth_q;
-  logic [DistW-1:0] diff_dist_q;
-  logic [RateW-1:0] diff_rate_q;
-  logic drop_q;
-  logic group_open_q;
-  logic [GroupW-1:0] group_q;
-  logic [SegIdxW-1:0] group_seg_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_q <= 1'b1;
+      init_bin_q <= '0;
+    end else if (init_q) begin
+      init_bin_q <= init_bin_q + 1'b1;
+      if (init_bin_q == BinMax) init_q <= 1'b0;
+    end
+  end
 
-  logic stack_re;
-  point_t stack_rdata;
+  logic hull_ready;
+  logic grp_valid, grp_ready;
+  hull_grp_t grp;
+  logic [SegIdxW-1:0] grp_seg;
+  logic fin_busy, fin_re;
+  logic [StackW-1:0] fin_raddr;
+  point_t fin_rdata;
 
-  // The stack addresses come from registers. The read address follows the
-  // entry below the top (depth - 1) in the hull and the next entry in the
-  // finalize walk. A push is written a cycle late, from copies.
-  logic [StackW-1:0] stack_raddr_q;
-  logic stack_we_q;
-  logic [StackW-1:0] stack_waddr_q;
-  point_t stack_wdata_q;
-  logic pop, push;
+  assign cut_ready_o = hull_ready && !init_q;
 
-  ith_ram_1r1w #(
-      .Depth(StackDepth),
-      .Width($bits(point_t))
-  ) u_stack (
-      .clk_i  (clk_i),
-      .we_i   (stack_we_q),
-      .waddr_i(stack_waddr_q),
-      .wdata_i(stack_wdata_q),
-      .re_i   (stack_re),
-      .raddr_i(stack_raddr_q),
-      .rdata_o(stack_rdata)
+  ith_rda_hull #(
+      .SegIdxW(SegIdxW)
+  ) u_hull (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cut_valid_i(cut_valid_i && !init_q),
+      .cut_ready_o(hull_ready),
+      .cut_i      (cut_i),
+      .grp_valid_o(grp_valid),
+      .grp_ready_i(grp_ready),
+      .grp_o      (grp),
+      .grp_seg_o  (grp_seg),
+      .fin_busy_i (fin_busy),
+      .fin_re_i   (fin_re),
+      .fin_raddr_i(fin_raddr),
+      .fin_rdata_o(fin_rdata)
   );
 
-  // finalize: walk the stack bottom to top
-  logic   [   StackW-1:0] fin_index_q;
-  point_t                 fin_point_q;
-  logic   [    RateW-1:0] fin_prev_rate_q;
-  logic   [          1:0] fin_lane_q;  // entry position inside the 32-byte beat
-  logic   [ AxiDataW-1:0] beat_q;
-  logic   [  OffsetW-1:0] beat_offset_q;
-  logic   [  OffsetW-1:0] group_base_q;
-  logic   [  OffsetW-1:0] mult_acc_q;
-  logic   [  OffsetW-1:0] mult_a_q;
-  logic   [   GroupW-1:0] mult_b_q;
-  logic                   mult_busy_q;
-  logic   [BitplaneW-1:0] group_top_q;
-  logic                   group_empty_q;
-  logic   [ AxiDataW-1:0] beat_next;
-  logic   [   AvailW-1:0] group_fixed_bits;
+  logic add_valid;
+  logic [SegIdxW-1:0] add_seg;
+  logic [SlopeW-1:0] add_bin;
+  logic [RateW-1:0] add_step;
+  logic beat_valid, beat_ready;
+  logic [SegIdxW-1:0] beat_seg;
+  logic [OffsetW-1:0] beat_offset;
+  logic [AxiDataW-1:0] beat_data;
+  logic beat_push;
+  logic [SegIdxW-1:0] beat_push_seg;
+  logic fin_done, fin_done_empty;
+  logic [  SegIdxW-1:0] fin_done_seg;
+  logic [BitplaneW-1:0] fin_done_top;
+
+  ith_rda_fin #(
+      .SegIdxW(SegIdxW)
+  ) u_fin (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .grp_valid_i  (grp_valid),
+      .grp_ready_o  (grp_ready),
+      .grp_i        (grp),
+      .grp_seg_i    (grp_seg),
+      .grp_stride_i (seg_q[grp_seg].group_stride),
+      .busy_o       (fin_busy),
+      .stack_re_o   (fin_re),
+      .stack_raddr_o(fin_raddr),
+      .stack_rdata_i(fin_rdata),
+      .add_valid_o  (add_valid),
+      .add_seg_o    (add_seg),
+      .add_bin_o    (add_bin),
+      .add_step_o   (add_step),
+      .beat_valid_o (beat_valid),
+      .beat_ready_i (beat_ready),
+      .beat_seg_o   (beat_seg),
+      .beat_offset_o(beat_offset),
+      .beat_data_o  (beat_data),
+      .push_o       (beat_push),
+      .push_seg_o   (beat_push_seg),
+      .done_o       (fin_done),
+      .done_seg_o   (fin_done_seg),
+      .done_empty_o (fin_done_empty),
+      .done_top_o   (fin_done_top)
+  );
 
   // histogram banks, one per segment
   logic [Segs-1:0] hist_re, hist_we;
@@ -233,11 +225,47 @@ module ith_rda
     );
   end
 
-  // write stream to the RD table: single-beat bursts
+  // RD table writer: single-beat bursts
   logic wr_req_pending_q, wr_data_pending_q;
   mem_req_t wr_req_q;
   logic [AxiDataW-1:0] wr_beat_q;
-  logic [7:0] writes_outstanding_q;
+  logic writer_free;
+
+  // Each segment counts its RD table beats from finalize to their B response,
+  // so that a segment completes while other segments' writes are in flight.
+  // Responses of the one write ID come back in order.
+  localparam int unsigned WritesInFlight = 32;
+  logic [Segs-1:0][7:0] seg_writes_q;
+  logic written_valid, written_ready;
+  logic [SegIdxW-1:0] written_seg;
+  logic [$clog2(WritesInFlight+1)-1:0] written_count;
+
+  ith_fifo #(
+      .Width(SegIdxW),
+      .Depth(WritesInFlight)
+  ) u_written (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (wr_req_valid_o && wr_req_ready_i),
+      .in_ready_o (written_ready),
+      .in_data_i  (seg_index(wr_req_q.ctx, wr_req_q.slot)),
+      .out_valid_o(written_valid),
+      .out_ready_i(wr_done_i),
+      .out_data_o (written_seg),
+      .count_o    (written_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_writes_q <= '0;
+    end else begin
+      for (int s = 0; s < Segs; s++) begin
+        seg_writes_q[s] <= seg_writes_q[s] + 8'(beat_push && beat_push_seg == SegIdxW'(s)) -
+            8'(wr_done_i && written_seg == SegIdxW'(s));
+      end
+    end
+  end
 
   assign wr_req_valid_o = wr_req_pending_q;
   assign wr_req_o = wr_req_q;
@@ -245,34 +273,28 @@ module ith_rda
   assign wr_data_o.data = wr_beat_q;
   assign wr_data_o.strb = '1;
   assign wr_data_o.last = 1'b1;
-
-  logic beat_emit;
-  logic writer_free;
   assign writer_free = !wr_req_pending_q && !wr_data_pending_q;
+  assign beat_ready = writer_free && written_ready;
 
-  // After reset every histogram bank is swept to zero; later the scan clears
-  // each bin as it reads it.
-  logic init_q;
-  logic [SlopeW-1:0] init_bin_q;
+  // Fixed table bits of a non-empty group: the cut fields, clog2(R (T + 1) + 1)
+  // bits each (one per layer in quality order), and the presence bits.
+  logic [AvailW-1:0] group_fixed_bits;
+  logic [9:0] cut_span;
+  logic [3:0] cut_width;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_q <= 1'b1;
-      init_bin_q <= '0;
-    end else if (init_q) begin
-      init_bin_q <= init_bin_q + 1'b1;
-      if (init_bin_q == BinMax) init_q <= 1'b0;
-    end
-  end
-
-  assign cut_ready_o = (hull_state_q == HULL_IDLE) && !mult_busy_q && !init_q;
-
-  point_t new_point;
   always_comb begin
-    new_point.rate = rec_q.rate;
-    new_point.distortion = rec_q.distortion;
-    new_point.chunk = rec_q.chunk;
-    new_point.bin = slope_bin(diff_dist_q, diff_rate_q);
+    seg_t seg;
+    seg = seg_q[fin_done_seg];
+    cut_span = 10'(seg.classes) * (10'(fin_done_top) + 10'd1);
+    cut_width = '0;
+    for (int b = 0; b < 10; b++) begin
+      if (cut_span[b]) cut_width = 4'(b + 1);
+    end
+    if (seg.prog == PROG_RES) begin
+      group_fixed_bits = AvailW'(cut_width) + AvailW'(seg.classes);
+    end else begin
+      group_fixed_bits = AvailW'(cut_width) * (AvailW'(seg.layers_m1) + 1'b1) + AvailW'(1);
+    end
   end
 
   logic seg_complete;
@@ -280,44 +302,12 @@ module ith_rda
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hull_state_q <= HULL_IDLE;
-      rec_q <= '0;
-      top_q <= '0;
-      depth_q <= '0;
-      stack_raddr_q <= '0;
-      stack_we_q <= 1'b0;
-      stack_waddr_q <= '0;
-      stack_wdata_q <= '0;
-      diff_dist_q <= '0;
-      diff_rate_q <= '0;
-      drop_q <= 1'b0;
-      group_open_q <= 1'b0;
-      group_q <= '0;
-      group_seg_q <= '0;
-      fin_index_q <= '0;
-      fin_point_q <= '0;
-      fin_prev_rate_q <= '0;
-      fin_lane_q <= '0;
-      beat_q <= '0;
-      beat_offset_q <= '0;
-      group_base_q <= '0;
-      mult_acc_q <= '0;
-      mult_a_q <= '0;
-      mult_b_q <= '0;
-      mult_busy_q <= 1'b0;
-      group_top_q <= '0;
-      group_empty_q <= 1'b0;
       seg_q <= '0;
       wr_req_pending_q <= 1'b0;
       wr_data_pending_q <= 1'b0;
       wr_req_q <= '0;
       wr_beat_q <= '0;
-      writes_outstanding_q <= '0;
     end else begin
-      stack_we_q <= push && (depth_q != '0);
-      stack_waddr_q <= depth_q;
-      stack_wdata_q <= top_q;
-
       // segment registration
       if (job_valid_i) begin
         logic [SegIdxW-1:0] s;
@@ -334,151 +324,25 @@ module ith_rda
         seg_q[s].group_stride <= rd_stride(job_classes);
       end
 
-      // group base in the RD table: g * stride by shift and add
-      if (mult_busy_q) begin
-        if (mult_b_q[0]) mult_acc_q <= mult_acc_q + mult_a_q;
-        mult_a_q <= mult_a_q << 1;
-        mult_b_q <= mult_b_q >> 1;
-        if (mult_b_q == '0) begin
-          mult_busy_q  <= 1'b0;
-          group_base_q <= mult_acc_q;
-        end
-      end
-
       // memory writer
       if (wr_req_valid_o && wr_req_ready_i) wr_req_pending_q <= 1'b0;
       if (wr_data_valid_o && wr_data_ready_i) wr_data_pending_q <= 1'b0;
-      writes_outstanding_q <= writes_outstanding_q +
-          8'(wr_req_valid_o && wr_req_ready_i) - 8'(wr_done_i);
-      if (beat_emit) begin
+      if (beat_valid && beat_ready) begin
         wr_req_pending_q <= 1'b1;
         wr_data_pending_q <= 1'b1;
-        wr_req_q.ctx <= CtxW'(group_seg_q[SegIdxW-1:1]);
+        wr_req_q.ctx <= CtxW'(beat_seg[SegIdxW-1:1]);
         wr_req_q.store <= STORE_RDTAB;
-        wr_req_q.slot <= group_seg_q[0];
-        wr_req_q.offset <= group_base_q + beat_offset_q;
+        wr_req_q.slot <= beat_seg[0];
+        wr_req_q.offset <= beat_offset;
         wr_req_q.beats_m1 <= '0;
-        wr_beat_q <= (hull_state_q == HULL_FIN_WRITE) ? beat_next : beat_q;
+        wr_beat_q <= beat_data;
       end
 
-      unique case (hull_state_q)
-        HULL_IDLE: begin
-          if (cut_valid_i && cut_ready_o) begin
-            rec_q <= cut_i;
-            if (!group_open_q) begin
-              // a new group starts from the origin
-              group_open_q <= 1'b1;
-              group_q <= cut_i.group;
-              group_seg_q <= cut_seg;
-              group_top_q <= cut_i.top;
-              group_empty_q <= cut_i.empty;
-              depth_q <= '0;
-              stack_raddr_q <= '1;
-              top_q <= '0;
-              mult_busy_q <= 1'b1;
-              mult_acc_q <= '0;
-              mult_a_q <= seg_q[cut_seg].group_stride;
-              mult_b_q <= cut_i.group;
-              diff_dist_q <= cut_i.distortion;
-              diff_rate_q <= cut_i.rate;
-              drop_q <= cut_i.empty || (cut_i.distortion == '0);
-            end else begin
-              diff_dist_q <= cut_i.distortion - top_q.distortion;
-              diff_rate_q <= cut_i.rate - top_q.rate;
-              drop_q <= (cut_i.distortion <= top_q.distortion);
-            end
-            hull_state_q <= HULL_DIFF;
-          end
-        end
-
-        HULL_DIFF: begin
-          hull_state_q <= HULL_DECIDE;
-        end
-
-        HULL_DECIDE: begin
-          if (pop) begin
-            // compare against the new top
-            depth_q <= depth_q - 1'b1;
-            stack_raddr_q <= stack_raddr_q - 1'b1;
-            hull_state_q <= HULL_POP_WAIT;
-          end else if (push) begin
-            top_q <= new_point;
-            depth_q <= depth_q + 1'b1;
-            stack_raddr_q <= depth_q;
-            hull_state_q <= rec_q.last ? HULL_FIN_READ : HULL_IDLE;
-          end else begin
-            hull_state_q <= rec_q.last ? HULL_FIN_READ : HULL_IDLE;
-          end
-        end
-
-        HULL_POP_WAIT: begin
-          top_q <= (depth_q == '0) ? '0 : stack_rdata;
-          diff_dist_q <= rec_q.distortion - ((depth_q == '0) ? '0 : stack_rdata.distortion);
-          diff_rate_q <= rec_q.rate - ((depth_q == '0) ? '0 : stack_rdata.rate);
-          hull_state_q <= HULL_DIFF;
-        end
-
-        // Finalize: histogram add and RD table entry per hull point, entry 0
-        // holding the point count and top bitplane.
-        HULL_FIN_READ: begin
-          if (!mult_busy_q) begin
-            fin_index_q <= StackW'(1);
-            stack_raddr_q <= StackW'(1);
-            fin_prev_rate_q <= '0;
-            fin_lane_q <= 2'd1;
-            beat_q <= {192'd0, 49'd0, group_top_q, 10'(depth_q)};
-            beat_offset_q <= '0;
-            hull_state_q <= (depth_q == '0) ? HULL_FIN_LAST : HULL_FIN_WAIT;
-          end
-        end
-
-        HULL_FIN_WAIT: begin
-          hull_state_q <= HULL_FIN_ADD;
-        end
-
-        HULL_FIN_ADD: begin
-          fin_point_q  <= (fin_index_q == depth_q) ? top_q : stack_rdata;
-          hull_state_q <= HULL_FIN_WRITE;
-        end
-
-        HULL_FIN_WRITE: begin
-          if (writer_free || fin_lane_q != 2'd3) begin
-            beat_q <= beat_next;
-            fin_prev_rate_q <= fin_point_q.rate;
-            fin_lane_q <= fin_lane_q + 1'b1;
-            if (fin_lane_q == 2'd3) begin
-              beat_offset_q <= beat_offset_q + OffsetW'(BeatBytes);
-              beat_q <= '0;
-            end
-            if (fin_index_q == depth_q) begin
-              hull_state_q <= HULL_FIN_LAST;
-            end else begin
-              fin_index_q   <= fin_index_q + 1'b1;
-              stack_raddr_q <= fin_index_q + 1'b1;
-              hull_state_q  <= HULL_FIN_WAIT;
-            end
-          end
-        end
-
-        // the last partial beat
-        HULL_FIN_LAST: begin
-          if (writer_free) begin
-            hull_state_q <= HULL_FIN_DONE;
-          end
-        end
-
-        HULL_FIN_DONE: begin
-          if (writer_free) begin
-            seg_q[group_seg_q].groups_done <= seg_q[group_seg_q].groups_done + 1'b1;
-            seg_q[group_seg_q].fixed_bits <= seg_q[group_seg_q].fixed_bits + AvailW'(BitplaneW) +
-                (group_empty_q ? '0 : group_fixed_bits);
-            group_open_q <= 1'b0;
-            hull_state_q <= HULL_IDLE;
-          end
-        end
-
-        default: hull_state_q <= HULL_IDLE;
-      endcase
+      if (fin_done) begin
+        seg_q[fin_done_seg].groups_done <= seg_q[fin_done_seg].groups_done + 1'b1;
+        seg_q[fin_done_seg].fixed_bits <= seg_q[fin_done_seg].fixed_bits + AvailW'(BitplaneW) +
+            (fin_done_empty ? '0 : group_fixed_bits);
+      end
 
       if (seg_complete) begin
         seg_q[seg_complete_index].valid <= 1'b0;
@@ -486,39 +350,11 @@ module ith_rda
     end
   end
 
-  // Stack RAM: a push stores the old top at its index, a pop reads the entry
-  // that becomes the top, the finalize walk reads entries from the bottom.
-  // Every decision cycle reads the entry below the top whether it pops or not,
-  // so the enable does not wait for the slope compare.
-  assign pop = (hull_state_q == HULL_DECIDE) && !drop_q && depth_q != '0 &&
-      (diff_rate_q == '0 || new_point.bin >= top_q.bin);
-  assign push = (hull_state_q == HULL_DECIDE) && !drop_q && !pop;
-  assign stack_re = (hull_state_q == HULL_DECIDE) || (hull_state_q == HULL_FIN_WAIT);
-
-  // Fixed table bits of a non-empty group: the cut fields, clog2(R (T + 1) + 1)
-  // bits each (one per layer in quality order), and the presence bits.
-  logic [9:0] cut_span;
-  logic [3:0] cut_width;
-
-  always_comb begin
-    seg_t seg;
-    seg = seg_q[group_seg_q];
-    cut_span = 10'(seg.classes) * (10'(group_top_q) + 10'd1);
-    cut_width = '0;
-    for (int b = 0; b < 10; b++) begin
-      if (cut_span[b]) cut_width = 4'(b + 1);
-    end
-    if (seg.prog == PROG_RES) begin
-      group_fixed_bits = AvailW'(cut_width) + AvailW'(seg.classes);
-    end else begin
-      group_fixed_bits = AvailW'(cut_width) * (AvailW'(seg.layers_m1) + 1'b1) + AvailW'(1);
-    end
-  end
-
   // Histogram add of a finalized step: read, register the old count, then
   // write the sum. The count is registered because the macro read data and a
-  // 32-bit add do not fit in one cycle. Points of a group are three cycles
-  // apart and have falling bins, so a bin is never read before its write.
+  // 32-bit add do not fit in one cycle. Points of a group have falling bins,
+  // and groups are at least three clocks apart, so a bin is never read before
+  // its write.
   logic hist_add_q, hist_write_q;
   logic [SlopeW-1:0] hist_bin_q, hist_write_bin_q;
   logic [RateW-1:0] hist_step_q, hist_write_step_q, hist_old_q;
@@ -536,10 +372,10 @@ module ith_rda
       hist_write_seg_q <= '0;
       hist_old_q <= '0;
     end else begin
-      hist_add_q <= (hull_state_q == HULL_FIN_WRITE) && (writer_free || fin_lane_q != 2'd3);
-      hist_bin_q <= fin_point_q.bin;
-      hist_step_q <= fin_point_q.rate - fin_prev_rate_q;
-      hist_seg_q <= group_seg_q;
+      hist_add_q <= add_valid;
+      hist_bin_q <= add_bin;
+      hist_step_q <= add_step;
+      hist_seg_q <= add_seg;
 
       hist_write_q <= hist_add_q;
       hist_write_bin_q <= hist_bin_q;
@@ -547,16 +383,6 @@ module ith_rda
       hist_write_seg_q <= hist_seg_q;
       hist_old_q <= hist_rdata[hist_seg_q];
     end
-  end
-
-  // A full beat leaves from the write state, the last partial beat from the
-  // last state. Entry 0 of the first beat is the header (count, top).
-  always_comb begin
-    beat_next = beat_q;
-    beat_next[64*fin_lane_q+:64] = {fin_point_q.rate, 13'd0, fin_point_q.bin, fin_point_q.chunk};
-    beat_emit = 1'b0;
-    if (hull_state_q == HULL_FIN_WRITE && fin_lane_q == 2'd3 && writer_free) beat_emit = 1'b1;
-    if (hull_state_q == HULL_FIN_LAST && writer_free && fin_lane_q != 2'd0) beat_emit = 1'b1;
   end
 
   // ---------------------------------------------------------------------------
@@ -618,7 +444,7 @@ module ith_rda
     for (int s = Segs - 1; s >= 0; s--) begin
       if (seg_q[s].valid && seg_q[s].groups_done == seg_q[s].groups && seg_q[s].groups != '0 &&
           pack_room_i[s/2] &&
-          writes_outstanding_q == '0 && writer_free && walk_state_q == WALK_IDLE) begin
+          seg_writes_q[s] == '0 && walk_state_q == WALK_IDLE) begin
         seg_complete = 1'b1;
         seg_complete_index = SegIdxW'(s);
       end
@@ -633,9 +459,9 @@ module ith_rda
       hist_waddr[s] = hist_bin_q;
       hist_wdata[s] = '0;
     end
-    // the hull stage owns the segment it adds to, the walk the one it scans
-    hist_re[group_seg_q] = (hull_state_q == HULL_FIN_WRITE);
-    hist_raddr[group_seg_q] = fin_point_q.bin;
+    // finalize owns the segment it adds to, the walk the one it scans
+    hist_re[add_seg] = add_valid;
+    hist_raddr[add_seg] = add_bin;
     if (hist_write_q) begin
       hist_we[hist_write_seg_q] = 1'b1;
       hist_waddr[hist_write_seg_q] = hist_write_bin_q;
@@ -915,22 +741,22 @@ module ith_rda
   `ITH_ASSERT_HANDSHAKE(rd_req, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `ITH_ASSERT_HANDSHAKE(wr_req, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `ITH_ASSERT(cut_for_known_segment, cut_valid_i |-> seg_q[cut_seg].valid)
-  `ITH_ASSERT(
-      cut_records_of_one_group_together,
-      (cut_valid_i && cut_ready_o && group_open_q) |-> (cut_i.group == group_q && cut_seg == group_seg_q))
   `ITH_ASSERT(no_segment_before_init, init_q |-> !seg_complete)
-  `ITH_ASSERT(stack_in_range, depth_q < StackW'(StackDepth - 1))
   `ITH_ASSERT(
       hist_no_read_of_pending_bin,
       hist_write_q && hist_re[hist_write_seg_q] |-> hist_raddr[hist_write_seg_q] != hist_write_bin_q)
-  `ITH_ASSERT(stack_read_below_top,
-              hull_state_q == HULL_DECIDE && depth_q != '0 |-> stack_raddr_q == depth_q - 1'b1)
-  `ITH_ASSERT(stack_read_in_walk, hull_state_q == HULL_FIN_WAIT |-> stack_raddr_q == fin_index_q)
+  `ITH_ASSERT(hist_no_read_of_bin_in_add,
+              hist_add_q && hist_re[hist_seg_q] |-> hist_raddr[hist_seg_q] != hist_bin_q)
+  `ITH_ASSERT(
+      groups_done_in_range,
+      fin_done |-> seg_q[fin_done_seg].valid && seg_q[fin_done_seg].groups_done < seg_q[fin_done_seg].groups)
   `ITH_ASSERT(
       burst_ends_on_eighth_beat,
       rd_data_valid_i |-> (rd_data_i.last == (burst_beats_q == (BeatsW + 1)'(BurstBeats - 1))))
   `ITH_ASSERT(read_only_when_waiting, rd_data_valid_i |-> (walk_state_q == WALK_WAIT))
-  `ITH_ASSERT(writes_never_underflow, wr_done_i |-> (writes_outstanding_q != '0))
+  `ITH_ASSERT(writes_never_underflow,
+              wr_done_i |-> written_valid && seg_writes_q[written_seg] != '0)
+  `ITH_ASSERT(writes_in_flight_bounded, 32'(written_count) <= WritesInFlight)
 
   // verilator lint_on UNUSEDSIGNAL
 

@@ -2,7 +2,12 @@
 """Cutoff streams and expected allocations for the rda bench."""
 
 import argparse
+import os
+import sys
+
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..', '..', 'model'))
 
 CHUNK_NONE = 0x3FF
 HEADER_BYTES = 32
@@ -103,6 +108,50 @@ def random_group(rng, k_max):
     return {"empty": False, "top": int(rng.integers(0, 26)), "cuts": cuts}
 
 
+def model_groups(seed, width, bands, ls):
+    """Cutoffs of one 9/7 segment at 2.0 bpppb as the reference model codes them."""
+    from ith_model import cube, segment, packet as pk
+    data = cube.generate(seed, 64, width, bands)
+    config = pk.Config(width=width, bands=bands, ls=ls, lxy=3, filter='97', lossless=False,
+                       budget=int(2.0 * 64 * width * bands / 8), bin_cap=0x080)
+    codes = segment.encode_segment(data[:64], config).codes
+    groups = []
+    for code in codes:
+        if code.empty:
+            groups.append({"empty": True, "top": 31, "cuts": []})
+        else:
+            groups.append({"empty": False, "top": int(code.table_top),
+                           "cuts": [(int(r), int(d), k) for k, (r, d)
+                                    in enumerate(zip(code.rate, code.distortion))]})
+    return groups, config.budget
+
+
+def write_set(out, suffix, segments, rng):
+    """segments: (ctx, slot, ls, lxy, prog, layers_m1, groups, budget)"""
+    lines_seg, lines_cut, lines_alloc = [], [], []
+    for index, (ctx, slot, ls, lxy, prog, layers_m1, groups, budget) in enumerate(segments):
+        classes = (ls + 1) * (lxy + 1)
+        for g in groups:
+            g["hull"] = hull(g["cuts"])
+        cuts = allocate(groups, budget, layers_m1 + 1, classes, prog)
+        lines_seg.append(f"{ctx} {slot} {len(groups)} {ls} {lxy} {prog} {layers_m1} {budget}")
+        for gi in rng.permutation(len(groups)):
+            g = groups[gi]
+            if g["empty"]:
+                lines_cut.append(f"{index} {gi} {g['top']} 1 0 0 0 1")
+            for j, (rate, dist, chunk) in enumerate(g["cuts"]):
+                last = 1 if j == len(g["cuts"]) - 1 else 0
+                lines_cut.append(f"{index} {gi} {g['top']} 0 {chunk} {rate} {dist} {last}")
+        for gi, g in enumerate(groups):
+            lines_alloc.append(f"{index} {gi} {g['top']} " + " ".join(str(c) for c in cuts[gi]))
+    with open(f"{out}/segments{suffix}.txt", "w") as f:
+        f.write(f"{len(lines_seg)}\n" + "\n".join(lines_seg) + "\n")
+    with open(f"{out}/cuts{suffix}.txt", "w") as f:
+        f.write("\n".join(lines_cut) + "\n")
+    with open(f"{out}/alloc{suffix}.txt", "w") as f:
+        f.write("\n".join(lines_alloc) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -133,6 +182,13 @@ def main():
                 lines_cut.append(f"{index} {gi} {g['top']} 0 {chunk} {rate} {dist} {last}")
         for gi, g in enumerate(groups):
             lines_alloc.append(f"{index} {gi} {g['top']} " + " ".join(str(c) for c in cuts[gi]))
+
+    # coded cutoffs of the model for the back-to-back pass: a camera-like band
+    # and an eight-band block
+    camera, camera_budget = model_groups(args.seed, 64, 1, 0)
+    block, block_budget = model_groups(args.seed + 1, 32, 8, 3)
+    write_set(args.out, "_model", [(0, 0, 0, 3, 0, 0, camera, camera_budget),
+                                   (1, 1, 3, 3, 0, 0, block, block_budget)], rng)
 
     with open(f"{args.out}/segments.txt", "w") as f:
         f.write(f"{len(lines_seg)}\n" + "\n".join(lines_seg) + "\n")

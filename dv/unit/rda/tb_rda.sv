@@ -86,28 +86,32 @@ module tb_rda;
   int exp_top[16][$];
   int exp_cut[16][$][4];
 
-  initial begin
+  task automatic load(input string suffix);
     int fd, s, g, t, e, c, l, c0, c1, c2, c3;
     longint r, d;
     string dir;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
-    fd = $fopen({dir, "/segments.txt"}, "r");
+    cut_lines.delete();
+    foreach (exp_top[i]) exp_top[i].delete();
+    foreach (exp_cut[i]) exp_cut[i].delete();
+    fd = $fopen({dir, "/segments", suffix, ".txt"}, "r");
+    if (fd == 0) fail({"no segments", suffix, ".txt"});
     void'($fscanf(fd, "%d", num_segs));
     for (int i = 0; i < num_segs; i++)
-    void'($fscanf(
-        fd,
-        "%d %d %d %d %d %d %d %d",
-        seg_ctx[i],
-        seg_slot[i],
-        seg_groups[i],
-        seg_ls[i],
-        seg_lxy[i],
-        seg_prog[i],
-        seg_layers[i],
-        seg_budget[i]
-    ));
+      void'($fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d",
+          seg_ctx[i],
+          seg_slot[i],
+          seg_groups[i],
+          seg_ls[i],
+          seg_lxy[i],
+          seg_prog[i],
+          seg_layers[i],
+          seg_budget[i]
+      ));
     $fclose(fd);
-    fd = $fopen({dir, "/cuts.txt"}, "r");
+    fd = $fopen({dir, "/cuts", suffix, ".txt"}, "r");
     while ($fscanf(
         fd, "%d %d %d %d %d %d %d %d", s, g, t, e, c, r, d, l
     ) == 8) begin
@@ -123,7 +127,7 @@ module tb_rda;
       cut_lines.push_back(x);
     end
     $fclose(fd);
-    fd = $fopen({dir, "/alloc.txt"}, "r");
+    fd = $fopen({dir, "/alloc", suffix, ".txt"}, "r");
     while ($fscanf(
         fd, "%d %d %d %d %d %d %d", s, g, t, c0, c1, c2, c3
     ) == 7) begin
@@ -131,7 +135,7 @@ module tb_rda;
       exp_cut[s].push_back('{c0, c1, c2, c3});
     end
     $fclose(fd);
-  end
+  endtask
 
   // RD table memory: 32-byte beats per (context, slot, beat offset)
   logic [AxiDataW-1:0] memory[longint];
@@ -282,7 +286,10 @@ module tb_rda;
     job_valid <= 1'b0;
   endtask
 
-  task automatic send_cuts(input int limit);
+  // cutoff acceptance: clocks with a record offered, and those it waited
+  longint offered_clocks, waited_clocks;
+
+  task automatic send_cuts(input int limit, input bit gaps);
     for (int i = 0; i < cut_lines.size() && i < limit; i++) begin
       cut_line_t x;
       cutoff_t   c;
@@ -304,17 +311,53 @@ module tb_rda;
       cut_valid = 1'b1;
       forever begin
         #0.5;
+        offered_clocks++;
         if (cut_ready) break;
+        waited_clocks++;
         @(negedge clk);
       end
-      @(negedge clk);
-      cut_valid = 1'b0;
-      repeat ($urandom_range(0, 2)) @(negedge clk);
+      if (gaps) begin
+        @(negedge clk);
+        cut_valid = 1'b0;
+        repeat ($urandom_range(0, 2)) @(negedge clk);
+      end
+    end
+    @(negedge clk);
+    cut_valid = 1'b0;
+  endtask
+
+  task automatic wait_allocations();
+    int total = 0;
+    for (int s = 0; s < num_segs; s++) total += seg_groups[s];
+    while (allocs_seen < total) begin
+      @(posedge clk);
+      if (cycle > Watchdog)
+        fail($sformatf("only %0d of %0d allocation records", allocs_seen, total));
     end
   endtask
 
+  task automatic restart();
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    memory.delete();
+    allocs_seen = 0;
+    // the histogram sweep after reset
+    repeat (520) @(posedge clk);
+  endtask
+
+  task automatic back_to_back(input string what);
+    offered_clocks = 0;
+    waited_clocks  = 0;
+    send_jobs();
+    send_cuts(1 << 30, 1'b0);
+    wait_allocations();
+    $display("%s back to back: %0d records in %0d clocks, %.3f a clock, %0d clocks waited", what,
+             cut_lines.size(), offered_clocks, real'(cut_lines.size()) / real'(offered_clocks),
+             waited_clocks);
+  endtask
+
   initial begin
-    int total;
     cut_valid   = 1'b0;
     job_valid   = 1'b0;
     allocs_seen = 0;
@@ -323,26 +366,34 @@ module tb_rda;
     rst_n <= 1'b1;
     @(posedge clk);
 
-    // a first pass cut short by rst_ni in mid-traffic
-    send_jobs();
-    send_cuts(150);
-    rst_n <= 1'b0;
-    repeat (3) @(posedge clk);
-    rst_n <= 1'b1;
-    memory.delete();
-    allocs_seen = 0;
-
-    send_jobs();
-    send_cuts(1 << 30);
-    total = 0;
-    for (int s = 0; s < num_segs; s++) total += seg_groups[s];
-    while (allocs_seen < total) begin
-      @(posedge clk);
-      if (cycle > Watchdog)
-        fail($sformatf("only %0d of %0d allocation records", allocs_seen, total));
+    if ($test$plusargs("test=back_to_back")) begin
+      // the model's cutoffs back to back, which must be taken one a clock
+      load("_model");
+      back_to_back("model cutoffs");
+      if (waited_clocks != 0)
+        fail($sformatf("%0d clocks waited for the cutoff input", waited_clocks));
+      $display("TEST PASSED: %0d cutoffs of the model taken one a clock", cut_lines.size());
+      $finish;
     end
-    $display("TEST PASSED: %0d segments, %0d groups, %0d cutoffs", num_segs, total,
-             cut_lines.size());
+
+    // a first pass cut short by rst_ni in mid-traffic
+    load("");
+    send_jobs();
+    send_cuts(150, 1'b1);
+    restart();
+
+    // records with random gaps
+    send_jobs();
+    send_cuts(1 << 30, 1'b1);
+    wait_allocations();
+    restart();
+
+    back_to_back("random cutoffs");
+    restart();
+    load("_model");
+    back_to_back("model cutoffs");
+
+    $display("TEST PASSED: allocations of every pass equal to gen.py's");
     $finish;
   end
 

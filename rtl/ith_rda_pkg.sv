@@ -1,0 +1,61 @@
+// Types and slope arithmetic shared by the rate allocation stages.
+
+package ith_rda_pkg;
+  import ith_pkg::*;
+
+  localparam int unsigned StackDepth = 1024;
+  localparam int unsigned StackW = $clog2(StackDepth);
+  localparam logic [SlopeW-1:0] BinMax = '1;
+
+  // A kept cutoff is named by a tag of its group and its count in the group.
+  localparam int unsigned TagW = 3;
+  localparam int unsigned KeptIdW = TagW + ChunkW;
+
+  typedef struct packed {
+    logic [RateW-1:0]  rate;
+    logic [DistW-1:0]  distortion;
+    logic [ChunkW-1:0] chunk;
+    logic [SlopeW-1:0] bin;
+  } point_t;
+
+  // A finished hull: points 1 to depth - 2 in the bank, the last two here.
+  typedef struct packed {
+    logic                 bank;
+    logic [GroupW-1:0]    group;
+    logic [BitplaneW-1:0] top_bitplane;
+    logic                 empty;
+    logic [StackW-1:0]    depth;
+    point_t               top;
+    point_t               below;
+  } hull_grp_t;
+
+  // log-domain size: eight times the leading-one position plus three bits
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [9:0] log_q(input logic [DistW-1:0] x);
+    logic [5:0] lead;
+    logic [DistW-1:0] shifted;
+    lead = '0;
+    for (int i = 0; i < DistW; i++) begin
+      if (x[i]) lead = 6'(i);
+    end
+    shifted = x << (6'(DistW - 1) - lead);
+    return {1'b0, lead, shifted[DistW-2-:3]};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic [SlopeW-1:0] bin_of_logs(input logic [9:0] log_dist,
+                                                    input logic [9:0] log_rate);
+    logic signed [11:0] value;
+    value = $signed({2'b00, log_dist}) - $signed({2'b00, log_rate}) + 12'sd64;
+    if (value < 0) return '0;
+    if (value > 12'sd511) return BinMax;
+    return SlopeW'(value);
+  endfunction
+
+  function automatic logic [SlopeW-1:0] slope_bin(input logic [DistW-1:0] step_dist,
+                                                  input logic [RateW-1:0] step_rate);
+    if (step_rate == '0) return BinMax;
+    return bin_of_logs(log_q(step_dist), log_q(DistW'(step_rate)));
+  endfunction
+
+endpackage
