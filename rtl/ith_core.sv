@@ -121,7 +121,12 @@ module ith_core
 
   // free bytes of each ring, keeping the 32 bytes that tell full from empty
   logic        [NumCtx-1:0][      31:0] ring_free;
+  logic        [NumCtx-1:0][      31:0] ring_size;
   logic        [NumCtx-1:0]             pack_room;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ring_size
+    assign ring_size[c] = region[c].ring_size;
+  end
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
@@ -388,6 +393,7 @@ module ith_core
       .rda_done_ready_o   (rda_done_ready),
       .rda_done_i         (rda_done),
       .ring_free_i        (ring_free),
+      .ring_size_i        (ring_size),
       .pack_room_o        (pack_room),
       .ring_wait_o        (sched_ring_wait),
       .pack_job_valid_o   (pack_job_valid),

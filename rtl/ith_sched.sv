@@ -77,6 +77,7 @@ module ith_sched
     // ring can take a packet of the whole budget; pack then never waits on a
     // full ring while other contexts' packets queue behind it.
     input  logic         [NumCtx-1:0][31:0] ring_free_i,
+    input  logic         [NumCtx-1:0][31:0] ring_size_i,
     output logic         [NumCtx-1:0]       pack_room_o,
     output logic         [NumCtx-1:0]       ring_wait_o,
     output logic                            pack_job_valid_o,
@@ -928,34 +929,128 @@ module ith_sched
   logic [NumCtx-1:0] room_q;
   logic [NumCtx-1:0] head_moved_q;
 
-  // rda holds a segment's allocation until its ring has room, so the order in
-  // which it hands segments to pack never waits on a full ring. The room is
-  // offered only while the head record is the coded segment still to be
-  // allocated, because a header-only or an allocated packet ahead of it would
-  // take the room it was checked against.
-  logic [NumCtx-1:0] head_unallocated;
+  // rda allocates a segment only while its ring has room for the whole budget
+  // of every packet from the pack head up to that segment, so the order in
+  // which it hands segments to pack never waits on a full ring, and a
+  // context's next segment can be allocated while its previous packet is
+  // being packed. The sum runs in registered steps, so the room is offered
+  // only once the records it was summed over have been still for as long.
+  // An empty ring, which counts as room for any packet on its own, counts as
+  // its size when a packet is ahead.
+  localparam int unsigned NeedW = 35;
+  localparam int unsigned SettleW = 3;
+  localparam logic [SettleW-1:0] Settled = SettleW'(4);
+  logic [NumCtx-1:0] alloc_found, alloc_found_q;
+  logic [NumCtx-1:0][RecW-1:0] alloc_pos, alloc_pos_q, sum_pos_q;
+  logic [NumCtx-1:0][Records-1:0][32:0] rec_need_q;
+  logic [NumCtx-1:0][NeedW-1:0] need_first_q, need_pair_q, need_third_q, need_last_pair_q;
+  logic [NumCtx-1:0][NeedW-1:0] alloc_need_q;
+  logic [NumCtx-1:0][32:0] size_free_q;
+  logic [NumCtx-1:0] alloc_ahead_q, alloc_room_q;
+  logic [NumCtx-1:0][SettleW-1:0] settle_q;
+  logic [NumCtx-1:0][RecW-1:0] settle_ptr_q;
+
+  function automatic logic [32:0] packet_need(input logic [31:0] budget);
+    logic [32:0] need;
+    need = {1'b0, budget} + 33'd63;
+    need[4:0] = '0;
+    if (need < 33'd64) need = 33'd64;
+    return need;
+  endfunction
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      seg_rec_t rec;
-      rec = rec_q[c][pack_ptr_q[c]];
-      head_unallocated[c] = rec.stage inside {SEG_CODE, SEG_CODE_WAIT, SEG_ALLOC} &&
-          !rec.allocated && (rec.lines != '0);
+      alloc_found[c] = 1'b0;
+      alloc_pos[c]   = '0;
+      for (int j = Records - 1; j >= 0; j--) begin
+        seg_rec_t rec;
+        rec = rec_q[c][pack_ptr_q[c]+RecW'(j)];
+        if (rec.stage inside {SEG_CODE, SEG_CODE_WAIT, SEG_ALLOC} && !rec.allocated &&
+            (rec.lines != '0)) begin
+          alloc_found[c] = 1'b1;
+          alloc_pos[c]   = RecW'(j);
+        end
+      end
     end
   end
 
-  assign pack_room_o = room_q & ~head_moved_q & head_unallocated;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_found_q <= '0;
+      alloc_pos_q <= '0;
+      sum_pos_q <= '0;
+      rec_need_q <= '0;
+      need_first_q <= '0;
+      need_pair_q <= '0;
+      need_third_q <= '0;
+      need_last_pair_q <= '0;
+      alloc_need_q <= '0;
+      size_free_q <= '0;
+      alloc_ahead_q <= '0;
+      alloc_room_q <= '0;
+      settle_q <= '0;
+      settle_ptr_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        logic [32:0] free;
+
+        // needs and the candidate
+        alloc_found_q[c] <= alloc_found[c];
+        alloc_pos_q[c]   <= alloc_pos[c];
+        for (int j = 0; j < Records; j++) begin
+          rec_need_q[c][j] <= packet_need(rec_q[c][pack_ptr_q[c]+RecW'(j)].cfg.budget);
+        end
+        size_free_q[c] <= {1'b0, ring_size_i[c]} - 33'd32;
+
+        // pairs, then the sum up to the candidate, one add a clock
+        sum_pos_q[c] <= alloc_pos_q[c];
+        need_first_q[c] <= NeedW'(rec_need_q[c][0]);
+        need_pair_q[c] <= NeedW'(rec_need_q[c][0]) + NeedW'(rec_need_q[c][1]);
+        need_third_q[c] <= NeedW'(rec_need_q[c][2]);
+        need_last_pair_q[c] <= NeedW'(rec_need_q[c][2]) + NeedW'(rec_need_q[c][3]);
+        unique case (sum_pos_q[c])
+          2'd0: alloc_need_q[c] <= need_first_q[c];
+          2'd1: alloc_need_q[c] <= need_pair_q[c];
+          2'd2: alloc_need_q[c] <= need_pair_q[c] + need_third_q[c];
+          default: alloc_need_q[c] <= need_pair_q[c] + need_last_pair_q[c];
+        endcase
+        alloc_ahead_q[c] <= (sum_pos_q[c] != '0);
+
+        // compare with the free bytes
+        free = {1'b0, ring_free_i[c]};
+        if (alloc_ahead_q[c] && ring_free_i[c] == '1) free = size_free_q[c];
+        alloc_room_q[c] <= (NeedW'(free) >= alloc_need_q[c]);
+
+        // still records: the head and the candidate unchanged for four clocks
+        settle_ptr_q[c] <= pack_ptr_q[c];
+        if (pack_finish[c] || settle_ptr_q[c] != pack_ptr_q[c] ||
+            alloc_found[c] != alloc_found_q[c] || alloc_pos[c] != alloc_pos_q[c]) begin
+          settle_q[c] <= '0;
+        end else if (settle_q[c] != Settled) begin
+          settle_q[c] <= settle_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      pack_room_o[c] = alloc_found[c] && alloc_room_q[c] && (settle_q[c] == Settled);
+    end
+  end
 
   // STATUS[3]: an allocation that has every group coded, or the packet at the
   // head, waits for the ring
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       logic waiting;
-      waiting = (rec_q[c][pack_ptr_q[c]].stage == SEG_PACK_READY);
+      logic allocating;
+      waiting = (rec_q[c][pack_ptr_q[c]].stage == SEG_PACK_READY) && !room_q[c];
+      allocating = 1'b0;
       for (int r = 0; r < Records; r++) begin
-        if (rec_q[c][r].stage == SEG_ALLOC && !rec_q[c][r].allocated) waiting = 1'b1;
+        if (rec_q[c][r].stage == SEG_ALLOC && !rec_q[c][r].allocated) allocating = 1'b1;
       end
-      ring_wait_o[c] = waiting && !room_q[c];
+      ring_wait_o[c] = waiting || (allocating && !alloc_room_q[c]);
     end
   end
 

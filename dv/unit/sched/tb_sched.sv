@@ -67,14 +67,18 @@ module tb_sched;
   logic [NumCtx-1:0][31:0] ring_free;
 
   // Rings: every ring has room for any packet unless the bench holds its reads,
-  // when it takes exactly one unread packet.
+  // when it takes exactly one unread packet (64 bytes, a budget of 0).
   bit ring_held[NumCtx];
   int unread[NumCtx];
   int order_stuck;
+  // allocations taken while a packet of the same context was being packed
+  int overlapped;
+  logic [NumCtx-1:0][31:0] ring_size;
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      ring_free[c] = (ring_held[c] && unread[c] > 0) ? 32'd0 : 32'h0010_0000;
+      ring_free[c] = ring_held[c] ? ((unread[c] > 0) ? 32'd0 : 32'd64) : 32'h0010_0000;
+      ring_size[c] = ring_held[c] ? 32'd96 : 32'h0010_0020;
     end
   end
 
@@ -128,6 +132,7 @@ module tb_sched;
       .rda_done_ready_o(rda_done_ready),
       .rda_done_i(rda_done),
       .ring_free_i(ring_free),
+      .ring_size_i(ring_size),
       .pack_room_o(pack_room),
       .ring_wait_o(ring_wait),
       .pack_job_valid_o(pack_job_valid),
@@ -394,8 +399,8 @@ module tb_sched;
       if (rda_job_valid && rda_job_ready) begin
         foreach (rda_jobs[j]) begin
           if (rda_jobs[j].ctx == rda_job.ctx && rda_jobs[j].slot == rda_job.slot)
-            fail($sformatf("slot %0d of context %0d registered with rda twice", rda_job.slot,
-                           rda_job.ctx));
+            fail($sformatf(
+                 "slot %0d of context %0d registered with rda twice", rda_job.slot, rda_job.ctx));
         end
         rda_jobs.push_back(rda_job);
       end
@@ -415,6 +420,7 @@ module tb_sched;
         end
         if (pick >= 0) begin
           seg_flushed_t r;
+          foreach (pack_held[h]) if (pack_held[h].ctx == rda_jobs[pick].ctx) overlapped++;
           r.ctx = rda_jobs[pick].ctx;
           r.slot = rda_jobs[pick].slot;
           coded_groups[r.ctx][r.slot] = 0;
@@ -439,7 +445,7 @@ module tb_sched;
                ));
         next_pack_seg[pack_job.ctx]++;
         pack_held.push_back(pack_job);
-        pack_due.push_back(cycle + 30);
+        pack_due.push_back(cycle + $urandom_range(30, 1500));
       end
       if (pack_held.size() > 0 && pack_due[0] <= cycle) begin
         pack_job_t p;
@@ -465,8 +471,10 @@ module tb_sched;
       if (dut.order_valid && ring_free[dut.order_head.ctx] == '0) order_stuck <= order_stuck + 1;
       else order_stuck <= 0;
       if (order_stuck > 2000)
-        fail($sformatf("allocation of context %0d waits for its full ring ahead of the others",
-                       dut.order_head.ctx));
+        fail($sformatf(
+             "allocation of context %0d waits for its full ring ahead of the others",
+             dut.order_head.ctx
+             ));
       for (int c = 0; c < NumCtx; c++) begin
         if (ring_wait[c] && !ring_held[c]) fail($sformatf("STATUS[3] of context %0d with room", c));
       end
@@ -796,6 +804,10 @@ module tb_sched;
     end
     $display("packets per context: %0d %0d %0d %0d", packed_count[0], packed_count[1],
              packed_count[2], packed_count[3]);
+    $display("overlap: %0d allocations taken while the context's previous packet was packed",
+             overlapped);
+    if (overlapped == 0)
+      missed.push_back("no allocation overlapped the packing of its context's previous packet");
     for (int c = 0; c < NumCtx; c++) begin
       $display("wait: context %0d (weight %0d) waited at most %0d clocks, bound %0d", c, weight[c],
                wait_max[c], wait_bound[c]);
@@ -838,7 +850,8 @@ module tb_sched;
     repeat (5) @(posedge clk);
     ring_held[1] = 1'b0;
     repeat (20000) @(posedge clk);
-    if (next_pack_seg[1] < packed_before + 3) fail("context 1 did not pack its segments after the read");
+    if (next_pack_seg[1] < packed_before + 3)
+      fail("context 1 did not pack its segments after the read");
     if (worst > 0.05) missed.push_back($sformatf("fair share error %0.3f above 0.05", worst));
     if (missed.size() > 0) begin
       foreach (missed[m]) $display("MISSED: %s", missed[m]);
