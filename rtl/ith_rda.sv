@@ -278,7 +278,7 @@ module ith_rda
 
   // Fixed table bits of a non-empty group: the cut fields, clog2(R (T + 1) + 1)
   // bits each (one per layer in quality order), and the presence bits.
-  logic [AvailW-1:0] group_fixed_bits;
+  logic [AvailW-1:0] group_fixed_bits, group_fixed_bits_q;
   logic [9:0] cut_span;
   logic [3:0] cut_width;
 
@@ -294,6 +294,16 @@ module ith_rda
       group_fixed_bits = AvailW'(cut_width) + AvailW'(seg.classes);
     end else begin
       group_fixed_bits = AvailW'(cut_width) * (AvailW'(seg.layers_m1) + 1'b1) + AvailW'(1);
+    end
+  end
+
+  // Finalize holds its group's segment and top from the hand-over to its done
+  // pulse, at least two clocks, so the sum is taken a clock early.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_fixed_bits_q <= '0;
+    end else begin
+      group_fixed_bits_q <= group_fixed_bits;
     end
   end
 
@@ -341,7 +351,7 @@ module ith_rda
       if (fin_done) begin
         seg_q[fin_done_seg].groups_done <= seg_q[fin_done_seg].groups_done + 1'b1;
         seg_q[fin_done_seg].fixed_bits <= seg_q[fin_done_seg].fixed_bits + AvailW'(BitplaneW) +
-            (fin_done_empty ? '0 : group_fixed_bits);
+            (fin_done_empty ? '0 : group_fixed_bits_q);
       end
 
       if (seg_complete) begin
@@ -391,6 +401,7 @@ module ith_rda
 
   typedef enum logic [3:0] {
     WALK_IDLE,
+    WALK_LOAD,
     WALK_AVAIL,
     WALK_TARGET,
     WALK_SCAN,
@@ -413,7 +424,7 @@ module ith_rda
   logic scan_take_q;
   logic [RateW-1:0] scan_count_q;
   logic [SlopeW:0] scan_take_bin_q;
-  logic signed [AvailW:0] avail_q;
+  logic signed [AvailW:0] avail_q, budget_bits_q, fixed_bits_q;
   logic [MaxLayers-1:0][AvailW:0] target_q;
   logic [AvailW:0] sum_q;
   logic [SlopeW:0] threshold_q;
@@ -486,14 +497,18 @@ module ith_rda
   end
 
   assign done_valid_o = (walk_state_q == WALK_DONE);
-  assign done_o.ctx = CtxW'(walk_seg_q[SegIdxW-1:1]);
-  assign done_o.slot = walk_seg_q[0];
+  assign done_o.ctx   = CtxW'(walk_seg_q[SegIdxW-1:1]);
+  assign done_o.slot  = walk_seg_q[0];
 
-  assign rd_req_valid_o = (walk_state_q == WALK_READ);
+  // The read offset is registered, so a request waits its first clock in
+  // WALK_READ.
+  logic read_armed_q;
+  logic [OffsetW-1:0] rd_offset_q;
+  assign rd_req_valid_o = (walk_state_q == WALK_READ) && read_armed_q;
   assign rd_req_o.ctx = CtxW'(walk_seg_q[SegIdxW-1:1]);
   assign rd_req_o.store = STORE_RDTAB;
   assign rd_req_o.slot = walk_seg_q[0];
-  assign rd_req_o.offset = walk_base_q + burst_offset_q;
+  assign rd_req_o.offset = rd_offset_q;
   assign rd_req_o.beats_m1 = BeatsW'(BurstBeats - 1);
 
   assign alloc_valid_o = (walk_state_q == WALK_EMIT);
@@ -504,15 +519,22 @@ module ith_rda
   assign alloc_o.layer_cut = cut_q;
   assign alloc_o.last = (walk_group_q + 1'b1 == seg_q[walk_seg_q].groups);
 
-  // the current RD entry
-  logic [63:0] entry;
-  assign entry = burst_q[entry_q[4:2]][64*entry_q[1:0]+:64];
+  // The RD entry in use and its rate step are registered a clock ahead, so
+  // that the fill compare does not start from the burst's entry mux.
+  function automatic logic [63:0] entry_at(input logic [4:0] index);
+    return burst_q[index[4:2]][64*index[1:0]+:64];
+  endfunction
+
+  logic [63:0] entry, entry_word_q, entry_next;
+  logic [RateW-1:0] entry_step_q;
+  assign entry = entry_word_q;
+  assign entry_next = entry_at(entry_q[4:0] + 1'b1);
 
   logic [SlopeW:0] entry_bin;
   logic [RateW-1:0] entry_rate, entry_step;
   assign entry_bin  = (SlopeW + 1)'(entry[18:10]);
   assign entry_rate = entry[63:32];
-  assign entry_step = entry_rate - walk_prev_rate_q;
+  assign entry_step = entry_step_q;
 
   logic [1:0] layer_last;
   assign layer_last = seg_q[walk_seg_q].layers_m1;
@@ -527,6 +549,8 @@ module ith_rda
       scan_count_q <= '0;
       scan_take_bin_q <= '0;
       avail_q <= '0;
+      budget_bits_q <= '0;
+      fixed_bits_q <= '0;
       target_q <= '0;
       sum_q <= '0;
       threshold_q <= '0;
@@ -538,6 +562,8 @@ module ith_rda
       burst_beats_q <= '0;
       burst_offset_q <= '0;
       entry_q <= '0;
+      entry_word_q <= '0;
+      entry_step_q <= '0;
       point_count_q <= '0;
       points_seen_q <= '0;
       walk_prev_rate_q <= '0;
@@ -545,27 +571,37 @@ module ith_rda
       cut_q <= '0;
       walk_top_q <= '0;
       walk_stop_q <= 1'b0;
+      read_armed_q <= 1'b0;
+      rd_offset_q <= '0;
     end else begin
+      read_armed_q <= (walk_state_q == WALK_READ) && !(rd_req_valid_o && rd_req_ready_i);
+      rd_offset_q <= walk_base_q + burst_offset_q;
       scan_read_q <= 1'b0;
       scan_take_q <= scan_read_q;
       scan_count_q <= hist_rdata[walk_seg_q];
       scan_take_bin_q <= scan_data_bin;
       unique case (walk_state_q)
-        // The segment is taken in one cycle, its available rate computed in the
-        // next and the layer targets in the one after, so that the room gate
-        // of the ring and the budget sums sit in different cycles.
+        // The segment is taken in one cycle, its budget and fixed bits read in
+        // the next, its available rate computed in the one after and the layer
+        // targets last, so that the room gate of the ring and the budget sums
+        // sit in different cycles.
         WALK_IDLE: begin
           if (seg_complete) begin
             walk_seg_q   <= seg_complete_index;
-            walk_state_q <= WALK_AVAIL;
+            walk_state_q <= WALK_LOAD;
           end
         end
 
-        WALK_AVAIL: begin
-          logic signed [AvailW:0] budget_bits, fixed_bits;
+        WALK_LOAD: begin
+          logic signed [AvailW:0] budget_bits;
           budget_bits = $signed({1'b0, AvailW'(seg_q[walk_seg_q].budget) << 3});
-          fixed_bits  = $signed({1'b0, seg_q[walk_seg_q].fixed_bits});
-          avail_q <= budget_bits - fixed_bits - $signed((AvailW + 1)'(8 * HeaderBytes + 7));
+          budget_bits_q <= budget_bits - $signed((AvailW + 1)'(8 * HeaderBytes + 7));
+          fixed_bits_q  <= $signed({1'b0, seg_q[walk_seg_q].fixed_bits});
+          walk_state_q  <= WALK_AVAIL;
+        end
+
+        WALK_AVAIL: begin
+          avail_q <= budget_bits_q - fixed_bits_q;
           walk_state_q <= WALK_TARGET;
         end
 
@@ -616,17 +652,22 @@ module ith_rda
         end
 
         WALK_READ: begin
-          if (rd_req_ready_i) begin
+          if (rd_req_valid_o && rd_req_ready_i) begin
             burst_beats_q <= '0;
             walk_state_q  <= WALK_WAIT;
           end
         end
 
         WALK_WAIT: begin
+          logic [63:0] after_header, first_entry;
+          after_header = entry_at(5'd1);
+          first_entry  = entry_at(5'd0);
           if (burst_beats_q == (BeatsW + 1)'(BurstBeats)) begin
             walk_state_q <= WALK_POINT;
             if (burst_offset_q == '0) begin
               entry_q <= 6'd1;
+              entry_word_q <= after_header;
+              entry_step_q <= after_header[63:32];
               point_count_q <= burst_q[0][9:0];
               walk_top_q <= burst_q[0][14:10];
               points_seen_q <= '0;
@@ -636,6 +677,8 @@ module ith_rda
               walk_stop_q <= (avail_q < 0);
             end else begin
               entry_q <= '0;
+              entry_word_q <= first_entry;
+              entry_step_q <= first_entry[63:32] - walk_prev_rate_q;
             end
           end
         end
@@ -667,6 +710,8 @@ module ith_rda
               walk_state_q   <= WALK_READ;
             end else begin
               entry_q <= entry_q + 1'b1;
+              entry_word_q <= entry_next;
+              entry_step_q <= entry_next[63:32] - entry_rate;
             end
           end
         end
