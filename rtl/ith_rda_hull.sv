@@ -416,7 +416,9 @@ module ith_rda_hull
       stack_wbank_q <= bank_q;
       stack_waddr_q <= cur_depth - 1'b1;
       stack_wdata_q <= {below_id_q, cur_below};
-      bypass_q <= stack_we_q && (stack_waddr_q == stack_raddr) && (stack_wbank_q == bank_q);
+      // A pending write is always the push of the clock before, which left
+      // the depth two above its address, so it is the entry read now.
+      bypass_q <= stack_we_q && (stack_wbank_q == bank_q);
       bypass_data_q <= stack_wdata_q;
 
       if (grp_valid_q && grp_ready_i) grp_valid_q <= 1'b0;
@@ -486,6 +488,7 @@ module ith_rda_hull
   `ITH_ASSERT(
       top_is_last_kept,
       deciding && state_q == DECIDE_RUN && !opening && cur_depth != '0 && bin_item_q.keep |-> bin_id_q[CandTop] == top_id_q)
+  `ITH_ASSERT(pending_write_is_read, stack_we_q |-> stack_waddr_q == stack_raddr)
   `ITH_ASSERT(hand_over_to_idle_finalize, grp_valid_o |-> !fin_busy_i)
   `ITH_ASSERT(queue_never_refuses, filter_pass |-> queue_in_ready)
 
