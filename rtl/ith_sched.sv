@@ -336,6 +336,27 @@ module ith_sched
     end
   end
 
+  // The bin cap base of the coding head is registered from the head record
+  // and a registered NB, off the path from the geometry input, so a new
+  // coding head waits a clock before it starts.
+  logic [NumCtx-1:0][CapBaseW-1:0] cap_next_q;
+  logic [NumCtx-1:0][RecW-1:0] cap_ptr_q;
+  logic [NumCtx-1:0][BandCntW-1:0] bands_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_next_q <= '0;
+      cap_ptr_q  <= '0;
+      bands_q    <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        bands_q[c] <= BandCntW'(geom_i[c].nb_m1) + 1'b1;
+        cap_ptr_q[c] <= code_ptr_q[c];
+        cap_next_q[c] <= CapBaseW'(rec_q[c][code_ptr_q[c]].cfg.bin_cap) * CapBaseW'(bands_q[c]) << 3;
+      end
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       seg_rec_t xrec, crec;
@@ -344,7 +365,8 @@ module ith_sched
       xform_start[c] = (xrec.stage == SEG_FLUSHED) && (xrec.lines != '0) && (code_busy_q[c] != 2'b11);
       empty_skip[c] = (xrec.stage == SEG_FLUSHED) && (xrec.lines == '0);
       xform_finish[c] = (xrec.stage == SEG_XFORM) && (blk_done_q[c] == band_blocks[c]);
-      code_start[c] = (crec.stage == SEG_XFORMED) && (crec.lines != '0);
+      code_start[c] = (crec.stage == SEG_XFORMED) && (crec.lines != '0) &&
+          (cap_ptr_q[c] == code_ptr_q[c]);
       code_skip[c] = (crec.stage == SEG_XFORMED) && (crec.lines == '0);
       code_finish[c] = (crec.stage == SEG_CODE) && rda_sent_q[c] &&
           (group_next_q[c] == group_total_q[c]);
@@ -800,7 +822,7 @@ module ith_sched
           group_row_q[c] <= '0;
           group_col_q[c] <= '0;
           rda_sent_q[c] <= 1'b0;
-          cap_base_q[c] <= CapBaseW'(rec.cfg.bin_cap) * CapBaseW'(BandCntW'(geom_i[c].nb_m1) + 1'b1) << 3;
+          cap_base_q[c] <= cap_next_q[c];
           if (!seeded_q[c]) begin
             estimate_q[c] <= EstimateW'((BandCntW'(geom_i[c].nb_m1) + 1'b1)) << 8;
             seeded_q[c]   <= 1'b1;
