@@ -119,18 +119,29 @@ module ith_bpc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cut_locked_q <= 1'b0;
-      cut_owner_q <= '0;
+      cut_owner_q  <= '0;
     end else begin
       for (int l = 0; l < NumLanes; l++) begin
         if (cut_valid[l] && cut_ready[l]) begin
           cut_locked_q <= !cut[l].last;
-          cut_owner_q <= LaneW'(l);
+          cut_owner_q  <= LaneW'(l);
         end
       end
     end
   end
 
-  `ITH_ASSERT(cut_group_stays_together, cut_locked_q |-> ((cut_ready & ~(NumLanes'(1) << cut_owner_q)) == '0))
+  `ITH_ASSERT(cut_group_stays_together,
+              cut_locked_q |-> ((cut_ready & ~(NumLanes'(1) << cut_owner_q)) == '0))
+
+  // A lane's done record waits while the merge still holds a cutoff of that
+  // lane, so rda sees every cutoff of a group before the scheduler its record.
+  logic [LaneW-1:0] cut_index;
+  logic [NumLanes-1:0] done_valid_open;
+
+  always_comb begin
+    done_valid_open = done_valid;
+    if (cut_valid_o) done_valid_open[cut_index] = 1'b0;
+  end
 
   ith_bpc_arb #(
       .Width ($bits(cutoff_t)),
@@ -144,10 +155,7 @@ module ith_bpc
       .out_valid_o(cut_valid_o),
       .out_ready_i(cut_ready_i),
       .out_data_o (cut_o),
-      // verilator lint_off PINCONNECTEMPTY
-      // records carry their own lane fields
-      .out_index_o()
-      // verilator lint_on PINCONNECTEMPTY
+      .out_index_o(cut_index)
   );
 
   ith_bpc_arb #(
@@ -156,7 +164,7 @@ module ith_bpc
   ) u_done_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (done_valid),
+      .in_valid_i (done_valid_open),
       .in_ready_o (done_ready),
       .in_data_i  (done),
       .out_valid_o(done_valid_o),

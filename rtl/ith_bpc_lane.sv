@@ -2,8 +2,10 @@
 // bank being coded, the control below loads the chunks into the walker in
 // quality order (bitplane from the top, then class), ahead of the coder, and
 // the emitter sends their bins to the mqc, closing every chunk with a cutoff
-// when its last node is through. Once the mqc has resolved every length, the
-// reporter sends the cutoffs to rda and the length table to the coded store.
+// when its last node is through. Once the mqc has resolved every length and
+// the partial beats are written, the bank is free and the group moves to the
+// report stage, which sends the cutoffs to rda and the length table to the
+// coded store while the next group is coded.
 
 module ith_bpc_lane
   import ith_pkg::*;
@@ -67,8 +69,8 @@ module ith_bpc_lane
     L_CUT,
     L_FLUSH,
     L_WAIT,
-    L_REPORT,
-    L_STORE
+    L_CLOSE,
+    L_PASS
   } lane_state_e;
 
   // ---------------------------------------------------------------------------
@@ -148,13 +150,15 @@ module ith_bpc_lane
   logic [ChunkW-1:0] chunk_q;
   logic empty_q, flush_seen_q;
   logic [ChunkW:0] lens_q;
-  logic [CycleW-1:0] cycles_q;
+  logic [CycleW-1:0] cycles_q, hold_cycles;
   chunk_cfg_t cfg_q;
   logic group_init, chunk_load, kill;
   logic walk_busy, emit_busy, emit_cut, dist_busy, cap_hit, area_stop;
   logic len_fire, len_over;
   logic [ChunkW-1:0] report_last;
-  logic report_done, tables_ready, drained, burst_idle, byte_held, byte_room, hand_off;
+  logic report_done, words_done, tables_ready, drained, byte_held, byte_room;
+  logic coded, hand_over, tail_free, tail_finish;
+  logic code_bank_q;
   logic [OutstandingW-1:0] outstanding_q;
   logic last_chunk;
 
@@ -368,7 +372,7 @@ module ith_bpc_lane
           w_more_q  <= (w_t_q != '0) || (num_classes_q != ClassW'(1));
           state_q   <= L_INIT2;
         end
-        L_INIT2:  state_q <= empty_q ? L_WAIT : L_START;
+        L_INIT2: state_q <= empty_q ? L_WAIT : L_START;
         L_START: begin
           if (op_fire) begin
             if (!job_q.lossless && (job_q.bin_cap == '0)) begin
@@ -395,12 +399,14 @@ module ith_bpc_lane
             state_q <= L_CUT;
           end
         end
-        L_CUT:    if (op_fire) state_q <= L_FLUSH;
-        L_FLUSH:  if (op_fire) state_q <= L_WAIT;
-        L_WAIT:   if (wait_done) state_q <= L_REPORT;
-        L_REPORT: if (report_done && tables_ready) state_q <= L_STORE;
-        L_STORE:  if (hand_off) state_q <= L_IDLE;
-        default:  state_q <= L_IDLE;
+        L_CUT:   if (op_fire) state_q <= L_FLUSH;
+        L_FLUSH: if (op_fire) state_q <= L_WAIT;
+        L_WAIT:  if (wait_done) state_q <= L_CLOSE;
+        L_CLOSE: begin
+          if (drained) state_q <= tail_free ? L_IDLE : L_PASS;
+        end
+        L_PASS:  if (tail_free) state_q <= L_IDLE;
+        default: state_q <= L_IDLE;
       endcase
       if (walk_load) begin
         w_t_q    <= t_next;
@@ -418,14 +424,21 @@ module ith_bpc_lane
   assign load_cfg = (state_q == L_START) ? cfg_q : cfg_next;
   // the walker may hold later chunks when a stop closes the group
   assign kill = ((state_q == L_RUN) && !cut_offer && stop_now) || (state_q == L_FLUSH);
-  assign bank_release = ((state_q == L_FLUSH) && op_fire) || ((state_q == L_INIT2) && empty_q);
+  // The bank is held until the group's coding is closed: every length is in
+  // and every partial beat has left for the burst builder. The report stage
+  // then takes the group as soon as it is free.
+  assign coded = (state_q == L_CLOSE) && drained;
+  assign bank_release = coded;
+  assign hand_over = (coded || (state_q == L_PASS)) && tail_free;
 
-  // flush completion, lengths and the group's cycle count
+  // Flush completion, lengths and the group's lane cycles. The count runs
+  // from the clock after L_INIT0, so the bank-hold time is two more.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_seen_q <= 1'b0;
       lens_q       <= '0;
       cycles_q     <= '0;
+      code_bank_q  <= 1'b0;
     end else begin
       if (state_q == L_INIT0) begin
         flush_seen_q <= 1'b0;
@@ -434,12 +447,15 @@ module ith_bpc_lane
       end else begin
         if (mq_flush_done_i) flush_seen_q <= 1'b1;
         if (len_fire) lens_q <= lens_q + 1'b1;
-        if ((state_q != L_IDLE) && (cycles_q != '1)) begin
+        if (!(state_q inside {L_IDLE, L_PASS}) && (cycles_q != '1)) begin
           cycles_q <= cycles_q + 1'b1;
         end
       end
+      if (hand_over) code_bank_q <= !code_bank_q;
     end
   end
+
+  assign hold_cycles = (cycles_q >= CycleW'('1) - CycleW'(2)) ? '1 : cycles_q + CycleW'(2);
 
   // ---------------------------------------------------------------------------
   // Walker, emitter and distortion
@@ -560,7 +576,7 @@ module ith_bpc_lane
   end
 
   // ---------------------------------------------------------------------------
-  // Class tables, reporter and store writer
+  // Class tables, report stage and store writer
   // ---------------------------------------------------------------------------
 
   logic [MaxClasses-1:0][4:0] widths;
@@ -593,10 +609,6 @@ module ith_bpc_lane
       .group_base_o   (group_base)
   );
 
-  logic word_valid, word_ready;
-  logic [ChunkW:0] word_index;
-  logic [31:0] word;
-
   // Lengths wait for the class table, which sizes the areas. A stop on a full
   // area keeps every resolved length inside its area.
   assign mq_len_ready_o = tables_ready && live_q;
@@ -607,29 +619,130 @@ module ith_bpc_lane
   // the last cutoff sent, none only for an empty group
   assign report_last = ChunkW'(cuts_q - 1'b1);
 
+  // group held by the report stage
+  typedef struct packed {
+    logic [CtxW-1:0]            ctx;
+    logic [EpochW-1:0]          epoch;
+    logic [SlotW-1:0]           slot;
+    logic [GroupW-1:0]          group;
+    logic [LaneW-1:0]           lane;
+    prog_e                      prog;
+    logic [LayerW-1:0]          layers_m1;
+    logic [BitplaneW-1:0]       top;
+    logic                       empty;
+    logic [ChunkW-1:0]          last_chunk;
+    logic [ClassW-1:0]          num_classes;
+    logic [MaxClasses-1:0][4:0] widths;
+    logic [4:0]                 width_quality;
+    logic [ChunkW:0]            top_word;
+    logic [AreaW-1:0]           areas_end;
+    logic [OffsetW-1:0]         group_base;
+    logic [CycleW-1:0]          cycles;
+    logic                       area_full;
+    logic                       bank;
+  } tail_t;
+
+  tail_t tail_q;
+  logic [CycleW-1:0] hold_q;
+  logic tail_busy_q, tail_go_q, tail_sent_q, done_pend_q;
+  logic [OutstandingW-1:0] tail_resp_q;
+  logic burst_req_last, last_req_fire;
+  logic [CtxW+SlotW-1:0] burst_tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= '0;
+    end else if (coded) begin
+      hold_q <= hold_cycles;
+    end
+  end
+
+  assign tail_free = !tail_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q <= '0;
+    end else if (hand_over) begin
+      tail_q.ctx           <= job_q.ctx;
+      tail_q.epoch         <= job_q.epoch;
+      tail_q.slot          <= job_q.slot;
+      tail_q.group         <= job_q.group;
+      tail_q.lane          <= job_q.lane;
+      tail_q.prog          <= job_q.prog;
+      tail_q.layers_m1     <= job_q.layers_m1;
+      tail_q.top           <= top_q;
+      tail_q.empty         <= empty_q;
+      tail_q.last_chunk    <= report_last;
+      tail_q.num_classes   <= num_classes_q;
+      tail_q.widths        <= widths;
+      tail_q.width_quality <= width_quality;
+      tail_q.top_word      <= top_word;
+      tail_q.areas_end     <= areas_end;
+      tail_q.group_base    <= group_base;
+      tail_q.cycles        <= coded ? hold_cycles : hold_q;
+      tail_q.area_full     <= area_full_q;
+      tail_q.bank          <= code_bank_q;
+    end
+  end
+
+  // The report starts in the clock after the hand-over, from the copy. The
+  // stage is done once its last cutoff has left and the burst with its last
+  // table beat is requested; from then on its responses are counted.
+  assign last_req_fire = wr_req_valid_o && wr_req_ready_i && burst_req_last;
+  assign tail_finish   = tail_busy_q && tail_sent_q && report_done && !done_pend_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_busy_q <= 1'b0;
+      tail_go_q   <= 1'b0;
+      tail_sent_q <= 1'b0;
+      tail_resp_q <= '0;
+    end else begin
+      tail_go_q <= hand_over;
+      if (hand_over) begin
+        tail_busy_q <= 1'b1;
+        tail_sent_q <= 1'b0;
+      end else if (tail_finish) begin
+        tail_busy_q <= 1'b0;
+      end
+      if (last_req_fire) begin
+        tail_sent_q <= 1'b1;
+        tail_resp_q <= outstanding_q + 1'b1 - OutstandingW'(wr_done_i);
+      end else if (wr_done_i && (tail_resp_q != '0)) begin
+        tail_resp_q <= tail_resp_q - 1'b1;
+      end
+    end
+  end
+
+  logic word_valid, word_ready;
+  logic [ChunkW:0] word_index;
+  logic [31:0] word;
+
   ith_bpc_report u_report (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .write_bank_i   (code_bank_q),
       .len_valid_i    (len_fire),
       .len_chunk_i    (mq_len_i.chunk),
       .len_i          (mq_len_i.len),
       .dist_valid_i   (dist_out_valid),
       .dist_chunk_i   (dist_out_chunk),
       .dist_i         (dist_out),
-      .start_i        (wait_done),
-      .empty_i        (empty_q),
-      .last_chunk_i   (report_last),
-      .num_classes_i  (num_classes_q),
-      .prog_i         (job_q.prog),
-      .width_i        (widths),
-      .width_quality_i(width_quality),
-      .layers_m1_i    (job_q.layers_m1),
-      .top_word_i     (top_word),
-      .top_i          (top_q),
-      .ctx_i          (job_q.ctx),
-      .epoch_i        (job_q.epoch),
-      .slot_i         (job_q.slot),
-      .group_i        (job_q.group),
+      .read_bank_i    (tail_q.bank),
+      .start_i        (tail_go_q),
+      .empty_i        (tail_q.empty),
+      .last_chunk_i   (tail_q.last_chunk),
+      .num_classes_i  (tail_q.num_classes),
+      .prog_i         (tail_q.prog),
+      .width_i        (tail_q.widths),
+      .width_quality_i(tail_q.width_quality),
+      .layers_m1_i    (tail_q.layers_m1),
+      .top_word_i     (tail_q.top_word),
+      .top_i          (tail_q.top),
+      .ctx_i          (tail_q.ctx),
+      .epoch_i        (tail_q.epoch),
+      .slot_i         (tail_q.slot),
+      .group_i        (tail_q.group),
       .cut_valid_o    (cut_valid_o),
       .cut_ready_i    (cut_ready_i),
       .cut_o          (cut_o),
@@ -637,13 +750,15 @@ module ith_bpc_lane
       .word_ready_i   (word_ready),
       .word_index_o   (word_index),
       .word_o         (word),
+      .words_done_o   (words_done),
       .done_o         (report_done)
   );
 
   assign mq_byte_ready_o = byte_room && live_q;
 
-  logic beat_valid, beat_ready;
-  logic [ OffsetW-1:0] beat_offset;
+  logic beat_valid, beat_ready, beat_last;
+  logic [CtxW+SlotW-1:0] beat_tag;
+  logic [OffsetW-1:0] beat_offset;
   logic [AxiDataW-1:0] beat_data;
   logic [AxiStrbW-1:0] beat_strb;
 
@@ -652,6 +767,7 @@ module ith_bpc_lane
       .rst_ni        (rst_ni),
       .group_init_i  (group_init),
       .tables_ready_i(tables_ready && live_q),
+      .group_tag_i   ({job_q.ctx, job_q.slot}),
       .prog_i        (job_q.prog),
       .area_lo_i     (area_lo),
       .area_size_i   (area_size),
@@ -663,14 +779,25 @@ module ith_bpc_lane
       .byte_held_o   (byte_held),
       .near_o        (near),
       .reach_o       (reach),
+      .table_start_i (tail_go_q),
+      .table_end_i   (tail_q.areas_end),
+      .table_base_i  (tail_q.group_base),
+      .table_tag_i   ({tail_q.ctx, tail_q.slot}),
+      .table_close_i (words_done),
+      // verilator lint_off PINCONNECTEMPTY
+      // the last table beat's burst request marks the end instead
+      .table_done_o  (),
+      // verilator lint_on PINCONNECTEMPTY
       .word_valid_i  (word_valid),
       .word_ready_o  (word_ready),
       .word_index_i  (word_index),
       .word_i        (word),
-      .drain_i       ((state_q == L_REPORT) && report_done && tables_ready),
+      .drain_i       (wait_done),
       .drained_o     (drained),
       .beat_valid_o  (beat_valid),
       .beat_ready_i  (beat_ready),
+      .beat_tag_o    (beat_tag),
+      .beat_last_o   (beat_last),
       .beat_offset_o (beat_offset),
       .beat_data_o   (beat_data),
       .beat_strb_o   (beat_strb)
@@ -682,15 +809,17 @@ module ith_bpc_lane
   ith_bpc_burst u_burst (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .flush_i       ((state_q == L_STORE) && drained),
-      .idle_o        (burst_idle),
       .beat_valid_i  (beat_valid),
       .beat_ready_o  (beat_ready),
+      .beat_tag_i    (beat_tag),
+      .beat_last_i   (beat_last),
       .beat_offset_i (beat_offset),
       .beat_data_i   (beat_data),
       .beat_strb_i   (beat_strb),
       .req_valid_o   (wr_req_valid_o),
       .req_ready_i   (wr_req_ready_i),
+      .req_tag_o     (burst_tag),
+      .req_last_o    (burst_req_last),
       .req_offset_o  (burst_offset),
       .req_beats_m1_o(burst_beats_m1),
       .data_valid_o  (wr_data_valid_o),
@@ -699,12 +828,11 @@ module ith_bpc_lane
   );
 
   always_comb begin
-    wr_req_o          = '0;
-    wr_req_o.ctx      = job_q.ctx;
-    wr_req_o.store    = STORE_CODED;
-    wr_req_o.slot     = job_q.slot;
-    wr_req_o.offset   = burst_offset;
-    wr_req_o.beats_m1 = burst_beats_m1;
+    wr_req_o                      = '0;
+    {wr_req_o.ctx, wr_req_o.slot} = burst_tag;
+    wr_req_o.store                = STORE_CODED;
+    wr_req_o.offset               = burst_offset;
+    wr_req_o.beats_m1             = burst_beats_m1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -720,31 +848,28 @@ module ith_bpc_lane
   // Done record
   // ---------------------------------------------------------------------------
 
-  // Once a group's bursts are all out, its record waits here for their write
-  // responses and the lane takes its next group. Responses come back in order,
-  // so the first ones counted are this group's.
-  logic done_pend_q;
+  // The record waits here for the write responses counted from the group's
+  // last request, while the report stage takes the next group. Responses come
+  // back in order, so once they are in, every write of the group is done.
   lane_done_t done_rec_q;
   logic [OutstandingW-1:0] resp_left_q;
-
-  assign hand_off = (state_q == L_STORE) && drained && burst_idle && !done_pend_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_pend_q <= 1'b0;
       done_rec_q  <= '0;
       resp_left_q <= '0;
-    end else if (hand_off) begin
+    end else if (tail_finish) begin
       done_pend_q          <= 1'b1;
       done_rec_q           <= '0;
-      done_rec_q.lane      <= job_q.lane;
-      done_rec_q.ctx       <= job_q.ctx;
-      done_rec_q.epoch     <= job_q.epoch;
-      done_rec_q.slot      <= job_q.slot;
-      done_rec_q.group     <= job_q.group;
-      done_rec_q.cycles    <= cycles_q;
-      done_rec_q.area_full <= area_full_q;
-      resp_left_q          <= outstanding_q - OutstandingW'(wr_done_i);
+      done_rec_q.lane      <= tail_q.lane;
+      done_rec_q.ctx       <= tail_q.ctx;
+      done_rec_q.epoch     <= tail_q.epoch;
+      done_rec_q.slot      <= tail_q.slot;
+      done_rec_q.group     <= tail_q.group;
+      done_rec_q.cycles    <= tail_q.cycles;
+      done_rec_q.area_full <= tail_q.area_full;
+      resp_left_q          <= tail_resp_q - OutstandingW'(wr_done_i && (tail_resp_q != '0));
     end else begin
       if (wr_done_i && (resp_left_q != '0)) resp_left_q <= resp_left_q - 1'b1;
       if (done_valid_o && done_ready_i) done_pend_q <= 1'b0;
@@ -783,7 +908,11 @@ module ith_bpc_lane
   `ITH_ASSERT(group_starts_idle, group_init |-> !walk_busy && !emit_busy)
   `ITH_ASSERT(outstanding_bounded, outstanding_q <= OutstandingW'(MaxOutstanding))
   `ITH_ASSERT(no_done_without_write, wr_done_i |-> outstanding_q != '0)
-  `ITH_ASSERT(hand_off_without_requests, hand_off |-> !(wr_req_valid_o && wr_req_ready_i))
+  `ITH_ASSERT(last_request_of_stage, last_req_fire |-> tail_busy_q && !tail_sent_q)
+  `ITH_ASSERT(stage_responses_bounded, tail_resp_q <= outstanding_q)
+  `ITH_ASSERT(
+      bank_held_to_close,
+      state_q inside {L_INIT0, L_INIT1, L_INIT2, L_START, L_RUN, L_CUT, L_FLUSH, L_WAIT, L_CLOSE} |-> bank_state_q[code_sel_q] == BANK_BUSY)
   `ITH_ASSERT(responses_of_record, resp_left_q <= outstanding_q)
   `ITH_ASSERT_HANDSHAKE(op_out, mq_op_valid_o, mq_op_ready_i, mq_op_o)
   `ITH_ASSERT_HANDSHAKE(done_out, done_valid_o, done_ready_i, done_o)

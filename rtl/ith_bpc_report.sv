@@ -2,7 +2,9 @@
 // distortion of every chunk, and once the group's codewords are resolved it
 // walks the chunks in order: rate of each cutoff for rda and one length table
 // word for the coded store. The rate in resolution order keeps the latest
-// length of every codeword and updates a running sum, one chunk per clock.
+// length of every codeword and updates a running sum, one chunk per clock. The
+// chunk memories hold two groups, so the next group is coded into one bank
+// while the walk reads the other.
 
 module ith_bpc_report
   import ith_pkg::*;
@@ -10,14 +12,16 @@ module ith_bpc_report
 (
     input  logic                          clk_i,
     input  logic                          rst_ni,
-    // chunk results while coding
+    // chunk results while coding, into the coding bank
+    input  logic                          write_bank_i,
     input  logic                          len_valid_i,
     input  logic    [    ChunkW-1:0]      len_chunk_i,
     input  logic    [    CwLenW-1:0]      len_i,
     input  logic                          dist_valid_i,
     input  logic    [    ChunkW-1:0]      dist_chunk_i,
     input  logic    [     DistW-1:0]      dist_i,
-    // group
+    // group, read from its own bank
+    input  logic                          read_bank_i,
     input  logic                          start_i,
     input  logic                          empty_i,
     input  logic    [    ChunkW-1:0]      last_chunk_i,
@@ -40,6 +44,7 @@ module ith_bpc_report
     input  logic                          word_ready_i,
     output logic    [      ChunkW:0]      word_index_o,
     output logic    [          31:0]      word_o,
+    output logic                          words_done_o,
     output logic                          done_o
 );
 
@@ -59,34 +64,36 @@ module ith_bpc_report
   // Chunk memories
   // ---------------------------------------------------------------------------
 
+  localparam int unsigned BankMemDepth = 2 * ChunkMemDepth;
+
   logic rd_en;
   logic [ChunkW-1:0] rd_chunk;
   logic [CwLenW-1:0] len_rdata;
   logic [DistW-1:0] dist_rdata;
 
   ith_ram_1r1w #(
-      .Depth(ChunkMemDepth),
+      .Depth(BankMemDepth),
       .Width(CwLenW)
   ) u_len_ram (
       .clk_i  (clk_i),
       .we_i   (len_valid_i),
-      .waddr_i(len_chunk_i),
+      .waddr_i({write_bank_i, len_chunk_i}),
       .wdata_i(len_i),
       .re_i   (rd_en),
-      .raddr_i(rd_chunk),
+      .raddr_i({read_bank_i, rd_chunk}),
       .rdata_o(len_rdata)
   );
 
   ith_ram_1r1w #(
-      .Depth(ChunkMemDepth),
+      .Depth(BankMemDepth),
       .Width(DistW)
   ) u_dist_ram (
       .clk_i  (clk_i),
       .we_i   (dist_valid_i),
-      .waddr_i(dist_chunk_i),
+      .waddr_i({write_bank_i, dist_chunk_i}),
       .wdata_i(dist_i),
       .re_i   (rd_en),
-      .raddr_i(rd_chunk),
+      .raddr_i({read_bank_i, rd_chunk}),
       .rdata_o(dist_rdata)
   );
 
@@ -320,6 +327,7 @@ module ith_bpc_report
 
   assign word_index_o = word_out.index;
   assign word_o = word_out.data;
+  assign words_done_o = (state_q == W_DONE) && !word_valid_o;
   assign done_o = (state_q == W_DONE) && !cut_valid_o && !word_valid_o;
 
   `ITH_ASSERT(chunks_in_order, v3_q && v2_q |-> k2_q == k3_q + 1'b1)
@@ -328,6 +336,8 @@ module ith_bpc_report
   `ITH_ASSERT(word_fifo_room, word_push |-> word_in_ready)
   `ITH_ASSERT(start_when_idle, start_i |-> (state_q == W_IDLE) || (state_q == W_DONE))
   `ITH_ASSERT(lengths_grow, v1_q |-> len_rdata >= old_len)
+  `ITH_ASSERT(writes_off_read_bank,
+              len_valid_i || dist_valid_i |-> state_q != W_CHUNKS || write_bank_i != read_bank_i)
   `ITH_ASSERT(rate_fits, v3_q |-> sum_q >= 0 && wsum_q >= 0)
   `ITH_ASSERT_HANDSHAKE(cut_out, cut_valid_o, cut_ready_i, cut_o)
   `ITH_ASSERT_HANDSHAKE(word_out, word_valid_o, word_ready_i, {word_index_o, word_o})

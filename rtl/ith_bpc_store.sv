@@ -1,18 +1,23 @@
 // Coded-store writer of one lane. Bytes of each codeword arrive in order,
 // through a two-entry queue that keeps the coder's byte port apart from the
-// area arithmetic, and are combined into 32-byte beats. The partial beat of the codeword in use sits
-// in a register; the partial beats of the others wait in a small RAM and are
-// swapped in on a codeword change. Length table words are combined the same
-// way. At the end of the group every partial beat is written with its strobes.
+// area arithmetic, and are combined into 32-byte beats. The partial beat of the
+// codeword in use sits in a register; the partial beats of the others wait in a
+// small RAM and are swapped in on a codeword change, and all are written at the
+// close of the group's coding. Length table words are combined the same way on
+// a side of their own, which writes the table of the previous group while the
+// bytes of the next one come in.
 
 module ith_bpc_store
   import ith_pkg::*;
   import ith_bpc_pkg::*;
-(
+#(
+    parameter int unsigned TagW = CtxW + SlotW
+) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  logic                                 group_init_i,
     input  logic                                 tables_ready_i,
+    input  logic     [      TagW-1:0]            group_tag_i,
     input  prog_e                                prog_i,
     input  logic     [MaxClasses-1:0][AreaW-1:0] area_lo_i,
     input  logic     [MaxClasses-1:0][AreaW-1:0] area_size_i,
@@ -25,17 +30,25 @@ module ith_bpc_store
     output logic                                 byte_held_o,
     output logic     [MaxClasses-1:0]            near_o,
     output logic     [MaxClasses-1:0]            reach_o,
-    // length table words
+    // length table words of the group being reported
+    input  logic                                 table_start_i,
+    input  logic     [     AreaW-1:0]            table_end_i,
+    input  logic     [   OffsetW-1:0]            table_base_i,
+    input  logic     [      TagW-1:0]            table_tag_i,
+    input  logic                                 table_close_i,
+    output logic                                 table_done_o,
     input  logic                                 word_valid_i,
     output logic                                 word_ready_o,
     input  logic     [      ChunkW:0]            word_index_i,
     input  logic     [          31:0]            word_i,
-    // end of group
+    // close of the group's coding
     input  logic                                 drain_i,
     output logic                                 drained_o,
     // beats
     output logic                                 beat_valid_o,
     input  logic                                 beat_ready_i,
+    output logic     [      TagW-1:0]            beat_tag_o,
+    output logic                                 beat_last_o,
     output logic     [   OffsetW-1:0]            beat_offset_o,
     output logic     [  AxiDataW-1:0]            beat_data_o,
     output logic     [  AxiStrbW-1:0]            beat_strb_o
@@ -51,14 +64,26 @@ module ith_bpc_store
     logic [AxiStrbW-1:0] strb;
   } beat_t;
 
+  // a queued beat and the side that wrote it
+  typedef struct packed {
+    logic  from_table;
+    logic  last;
+    beat_t beat;
+  } entry_t;
+
   typedef enum logic [2:0] {
     D_IDLE,
     D_CACHE,
     D_SCAN,
     D_READ,
-    D_TABLE,
     D_DONE
   } drain_e;
+
+  typedef enum logic [1:0] {
+    T_IDLE,
+    T_WORDS,
+    T_LAST
+  } table_e;
 
   drain_e drain_q;
   logic [ClassW-1:0] scan_q;
@@ -214,33 +239,43 @@ module ith_bpc_store
   // Table words
   // ---------------------------------------------------------------------------
 
+  // The byte side has the beat queue first, so a table beat goes in only in
+  // a clock without a byte-side push.
+  table_e table_state_q;
   beat_t table_q;
   // verilator lint_off UNUSEDSIGNAL
   // word offsets are 4-byte aligned and stay inside the group
   logic [AreaW:0] word_off;
   // verilator lint_on UNUSEDSIGNAL
   logic [BeatIdxW-1:0] word_beat;
-  logic word_new_beat, word_push;
-  assign word_off = (AreaW + 1)'(areas_end_i) + ((AreaW + 1)'(word_index_i) << 2);
+  logic word_new_beat, word_push, table_last_push, side_push;
+  assign word_off = (AreaW + 1)'(table_end_i) + ((AreaW + 1)'(word_index_i) << 2);
   assign word_beat = word_off[AreaW-1:5];
   assign word_new_beat = (table_q.strb != '0) && (table_q.index != word_beat);
-  assign word_push = word_valid_i && word_new_beat && beat_in_ready && !byte_push;
+  assign word_push = word_valid_i && word_new_beat && beat_in_ready && !side_push;
   assign word_ready_o = word_valid_i && (!word_new_beat || word_push);
+  assign table_last_push = (table_state_q == T_LAST) && beat_in_ready && !side_push;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      table_q <= '0;
-    end else if (group_init_i) begin
-      table_q <= '0;
-    end else if (word_ready_o) begin
-      if (word_new_beat) table_q <= '0;
-      table_q.index <= word_beat;
-      table_q.data[32*word_off[4:2]+:32] <= word_i;
-      table_q.strb[4*word_off[4:2]+:4] <= 4'hf;
-    end else if (drain_q == D_TABLE && beat_in_ready) begin
-      table_q.strb <= '0;
+      table_state_q <= T_IDLE;
+      table_q       <= '0;
+    end else if (table_start_i) begin
+      table_state_q <= T_WORDS;
+      table_q       <= '0;
+    end else begin
+      if (word_ready_o) begin
+        if (word_new_beat) table_q <= '0;
+        table_q.index <= word_beat;
+        table_q.data[32*word_off[4:2]+:32] <= word_i;
+        table_q.strb[4*word_off[4:2]+:4] <= 4'hf;
+      end
+      if (table_state_q == T_WORDS && table_close_i) table_state_q <= T_LAST;
+      if (table_last_push) table_state_q <= T_IDLE;
     end
   end
+
+  assign table_done_o = (table_state_q == T_IDLE);
 
   // ---------------------------------------------------------------------------
   // End of group
@@ -261,7 +296,7 @@ module ith_bpc_store
         end
         D_SCAN: begin
           if ((scan_q == ClassW'(MaxClasses)) || (held_q == '0)) begin
-            drain_q <= D_TABLE;
+            drain_q <= D_DONE;
           end else if (held_q[scan_q]) begin
             drain_q <= D_READ;
           end else begin
@@ -274,7 +309,6 @@ module ith_bpc_store
             scan_q  <= scan_q + 1'b1;
           end
         end
-        D_TABLE: if (table_q.strb == '0 || beat_in_ready) drain_q <= D_DONE;
         D_DONE:  if (group_init_i) drain_q <= D_IDLE;
         default: drain_q <= D_IDLE;
       endcase
@@ -286,29 +320,40 @@ module ith_bpc_store
   // ---------------------------------------------------------------------------
 
   logic beat_push;
-  beat_t beat_in, beat_out;
+  entry_t entry_in, entry_out;
   always_comb begin
-    beat_push = 1'b0;
-    beat_in   = cache_merged;
+    side_push = 1'b0;
+    entry_in  = '{from_table: 1'b0, last: 1'b0, beat: cache_merged};
     if (byte_push) begin
-      beat_push = 1'b1;
-    end else if (word_push) begin
-      beat_push = 1'b1;
-      beat_in   = table_q;
+      side_push = 1'b1;
     end else if (drain_q == D_CACHE) begin
-      beat_push = cache_valid_q && (cache_q.strb != '0) && beat_in_ready;
-      beat_in   = cache_q;
+      side_push = cache_valid_q && (cache_q.strb != '0) && beat_in_ready;
+      entry_in.beat = cache_q;
     end else if (drain_q == D_READ) begin
-      beat_push = beat_in_ready;
-      beat_in   = ram_rdata;
-    end else if (drain_q == D_TABLE) begin
-      beat_push = (table_q.strb != '0) && beat_in_ready;
-      beat_in   = table_q;
+      side_push = beat_in_ready;
+      entry_in.beat = ram_rdata;
+    end
+    if (!side_push) begin
+      entry_in = '{from_table: 1'b1, last: table_last_push, beat: table_q};
+    end
+  end
+  assign beat_push = side_push || word_push || table_last_push;
+
+  // byte-side beats in the queue, which still need this group's base
+  logic [1:0] byte_beats_q;
+  logic byte_beat_pop;
+  assign byte_beat_pop = beat_valid_o && beat_ready_i && !entry_out.from_table;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      byte_beats_q <= '0;
+    end else begin
+      byte_beats_q <= byte_beats_q + 2'(side_push) - 2'(byte_beat_pop);
     end
   end
 
   ith_fifo #(
-      .Width($bits(beat_t)),
+      .Width($bits(entry_t)),
       .Depth(2)
   ) u_beat_fifo (
       .clk_i      (clk_i),
@@ -316,26 +361,34 @@ module ith_bpc_store
       .flush_i    (1'b0),
       .in_valid_i (beat_push),
       .in_ready_o (beat_in_ready),
-      .in_data_i  (beat_in),
+      .in_data_i  (entry_in),
       .out_valid_o(beat_valid_o),
       .out_ready_i(beat_ready_i),
-      .out_data_o (beat_out),
+      .out_data_o (entry_out),
       // verilator lint_off PINCONNECTEMPTY
       // occupancy not needed, the ready output is enough
       .count_o    ()
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign beat_offset_o = group_base_i + OffsetW'({beat_out.index, 5'd0});
-  assign beat_data_o = beat_out.data;
-  assign beat_strb_o = beat_out.strb;
-  assign drained_o = (drain_q == D_DONE) && !beat_valid_o;
+  assign beat_offset_o = (entry_out.from_table ? table_base_i : group_base_i) +
+      OffsetW'({entry_out.beat.index, 5'd0});
+  assign beat_tag_o = entry_out.from_table ? table_tag_i : group_tag_i;
+  assign beat_last_o = entry_out.last;
+  assign beat_data_o = entry_out.beat.data;
+  assign beat_strb_o = entry_out.beat.strb;
+  assign drained_o = (drain_q == D_DONE) && (byte_beats_q == '0);
 
   `ITH_ASSERT(push_has_room, beat_push |-> beat_in_ready)
-  `ITH_ASSERT(no_word_while_bytes, word_push |-> !byte_push)
+  `ITH_ASSERT(one_push_a_clock, $onehot0({side_push, word_push, table_last_push}))
+  `ITH_ASSERT(byte_beats_bounded, byte_beats_q <= 2'd2)
+  `ITH_ASSERT(table_last_has_words, table_last_push |-> table_q.strb != '0)
+  `ITH_ASSERT(table_start_when_idle, table_start_i |-> table_state_q == T_IDLE)
+  `ITH_ASSERT(words_while_reporting, word_valid_i |-> table_state_q == T_WORDS)
   `ITH_ASSERT(drain_when_idle, drain_i |-> drain_q == D_IDLE)
   `ITH_ASSERT(bytes_before_drain, drain_q != D_IDLE |-> !byte_valid && !byte_valid_i)
   `ITH_ASSERT(beat_not_empty, beat_valid_o |-> beat_strb_o != '0)
-  `ITH_ASSERT_HANDSHAKE(beat_out, beat_valid_o, beat_ready_i, {beat_offset_o, beat_strb_o})
+  `ITH_ASSERT_HANDSHAKE(beat_out, beat_valid_o, beat_ready_i, {beat_tag_o, beat_last_o,
+                                                               beat_offset_o, beat_strb_o})
 
 endmodule

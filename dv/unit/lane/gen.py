@@ -96,6 +96,15 @@ def case_list(rng):
         Case('area_full_res', 64, 0, 3, source='area'),
         Case('area_full_capped', 64, 0, 3, '53', False, 'resolution', 1, 0xfff, source='area'),
     ]
+
+    # the same kind of group queued back to back on one lane, with rda taking
+    # a cutoff every clock (batch 3) and one clock in eight (batch 4)
+    for batch, name in ((3, 'stream'), (4, 'shared')):
+        for bands, count in ((1, 5), (8, 4), (32, 3)):
+            for index in range(count):
+                cases.append(Case('%s_nb%d_%d' % (name, bands, index), bands,
+                                  min(3, legal_levels(bands)), 3, '97', False, batch=batch,
+                                  rate=2.0))
     return cases
 
 

@@ -4,7 +4,7 @@ module tb_lane;
   import ith_pkg::*;
 
   localparam int unsigned NumCtx = 4;
-  localparam int unsigned MaxJobs = 64;
+  localparam int unsigned MaxJobs = 80;
   localparam int unsigned CoefBeats = 1 << 15;
   localparam int unsigned MaxReports = 3;
   localparam int unsigned ReadLatency = 40;
@@ -234,7 +234,7 @@ module tb_lane;
   // ---------------------------------------------------------------------------
 
   longint cycle, last_progress;
-  bit backpressure, hung;
+  bit backpressure, hung, shared_rda;
   int dispatch_queue[$];
   int offered_job;
   bit job_taken;
@@ -247,8 +247,9 @@ module tb_lane;
   bit job_sent[MaxJobs], job_loaded[MaxJobs], job_finished[MaxJobs];
   bit op_bad[MaxJobs], byte_bad[MaxJobs];
   int cuts_seen[MaxJobs], bursts_open[MaxJobs];
-  longint job_cycles[MaxJobs];
+  longint job_cycles[MaxJobs], job_done_at[MaxJobs];
   int budget_bands[3] = '{1, 8, 32};
+  string rda_share[2] = '{"rda taking a cutoff every clock", "rda taking one cutoff in 8 clocks"};
   int budget_misses = 0;
   int global_fails, most_active;
 
@@ -379,6 +380,8 @@ module tb_lane;
       int l = (lane_pointer + i) % NumLanes;
       if (lane < 0 && free_seen[l] && !lane_reserved[l]) lane = l;
     end
+    // the back-to-back groups all go to lane 0
+    if (job_batch[dispatch_queue[0]] >= 3) lane = (free_seen[0] && !lane_reserved[0]) ? 0 : -1;
     if (lane < 0) return;
     offered_job = dispatch_queue.pop_front();
     lane_pointer = (lane + 1) % NumLanes;
@@ -430,6 +433,7 @@ module tb_lane;
     end
 
     cut_ready = !backpressure || ($urandom_range(0, 2) != 0);
+    if (shared_rda) cut_ready = (cycle % 8 == 0);
     lane_done_ready = !backpressure || ($urandom_range(0, 2) != 0);
   endtask
 
@@ -856,6 +860,7 @@ module tb_lane;
       report(j, CheckDone, $sformatf("with %0d coded-store bursts unanswered", bursts_open[j]));
     check_store(j);
     job_cycles[j] = longint'(lane_done.cycles);
+    job_done_at[j] = cycle;
     job_finished[j] = 1'b1;
     group_bins = job_bins[j];
     $display(
@@ -1060,7 +1065,8 @@ module tb_lane;
     end
     // Eight lanes must code a group of 64 NB samples in 8 x 64 NB clocks each,
     // less the 32 NB clocks that treeprep takes to load it at two nodes a clock.
-    // A lane starts its next group two clocks after its done record.
+    // The reported cycles are the bank-hold time, and a lane takes its next
+    // bank one clock after it lets the last one go.
     foreach (budget_bands[b]) begin
       int groups_seen, worst, bands, budget;
       real sum;
@@ -1072,8 +1078,8 @@ module tb_lane;
       for (int j = 0; j < num_jobs; j++) begin
         if (job_batch[j] != 2 || job_bands[j] != bands || !job_finished[j]) continue;
         groups_seen++;
-        sum += real'(job_cycles[j] + 2);
-        if (int'(job_cycles[j]) + 2 > worst) worst = int'(job_cycles[j]) + 2;
+        sum += real'(job_cycles[j] + 1);
+        if (int'(job_cycles[j]) + 1 > worst) worst = int'(job_cycles[j]) + 1;
       end
       if (groups_seen == 0) begin
         $display("lane budget NB %0d: no group finished", bands);
@@ -1084,6 +1090,36 @@ module tb_lane;
             bands, sum / real'(groups_seen), worst, groups_seen, budget,
             (worst <= budget) ? "within" : "MISSED");
         if (worst > budget) budget_misses++;
+      end
+    end
+    // one lane fed back to back, measured between the first and last done
+    // records of each band count
+    for (int n = 0; n < 2 * $size(budget_bands); n++) begin
+      int b, batch, groups_seen;
+      longint first_done, last_done, hold;
+      b = n % $size(budget_bands);
+      batch = 3 + n / $size(budget_bands);
+      groups_seen = 0;
+      first_done = 0;
+      last_done = 0;
+      hold = 0;
+      for (int j = 0; j < num_jobs; j++) begin
+        if (job_batch[j] != batch || job_bands[j] != budget_bands[b] || !job_finished[j]) continue;
+        if (groups_seen == 0 || job_done_at[j] < first_done) first_done = job_done_at[j];
+        if (groups_seen == 0 || job_done_at[j] > last_done) last_done = job_done_at[j];
+        hold += job_cycles[j];
+        groups_seen++;
+      end
+      if (groups_seen < 2 || last_done == first_done) begin
+        $display("one lane back to back, NB %0d, %s: fewer than two groups finished",
+                 budget_bands[b], rda_share[batch-3]);
+        budget_misses++;
+      end else begin
+        $display(
+            "one lane back to back, NB %0d, %s: %0d groups, %0.0f reported cycles a group, a group every %0.0f clocks, %0.2f groups per 1,000 clocks",
+            budget_bands[b], rda_share[batch-3], groups_seen, real'(hold) / real'(groups_seen),
+            real'(last_done - first_done) / real'(groups_seen - 1),
+            1000.0 * real'(groups_seen - 1) / real'(last_done - first_done));
       end
     end
     $display("%0d of %0d groups failing, %0d not finished, %0d mismatches outside any group",
@@ -1128,9 +1164,21 @@ module tb_lane;
     // then the lossy-rate groups one at a time again, for the lane budget
     backpressure = 1'b0;
     for (int j = first_alone; j < num_jobs && !hung; j++) begin
+      if (job_batch[j] >= 3) continue;
       dispatch_queue.push_back(j);
       wait_for(j, 1);
     end
+    // and last the groups queued back to back on one lane
+    for (int batch = 3; batch <= 4; batch++) begin
+      shared_rda = (batch == 4);
+      for (int j = first_alone; j < num_jobs && !hung; j++) begin
+        if (job_batch[j] == batch) dispatch_queue.push_back(j);
+      end
+      for (int j = first_alone; j < num_jobs && !hung; j++) begin
+        if (job_batch[j] == batch) wait_for(j, 1);
+      end
+    end
+    shared_rda = 1'b0;
     if (hung) report_hang();
     repeat (50) @(negedge clk);
 
