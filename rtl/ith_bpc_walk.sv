@@ -52,12 +52,15 @@ module ith_bpc_walk
     logic [SizeW-1:0] child_hi;
   } word_meta_t;
 
-  // one scanned word, or the end of a chunk without words (marker)
+  // one scanned word, or the end of a chunk without words (marker), with the
+  // address of the map it needs
   typedef struct packed {
-    logic [KW-1:0]   k;
-    logic [TagW-1:0] tag;
-    logic            last;
-    logic            marker;
+    logic [KW-1:0]    k;
+    logic [TagW-1:0]  tag;
+    logic             last;
+    logic             marker;
+    logic             read;
+    logic [SigAw-1:0] sig_addr;
   } word_item_t;
 
   logic [NumQ-1:0][NumWords-1:0] word_flags_q;
@@ -107,11 +110,47 @@ module ith_bpc_walk
     rem_first[rem_k] = |rem_q;
   end
 
-  logic word_push, word_ready, word_valid, word_pop, scan_last;
+  // Map address of the scanned word. It is worked out here and queued with
+  // the word, so that the map RAM's address comes from the queue head alone.
+  // An LL word past band 0 reads its parent's map: clamped halving, or the same
+  // index from band 1. A detail word reads the map of the class above.
+  // verilator lint_off UNUSEDSIGNAL
+  // the scan reads only the fields it needs from its chunk's tables
+  chunk_cfg_t scan_cfg;
+  // verilator lint_on UNUSEDSIGNAL
+  logic scan_root;
+  logic [KW-1:0] word_index, parent_index, parent_k;
+  logic [SigAw-1:0] scan_sig_addr;
+  assign scan_cfg   = cfg_q[scan_tag_q];
+  assign scan_root  = (scan_cfg.q == '0) && (scan_cfg.s == '0);
+  assign word_index = KW'(SizeW'(rem_k) - scan_cfg.o_cur);
+  always_comb begin
+    logic [KW-1:0] last_prev;
+    last_prev = KW'(scan_cfg.n_prev - 1'b1);
+    if (scan_cfg.s == LsW'(1)) begin
+      parent_index = word_index;
+    end else if ((word_index >> 1) > last_prev) begin
+      parent_index = last_prev;
+    end else begin
+      parent_index = word_index >> 1;
+    end
+  end
+  assign parent_k = KW'(scan_cfg.o_prev) + parent_index;
+  assign scan_sig_addr = (scan_cfg.q == '0) ? {QW'(0), parent_k} : {scan_cfg.q - 1'b1, rem_k};
+
+  logic word_push, word_ready, word_valid, word_pop, scan_last, scan_marker;
   word_item_t word_in, word_head;
   assign scan_last = (rem_q & ~rem_first) == '0;
+  assign scan_marker = (rem_q == '0);
   assign word_push = scan_open_q && word_ready;
-  assign word_in = '{k: rem_k, tag: scan_tag_q, last: scan_last, marker: (rem_q == '0)};
+  assign word_in = '{
+          k: rem_k,
+          tag: scan_tag_q,
+          last: scan_last,
+          marker: scan_marker,
+          read: !scan_root && !scan_marker,
+          sig_addr: scan_sig_addr
+      };
 
   // a new chunk may load once the open one has pushed its last word and the
   // next tag is free
@@ -185,26 +224,8 @@ module ith_bpc_walk
   // each stage reads only the fields it needs from its chunk's tables
   chunk_cfg_t head_cfg, stage_cfg, read_cfg;
   // verilator lint_on UNUSEDSIGNAL
-  logic head_root;
   assign head_cfg  = cfg_q[word_head.tag];
-  assign head_root = (head_cfg.q == '0) && (head_cfg.s == '0);
-
-  // parent word of an LL word: clamped halving, or the same index from band 1
-  logic [KW-1:0] word_index, parent_index, parent_k;
-  assign word_index = KW'(SizeW'(word_head.k) - head_cfg.o_cur);
-  always_comb begin
-    logic [KW-1:0] last_prev;
-    last_prev = KW'(head_cfg.n_prev - 1'b1);
-    if (head_cfg.s == LsW'(1)) begin
-      parent_index = word_index;
-    end else if ((word_index >> 1) > last_prev) begin
-      parent_index = last_prev;
-    end else begin
-      parent_index = word_index >> 1;
-    end
-  end
-  assign parent_k  = KW'(head_cfg.o_prev) + parent_index;
-  assign sig_raddr = (head_cfg.q == '0) ? {QW'(0), parent_k} : {head_cfg.q - 1'b1, word_head.k};
+  assign sig_raddr = word_head.sig_addr;
 
   ith_ram_1r1w #(
       .Depth(NumQ * NumWords),
@@ -214,7 +235,7 @@ module ith_bpc_walk
       .we_i   (sig_we),
       .waddr_i(sig_waddr),
       .wdata_i(sig_wdata),
-      .re_i   (word_pop && !head_root && !word_head.marker),
+      .re_i   (word_pop && word_head.read),
       .raddr_i(sig_raddr),
       .rdata_o(sig_rdata)
   );
@@ -224,7 +245,10 @@ module ith_bpc_walk
   // ---------------------------------------------------------------------------
 
   logic word_stage_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the map address and read flag are used at the queue head only
   word_item_t stage_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic stage_root;
   logic word_load;
   logic [Positions-1:0] vis_mask, act_mask;
