@@ -3,8 +3,9 @@
 // which can hold for a second byteout or for output backpressure; op_ready
 // stops accepting before that queue can overflow. Every cutoff is checkpointed
 // in the byte stage and resolved from the bytes that follow. A flush injects
-// one flush item per codeword that saw a bin and an end marker, and op_ready
-// stays low until the group's last record has left.
+// one flush item per codeword that saw a bin, one a clock in codeword order,
+// and an end marker, and op_ready stays low until the group's last record has
+// left.
 
 module ith_mqc
   import ith_pkg::*;
@@ -38,8 +39,8 @@ module ith_mqc
   // Intake and flush sequencer
   logic flushing_q;
   logic closing_q;
-  logic [ClassW-1:0] seq_cw_q;
-  logic [NumCw-1:0] has_bins_q;
+  logic [NumCw-1:0] has_bins_q, flush_left_q;
+  logic [ClassW-1:0] flush_cw;
   logic [CodeCntW-1:0] code_count;
   logic code_room;
   logic op_take;
@@ -78,14 +79,21 @@ module ith_mqc
         default:  item.kind = KIND_CUT;
       endcase
     end else if (seq_take) begin
-      if (32'(seq_cw_q) == NumCw) begin
-        item_valid = 1'b1;
-        item.kind  = KIND_END;
+      item_valid = 1'b1;
+      if (flush_left_q == '0) begin
+        item.kind = KIND_END;
       end else begin
-        item.cw = seq_cw_q;
-        item_valid = has_bins_q[seq_cw_q];
+        item.cw   = flush_cw;
         item.kind = KIND_FLUSH;
       end
+    end
+  end
+
+  // lowest codeword still to flush
+  always_comb begin
+    flush_cw = '0;
+    for (int c = NumCw - 1; c >= 0; c--) begin
+      if (flush_left_q[c]) flush_cw = ClassW'(c);
     end
   end
 
@@ -93,28 +101,28 @@ module ith_mqc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flushing_q <= 1'b0;
-      closing_q  <= 1'b0;
-      seq_cw_q   <= '0;
-      has_bins_q <= '0;
+      flushing_q   <= 1'b0;
+      closing_q    <= 1'b0;
+      has_bins_q   <= '0;
+      flush_left_q <= '0;
     end else begin
       if (op_take) begin
         unique case (op_i.op)
           MQ_START: has_bins_q <= '0;
           MQ_BIN:   has_bins_q[op_i.cw] <= 1'b1;
           MQ_FLUSH: begin
-            flushing_q <= 1'b1;
-            seq_cw_q   <= '0;
+            flushing_q   <= 1'b1;
+            flush_left_q <= has_bins_q;
           end
           default:  ;
         endcase
       end
       if (seq_take) begin
-        if (32'(seq_cw_q) == NumCw) begin
+        if (flush_left_q == '0) begin
           flushing_q <= 1'b0;
           closing_q  <= 1'b1;
         end else begin
-          seq_cw_q <= seq_cw_q + 1'b1;
+          flush_left_q[flush_cw] <= 1'b0;
         end
       end
       if (end_seen) begin
