@@ -306,6 +306,13 @@ def main():
                           profile=profile, capf=float(rng.uniform(0.2, 4.0))))
     # one full-size group
     cases.append(dict(nb=256, ls=5, lxy=3, lossless=0, prog=0, profile="wavelet", capf=2.5))
+    # groups that the last phase codes back to back on one lane, at a cap of
+    # 2.0 bins a coefficient (this bench has no rate model)
+    stream_first = len(cases)
+    for nb, count in ((1, 5), (8, 4), (32, 3)):
+        for _ in range(count):
+            cases.append(dict(nb=nb, ls=min(3, nb.bit_length() - 1), lxy=3, lossless=0, prog=0,
+                              profile="wavelet", capf=2.0))
 
     stim = open(os.path.join(args.out, "stim.txt"), "w")
     exp_ops = open(os.path.join(args.out, "ops.txt"), "w")
@@ -349,6 +356,8 @@ def main():
     stim.close()
     exp_ops.close()
     exp_cut.close()
+    with open(os.path.join(args.out, "stream.txt"), "w") as f:
+        f.write(f"{stream_first}\n")
     print(f"gen: {len(cases)} groups, {total_bins} bins")
 
 

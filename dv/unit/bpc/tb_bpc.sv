@@ -5,7 +5,7 @@ module tb_bpc;
   import ith_pkg::*;
 
   localparam longint Watchdog = 20_000_000;
-  localparam int unsigned NumPhases = 4;
+  localparam int unsigned NumPhases = 5;
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -180,6 +180,13 @@ module tb_bpc;
     $fclose(fd);
     $fclose(fo);
     $fclose(fc);
+    fd = $fopen({dir, "/stream.txt"}, "r");
+    if (fd == 0) $fatal(1, "TEST FAILED: cannot open %s/stream.txt", dir);
+    r = $fscanf(fd, "%d", stream_first);
+    $fclose(fd);
+    if (stream_first < 1 || stream_first >= ng) $fatal(1, "TEST FAILED: bad stream.txt");
+    g_done_at = new[ng];
+    g_cycles = new[ng];
   endtask
 
   // ---------------------------------------------------------------------------
@@ -188,6 +195,10 @@ module tb_bpc;
 
   longint cycle;
   int phase;
+  // groups from stream_first on are coded back to back on lane 0 in the last phase
+  int stream_first, first_g;
+  int stream_bands[3] = '{1, 8, 32};
+  longint g_done_at[], g_cycles[];
   bit backpressure;
   int next_g;
   int fill_state, fill_g, fill_addr, fill_gap;
@@ -713,6 +724,8 @@ module tb_bpc;
         check_store(g);
         if (done_o.area_full) full_groups++;
         done_cycles += done_o.cycles;
+        g_done_at[g] = cycle;
+        g_cycles[g] = longint'(done_o.cycles);
         groups_done++;
       end
 
@@ -804,8 +817,13 @@ module tb_bpc;
     for (phase = 0; phase < NumPhases; phase++) begin
       @(posedge clk_i);
       rst_ni <= 1'b0;
-      backpressure = (phase != 2);
-      mqc_mode = (phase == 3);
+      backpressure = (phase == 0) || (phase == 1) || (phase == 3);
+      mqc_mode = (phase >= 3);
+      first_g = 0;
+      if (phase == 4) begin
+        first_g = stream_first;
+        for (int g = first_g; g < ng; g++) g_lane[g] = 0;
+      end
       repeat (4) @(posedge clk_i);
       clear_state();
       if (phase == 0) begin
@@ -815,20 +833,21 @@ module tb_bpc;
         @(negedge clk_i);
         rst_ni = 1'b1;
         @(negedge clk_i);
-        if (!bank_free_o[g_lane[0]]) fail("lane not free in the first cycle after reset");
+        if (!bank_free_o[g_lane[first_g]]) fail("lane not free in the first cycle after reset");
         node_valid_i = 2'b11;
-        node_lane_i  = LaneW'(g_lane[0]);
+        node_lane_i  = LaneW'(g_lane[first_g]);
         for (int h = 0; h < 2; h++) begin
+          automatic int b = g_node_base[first_g] + h;
           node_i[h].addr = GaddrW'(h);
-          node_i[h].sign = n_sign[h][0];
-          node_i[h].mag  = MagW'(n_mag[h]);
-          node_i[h].dnb  = NbitsW'(n_dnb[h]);
-          node_i[h].gnb  = NbitsW'(n_gnb[h]);
+          node_i[h].sign = n_sign[b][0];
+          node_i[h].mag  = MagW'(n_mag[b]);
+          node_i[h].dnb  = NbitsW'(n_dnb[b]);
+          node_i[h].gnb  = NbitsW'(n_gnb[b]);
         end
-        fill_g = 0;
-        next_g = 1;
+        fill_g = first_g;
+        next_g = first_g + 1;
         fill_addr = 2;
-        fill_state = (fill_addr == 64 * (g_nbm1[0] + 1)) ? 2 : 1;
+        fill_state = (fill_addr == 64 * (g_nbm1[first_g] + 1)) ? 2 : 1;
       end
       if (phase == 0) begin
         // reset again while lanes are busy
@@ -836,9 +855,37 @@ module tb_bpc;
         $display("phase 0: reset after %0d groups sent", next_g);
         continue;
       end
-      wait (groups_done == ng);
+      wait (groups_done == ng - first_g);
       @(posedge clk_i);
-      if (phase >= 2) begin
+      if (phase == 4) begin
+        // one lane fed back to back, measured between the first and last done
+        // records of each band count
+        $display("phase 4, ith_mqc in the loop, groups back to back on lane 0, cap 2.0 bins a coefficient");
+        foreach (stream_bands[i]) begin
+          int n;
+          longint first_done, last_done, hold;
+          n = 0;
+          first_done = 0;
+          last_done = 0;
+          hold = 0;
+          for (int g = first_g; g < ng; g++) begin
+            if (g_nbm1[g] + 1 != stream_bands[i]) continue;
+            if (n == 0 || g_done_at[g] < first_done) first_done = g_done_at[g];
+            if (n == 0 || g_done_at[g] > last_done) last_done = g_done_at[g];
+            hold += g_cycles[g];
+            n++;
+          end
+          if (n < 2 || last_done == first_done) begin
+            fail($sformatf("one lane back to back, NB %0d: fewer than two groups", stream_bands[i]));
+          end else begin
+            $display(
+                "one lane back to back, NB %0d: %0d groups, %0.0f reported cycles a group, a group every %0.0f clocks, %0.2f groups per 1,000 clocks",
+                stream_bands[i], n, real'(hold) / real'(n),
+                real'(last_done - first_done) / real'(n - 1),
+                1000.0 * real'(n - 1) / real'(last_done - first_done));
+          end
+        end
+      end else if (phase >= 2) begin
         longint b, c;
         b = 0;
         c = 0;
