@@ -16,7 +16,7 @@ else
   units=()
   for list in "$root"/rtl/ith_*.f; do
     unit=$(basename "$list" .f)
-    [ "$unit" = ith_prims ] || units+=("$unit")
+    case $unit in ith_prims | ith_core) ;; *) units+=("$unit") ;; esac
   done
 fi
 
