@@ -291,8 +291,8 @@ FIREWALL           byte offset of the refused burst
 AXI_RESPONSE       [1:0] response, [4] set for a write; read errors of one
                    context that meet before the entry is queued share it
 CONFIG_INVALID     failed checks: [2] Ls, [4] input order, [5] weight, [6] work
-                   size, [7] ring size ([0], [1] and [3] are kept for the widths
-                   of the archive variant)
+                   size, [7] ring size, [8] Q_ENTRIES below 2 (archive variant;
+                   [0], [1] and [3] are not used)
 BUDGET_STUB        the budget in bytes
 PACKET_TOO_LARGE   the packet length in bytes
 RESET_DRAIN        the new epoch
