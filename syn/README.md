@@ -101,8 +101,8 @@ one instance under the tiling rule above.
 | ith_vdwt | `u_vdwt.u_read.u_data_fifo` | 64 x 258 | 1 | read beats of the strip reader with their tags | 5 `fakeregfile_64x64` | eight 8-beat bursts in flight |
 | ith_vdwt | `u_vdwt.u_ll1_fifo` | 48 x 158 | 1 | LL1 records towards H2 | 3 `fakeregfile_64x64` | 48 set in the RTL |
 | ith_vdwt | `u_vdwt.u_v23.u_ll2_fifo` | 48 x 156 | 1 | LL2 records towards H3 | 3 `fakeregfile_64x64` | 48 set in the RTL |
-| ith_vdwt | `u_vdwt.u_write.g_bank[*].u_a` | 1,024 x 64 | 32 | group buffer A (V1 output), a ring of four group columns per job, two lane banks a word | 8 `fakeregfile_128x64` | four jobs of four group columns |
-| ith_vdwt | `u_vdwt.u_write.g_bank[*].u_b` | 256 x 64 | 32 | group buffer B, the LL1 square of V2 and V3, two lane banks a word | 2 `fakeregfile_128x64` | four jobs of four group columns |
+| ith_vdwt | `u_vdwt.u_write.g_bank[*].u_a` | 1,024 x 64 | 32 | group buffer A (V1 output), a ring of four group columns per job whose group rows leave as they complete, two lane banks a word | 8 `fakeregfile_128x64` | four jobs of four group columns, because at Lxy 3 with 9/7 a context holds up to 28 of its 32 group rows (`vdwt` bench) while a column's last rows wait for V3 of the strip three columns later |
+| ith_vdwt | `u_vdwt.u_write.g_bank[*].u_b` | 256 x 64 | 32 | group buffer B, the LL1 square of V2 and V3, two lane banks a word | 2 `fakeregfile_128x64` | four jobs of four group columns, on the slots of buffer A, because a column's square fills during the next three strips at Lxy 3 |
 | ith_treeprep | `u_treeprep.u_beat_fifo` | 64 x 258 | 1 | coefficient beats read from the coefficient store | 5 `fakeregfile_64x64` | 64 beats of read credit |
 | ith_treeprep | `u_treeprep.u_band_table` | 256 x 640 | 1 | per band, the map words of the 64 positions | 20 `fakeregfile_128x64` | one row per band at NB 256 |
 | ith_bpc | `u_bpc.gen_lane[*].u_lane.u_banks.gen_bank[*].gen_half[*]` (`ith_ram_1p`) | 8,192 x 37 | 32 | node banks, two per lane (one filled while the other is coded), each in even and odd halves | 4 `fakeram7_2048x39` | a group of 16,384 coefficients at NB 256 |
@@ -162,10 +162,12 @@ memory limit (4,096 bits), and the flow accepts each of them.
 | ith_bpc | 554,345 | 440 | -63.5 | -59.6 | `gen_lane[7].u_lane.u_walk.u_word_fifo.rd_ptr_q` -> `u_sig_ram` macro `raddr_in[6]` |
 | ith_pack | 93,255 | 60 | 73.8 | 142.1 | `u_walk.item_o[38]` -> `u_walk.base_q[22]` |
 | ith_hdwt | 155,486 | 306 | 237.0 | 237.0 | `in_i[94]` -> `d_q[82]` |
-| ith_vdwt | 368,561 | 331 | 177.0 | 177.0 | `u_v23.u_h3_fifo.rd_ptr_q` -> `u_v23.op_q[0][12]` |
+| ith_vdwt | 379,956 | 331 | 194.2 | 295.0 | `vop_valid_q[21]` -> `u_read.u_data_fifo.ram_count_q[4]` |
 
 Each row was measured by `scripts/synth.sh UNIT` on the unit as it stood after
-its own last timing change. Some units changed after their run, in ways that
+its own last timing change. The ith_vdwt row is from `make synth-ith_vdwt` after
+the change to group rows, and its path after sizing is `weight_i[1]` ->
+`bucket_q[95]`. Some units changed after their run, in ways that
 were not synthesized again: ith_sched (the ring-room and last-group holds and
 the ring-wait status), and ith_bpc (the coded-store area stop and the
 byte-position compare that takes an adder off the `held_q` path). One
