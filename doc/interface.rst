@@ -740,7 +740,7 @@ Descriptor (little-endian 32-bit words):
 ==== ==========================================================================
 word fields
 ==== ==========================================================================
-0    [31:5] source address bits 31:5 (the cube starts on 32 bytes)
+0    source address bits 31:0; bits 4:0 must be 0 (the cube starts on 32 bytes)
 1    [7:0] source address bits 39:32, [31:16] line count L (1 to 65,535)
 2    geometry, as the GEOMETRY register ([7:0] W/8 - 1, [15:8] NB - 1, [18:16]
      Ls, [21:20] Lxy, [24] input order, [25] progression)
@@ -750,7 +750,7 @@ word fields
      last
 6    [15:0] saturation level, [23:16] monitored band
 7    tag, copied to the completion record
-8    [31:8] job buffer address bits 31:8 (256-byte aligned)
+8    job buffer address bits 31:0; bits 7:0 must be 0 (256-byte aligned)
 9    [7:0] job buffer address bits 39:32
 10   job buffer size in bytes, a multiple of 32
 11   reserved, 0
@@ -799,8 +799,8 @@ status name        meaning
 Checks. A descriptor is refused, with an error entry BAD_DESCRIPTOR and its
 completion record, when any of these holds (bit of word 13 and of DATA1):
 [0] L is 0; [1] Ls is above ``min(5, floor(log2 NB))``; [2] the budget is below
-8; [3] a reserved word is not 0; [4] the source range (``L W NB 2`` bytes) is
-not inside the input window; [5] the job buffer is not aligned, is smaller than
+8; [3] a reserved word is not 0; [4] the source address is not aligned or the
+source range (``L W NB 2`` bytes) is not inside the input window; [5] the job buffer is not aligned, is smaller than
 32 bytes, or is not inside the output window; [6] WORK_SIZE is below the work
 region the geometry needs; [7] the descriptor's read was answered with an
 error. A refused descriptor never halts the queue or its context, and the next

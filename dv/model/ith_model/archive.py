@@ -86,7 +86,8 @@ def seg_mode_word(config):
 def descriptor_words(job):
     config = job.config
     gc0, gc1, gr0, gr1 = config.roi if config.roi else (0, 0, 0, 0)
-    return [job.source & 0xFFFFFFE0,
+    # the low address bits go in as given, so that misaligned addresses can be written
+    return [job.source & 0xFFFFFFFF,
             ((job.source >> 32) & 0xFF) | ((job.lines & 0xFFFF) << 16),
             geometry_word(config, job.order),
             seg_mode_word(config) | ((config.bin_cap & 0xFFF) << 16),
@@ -94,7 +95,6 @@ def descriptor_words(job):
             gc0 | (gc1 << 8) | (gr0 << 16) | (gr1 << 20),
             (config.sat_level & 0xFFFF) | ((config.stuck_band & 0xFF) << 16),
             job.tag & 0xFFFFFFFF,
-            # the low bits go in as given, so that a misaligned buffer can be written
             job.out_base & 0xFFFFFFFF,
             (job.out_base >> 32) & 0xFF,
             job.out_size & 0xFFFFFFFF] + list(job.reserved)
@@ -140,7 +140,7 @@ def checks(job, queue, read_error=False):
         failed |= CHECK_BUDGET
     if any(job.reserved):
         failed |= CHECK_RESERVED
-    if not inside(job.source, source_bytes(job), queue.in_base, queue.in_size):
+    if job.source % 32 or not inside(job.source, source_bytes(job), queue.in_base, queue.in_size):
         failed |= CHECK_SOURCE
     if (job.out_base % 256 or job.out_size % PAD or job.out_size < PAD or
             not inside(job.out_base, job.out_size, queue.out_base, queue.out_size)):
