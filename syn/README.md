@@ -107,8 +107,8 @@ one instance under the tiling rule above.
 | ith_treeprep | `u_treeprep.u_band_table` | 256 x 640 | 1 | per band, the map words of the 64 positions | 20 `fakeregfile_128x64` | one row per band at NB 256 |
 | ith_bpc | `u_bpc.gen_lane[*].u_lane.u_banks.gen_bank[*].gen_half[*]` (`ith_ram_1p`) | 8,192 x 37 | 32 | node banks, two per lane (one filled while the other is coded), each in even and odd halves | 4 `fakeram7_2048x39` | a group of 16,384 coefficients at NB 256 |
 | ith_bpc | `u_bpc.gen_lane[*].u_lane.u_walk.u_sig_ram` | 1,024 x 128 | 8 | significance map of each 64-node word, two bits a position | 16 `fakeregfile_128x64` | four spatial classes of 256 spectral indices |
-| ith_bpc | `u_bpc.gen_lane[*].u_lane.u_report.u_len_ram` | 1,024 x 20 | 8 | resolved length of each chunk | 8 `fakeregfile_128x64` | larger than needed: 624 chunks (26 x 24) of 1,024 |
-| ith_bpc | `u_bpc.gen_lane[*].u_lane.u_report.u_dist_ram` | 1,024 x 64 | 8 | running distortion of each chunk | 8 `fakeregfile_128x64` | larger than needed: 624 chunks of 1,024 |
+| ith_bpc | `u_bpc.gen_lane[*].u_lane.u_report.u_len_ram` | 2,048 x 20 | 8 | resolved length of each chunk, one bank for the group being coded and one for the group being reported | 16 `fakeregfile_128x64` | larger than needed: 624 chunks (26 x 24) in a bank of 1,024 |
+| ith_bpc | `u_bpc.gen_lane[*].u_lane.u_report.u_dist_ram` | 2,048 x 64 | 8 | running distortion of each chunk, in the same two banks | 16 `fakeregfile_128x64` | larger than needed: 624 chunks in a bank of 1,024 |
 | ith_bpc | `u_bpc.gen_lane[*].u_lane.u_store.u_partial_ram` | 24 x 300 | 8 | partial beat of each codeword waiting for its next byte | 7 `fakeregfile_32x46` | one per class (24) |
 | ith_mqc | `g_mqc[*].u_mqc.u_interval.u_ctx_ram` | 456 x 23 | 8 | coder contexts, 19 per codeword | 4 `fakeregfile_128x64` | 24 codewords of 19 contexts |
 | ith_mqc | `g_mqc[*].u_mqc.u_walk.u_links` | 624 x 10 | 8 | lists of pending cutoffs, linked by chunk number | 5 `fakeregfile_128x64` | one link per chunk (26 x 24) |
@@ -126,11 +126,11 @@ one instance under the tiling rule above.
 | ith_hdwt | 1,242,176 | 306 |
 | ith_vdwt | 2,653,024 | 331 |
 | ith_treeprep | 180,352 | 25 |
-| ith_bpc | 11,493,632 | 440 |
+| ith_bpc | 12,181,760 | 568 |
 | ith_mqc (eight) | 133,824 | 72 |
 | ith_rda | 248,832 | 48 |
 | ith_pack | 311,296 | 60 |
-| total | 17,090,144 | 1,482 |
+| total | 17,778,272 | 1,610 |
 
 The macro counts agree with the unit synthesis runs below. Two kinds of array
 are not in the table. The state table of `ith_mqc_table` (64 x 65, 4,160 bits
@@ -159,36 +159,37 @@ memory limit (4,096 bits), and the flow accepts each of them.
 | ith_treeprep | 67,629 | 25 | 285.6 | 285.6 | `read_bands_left_q[0]` -> `rd_req_o[33]` |
 | ith_sched | 53,537 | 0 | 114.1 | 114.1 | `code_ptr_q[2]` -> `prep_job_o[44]` |
 | ith_rda | 33,167 | 48 | 18.6 | 18.6 | `entry_q[3]` -> `left_q[34]` |
-| ith_bpc | 554,345 | 440 | -63.5 | -59.6 | `gen_lane[7].u_lane.u_walk.u_word_fifo.rd_ptr_q` -> `u_sig_ram` macro `raddr_in[6]` |
+| ith_bpc | 560,622 | 568 | 41.8 | 41.8 | `gen_lane[0].u_lane.u_store.u_byte_fifo.rd_ptr_q` -> `u_store.held_q[11]` |
 | ith_pack | 93,255 | 60 | 73.8 | 142.1 | `u_walk.item_o[38]` -> `u_walk.base_q[22]` |
 | ith_hdwt | 155,486 | 306 | 237.0 | 237.0 | `in_i[94]` -> `d_q[82]` |
 | ith_vdwt | 379,956 | 331 | 194.2 | 295.0 | `vop_valid_q[21]` -> `u_read.u_data_fifo.ram_count_q[4]` |
 
-Each row was measured by `scripts/synth.sh UNIT` on the unit as it stood after
-its own last timing change. The ith_vdwt row is from `make synth-ith_vdwt` after
-the change to group rows, and its path after sizing is `weight_i[1]` ->
-`bucket_q[95]`. Some units changed after their run, in ways that
-were not synthesized again: ith_sched (the ring-room and last-group holds and
-the ring-wait status), and ith_bpc (the coded-store area stop and the
-byte-position compare that takes an adder off the `held_q` path). One
-lane of ith_bpc with that last change, synthesized alone from a file list kept
-outside the project, has +15.9 ps (+158.5 ps after sizing) on the same walker
-path. ith_mqc and ith_specdwt have not changed since their rows were measured.
+Each row was measured by `scripts/synth.sh UNIT` (`make synth-UNIT`) on the
+unit as it stood after its own last timing change. The ith_vdwt row is from
+the run after the change to group rows, and its path after sizing is
+`weight_i[1]` -> `bucket_q[95]`. Some units changed after their run, in ways
+that were not synthesized again: ith_sched (the ring-room and last-group holds
+and the ring-wait status) and ith_mqc (the flush now visits only the codewords
+that saw a bin). ith_specdwt has not changed since its row was measured.
+
+The ith_bpc row is the run after the lane's report stage (two chunk-memory
+banks, 128 more macros) and the walker's queued map address. The same unit
+without the queued address had -42.3 ps (64 endpoints, all on the walker's
+map address) and +63.8 ps after sizing.
 
 ## Failing paths
 
-Only ith_bpc fails, by 63.5 ps before sizing (93 endpoints) and 59.6 ps after
-(6 endpoints). The walker reads its significance RAM at an address computed in
-the same cycle from the word FIFO's head and the chunk tables (64 endpoints),
-and the coded store sets its held flags from the byte FIFO's read pointer
-through a compare (29 endpoints). The second path is the one the byte-position
-compare now shortens. The walker address should come from a register, which
-costs one more stage in the walker's pipeline.
+No unit fails. The walker of ith_bpc used to compute its significance-RAM
+address in the same cycle from the word FIFO's head and the chunk tables. The
+scan stage now computes it and queues it with the word, so the RAM address
+comes from the FIFO head through one multiplexer.
 
-Three units pass with less than the 10% of the period (174 ps) that wires will
+Four units pass with less than the 10% of the period (174 ps) that wires will
 take in layout: ith_rda (+18.6 ps, the hull walk's entry into the remaining
-rate), ith_pack (+73.8 ps before sizing, the walk's advance), and ith_sched
-(+114.1 ps, the context pointer into the dispatched job).
+rate), ith_bpc (+41.8 ps, the coded store's held flags from the byte FIFO's
+read pointer through the area compare), ith_pack (+73.8 ps before sizing, the
+walk's advance), and ith_sched (+114.1 ps, the context pointer into the
+dispatched job).
 
 ## Not run
 
