@@ -610,6 +610,11 @@ module ith_sched
   logic [NumCtx-1:0] bucket_ok;
   logic [NumCtx-1:0] ctx_active;
   logic prep_ready_q;
+  // The bin cap of a dispatched group is scaled in the clock after the
+  // dispatch, from the registered base and rows, and the job is offered then.
+  logic prep_pending_q;
+  logic [CapBaseW-1:0] prep_cap_base_q;
+  logic [3:0] prep_rows_q;
   logic lane_free_valid;
   logic [LaneW-1:0] lane_free;
   logic [NumLanes-1:0] lane_open;
@@ -690,22 +695,23 @@ module ith_sched
       .EstimateW   (EstimateW),
       .DeficitW    (DeficitW)
   ) u_pick (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .strict_i      (strict),
-      .weight_i      (weight_i),
-      .want_i        (group_want),
-      .ok_i          (bucket_ok),
-      .estimate_i    (estimate_q),
-      .ready_i       (!prep_job_valid_q && prep_ready_q && prep_job_ready_i && lane_free_valid),
-      .error_valid_i (error_valid_q),
-      .error_ctx_i   (error_ctx_q),
-      .error_i       (error_q),
-      .dispatch_o    (can_dispatch),
-      .ctx_o         (lane_rr_q),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .strict_i(strict),
+      .weight_i(weight_i),
+      .want_i(group_want),
+      .ok_i(bucket_ok),
+      .estimate_i(estimate_q),
+      .ready_i       (!prep_job_valid_q && !prep_pending_q && prep_ready_q && prep_job_ready_i &&
+                      lane_free_valid),
+      .error_valid_i(error_valid_q),
+      .error_ctx_i(error_ctx_q),
+      .error_i(error_q),
+      .dispatch_o(can_dispatch),
+      .ctx_o(lane_rr_q),
       .charge_valid_o(charge_valid),
-      .charge_ctx_o  (charge_ctx),
-      .weight_sum_i  (weight_sum),
+      .charge_ctx_o(charge_ctx),
+      .weight_sum_i(weight_sum),
       .active_count_i(active_count)
   );
 
@@ -791,6 +797,9 @@ module ith_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prep_ready_q <= 1'b0;
+      prep_pending_q <= 1'b0;
+      prep_cap_base_q <= '0;
+      prep_rows_q <= '0;
       prep_job_valid_q <= 1'b0;
       prep_job_q <= '0;
       estimate_q <= '0;
@@ -806,6 +815,11 @@ module ith_sched
     end else begin
       prep_ready_q <= prep_job_ready_i && !prep_job_valid_q;
       if (prep_fire) prep_job_valid_q <= 1'b0;
+      if (prep_pending_q) begin
+        prep_pending_q <= 1'b0;
+        prep_job_valid_q <= 1'b1;
+        prep_job_q.bin_cap <= scaled_cap(prep_cap_base_q, prep_rows_q);
+      end
       estimate_q <= estimate_d;
 
       for (int c = 0; c < NumCtx; c++) begin
@@ -838,13 +852,14 @@ module ith_sched
       if (can_dispatch) begin
         seg_rec_t rec;
         rec = rec_q[lane_rr_q][code_ptr_q[lane_rr_q]];
-        prep_job_valid_q <= 1'b1;
+        prep_pending_q <= 1'b1;
+        prep_cap_base_q <= cap_base_q[lane_rr_q];
+        prep_rows_q <= rows_now[lane_rr_q];
         prep_job_q.ctx <= CtxW'(lane_rr_q);
         prep_job_q.epoch <= epoch_q[lane_rr_q];
         prep_job_q.slot <= rec.code_slot;
         prep_job_q.group <= GroupW'(group_next_q[lane_rr_q]);
         prep_job_q.rows <= rows_now[lane_rr_q];
-        prep_job_q.bin_cap <= scaled_cap(cap_base_q[lane_rr_q], rows_now[lane_rr_q]);
         prep_job_q.lossless <= rec.cfg.lossless;
         prep_job_q.filter <= rec.cfg.filter;
         prep_job_q.nb_m1 <= geom_i[lane_rr_q].nb_m1;
@@ -1177,6 +1192,7 @@ module ith_sched
     `ITH_ASSERT(groups_never_exceed_total, group_next_q[c] <= group_total_q[c])
   end
   `ITH_ASSERT(lane_enabled, can_dispatch |-> lane_enable_i[lane_free] && bank_free_i[lane_free])
+  `ITH_ASSERT(pending_job_not_offered, prep_pending_q |-> !prep_job_valid_q && !can_dispatch)
 
 
   `ITH_ASSERT(rda_order_fits, rda_done_valid_i |-> order_in_ready)
