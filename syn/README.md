@@ -112,7 +112,8 @@ one instance under the tiling rule above.
 | ith_bpc | `u_bpc.gen_lane[*].u_lane.u_store.u_partial_ram` | 24 x 300 | 8 | partial beat of each codeword waiting for its next byte | 7 `fakeregfile_32x46` | one per class (24) |
 | ith_mqc | `g_mqc[*].u_mqc.u_interval.u_ctx_ram` | 456 x 23 | 8 | coder contexts, 19 per codeword | 4 `fakeregfile_128x64` | 24 codewords of 19 contexts |
 | ith_mqc | `g_mqc[*].u_mqc.u_walk.u_links` | 624 x 10 | 8 | lists of pending cutoffs, linked by chunk number | 5 `fakeregfile_128x64` | one link per chunk (26 x 24) |
-| ith_rda | `u_rda.u_stack` | 1,024 x 115 | 1 | hull stack of the group being finalized | 16 `fakeregfile_128x64` | larger than needed: at most 624 points (one per chunk) |
+| ith_rda | `u_rda.u_hull.g_bank[*].u_stack` | 1,024 x 128 | 2 | hull stacks with the name of each kept cutoff, one built while the other is finalized | 16 `fakeregfile_128x64` | larger than needed: at most 624 points (one per chunk) |
+| ith_rda | `u_rda.u_hull.u_queue` | 128 x 142 | 1 | kept cutoffs between the drop and the hull decision | 3 `fakeregfile_128x64` | 128 set in the RTL |
 | ith_rda | `u_rda.g_hist[*].u_bank` | 512 x 32 | 8 | slope histogram of a segment, one bank per context and slot | 4 `fakeregfile_128x64` | 512 slope bins |
 | ith_pack | `u_pack.u_walk.u_records` | 2,048 x 64 | 1 | group record kept from the sizing to the writing pass | 16 `fakeregfile_128x64` | one per group at W 2,048 (256 columns of 8 rows) |
 | ith_pack | `u_pack.u_walk.u_lengths` | 2,048 x 80 | 1 | up to four codeword lengths per group kept from the sizing pass | 32 `fakeregfile_128x64` | one per group |
@@ -128,9 +129,9 @@ one instance under the tiling rule above.
 | ith_treeprep | 180,352 | 25 |
 | ith_bpc | 12,181,760 | 568 |
 | ith_mqc (eight) | 133,824 | 72 |
-| ith_rda | 248,832 | 48 |
+| ith_rda | 411,392 | 67 |
 | ith_pack | 311,296 | 60 |
-| total | 17,778,272 | 1,610 |
+| total | 17,940,832 | 1,629 |
 
 The macro counts agree with the unit synthesis runs below. Two kinds of array
 are not in the table. The state table of `ith_mqc_table` (64 x 65, 4,160 bits
@@ -157,8 +158,8 @@ memory limit (4,096 bits), and the flow accepts each of them.
 | ith_mqc | 49,571 | 9 | 431.0 | 483.4 | `op_i[22]` -> `u_interval.s1_ctx_valid_q` |
 | ith_specdwt | 164,654 | 16 | 534.7 | 534.7 | `u_in_fifo.rd_ptr_q` -> `u_desc_fifo.wr_ptr_q[7]` |
 | ith_treeprep | 67,629 | 25 | 285.6 | 285.6 | `read_bands_left_q[0]` -> `rd_req_o[33]` |
-| ith_sched | 53,537 | 0 | 114.1 | 114.1 | `code_ptr_q[2]` -> `prep_job_o[44]` |
-| ith_rda | 33,167 | 48 | 18.6 | 18.6 | `entry_q[3]` -> `left_q[34]` |
+| ith_sched | 61,738 | 0 | 280.0 | 280.0 | `error_q[7]` -> `u_pick.deficit_q[92]` |
+| ith_rda | 59,810 | 67 | 235.8 | 235.8 | `u_hull.step_dist_q[3]` -> `u_hull.bin_q[7]` |
 | ith_bpc | 560,622 | 568 | 41.8 | 41.8 | `gen_lane[0].u_lane.u_store.u_byte_fifo.rd_ptr_q` -> `u_store.held_q[11]` |
 | ith_pack | 93,255 | 60 | 73.8 | 142.1 | `u_walk.item_o[38]` -> `u_walk.base_q[22]` |
 | ith_hdwt | 155,486 | 306 | 237.0 | 237.0 | `in_i[94]` -> `d_q[82]` |
@@ -167,10 +168,11 @@ memory limit (4,096 bits), and the flow accepts each of them.
 Each row was measured by `scripts/synth.sh UNIT` (`make synth-UNIT`) on the
 unit as it stood after its own last timing change. The ith_vdwt row is from
 the run after the change to group rows, and its path after sizing is
-`weight_i[1]` -> `bucket_q[95]`. Some units changed after their run, in ways
-that were not synthesized again: ith_sched (the ring-room and last-group holds
-and the ring-wait status) and ith_mqc (the flush now visits only the codewords
-that saw a bin). ith_specdwt has not changed since its row was measured.
+`weight_i[1]` -> `bucket_q[95]`. The ith_rda and ith_sched rows come from the
+hull at one cutoff a clock and the summed allocation room. ith_mqc changed
+after its run in a way that was not synthesized again (the flush now visits
+only the codewords that saw a bin). ith_specdwt has not changed since its row
+was measured.
 
 The ith_bpc row is the run after the lane's report stage (two chunk-memory
 banks, 128 more macros) and the walker's queued map address. The same unit
@@ -184,12 +186,10 @@ address in the same cycle from the word FIFO's head and the chunk tables. The
 scan stage now computes it and queues it with the word, so the RAM address
 comes from the FIFO head through one multiplexer.
 
-Four units pass with less than the 10% of the period (174 ps) that wires will
-take in layout: ith_rda (+18.6 ps, the hull walk's entry into the remaining
-rate), ith_bpc (+41.8 ps, the coded store's held flags from the byte FIFO's
-read pointer through the area compare), ith_pack (+73.8 ps before sizing, the
-walk's advance), and ith_sched (+114.1 ps, the context pointer into the
-dispatched job).
+Two units pass with less than the 10% of the period (174 ps) that wires will
+take in layout: ith_bpc (+41.8 ps, the coded store's held flags from the byte
+FIFO's read pointer through the area compare) and ith_pack (+73.8 ps before
+sizing, the walk's advance).
 
 ## Not run
 
