@@ -78,17 +78,19 @@ First review
      - ``sched`` bench (reset drain and halt in mid-traffic); ``top`` bench
        ``streams_fault_reset`` (a reset in mid-segment under four streams) fails,
        known issue: every packet equals the model's, but another stream's
-       segment latency rises 25%
+       segment latency rises 37%
    * - L3
      - Work-conserving shared engines let a faulty stream's early partial segment
        raise a healthy stream's latency by 15% to 36%.
      - high
      - Strict-share mode with token buckets on lanes and vdwt.
-     - ``top`` bench ``streams_fault_saturated``, ``streams_fault_noise`` and
-       ``streams_fault_unread_ring`` (the other streams' segment latency within
-       10% of the fault-free run); ``streams_fault_dropout`` (16% on one
-       stream), ``streams_fault_reset`` (25%) and
-       ``streams_fault_line_segments`` (46%) fail, known issue
+     - ``top`` bench ``streams_fault_noise`` (the other streams' segment
+       latency within 1% of the fault-free run); ``streams_fault_saturated``
+       (13% on one stream), ``streams_fault_unread_ring`` (19%),
+       ``streams_fault_dropout`` (34%), ``streams_fault_reset`` (37%) and
+       ``streams_fault_line_segments`` (45%) fail, known issue. The ratios move
+       by several points with the bench's own register traffic, so one run per
+       fault is a sample, not a bound
    * - L4
      - A segment with no complete line had no groups and never freed its slot; at
        H = 3 a single reflection read row -1.
@@ -113,8 +115,9 @@ First review
      - bin cap scaling in the ``lane`` bench (rows 1, 3, 5); ``vdwt`` bench
        (one context sending H = 1 segments leaves the others within 0.7% of
        their weight share); ``top`` bench ``streams_fault_line_segments``
-       runs to the end but fails, known issue: another stream's segment
-       latency rises by 46%
+       runs to the end, and each of the 202 one-line segments dropped for want
+       of a slot has its own number and OVERRUN entry, but the test fails,
+       known issue: another stream's segment latency rises by 45%
    * - B2
      - A two-stage interval loop in the arithmetic coder halves lane throughput.
      - medium
@@ -129,9 +132,9 @@ First review
      - Share measured in lane cycles within each 256-dispatch interval, charged
        at dispatch.
      - ``sched`` bench (lossless weight-1 stream, share measured in lane cycles
-       per 256-dispatch window); ``top`` bench ``streams_fair_share`` fails,
-       known issue: the lossless stream is within 2.9%, a 9/7 weight-1 stream
-       5.7% off
+       per 256-dispatch window); ``top`` bench ``streams_fair_share`` (weights
+       4:2:1:1 with real lanes, every context within 2.6% of its share in every
+       window of 256 dispatches, the lossless weight-1 stream within 2.4%)
 
 Second review
 -------------
@@ -177,7 +180,7 @@ Second review
        bench (the open segment closes with H = 0); ``top`` bench
        ``streams_fault_reset`` fails, known issue: the earlier segments and the
        H = 0 packet equal the model's, but another stream's segment latency
-       rises 25%
+       rises 37%
    * - S4
      - After rst_ni, the memory controller delivered responses of transactions
        the block had forgotten, and continued a half-written burst.
