@@ -217,7 +217,8 @@ module ith_jobq_fetch
         failed_q[CheckLevels] <= (geom.ls > max_ls);
         failed_q[CheckBudget] <= (words_q[4] < 32'd8);
         failed_q[CheckReserved] <= (words_q[15:11] != '0);
-        failed_q[CheckBuffer] <= (out_size[4:0] != '0) || (out_size < 32'(BeatBytes));
+        failed_q[CheckBuffer] <= (words_q[8][7:0] != '0) || (out_size[4:0] != '0) ||
+            (out_size < 32'(BeatBytes));
         failed_q[CheckRead] <= read_err_q;
         src_rel_q <= {1'b0, src_addr} - {1'b0, queue_cfg_i[ctx_q].in_base};
         out_rel_q <= {1'b0, out_base} - {1'b0, region_i[ctx_q].ring_base};
@@ -255,7 +256,7 @@ module ith_jobq_fetch
       end
 
       F_CHECK: begin
-        failed_q[CheckSource] <= src_rel_q[AddrRelW-1] ||
+        failed_q[CheckSource] <= (words_q[0][4:0] != '0) || src_rel_q[AddrRelW-1] ||
             (src_end_q > AddrRelW'(queue_cfg_i[ctx_q].in_size));
       end
 
