@@ -164,6 +164,7 @@ memory limit (4,096 bits), and the flow accepts each of them.
 | ith_pack | 93,255 | 60 | 73.8 | 142.1 | `u_walk.item_o[38]` -> `u_walk.base_q[22]` |
 | ith_hdwt | 155,486 | 306 | 237.0 | 237.0 | `in_i[94]` -> `d_q[82]` |
 | ith_vdwt | 379,956 | 331 | 194.2 | 295.0 | `vop_valid_q[21]` -> `u_read.u_data_fifo.ram_count_q[4]` |
+| ith_jobq | 79,849 | 48 | 70.1 | 70.1 | `queue_cfg_i[585]` -> `g_queue[4].u_queue.skipped_q[28]` |
 
 Each row was measured by `scripts/synth.sh UNIT` (`make synth-UNIT`) on the
 unit as it stood after its own last timing change. The ith_vdwt row is from
@@ -171,7 +172,8 @@ the run after the change to group rows, and its path after sizing is
 `weight_i[1]` -> `bucket_q[95]`. The ith_rda and ith_sched rows come from the
 hull at one cutoff a clock and the summed allocation room. ith_mqc changed
 after its run in a way that was not synthesized again (the flush now visits
-only the codewords that saw a bin). ith_specdwt has not changed since its row
+only the codewords that saw a bin). The ith_jobq row is the archive variant's
+job queue unit alone, with its own defaults. ith_specdwt has not changed since its row
 was measured.
 
 The ith_bpc row is the run after the lane's report stage (two chunk-memory
@@ -186,10 +188,11 @@ address in the same cycle from the word FIFO's head and the chunk tables. The
 scan stage now computes it and queues it with the word, so the RAM address
 comes from the FIFO head through one multiplexer.
 
-Two units pass with less than the 10% of the period (174 ps) that wires will
+Three units pass with less than the 10% of the period (174 ps) that wires will
 take in layout: ith_bpc (+41.8 ps, the coded store's held flags from the byte
-FIFO's read pointer through the area compare) and ith_pack (+73.8 ps before
-sizing, the walk's advance).
+FIFO's read pointer through the area compare), ith_jobq (+70.1 ps, a queue's
+ring size from the input port into its skip count) and ith_pack (+73.8 ps
+before sizing, the walk's advance).
 
 ## Not run
 
