@@ -153,6 +153,7 @@ class Encoder:
         for bits in self.bits:
             total += bits
             carried.append(total)
+        rises = self._rises()
         for cutoff in self.cutoffs:
             top, top_scale = self.interval_top(cutoff)
             if top == 1 << top_scale:
@@ -168,16 +169,60 @@ class Encoder:
             # a stuffed bit a shorter prefix can also decode, and the
             # specification takes the shortest one.
             bottom = top - (cutoff.a << (top_scale - self.interval_top(cutoff)[1]))
-            while length > 0 and self._decodes(length - 1, bottom, top, top_scale):
-                length -= 1
-            cutoff.length = length
+            cutoff.length = self._shortest(length, bottom, top, top_scale, rises)
 
-    def _decodes(self, length, bottom, top, top_scale):
-        """True when the first length bytes, padded with ones, fall in the
-        interval (bottom, top] that the decoder needs."""
+    def _rises(self):
+        """Prefix lengths n at which G_n rises above G_(n-1): the byte after an
+        0xFF that took a carry into its stuffed bit. Between two of them G_n
+        never rises as n grows."""
+        return [i + 1 for i in range(1, len(self.data))
+                if self.bits[i] == 7 and self.data[i] & 0x80]
+
+    def _shortest(self, length, bottom, top, top_scale, rises):
+        """The smallest prefix length that decodes, searched down from one that
+        does. Going down, a prefix that is too high stays too high until the
+        next rise is crossed, so we jump to just below it."""
+        best = length
+        n = length - 1
+        if n < 0:
+            return best
+        value, scale = self.prefix_value(n)
+        while True:
+            padded = (value + 1) << top_scale
+            if padded <= bottom << scale:
+                side = -1
+            elif padded <= top << scale:
+                side = 0
+            else:
+                side = 1
+            if side == 0:
+                best = n
+            if side <= 0:
+                if n == 0:
+                    break
+                # drop the last byte: the prefix value is built by shifts and adds
+                value = (value - self.data[n - 1]) >> self.bits[n - 1]
+                scale -= self.bits[n - 1]
+                n -= 1
+                continue
+            below = [r for r in rises if r <= n]
+            if not below:
+                break
+            n = below[-1] - 1
+            value, scale = self.prefix_value(n)
+        return best
+
+    def _side(self, length, bottom, top, top_scale):
+        """0 when the first length bytes, padded with ones, fall in the
+        interval (bottom, top] that the decoder needs, -1 below it, 1 above."""
         value, scale = self.prefix_value(length)
         padded = (value + 1) << top_scale
-        return bottom << scale < padded <= top << scale
+        if padded <= bottom << scale:
+            return -1
+        return 0 if padded <= top << scale else 1
+
+    def _decodes(self, length, bottom, top, top_scale):
+        return self._side(length, bottom, top, top_scale) == 0
 
     def lengths(self):
         return [cutoff.length for cutoff in self.cutoffs]
