@@ -1,5 +1,5 @@
 ../../common/ith_axi_mem_model.sv
 ../top/tb_top_axil.sv
-tb_archive_axi_monitor.sv
+../top/tb_top_axi_monitor.sv
 tb_archive_lanes.sv
 tb_archive.sv

@@ -156,7 +156,9 @@ module tb_archive;
       .s_axi_rready_i (rready)
   );
 
-  tb_archive_axi_monitor u_monitor (
+  tb_top_axi_monitor #(
+      .Archive(1'b1)
+  ) u_monitor (
       .clk_i    (clk),
       .rst_ni   (rst_n),
       .awid_i   (awid),

@@ -1,6 +1,8 @@
 // Memory master monitor: burst rules, outstanding counts, reset behaviour
 
-module tb_top_axi_monitor (
+module tb_top_axi_monitor #(
+    parameter bit Archive = 1'b0
+) (
     input logic         clk_i,
     input logic         rst_ni,
     input logic [  5:0] awid_i,
@@ -65,6 +67,7 @@ module tb_top_axi_monitor (
   endfunction
 
   function automatic bit id_allowed(logic [5:0] id, bit is_write);
+    if (Archive && id == 9) return 1'b1;
     if (is_write) return id inside {0, 2, 4, 5, 7, 8};
     return id inside {1, 3, 5, 6, 8};
   endfunction
@@ -164,7 +167,7 @@ module tb_top_axi_monitor (
 
   function automatic string by_id();
     string text = "";
-    for (int id = 0; id < 9; id++)
+    for (int id = 0; id < 10; id++)
       if (aw_by_id[id] != 0 || ar_by_id[id] != 0)
         text = {text, $sformatf(" id%0d %0d/%0d", id, aw_by_id[id], ar_by_id[id])};
     return text;
