@@ -152,16 +152,16 @@ memory limit (4,096 bits), and the flow accepts each of them.
 
 | unit | cells | RAM macros | worst setup slack (ps) | after sizing (ps) | worst path |
 | --- | ---: | ---: | ---: | ---: | --- |
-| ith_csr | 33,445 | 0 | 577.4 | 577.4 | `ingest_evt_i[11]` -> `segments_q[95]` |
-| ith_ingest | 72,479 | 184 | 266.1 | 372.7 | `u_stage_rd.arrived_q[7]` -> `u_stage_rd.g_bank[1]` macro `raddr_in[0]` |
-| ith_mem | 86,276 | 0 | 355.3 | 355.3 | `layout_i[577]` -> `stage_slot_q[67]` |
-| ith_mqc | 49,571 | 9 | 431.0 | 483.4 | `op_i[22]` -> `u_interval.s1_ctx_valid_q` |
+| ith_csr | 33,795 | 0 | 471.2 | 471.2 | `ingest_evt_i[13]` -> `u_stats.short_lines_q[127]` |
+| ith_ingest | 72,477 | 184 | 170.4 | 451.7 | `u_stage_rd.arrived_q[5]` -> `u_stage_rd.g_bank[1]` macro `ren_in` |
+| ith_mem | 108,808 | 0 | 293.5 | 293.5 | `queue_cfg_i[7]` -> `g_io[0].room_q[0]` |
+| ith_mqc | 50,122 | 9 | 453.3 | 453.3 | `op_i[21]` -> `u_interval.fwd_wb_q` |
 | ith_specdwt | 164,654 | 16 | 534.7 | 534.7 | `u_in_fifo.rd_ptr_q` -> `u_desc_fifo.wr_ptr_q[7]` |
 | ith_treeprep | 67,629 | 25 | 285.6 | 285.6 | `read_bands_left_q[0]` -> `rd_req_o[33]` |
 | ith_sched | 61,738 | 0 | 280.0 | 280.0 | `error_q[7]` -> `u_pick.deficit_q[92]` |
 | ith_rda | 59,810 | 67 | 235.8 | 235.8 | `u_hull.step_dist_q[3]` -> `u_hull.bin_q[7]` |
 | ith_bpc | 560,622 | 568 | 41.8 | 41.8 | `gen_lane[0].u_lane.u_store.u_byte_fifo.rd_ptr_q` -> `u_store.held_q[11]` |
-| ith_pack | 93,255 | 60 | 73.8 | 142.1 | `u_walk.item_o[38]` -> `u_walk.base_q[22]` |
+| ith_pack | 92,681 | 60 | 118.2 | 250.5 | `u_walk.item_o[40]` -> `u_walk.base_q[23]` |
 | ith_hdwt | 155,486 | 306 | 237.0 | 237.0 | `in_i[94]` -> `d_q[82]` |
 | ith_vdwt | 379,956 | 331 | 194.2 | 295.0 | `vop_valid_q[21]` -> `u_read.u_data_fifo.ram_count_q[4]` |
 | ith_jobq | 79,849 | 48 | 70.1 | 70.1 | `queue_cfg_i[585]` -> `g_queue[4].u_queue.skipped_q[28]` |
@@ -170,10 +170,11 @@ Each row was measured by `scripts/synth.sh UNIT` (`make synth-UNIT`) on the
 unit as it stood after its own last timing change. The ith_vdwt row is from
 the run after the change to group rows, and its path after sizing is
 `weight_i[1]` -> `bucket_q[95]`. The ith_rda and ith_sched rows come from the
-hull at one cutoff a clock and the summed allocation room. ith_mqc changed
-after its run in a way that was not synthesized again (the flush now visits
-only the codewords that saw a bin). The ith_jobq row is the archive variant's
-job queue unit alone, with its own defaults. ith_specdwt has not changed since its row
+hull at one cutoff a clock and the summed allocation room. The ith_csr,
+ith_ingest, ith_mem, ith_mqc, ith_pack and ith_jobq rows were measured on the
+design with the archive variant in (each unit with its own defaults, which are
+the payload's), and the ith_jobq row is the archive variant's job queue unit
+alone. ith_specdwt has not changed since its row
 was measured.
 
 The ith_bpc row is the run after the lane's report stage (two chunk-memory
@@ -188,11 +189,12 @@ address in the same cycle from the word FIFO's head and the chunk tables. The
 scan stage now computes it and queues it with the word, so the RAM address
 comes from the FIFO head through one multiplexer.
 
-Three units pass with less than the 10% of the period (174 ps) that wires will
+Four units pass with less than the 10% of the period (174 ps) that wires will
 take in layout: ith_bpc (+41.8 ps, the coded store's held flags from the byte
 FIFO's read pointer through the area compare), ith_jobq (+70.1 ps, a queue's
-ring size from the input port into its skip count) and ith_pack (+73.8 ps
-before sizing, the walk's advance).
+ring size from the input port into its skip count), ith_pack (+118.2 ps before
+sizing, the walk's advance) and ith_ingest (+170.4 ps before sizing, the
+staging read's arrival flags into a macro's read enable).
 
 ## Not run
 
