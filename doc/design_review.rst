@@ -84,13 +84,13 @@ First review
        raise a healthy stream's latency by 15% to 36%.
      - high
      - Strict-share mode with token buckets on lanes and vdwt.
-     - ``top`` bench ``streams_fault_noise`` (the other streams' segment
-       latency within 1% of the fault-free run); ``streams_fault_saturated``
-       (13% on one stream), ``streams_fault_unread_ring`` (19%),
+     - ``top`` bench ``streams_fault_saturated`` (13% on one stream),
+       ``streams_fault_unread_ring`` (19%), ``streams_fault_noise`` (31%),
        ``streams_fault_dropout`` (34%), ``streams_fault_reset`` (37%) and
-       ``streams_fault_line_segments`` (45%) fail, known issue. The ratios move
-       by several points with the bench's own register traffic, so one run per
-       fault is a sample, not a bound
+       ``streams_fault_line_segments`` (45%) fail, known issue: every packet of
+       the other streams equals the model's, but their latency rises above 10%.
+       The ratios move by several points with the bench's own register
+       traffic, so one run per fault is a sample, not a bound
    * - L4
      - A segment with no complete line had no groups and never freed its slot; at
        H = 3 a single reflection read row -1.
