@@ -54,6 +54,7 @@ what covers them). Software sees the block through `sw/include/ith_regs.h`.
 | `dv/common/` | testbench components shared by benches (AXI4 memory model) |
 | `dv/formal/` | the SymbiYosys proofs, each with its harness |
 | `dv/mutants/` | the mutant table and the list of units whose mutants run |
+| `dv/coverage/` | the coverage exclusions, each with its reason |
 | `doc/` | specification |
 | `syn/` | synthesis and layout setup |
 | `sw/` | the register header |
