@@ -15,9 +15,13 @@ lint:
 	scripts/lint.sh $(LIST_FILES)
 
 # unit and top-level benches from dv/tests.list, the model's own tests, the
-# register header check
+# register header check; COVERAGE=1 runs the same suite as make coverage
 test:
+ifdef COVERAGE
+	scripts/coverage.py -j $(JOBS)
+else
 	scripts/run_tests.sh -j $(JOBS)
+endif
 
 # the same suite with every bench built for line and cover-point coverage,
 # then the merged figures per unit against 90% (dv/coverage/ holds the exclusions)

@@ -64,14 +64,14 @@ what covers them). Software sees the block through `sw/include/ith_regs.h`.
 
 The machine needs Verilator 5, slang, Yosys with read_slang, SymbiYosys with
 yices and bitwuzla, Python 3.11 with NumPy and pytest. `.ci/run` installs the
-Python packages, checks that the tools are present, and runs lint, coverage
-(the test suite built with coverage, which gives the test results and the
-coverage figures from one run), elab, formal and mutants.
+Python packages, checks that the tools are present, and runs lint, `make test
+COVERAGE=1` (the test suite built with coverage, which gives the test results
+and the coverage figures from one run), elab, formal and mutants.
 
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every file list in `rtl/` |
-| `make test` | every bench of `dv/tests.list`, the model's tests and the register header check |
+| `make test` | every bench of `dv/tests.list`, the model's tests and the register header check; with `COVERAGE=1` it is `make coverage` |
 | `make coverage` | the same suite built with line and cover-point coverage, then lines and branches per unit against 90% (`dv/coverage/` holds the exclusions and their reasons) |
 | `make elab` | Yosys reads both tops and fails on a latch, a loop, or an undriven or multiply driven net |
 | `make formal` | the SymbiYosys proofs of `dv/formal/` |
