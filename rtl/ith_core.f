@@ -46,6 +46,7 @@ ith_hdwt.sv
 ith_vdwt_v23.sv
 ith_vdwt_write.sv
 ith_vdwt_read.sv
+ith_vdwt_share.sv
 ith_vdwt.sv
 ith_mem_window.sv
 ith_mem_front.sv

@@ -8,4 +8,5 @@ ith_hdwt_lift.sv
 ith_vdwt_v23.sv
 ith_vdwt_write.sv
 ith_vdwt_read.sv
+ith_vdwt_share.sv
 ith_vdwt.sv

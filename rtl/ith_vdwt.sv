@@ -170,84 +170,13 @@ module ith_vdwt
   );
 
   // ---------------------------------------------------------------------------
-  // Share: token buckets in vdwt cycles times S
+  // Share
   // ---------------------------------------------------------------------------
 
-  // A strip costs 8 * Hc * P cycles, which is 64 * units with units = Hc / 8 * P.
-  // The charge units * S * 64 goes through two registers, and no strip starts
-  // while one is on its way, so every pick sees its buckets up to date.
-  localparam int unsigned SumW = $clog2(NumCtx * 255 + 1);
-  localparam int unsigned BucketW = SumW + 14;
-
-  logic [SumW-1:0] sum_q;
-  logic [BucketW-1:0] cap_q;
-  logic signed [BucketW-1:0] bucket_q[NumCtx];
   logic [NumCtx-1:0][5:0] units_q;
-  logic [NumCtx-1:0] eligible;
-  logic charge0_q, charge1_q;
-  logic [CtxIdxW-1:0] charge0_ctx_q, charge1_ctx_q;
-  logic [5:0] charge0_units_q;
-  logic [BucketW-1:0] charge_amount_q;
-
-  logic rd_busy;
-  logic [CtxIdxW-1:0] rr_q, pick;
-  logic [NumCtx-1:0] can_start, candidates;
-  logic start;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sum_q <= '0;
-      cap_q <= '0;
-    end else begin
-      logic [SumW-1:0] sum;
-      sum = '0;
-      for (int c = 0; c < int'(NumCtx); c++) begin
-        if (ctx_enable_i[c] || active_q[c]) sum = sum + SumW'(weight_i[c]);
-      end
-      sum_q <= sum;
-      cap_q <= BucketW'(sum_q) << 12;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      charge0_q <= 1'b0;
-      charge1_q <= 1'b0;
-      charge0_ctx_q <= '0;
-      charge1_ctx_q <= '0;
-      charge0_units_q <= '0;
-      charge_amount_q <= '0;
-    end else begin
-      charge0_q <= start;
-      charge1_q <= charge0_q;
-      if (start) begin
-        charge0_ctx_q   <= pick;
-        charge0_units_q <= units_q[pick];
-      end
-      if (charge0_q) begin
-        charge1_ctx_q   <= charge0_ctx_q;
-        charge_amount_q <= BucketW'(charge0_units_q * sum_q) << 6;
-      end
-    end
-  end
-
-  // A context earns while it holds a job, below the cap, and pays at its
-  // strip's start. A borrowed strip is charged only above the floor.
-  for (genvar c = 0; c < int'(NumCtx); c++) begin : g_bucket
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        bucket_q[c] <= '0;
-      end else begin
-        logic signed [BucketW-1:0] gain, pay;
-        gain = (active_q[c] && (bucket_q[c] < $signed(cap_q))) ? $signed(BucketW'(weight_i[c])) :
-            '0;
-        pay = (charge1_q && charge1_ctx_q == CtxIdxW'(c) && (bucket_q[c] > -$signed(cap_q))) ?
-            $signed(charge_amount_q) : '0;
-        bucket_q[c] <= bucket_q[c] + gain - pay;
-      end
-    end
-    assign eligible[c] = can_start[c] && !bucket_q[c][BucketW-1];
-  end
+  logic [NumCtx-1:0] can_start;
+  logic [CtxIdxW-1:0] pick;
+  logic rd_busy, start;
 
   // a slot holds at most its older column and one newer one
   for (genvar c = 0; c < int'(NumCtx); c++) begin : g_can
@@ -255,31 +184,21 @@ module ith_vdwt
         !newer_q[c][next_gc_q[c][1:0]];
   end
 
-  // eligible contexts first; in lending mode any context with a strip ready
-  assign candidates = (eligible != '0) ? eligible : (share_lending_i ? can_start : '0);
-
-  // round robin from the context after the last one served
-  always_comb begin
-    logic found;
-    pick  = '0;
-    found = 1'b0;
-    for (int k = 1; k <= int'(NumCtx); k++) begin
-      logic [CtxIdxW:0] idx;
-      idx = (CtxIdxW + 1)'(rr_q) + (CtxIdxW + 1)'(k);
-      if (idx >= (CtxIdxW + 1)'(NumCtx)) idx = idx - (CtxIdxW + 1)'(NumCtx);
-      if (!found && candidates[idx[CtxIdxW-1:0]]) begin
-        pick  = idx[CtxIdxW-1:0];
-        found = 1'b1;
-      end
-    end
-  end
-
-  assign start = !rd_busy && !charge0_q && !charge1_q && (candidates != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) rr_q <= '0;
-    else if (start) rr_q <= pick;
-  end
+  ith_vdwt_share #(
+      .NumCtx(NumCtx)
+  ) u_share (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ctx_enable_i   (ctx_enable_i),
+      .weight_i       (weight_i),
+      .share_lending_i(share_lending_i),
+      .active_i       (active_q),
+      .can_start_i    (can_start),
+      .units_i        (units_q),
+      .busy_i         (rd_busy),
+      .start_o        (start),
+      .pick_o         (pick)
+  );
 
   logic [NumCtx-1:0] raw_q;
   logic [NumCtx-1:0][5:0] nbb_q;
@@ -883,7 +802,5 @@ module ith_vdwt
   `ITH_ASSERT(
       b_tail_in_range,
       count_b_q && count_b_tail_words_q != '0 |-> {1'b0, count_b_tail_row_q} < gr_count_q[count_b_job_q])
-  `ITH_ASSERT(strict_start_paid, start && !share_lending_i |-> !bucket_q[pick][BucketW-1])
-  `ITH_ASSERT(start_needs_work, start |-> can_start[pick])
 
 endmodule
