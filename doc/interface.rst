@@ -195,8 +195,9 @@ offset name           type fields
 0x010  LINE_TIMEOUT   RW   cycles without a beat before dropout closure, reset
                            0x0010_0000; 0 disables the timeout
 0x014  IRQ_PENDING    W1C  [3:0] packet written by context i, [11:8] context i
-                           in error or halted, [16] error log not empty (read
-                           only, follows the log), [17] error log overflow
+                           logged an error entry or halted, [16] error log not
+                           empty (read only, follows the log), [17] error log
+                           overflow
 0x018  IRQ_ENABLE     RW   same bit positions as IRQ_PENDING
 0x01C  ERRLOG_STATUS  RO   [5:0] entries held (0 to 32), [8] overflow seen
 0x020  ERRLOG_DATA0   RO   head entry word 0, see below
@@ -279,7 +280,9 @@ word       fields
 ========== ==================================================================
 DATA0      [31:28] code, [26:24] context, [23:0] segment number (low bits, 0
            for memory errors, which do not know the segment, and the entry
-           index for BAD_DESCRIPTOR)
+           index for BAD_DESCRIPTOR). For RESET_DRAIN it is the segment
+           being received when the drain starts, or the last segment opened
+           when none is.
 DATA1      code specific detail, below
 ========== ==================================================================
 
@@ -862,8 +865,8 @@ inside the input window. GEOMETRY, COMMIT and the shadow registers are not
 used and read as written. The configuration check at enable leaves out the
 geometry (checked per descriptor) and requires Q_ENTRIES of 2 or more.
 IRQ_PENDING[7:0] is set per completion record of queue ``i`` and [15:8] when
-context ``i`` is in error or halted; bits 16 and 17 are as in the payload
-variant.
+context ``i`` logs an error entry or halts; bits 16 and 17 are as in the
+payload variant.
 
 Abort
 ~~~~~

@@ -186,6 +186,7 @@ module ith_sched
   logic [NumCtx-1:0] drain_done_q;
   logic [NumCtx-1:0] ctx_empty;
   logic [NumCtx-1:0] log_reset_q;
+  logic [NumCtx-1:0][23:0] log_seg_q;
   logic [CtxIdxW-1:0] log_ctx;
 
   seg_rec_t [NumCtx-1:0][Records-1:0] rec_q;
@@ -210,6 +211,7 @@ module ith_sched
       epoch_q <= '0;
       drain_done_q <= '0;
       log_reset_q <= '0;
+      log_seg_q <= '0;
     end else begin
       drain_done_q <= '0;
       for (int c = 0; c < NumCtx; c++) begin
@@ -238,6 +240,7 @@ module ith_sched
               drain_q[c] <= DRAIN_RESET;
               epoch_q[c] <= epoch_q[c] + 1'b1;
               log_reset_q[c] <= 1'b1;
+              log_seg_q[c] <= rec_q[c][open_ptr_q[c]-1'b1].seg_num[23:0];
             end
           end
 
@@ -287,7 +290,7 @@ module ith_sched
   assign err_valid_o = (log_reset_q != '0);
   assign err_o.code = ERR_RESET_DRAIN;
   assign err_o.ctx = CtxW'(log_ctx);
-  assign err_o.seg_num = rec_q[log_ctx][open_ptr_q[log_ctx]].seg_num[23:0];
+  assign err_o.seg_num = log_seg_q[log_ctx];
   assign err_o.detail = 32'(epoch_q[log_ctx]);
 
   // ---------------------------------------------------------------------------
