@@ -200,6 +200,7 @@ module ith_core
 
   logic [NumCtx-1:0]            slot_avail;
   logic [NumCtx-1:0][SlotW-1:0] slot_id;
+  logic [NumCtx-1:0]            slot_pair;
   logic seg_open_valid, seg_open_ready;
   seg_open_t seg_open;
   logic seg_close_valid, seg_close_ready;
@@ -364,6 +365,7 @@ module ith_core
       .ctx_seg_pending_o  (ctx_seg_pending),
       .slot_avail_o       (slot_avail),
       .slot_id_o          (slot_id),
+      .slot_pair_o        (slot_pair),
       .seg_open_valid_i   (seg_open_valid),
       .seg_open_ready_o   (seg_open_ready),
       .seg_open_i         (seg_open),
@@ -427,6 +429,7 @@ module ith_core
       .line_timeout_i       (line_timeout),
       .slot_avail_i         (slot_avail),
       .slot_id_i            (slot_id),
+      .slot_pair_i          (slot_pair),
       .seg_open_valid_o     (seg_open_valid),
       .seg_open_ready_i     (seg_open_ready),
       .seg_open_o           (seg_open),

@@ -34,6 +34,7 @@ module ith_ingest_port
     input  logic        [        31:0] line_timeout_i,
     input  logic                       slot_avail_i,
     input  logic        [   SlotW-1:0] slot_id_i,
+    input  logic                       slot_pair_i,
     output logic                       open_valid_o,
     input  logic                       open_ready_i,
     output seg_open_t                  open_o,
@@ -102,6 +103,7 @@ module ith_ingest_port
   logic job_start_q;
   logic slot_avail_q;
   logic [SlotW-1:0] slot_id_q;
+  logic slot_pair_q;
   logic [WordW-1:0] data_q;
   logic [1:0] user_q;
   ctx_state_e state_q;
@@ -116,6 +118,7 @@ module ith_ingest_port
       job_start_q <= 1'b0;
       slot_avail_q <= 1'b0;
       slot_id_q <= '0;
+      slot_pair_q <= 1'b0;
       user_q <= '0;
       state_q <= CTX_DISABLED;
       timeout_q <= '0;
@@ -128,6 +131,7 @@ module ith_ingest_port
       job_start_q <= Archive && job_start_i;
       slot_avail_q <= slot_avail_i;
       slot_id_q <= slot_id_i;
+      slot_pair_q <= slot_pair_i;
       user_q <= s_tuser_i;
       state_q <= ctx_state_i;
       timeout_q <= line_timeout_i;
@@ -150,7 +154,8 @@ module ith_ingest_port
   logic skip_q, skip_d;
   logic cut_q, cut_d;
   logic short_q, short_d;
-  logic inflight_q;
+  logic [1:0] pending_q;
+  logic spare_q;
   logic [ColW-1:0] col_q, col_d;
   logic [BandW-1:0] band_q, band_d;
   logic [LineW-1:0] line_q, line_d;
@@ -255,6 +260,8 @@ module ith_ingest_port
 
   logic running, sos, sol;
   logic fresh, opening, write, try_open, can_open;
+  logic slot_free;
+  logic [SlotW-1:0] open_slot;
   logic pre_fill, pre_close, close_now;
   logic [LineW-1:0] pos_line;
   logic [ColW-1:0] pos_col;
@@ -316,8 +323,19 @@ module ith_ingest_port
     close_now = 1'b0;
     pos_line = line_q;
 
+    // While an open is on its way to sched, the registered offer still names
+    // the slot it took. A second open then goes to the other slot, and only if
+    // the offer at the first open had both slots free.
+    if (pending_q == '0) begin
+      slot_free = slot_avail_q;
+      open_slot = slot_id_q;
+    end else begin
+      slot_free = spare_q;
+      open_slot = ~slot_q;
+    end
+
     // a segment still open here is closed by this beat before the new one opens
-    can_open = slot_avail_q && !inflight_q && seg_in_ready && room_q &&
+    can_open = slot_free && seg_in_ready && room_q &&
                ((owed_q + OwedW'(open_q)) < OwedW'(CloseQueueDepth));
 
     if (open_q && !beat_q && (remain_q != '0)) begin
@@ -452,7 +470,7 @@ module ith_ingest_port
           pos_line = '0;
           open_push = 1'b1;
           open_d = 1'b1;
-          slot_d = slot_id_q;
+          slot_d = open_slot;
           seg_count_d = seg_count_q + SegNumW'(1);
           open_num_d = seg_count_q[23:0];
           sat_level_d = cfg_q.sat_level;
@@ -620,7 +638,8 @@ module ith_ingest_port
       stuck_band_q <= '0;
       ref_limit_q <= '0;
       remain_q <= '0;
-      inflight_q <= 1'b0;
+      pending_q <= '0;
+      spare_q <= 1'b0;
       accepted_q <= 1'b0;
       owed_q <= '0;
       room_q <= 1'b0;
@@ -640,13 +659,12 @@ module ith_ingest_port
       stuck_band_q <= stuck_band_d;
       ref_limit_q <= ref_limit_d;
       remain_q <= remain_d;
-      // The slot offer is registered here, so the open stays outstanding one
+      // The slot offer is registered here, so an open stays pending one
       // cycle past its acceptance, until the offer seen is the one after it.
       accepted_q <= open_accepted_i;
+      pending_q <= pending_q + 2'(open_push) - 2'(accepted_q);
       if (open_push) begin
-        inflight_q <= 1'b1;
-      end else if (accepted_q) begin
-        inflight_q <= 1'b0;
+        spare_q <= (pending_q == '0) && slot_pair_q;
       end
       owed_q <= owed_q + OwedW'(close_now) - OwedW'(close_pop);
       // One entry per cycle at most, and each goes in a cycle after its
@@ -707,7 +725,7 @@ module ith_ingest_port
 
   seg_info_t seg_wdata;
 
-  assign seg_wdata = '{slot: slot_id_q, filter: cfg_q.filter, w8_m1: w8_m1_q, nb_m1: nb_m1_q};
+  assign seg_wdata = '{slot: open_slot, filter: cfg_q.filter, w8_m1: w8_m1_q, nb_m1: nb_m1_q};
 
   logic [$clog2(SegQueueDepth+1)-1:0] seg_count;
 
@@ -747,7 +765,7 @@ module ith_ingest_port
   seg_open_t open_wdata;
   logic [1:0] open_count;
 
-  assign open_wdata = '{ctx: Ctx, slot: slot_id_q, seg_num: seg_count_q, cfg: cfg_q};
+  assign open_wdata = '{ctx: Ctx, slot: open_slot, seg_num: seg_count_q, cfg: cfg_q};
 
   ith_fifo #(
       .Width($bits(seg_open_t)),
@@ -868,8 +886,9 @@ module ith_ingest_port
   `ITH_ASSERT(owed_in_range, (owed_q + OwedW'(open_q)) <= OwedW'(CloseQueueDepth))
   `ITH_ASSERT(close_owed, close_pop |-> (owed_q != '0))
   `ITH_ASSERT(opened_in_range, opened_q <= owed_q + OwedW'(open_q))
-  `ITH_ASSERT(open_pending_single, open_push |-> !inflight_q)
-  `ITH_ASSERT(open_queue_single, open_count <= 2'd1)
+  `ITH_ASSERT(open_pending_pair, open_push |-> (pending_q <= 2'd1))
+  `ITH_ASSERT(open_queue_pending, open_count <= pending_q)
+  `ITH_ASSERT(pending_in_range, pending_q <= 2'd2)
   `ITH_ASSERT(close_queue_owed, close_count <= owed_q)
   `ITH_ASSERT(segments_queued, seg_count >= $bits(seg_count)'(open_q))
   `ITH_ASSERT_KNOWN(head_valid_known, head_valid_o)

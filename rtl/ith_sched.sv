@@ -39,6 +39,7 @@ module ith_sched
     // ingest
     output logic         [NumCtx-1:0]            slot_avail_o,
     output logic         [NumCtx-1:0][SlotW-1:0] slot_id_o,
+    output logic         [NumCtx-1:0]            slot_pair_o,
     input  logic                                 seg_open_valid_i,
     output logic                                 seg_open_ready_o,
     input  seg_open_t                            seg_open_i,
@@ -297,12 +298,18 @@ module ith_sched
   // Segment records
   // ---------------------------------------------------------------------------
 
-  // free segment-buffer slot per context
+  // Free segment-buffer slot per context. The pair flag says both slots and
+  // the next two records are free, so ingest may open a second segment in the
+  // other slot before this offer has caught up with the first open.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
+      logic [RecW-1:0] next_ptr;
+      next_ptr = open_ptr_q[c] + 1'b1;
       slot_id_o[c] = buf_busy_q[c][0] ? 1'b1 : 1'b0;
       slot_avail_o[c] = (state_q[c] == CTX_RUNNING) && (buf_busy_q[c] != 2'b11) &&
           (rec_q[c][open_ptr_q[c]].stage == SEG_FREE);
+      slot_pair_o[c] = slot_avail_o[c] && (buf_busy_q[c] == 2'b00) &&
+          (rec_q[c][next_ptr].stage == SEG_FREE);
     end
   end
 

@@ -16,6 +16,7 @@ module ith_mutant_m06_formal
     input logic       [     31:0]                        line_timeout_i,
     input logic                                          slot_avail_i,
     input logic       [SlotW-1:0]                        slot_id_i,
+    input logic                                          slot_pair_i,
     input logic                                          open_ready_i,
     input logic                                          open_accepted_i,
     input logic                                          close_ready_i,
@@ -68,6 +69,7 @@ module ith_mutant_m06_formal
       .line_timeout_i (line_timeout_i),
       .slot_avail_i   (slot_avail_i),
       .slot_id_i      (slot_id_i),
+      .slot_pair_i    (slot_pair_i),
       .open_valid_o   (orig.open_valid),
       .open_ready_i   (open_ready_i),
       .open_o         (orig.open),
@@ -105,6 +107,7 @@ module ith_mutant_m06_formal
       .line_timeout_i (line_timeout_i),
       .slot_avail_i   (slot_avail_i),
       .slot_id_i      (slot_id_i),
+      .slot_pair_i    (slot_pair_i),
       .open_valid_o   (mut.open_valid),
       .open_ready_i   (open_ready_i),
       .open_o         (mut.open),
@@ -200,6 +203,7 @@ module ith_mutant_m06_formal
       assert (u_orig.can_open_q == u_mut.can_open_q);
       assert (u_orig.slot_avail_q == u_mut.slot_avail_q);
       assert (u_orig.slot_id_q == u_mut.slot_id_q);
+      assert (u_orig.slot_pair_q == u_mut.slot_pair_q);
       assert (u_orig.data_q == u_mut.data_q);
       assert (u_orig.user_q == u_mut.user_q);
       assert (u_orig.state_q == u_mut.state_q);
@@ -221,7 +225,8 @@ module ith_mutant_m06_formal
       assert (u_orig.stuck_band_q == u_mut.stuck_band_q);
       assert (u_orig.ref_limit_q == u_mut.ref_limit_q);
       assert (u_orig.remain_q == u_mut.remain_q);
-      assert (u_orig.inflight_q == u_mut.inflight_q);
+      assert (u_orig.pending_q == u_mut.pending_q);
+      assert (u_orig.spare_q == u_mut.spare_q);
       assert (u_orig.accepted_q == u_mut.accepted_q);
       assert (u_orig.owed_q == u_mut.owed_q);
       assert (u_orig.room_q == u_mut.room_q);

@@ -70,7 +70,8 @@ class Model:
         # slots taken while sched keeps them, or None while it frees them
         self.kept = None
         self.open_held = False
-        self.open_waiting = False
+        # opens sched has not taken while it holds them
+        self.opens_waiting = 0
         self.open = False
         self.skip = False
         self.cut = False
@@ -146,8 +147,10 @@ class Model:
             self.overrun += 1
 
     def try_open(self, s0, s1):
-        # sched offers a slot again only after it has taken the open record
-        if self.blocked or self.open_waiting or self.kept == 2:
+        # Sched offers a slot again only after it has taken the open record,
+        # but an open made while both slots were free leaves the other slot
+        # to the next one.
+        if self.blocked or self.opens_waiting == 2 or self.kept == 2:
             self.skip = True
             self.overrun += 1
             self.errs.append(f"E {ERR_OVERRUN} {self.seg_count & 0xFFFFFF:x} 0")
@@ -163,7 +166,8 @@ class Model:
         self.segments += 1
         self.seg_cfg = dict(self.cfg)
         self.opens.append(f"O {self.open_num:x} {pack_cfg(self.seg_cfg):x}")
-        self.open_waiting = self.open_held
+        if self.open_held:
+            self.opens_waiting += 1
         self.short = False
         self.cut = False
         self.lines = []
@@ -334,7 +338,7 @@ class Port:
         self.emit(f"Q {int(on)}")
         self.model.open_held = on
         if not on:
-            self.model.open_waiting = False
+            self.model.opens_waiting = 0
 
     def barrier(self, num):
         assert not self.model.open
@@ -717,7 +721,8 @@ def plan_port(port, rng, ctx, barriers):
 
     def open_held(first, second):
         # sched takes no open record for a while: a second start of segment
-        # finds no slot, since the offered one is still that of the first
+        # takes the other slot, and a third finds none, since the offer still
+        # names the slot of the first
         port.barrier(first)
         port.sync()
         port.hold_open(True)
@@ -726,6 +731,7 @@ def plan_port(port, rng, ctx, barriers):
         port.send_line(data[0], SOS)
         port.send_line(data[1], SOL, cut=rng.randrange(0, m.line_samples // 2 + 1) or None)
         port.send_line(data[1], SOS)
+        port.send_line(data[0], SOS)
         port.idle(10)
         port.hold_open(False)
         port.set_pace(port.pace)

@@ -31,6 +31,7 @@ module tb_ingest;
   logic [31:0] line_timeout;
   logic [NumCtx-1:0] slot_avail;
   logic [NumCtx-1:0][SlotW-1:0] slot_id;
+  logic [NumCtx-1:0] slot_pair;
   logic seg_open_valid, seg_open_ready;
   seg_open_t seg_open;
   logic seg_close_valid, seg_close_ready;
@@ -68,6 +69,7 @@ module tb_ingest;
       .line_timeout_i       (line_timeout),
       .slot_avail_i         (slot_avail),
       .slot_id_i            (slot_id),
+      .slot_pair_i          (slot_pair),
       .seg_open_valid_o     (seg_open_valid),
       .seg_open_ready_i     (seg_open_ready),
       .seg_open_o           (seg_open),
@@ -163,6 +165,7 @@ module tb_ingest;
     for (int c = 0; c < NumCtx; c++) begin
       slot_avail[c] = !block[c] && (!busy[c][0] || !busy[c][1]);
       slot_id[c] = busy[c][0] ? 1'b1 : 1'b0;
+      slot_pair[c] = !block[c] && !busy[c][0] && !busy[c][1];
     end
   endfunction
 
@@ -813,6 +816,7 @@ module tb_ingest;
     for (int c = 0; c < NumCtx; c++) begin
       slot_avail[c] = $urandom_range(0, 1);
       slot_id[c] = $urandom_range(0, 1);
+      slot_pair[c] = slot_avail[c] && (slot_id[c] == '0);
     end
     seg_open_ready = $urandom_range(0, 1);
     seg_close_ready = $urandom_range(0, 1);
@@ -981,6 +985,7 @@ module tb_ingest;
     end
     slot_avail = '0;
     slot_id = '0;
+    slot_pair = '0;
     mem_reset();
     seg_open_ready = 1'b0;
     seg_close_ready = 1'b0;

@@ -31,6 +31,7 @@ module tb_ingest_archive;
   segcfg_t [NumCtx-1:0] segcfg;
   logic [NumCtx-1:0] slot_avail;
   logic [NumCtx-1:0][SlotW-1:0] slot_id;
+  logic [NumCtx-1:0] slot_pair;
   logic seg_open_valid, seg_open_ready;
   seg_open_t seg_open;
   logic seg_close_valid, seg_close_ready;
@@ -64,6 +65,7 @@ module tb_ingest_archive;
       .line_timeout_i       (32'd0),
       .slot_avail_i         (slot_avail),
       .slot_id_i            (slot_id),
+      .slot_pair_i          (slot_pair),
       .seg_open_valid_o     (seg_open_valid),
       .seg_open_ready_i     (seg_open_ready),
       .seg_open_o           (seg_open),
@@ -270,6 +272,7 @@ module tb_ingest_archive;
     for (int c = 0; c < NumCtx; c++) begin
       slot_avail[c] <= !busy[c][0] || !busy[c][1];
       slot_id[c] <= busy[c][0] ? 1'b1 : 1'b0;
+      slot_pair[c] <= !busy[c][0] && !busy[c][1];
     end
   end
 

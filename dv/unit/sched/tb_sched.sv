@@ -3,7 +3,8 @@
 // exactly once, packets come out in segment order per context, drains and
 // halts complete, measures the fair share of lane cycles (target 2) in
 // strict-share mode, the idle share of a context without work, one context
-// alone in lending mode, the lane-enable mask and the wait bound.
+// alone in lending mode, the lane-enable mask, the wait bound and two opens
+// back to back on the pair offer.
 
 module tb_sched;
   import ith_pkg::*;
@@ -36,6 +37,7 @@ module tb_sched;
   logic [NumCtx-1:0] ctx_drain_done, ctx_seg_pending;
   logic [NumCtx-1:0] slot_avail;
   logic [NumCtx-1:0][SlotW-1:0] slot_id;
+  logic [NumCtx-1:0] slot_pair;
   logic
       seg_open_valid,
       seg_open_ready,
@@ -103,6 +105,7 @@ module tb_sched;
       .ctx_seg_pending_o(ctx_seg_pending),
       .slot_avail_o(slot_avail),
       .slot_id_o(slot_id),
+      .slot_pair_o(slot_pair),
       .seg_open_valid_i(seg_open_valid),
       .seg_open_ready_o(seg_open_ready),
       .seg_open_i(seg_open),
@@ -166,6 +169,8 @@ module tb_sched;
   int           lines_plan [NumCtx] [$];  // line counts to use, else 64
   bit           stop_ingest[NumCtx];
   int opened[NumCtx], packed_count[NumCtx];
+  int pair_left[NumCtx];  // pair offers to take, else none
+  int pairs_taken;
   int next_pack_seg[NumCtx];
 
   always @(posedge clk) begin
@@ -198,10 +203,12 @@ module tb_sched;
       seg_close_t cl;
       seg_flushed_t f;
       int lines;
+      bit pair;
       // wait for a slot, take it, and let the event reach the DUT before looking again
       do
       @(posedge clk);
       while (!(rst_n && slot_avail[c] && ctx_state[c] == CTX_RUNNING && !stop_ingest[c]));
+      pair = slot_pair[c] && (pair_left[c] > 0);
       o = '0;
       o.ctx = CtxW'(c);
       o.slot = slot_id[c];
@@ -210,6 +217,31 @@ module tb_sched;
       o.cfg.lossless = (c == 3);
       open_q.push_back(o);
       opened[c]++;
+      if (pair) begin
+        seg_open_t second;
+        // A one-beat first line: the next start of segment opens in the other
+        // slot the cycle after, before the offer names it, and the first
+        // segment closes empty.
+        second = o;
+        second.slot = ~o.slot;
+        second.seg_num = SegNumW'(opened[c]);
+        open_q.push_back(second);
+        opened[c]++;
+        pair_left[c]--;
+        pairs_taken++;
+        repeat (3) @(posedge clk);
+        cl = '0;
+        cl.ctx = CtxW'(c);
+        cl.slot = o.slot;
+        cl.flags.partial = 1'b1;
+        cl.flags.dropout = 1'b1;
+        close_q.push_back(cl);
+        repeat ($urandom_range(5, 40)) @(posedge clk);
+        f.ctx  = CtxW'(c);
+        f.slot = o.slot;
+        flushed_q.push_back(f);
+        o = second;
+      end
       repeat (3) @(posedge clk);
       lines = 64;
       if (lines_plan[c].size() > 0) lines = lines_plan[c].pop_front();
@@ -649,6 +681,8 @@ module tb_sched;
     lines_plan[2]   = '{1, 64};
     // one-line segments back to back, so that two of them can be complete at once
     lines_plan[0]   = '{1, 1, 1, 1, 1, 1, 64};
+    pair_left       = '{default: 0};
+    pairs_taken     = 0;
     record_fairness = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -852,6 +886,24 @@ module tb_sched;
     repeat (20000) @(posedge clk);
     if (next_pack_seg[1] < packed_before + 3)
       fail("context 1 did not pack its segments after the read");
+
+    // Twice, context 2 runs empty and then opens two segments back to back
+    // on the pair offer.
+    for (int round = 0; round < 2; round++) begin
+      stop_ingest[2] = 1'b1;
+      for (int t = 0; t < 1000000 && dut.ctx_empty[2] !== 1'b1; t++) @(posedge clk);
+      if (dut.ctx_empty[2] !== 1'b1) fail("context 2 did not run out of work");
+      packed_before = next_pack_seg[2];
+      pair_left[2] = 1;
+      stop_ingest[2] = 1'b0;
+      for (int t = 0; t < 1000000 && next_pack_seg[2] < packed_before + 3; t++) @(posedge clk);
+      if (next_pack_seg[2] < packed_before + 3)
+        fail("context 2 did not pack its segments after the pair");
+    end
+    $display("slot pair: %0d second opens taken in the other slot before the offer named it",
+             pairs_taken);
+    if (pairs_taken != 2) fail("the pair offer of context 2 was not taken twice");
+
     if (worst > 0.05) missed.push_back($sformatf("fair share error %0.3f above 0.05", worst));
     if (missed.size() > 0) begin
       foreach (missed[m]) $display("MISSED: %s", missed[m]);
