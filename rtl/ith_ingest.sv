@@ -266,6 +266,9 @@ module ith_ingest
     assign unit_inc[c] = port_inc[c] + bil_inc[c];
 
     `ITH_ASSERT(bil_push_fits, bil_push_q |-> bil_in_ready)
+    // The order changes only while the context is disabled, or at a job's
+    // start, and both come after its segments have left the staging path.
+    `ITH_ASSERT(order_change_drained, $changed(bil_q[c]) |-> !bil_valid[c] && !head_valid[c])
   end
 
   // ---------------------------------------------------------------------------

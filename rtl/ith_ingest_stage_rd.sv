@@ -3,7 +3,8 @@
 // bursts into a ring of beats held in two RAM banks (even and odd bands).
 // Once a tile is in, its samples go out in BIP order, two per word, to the
 // context's BIL FIFO; positions a stopped line never received are filled. The
-// slot is released after the line's last tile, and a close follows its line.
+// slot is released as soon as the line's last read beat is in the ring, and a
+// close follows its line.
 
 module ith_ingest_stage_rd
   import ith_pkg::*;
@@ -44,6 +45,12 @@ module ith_ingest_stage_rd
     logic [CtxW-1:0] ctx;
     stage_line_t     rec;
   } job_t;
+
+  typedef struct packed {
+    logic [CtxW-1:0]      ctx;
+    logic [SlotW-1:0]     slot;
+    logic [StagePtrW-1:0] end_ptr;
+  } release_t;
 
   // ---------------------------------------------------------------------------
   // Line choice and read requests
@@ -445,15 +452,57 @@ module ith_ingest_stage_rd
   // Slot release and unit counts
   // ---------------------------------------------------------------------------
 
+  // A slot is released once the last beat of its line's reads has arrived, so
+  // the writer can refill it while the line is still being sent on. Every
+  // line holds a slot until then, which bounds the records to two a context.
+  logic [StagePtrW-1:0] issued_q;
+  logic rel_valid, rel_pop, rel_in_ready;
+  release_t rel_in, rel_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= '0;
+    end else if (req_fire) begin
+      issued_q <= issued_q + StagePtrW'(BurstBeats);
+    end
+  end
+
+  assign rel_in = '{
+          ctx: req_ctx_q,
+          slot: req_slot_q,
+          end_ptr: issued_q + StagePtrW'(BurstBeats)
+      };
+
+  ith_fifo #(
+      .Width($bits(release_t)),
+      .Depth(2 * NumCtx)
+  ) u_release (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (req_fire && req_last),
+      .in_ready_o (rel_in_ready),
+      .in_data_i  (rel_in),
+      .out_valid_o(rel_valid),
+      .out_ready_i(rel_pop),
+      .out_data_o (rel_head),
+      // verilator lint_off PINCONNECTEMPTY
+      // fill level unused, the ready output is enough
+      .count_o    ()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign rel_pop = rel_valid && (arrived_q == rel_head.end_ptr);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_valid_o <= 1'b0;
       release_ctx_o   <= '0;
       release_slot_o  <= '0;
     end else begin
-      release_valid_o <= word_done && line_end;
-      release_ctx_o   <= job.ctx;
-      release_slot_o  <= job.rec.slot;
+      release_valid_o <= rel_pop;
+      release_ctx_o   <= rel_head.ctx;
+      release_slot_o  <= rel_head.slot;
     end
   end
 
@@ -489,7 +538,9 @@ module ith_ingest_stage_rd
   `ITH_ASSERT(reserve_bound, reserved_q <= StagePtrW'(StageRingBeats))
   `ITH_ASSERT(arrived_within_reserve, (arrived_q - base_q) <= reserved_q)
   `ITH_ASSERT(emit_has_job, (emit_word || emit_close || first_read) |-> job_valid)
-  `ITH_ASSERT(release_after_line, release_valid_o |-> $past(job_valid))
+  `ITH_ASSERT(release_push_fits, req_fire && req_last |-> rel_in_ready)
+  `ITH_ASSERT(release_beats_arrived,
+              rel_valid |-> ((issued_q - rel_head.end_ptr) <= (issued_q - arrived_q)))
   `ITH_ASSERT(bank_reads_differ, !(first_read && emit_word))
   `ITH_ASSERT(pix_in_tile, job_valid && job_line |-> pix_q <= pix_last)
   `ITH_ASSERT(band_in_range, job_valid && job_line |-> BandCntW'(band_q) < nb)
