@@ -132,6 +132,16 @@ read back in column blocks before the spectral transform (see Work region).
 While both line slots of a context are taken, its beats wait in the input
 FIFO, and when that is full the overrun rule above applies.
 
+BIL rate. A BIL port takes one sample a clock on average when W is a multiple
+of 16, half of what a BIP port takes. Every 16 samples of a band row cost a
+write burst of their own, and with the context's quota of 12 write bursts in
+flight and the memory round trips of two line slots the staging store drains
+one port at about 1.2 samples a clock (W 32, NB 8, 115 clocks of memory
+latency). When W is an odd multiple of 8 the 8-pixel tile costs a whole burst,
+so the rate is ``W / (W + 8)`` samples a clock. A port sent faster fills its
+input FIFO (2,108 beats) and then overruns. For example, a W 32, NB 8 stream
+sent at two samples a clock overruns in its 41st line.
+
 Memory master
 -------------
 
