@@ -455,15 +455,21 @@ module ith_ingest_stage_rd
   // A slot is released once the last beat of its line's reads has arrived, so
   // the writer can refill it while the line is still being sent on. Every
   // line holds a slot until then, which bounds the records to two a context.
-  logic [StagePtrW-1:0] issued_q;
+  logic [StagePtrW-1:0] issued_q, landed_q;
   logic rel_valid, rel_pop, rel_in_ready;
   release_t rel_in, rel_head;
 
+  // The compare works on a registered copy of the arrival count, to keep its
+  // gates off the path from arrived_q to the bank read enables.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issued_q <= '0;
-    end else if (req_fire) begin
-      issued_q <= issued_q + StagePtrW'(BurstBeats);
+      landed_q <= '0;
+    end else begin
+      landed_q <= arrived_q;
+      if (req_fire) begin
+        issued_q <= issued_q + StagePtrW'(BurstBeats);
+      end
     end
   end
 
@@ -492,7 +498,7 @@ module ith_ingest_stage_rd
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign rel_pop = rel_valid && (arrived_q == rel_head.end_ptr);
+  assign rel_pop = rel_valid && (landed_q == rel_head.end_ptr);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -540,7 +546,7 @@ module ith_ingest_stage_rd
   `ITH_ASSERT(emit_has_job, (emit_word || emit_close || first_read) |-> job_valid)
   `ITH_ASSERT(release_push_fits, req_fire && req_last |-> rel_in_ready)
   `ITH_ASSERT(release_beats_arrived,
-              rel_valid |-> ((issued_q - rel_head.end_ptr) <= (issued_q - arrived_q)))
+              rel_valid |-> ((issued_q - rel_head.end_ptr) <= (issued_q - landed_q)))
   `ITH_ASSERT(bank_reads_differ, !(first_read && emit_word))
   `ITH_ASSERT(pix_in_tile, job_valid && job_line |-> pix_q <= pix_last)
   `ITH_ASSERT(band_in_range, job_valid && job_line |-> BandCntW'(band_q) < nb)
