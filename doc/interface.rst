@@ -140,7 +140,7 @@ one port at about 1.2 samples a clock (W 32, NB 8, 115 clocks of memory
 latency). When W is an odd multiple of 8 the 8-pixel tile costs a whole burst,
 so the rate is ``W / (W + 8)`` samples a clock. A port sent faster fills its
 input FIFO (2,108 beats) and then overruns. For example, a W 32, NB 8 stream
-sent at two samples a clock overruns in its 41st line.
+sent at two samples a clock overruns in its 40th line.
 
 Memory master
 -------------
