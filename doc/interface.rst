@@ -301,8 +301,9 @@ code               DATA1
 ================== =============================================================
 OVERRUN, DROPOUT   line count of the segment
 FIREWALL           byte offset of the refused burst
-AXI_RESPONSE       [1:0] response, [4] set for a write; read errors of one
-                   context that meet before the entry is queued share it
+AXI_RESPONSE       [1:0] response, [4] set for a write; after a read error,
+                   the read errors of the same context share its entry until
+                   none of the context's read bursts is in flight
 CONFIG_INVALID     failed checks: [2] Ls, [4] input order, [5] weight, [6] work
                    size, [7] ring size, [8] Q_ENTRIES below 2 (archive variant;
                    [0], [1] and [3] are not used)

@@ -303,8 +303,13 @@ module ith_mem_rd
     end
   end
 
-  // first error beat of each burst
-  assign r_report   = r_beat && r_error && !r_reported_q[r_client] && !r_track.quiet;
+  // First error beat of each burst, and only the first error of a context
+  // until its read bursts in flight have all returned: the later bursts of a
+  // failing read would otherwise log an entry each.
+  logic [NumCtx-1:0] r_mute_q;
+
+  assign r_report   = r_beat && r_error && !r_reported_q[r_client] && !r_track.quiet &&
+      !r_mute_q[r_track.ctx[$clog2(NumCtx)-1:0]];
   assign event_slot = err_ready && !flag_found && event_found;
   assign beat_last  = (local_count_q[beat_client] == head[beat_client].beats_m1);
 
@@ -392,8 +397,14 @@ module ith_mem_rd
     if (!rst_ni) begin
       r_flag_q      <= '0;
       r_flag_resp_q <= '0;
+      r_mute_q      <= '0;
     end else begin
       for (int unsigned c = 0; c < NumCtx; c++) begin
+        if (r_report && (32'(r_track.ctx) == c)) begin
+          r_mute_q[c] <= 1'b1;
+        end else if (issued_q[c] == '0) begin
+          r_mute_q[c] <= 1'b0;
+        end
         if (r_report && (32'(r_track.ctx) == c)) begin
           r_flag_q[c]      <= 1'b1;
           r_flag_resp_q[c] <= r_resp_q;

@@ -1091,6 +1091,24 @@ module tb_mem;
     drain();
   endtask
 
+  // Read errors of one context share one event while its read bursts are in
+  // flight; once they have all returned, the next error is logged again.
+  task automatic phase_read_errors();
+    $display("phase read errors");
+    for (int round = 0; round < 2; round++) begin
+      for (int k = 0; k < 4; k++) begin
+        void'(plan(1'b1, k, 1, STORE_CODED, 1'b1, 32'(k * 256), 8));
+      end
+      while (busy() || err_valid) @(negedge clk);
+      repeat (8) @(negedge clk);
+      if (rd_errors_expected[1] != 4 || rd_errors_seen[1] != 1) begin
+        fail($sformatf("round %0d: %0d read errors in flight together gave %0d events, expected 1",
+                       round, rd_errors_expected[1], rd_errors_seen[1]));
+      end
+      drain();
+    end
+  endtask
+
   task automatic phase_random(string name, int unsigned requests, int unsigned bp,
                               int unsigned log_ready_pct = 100, int unsigned refusals = 4);
     $display("phase %s", name);
@@ -1371,6 +1389,7 @@ module tb_mem;
 
     phase_directed();
     phase_job_queues();
+    phase_read_errors();
     phase_random("random", 3000, 0);
     phase_random("backpressure", 3000, 35);
     phase_random("slow error log", 1500, 10, 8, 10);
