@@ -782,8 +782,15 @@ not 0 and is then flagged partial (only partial). The committed set of every
 segment of the job is taken from words 3 to 6.
 
 Completion record. When the job's last packet is written (its last B response
-in), the block writes one 32-byte beat over bytes 32 to 63 of the entry, then
-moves ``Q_HEAD`` and sets the queue's IRQ_PENDING bit:
+in) and no unit holds an error entry of the context that the log has not yet
+taken, the block writes one 32-byte beat over bytes 32 to 63 of the entry,
+then moves ``Q_HEAD`` and sets the queue's IRQ_PENDING bit. Every unit raises
+the entries of a packet before it reports the packet written (pack holds its
+report until its PACKET_TOO_LARGE entry is taken, and rda raises BUDGET_STUB
+before it passes the allocation on), so word 8 names the job's first entry
+however long the log takes. A BUDGET_STUB or PACKET_TOO_LARGE entry of a
+context that reaches the log while its queue has no job running fails an
+assertion.
 
 ==== ==========================================================================
 word fields

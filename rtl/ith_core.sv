@@ -179,9 +179,10 @@ module ith_core
   logic [NumCtx-1:0] ingest_close;
   logic [NumCtx-1:0] ingest_open_room;
 
-  // error entries as the log takes them
+  // error entries as the log takes them, and those still waiting at a source
   logic log_taken;
   err_evt_t log_entry;
+  logic [NumCtx-1:0] log_pending;
 
   always_comb begin
     log_taken = 1'b0;
@@ -191,6 +192,13 @@ module ith_core
         log_taken = 1'b1;
         log_entry = err[i];
       end
+    end
+  end
+
+  always_comb begin
+    log_pending = '0;
+    for (int unsigned i = 0; i < NumErrSrc; i++) begin
+      if (err_valid[i] && 32'(err[i].ctx) < NumCtx) log_pending[err[i].ctx[CtxIdxW-1:0]] = 1'b1;
     end
   end
 
@@ -742,6 +750,7 @@ module ith_core
         .packet_i         (pack_done),
         .log_valid_i      (log_taken),
         .log_i            (log_entry),
+        .log_pending_i    (log_pending),
         .err_valid_o      (err_valid[ErrJobq]),
         .err_ready_i      (err_ready[ErrJobq]),
         .err_o            (err[ErrJobq]),
@@ -772,6 +781,7 @@ module ith_core
       ingest_seg_opened,
       log_taken,
       log_entry,
+      log_pending,
       rd_req_ready[RC_JOBQ],
       rd_data_valid[RC_JOBQ],
       wr_req_ready[WC_JOBQ],

@@ -15,9 +15,6 @@ package ith_jobq_pkg;
   // segments of a job, up to ceil(65535 / 64)
   localparam int unsigned JobSegW = 11;
   localparam int unsigned TagDepth = 32;
-  // cycles between a job's last packet and its record, for the packet's
-  // error entries to reach the log first
-  localparam int unsigned RecordSettle = 32;
   localparam int unsigned SettleW = 6;
 
   // failed checks, word 13 of a completion record

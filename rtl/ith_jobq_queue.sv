@@ -1,8 +1,8 @@
 // Bookkeeping of one job queue: head and fetch indices, the descriptor that
 // waits for its turn, the job in progress and its counts, the abort, and the
 // completion record the queue asks for. A job ends when its last packet is
-// in and the error entries of its packets had time to reach the log, when the
-// drain of an abort is over, or when a halt has drained the context.
+// in and no error entry of its context is still on its way to the log, when
+// the drain of an abort is over, or when a halt has drained the context.
 
 module ith_jobq_queue
   import ith_pkg::*;
@@ -43,6 +43,7 @@ module ith_jobq_queue
     input  pack_done_t                    packet_info_i,
     input  logic                          log_i,
     input  err_code_e                     log_code_i,
+    input  logic                          log_pending_i,
     // completion record
     output logic                          rec_want_o,
     output record_t                       rec_o,
@@ -113,12 +114,15 @@ module ith_jobq_queue
 
   assign running = enable_i && (state_i == CTX_RUNNING);
   assign pending_zero = (opened_q == packets_q);
-  assign settled = (settle_q == SettleW'(RecordSettle));
+  assign settled = (settle_q == SettleW'(HaltSettle));
   assign drained = (!expect_drain_q || (saw_drain_q && state_i != CTX_DRAINING)) &&
-      stream_idle_i && !fetch_busy_q && pending_zero && settle_q >= SettleW'(HaltSettle);
+      stream_idle_i && !fetch_busy_q && pending_zero && settled && !log_pending_i;
   assign halt_drained = (state_i == CTX_HALTED) && pending_zero && mem_idle_i && stream_idle_i &&
-      (settle_q >= SettleW'(HaltSettle));
-  assign job_complete = stream_done_i && (packets_q == (JobSegW + 1)'(job_q.segments)) && settled;
+      settled && !log_pending_i;
+  // every entry of a packet is raised before the packet is reported, so the
+  // record waits only for the entries already raised
+  assign job_complete = stream_done_i && (packets_q == (JobSegW + 1)'(job_q.segments)) &&
+      !log_pending_i;
   assign skip_count = (abort_tail_q >= head_q) ? abort_tail_q - head_q :
       abort_tail_q + entries_i - head_q;
 
@@ -370,5 +374,9 @@ module ith_jobq_queue
   `ITH_ASSERT(record_done_when_writing, rec_done_i |-> phase_q == Q_WRITING)
   `ITH_ASSERT(packets_within_opened, packets_q <= opened_q || phase_q != Q_JOB)
   `ITH_ASSERT(stream_start_idle, stream_start_o |-> stream_idle_i)
+  // the record is decided only once the entries of the job's packets are in
+  `ITH_ASSERT(packet_entries_in_job,
+              log_i && (log_code_i == ERR_BUDGET_STUB || log_code_i == ERR_PACKET_TOO_LARGE) |->
+              phase_q == Q_JOB)
 
 endmodule

@@ -10,6 +10,7 @@ module tb_jobq;
   timeunit 1ns; timeprecision 1ps;
 
   localparam int unsigned NumCtx = 4;
+  localparam int unsigned CtxIdxW = $clog2(NumCtx);
   localparam longint WatchdogCycles = 2_000_000;
   localparam int unsigned Entries = 16;
   localparam longint unsigned InSize = 'h80_0000;
@@ -36,6 +37,7 @@ module tb_jobq;
     bit read_err;
     bit cube_err;
     err_code_e inject;
+    bit late_entry;
     int unwritten_seg;
     job_status_e status;
     logic [7:0] failed;
@@ -77,6 +79,7 @@ module tb_jobq;
   pack_done_t packet;
   logic log_valid;
   err_evt_t log_entry;
+  logic [NumCtx-1:0] log_pending;
   logic jobq_err_valid, jobq_err_ready;
   err_evt_t jobq_err;
   logic mem_err_valid, mem_err_ready;
@@ -122,6 +125,7 @@ module tb_jobq;
       .packet_i         (packet),
       .log_valid_i      (log_valid),
       .log_i            (log_entry),
+      .log_pending_i    (log_pending),
       .err_valid_o      (jobq_err_valid),
       .err_ready_i      (jobq_err_ready),
       .err_o            (jobq_err),
@@ -366,6 +370,7 @@ module tb_jobq;
     j.read_err = 1'b0;
     j.cube_err = 1'b0;
     j.inject = ERR_NONE;
+    j.late_entry = 1'b0;
     j.unwritten_seg = -1;
     j.status = JOB_DONE;
     j.failed = '0;
@@ -503,7 +508,14 @@ module tb_jobq;
     seg_flags_t flags;
     int bytes;
     bit written;
+    bit late_entry;
   } packet_t;
+
+  // an entry that reaches the log long after the packet that raised it
+  typedef struct {
+    longint due;
+    err_evt_t entry;
+  } late_t;
 
   int unsigned ready_pct[NumCtx];
   bit seg_open[NumCtx];
@@ -525,6 +537,7 @@ module tb_jobq;
   err_code_e rec_first_err[NumCtx];
   bit sent;
   err_evt_t inject_q[$];
+  late_t late_q[$];
   logic [NumCtx-1:0] resume;
   bit [NumCtx-1:0] hold_resume = '0;
 
@@ -535,6 +548,7 @@ module tb_jobq;
     p.flags = flags;
     p.bytes = 32 + 40 * lines + seg_count[c] * 3 + (j.index % 5);
     p.written = 1'b1;
+    p.late_entry = j.late_entry && exp_beats[c].size() == 0;
     if (seg_count[c] - 1 == j.unwritten_seg) begin
       p.written = 1'b0;
       p.flags.stub = 1'b1;
@@ -701,6 +715,15 @@ module tb_jobq;
             rec_written[c]++;
             rec_bytes[c] += longint'((p.bytes + 31) / 32 * 32);
           end
+          if (p.late_entry) begin
+            late_t l;
+            l.due = cycle + 100;
+            l.entry.code = ERR_BUDGET_STUB;
+            l.entry.ctx = CtxW'(c);
+            l.entry.seg_num = '0;
+            l.entry.detail = 32'd8;
+            late_q.push_back(l);
+          end
         end
       end
 
@@ -743,8 +766,25 @@ module tb_jobq;
         log_valid <= 1'b1;
         log_entry <= e;
         if (rec_first_err[e.ctx] == ERR_NONE) rec_first_err[e.ctx] = e.code;
+      end else if (late_q.size() != 0 && late_q[0].due <= cycle) begin
+        err_evt_t e;
+        e = late_q.pop_front().entry;
+        log_valid <= 1'b1;
+        log_entry <= e;
+        if (rec_first_err[e.ctx] == ERR_NONE) rec_first_err[e.ctx] = e.code;
       end
     end
+  end
+
+  // entries raised and not yet in the log, by context
+  always @(negedge clk) begin
+    logic [NumCtx-1:0] pending;
+    pending = '0;
+    if (jobq_err_valid) pending[jobq_err.ctx[CtxIdxW-1:0]] = 1'b1;
+    if (mem_err_valid) pending[mem_err.ctx[CtxIdxW-1:0]] = 1'b1;
+    foreach (inject_q[i]) pending[inject_q[i].ctx[CtxIdxW-1:0]] = 1'b1;
+    foreach (late_q[i]) pending[late_q[i].entry.ctx[CtxIdxW-1:0]] = 1'b1;
+    log_pending <= pending;
   end
 
   // sched states: drains end once the context's packets are out and its
@@ -1057,6 +1097,20 @@ module tb_jobq;
     if (one_rate < 0.5 || all_rate < 0.5) fail("source below one sample per clock");
   endtask
 
+  // The last packet's entry reaches the log 100 clocks after the packet, and
+  // the record must still name it.
+  task automatic phase_late_entry();
+    job_t j;
+    int head = int'(queue_status[3].head);
+    $display("phase late entry");
+    j = new_job(3, head, 70, 0, 3, 2);
+    j.late_entry = 1'b1;
+    add_job(j);
+    set_tail(3, head + 1);
+    wait_queue(3, head + 1);
+    if (late_q.size() != 0) fail("late entry still waiting after the record");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
@@ -1113,6 +1167,7 @@ module tb_jobq;
     join
     phase_cube_error();
     phase_full_rate();
+    phase_late_entry();
 
     if (u_model.protocol_errors != 0) fail("the memory model saw protocol errors");
     $display(
