@@ -811,7 +811,8 @@ status name        meaning
 ====== =========== ===========================================================
 0      DONE        every segment was coded and written
 1      REFUSED     the descriptor failed a check; nothing was read or written
-2      ABORTED     the queue was aborted during the job
+2      ABORTED     the queue was aborted, or its context disabled, during
+                   the job
 3      TRUNCATED   at least one packet did not fit the job buffer (stub or
                    missing, below)
 4      ERROR       a firewall or AXI error halted the context during the job
@@ -903,6 +904,14 @@ another queue's packets or completion records.
 A firewall or AXI error of a context halts it through the same drain; the job
 in progress is completed with status ERROR, and the queue waits for RESUME
 before it takes its next entry.
+
+Disabling a context (CTRL[0] written with 0) during a job drains it as well,
+with the reset flag on the header-only packet but without a RESET_DRAIN entry.
+When the context is disabled, the job gets its completion record with status
+ABORTED and what it wrote so far, and ``Q_HEAD`` moves past it. Later entries
+are not skipped: they stay pending and run once the context is enabled again.
+A record that was due or being written when the context was disabled is
+written all the same.
 
 Meeting requests of the queues
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

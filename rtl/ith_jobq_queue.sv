@@ -2,7 +2,8 @@
 // waits for its turn, the job in progress and its counts, the abort, and the
 // completion record the queue asks for. A job ends when its last packet is
 // in and no error entry of its context is still on its way to the log, when
-// the drain of an abort is over, or when a halt has drained the context.
+// the drain of an abort or a disable is over, or when a halt has drained the
+// context.
 
 module ith_jobq_queue
   import ith_pkg::*;
@@ -88,6 +89,8 @@ module ith_jobq_queue
   // job in progress
   logic job_error_q;
   logic job_aborted_q;
+  logic job_disabled_q;
+  logic job_off_q;
   logic truncated_q;
   logic [JobSegW:0] opened_q;
   logic [JobSegW:0] packets_q;
@@ -108,6 +111,8 @@ module ith_jobq_queue
   logic settled;
   logic drained;
   logic halt_drained;
+  logic disable_drained;
+  logic job_next;
   logic job_complete;
   logic pending_zero;
   logic [QueueIdxW-1:0] skip_count;
@@ -119,10 +124,15 @@ module ith_jobq_queue
       stream_idle_i && !fetch_busy_q && pending_zero && settled && !log_pending_i;
   assign halt_drained = (state_i == CTX_HALTED) && pending_zero && mem_idle_i && stream_idle_i &&
       settled && !log_pending_i;
+  // the context may be enabled again before the last entries are in
+  assign disable_drained = (job_off_q || state_i == CTX_DISABLED) && pending_zero && mem_idle_i &&
+      stream_idle_i && settled && !log_pending_i;
   // every entry of a packet is raised before the packet is reported, so the
   // record waits only for the entries already raised
   assign job_complete = stream_done_i && (packets_q == (JobSegW + 1)'(job_q.segments)) &&
       !log_pending_i;
+  // the entry after the one in hand, where a disable resumes
+  assign job_next = (phase_q == Q_JOB) || (phase_q == Q_RECORD) || (phase_q == Q_WRITING);
   assign skip_count = (abort_tail_q >= head_q) ? abort_tail_q - head_q :
       abort_tail_q + entries_i - head_q;
 
@@ -196,6 +206,8 @@ module ith_jobq_queue
       saw_drain_q <= 1'b0;
       job_error_q <= 1'b0;
       job_aborted_q <= 1'b0;
+      job_disabled_q <= 1'b0;
+      job_off_q <= 1'b0;
       truncated_q <= 1'b0;
       opened_q <= '0;
       packets_q <= '0;
@@ -247,6 +259,8 @@ module ith_jobq_queue
         end
         if (log_i && first_err_q == ERR_NONE) first_err_q <= log_code_i;
         if (state_i == CTX_HALTED) job_error_q <= 1'b1;
+        if (!enable_i) job_disabled_q <= 1'b1;
+        if (job_disabled_q && state_i == CTX_DISABLED) job_off_q <= 1'b1;
       end
 
       // abort request
@@ -299,6 +313,8 @@ module ith_jobq_queue
               phase_q <= Q_JOB;
               job_error_q <= 1'b0;
               job_aborted_q <= 1'b0;
+              job_disabled_q <= 1'b0;
+              job_off_q <= 1'b0;
               truncated_q <= 1'b0;
               opened_q <= '0;
               packets_q <= '0;
@@ -313,8 +329,14 @@ module ith_jobq_queue
           end
         end
 
+        // a disable drains the context as an abort does, without the skip
         Q_JOB: begin
-          if (aborting_q) begin
+          if (job_disabled_q || !enable_i) begin
+            if (disable_drained) begin
+              job_aborted_q <= !job_complete;
+              phase_q <= Q_RECORD;
+            end
+          end else if (aborting_q) begin
             if (drained) begin
               job_aborted_q <= 1'b1;
               phase_q <= Q_RECORD;
@@ -343,12 +365,12 @@ module ith_jobq_queue
         default: phase_q <= Q_IDLE;
       endcase
 
-      // a disabled queue forgets its work, except a record being written
+      // a disabled queue forgets its work, except the job in hand and its record
       if (!enable_i) begin
-        if (phase_q != Q_WRITING) phase_q <= Q_IDLE;
+        if (!job_next) phase_q <= Q_IDLE;
         desc_valid_q <= 1'b0;
         aborting_q <= 1'b0;
-        fetch_q <= head_q;
+        fetch_q <= job_next ? next_index(head_q, entries_i) : head_q;
         if (fetch_busy_q && !fetch_done_i) fetch_drop_q <= 1'b1;
       end
     end

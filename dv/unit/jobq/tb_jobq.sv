@@ -794,7 +794,7 @@ module tb_jobq;
       for (int c = 0; c < NumCtx; c++) begin
         if (ctx_state[c] == CTX_DRAINING && packets[c].size() == 0 && !seg_open[c] &&
             ctx_mem_idle[c]) begin
-          ctx_state[c] <= CTX_RUNNING;
+          ctx_state[c] <= ctx_enable[c] ? CTX_RUNNING : CTX_DISABLED;
         end
         if (ctx_state[c] == CTX_HALTED && resume[c]) ctx_state[c] <= CTX_RUNNING;
       end
@@ -1111,6 +1111,50 @@ module tb_jobq;
     if (late_q.size() != 0) fail("late entry still waiting after the record");
   endtask
 
+  // Disabling a context in mid-job completes the job as ABORTED once the
+  // drain is over; the next entry stays pending until the context is enabled.
+  task automatic phase_disable();
+    job_t j;
+    int head = int'(queue_status[2].head);
+    int jobs_before = int'(queue_status[2].jobs);
+    int starts_before;
+    longint start;
+    $display("phase disable");
+    ready_pct[2] = 30;
+    j = new_job(2, head, 200, 0, 3, 2);
+    j.status = JOB_ABORTED;
+    add_job(j);
+    j = new_job(2, head + 1, 20, 0, 3, 2);
+    add_job(j);
+    beats_seen[2] = 0;
+    set_tail(2, head + 2);
+    while (beats_seen[2] < 1500) @(negedge clk);
+    ctx_enable[2] = 1'b0;
+    ctx_state[2] <= CTX_DRAINING;
+    stop_context(2, 1'b0);
+    starts_before = int'(starts_seen[2]);
+    start = cycle;
+    while (32'(queue_status[2].jobs) != 32'(jobs_before + 1)) begin
+      @(negedge clk);
+      if (cycle - start > 100_000) begin
+        fail("no record for the job of the disabled context");
+        break;
+      end
+    end
+    repeat (2000) @(negedge clk);
+    if (ctx_state[2] != CTX_DISABLED) fail("ctx 2 not disabled after its drain");
+    if (32'(queue_status[2].head) != 32'(head + 1)) fail("Q_HEAD after the disabled job");
+    if (queue_status[2].last_status != JOB_ABORTED) fail("Q_STATUS after the disabled job");
+    if (int'(starts_seen[2]) != starts_before) fail("ctx 2 started a job while disabled");
+    // csr latches RING_BASE and RING_SIZE again at the enable
+    region[2].ring_base = out_window(2);
+    region[2].ring_size = 32'(OutSize);
+    ctx_enable[2] = 1'b1;
+    ctx_state[2] <= CTX_RUNNING;
+    wait_queue(2, head + 2);
+    check_counts(2, jobs_before + 2, 0);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
@@ -1168,6 +1212,7 @@ module tb_jobq;
     phase_cube_error();
     phase_full_rate();
     phase_late_entry();
+    phase_disable();
 
     if (u_model.protocol_errors != 0) fail("the memory model saw protocol errors");
     $display(
