@@ -828,6 +828,15 @@ region the geometry needs; [7] the descriptor's read was answered with an
 error. A refused descriptor never halts the queue or its context, and the next
 descriptor is taken.
 
+Checks 0 to 5 and 7 are made when the descriptor has been read, and word 13
+holds every one of them that fails. Check 6 comes last: it is made only for a
+descriptor that passes all the others, when its job starts, because the work
+region a geometry needs comes from the layout calculation in csr that the
+enable of a context also uses, and csr lays out a job only at its start. Word
+13 therefore never holds bit 6 together with another bit, and a descriptor
+that fails check 6 alone is refused when its turn comes, once the previous job
+of the queue is complete.
+
 Output. The packets of a job are written to its job buffer back to back from
 offset 0, each padded to 32 bytes, with no wrap and no waiting for space.
 A packet whose padded length does not fit the space left becomes the stub with
