@@ -1,2 +1,3 @@
++incdir+.
 tb_csr_archive.sv
 tb_csr.sv

@@ -11,44 +11,9 @@ module tb_csr;
   localparam int unsigned WatchdogCycles = 500_000;
   localparam int unsigned LogDepth = 32;
   localparam int unsigned DrainCycles = 24;
+  localparam bit Archive = 1'b0;
 
-  // register offsets
-  localparam logic [15:0] RegId = 16'h000;
-  localparam logic [15:0] RegCtrl = 16'h00C;
-  localparam logic [15:0] RegLineTimeout = 16'h010;
-  localparam logic [15:0] RegIrqPending = 16'h014;
-  localparam logic [15:0] RegIrqEnable = 16'h018;
-  localparam logic [15:0] RegErrlogStatus = 16'h01C;
-  localparam logic [15:0] RegErrlogData0 = 16'h020;
-  localparam logic [15:0] RegErrlogData1 = 16'h024;
-  localparam logic [15:0] CtxCtrl = 16'h00;
-  localparam logic [15:0] CtxStatus = 16'h04;
-  localparam logic [15:0] CtxGeometry = 16'h08;
-  localparam logic [15:0] CtxWeight = 16'h0C;
-  localparam logic [15:0] CtxWorkBaseLo = 16'h10;
-  localparam logic [15:0] CtxWorkBaseHi = 16'h14;
-  localparam logic [15:0] CtxWorkSize = 16'h18;
-  localparam logic [15:0] CtxRingBaseLo = 16'h1C;
-  localparam logic [15:0] CtxRingBaseHi = 16'h20;
-  localparam logic [15:0] CtxRingSize = 16'h24;
-  localparam logic [15:0] CtxRingWrite = 16'h28;
-  localparam logic [15:0] CtxRingRead = 16'h2C;
-  localparam logic [15:0] CtxSegMode = 16'h30;
-  localparam logic [15:0] CtxBudget = 16'h34;
-  localparam logic [15:0] CtxBinCap = 16'h38;
-  localparam logic [15:0] CtxRoiCols = 16'h3C;
-  localparam logic [15:0] CtxRoiRows = 16'h40;
-  localparam logic [15:0] CtxSatLevel = 16'h44;
-  localparam logic [15:0] CtxStuckBand = 16'h48;
-  localparam logic [15:0] CtxCommit = 16'h4C;
-  localparam logic [15:0] CtxSegments = 16'h50;
-  localparam logic [15:0] CtxPackets = 16'h54;
-  localparam logic [15:0] CtxOverrunBeats = 16'h58;
-  localparam logic [15:0] CtxShortLines = 16'h5C;
-  localparam logic [15:0] CtxDropouts = 16'h60;
-  localparam logic [15:0] CtxErrors = 16'h64;
-  localparam logic [15:0] CtxLastBytes = 16'h68;
-  localparam logic [15:0] CtxWorkNeeded = 16'h6C;
+  `include "tb_csr_regs.svh"
 
   // kinds in regs.txt
   localparam int KindRo = 0;
@@ -68,85 +33,13 @@ module tb_csr;
     forever #5 clk = ~clk;
   end
 
-  // DUT ports
-  logic [LiteAddrW-1:0] awaddr, araddr;
-  logic awvalid, awready, wvalid, wready, bvalid, bready, arvalid, arready, rvalid, rready;
-  logic [LiteDataW-1:0] wdata, rdata;
-  logic [LiteDataW/8-1:0] wstrb;
-  logic [1:0] bresp, rresp;
-  logic [NumCtx-1:0] ctx_enable, ctx_cfg_ok, ctx_reset_req, ctx_resume;
-  geom_t [NumCtx-1:0] geom;
-  logic [NumCtx-1:0][7:0] weight;
-  region_t [NumCtx-1:0] region;
-  layout_t [NumCtx-1:0] layout;
-  segcfg_t [NumCtx-1:0] segcfg;
-  logic share_lending;
-  logic [NumLanes-1:0] lane_enable;
-  logic [31:0] line_timeout;
-  ctx_state_e [NumCtx-1:0] ctx_state;
-  logic [NumCtx-1:0][EpochW-1:0] ctx_epoch;
-  logic [NumCtx-1:0] ctx_drain_done, ctx_seg_pending;
-  logic [NumCtx-1:0][31:0] ring_write, ring_read;
-  logic [NumCtx-1:0] ring_wait;
-  ingest_evt_t [NumCtx-1:0] ingest_evt;
-  logic packet_valid;
-  pack_done_t packet;
-  logic [NumErrSrc-1:0] err_valid, err_ready;
-  err_evt_t [NumErrSrc-1:0] err;
-  logic irq;
+  // DUT, without job queues
+  `include "tb_csr_dut.svh"
 
-  ith_csr #(
-      .NumCtx   (NumCtx),
-      .NumErrSrc(NumErrSrc)
-  ) dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .s_axil_awaddr_i  (awaddr),
-      .s_axil_awprot_i  (3'b000),
-      .s_axil_awvalid_i (awvalid),
-      .s_axil_awready_o (awready),
-      .s_axil_wdata_i   (wdata),
-      .s_axil_wstrb_i   (wstrb),
-      .s_axil_wvalid_i  (wvalid),
-      .s_axil_wready_o  (wready),
-      .s_axil_bresp_o   (bresp),
-      .s_axil_bvalid_o  (bvalid),
-      .s_axil_bready_i  (bready),
-      .s_axil_araddr_i  (araddr),
-      .s_axil_arprot_i  (3'b000),
-      .s_axil_arvalid_i (arvalid),
-      .s_axil_arready_o (arready),
-      .s_axil_rdata_o   (rdata),
-      .s_axil_rresp_o   (rresp),
-      .s_axil_rvalid_o  (rvalid),
-      .s_axil_rready_i  (rready),
-      .ctx_enable_o     (ctx_enable),
-      .ctx_cfg_ok_o     (ctx_cfg_ok),
-      .geom_o           (geom),
-      .weight_o         (weight),
-      .region_o         (region),
-      .layout_o         (layout),
-      .segcfg_o         (segcfg),
-      .share_lending_o  (share_lending),
-      .lane_enable_o    (lane_enable),
-      .line_timeout_o   (line_timeout),
-      .ctx_reset_req_o  (ctx_reset_req),
-      .ctx_resume_o     (ctx_resume),
-      .ctx_state_i      (ctx_state),
-      .ctx_epoch_i      (ctx_epoch),
-      .ctx_drain_done_i (ctx_drain_done),
-      .ctx_seg_pending_i(ctx_seg_pending),
-      .ring_write_i     (ring_write),
-      .ring_wait_i      (ring_wait),
-      .ring_read_o      (ring_read),
-      .ingest_evt_i     (ingest_evt),
-      .packet_valid_i   (packet_valid),
-      .packet_i         (packet),
-      .err_valid_i      (err_valid),
-      .err_ready_o      (err_ready),
-      .err_i            (err),
-      .irq_o            (irq)
-  );
+  assign queue_status = '0;
+  assign queue_done = '0;
+  assign job_start_valid = 1'b0;
+  assign job_start = '0;
 
   tb_csr_archive u_archive ();
 
@@ -1351,26 +1244,7 @@ module tb_csr;
 
   initial begin
     rst_n = 1'b0;
-    awvalid = 1'b0;
-    wvalid = 1'b0;
-    arvalid = 1'b0;
-    awaddr = '0;
-    araddr = '0;
-    wdata = '0;
-    wstrb = '0;
-    bready = 1'b0;
-    rready = 1'b0;
-    ctx_state = '0;
-    ctx_epoch = '0;
-    ctx_drain_done = '0;
-    ctx_seg_pending = '0;
-    ring_write = '0;
-    ring_wait = '0;
-    ingest_evt = '0;
-    packet_valid = 1'b0;
-    packet = '0;
-    err_valid = '0;
-    err = '0;
+    idle_inputs();
     // the archive instance runs on its own
     if ($test$plusargs("test=archive")) wait (0);
     for (int i = 0; i < NumCtx; i++) begin

@@ -11,42 +11,9 @@ module tb_csr_archive;
   localparam int unsigned NumErrSrc = 2;
   localparam longint unsigned WatchdogCycles = 200_000;
   localparam int unsigned DrainCycles = 12;
+  localparam bit Archive = 1'b1;
 
-  localparam logic [15:0] RegId = 16'h000;
-  localparam logic [15:0] RegConfig = 16'h008;
-  localparam logic [15:0] RegLineTimeout = 16'h010;
-  localparam logic [15:0] RegIrqPending = 16'h014;
-  localparam logic [15:0] RegIrqEnable = 16'h018;
-  localparam logic [15:0] RegErrlogStatus = 16'h01C;
-  localparam logic [15:0] RegErrlogData0 = 16'h020;
-  localparam logic [15:0] RegErrlogData1 = 16'h024;
-  localparam logic [15:0] CtxCtrl = 16'h00;
-  localparam logic [15:0] CtxGeometry = 16'h08;
-  localparam logic [15:0] CtxWeight = 16'h0C;
-  localparam logic [15:0] CtxWorkBaseLo = 16'h10;
-  localparam logic [15:0] CtxWorkSize = 16'h18;
-  localparam logic [15:0] CtxRingBaseLo = 16'h1C;
-  localparam logic [15:0] CtxRingBaseHi = 16'h20;
-  localparam logic [15:0] CtxRingSize = 16'h24;
-  localparam logic [15:0] CtxSegMode = 16'h30;
-  localparam logic [15:0] CtxBudget = 16'h34;
-  localparam logic [15:0] CtxCommit = 16'h4C;
-  localparam logic [15:0] CtxPackets = 16'h54;
-  localparam logic [15:0] CtxErrors = 16'h64;
-  localparam logic [15:0] CtxLastBytes = 16'h68;
-  localparam logic [15:0] CtxWorkNeeded = 16'h6C;
-  localparam logic [15:0] QBaseLo = 16'h00;
-  localparam logic [15:0] QBaseHi = 16'h04;
-  localparam logic [15:0] QEntries = 16'h08;
-  localparam logic [15:0] QTail = 16'h0C;
-  localparam logic [15:0] QHead = 16'h10;
-  localparam logic [15:0] QCtrl = 16'h14;
-  localparam logic [15:0] QStatus = 16'h18;
-  localparam logic [15:0] QJobs = 16'h1C;
-  localparam logic [15:0] QSkipped = 16'h20;
-  localparam logic [15:0] QInBaseLo = 16'h24;
-  localparam logic [15:0] QInBaseHi = 16'h28;
-  localparam logic [15:0] QInSize = 16'h2C;
+  `include "tb_csr_regs.svh"
 
   // stored bits of the twelve queue words, from the specification's table
   localparam logic [31:0] QueueMask[12] = '{
@@ -89,105 +56,7 @@ module tb_csr_archive;
   endtask
 
   // DUT
-  logic [LiteAddrW-1:0] awaddr, araddr;
-  logic awvalid, awready, wvalid, wready, bvalid, bready, arvalid, arready, rvalid, rready;
-  logic [LiteDataW-1:0] wdata, rdata;
-  logic [LiteDataW/8-1:0] wstrb;
-  logic [1:0] bresp, rresp;
-  logic [NumCtx-1:0] ctx_enable, ctx_cfg_ok, ctx_reset_req, ctx_resume;
-  geom_t [NumCtx-1:0] geom;
-  logic [NumCtx-1:0][7:0] weight;
-  region_t [NumCtx-1:0] region;
-  layout_t [NumCtx-1:0] layout;
-  segcfg_t [NumCtx-1:0] segcfg;
-  logic share_lending;
-  logic [NumLanes-1:0] lane_enable;
-  logic [31:0] line_timeout;
-  ctx_state_e [NumCtx-1:0] ctx_state;
-  logic [NumCtx-1:0][EpochW-1:0] ctx_epoch;
-  logic [NumCtx-1:0] ctx_drain_done, ctx_seg_pending;
-  logic [NumCtx-1:0][31:0] ring_write, ring_read;
-  logic [NumCtx-1:0] ring_wait;
-  ingest_evt_t [NumCtx-1:0] ingest_evt;
-  logic packet_valid;
-  pack_done_t packet;
-  logic [NumErrSrc-1:0] err_valid, err_ready;
-  err_evt_t [NumErrSrc-1:0] err;
-  queue_cfg_t [NumCtx-1:0] queue_cfg;
-  logic [NumCtx-1:0][QueueIdxW-1:0] queue_tail;
-  logic [NumCtx-1:0] queue_abort, queue_done;
-  queue_status_t [NumCtx-1:0] queue_status;
-  logic job_start_valid, job_start_ready, job_ack_valid, job_ack_ok;
-  job_start_t job_start;
-  logic [CtxW-1:0] job_ack_ctx;
-  logic [NumCtx-1:0] ctx_job_start;
-  logic irq;
-
-  ith_csr #(
-      .NumCtx   (NumCtx),
-      .NumErrSrc(NumErrSrc),
-      .Archive  (1'b1)
-  ) dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .s_axil_awaddr_i  (awaddr),
-      .s_axil_awprot_i  (3'b000),
-      .s_axil_awvalid_i (awvalid),
-      .s_axil_awready_o (awready),
-      .s_axil_wdata_i   (wdata),
-      .s_axil_wstrb_i   (wstrb),
-      .s_axil_wvalid_i  (wvalid),
-      .s_axil_wready_o  (wready),
-      .s_axil_bresp_o   (bresp),
-      .s_axil_bvalid_o  (bvalid),
-      .s_axil_bready_i  (bready),
-      .s_axil_araddr_i  (araddr),
-      .s_axil_arprot_i  (3'b000),
-      .s_axil_arvalid_i (arvalid),
-      .s_axil_arready_o (arready),
-      .s_axil_rdata_o   (rdata),
-      .s_axil_rresp_o   (rresp),
-      .s_axil_rvalid_o  (rvalid),
-      .s_axil_rready_i  (rready),
-      .ctx_enable_o     (ctx_enable),
-      .ctx_cfg_ok_o     (ctx_cfg_ok),
-      .geom_o           (geom),
-      .weight_o         (weight),
-      .region_o         (region),
-      .layout_o         (layout),
-      .segcfg_o         (segcfg),
-      .share_lending_o  (share_lending),
-      .lane_enable_o    (lane_enable),
-      .line_timeout_o   (line_timeout),
-      .ctx_reset_req_o  (ctx_reset_req),
-      .ctx_resume_o     (ctx_resume),
-      .ctx_state_i      (ctx_state),
-      .ctx_epoch_i      (ctx_epoch),
-      .ctx_drain_done_i (ctx_drain_done),
-      .ctx_seg_pending_i(ctx_seg_pending),
-      .ring_write_i     (ring_write),
-      .ring_wait_i      (ring_wait),
-      .ring_read_o      (ring_read),
-      .ingest_evt_i     (ingest_evt),
-      .packet_valid_i   (packet_valid),
-      .packet_i         (packet),
-      .err_valid_i      (err_valid),
-      .err_ready_o      (err_ready),
-      .err_i            (err),
-      .queue_cfg_o      (queue_cfg),
-      .queue_tail_o     (queue_tail),
-      .queue_abort_o    (queue_abort),
-      .queue_status_i   (queue_status),
-      .queue_done_i     (queue_done),
-      .job_start_valid_i(job_start_valid),
-      .job_start_ready_o(job_start_ready),
-      .job_start_i      (job_start),
-      .job_ack_valid_o  (job_ack_valid),
-      .job_ack_ok_o     (job_ack_ok),
-      .job_ack_ctx_o    (job_ack_ctx),
-      .ctx_job_start_o  (ctx_job_start),
-      .irq_o            (irq)
-  );
+  `include "tb_csr_dut.svh"
 
   // ---------------------------------------------------------------------------
   // AXI4-Lite driver, one access at a time, inputs at the falling edge
@@ -710,26 +579,7 @@ module tb_csr_archive;
   initial begin
     wait (run === 1'b1 || run === 1'b0);
     if (!run) wait (0);
-    awvalid = 1'b0;
-    wvalid = 1'b0;
-    arvalid = 1'b0;
-    bready = 1'b0;
-    rready = 1'b0;
-    awaddr = '0;
-    araddr = '0;
-    wdata = '0;
-    wstrb = '0;
-    ctx_state = '0;
-    ctx_epoch = '0;
-    ctx_drain_done = '0;
-    ctx_seg_pending = '0;
-    ring_write = '0;
-    ring_wait = '0;
-    ingest_evt = '0;
-    packet_valid = 1'b0;
-    packet = '0;
-    err_valid = '0;
-    err = '0;
+    idle_inputs();
     queue_status = '0;
     queue_done = '0;
     job_start_valid = 1'b0;
