@@ -1,2 +1,3 @@
++incdir+.
 tb_pack_archive.sv
 tb_pack.sv

@@ -12,16 +12,11 @@ module tb_pack_archive;
   localparam int unsigned MaxExpect = 1 << 16;
   localparam int unsigned MaxBuffer = 1 << 16;
   localparam int unsigned NumFields = 38;
+  localparam bit Archive = 1'b1;
 
-  localparam int unsigned FCtx = 0, FSlot = 1, FSeg = 2, FLines = 3, FFlags = 4, FSat = 5;
-  localparam int unsigned FStuck = 6, FW8 = 7, FNb = 8, FLs = 9, FLxy = 10, FProg = 11;
-  localparam int unsigned FFilter = 12, FLossless = 13, FLayers = 14, FRoi = 15, FBudget = 16;
-  localparam int unsigned FBinCap = 17, FGc0 = 18, FGc1 = 19, FGr0 = 20, FGr1 = 21;
-  localparam int unsigned FGroups = 22, FAlloc = 23, FImage = 24, FImageBeats = 25;
-  localparam int unsigned FExpect = 26, FExpectBeats = 27, FBytes = 28, FKind = 29;
+  // job fields past those of tb_pack_dut.svh
   localparam int unsigned FStart = 32, FSize = 33, FBase = 34, FOffset = 35, FWritten = 36;
   localparam int unsigned FDoneFlags = 37;
-  localparam int unsigned KindFull = 0, KindHead = 1, KindStub = 2, KindLarge = 3;
 
   logic run;
   logic clk = 1'b0;
@@ -34,62 +29,7 @@ module tb_pack_archive;
   end
   always @(posedge clk) cycle <= cycle + 1;
 
-  region_t [NumCtx-1:0] region;
-  logic [NumCtx-1:0] job_start;
-  logic job_valid, job_ready;
-  pack_job_t job;
-  logic alloc_valid, alloc_ready;
-  alloc_t alloc;
-  logic [NumCtx-1:0][31:0] ring_read, ring_write;
-  logic [NumCtx-1:0] ring_wait;
-  logic done_valid, done_ready;
-  pack_done_t done;
-  logic rd_req_valid, rd_req_ready, rd_data_valid;
-  mem_req_t   rd_req;
-  mem_rdata_t rd_data;
-  logic wr_req_valid, wr_req_ready, wr_data_valid, wr_data_ready, wr_done;
-  mem_req_t   wr_req;
-  mem_wdata_t wr_data;
-  logic err_valid, err_ready;
-  err_evt_t err;
-
-  ith_pack #(
-      .NumCtx (NumCtx),
-      .Archive(1'b1)
-  ) dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .region_i       (region),
-      .ctx_job_start_i(job_start),
-      .job_valid_i    (job_valid),
-      .job_ready_o    (job_ready),
-      .job_i          (job),
-      .alloc_valid_i  (alloc_valid),
-      .alloc_ready_o  (alloc_ready),
-      .alloc_i        (alloc),
-      .ring_read_i    (ring_read),
-      .ring_write_o   (ring_write),
-      .ring_wait_o    (ring_wait),
-      .done_valid_o   (done_valid),
-      .done_ready_i   (done_ready),
-      .done_o         (done),
-      .rd_req_valid_o (rd_req_valid),
-      .rd_req_ready_i (rd_req_ready),
-      .rd_req_o       (rd_req),
-      .rd_data_valid_i(rd_data_valid),
-      .rd_data_i      (rd_data),
-      .wr_req_valid_o (wr_req_valid),
-      .wr_req_ready_i (wr_req_ready),
-      .wr_req_o       (wr_req),
-      .wr_data_valid_o(wr_data_valid),
-      .wr_data_ready_i(wr_data_ready),
-      .wr_data_o      (wr_data),
-      .wr_done_i      (wr_done),
-      .wr_err_i       (1'b0),
-      .err_valid_o    (err_valid),
-      .err_ready_i    (err_ready),
-      .err_o          (err)
-  );
+  `include "tb_pack_dut.svh"
 
   // ---------------------------------------------------------------------------
   // Vectors
@@ -108,6 +48,8 @@ module tb_pack_archive;
     $finish;
   endtask
 
+  `include "tb_pack_records.svh"
+
   task automatic load();
     int fd, r, n_coded, n_expect;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
@@ -116,64 +58,8 @@ module tb_pack_archive;
     if (fd == 0) fail("cannot open jobs_archive.txt");
     r = $fscanf(fd, "%d %d %d", num_jobs, n_coded, n_expect);
     if (n_coded > int'(MaxCoded) || n_expect > int'(MaxExpect)) fail("vectors too large");
-    jobs = new[num_jobs];
-    for (int j = 0; j < num_jobs; j++) begin
-      for (int f = 0; f < int'(NumFields); f++) r = $fscanf(fd, "%h", jobs[j][f]);
-    end
-    $fclose(fd);
-    fd = $fopen({dir, "/alloc_archive.txt"}, "r");
-    r = $fscanf(fd, "%d", num_allocs);
-    allocs = new[num_allocs];
-    for (int i = 0; i < num_allocs; i++) begin
-      for (int f = 0; f < 9; f++) r = $fscanf(fd, "%h", allocs[i][f]);
-    end
-    $fclose(fd);
-    if (n_coded > 0) $readmemh({dir, "/coded_archive.hex"}, coded_mem, 0, n_coded - 1);
-    $readmemh({dir, "/expect_archive.hex"}, expect_mem, 0, n_expect - 1);
+    load_rest(fd, "_archive", n_coded, n_expect);
   endtask
-
-  function automatic pack_job_t job_record(input int j);
-    pack_job_t p;
-    p = '0;
-    p.ctx = CtxW'(jobs[j][FCtx]);
-    p.epoch = EpochW'(j);
-    p.slot = SlotW'(jobs[j][FSlot]);
-    p.seg_num = jobs[j][FSeg];
-    p.lines = LineCntW'(jobs[j][FLines]);
-    p.flags = seg_flags_t'(jobs[j][FFlags]);
-    p.sat_count = jobs[j][FSat];
-    p.stuck_count = 16'(jobs[j][FStuck]);
-    p.geom.w8_m1 = 8'(jobs[j][FW8] - 1);
-    p.geom.nb_m1 = 8'(jobs[j][FNb] - 1);
-    p.geom.ls = LsW'(jobs[j][FLs]);
-    p.geom.lxy = LxyW'(jobs[j][FLxy]);
-    p.geom.order = ORDER_BIP;
-    p.geom.prog = prog_e'(jobs[j][FProg]);
-    p.cfg.filter = filter_e'(jobs[j][FFilter]);
-    p.cfg.lossless = jobs[j][FLossless][0];
-    p.cfg.layers_m1 = LayerW'(jobs[j][FLayers]);
-    p.cfg.roi_en = jobs[j][FRoi][0];
-    p.cfg.budget = jobs[j][FBudget];
-    p.cfg.bin_cap = BinCapW'(jobs[j][FBinCap]);
-    p.cfg.roi_gc0 = 8'(jobs[j][FGc0]);
-    p.cfg.roi_gc1 = 8'(jobs[j][FGc1]);
-    p.cfg.roi_gr0 = 3'(jobs[j][FGr0]);
-    p.cfg.roi_gr1 = 3'(jobs[j][FGr1]);
-    p.cfg.sat_level = 16'hFFFF;
-    p.cfg.stuck_band = '0;
-    return p;
-  endfunction
-
-  function automatic alloc_t alloc_record(input int i);
-    alloc_t a;
-    a.ctx   = CtxW'(allocs[i][0]);
-    a.slot  = SlotW'(allocs[i][1]);
-    a.group = GroupW'(allocs[i][2]);
-    a.top   = BitplaneW'(allocs[i][3]);
-    for (int l = 0; l < 4; l++) a.layer_cut[l] = ChunkW'(allocs[i][4+l]);
-    a.last = allocs[i][8][0];
-    return a;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Memory model: coded-store reads, job buffer writes with delayed B
@@ -280,7 +166,7 @@ module tb_pack_archive;
     load();
     void'($urandom(seed));
     region = '0;
-    job_start = '0;
+    ctx_job_start = '0;
     job_valid = 1'b0;
     job = '0;
     alloc_valid = 1'b0;
@@ -310,9 +196,9 @@ module tb_pack_archive;
         region[c].ring_size = jobs[j][FSize];
         for (int i = 0; i < int'(MaxBuffer); i++) buffer[c][i] = 8'hEE;
         repeat (urand(4)) @(negedge clk);
-        job_start[c] = 1'b1;
+        ctx_job_start[c] = 1'b1;
         @(negedge clk);
-        job_start[c] = 1'b0;
+        ctx_job_start[c] = 1'b0;
         @(negedge clk);
         if (ring_write[c] !== 32'h0)
           fail($sformatf("RING_WRITE of context %0d not 0 after a job start", c));
