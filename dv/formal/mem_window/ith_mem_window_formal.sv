@@ -1,11 +1,13 @@
-// Every AR and AW burst inside its context's work region or ring
+// Every AR and AW burst inside its context's work region or ring, and with
+// Io set, job-queue bursts inside the input window and the descriptor ring
 
 module ith_mem_window_formal
   import ith_pkg::*;
 #(
     parameter int unsigned NumCtx = 2,
     parameter int unsigned QuotaPerCtx = 2,
-    parameter int unsigned FieldW = 3
+    parameter int unsigned FieldW = 3,
+    parameter bit Io = 1'b0
 ) (
     input logic                                clk_i,
     input logic                                rst_ni,
@@ -13,6 +15,10 @@ module ith_mem_window_formal
     input logic       [      NumCtx-1:0][3:0]  ring_top_i,
     input logic       [      NumCtx-1:0][3:0][FieldW-1:0] region_field_i,
     input logic       [      NumCtx-1:0][7:0][FieldW-1:0] layout_field_i,
+    input logic       [      NumCtx-1:0][3:0]  in_top_i,
+    input logic       [      NumCtx-1:0][1:0][FieldW-1:0] in_field_i,
+    input logic       [      NumCtx-1:0][4:0]  queue_field_i,
+    input logic       [      NumCtx-1:0][3:0]  entries_i,
     input logic       [NumRdClients-1:0]       rd_req_valid_i,
     input mem_req_t   [NumRdClients-1:0]       rd_req_i,
     input logic       [NumWrClients-1:0]       wr_req_valid_i,
@@ -82,6 +88,24 @@ module ith_mem_window_formal
         };
   end
 
+  // Input window as the work region; the ring base is free in bits 10 to 14,
+  // so a ring may start below the window or run past its end, and it holds
+  // up to 15 entries.
+  queue_cfg_t [NumCtx-1:0] queue_cfg;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_queue
+    if (Io) begin : g_io
+      assign queue_cfg[c] = '{
+              queue_base: {in_top_i[c], 36'(OffsetW'(queue_field_i[c]) << 10)},
+              entries: QueueIdxW'(entries_i[c]),
+              in_base: {in_top_i[c], 36'(field(in_field_i[c][0]))},
+              in_size: field(in_field_i[c][1])
+          };
+    end else begin : g_closed
+      assign queue_cfg[c] = '0;
+    end
+  end
+
   // payloads play no part in the addresses
   assign wr_data = '0;
 
@@ -93,7 +117,7 @@ module ith_mem_window_formal
       .rst_ni         (rst_ni),
       .region_i       (region_i),
       .layout_i       (layout_i),
-      .queue_cfg_i    ('0),
+      .queue_cfg_i    (queue_cfg),
       .rd_req_valid_i (rd_req_valid_i),
       .rd_req_ready_o (rd_req_ready),
       .rd_req_i       (rd_req_i),
@@ -156,7 +180,9 @@ module ith_mem_window_formal
   assume property (@(posedge clk_i) !started_q ||
                    (work_top_i == $past(work_top_i) && ring_top_i == $past(ring_top_i) &&
                     region_field_i == $past(region_field_i) &&
-                    layout_field_i == $past(layout_field_i)));
+                    layout_field_i == $past(layout_field_i) && in_top_i == $past(in_top_i) &&
+                    in_field_i == $past(in_field_i) && queue_field_i == $past(queue_field_i) &&
+                    entries_i == $past(entries_i)));
 
   // clients hold a request until it is taken
   for (genvar i = 0; i < NumRdClients; i++) begin : g_rd_client
@@ -231,28 +257,62 @@ module ith_mem_window_formal
     return 13'(addr[11:0]) + (13'(len) + 1'b1) * 13'(BeatBytes) <= 13'd4096;
   endfunction
 
+  // a burst inside [base, base + size)
+  function automatic logic inside_io(input logic [AxiAddrW-1:0] addr,
+                                     input logic [AxiLenW-1:0] len,
+                                     input logic [AxiAddrW-1:0] base,
+                                     input logic [AxiAddrW+1:0] size);
+    logic [AxiAddrW+1:0] burst_end;
+    burst_end = (AxiAddrW + 2)'(addr) + ((AxiAddrW + 2)'(len) + 1'b1) * (AxiAddrW + 2)'(BeatBytes);
+    return addr >= base && burst_end <= (AxiAddrW + 2)'(base) + size;
+  endfunction
+
   logic [CtxW-1:0] ar_ctx;
   logic [CtxW-1:0] aw_ctx;
-  logic ar_ring;
-  logic aw_ring;
+  logic [1:0] ar_window;
+  logic [1:0] aw_window;
+  logic ar_in_input, ar_in_ring, aw_in_input, aw_in_ring;
 
   assign ar_ctx = u_dut.u_rd.u_addr.queue_out.tag.ctx;
-  // the job queue windows are left closed here (no queue configuration), so
-  // every burst is in the work region or the ring
-  assign ar_ring = (u_dut.u_rd.u_addr.queue_out.tag.window == 2'd1);
+  assign ar_window = u_dut.u_rd.u_addr.queue_out.tag.window;
   assign aw_ctx = u_dut.u_wr.u_addr.queue_out.tag.ctx;
-  assign aw_ring = (u_dut.u_wr.u_addr.queue_out.tag.window == 2'd1);
+  assign aw_window = u_dut.u_wr.u_addr.queue_out.tag.window;
 
+  assign ar_in_input = inside_io(araddr, arlen, queue_cfg[ar_ctx[0]].in_base,
+                                 (AxiAddrW + 2)'(queue_cfg[ar_ctx[0]].in_size));
+  assign ar_in_ring = inside_io(araddr, arlen, queue_cfg[ar_ctx[0]].queue_base,
+                                (AxiAddrW + 2)'(queue_cfg[ar_ctx[0]].entries) << 6);
+  assign aw_in_input = inside_io(awaddr, awlen, queue_cfg[aw_ctx[0]].in_base,
+                                 (AxiAddrW + 2)'(queue_cfg[aw_ctx[0]].in_size));
+  assign aw_in_ring = inside_io(awaddr, awlen, queue_cfg[aw_ctx[0]].queue_base,
+                                (AxiAddrW + 2)'(queue_cfg[aw_ctx[0]].entries) << 6);
+
+  // Without Io the job queue windows are closed (no queue configuration), so
+  // every burst is in the work region or the ring.
   ar_inside_window :
   assert property (@(posedge clk_i) !rst_ni || !arvalid ||
                    (ar_ctx < CtxW'(NumCtx) && arlen < AxiLenW'(BurstBeats) &&
-                    u_dut.u_rd.u_addr.queue_out.tag.window[1] == 1'b0 &&
-                    inside_window(araddr, arlen, region_i[ar_ctx[0]], ar_ring)));
+                    (Io || ar_window[1] == 1'b0) &&
+                    (ar_window[1] || inside_window(araddr, arlen, region_i[ar_ctx[0]],
+                                                   ar_window == 2'd1))));
   aw_inside_window :
   assert property (@(posedge clk_i) !rst_ni || !awvalid ||
                    (aw_ctx < CtxW'(NumCtx) && awlen < AxiLenW'(BurstBeats) &&
-                    u_dut.u_wr.u_addr.queue_out.tag.window[1] == 1'b0 &&
-                    inside_window(awaddr, awlen, region_i[aw_ctx[0]], aw_ring)));
+                    (Io || aw_window[1] == 1'b0) &&
+                    (aw_window[1] || inside_window(awaddr, awlen, region_i[aw_ctx[0]],
+                                                   aw_window == 2'd1))));
+
+  // the input window and the descriptor ring inside it
+  ar_input_inside :
+  assert property (@(posedge clk_i) !rst_ni || !arvalid || ar_window != 2'd2 || ar_in_input);
+  ar_ring_inside :
+  assert property (@(posedge clk_i) !rst_ni || !arvalid || ar_window != 2'd3 ||
+                   (ar_in_ring && ar_in_input));
+  aw_input_inside :
+  assert property (@(posedge clk_i) !rst_ni || !awvalid || aw_window != 2'd2 || aw_in_input);
+  aw_ring_inside :
+  assert property (@(posedge clk_i) !rst_ni || !awvalid || aw_window != 2'd3 ||
+                   (aw_in_ring && aw_in_input));
   ar_inside_page :
   assert property (@(posedge clk_i) !rst_ni || !arvalid || inside_page(araddr, arlen));
   aw_inside_page :
@@ -263,5 +323,7 @@ module ith_mem_window_formal
   cover property (@(posedge clk_i) rst_ni && arvalid && m_axi_arready_i);
   aw_issued :
   cover property (@(posedge clk_i) rst_ni && awvalid && m_axi_awready_i);
+  ring_read_issued :
+  cover property (@(posedge clk_i) rst_ni && arvalid && m_axi_arready_i && ar_window == 2'd3);
 
 endmodule

@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 23
+depth 25
 
 [engines]
 smtbmc yices

@@ -2,7 +2,8 @@
 
 Each folder holds one SymbiYosys proof: a harness top that instantiates the
 unit, drives its inputs as free variables under assumptions, and checks the
-invariant with one-expression assertions. `make formal` runs them all through
+invariant with one-expression assertions (mem_io reuses the harness of
+mem_window with a parameter set). `make formal` runs them all through
 `scripts/formal.sh`, which prints one line per proof and counts an error, a
 timeout or an undecided result as a failure. Work folders go to
 `build/formal/`.
@@ -25,7 +26,8 @@ a shared, loaded host.
 | proof      | unit      | property                                                        | engine       | depth | result | time |
 |------------|-----------|-----------------------------------------------------------------|--------------|-------|--------|------|
 | mem_quota  | ith_mem   | per context and direction, bursts issued and not retired stay at or below `QuotaPerCtx`; the total stays at or below 32; bursts open at the AXI ports never exceed the unit's total count | smtbmc yices | 24 | pass | 39 s |
-| mem_window | ith_mem   | every AR and AW burst lies inside the work region or ring of the context it was issued for, has 1 to 8 beats, and stays inside one 4 KiB page | smtbmc yices | 23 | pass | 43 s |
+| mem_window | ith_mem   | every AR and AW burst lies inside the work region or ring of the context it was issued for, has 1 to 8 beats, and stays inside one 4 KiB page | smtbmc yices | 25 | pass | 126 s |
+| mem_io     | ith_mem   | as mem_window with the job-queue windows open: an input-window burst lies inside the input window of its context, and a descriptor read or record write inside the descriptor ring (`Q_BASE`, `64 Q_ENTRIES` bytes) and inside the input window | smtbmc yices | 25 | pass | 134 s |
 | sched_once | ith_sched | no group of a context's coding slot is dispatched twice before its packet, group indices stay inside the geometry, and a segment goes to pack only with all of its groups dispatched | abc bmc3 | 20 | pass | 17 min 25 s |
 | sched_wait | ith_sched_pick | in strict-share mode a context with a group ready and a non-negative bucket is chosen within the bound of the interface specification, `(S - w + K) D + 8` clocks with `D = max(T, J) + 4`: 29 clocks for the weight-2 context and 36 for the weight-1 context | abc pdr | unbounded | pass | 5 s |
 | ring_forward | ith_pack | per context, RING_WRITE stays 32-byte aligned inside the ring and changes only by the padded packet length (a multiple of 32, at most `RING_SIZE - 32`) modulo `RING_SIZE`, and the bytes in use from RING_READ plus the packet stay at most `RING_SIZE - 32` | smtbmc bitwuzla, k-induction | 3 (unbounded) | pass | 315 s |
@@ -35,12 +37,18 @@ a shared, loaded host.
 | mutant_m14 | ith_treeprep | with fault M14 in a second copy, every output of both copies is equal every clock | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 263 s |
 
 Cover runs (mode `cover`, same harnesses) show how much of each depth is past
-the first interesting event: a context first reaches its quota in step 17,
-the first AR and AW bursts reach the ports in step 21, and the first group is
+the first interesting event: a context first reaches its quota in step 19,
+the first AR and AW bursts (and in mem_io the first descriptor-ring read)
+reach the ports in step 23, and the first group is
 dispatched in step 13 and the first coded segment goes to pack in step 19
 (step 18 before pack jobs read the ring room a clock late, so sched_once went
 from depth 19 to 20). In sched_wait a context is chosen after waiting more than
-14 clocks in step 19.
+14 clocks in step 19. The first bursts reached the ports in step 21 before the
+job-queue windows were added to ith_mem, and the quota was reached in step 17.
+Since then mem_window at depth 23 checked no burst at the ports, so it now
+runs to depth 25 (two steps with bursts), as mem_io does. Each step past 24
+took several minutes more. mem_quota stays at depth 24, five steps past its
+quota but only one step with bursts at the ports.
 
 ## Sizes and assumptions
 
@@ -48,6 +56,7 @@ from depth 19 to 20). In sched_wait a context is chosen after waiting more than
 |------------|---------------------------------------------------------|------------------------------------------------------------------|
 | mem_quota  | `NumCtx = 2`, `QuotaPerCtx = 2`                         | reset in the first cycle only; clients hold a request until taken; R and B only for an accepted burst of their ID, B only after a finished W burst, B held until taken; the slave may end an R burst at any beat; one fixed region and layout per context (64 KiB work region, 4 and 8 KiB slots, 8 KiB ring) |
 | mem_window | `NumCtx = 2`, `QuotaPerCtx = 2`                         | as mem_quota, but region and layout are free and held: fields free in bits 12 to 14, window bases also in bits 36 to 39 |
+| mem_io     | `NumCtx = 2`, `QuotaPerCtx = 2`, `Io = 1`               | as mem_window, and the queue configuration is free and held: input window base and size as the work region, ring base free in bits 10 to 14 with the window's bits 36 to 39 (so a ring may start below the window or run past its end), 0 to 15 entries |
 | sched_once | `NumCtx = 2`, W8 of 1 or 2, 0, 5, 8 or 16 lines        | reset in the first cycle only; contexts enabled and never reset or halted; lending mode, all lanes enabled; segments open on a free slot and close and flush in order; one vdwt block per context in flight; two lane jobs in flight that finish in any order; rda answers once every group of the slot has reported; one packet per context at a time; weights 2 and 1; lane costs of 128, 256, 512 or 1024 cycles |
 | sched_wait | `NumCtx = 2`, weights 2 and 1, quantum 4, 2 lanes, `T = J = 3` | reset in the first cycle only; strict-share mode throughout; group-ready and bucket flags free every clock; estimates free but at least one quantum, as ith_sched keeps them; treeprep loads a group in 1 to 3 clocks; a lane holds two groups from their dispatch, codes a loaded group and finishes it within 3 clocks; the treeprep handshake and the lowest-free-lane choice are copied from ith_sched into the harness |
 | ring_forward | `NumCtx = 2`, rings of 512 bytes to 4 KiB in steps of 256 | reset in the first cycle only; ring sizes fixed; software moves RING_READ forward in 32-byte steps and never past RING_WRITE; B responses only for accepted bursts; jobs, allocation records and read data free; the stage outputs that reach the job sequence and the ring writer are free (cut points), except that the table bits and portion bytes stay below 2^30 |
@@ -133,7 +142,18 @@ step after 5 and 6 minutes on the loaded host.
   quota above 16 that would exercise it is too deep for bounded checking.
 * mem_window leaves region and layout values past bit 14, so the address
   pipeline's carry across bit 20 is not exercised. With wider fields the
-  solver did not finish step 21, the first step with a burst at the ports.
+  solver did not finish step 21, then the first step with a burst at the ports.
+* mem_io is the mem_window harness with its `Io` parameter set, so it shares
+  those limits, and its rings hold at most 15 entries. The same properties
+  are concurrent assertions in ith_mem (`ar_input_inside`, `ar_ring_inside`,
+  `aw_input_inside`, `aw_ring_inside`), checked by every bench that holds the
+  unit. As a check of the harness, mem_io was run once on a copy of ith_mem
+  whose ring limit ignored the window end, and once on a copy whose input
+  limit was 32 bytes too large. Both failed in step 23 (`aw_ring_inside`,
+  `aw_input_inside`). k-induction over 4 cycles passes the base case and
+  fails the induction step on `aw_ring_inside`, from a state no reset
+  reaches; closing it needs invariants over the address stages and queue
+  of both directions, which were not written.
 * sched_once covers one coded segment per context, so the reuse of a coding
   slot by a third segment is not reached. Drains, context resets and epochs
   are not driven. It runs in lending mode. In strict-share mode a context's
