@@ -228,6 +228,8 @@ module tb_csr;
   int reset_req_pulses[NumCtx];
   int resume_pulses[NumCtx];
 
+  `include "tb_csr_sched.svh"
+
   always @(negedge clk) begin
     for (int i = 0; i < NumCtx; i++) begin
       ctx_drain_done[i] = 1'b0;
@@ -237,36 +239,15 @@ module tb_csr;
         sched_state[i] = CTX_DISABLED;
         ctx_epoch[i]   = '0;
       end else if (sched_auto) begin
-        unique case (sched_state[i])
-          CTX_DISABLED: begin
-            if (ctx_enable[i]) sched_state[i] = ctx_cfg_ok[i] ? CTX_RUNNING : CTX_HALTED;
-          end
-          CTX_RUNNING: begin
-            if (!ctx_enable[i] || ctx_reset_req[i]) begin
-              sched_state[i] = CTX_DRAINING;
-              drain_left[i] = DrainCycles;
-              drain_by_reset[i] = ctx_enable[i];
-              ctx_epoch[i] = ctx_epoch[i] + 1'b1;
-            end
-          end
-          CTX_DRAINING: begin
-            if (drain_left[i] == 0) begin
-              if (drain_by_reset[i]) ctx_drain_done[i] = 1'b1;
-              sched_state[i] = (drain_by_reset[i] && ctx_enable[i]) ? CTX_RUNNING : CTX_DISABLED;
-            end else begin
-              drain_left[i]--;
-            end
-          end
-          default: begin
-            if (!ctx_enable[i]) begin
-              sched_state[i] = CTX_DRAINING;
-              drain_left[i] = DrainCycles;
-              drain_by_reset[i] = 1'b0;
-            end else if (ctx_resume[i] && ctx_cfg_ok[i]) begin
-              sched_state[i] = CTX_RUNNING;
-            end
-          end
-        endcase
+        if (sched_state[i] != CTX_HALTED) begin
+          sched_state[i] = sched_next(i, sched_state[i]);
+        end else if (!ctx_enable[i]) begin
+          sched_state[i] = CTX_DRAINING;
+          drain_left[i] = DrainCycles;
+          drain_by_reset[i] = 1'b0;
+        end else if (ctx_resume[i] && ctx_cfg_ok[i]) begin
+          sched_state[i] = CTX_RUNNING;
+        end
       end
       if (sched_auto) ctx_state[i] = sched_state[i];
     end

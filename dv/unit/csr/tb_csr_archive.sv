@@ -135,6 +135,8 @@ module tb_csr_archive;
   int reset_pulses[NumCtx], abort_pulses[NumCtx], start_pulses[NumCtx];
   int abort_with_reset;
 
+  `include "tb_csr_sched.svh"
+
   always @(negedge clk) begin
     for (int i = 0; i < NumCtx; i++) begin
       ctx_drain_done[i] = 1'b0;
@@ -149,30 +151,11 @@ module tb_csr_archive;
       if (!rst_n) begin
         ctx_state[i] = CTX_DISABLED;
       end else begin
-        unique case (ctx_state[i])
-          CTX_DISABLED: begin
-            if (ctx_enable[i]) ctx_state[i] = ctx_cfg_ok[i] ? CTX_RUNNING : CTX_HALTED;
-          end
-          CTX_RUNNING: begin
-            if (!ctx_enable[i] || ctx_reset_req[i]) begin
-              ctx_state[i] = CTX_DRAINING;
-              drain_left[i] = DrainCycles;
-              drain_by_reset[i] = ctx_enable[i];
-              ctx_epoch[i] = ctx_epoch[i] + 1'b1;
-            end
-          end
-          CTX_DRAINING: begin
-            if (drain_left[i] == 0) begin
-              if (drain_by_reset[i]) ctx_drain_done[i] = 1'b1;
-              ctx_state[i] = (drain_by_reset[i] && ctx_enable[i]) ? CTX_RUNNING : CTX_DISABLED;
-            end else begin
-              drain_left[i]--;
-            end
-          end
-          default: begin
-            if (!ctx_enable[i]) ctx_state[i] = CTX_DISABLED;
-          end
-        endcase
+        if (ctx_state[i] != CTX_HALTED) begin
+          ctx_state[i] = sched_next(i, ctx_state[i]);
+        end else if (!ctx_enable[i]) begin
+          ctx_state[i] = CTX_DISABLED;
+        end
       end
     end
   end
