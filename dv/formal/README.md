@@ -26,8 +26,8 @@ a shared, loaded host.
 | proof      | unit      | property                                                        | engine       | depth | result | time |
 |------------|-----------|-----------------------------------------------------------------|--------------|-------|--------|------|
 | mem_quota  | ith_mem   | per context and direction, bursts issued and not retired stay at or below `QuotaPerCtx`; the total stays at or below 32; bursts open at the AXI ports never exceed the unit's total count | smtbmc yices | 24 | pass | 39 s |
-| mem_window | ith_mem   | every AR and AW burst lies inside the work region or ring of the context it was issued for, has 1 to 8 beats, and stays inside one 4 KiB page | smtbmc yices | 25 | pass | 126 s |
-| mem_io     | ith_mem   | as mem_window with the job-queue windows open: an input-window burst lies inside the input window of its context, and a descriptor read or record write inside the descriptor ring (`Q_BASE`, `64 Q_ENTRIES` bytes) and inside the input window | smtbmc yices | 25 | pass | 134 s |
+| mem_window | ith_mem   | every AR and AW burst lies inside the work region or ring of the context it was issued for, has 1 to 8 beats, and stays inside one 4 KiB page | smtbmc yices | 25 | pass | 328 s |
+| mem_io     | ith_mem   | as mem_window with the job-queue windows open: an input-window burst lies inside the input window of its context, and a descriptor read or record write inside the descriptor ring (`Q_BASE`, `64 Q_ENTRIES` bytes) and inside the input window | smtbmc yices | 25 | pass | 389 s |
 | sched_once | ith_sched | no group of a context's coding slot is dispatched twice before its packet, group indices stay inside the geometry, and a segment goes to pack only with all of its groups dispatched | abc bmc3 | 20 | pass | 17 min 25 s |
 | sched_wait | ith_sched_pick | in strict-share mode a context with a group ready and a non-negative bucket is chosen within the bound of the interface specification, `(S - w + K) D + 8` clocks with `D = max(T, J) + 4`: 29 clocks for the weight-2 context and 36 for the weight-1 context | abc pdr | unbounded | pass | 5 s |
 | ring_forward | ith_pack | per context, RING_WRITE stays 32-byte aligned inside the ring and changes only by the padded packet length (a multiple of 32, at most `RING_SIZE - 32`) modulo `RING_SIZE`, and the bytes in use from RING_READ plus the packet stay at most `RING_SIZE - 32` | smtbmc bitwuzla, k-induction | 3 (unbounded) | pass | 315 s |
@@ -48,7 +48,8 @@ job-queue windows were added to ith_mem, and the quota was reached in step 17.
 Since then mem_window at depth 23 checked no burst at the ports, so it now
 runs to depth 25 (two steps with bursts), as mem_io does. Each step past 24
 took several minutes more. mem_quota stays at depth 24, five steps past its
-quota but only one step with bursts at the ports.
+quota but only one step with bursts at the ports. The times of mem_window and
+mem_io are from `make formal`, with every proof running side by side.
 
 ## Sizes and assumptions
 
