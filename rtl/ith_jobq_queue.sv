@@ -397,8 +397,8 @@ module ith_jobq_queue
   `ITH_ASSERT(packets_within_opened, packets_q <= opened_q || phase_q != Q_JOB)
   `ITH_ASSERT(stream_start_idle, stream_start_o |-> stream_idle_i)
   // the record is decided only once the entries of the job's packets are in
-  `ITH_ASSERT(packet_entries_in_job,
-              log_i && (log_code_i == ERR_BUDGET_STUB || log_code_i == ERR_PACKET_TOO_LARGE) |->
-              phase_q == Q_JOB)
+  `ITH_ASSERT(
+      packet_entries_in_job,
+      log_i && (log_code_i == ERR_BUDGET_STUB || log_code_i == ERR_PACKET_TOO_LARGE) |-> phase_q == Q_JOB)
 
 endmodule

@@ -334,9 +334,9 @@ module ith_mem
   localparam int unsigned EndW = AxiAddrW + 2;
   localparam logic [1:0] TagInput = 2'd2;
   localparam logic [1:0] TagQueue = 2'd3;
+  localparam int unsigned DescShift = $clog2(DescBytes);
 
-  function automatic logic inside_io(input logic [AxiAddrW-1:0] addr,
-                                     input logic [AxiLenW-1:0] len,
+  function automatic logic inside_io(input logic [AxiAddrW-1:0] addr, input logic [AxiLenW-1:0] len,
                                      input logic [AxiAddrW-1:0] base, input logic [EndW-1:0] size);
     logic [EndW-1:0] burst_end;
     burst_end = EndW'(addr) + (EndW'(len) + 1'b1) * EndW'(BeatBytes);
@@ -351,19 +351,25 @@ module ith_mem
   assign aw_window = u_wr.u_addr.queue_out.tag.window;
   assign ar_queue = queue_cfg_i[u_rd.u_addr.queue_out.tag.ctx[$clog2(NumCtx)-1:0]];
   assign aw_queue = queue_cfg_i[u_wr.u_addr.queue_out.tag.ctx[$clog2(NumCtx)-1:0]];
-  assign ar_in_input = inside_io(m_axi_araddr_o, m_axi_arlen_o, ar_queue.in_base,
-                                 EndW'(ar_queue.in_size));
-  assign ar_in_ring = inside_io(m_axi_araddr_o, m_axi_arlen_o, ar_queue.queue_base,
-                                EndW'(ar_queue.entries) << $clog2(DescBytes));
-  assign aw_in_input = inside_io(m_axi_awaddr_o, m_axi_awlen_o, aw_queue.in_base,
-                                 EndW'(aw_queue.in_size));
-  assign aw_in_ring = inside_io(m_axi_awaddr_o, m_axi_awlen_o, aw_queue.queue_base,
-                                EndW'(aw_queue.entries) << $clog2(DescBytes));
+  assign ar_in_input = inside_io(
+      m_axi_araddr_o, m_axi_arlen_o, ar_queue.in_base, EndW'(ar_queue.in_size)
+  );
+  assign ar_in_ring = inside_io(
+      m_axi_araddr_o, m_axi_arlen_o, ar_queue.queue_base, EndW'(ar_queue.entries) << DescShift
+  );
+  assign aw_in_input = inside_io(
+      m_axi_awaddr_o, m_axi_awlen_o, aw_queue.in_base, EndW'(aw_queue.in_size)
+  );
+  assign aw_in_ring = inside_io(
+      m_axi_awaddr_o, m_axi_awlen_o, aw_queue.queue_base, EndW'(aw_queue.entries) << DescShift
+  );
 
   `ITH_ASSERT(ar_input_inside, m_axi_arvalid_o && ar_window == TagInput |-> ar_in_input)
-  `ITH_ASSERT(ar_ring_inside, m_axi_arvalid_o && ar_window == TagQueue |-> ar_in_ring && ar_in_input)
+  `ITH_ASSERT(ar_ring_inside,
+              m_axi_arvalid_o && ar_window == TagQueue |-> ar_in_ring && ar_in_input)
   `ITH_ASSERT(aw_input_inside, m_axi_awvalid_o && aw_window == TagInput |-> aw_in_input)
-  `ITH_ASSERT(aw_ring_inside, m_axi_awvalid_o && aw_window == TagQueue |-> aw_in_ring && aw_in_input)
+  `ITH_ASSERT(aw_ring_inside,
+              m_axi_awvalid_o && aw_window == TagQueue |-> aw_in_ring && aw_in_input)
 `endif
 
   `ITH_ASSERT_HANDSHAKE(err_hs, err_valid_o, err_ready_i, err_o)

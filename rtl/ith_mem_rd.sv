@@ -51,6 +51,7 @@ module ith_mem_rd
   localparam int unsigned CntW = $clog2(MaxOutstanding + 1);
   localparam int unsigned PendW = 8;
   localparam int unsigned StarveW = 6;
+  localparam int unsigned CtxIdxW = $clog2(NumCtx);
 
   typedef struct packed {
     logic [CtxW-1:0]   ctx;
@@ -309,9 +310,9 @@ module ith_mem_rd
   logic [NumCtx-1:0] r_mute_q;
 
   assign r_report   = r_beat && r_error && !r_reported_q[r_client] && !r_track.quiet &&
-      !r_mute_q[r_track.ctx[$clog2(NumCtx)-1:0]];
+      !r_mute_q[r_track.ctx[CtxIdxW-1:0]];
   assign event_slot = err_ready && !flag_found && event_found;
-  assign beat_last  = (local_count_q[beat_client] == head[beat_client].beats_m1);
+  assign beat_last = (local_count_q[beat_client] == head[beat_client].beats_m1);
 
   logic local_beat;
   assign local_beat = beat_found && !r_valid_q;
