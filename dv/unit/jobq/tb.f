@@ -1,2 +1,3 @@
++incdir+../mem
 ../../common/ith_axi_mem_model.sv
 tb_jobq.sv

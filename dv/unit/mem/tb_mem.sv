@@ -8,6 +8,7 @@ module tb_mem;
   localparam int unsigned NumCtx = 4;
   localparam int unsigned Quota = 12;
   localparam int unsigned Latency = 115;
+  localparam string MemName = "ddr";
   localparam longint WatchdogCycles = 600_000;
   localparam longint StallCycles = 20_000;
   localparam int unsigned NumRd = NumRdClients;
@@ -61,130 +62,12 @@ module tb_mem;
   mem_wdata_t [NumWr-1:0] wr_data;
   logic [NumWr-1:0] wr_done;
   logic [NumWr-1:0] wr_err;
-  logic [NumCtx-1:0] ctx_idle;
-  logic err_valid;
-  logic err_ready;
-  err_evt_t err;
+  logic [NumCtx-1:0] ctx_mem_idle;
+  logic mem_err_valid;
+  logic mem_err_ready;
+  err_evt_t mem_err;
 
-  logic [AxiIdW-1:0] awid, bid, arid, rid;
-  logic [AxiAddrW-1:0] awaddr, araddr;
-  logic [AxiLenW-1:0] awlen, arlen;
-  logic [2:0] awsize, arsize, awprot, arprot;
-  logic [1:0] awburst, arburst, bresp, rresp;
-  logic [3:0] awcache, arcache;
-  logic awvalid, awready, wvalid, wready, wlast, bvalid, bready;
-  logic arvalid, arready, rvalid, rready, rlast;
-  logic [AxiDataW-1:0] wdata, rdata;
-  logic [AxiStrbW-1:0] wstrb;
-
-  ith_mem #(
-      .NumCtx     (NumCtx),
-      .QuotaPerCtx(Quota)
-  ) u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .region_i       (region),
-      .layout_i       (layout),
-      .queue_cfg_i    (queue_cfg),
-      .rd_req_valid_i (rd_req_valid),
-      .rd_req_ready_o (rd_req_ready),
-      .rd_req_i       (rd_req),
-      .rd_data_valid_o(rd_data_valid),
-      .rd_data_o      (rd_data),
-      .wr_req_valid_i (wr_req_valid),
-      .wr_req_ready_o (wr_req_ready),
-      .wr_req_i       (wr_req),
-      .wr_data_valid_i(wr_data_valid),
-      .wr_data_ready_o(wr_data_ready),
-      .wr_data_i      (wr_data),
-      .wr_done_o      (wr_done),
-      .wr_err_o       (wr_err),
-      .ctx_idle_o     (ctx_idle),
-      .err_valid_o    (err_valid),
-      .err_ready_i    (err_ready),
-      .err_o          (err),
-      .m_axi_awid_o   (awid),
-      .m_axi_awaddr_o (awaddr),
-      .m_axi_awlen_o  (awlen),
-      .m_axi_awsize_o (awsize),
-      .m_axi_awburst_o(awburst),
-      .m_axi_awcache_o(awcache),
-      .m_axi_awprot_o (awprot),
-      .m_axi_awvalid_o(awvalid),
-      .m_axi_awready_i(awready),
-      .m_axi_wdata_o  (wdata),
-      .m_axi_wstrb_o  (wstrb),
-      .m_axi_wlast_o  (wlast),
-      .m_axi_wvalid_o (wvalid),
-      .m_axi_wready_i (wready),
-      .m_axi_bid_i    (bid),
-      .m_axi_bresp_i  (bresp),
-      .m_axi_bvalid_i (bvalid),
-      .m_axi_bready_o (bready),
-      .m_axi_arid_o   (arid),
-      .m_axi_araddr_o (araddr),
-      .m_axi_arlen_o  (arlen),
-      .m_axi_arsize_o (arsize),
-      .m_axi_arburst_o(arburst),
-      .m_axi_arcache_o(arcache),
-      .m_axi_arprot_o (arprot),
-      .m_axi_arvalid_o(arvalid),
-      .m_axi_arready_i(arready),
-      .m_axi_rid_i    (rid),
-      .m_axi_rdata_i  (rdata),
-      .m_axi_rresp_i  (rresp),
-      .m_axi_rlast_i  (rlast),
-      .m_axi_rvalid_i (rvalid),
-      .m_axi_rready_o (rready)
-  );
-
-  ith_axi_mem_model #(
-      .IdW           (AxiIdW),
-      .AddrW         (AxiAddrW),
-      .DataW         (AxiDataW),
-      .Latency       (Latency),
-      .MaxOutstanding(MaxOutstanding),
-      .MaxBeats      (BurstBeats),
-      .ExpectCache   (3),
-      .ExpectProt    (0),
-      .Name          ("ddr")
-  ) u_model (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .s_axi_awid_i   (awid),
-      .s_axi_awaddr_i (awaddr),
-      .s_axi_awlen_i  (awlen),
-      .s_axi_awsize_i (awsize),
-      .s_axi_awburst_i(awburst),
-      .s_axi_awcache_i(awcache),
-      .s_axi_awprot_i (awprot),
-      .s_axi_awvalid_i(awvalid),
-      .s_axi_awready_o(awready),
-      .s_axi_wdata_i  (wdata),
-      .s_axi_wstrb_i  (wstrb),
-      .s_axi_wlast_i  (wlast),
-      .s_axi_wvalid_i (wvalid),
-      .s_axi_wready_o (wready),
-      .s_axi_bid_o    (bid),
-      .s_axi_bresp_o  (bresp),
-      .s_axi_bvalid_o (bvalid),
-      .s_axi_bready_i (bready),
-      .s_axi_arid_i   (arid),
-      .s_axi_araddr_i (araddr),
-      .s_axi_arlen_i  (arlen),
-      .s_axi_arsize_i (arsize),
-      .s_axi_arburst_i(arburst),
-      .s_axi_arcache_i(arcache),
-      .s_axi_arprot_i (arprot),
-      .s_axi_arvalid_i(arvalid),
-      .s_axi_arready_o(arready),
-      .s_axi_rid_o    (rid),
-      .s_axi_rdata_o  (rdata),
-      .s_axi_rresp_o  (rresp),
-      .s_axi_rlast_o  (rlast),
-      .s_axi_rvalid_o (rvalid),
-      .s_axi_rready_i (rready)
-  );
+  `include "tb_mem_port.svh"
 
   // ---------------------------------------------------------------------------
   // Random numbers and failure reporting
@@ -739,24 +622,29 @@ module tb_mem;
   // context: at least one event, and never more events than errors.
   function automatic void check_event();
     int found = -1;
-    if (err.code == ERR_AXI_RESPONSE && err.detail[4] == 1'b0 && int'(err.ctx) < NumCtx) begin
-      rd_errors_seen[err.ctx]++;
+    if (mem_err.code == ERR_AXI_RESPONSE && mem_err.detail[4] == 1'b0 && int'(mem_err.ctx) < NumCtx) begin
+      rd_errors_seen[mem_err.ctx]++;
       events_seen++;
-      if (rd_errors_seen[err.ctx] > rd_errors_expected[err.ctx] || err.seg_num != '0 ||
-          !(err.detail[1:0] inside {AxiRespSlvErr, AxiRespDecErr})) begin
-        fail($sformatf("unexpected read error event ctx %0d detail %h", err.ctx, err.detail));
+      if (rd_errors_seen[mem_err.ctx] > rd_errors_expected[mem_err.ctx] || mem_err.seg_num != '0 ||
+          !(mem_err.detail[1:0] inside {AxiRespSlvErr, AxiRespDecErr})) begin
+        fail($sformatf("unexpected read error event ctx %0d detail %h", mem_err.ctx, mem_err.detail
+             ));
       end
       return;
     end
     foreach (expected_events[i]) begin
-      if (found < 0 && expected_events[i].code == err.code && expected_events[i].ctx == err.ctx &&
-          expected_events[i].detail == err.detail) begin
+      if (found < 0 && expected_events[i].code == mem_err.code && expected_events[i].ctx == mem_err.ctx &&
+          expected_events[i].detail == mem_err.detail) begin
         found = i;
       end
     end
-    if (found < 0 || err.seg_num != '0) begin
+    if (found < 0 || mem_err.seg_num != '0) begin
       fail($sformatf(
-           "unexpected error event code %0d ctx %0d detail %h", err.code, err.ctx, err.detail));
+           "unexpected error event code %0d ctx %0d detail %h",
+           mem_err.code,
+           mem_err.ctx,
+           mem_err.detail
+           ));
     end else begin
       expected_events.delete(found);
       events_seen++;
@@ -822,7 +710,7 @@ module tb_mem;
     rd_req_valid  <= '0;
     wr_req_valid  <= '0;
     wr_data_valid <= '0;
-    err_ready     <= 1'b0;
+    mem_err_ready <= 1'b0;
   endtask
 
   always @(posedge clk) begin
@@ -834,7 +722,7 @@ module tb_mem;
       // nothing is taken while the reset is asserted; the power-up reset has
       // no edge, so the flops settle at the first clock
       if (cycle > 1 && (rd_req_ready != '0 || wr_req_ready != '0 || wr_data_ready != '0 || awvalid || wvalid ||
-          arvalid || bready || rready || err_valid || rd_data_valid != '0 || wr_done != '0)) begin
+          arvalid || bready || rready || mem_err_valid || rd_data_valid != '0 || wr_done != '0)) begin
         fail("a ready or valid output is high during reset");
       end
     end else begin
@@ -873,12 +761,12 @@ module tb_mem;
                "context %0d above its quota: %0d reads %0d writes", c, rd_out_ctx[c], wr_out_ctx[c]
                ));
         end
-        if ((rd_out_ctx[c] + wr_out_ctx[c]) > 0 && ctx_idle[c]) begin
+        if ((rd_out_ctx[c] + wr_out_ctx[c]) > 0 && ctx_mem_idle[c]) begin
           fail($sformatf("context %0d idle with bursts outstanding", c));
         end
       end
       if (rd_out_ctx[0] == int'(Quota) && rd_out_ctx[1] > 0) quota_isolation_seen = 1'b1;
-      if (u_dut.u_rd.throttle) throttle_cycles++;
+      if (u_mem.u_rd.throttle) throttle_cycles++;
 
       // read clients
       if (!$onehot0(rd_data_valid)) fail("read data to two clients at once");
@@ -940,8 +828,8 @@ module tb_mem;
       end
 
       // error events
-      if (err_valid && err_ready) check_event();
-      err_ready <= chance(err_ready_pct);
+      if (mem_err_valid && mem_err_ready) check_event();
+      mem_err_ready <= chance(err_ready_pct);
 
       // new random requests
       for (int k = 0; k < NumRd; k++) begin
@@ -974,7 +862,7 @@ module tb_mem;
   task automatic drain();
     longint start = cycle;
     plan_left = 0;
-    while (busy() || expected_events.size() != 0 || err_valid) begin
+    while (busy() || expected_events.size() != 0 || mem_err_valid) begin
       @(negedge clk);
       if (cycle - start > StallCycles) begin
         foreach (expected_events[i]) begin
@@ -986,7 +874,7 @@ module tb_mem;
       end
     end
     repeat (8) @(negedge clk);
-    if (ctx_idle != '1) fail($sformatf("contexts not idle after drain: %b", ctx_idle));
+    if (ctx_mem_idle != '1) fail($sformatf("contexts not idle after drain: %b", ctx_mem_idle));
     if (expected_events.size() != 0) fail("expected error events missing");
     for (int c = 0; c < NumCtx; c++) begin
       if ((rd_errors_expected[c] != 0) != (rd_errors_seen[c] != 0)) begin
@@ -1099,11 +987,15 @@ module tb_mem;
       for (int k = 0; k < 4; k++) begin
         void'(plan(1'b1, k, 1, STORE_CODED, 1'b1, 32'(k * 256), 8));
       end
-      while (busy() || err_valid) @(negedge clk);
+      while (busy() || mem_err_valid) @(negedge clk);
       repeat (8) @(negedge clk);
       if (rd_errors_expected[1] != 4 || rd_errors_seen[1] != 1) begin
-        fail($sformatf("round %0d: %0d read errors in flight together gave %0d events, expected 1",
-                       round, rd_errors_expected[1], rd_errors_seen[1]));
+        fail($sformatf(
+             "round %0d: %0d read errors in flight together gave %0d events, expected 1",
+             round,
+             rd_errors_expected[1],
+             rd_errors_seen[1]
+             ));
       end
       drain();
     end
@@ -1355,7 +1247,7 @@ module tb_mem;
     wr_req = '0;
     wr_data_valid = '0;
     wr_data = '0;
-    err_ready = 1'b0;
+    mem_err_ready = 1'b0;
     rd_out_ctx = '{default: 0};
     wr_out_ctx = '{default: 0};
     rd_errors_expected = '{default: 0};
