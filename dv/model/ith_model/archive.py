@@ -145,7 +145,8 @@ def checks(job, queue, read_error=False):
     if (job.out_base % 256 or job.out_size % PAD or job.out_size < PAD or
             not inside(job.out_base, job.out_size, queue.out_base, queue.out_size)):
         failed |= CHECK_BUFFER
-    if queue.work_size < work_needed(config, job.order):
+    # the work size is checked last, at job start, for a descriptor that passed the rest
+    if not failed and not read_error and queue.work_size < work_needed(config, job.order):
         failed |= CHECK_WORK
     if read_error:
         failed |= CHECK_READ
