@@ -1,6 +1,7 @@
 // Coded-store writer of one lane. Bytes of each codeword arrive in order,
 // through a two-entry queue that keeps the coder's byte port apart from the
-// area arithmetic, and are combined into 32-byte beats. The partial beat of the
+// area arithmetic and a head register that holds each byte with its area
+// offset and fill flags, and are combined into 32-byte beats. The partial beat of the
 // codeword in use sits in a register; the partial beats of the others wait in a
 // small RAM and are swapped in on a codeword change, and all are written at the
 // close of the group's coding. Length table words are combined the same way on
@@ -92,7 +93,7 @@ module ith_bpc_store
   // Byte path
   // ---------------------------------------------------------------------------
 
-  logic byte_valid, byte_accept;
+  logic byte_valid, byte_accept, head_load;
   mq_byte_t byte_in;
 
   ith_fifo #(
@@ -106,7 +107,7 @@ module ith_bpc_store
       .in_ready_o (byte_ready_o),
       .in_data_i  (byte_i),
       .out_valid_o(byte_valid),
-      .out_ready_i(byte_accept),
+      .out_ready_i(head_load),
       .out_data_o (byte_in),
       // verilator lint_off PINCONNECTEMPTY
       // occupancy not needed, the valid output is enough
@@ -114,7 +115,52 @@ module ith_bpc_store
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign byte_held_o = byte_valid;
+  // Head byte with its area offset and fill flags. They are worked out as the
+  // byte leaves the queue, which keeps the area tables off the paths into the
+  // cache and held flags. A byte moves up only once the tables are ready.
+  typedef struct packed {
+    logic [ClassW-1:0] cw;
+    logic [AreaW-1:0]  off;
+    logic              outside;
+    logic              near_end;
+    logic              reach_end;
+    logic [7:0]        data;
+  } head_t;
+
+  logic head_valid_q;
+  head_t head_q, head_d;
+
+  // Fill of each codeword: near once fewer than the margin's bytes are left,
+  // reached once its bytes plus the three of a flush pass its area. Bytes past
+  // the area (flush bytes after a stop) are dropped.
+  always_comb begin
+    logic [AreaW-1:0] limit;
+    logic [  AreaW:0] left;
+    head_d.cw = (prog_i == PROG_QUAL) ? '0 : byte_in.cw;
+    head_d.off = area_lo_i[head_d.cw] + AreaW'(byte_in.pos);
+    limit = (prog_i == PROG_QUAL) ? areas_end_i : area_size_i[head_d.cw];
+    left = (AreaW + 1)'(limit) - (AreaW + 1)'(byte_in.pos);
+    head_d.outside = (byte_in.pos >= CwLenW'(limit));
+    head_d.reach_end = head_d.outside || (left <= (AreaW + 1)'(FlushBytes));
+    head_d.near_end = head_d.outside || (left <= (AreaW + 1)'(FlushBytes + AreaMargin));
+    head_d.data = byte_in.data;
+  end
+
+  assign head_load = byte_valid && tables_ready_i && (!head_valid_q || byte_accept);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+      head_q       <= '0;
+    end else if (head_load) begin
+      head_valid_q <= 1'b1;
+      head_q       <= head_d;
+    end else if (byte_accept) begin
+      head_valid_q <= 1'b0;
+    end
+  end
+
+  assign byte_held_o = byte_valid || head_valid_q;
 
   logic cache_valid_q, fill_q;
   logic [ClassW-1:0] cache_cw_q;
@@ -133,19 +179,15 @@ module ith_bpc_store
   logic byte_push;
   logic beat_in_ready;
 
-  assign byte_cw  = (prog_i == PROG_QUAL) ? '0 : byte_in.cw;
-  assign byte_off = area_lo_i[byte_cw] + AreaW'(byte_in.pos);
-  // the position is compared with the area's size rather than the offset with
-  // its end, which keeps an adder off the path into the held flags
-  logic [AreaW-1:0] byte_limit;
-  assign byte_limit = (prog_i == PROG_QUAL) ? areas_end_i : area_size_i[byte_cw];
-  assign byte_outside = (byte_in.pos >= CwLenW'(byte_limit));
+  assign byte_cw = head_q.cw;
+  assign byte_off = head_q.off;
+  assign byte_outside = head_q.outside;
   assign byte_lane = byte_off[4:0];
   assign byte_hit = cache_valid_q && (cache_cw_q == byte_cw) && !fill_q;
   assign byte_completes = (byte_lane == 5'd31);
 
   logic byte_active;
-  assign byte_active = byte_valid && tables_ready_i && (drain_q == D_IDLE);
+  assign byte_active = head_valid_q && tables_ready_i && (drain_q == D_IDLE);
   assign byte_accept = byte_active && !fill_q &&
       (byte_outside || (byte_hit && (!byte_completes || beat_in_ready)));
   assign byte_push = byte_active && byte_hit && !byte_outside && byte_completes && beat_in_ready;
@@ -157,7 +199,7 @@ module ith_bpc_store
   always_comb begin
     cache_merged = cache_q;
     cache_merged.index = byte_off[AreaW-1:5];
-    cache_merged.data[8*byte_lane+:8] = byte_in.data;
+    cache_merged.data[8*byte_lane+:8] = head_q.data;
     cache_merged.strb[byte_lane] = 1'b1;
   end
 
@@ -192,15 +234,6 @@ module ith_bpc_store
     end
   end
 
-  // Fill of each codeword: near once fewer than the margin's bytes are left,
-  // reached once its bytes plus the three of a flush pass its area. Bytes past
-  // the area (flush bytes after a stop) are dropped.
-  logic [AreaW:0] byte_left;
-  logic byte_near, byte_reach;
-  assign byte_left  = (AreaW + 1)'(byte_limit) - (AreaW + 1)'(byte_in.pos);
-  assign byte_reach = byte_outside || (byte_left <= (AreaW + 1)'(FlushBytes));
-  assign byte_near  = byte_outside || (byte_left <= (AreaW + 1)'(FlushBytes + AreaMargin));
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       near_q  <= '0;
@@ -209,8 +242,8 @@ module ith_bpc_store
       near_q  <= '0;
       reach_q <= '0;
     end else if (byte_accept) begin
-      if (byte_near) near_q[byte_cw] <= 1'b1;
-      if (byte_reach) reach_q[byte_cw] <= 1'b1;
+      if (head_q.near_end) near_q[byte_cw] <= 1'b1;
+      if (head_q.reach_end) reach_q[byte_cw] <= 1'b1;
     end
   end
 
@@ -386,7 +419,8 @@ module ith_bpc_store
   `ITH_ASSERT(table_start_when_idle, table_start_i |-> table_state_q == T_IDLE)
   `ITH_ASSERT(words_while_reporting, word_valid_i |-> table_state_q == T_WORDS)
   `ITH_ASSERT(drain_when_idle, drain_i |-> drain_q == D_IDLE)
-  `ITH_ASSERT(bytes_before_drain, drain_q != D_IDLE |-> !byte_valid && !byte_valid_i)
+  `ITH_ASSERT(bytes_before_drain,
+              drain_q != D_IDLE |-> !byte_valid && !head_valid_q && !byte_valid_i)
   `ITH_ASSERT(beat_not_empty, beat_valid_o |-> beat_strb_o != '0)
   `ITH_ASSERT_HANDSHAKE(beat_out, beat_valid_o, beat_ready_i, {beat_tag_o, beat_last_o,
                                                                beat_offset_o, beat_strb_o})
