@@ -240,14 +240,15 @@ module ith_bpc_lane
   // The walker may run up to four chunks ahead of the coder. A chunk of LL
   // past the first band reads the maps of the chunk just before it, and a
   // detail chunk those of the same band one class up, Ls + 1 chunks back, so
-  // the load waits until those have left the walker's read stage.
+  // the load waits until those have left the walker's read stage. At Ls 0 the
+  // walker itself holds each word of a detail chunk until its maps are in.
   logic [2:0] walk_inflight, dep_limit;
   logic walk_load_free, walk_load;
   always_comb begin
     if (q_next == '0) begin
       dep_limit = (s_next == '0) ? 3'd4 : 3'd0;
     end else begin
-      dep_limit = (job_q.ls >= LsW'(3)) ? 3'd4 : 3'(job_q.ls);
+      dep_limit = ((job_q.ls >= LsW'(3)) || (job_q.ls == '0)) ? 3'd4 : 3'(job_q.ls);
     end
   end
 

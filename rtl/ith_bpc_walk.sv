@@ -6,7 +6,10 @@
 // Up to four chunks are in the pipeline at once, each stage reading the tables
 // of its own chunk, and the last node of a chunk carries the cut. The lane
 // loads a chunk only once the chunks whose maps it reads have left the read
-// stage.
+// stage, except a detail chunk at Ls 0, which follows the chunk just before it
+// straight away. It scans that chunk's words, and each of them waits in the
+// word stage until that chunk has left, catching its map as it is written,
+// and is dropped there if it turned out hidden.
 
 module ith_bpc_walk
   import ith_pkg::*;
@@ -60,6 +63,7 @@ module ith_bpc_walk
     logic             last;
     logic             marker;
     logic             read;
+    logic             check;
     logic [SigAw-1:0] sig_addr;
   } word_item_t;
 
@@ -75,7 +79,7 @@ module ith_bpc_walk
   chunk_cfg_t [NumTags-1:0] cfg_q;
   logic [NumTags-1:0] tag_busy_q;
   logic [TagW-1:0] load_tag_q, scan_tag_q;
-  logic scan_open_q;
+  logic scan_open_q, scan_check_q;
   logic tag_release;
   logic [TagW-1:0] release_tag;
 
@@ -91,6 +95,13 @@ module ith_bpc_walk
       band_mask[i] = (SizeW'(i) >= load_cfg_i.o_cur) && (SizeW'(i) < load_hi);
     end
   end
+
+  // A detail chunk at Ls 0 whose class above is still in flight scans the
+  // words that chunk scanned, a superset of its own.
+  logic [NumWords-1:0] prev_scan_q, load_words;
+  logic load_check;
+  assign load_check = (load_cfg_i.q != '0) && (load_cfg_i.ls == '0) && tag_busy_q[load_tag_q-1'b1];
+  assign load_words = load_check ? prev_scan_q : word_flags_q[load_cfg_i.q] & band_mask;
 
   // lowest set word, as two levels of 16
   logic [NumWords-1:0] rem_first;
@@ -149,6 +160,7 @@ module ith_bpc_walk
           last: scan_last,
           marker: scan_marker,
           read: !scan_root && !scan_marker,
+          check: scan_check_q,
           sig_addr: scan_sig_addr
       };
 
@@ -162,18 +174,22 @@ module ith_bpc_walk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rem_q       <= '0;
-      scan_open_q <= 1'b0;
-      scan_tag_q  <= '0;
-      load_tag_q  <= '0;
-      cfg_q       <= '0;
+      rem_q        <= '0;
+      prev_scan_q  <= '0;
+      scan_open_q  <= 1'b0;
+      scan_check_q <= 1'b0;
+      scan_tag_q   <= '0;
+      load_tag_q   <= '0;
+      cfg_q        <= '0;
     end else if (kill_i || group_init_i) begin
       rem_q       <= '0;
       scan_open_q <= 1'b0;
       load_tag_q  <= '0;
     end else if (chunk_load_i) begin
-      rem_q             <= word_flags_q[load_cfg_i.q] & band_mask;
+      rem_q             <= load_words;
+      prev_scan_q       <= load_words;
       scan_open_q       <= 1'b1;
+      scan_check_q      <= load_check;
       scan_tag_q        <= load_tag_q;
       load_tag_q        <= load_tag_q + 1'b1;
       cfg_q[load_tag_q] <= load_cfg_i;
@@ -244,15 +260,24 @@ module ith_bpc_walk
   // Word stage: map read, then visible and set-active positions
   // ---------------------------------------------------------------------------
 
-  logic word_stage_q;
+  logic word_stage_q, stage_byp_q;
   // verilator lint_off UNUSEDSIGNAL
   // the map address and read flag are used at the queue head only
   word_item_t stage_q;
   // verilator lint_on UNUSEDSIGNAL
   logic stage_root;
   logic word_load;
-  logic [Positions-1:0] vis_mask, act_mask;
+  logic [Positions-1:0] vis_raw, act_raw, vis_mask, act_mask;
+  logic [2*Positions-1:0] stage_map_q, stage_map;
+  logic stage_marker, stage_wait, stage_seen;
 
+  // A checked word waits here for the chunk before it to leave the read
+  // stage. Its map may be written after the RAM read, so a write to its
+  // address is caught on the side. Its own flag then says whether the word is
+  // seen at all, because the map of a hidden word is stale.
+  assign stage_wait = stage_q.check && tag_busy_q[stage_q.tag-1'b1];
+  assign stage_seen = !stage_q.check || word_flags_q[stage_cfg.q][stage_q.k];
+  assign stage_map  = stage_byp_q ? stage_map_q : sig_rdata;
   assign word_pop   = word_valid && (!word_stage_q || word_load);
   assign stage_cfg  = cfg_q[stage_q.tag];
   assign stage_root = (stage_cfg.q == '0) && (stage_cfg.s == '0);
@@ -271,23 +296,41 @@ module ith_bpc_walk
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_byp_q <= 1'b0;
+      stage_map_q <= '0;
+    end else if (word_pop) begin
+      stage_byp_q <= word_head.check && sig_we && (sig_waddr == word_head.sig_addr);
+      stage_map_q <= sig_wdata;
+    end else if (word_stage_q && stage_q.check && sig_we && (sig_waddr == stage_q.sig_addr)) begin
+      stage_byp_q <= 1'b1;
+      stage_map_q <= sig_wdata;
+    end
+  end
+
   always_comb begin
     logic [Positions-1:0] ll_mask;
     ll_mask = pos_mask(stage_cfg.lxy, '0);
     if (stage_q.marker) begin
-      vis_mask = '0;
-      act_mask = '0;
+      vis_raw = '0;
+      act_raw = '0;
     end else if (stage_root) begin
-      vis_mask = ll_mask;
-      act_mask = '1;
+      vis_raw = ll_mask;
+      act_raw = '1;
     end else if (stage_cfg.q == '0) begin
-      vis_mask = sig_rdata[Positions-1:0] & ll_mask;
-      act_mask = sig_rdata[2*Positions-1:Positions];
+      vis_raw = stage_map[Positions-1:0] & ll_mask;
+      act_raw = stage_map[2*Positions-1:Positions];
     end else begin
-      vis_mask = expand_spatial(sig_rdata[Positions-1:0], stage_cfg.lxy, stage_cfg.q);
-      act_mask = expand_spatial(sig_rdata[2*Positions-1:Positions], stage_cfg.lxy, stage_cfg.q);
+      vis_raw = expand_spatial(stage_map[Positions-1:0], stage_cfg.lxy, stage_cfg.q);
+      act_raw = expand_spatial(stage_map[2*Positions-1:Positions], stage_cfg.lxy, stage_cfg.q);
     end
   end
+
+  // a hidden word is dropped, or becomes the chunk's marker when it is the last
+  assign vis_mask = stage_seen ? vis_raw : '0;
+  assign act_mask = stage_seen ? act_raw : '0;
+  assign stage_marker = stage_q.marker || (!stage_seen && stage_q.last);
 
   // structure of the word: children, grandchildren, spectral child words
   word_meta_t stage_meta;
@@ -346,7 +389,7 @@ module ith_bpc_walk
   assign pos_issue = pos_pending && read_free;
   assign pos_last = (pos_rem_q & ~pos_first) == '0;
   assign pos_free = !pos_pending || (pos_issue && pos_last);
-  assign word_load = word_stage_q && pos_free;
+  assign word_load = word_stage_q && !stage_wait && pos_free;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -365,7 +408,7 @@ module ith_bpc_walk
       pos_meta_q      <= stage_meta;
       pos_tag_q       <= stage_q.tag;
       pos_last_word_q <= stage_q.last;
-      pos_marker_q    <= stage_q.marker;
+      pos_marker_q    <= stage_marker;
     end else if (pos_issue) begin
       pos_rem_q    <= pos_rem_q & ~pos_first;
       pos_marker_q <= 1'b0;
@@ -547,7 +590,15 @@ module ith_bpc_walk
   `ITH_ASSERT(
       word_in_band,
       word_pop && !word_head.marker |-> (SizeW'(word_head.k) >= head_cfg.o_cur) && (SizeW'(word_head.k) < head_cfg.o_cur + head_cfg.n_cur))
-  `ITH_ASSERT(visible_word_not_empty, word_load && !kill_i && !stage_q.marker |-> vis_mask != '0)
+  `ITH_ASSERT(visible_word_not_empty,
+              word_load && !kill_i && !stage_q.marker && stage_seen |-> vis_mask != '0)
+  // a checked word leaves only once no node of the chunk before it is left ahead
+  logic [TagW-1:0] stage_dep_tag;
+  assign stage_dep_tag = stage_q.tag - 1'b1;
+  `ITH_ASSERT(
+      checked_word_after_chunk,
+      word_load && stage_q.check |-> !(pos_pending && (pos_tag_q == stage_dep_tag)) && !(read_q && (read_tag_q == stage_dep_tag)))
+  `ITH_ASSERT(unchecked_word_seen, word_stage_q && !stage_q.check |-> stage_seen)
   `ITH_ASSERT(release_own_tag, tag_release |-> tag_busy_q[release_tag])
   logic [Positions-1:0] class_positions;
   assign class_positions = pos_mask(cfg_q[pos_tag_q].lxy, cfg_q[pos_tag_q].q);
