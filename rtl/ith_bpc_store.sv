@@ -65,11 +65,13 @@ module ith_bpc_store
     logic [AxiStrbW-1:0] strb;
   } beat_t;
 
-  // a queued beat and the side that wrote it
+  // a queued beat with its offset in the store, and the side that wrote it
   typedef struct packed {
-    logic  from_table;
-    logic  last;
-    beat_t beat;
+    logic                from_table;
+    logic                last;
+    logic [OffsetW-1:0]  offset;
+    logic [AxiDataW-1:0] data;
+    logic [AxiStrbW-1:0] strb;
   } entry_t;
 
   typedef enum logic [2:0] {
@@ -352,23 +354,34 @@ module ith_bpc_store
   // Beat queue
   // ---------------------------------------------------------------------------
 
-  logic beat_push;
+  logic beat_push, push_table;
+  beat_t push_beat;
   entry_t entry_in, entry_out;
   always_comb begin
     side_push = 1'b0;
-    entry_in  = '{from_table: 1'b0, last: 1'b0, beat: cache_merged};
+    push_beat = cache_merged;
     if (byte_push) begin
       side_push = 1'b1;
     end else if (drain_q == D_CACHE) begin
       side_push = cache_valid_q && (cache_q.strb != '0) && beat_in_ready;
-      entry_in.beat = cache_q;
+      push_beat = cache_q;
     end else if (drain_q == D_READ) begin
       side_push = beat_in_ready;
-      entry_in.beat = ram_rdata;
+      push_beat = ram_rdata;
     end
-    if (!side_push) begin
-      entry_in = '{from_table: 1'b1, last: table_last_push, beat: table_q};
-    end
+    push_table = !side_push;
+    if (push_table) push_beat = table_q;
+  end
+
+  // The offset is added as the beat is queued, which keeps the adder off the
+  // burst builder's paths. Both bases hold while their beats are queued.
+  always_comb begin
+    entry_in.from_table = push_table;
+    entry_in.last = push_table && table_last_push;
+    entry_in.offset = (push_table ? table_base_i : group_base_i) +
+        OffsetW'({push_beat.index, 5'd0});
+    entry_in.data = push_beat.data;
+    entry_in.strb = push_beat.strb;
   end
   assign beat_push = side_push || word_push || table_last_push;
 
@@ -404,12 +417,11 @@ module ith_bpc_store
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign beat_offset_o = (entry_out.from_table ? table_base_i : group_base_i) +
-      OffsetW'({entry_out.beat.index, 5'd0});
+  assign beat_offset_o = entry_out.offset;
   assign beat_tag_o = entry_out.from_table ? table_tag_i : group_tag_i;
   assign beat_last_o = entry_out.last;
-  assign beat_data_o = entry_out.beat.data;
-  assign beat_strb_o = entry_out.beat.strb;
+  assign beat_data_o = entry_out.data;
+  assign beat_strb_o = entry_out.strb;
   assign drained_o = (drain_q == D_DONE) && (byte_beats_q == '0);
 
   `ITH_ASSERT(push_has_room, beat_push |-> beat_in_ready)
