@@ -46,6 +46,41 @@ module ith_bpc_walk
   localparam int unsigned NumTags = 4;
   localparam int unsigned TagW = 2;
 
+  // index of the lowest set bit, 0 when none, by halving
+  function automatic logic [3:0] lowest16(input logic [15:0] v);
+    logic [7:0] v8;
+    logic [3:0] v4;
+    logic [1:0] v2;
+    logic [3:0] idx;
+    idx[3] = (v[7:0] == '0);
+    v8 = idx[3] ? v[15:8] : v[7:0];
+    idx[2] = (v8[3:0] == '0);
+    v4 = idx[2] ? v8[7:4] : v8[3:0];
+    idx[1] = (v4[1:0] == '0);
+    v2 = idx[1] ? v4[3:2] : v4[1:0];
+    idx[0] = !v2[0] && v2[1];
+    return (v == '0) ? '0 : idx;
+  endfunction
+
+  // at most one bit set, as a tree of pairs
+  function automatic logic at_most_one16(input logic [15:0] v);
+    logic [15:0] any, one;
+    logic [15:0] any_next, one_next;
+    any = v;
+    one = '1;
+    for (int level = 0; level < 4; level++) begin
+      any_next = '0;
+      one_next = '1;
+      for (int i = 0; i < (8 >> level); i++) begin
+        any_next[i] = any[2*i] || any[2*i+1];
+        one_next[i] = one[2*i] && one[2*i+1] && !(any[2*i] && any[2*i+1]);
+      end
+      any = any_next;
+      one = one_next;
+    end
+    return one[0];
+  endfunction
+
   // per-word metadata carried with every node
   typedef struct packed {
     logic [KW-1:0]    k;
@@ -103,20 +138,24 @@ module ith_bpc_walk
   assign load_check = (load_cfg_i.q != '0) && (load_cfg_i.ls == '0) && tag_busy_q[load_tag_q-1'b1];
   assign load_words = load_check ? prev_scan_q : word_flags_q[load_cfg_i.q] & band_mask;
 
-  // lowest set word, as two levels of 16
+  // Lowest set word and whether it is the only one, as two levels of 16. Each
+  // group is encoded in parallel and the group picked after, and the encoders
+  // are trees, which keeps the scan's last flag short on its way to the load.
   logic [NumWords-1:0] rem_first;
   logic [KW-1:0] rem_k;
+  logic rem_single;
   always_comb begin
-    logic [15:0] nz;
-    logic [3:0] hi_idx, lo_idx;
-    logic [15:0] slice;
-    for (int j = 0; j < 16; j++) nz[j] = |rem_q[16*j+:16];
-    hi_idx = '0;
-    for (int j = 15; j >= 0; j--) if (nz[j]) hi_idx = 4'(j);
-    slice  = rem_q[16*hi_idx+:16];
-    lo_idx = '0;
-    for (int j = 15; j >= 0; j--) if (slice[j]) lo_idx = 4'(j);
-    rem_k = {hi_idx, lo_idx};
+    logic [15:0] nz, group_single;
+    logic [15:0][3:0] group_low;
+    logic [3:0] hi_idx;
+    for (int j = 0; j < 16; j++) begin
+      nz[j] = |rem_q[16*j+:16];
+      group_single[j] = at_most_one16(rem_q[16*j+:16]);
+      group_low[j] = lowest16(rem_q[16*j+:16]);
+    end
+    hi_idx = lowest16(nz);
+    rem_k = {hi_idx, group_low[hi_idx]};
+    rem_single = at_most_one16(nz) && (&group_single);
     rem_first = '0;
     rem_first[rem_k] = |rem_q;
   end
@@ -151,7 +190,7 @@ module ith_bpc_walk
 
   logic word_push, word_ready, word_valid, word_pop, scan_last, scan_marker;
   word_item_t word_in, word_head;
-  assign scan_last = (rem_q & ~rem_first) == '0;
+  assign scan_last = rem_single;
   assign scan_marker = (rem_q == '0);
   assign word_push = scan_open_q && word_ready;
   assign word_in = '{
@@ -378,16 +417,27 @@ module ith_bpc_walk
   logic [Positions-1:0] pos_first;
   logic read_free;
 
+  // lowest visible position, as two levels of 8
+  logic pos_single;
   always_comb begin
-    pos_p = '0;
-    for (int i = Positions - 1; i >= 0; i--) if (pos_rem_q[i]) pos_p = PosW'(i);
+    logic [7:0] nz, group_single;
+    logic [7:0][2:0] group_low;
+    logic [2:0] hi_idx;
+    for (int j = 0; j < 8; j++) begin
+      nz[j] = |pos_rem_q[8*j+:8];
+      group_single[j] = at_most_one16({8'd0, pos_rem_q[8*j+:8]});
+      group_low[j] = 3'(lowest16({8'd0, pos_rem_q[8*j+:8]}));
+    end
+    hi_idx = 3'(lowest16({8'd0, nz}));
+    pos_p = {hi_idx, group_low[hi_idx]};
+    pos_single = at_most_one16({8'd0, nz}) && (&group_single);
     pos_first = '0;
     pos_first[pos_p] = |pos_rem_q;
   end
 
   assign pos_pending = (pos_rem_q != '0) || pos_marker_q;
   assign pos_issue = pos_pending && read_free;
-  assign pos_last = (pos_rem_q & ~pos_first) == '0;
+  assign pos_last = pos_single;
   assign pos_free = !pos_pending || (pos_issue && pos_last);
   assign word_load = word_stage_q && !stage_wait && pos_free;
 
