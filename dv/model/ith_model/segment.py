@@ -23,15 +23,23 @@ class Encoded:
     words: np.ndarray = None
 
 
-def saturation_count(segment, level):
-    return int(np.count_nonzero(segment >= level))
+def saturation_count(segment, level, fill=None):
+    saturated = segment >= level
+    if fill is not None:
+        saturated &= ~fill
+    return int(np.count_nonzero(saturated))
 
 
-def stuck_count(segment, band):
+def stuck_count(segment, band, fill=None):
+    """Columns whose sample in band keeps one value over the segment. A filled
+    sample in the band makes its column not stuck."""
     if segment.shape[0] < 2 or band >= segment.shape[2]:
         return 0
     column = segment[:, :, band]
-    return int(np.count_nonzero((column == column[0]).all(axis=0)))
+    stuck = (column == column[0]).all(axis=0)
+    if fill is not None:
+        stuck &= ~fill[:, :, band].any(axis=0)
+    return int(np.count_nonzero(stuck))
 
 
 def group_lines(lines, groups_per_row, group):
@@ -50,16 +58,17 @@ def coefficient_words(segment, config, mode='fixed'):
     return transform.float_to_words(coefficients)
 
 
-def encode_segment(segment, config, number=0, flags=0, mode='fixed', events=False):
-    """Packet of one segment [H, W, NB] (H = 0 to 64)."""
+def encode_segment(segment, config, number=0, flags=0, mode='fixed', events=False, fill=None):
+    """Packet of one segment [H, W, NB] (H = 0 to 64). fill marks the samples that
+    short lines left to the 0x8000 fill, which the two counts leave out."""
     lines = segment.shape[0]
     if lines < 64:
         flags |= pk.FLAG_PARTIAL
     header = pk.Header(flags, lines, number, config.context, config.width, config.bands,
                        config.ls, config.lxy, config.filter, config.lossless,
                        config.progression, config.layers, config.roi, pk.HEADER_BYTES, 0,
-                       saturation_count(segment, config.sat_level),
-                       stuck_count(segment, config.stuck_band), config.bin_cap)
+                       saturation_count(segment, config.sat_level, fill),
+                       stuck_count(segment, config.stuck_band, fill), config.bin_cap)
     if lines == 0:
         return Encoded(pk.pack_header(header), header)
 

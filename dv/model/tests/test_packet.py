@@ -121,6 +121,19 @@ def test_packet_too_large_for_ring():
     assert encoded.header.flags & pk.FLAG_STUB and encoded.header.flags & pk.FLAG_TRUNCATED
 
 
+def test_fill_samples_counted_neither_saturated_nor_stuck():
+    data = cube.generate(5, 8, 16, 4)
+    data[:, 3, 1] = 0x8000
+    fill = np.zeros(data.shape, dtype=bool)
+    fill[2, 3:, :] = True
+    data[fill] = 0x8000
+    config = pk.Config(width=16, bands=4, ls=2, lxy=1, sat_level=0x8000, stuck_band=1)
+    plain = S.encode_segment(data, config).header
+    header = S.encode_segment(data, config, fill=fill).header
+    assert header.saturated == plain.saturated - int(np.count_nonzero(data[fill] >= 0x8000))
+    assert plain.stuck >= 1 and header.stuck == plain.stuck - 1
+
+
 @pytest.mark.parametrize('progression', ['resolution', 'quality'])
 def test_truncation_at_every_cutoff(progression):
     """Every group cut at every cutoff decodes to the state the encoder had there."""
