@@ -13,6 +13,7 @@ sys.path.insert(0, here)
 sys.path.insert(0, os.path.join(here, '..', '..', 'model'))
 
 import gen  # noqa: E402
+import gen_random  # noqa: E402
 from ith_model import cli, criteria, segment, transform  # noqa: E402
 from ith_model import packet as pk  # noqa: E402
 from ith_model.tree import group_tree  # noqa: E402
@@ -362,6 +363,41 @@ def run_streams(directory, name, seed):
     return True
 
 
+def run_random(directory, seed):
+    """Every packet the bench read, decoded again: 5/3 lossless segments with a
+    budget of 4 bytes a sample must come back sample for sample, the others print
+    their criteria."""
+    plan = gen_random.prepare(seed)
+    for ctx, port in plan['ports'].items():
+        packets = read_packets(os.path.join(directory, 'packets_ctx%d.bin' % ctx))
+        if len(packets) != len(port['packets']):
+            raise Failed('port %d: %d packets read, the model has %d' % (
+                ctx, len(packets), len(port['packets'])))
+        text = []
+        for number, (seen, part) in enumerate(zip(packets, port['parts'])):
+            config = port['sets'][number]
+            header = pk.unpack_header(seen)
+            if header.flags & pk.FLAG_STUB or header.lines == 0:
+                text.append('%d: %s' % (number, 'stub' if header.flags & pk.FLAG_STUB
+                                        else 'H 0'))
+                continue
+            if header.lines != part.shape[0]:
+                raise Failed('port %d packet %d: line count %d, the segment has %d' % (
+                    ctx, number, header.lines, part.shape[0]))
+            _, _, decoded = segment.decode_packet(seen)
+            whole = config.budget >= 4 * 64 * config.width * config.bands
+            if config.lossless and config.filter == '53' and whole:
+                differ = int(np.count_nonzero(decoded != part))
+                if differ:
+                    raise Failed('port %d packet %d: %d samples differ after decoding' % (
+                        ctx, number, differ))
+                text.append('%d: exact' % number)
+            else:
+                found = criteria.all_criteria(part, decoded)
+                text.append('%d: RRMSE %.5f MAD %.0f' % (number, found['RRMSE'], found['MAD']))
+        print('  port %d decoded, %s' % (ctx, ', '.join(text)))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--dir', required=True, help='run folder of the bench')
@@ -374,7 +410,9 @@ def main():
                   if a.startswith('+test=')]
         name = wanted[0] if wanted else 'one_stream_lossless'
     try:
-        if name in gen.STREAM_TESTS:
+        if name == 'random':
+            run_random(args.dir, args.seed)
+        elif name in gen.STREAM_TESTS:
             if not run_streams(args.dir, name, args.seed):
                 return 0
         else:

@@ -13,6 +13,8 @@ import numpy as np  # noqa: E402
 from ith_model import cli, cube, group, packet as pk, segment  # noqa: E402
 from ith_model.tree import group_tree, legal_levels  # noqa: E402
 
+import gen_random  # noqa: E402
+
 WORK_BASE = 0x01_0000_0000
 WORK_STRIDE = 0x00_4000_0000
 RING_BASE = 0x40_0000_0000
@@ -583,6 +585,10 @@ def main():
         if (wanted and name not in wanted) or (not wanted and name == 'streams_97_large'):
             continue
         print(write_stream_test(os.path.join(args.out, name), name, test, args.seed))
+    # the random run draws its settings from the seed, and is generated only when asked for
+    if 'random' in wanted:
+        print(gen_random.write_random_test(os.path.join(args.out, 'random'), 'random',
+                                           args.seed))
 
 
 if __name__ == '__main__':

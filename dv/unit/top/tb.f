@@ -1,3 +1,4 @@
++incdir+.
 ../../common/ith_axi_mem_model.sv
 tb_top_sensor.sv
 tb_top_axil.sv

@@ -298,6 +298,7 @@ module tb_top;
   bit reader_idle[Ports] = '{default: 1'b1};
   longint packet_cycle[Ports][$];
   int packet_bytes[Ports][$];
+  int reader_delay[Ports] = '{default: 0};
 
   // Packets matched loosely are compared without their segment number against
   // the expected packets from matched[ctx] on, and may skip some of them.
@@ -667,6 +668,7 @@ module tb_top;
       seen = cycle;
       if (dispatcher_on && kick[ctx]) seen = kick_cycle[ctx];
       kick[ctx] = 1'b0;
+      if (reader_delay[ctx] > 0) cycles(reader_delay[ctx]);
       if (!dispatcher_on) u_axil.write(RegIrqPending, 32'(1) << ctx);
       u_axil.read(ctx_reg(ctx, CtxStatus), last_status[ctx]);
       u_axil.read(ctx_reg(ctx, CtxRingWrite), value);
@@ -1065,6 +1067,7 @@ module tb_top;
       log_entries.push_back($sformatf("cycle %0d: code %0d context %0d segment %0d detail %h",
                                       cycle, data0[31:28], data0[26:24], data0[23:0], data1));
       ctx = int'(data0[26:24]);
+      log_entry(ctx, data0, data1);
       if (data0[31:28] == ErrOverrun && ctx < Ports) begin
         int number = int'(data0[23:0]);
         if (overrun_entries[ctx].exists(number)) overrun_entries[ctx][number]++;
@@ -1108,6 +1111,8 @@ module tb_top;
     packet_cycle[ctx].delete();
     packet_bytes[ctx].delete();
     loose[ctx] = faulty(ctx) && port_setting("loose", ctx) != 0;
+    reader_delay[ctx] = random_run() ? int'(port_setting("reader_delay", ctx)) : 0;
+    if (random_run()) load_expected_log(ctx);
   endtask
 
   // CTRL RESET while the sensor holds its beats; they resume at the next segment
@@ -1172,8 +1177,10 @@ module tb_top;
   endtask
 
   task automatic port_flow(int ctx);
+    if (!port_active(ctx)) return;
     fork
-      play_port(ctx);
+      if (random_run()) random_play_port(ctx);
+      else play_port(ctx);
       if (software_reads(ctx)) ring_reader(ctx);
       if (software_reads(ctx) && loose[ctx]) stop_when_settled(ctx);
     join
@@ -1286,6 +1293,10 @@ module tb_top;
       return;
     end
     check_accounts(ctx, overrun);
+    if (random_run()) begin
+      check_random_port(ctx);
+      return;
+    end
     if (faulty(ctx) && fault_is(FaultDropout))
       u_axil.expect_value(ctx_reg(ctx, CtxDropouts), 32'd1);
     u_axil.read(ctx_reg(ctx, CtxShortLines), value);
@@ -1328,6 +1339,7 @@ module tb_top;
     phase_start = cycle;
     u_lanes.clear();
     for (int c = 0; c < Ports; c++) begin
+      if (!port_active(c)) continue;
       load_packets(c, port_file("packets", c));
       loaded = sensor_load(c, port_file("sensor", c));
       if (loaded <= 0) fail($sformatf("no stimulus for port %0d", c));
@@ -1339,7 +1351,8 @@ module tb_top;
     u_axil.write(RegIrqEnable, 32'((1 << Ports) - 1));
     if (setting("backlog") != 0) u_axil.write(RegCtrl, 32'h0000_0001);
     else if (setting("lending") != 0) u_axil.write(RegCtrl, 32'h0000_FF01);
-    for (int c = 0; c < Ports; c++) configure_port(c);
+    set_memory_stalls();
+    for (int c = 0; c < Ports; c++) if (port_active(c)) configure_port(c);
     // stale bytes of the fault-free run must not pass for packets
     for (int c = 0; c < Ports; c++)
       if (!software_reads(c))
@@ -1366,7 +1379,8 @@ module tb_top;
     read_error_log();
 
     for (int c = 0; c < Ports; c++)
-      if (software_reads(c)) check_port(c);
+      if (!port_active(c)) continue;
+      else if (software_reads(c)) check_port(c);
       else check_unread_ring(c);
     dispatcher_on = 1'b0;
     if (errors != 0) print_log_entries();
@@ -1381,6 +1395,7 @@ module tb_top;
       longint worst = 0;
       longint from = sensor_value(c, "first");
       longint to = sensor_value(c, "last");
+      if (!port_active(c)) continue;
       foreach (latency[phase][c][k]) if (latency[phase][c][k] > worst) worst = latency[phase][c][k];
       if (from >= 0 && (first < 0 || from < first)) first = from;
       if (to > last) last = to;
@@ -1488,6 +1503,8 @@ module tb_top;
     $display("  largest lane cost reported %0d cycles, longest dispatch to result %0d cycles",
              u_lanes.largest_cost(), u_lanes.longest_job);
   endfunction
+
+  `include "tb_top_random.svh"
 
   task automatic test_streams();
     phase = 0;

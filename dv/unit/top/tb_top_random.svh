@@ -1,0 +1,150 @@
+// Seeded random runs, included in tb_top: ports left idle, memory stalls, late
+// ring reads, pauses and context resets, and the error log and counters of every
+// port against the model's
+
+localparam int unsigned EventReset = 2;
+localparam int unsigned ActionCommit = 3;
+localparam int unsigned ActionShadow = 4;
+localparam logic [3:0] ErrCodedAreaFull = 4'd8;
+localparam logic [15:0] CtxErrors = 16'h64;
+
+int logged[Ports][string];
+int expected_log[Ports][string];
+int area_full_entries[Ports] = '{default: 0};
+
+function automatic bit random_run();
+  return settings.exists("random");
+endfunction
+
+function automatic bit port_active(int ctx);
+  string key = $sformatf("active_%0d", ctx);
+  return !settings.exists(key) || settings[key] != 0;
+endfunction
+
+function automatic string entry_key(int code, int number, longint detail);
+  return $sformatf("%0h %0h %0h", code, number, detail);
+endfunction
+
+function automatic string entry_text(string key);
+  int code, number;
+  longint detail;
+  void'($sscanf(key, "%h %h %h", code, number, detail));
+  return $sformatf("code %0d segment %0d detail %0d", code, number, detail);
+endfunction
+
+// the model's entries of one port, "code segment detail" in hexadecimal
+function automatic void load_expected_log(int ctx);
+  int fd;
+  int code, number;
+  longint detail;
+  string key;
+  expected_log[ctx].delete();
+  logged[ctx].delete();
+  area_full_entries[ctx] = 0;
+  fd = $fopen($sformatf("%s/%s/errlog_%0d.txt", dir, test_name, ctx), "r");
+  if (fd == 0) begin
+    fail($sformatf("cannot open the expected error log of port %0d", ctx));
+    return;
+  end
+  while ($fscanf(fd, "%h %h %h", code, number, detail) == 3) begin
+    key = entry_key(code, number, detail);
+    if (expected_log[ctx].exists(key)) expected_log[ctx][key]++;
+    else expected_log[ctx][key] = 1;
+  end
+  $fclose(fd);
+endfunction
+
+function automatic void log_entry(int ctx, logic [31:0] data0, logic [31:0] data1);
+  string key;
+  if (ctx >= Ports) return;
+  // the detail of a CODED_AREA_FULL entry is not specified
+  if (data0[31:28] == ErrCodedAreaFull) begin
+    area_full_entries[ctx]++;
+    key = entry_key(int'(data0[31:28]), int'(data0[23:0]), 64'hFFFF_FFFF);
+  end else key = entry_key(int'(data0[31:28]), int'(data0[23:0]), longint'(data1));
+  if (logged[ctx].exists(key)) logged[ctx][key]++;
+  else logged[ctx][key] = 1;
+endfunction
+
+task automatic sensor_play(int ctx, int unsigned gap, int from, int to);
+  case (ctx)
+    0: u_sensor0.play(gap, from, to);
+    1: u_sensor1.play(gap, from, to);
+    2: u_sensor2.play(gap, from, to);
+    default: u_sensor3.play(gap, from, to);
+  endcase
+endtask
+
+task automatic random_send(int ctx, int from, int to);
+  int unsigned gap = int'(port_setting("gap", ctx));
+  if (gap != 0) sensor_play(ctx, gap, from, to);
+  else sensor_pace(ctx, int'(port_setting("rate", ctx)), from, to);
+endtask
+
+// The stream, stopped at each action's beat: a pause past the line timeout, a
+// RESET, the shadow writes of a new set, or its COMMIT before the segment's first beat.
+task automatic random_play_port(int ctx);
+  int fd;
+  int beat, action, index;
+  int from = 0;
+  string path = $sformatf("%s/%s/actions_%0d.txt", dir, test_name, ctx);
+  fd = $fopen(path, "r");
+  if (fd == 0) fail($sformatf("cannot open %s", path));
+  while (fd != 0 && $fscanf(fd, "%h %h %h", beat, action, index) == 3) begin
+    random_send(ctx, from, beat);
+    from = beat;
+    case (action)
+      EventReset: reset_context(ctx);
+      ActionCommit:
+      apply_registers($sformatf("%s/%s/commit_%0d.txt", dir, test_name, ctx));
+      ActionShadow:
+      apply_registers($sformatf("%s/%s/shadow_%0d_%0d.txt", dir, test_name, ctx, index));
+      default: begin
+        $display("port %0d: sensor paused at cycle %0d after %0d beats", ctx, cycle, beat);
+        cycles(int'(port_setting("pause_cycles", ctx)));
+      end
+    endcase
+  end
+  if (fd != 0) $fclose(fd);
+  random_send(ctx, from, -1);
+  player_done[ctx] = 1'b1;
+endtask
+
+// Every entry the model expects, exactly once, and no other; CODED_AREA_FULL
+// entries only for segments the model finds truncated, in any number.
+task automatic check_random_port(int ctx);
+  logic [31:0] value;
+  int entries = int'(port_setting("entries", ctx));
+  foreach (expected_log[ctx][key]) begin
+    int seen = logged[ctx].exists(key) ? logged[ctx][key] : 0;
+    bit any = key.substr(0, 1) == "8 ";
+    if (any ? seen == 0 : seen != expected_log[ctx][key])
+      fail($sformatf("context %0d: error log entry %s seen %0d times, expected %s", ctx,
+                     entry_text(key), seen, any ? "at least once" : "once"));
+  end
+  foreach (logged[ctx][key])
+    if (!expected_log[ctx].exists(key))
+      fail($sformatf("context %0d: error log entry %s (%0d times) not expected", ctx,
+                     entry_text(key), logged[ctx][key]));
+
+  u_axil.read(ctx_reg(ctx, CtxShortLines), value);
+  if (value < 32'(port_setting("short_lines", ctx)) ||
+      value > 32'(port_setting("short_lines_max", ctx)))
+    fail($sformatf("context %0d: SHORT_LINES %0d, expected %0d to %0d", ctx, value,
+                   port_setting("short_lines", ctx), port_setting("short_lines_max", ctx)));
+  u_axil.expect_value(ctx_reg(ctx, CtxDropouts), 32'(port_setting("dropouts", ctx)));
+  u_axil.expect_value(ctx_reg(ctx, CtxErrors), 32'(entries + area_full_entries[ctx]));
+  u_axil.read(ctx_reg(ctx, CtxStatus), value);
+  if (value[1:0] != 2'd1 || value[2])
+    fail($sformatf("context %0d: STATUS %h at the end, expected running", ctx, value));
+  u_axil.read(RegIrqPending, value);
+  if (value[8+ctx]) fail($sformatf("context %0d: IRQ_PENDING %h flags it in error", ctx, value));
+  $display("  port %0d: %0d error log entries as the model's, SHORT_LINES and DROPOUTS as expected",
+           ctx, entries + area_full_entries[ctx]);
+endtask
+
+function automatic void set_memory_stalls();
+  if (!settings.exists("mem_aw")) return;
+  u_mem.set_backpressure(int'(setting("mem_aw")), int'(setting("mem_w")), int'(setting("mem_ar")),
+                         int'(setting("mem_r")), int'(setting("mem_b")));
+endfunction
