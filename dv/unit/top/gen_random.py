@@ -335,8 +335,10 @@ def draw(seed):
         port['weight_factor'] = float(rng.uniform(0.3, 3.0)) if lending else float(
             rng.uniform(1.0, 2.0))
         ports[ctx] = port
+    # lanes switched off and on while the streams run, and the share mode too
+    controls = int(rng.choice(3, p=(0.3, 0.4, 0.3)))
     return dict(active=active, lending=lending, load=load, memory=memory,
-                line_timeout=line_timeout, ports=ports)
+                line_timeout=line_timeout, ports=ports, controls=controls)
 
 
 def describe(ctx, port, rate, weight, ring_size, packets, entries):
@@ -403,15 +405,16 @@ def write_random_test(out, name, seed):
     plan = prepare(seed)
     settings = dict(streams=4, random=1, load=int(plan['load'] * 65536),
                     line_timeout=plan['line_timeout'], fault=0, fault_ctx=0, backlog=0,
-                    gap=0, reset=0, lending=int(plan['lending']))
+                    gap=0, reset=0, lending=int(plan['lending']), controls=plan['controls'])
     for key, value in plan['memory'].items():
         settings['mem_%s' % key] = value
     text = ['%s seed %d: ports %s, %s, load %.3f samples a clock, LINE_TIMEOUT %d, memory '
-            'stalls AW %d%% W %d%% AR %d%%, R gaps %d%%, B gaps %d%%' % (
+            'stalls AW %d%% W %d%% AR %d%%, R gaps %d%%, B gaps %d%%, lane changes %s' % (
                 name, seed, ' '.join(map(str, plan['active'])),
                 'lending' if plan['lending'] else 'strict share', plan['load'],
                 plan['line_timeout'], plan['memory']['aw'], plan['memory']['w'],
-                plan['memory']['ar'], plan['memory']['r'], plan['memory']['b'])]
+                plan['memory']['ar'], plan['memory']['r'], plan['memory']['b'],
+                ('none', 'lanes', 'lanes and share mode')[plan['controls']])]
     longest = 0
     waits = 0
     for ctx in range(4):

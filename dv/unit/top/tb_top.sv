@@ -1177,7 +1177,10 @@ module tb_top;
   endtask
 
   task automatic port_flow(int ctx);
-    if (!port_active(ctx)) return;
+    if (!port_active(ctx)) begin
+      player_done[ctx] = 1'b1;
+      return;
+    end
     fork
       if (random_run()) random_play_port(ctx);
       else play_port(ctx);
@@ -1353,6 +1356,8 @@ module tb_top;
     else if (setting("lending") != 0) u_axil.write(RegCtrl, 32'h0000_FF01);
     set_memory_stalls();
     for (int c = 0; c < Ports; c++) if (port_active(c)) configure_port(c);
+    if (random_run())
+      for (int c = 0; c < Ports; c++) if (port_active(c)) check_budget_refused(c);
     // stale bytes of the fault-free run must not pass for packets
     for (int c = 0; c < Ports; c++)
       if (!software_reads(c))
@@ -1372,6 +1377,7 @@ module tb_top;
       port_flow(2);
       port_flow(3);
       release_backlog();
+      random_controls();
     join
     dispatch_stop = 1'b1;
     cycles(20);

@@ -7,6 +7,7 @@ localparam int unsigned ActionCommit = 3;
 localparam int unsigned ActionShadow = 4;
 localparam logic [3:0] ErrCodedAreaFull = 4'd8;
 localparam logic [15:0] CtxErrors = 16'h64;
+localparam logic [15:0] CtxBudget = 16'h34;
 
 int logged[Ports][string];
 int expected_log[Ports][string];
@@ -118,9 +119,11 @@ task automatic check_random_port(int ctx);
   foreach (expected_log[ctx][key]) begin
     int seen = logged[ctx].exists(key) ? logged[ctx][key] : 0;
     bit any = key.substr(0, 1) == "8 ";
+    string times = "once";
+    if (any) times = "at least once";
     if (any ? seen == 0 : seen != expected_log[ctx][key])
       fail($sformatf("context %0d: error log entry %s seen %0d times, expected %s", ctx,
-                     entry_text(key), seen, any ? "at least once" : "once"));
+                     entry_text(key), seen, times));
   end
   foreach (logged[ctx][key])
     if (!expected_log[ctx].exists(key))
@@ -148,3 +151,38 @@ function automatic void set_memory_stalls();
   u_mem.set_backpressure(int'(setting("mem_aw")), int'(setting("mem_w")), int'(setting("mem_ar")),
                          int'(setting("mem_r")), int'(setting("mem_b")));
 endfunction
+
+// A BUDGET write below 8 is refused with SLVERR and leaves the shadow field as it was.
+task automatic check_budget_refused(int ctx);
+  logic [31:0] value;
+  u_axil.read(ctx_reg(ctx, CtxBudget), value);
+  u_axil.write(ctx_reg(ctx, CtxBudget), 32'(seed % 8), 2'b10);
+  u_axil.expect_value(ctx_reg(ctx, CtxBudget), value);
+endtask
+
+// Lanes switched off and on, and the share mode switched, while the streams run;
+// neither may change a packet. Each setting holds for 2,000 to 22,000 clocks, a
+// short one when few lanes are left, and the start setting is back at the end.
+task automatic random_controls();
+  int unsigned state = seed * 32'h2545_F491 + 1;
+  logic [31:0] start_value;
+  if (!random_run() || setting("controls") == 0) return;
+  start_value = 32'(setting("lending")) | 32'h0000_FF00;
+  while (!(player_done[0] && player_done[1] && player_done[2] && player_done[3])) begin
+    logic [7:0] lanes;
+    logic share;
+    int unsigned hold;
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    lanes = state[7:0];
+    if ($countones(lanes) < 4) lanes |= 8'h0F << state[10:8];
+    if (state[12:11] == 2'd0) lanes = 8'h01 << state[15:13];
+    share = setting("controls") > 1 ? state[16] : start_value[0];
+    hold = $countones(lanes) < 4 ? 2000 : 2000 + state[31:18] % 20000;
+    u_axil.write(RegCtrl, {16'h0, lanes, 7'h0, share});
+    cycles(int'(hold));
+  end
+  u_axil.write(RegCtrl, start_value);
+  $display("controls: lanes and share mode back at %h at cycle %0d", start_value, cycle);
+endtask

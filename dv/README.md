@@ -20,3 +20,12 @@ seen) on its first mismatch. Expected values come from the reference model in
 
 Test inputs that the project writes are kept in `tests/cases/`, files taken from
 elsewhere in `tests/fixtures/`.
+
+The top bench also has a random run, `+test=random`, whose settings all come from
+the seed: one to four ports, each with its own geometry, mode, budget, input order,
+progression, ROI, stream length and rate, with memory stalls, late ring reads,
+pauses past the line timeout, early starts of segment, context resets, new sets
+committed between segments, and lanes and share mode switched while it runs.
+`unit/top/gen_random.py` draws them and takes every packet, error log entry and
+counter from the model, and `SIM_ARGS=+test=random scripts/run_unit.sh top N` runs
+seed N. The generator prints what it drew.

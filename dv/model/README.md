@@ -54,6 +54,11 @@ the samples. Unit benches can take their expected values from
 list holds `('start', cw)`, `('bin', cw, context, bin, chunk)`, `('cut', cw,
 chunk)` and `('flush', cw)` in coding order, as the lane hands them to the mqc.
 
+A segment with short lines is coded with the 0x8000 fill in place. The fill is
+never counted as saturated and makes its column not stuck, so
+`encode_segment(..., fill=mask)` takes the filled positions as a boolean mask of
+the segment's shape and leaves them out of both header counts.
+
 A context numbers its segments in the order they open, and a segment dropped
 whole for want of a free slot takes its number too. `cli.encode_stream(cube,
 config, dropped=(...))` gives what the context shows for a cube when the listed
