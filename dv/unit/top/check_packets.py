@@ -363,6 +363,42 @@ def run_streams(directory, name, seed):
     return True
 
 
+def check_overruns(directory, ctx, port, packets):
+    """A stalled port's packets closed by an overrun, each against the model's packet
+    of its segment's first H lines, H as its OVERRUN entry gives it. Returns the
+    packets whose whole segment the decoder can check."""
+    entries = {}
+    with open(os.path.join(directory, 'overrun_ctx%d.txt' % ctx)) as handle:
+        for line in handle:
+            _, number, detail = (int(token, 16) for token in line.split())
+            entries[number] = detail
+    whole = []
+    closed = []
+    for seen in packets:
+        header = pk.unpack_header(seen)
+        number = header.segment
+        if not header.flags & pk.FLAG_OVERRUN:
+            whole.append(seen)
+            continue
+        lines = header.lines
+        if entries.get(number) != lines:
+            raise Failed('port %d: the overrun packet of segment %d has H = %d, its OVERRUN '
+                         'entry gives %s' % (ctx, number, lines, entries.get(number)))
+        want = segment.encode_segment(port['parts'][number][:lines], port['sets'][number],
+                                      number, pk.FLAG_OVERRUN).packet
+        if seen != want:
+            raise Failed('port %d: the overrun packet of segment %d (H = %d, %d bytes) differs '
+                         'from the model\'s packet of its first %d lines (%d bytes)' % (
+                             ctx, number, lines, len(seen), lines, len(want)))
+        closed.append('%d (H = %d)' % (number, lines))
+    read = {pk.unpack_header(seen).segment for seen in packets}
+    dropped = sorted(set(entries) - read)
+    print('  port %d: segments closed by an overrun, each equal to the model\'s packet of its '
+          'lines: %s; segments dropped whole: %s' % (ctx, ', '.join(closed) or 'none',
+                                                    ' '.join(map(str, dropped)) or 'none'))
+    return whole
+
+
 def run_random(directory, seed):
     """Every packet the bench read, decoded again: 5/3 lossless segments with a
     budget of 4 bytes a sample must come back sample for sample, the others print
@@ -370,11 +406,15 @@ def run_random(directory, seed):
     plan = gen_random.prepare(seed)
     for ctx, port in plan['ports'].items():
         packets = read_packets(os.path.join(directory, 'packets_ctx%d.bin' % ctx))
-        if len(packets) != len(port['packets']):
+        if port.get('stall'):
+            packets = check_overruns(directory, ctx, port, packets)
+        elif len(packets) != len(port['packets']):
             raise Failed('port %d: %d packets read, the model has %d' % (
                 ctx, len(packets), len(port['packets'])))
         text = []
-        for number, (seen, part) in enumerate(zip(packets, port['parts'])):
+        for seen in packets:
+            number = pk.unpack_header(seen).segment
+            part = port['parts'][number]
             config = port['sets'][number]
             header = pk.unpack_header(seen)
             if header.flags & pk.FLAG_STUB or header.lines == 0:

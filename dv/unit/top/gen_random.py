@@ -337,6 +337,19 @@ def draw(seed):
         ports[ctx] = port
     # lanes switched off and on while the streams run, and the share mode too
     controls = int(rng.choice(3, p=(0.3, 0.4, 0.3)))
+
+    # Software stops reading one port's small ring for a while, so that the port
+    # waits for space and its input overruns. The port has no other event, and ten
+    # short segments, more than its stores hold.
+    if rng.random() < 0.4:
+        ctx = int(rng.choice(active))
+        port = ports[ctx]
+        port.update(stall=True, ring='small', reader_delay=0, event=None, short=[],
+                    tail_lines=0, tail_beats=0, segments=10)
+        port['config'].width = 8
+        if port['config'].roi:
+            port['config'].roi = (0, 0) + port['config'].roi[2:]
+        port['sets'], port['changes'] = draw_sets(seed, ctx, port)
     return dict(active=active, lending=lending, load=load, memory=memory,
                 line_timeout=line_timeout, ports=ports, controls=controls)
 
@@ -348,7 +361,7 @@ def describe(ctx, port, rate, weight, ring_size, packets, entries):
     text = ('  port %d: W %d NB %d Ls %d Lxy %d %s %s, budget %d (%s), bin cap %03x, %s '
             'order %d layers, ROI %s, SAT_LEVEL %d, STUCK_BAND %d\n'
             '    %d segments + %d lines + %d beats, short lines %s, event %s, %s at %.4f '
-            'samples a clock, weight %d, ring %d bytes, reader delay %d\n'
+            'samples a clock, weight %d, ring %d bytes, reader delay %d%s\n'
             '    packets %s\n    log %s' % (
                 ctx, config.width, config.bands, config.ls, config.lxy,
                 port['order'].upper(), mode, config.budget, port['budget_kind'],
@@ -356,7 +369,9 @@ def describe(ctx, port, rate, weight, ring_size, packets, entries):
                 config.sat_level, config.stuck_band, port['segments'], port['tail_lines'],
                 port['tail_beats'], port['short'] or 'none', port['event'],
                 'paced' if port['paced'] else 'random gaps', 2 * rate, weight, ring_size,
-                port['reader_delay'], ' '.join(str(len(p)) for p in packets),
+                port['reader_delay'],
+                ', ring not read for a while after the first packet' if port.get('stall') else '',
+                ' '.join(str(len(p)) for p in packets),
                 ' '.join('%d/%d/%d' % e for e in entries) or 'none'))
     for number in port.get('changes', ()):
         later = port['sets'][number]
@@ -475,6 +490,10 @@ def write_random_test(out, name, seed):
         offered = rate if port['paced'] else (100 - gap) / 100
         longest = max(longest, len(beats) / offered)
         waits += port['reader_delay'] * len(packets)
+        stall = 0
+        if port.get('stall'):
+            stall = int(8 * len(beats) / port['segments'] / offered) + 20_000
+            waits += stall
         if kind != EVENT_NONE:
             waits += plan['line_timeout'] + 200_000
         short_lines, unsure = port['short_lines']
@@ -493,7 +512,7 @@ def write_random_test(out, name, seed):
             'short_lines_max_%d' % ctx: short_lines + unsure,
             'dropouts_%d' % ctx: port['dropouts'],
             'entries_%d' % ctx: len([e for e in entries if e[0] != CODED_AREA_FULL]),
-            'reader_delay_%d' % ctx: port['reader_delay']})
+            'reader_delay_%d' % ctx: port['reader_delay'], 'reader_stall_%d' % ctx: stall})
         text.append(describe(ctx, port, offered, port['weight'], config.ring_size, packets,
                              entries))
     settings['watchdog'] = int(1.5 * longest + waits + 1_500_000)

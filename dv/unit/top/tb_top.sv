@@ -299,6 +299,8 @@ module tb_top;
   longint packet_cycle[Ports][$];
   int packet_bytes[Ports][$];
   int reader_delay[Ports] = '{default: 0};
+  int reader_stall[Ports] = '{default: 0};
+  bit may_overrun[Ports] = '{default: 1'b0};
 
   // Packets matched loosely are compared without their segment number against
   // the expected packets from matched[ctx] on, and may skip some of them.
@@ -580,6 +582,7 @@ module tb_top;
     last_number[ctx] = number;
     read_cycle[ctx][number] = cycle;
     overrun_flag[ctx][number] = seen[2][1];
+    if (may_overrun[ctx] && seen[2][1]) return;
     compare_packet(ctx, number, seen);
     if (errors == errors_before) return;
     other = same_but_number(ctx, seen);
@@ -676,6 +679,13 @@ module tb_top;
         fail($sformatf("RING_WRITE %h of context %0d is no packet offset in a ring of %0d bytes",
                        value, ctx, ring_size[ctx]));
       last_ring_write[ctx] = value;
+      // a stalled reader leaves the first packet it finds in the ring for a while
+      if (reader_stall[ctx] > 0 && ring_read[ctx] != longint'(value)) begin
+        $display("port %0d: ring not read for %0d cycles from cycle %0d", ctx, reader_stall[ctx],
+                 cycle);
+        cycles(reader_stall[ctx]);
+        reader_stall[ctx] = 0;
+      end
       while (ring_read[ctx] != longint'(value) && !reader_stop[ctx]) begin
         take_packet(ctx, length);
         packet_cycle[ctx].push_back(seen);
@@ -1112,6 +1122,8 @@ module tb_top;
     packet_bytes[ctx].delete();
     loose[ctx] = faulty(ctx) && port_setting("loose", ctx) != 0;
     reader_delay[ctx] = random_run() ? int'(port_setting("reader_delay", ctx)) : 0;
+    reader_stall[ctx] = random_run() ? int'(port_setting("reader_stall", ctx)) : 0;
+    may_overrun[ctx] = reader_stall[ctx] > 0;
     if (random_run()) load_expected_log(ctx);
   endtask
 
@@ -1276,14 +1288,16 @@ module tb_top;
     if (flagged != 0 && longint'(overrun) < dropped_beats)
       fail($sformatf("context %0d: OVERRUN_BEATS %0d, below the %0d beats of the dropped segments",
                      ctx, overrun, dropped_beats));
-    if (!faulty(ctx) && (dropped != 0 || flagged != 0 || overrun != 0))
+    if (!faulty(ctx) && !may_overrun[ctx] && (dropped != 0 || flagged != 0 || overrun != 0))
       fail($sformatf("context %0d: %0d segments dropped, %0d closed by overrun, %0d beats dropped; no drop is allowed on this port",
                      ctx, dropped, flagged, overrun));
     if (received[ctx] != 0 && irq_cycles == 0) fail("packets written but irq_o never asserted");
     u_axil.expect_value(ctx_reg(ctx, CtxPackets), 32'(received[ctx]));
     u_axil.expect_value(ctx_reg(ctx, CtxSegments), 32'(count));
     u_axil.expect_value(ctx_reg(ctx, CtxRingWrite), 32'(ring_read[ctx]));
-    if (last_number[ctx] >= 0 && last_number[ctx] < count)
+    // the length of an overrun packet is checked by check_packets.py
+    if (last_number[ctx] >= 0 && last_number[ctx] < count &&
+        !(may_overrun[ctx] && overrun_flag[ctx][last_number[ctx]]))
       u_axil.expect_value(ctx_reg(ctx, CtxLastBytes), 32'(expected_length[ctx][last_number[ctx]]));
   endtask
 

@@ -116,34 +116,58 @@ endtask
 task automatic check_random_port(int ctx);
   logic [31:0] value;
   int entries = int'(port_setting("entries", ctx));
+  int overrun_seen = 0;
+  int total = 0;
+  int fd;
   foreach (expected_log[ctx][key]) begin
     int seen = logged[ctx].exists(key) ? logged[ctx][key] : 0;
+    int code, number;
+    longint detail;
     bit any = key.substr(0, 1) == "8 ";
     string times = "once";
+    void'($sscanf(key, "%h %h %h", code, number, detail));
+    // a segment a stalled port dropped whole raises no entry of its own
+    if (may_overrun[ctx] && !numbers_read[ctx].exists(number)) continue;
     if (any) times = "at least once";
     if (any ? seen == 0 : seen != expected_log[ctx][key])
       fail($sformatf("context %0d: error log entry %s seen %0d times, expected %s", ctx,
                      entry_text(key), seen, times));
   end
+  foreach (logged[ctx][key]) total += logged[ctx][key];
   foreach (logged[ctx][key])
-    if (!expected_log[ctx].exists(key))
+    if (may_overrun[ctx] && key.substr(0, 1) == "1 ") overrun_seen += logged[ctx][key];
+    else if (!expected_log[ctx].exists(key))
       fail($sformatf("context %0d: error log entry %s (%0d times) not expected", ctx,
                      entry_text(key), logged[ctx][key]));
 
+  // OVERRUN entries of a stalled port, for check_packets.py
+  if (may_overrun[ctx]) begin
+    fd = $fopen($sformatf("%s/overrun_ctx%0d.txt", dir, ctx), "w");
+    if (fd == 0) fail($sformatf("cannot write %s/overrun_ctx%0d.txt", dir, ctx));
+    foreach (logged[ctx][key])
+      if (fd != 0 && key.substr(0, 1) == "1 ")
+        for (int i = 0; i < logged[ctx][key]; i++) $fwrite(fd, "%s\n", key);
+    if (fd != 0) $fclose(fd);
+  end
+
+  // a line cut by an overrun close may count as short
   u_axil.read(ctx_reg(ctx, CtxShortLines), value);
   if (value < 32'(port_setting("short_lines", ctx)) ||
-      value > 32'(port_setting("short_lines_max", ctx)))
+      value > 32'(port_setting("short_lines_max", ctx) + overrun_seen))
     fail($sformatf("context %0d: SHORT_LINES %0d, expected %0d to %0d", ctx, value,
                    port_setting("short_lines", ctx), port_setting("short_lines_max", ctx)));
   u_axil.expect_value(ctx_reg(ctx, CtxDropouts), 32'(port_setting("dropouts", ctx)));
-  u_axil.expect_value(ctx_reg(ctx, CtxErrors), 32'(entries + area_full_entries[ctx]));
+  u_axil.expect_value(ctx_reg(ctx, CtxErrors), 32'(total));
   u_axil.read(ctx_reg(ctx, CtxStatus), value);
   if (value[1:0] != 2'd1 || value[2])
     fail($sformatf("context %0d: STATUS %h at the end, expected running", ctx, value));
+  // the context's error bit is set by its entries, and nothing here clears it
   u_axil.read(RegIrqPending, value);
-  if (value[8+ctx]) fail($sformatf("context %0d: IRQ_PENDING %h flags it in error", ctx, value));
-  $display("  port %0d: %0d error log entries as the model's, SHORT_LINES and DROPOUTS as expected",
-           ctx, entries + area_full_entries[ctx]);
+  if (value[8+ctx] != (total != 0))
+    fail($sformatf("context %0d: IRQ_PENDING %h after %0d error log entries of the context", ctx,
+                   value, total));
+  $display("  port %0d: %0d error log entries (%0d from the model, %0d OVERRUN), SHORT_LINES and DROPOUTS as expected",
+           ctx, total, entries + area_full_entries[ctx], overrun_seen);
 endtask
 
 function automatic void set_memory_stalls();
