@@ -396,6 +396,10 @@ def prepare(seed):
     for ctx, port in plan['ports'].items():
         config = port['config']
         port['rate'] = plan['load'] * demand[ctx] / total / 2
+        if port['order'] == 'bil':
+            # within the specification's BIL rate, with a margin for random gaps
+            limit = 1.0 if config.width % 16 == 0 else config.width / (config.width + 8)
+            port['rate'] = min(port['rate'], 0.8 * limit / 2)
         port['weight'] = max(1, min(255, int(round(64 * demand[ctx] / total *
                                                    port['weight_factor']))))
 
