@@ -84,8 +84,31 @@ class Checker:
             self.compare_buffer(where, name, buffer, image)
             self.untouched(where, buffer, len(image))
             return words, buffer
+        if kind == 'disabled':
+            return self.check_disabled(entry, where, name, record, buffer)
         self.check_drained(entry, where, record, buffer)
         return words, buffer
+
+    def check_disabled(self, entry, where, name, record, buffer):
+        """A job whose context was disabled while it ran: a record in any case, and
+        either the whole job or a drained prefix of it."""
+        status = record[0] & 0xFF
+        print('  %s: record word 8 0x%08x (%s), %d bytes, %d packets' % (
+            where, record[0], STATUS_NAMES.get(status, '?'), record[1], record[2]))
+        if not record[0] & ar.RECORD_WRITTEN:
+            self.fail('%s: no completion record' % where)
+        elif status == ar.DONE:
+            image = self.expected_image(name)
+            if record != entry['record']:
+                self.fail('%s: record %s, expected %s' % (where, hexwords(record),
+                                                          hexwords(entry['record'])))
+            self.compare_buffer(where, name, buffer, image)
+            self.untouched(where, buffer, len(image))
+        elif status == ar.ABORTED:
+            self.check_drained(dict(entry, kind='aborted'), where, record, buffer)
+        else:
+            self.fail('%s: status %d, expected DONE or ABORTED' % (where, status))
+        return record, buffer
 
     def untouched(self, where, buffer, start):
         for offset in range(start, len(buffer)):
@@ -201,8 +224,12 @@ class Checker:
         for data0, data1 in entries:
             print('  error log: code %d context %d segment/index %d detail 0x%x' % (
                 data0 >> 28, (data0 >> 24) & 7, data0 & 0xFFFFFF, data1))
+        # an entry index can come back when a ring wraps, so every log entry is used once
+        unused = list(entries)
         for data0, data1 in wanted:
-            matches = [e for e in entries if e[0] == data0]
+            matches = [e for e in unused if e[0] == data0]
+            if matches:
+                unused.remove(matches[0])
             if not matches:
                 self.fail('no BAD_DESCRIPTOR entry 0x%08x in the error log' % data0)
             elif data1 & ar.CHECK_READ:
@@ -238,6 +265,7 @@ class Checker:
     def faulty_contexts(self, phase):
         faults = phase.get('faults', {})
         named = {faults[key] for key in ('abort', 'ctx') if faults.get(key) is not None}
+        named |= set(faults.get('contexts', []))
         return named | {entry['ctx'] for queue in phase['queues'] for entry in queue
                         if entry['kind'] != 'done'}
 
@@ -355,6 +383,8 @@ class Checker:
         text = open(log).read() if os.path.exists(log) else ''
         if 'script of %s complete' % self.test not in text:
             self.fail('the bench did not complete its script')
+        for line in self.expect.get('summary', []):
+            print('  ' + line)
         phases = self.expect['phases']
         results = [self.check_phase(phase) for phase in phases]
         for phase, seen in zip(phases[1:], results[1:]):

@@ -16,6 +16,8 @@ import numpy as np  # noqa: E402
 from ith_model import archive as ar, cube, packet as pk  # noqa: E402
 from ith_model.tree import legal_levels  # noqa: E402
 
+import queue_tests  # noqa: E402
+
 CONTEXTS = 8
 WORK_BASE = 0x10_0000_0000
 IN_BASE = 0x20_0000_0000
@@ -251,9 +253,9 @@ def dump_queue(writer, ctx, entries):
         writer.dump(name + '_buf', entry['out'], entry['size'] + SLACK)
 
 
-def expectation(writer, ctx, entry, kind):
+def expectation(writer, ctx, entry, kind, name=None):
     """What the checker compares: the expected buffer image goes to a file."""
-    name = 'p%d_q%d_e%d' % (writer.phase['number'], ctx, entry['index'])
+    name = name or 'p%d_q%d_e%d' % (writer.phase['number'], ctx, entry['index'])
     output = entry['output']
     with open(os.path.join(writer.out, name + '_exp.bin'), 'wb') as handle:
         handle.write(output.image)
@@ -553,6 +555,7 @@ TESTS = {
     'fair_share': fair_share,
     'registers': registers,
 }
+queue_tests.register(sys.modules[__name__], TESTS)
 
 
 def main():

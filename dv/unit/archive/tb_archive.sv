@@ -391,6 +391,36 @@ module tb_archive;
     end
   endtask
 
+  // waits until the field under mask reaches value, for counters that may step past it
+  task automatic poll_at_least(logic [15:0] addr, logic [31:0] value, logic [31:0] mask,
+                               longint limit, string what);
+    logic [31:0] data;
+    longint start = cycle;
+    if (timeouts >= 3 && limit > LateLimit) limit = LateLimit;
+    forever begin
+      u_axil.read(addr, data);
+      if ((data & mask) >= value) begin
+        $display("cycle %0d: %s: %h = %h after %0d cycles", cycle, what, addr, data, cycle - start);
+        return;
+      end
+      if (cycle - start > limit) begin
+        fail($sformatf(
+             "%s: %h = %h, waited %0d cycles for at least %h under mask %h",
+             what,
+             addr,
+             data,
+             limit,
+             value,
+             mask
+             ));
+        timeouts++;
+        $display("  %s", u_monitor.summary());
+        return;
+      end
+      cycles(PollGap);
+    end
+  endtask
+
   task automatic read_check(logic [15:0] addr, logic [31:0] value, logic [31:0] mask, string what);
     logic [31:0] data;
     u_axil.read(addr, data);
@@ -493,6 +523,21 @@ module tb_archive;
         "poll": begin
           void'($sscanf(line, "%s %h %h %h %h %s", command, a, b, c, d, text));
           poll(16'(a), 32'(b), 32'(c), longint'(d), text);
+        end
+        "poll_ge": begin
+          void'($sscanf(line, "%s %h %h %h %h %s", command, a, b, c, d, text));
+          poll_at_least(16'(a), 32'(b), 32'(c), longint'(d), text);
+        end
+        "irq": begin
+          void'($sscanf(line, "%s %h %s", command, a, text));
+          cycles(4);
+          if (irq !== a[0]) fail($sformatf("%s: irq_o %b, expected %0d", text, irq, a[0]));
+        end
+        "backpressure": begin
+          void'($sscanf(line, "%s %h %h %h %h %h", command, a, b, c, d, e));
+          u_mem.set_backpressure(int'(a), int'(b), int'(c), int'(d), int'(e));
+          $display("cycle %0d: memory stalls AW %0d%% W %0d%% AR %0d%%, gaps R %0d%% B %0d%%",
+                   cycle, a, b, c, d, e);
         end
         "error": begin
           void'($sscanf(line, "%s %h %h %h %h %h", command, a, b, c, d, e));
