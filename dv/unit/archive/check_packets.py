@@ -238,6 +238,11 @@ class Checker:
             elif matches[0][1] != data1:
                 self.fail('BAD_DESCRIPTOR entry 0x%08x detail 0x%x, expected 0x%x' % (
                     data0, matches[0][1], data1))
+        for code, ctx, detail in phase.get('log', []):
+            if not any(d0 >> 28 == code and (d0 >> 24) & 7 == ctx and d1 == detail
+                       for d0, d1 in entries):
+                self.fail('no entry of code %d, context %d, detail 0x%x in the error log' % (
+                    code, ctx, detail))
         # a queue without a fault of its own raises only what its packets raise
         faulty = self.faulty_contexts(phase)
         allowed = {}

@@ -298,6 +298,13 @@ def queue_tail(writer, seed):
         make_entry(writer, refill, job(16, 2, 30 + n), seed)
     refill.batches = [(1, 'now', False), (2, 'now', False), (1, 'now', False)]
     plans.append(refill)
+    # a refused descriptor behind a running job waits for that job's record
+    order = Plan(4, entries=4)
+    make_entry(writer, order, job(16, 4, 100), seed)
+    make_entry(writer, order, dict(small(10, refused=True), ls=3), seed)
+    make_entry(writer, order, small(7), seed)
+    order.batches = [(3, 'now', False)]
+    plans.append(order)
     for plan in plans:
         store_first(writer, plan, plan.batches[0][0])
     start(writer, plans)
@@ -316,6 +323,13 @@ def queue_tail(writer, seed):
     writer.read(g.queue_reg(3, g.Q_JOBS), 1, what='queue 3 one record while empty')
     writer.read(g.queue_reg(3, g.Q_STATUS), 0, 3, 'queue 3 idle while empty')
     refill.batches = refill.batches[1:]
+    submit(writer, order, 3)
+    order.batches = []
+    middle = order.entries[0]['source'] + order.entries[0]['source_bytes'] // 2
+    writer.command('wait_read', middle, middle + 32, 1_500_000)
+    writer.read(g.queue_reg(4, g.Q_JOBS), 0, what='queue 4 no record before the running job')
+    writer.read(g.queue_reg(4, g.Q_HEAD), 0, 0xFFFF, 'queue 4 head at the running job')
+    writer.read(g.queue_reg(4, g.Q_STATUS), 3, 3, 'queue 4 job in progress, next fetched')
     run_batches(writer, plans)
     close(writer, plans)
 
@@ -351,7 +365,24 @@ def abort_restart(writer, seed):
     plain = Plan(3, entries=4)
     for n in range(3):
         make_entry(writer, plain, job(16, 4, 40 + 20 * n, lossless=n != 1), seed)
-    plans = [empty, busy, halt, plain]
+    # queue 4: ABORT once the cube of a one-segment job is read in full
+    late = Plan(4, entries=4)
+    make_entry(writer, late, job(8, 4, 64), seed)
+    late.entries[0]['kind'] = 'aborted'
+    make_entry(writer, late, small(12, kind='skipped'), seed)
+    make_entry(writer, late, job(8, 2, 33), seed)
+    # queue 5: the skipped entries wrap past the end of a ring of 4
+    wrap = Plan(5, entries=4)
+    for n in range(2):
+        make_entry(writer, wrap, small(8 + n), seed)
+    make_entry(writer, wrap, job(16, 4, 100, lossless=False), seed)
+    wrap.entries[2]['kind'] = 'aborted'
+    for n in range(2):
+        make_entry(writer, wrap, small(14 + n, kind='skipped'), seed)
+    make_entry(writer, wrap, job(8, 3, 41), seed)
+    plans = [empty, busy, halt, plain, late, wrap]
+    store_first(writer, late, 2)
+    store_first(writer, wrap, 2)
     store_first(writer, empty, 0)
     store_first(writer, busy, 5)
     store_first(writer, halt, 4)
@@ -379,6 +410,36 @@ def abort_restart(writer, seed):
     writer.write(g.queue_reg(1, g.Q_TAIL), 5)
     busy.submitted = 5
     submit(writer, empty, 2)
+    submit(writer, late, 2)
+    submit(writer, wrap, 2)
+
+    # queue 3: the next descriptor fetched and waiting while the first job is read
+    middle = plain.entries[0]['source'] + plain.entries[0]['source_bytes'] // 2
+    writer.command('wait_read', middle, middle + 32, 1_500_000)
+    writer.read(g.queue_reg(3, g.Q_STATUS), 3, 3, 'queue 3 job in progress, next fetched')
+    writer.read(g.queue_reg(3, g.Q_JOBS), 0, what='queue 3 no record during its first job')
+
+    # queue 4: ABORT after the last cube burst, while the segment is coded
+    first = late.entries[0]
+    end = first['source'] + first['source_bytes']
+    writer.command('wait_read', end - 32, end, 1_500_000)
+    writer.write(g.queue_reg(4, g.Q_CTRL), 1)
+    writer.poll(g.queue_reg(4, g.Q_CTRL), 0, 1, 'queue 4 abort done', 200000)
+    writer.read(g.queue_reg(4, g.Q_SKIPPED), 1, what='queue 4 skipped')
+    writer.read(g.queue_reg(4, g.Q_HEAD), 2, 0xFFFF, 'queue 4 head at the old tail')
+    submit(writer, late, 1)
+
+    # queue 5: slots 2, 3 and 0 pending, ABORT during slot 2
+    submit(writer, wrap, 3)
+    first = wrap.entries[2]
+    middle = first['source'] + first['source_bytes'] // 2
+    writer.command('wait_read', middle, middle + 32, 1_500_000)
+    writer.write(g.queue_reg(5, g.Q_CTRL), 1)
+    writer.poll(g.queue_reg(5, g.Q_CTRL), 0, 1, 'queue 5 abort done', 200000)
+    writer.read(g.queue_reg(5, g.Q_SKIPPED), 2, what='queue 5 skipped across the wrap')
+    writer.read(g.queue_reg(5, g.Q_HEAD), 1, 0xFFFF, 'queue 5 head at the old tail')
+    writer.read(g.queue_reg(5, g.Q_JOBS), 3, what='queue 5 records')
+    submit(writer, wrap, 1)
 
     # queue 1: ABORT in mid-job, then a tail write and a second ABORT during the drain
     first = busy.entries[0]
@@ -423,6 +484,8 @@ def abort_restart(writer, seed):
     finish_queue(writer, halt, skipped=3)
     finish_queue(writer, empty)
     finish_queue(writer, plain)
+    finish_queue(writer, late, skipped=1)
+    finish_queue(writer, wrap, skipped=2)
     writer.phase['faults'] = dict(abort=1, ctx=2, contexts=[0])
     close(writer, plans)
 
@@ -465,6 +528,87 @@ def disable_mid_job(writer, seed):
     finish_queue(writer, target)
     finish_queue(writer, other)
     writer.phase['faults'] = dict(ctx=0)
+    close(writer, plans)
+
+
+def queue_enable(writer, seed):
+    """Q_ENTRIES below 2 at enable, Q_TAIL written before enable, the completion bit
+    set per record and not per packet, and RING_READ writes during a job."""
+    g = base
+    writer.begin_phase(0)
+    short = Plan(0, entries=2)
+    for n in range(2):
+        make_entry(writer, short, job(8, 4, 24 + n), seed)
+    early = Plan(1, entries=4)
+    for n in range(3):
+        make_entry(writer, early, job(16, 2, 20 + 30 * n, lossless=n != 1), seed)
+    irq = Plan(2, entries=4)
+    make_entry(writer, irq, job(16, 8, 130, lossless=False), seed)
+    make_entry(writer, irq, dict(small(9, refused=True), lines_field=0), seed)
+    make_entry(writer, irq, job(8, 2, 12), seed)
+    reader = Plan(3, entries=4)
+    make_entry(writer, reader, job(16, 4, 100), seed)
+    plans = [short, early, irq, reader]
+    for plan in plans:
+        store_first(writer, plan, len(plan.entries))
+        for entry in plan.entries:
+            writer.command('fill', entry['out'], entry['size'] + g.SLACK, g.PATTERN)
+    g.global_setup(writer)
+
+    # queue 0 enabled with Q_ENTRIES 1, then again with 2
+    short.ring = 1
+    configure(writer, short)
+    short.ring = 2
+    writer.poll(g.ctx_reg(0, g.CTX_STATUS), 7, 7, 'context 0 halted, configuration invalid',
+                2000)
+    writer.read(g.REG_IRQ_PENDING, 1 << 8, 1 << 8, 'context 0 halted bit')
+    writer.write(g.ctx_reg(0, g.CTX_CTRL), 0)
+    writer.poll(g.ctx_reg(0, g.CTX_STATUS), 0, 3, 'context 0 disabled', 20000)
+    writer.write(g.queue_reg(0, g.Q_ENTRIES), 2)
+    writer.write(g.ctx_reg(0, g.CTX_CTRL), 1)
+    writer.poll(g.ctx_reg(0, g.CTX_STATUS), 1, 7, 'context 0 running with Q_ENTRIES 2', 2000)
+    writer.write(g.REG_IRQ_PENDING, 0xFFFF)
+    writer.phase['log'] = [[5, 0, 0x100]]
+
+    # queue 1: descriptors and Q_TAIL before the enable
+    writer.write(g.queue_reg(1, g.Q_ENTRIES), early.ring)
+    writer.write(g.queue_reg(1, g.Q_TAIL), 3)
+    writer.read(g.queue_reg(1, g.Q_TAIL), 3, 0xFFFF, 'queue 1 tail written while disabled')
+    early.submitted = 3
+    configure(writer, early)
+    configure(writer, irq)
+    configure(writer, reader)
+    for ctx in (1, 2, 3):
+        writer.poll(g.ctx_reg(ctx, g.CTX_STATUS), 1, 3, 'context %d running' % ctx, 2000)
+    submit(writer, short, 1)
+
+    # queue 2: no completion bit for the packets of a job, one for its record
+    writer.write(g.REG_IRQ_PENDING, 1 << 2)
+    submit(writer, irq, 1)
+    writer.command('poll_ge', g.ctx_reg(2, g.CTX_RING_WRITE), 32, 0xFFFFFFFF, 1_500_000,
+                   'queue_2_first_packet_written')
+    writer.read(g.queue_reg(2, g.Q_JOBS), 0, what='queue 2 job still running')
+    writer.read(g.REG_IRQ_PENDING, 0, 1 << 2, 'queue 2 no completion bit for a packet')
+
+    # queue 3: RING_READ written during a job has no effect
+    middle = reader.entries[0]['source'] + reader.entries[0]['source_bytes'] // 2
+    submit(writer, reader, 1)
+    writer.command('wait_read', middle, middle + 32, 1_500_000)
+    writer.write(g.ctx_reg(3, 0x2C), 0)
+    writer.write(g.ctx_reg(3, 0x2C), 0xFFFF_FF00)
+
+    wait_records(writer, irq, 1, 'queue 2 first record')
+    writer.read(g.REG_IRQ_PENDING, 1 << 2, 1 << 2, 'queue 2 completion bit after the record')
+    writer.write(g.REG_IRQ_PENDING, 1 << 2)
+    writer.read(g.REG_IRQ_PENDING, 0, 1 << 2, 'queue 2 completion bit cleared')
+    submit(writer, irq, 1)
+    wait_records(writer, irq, 2, 'queue 2 refused record')
+    writer.read(g.REG_IRQ_PENDING, 1 << 2, 1 << 2, 'queue 2 completion bit for a refusal')
+    submit(writer, short, 1)
+    submit(writer, irq, 1)
+    for plan in plans:
+        finish_queue(writer, plan)
+    writer.phase['faults'] = dict(contexts=[0])
     close(writer, plans)
 
 
@@ -528,7 +672,8 @@ def bad_spec(rng, ctx):
         spec['out_at'] = base.WINDOW - 0x1000
         spec['out_size'] = 0x2000
     else:
-        spec.update(width=256, bands=64, ls=5, lxy=3)
+        # a source range of its own, since the cube is large
+        spec.update(width=256, bands=64, ls=5, lxy=3, source=queue.in_base + 0x80_0000)
     return spec
 
 
@@ -568,9 +713,86 @@ def random_mix(writer, seed):
     writer.expect['summary'] = summary
 
 
+def random_abort(writer, seed):
+    """Per seed: random mixes on five queues, two of which are aborted while a random
+    job is read, with entries pending behind it and new ones added afterwards."""
+    g = base
+    rng = random.Random(0xAB07 * seed + 5)
+    writer.begin_phase(0)
+    plans = []
+    aborts = []
+    chosen = sorted(rng.sample(range(g.CONTEXTS), 5))
+    aborted = set(rng.sample(chosen, 2))
+    for ctx in chosen:
+        plan = Plan(ctx, entries=rng.choice([4, 6, 8, 16]), weight=rng.randint(1, 3))
+        if ctx in aborted:
+            before = rng.randint(0, 1)
+            pending = rng.randint(0, min(2, plan.ring - before - 2))
+            for n in range(before):
+                make_entry(writer, plan, random_spec(rng), seed)
+            spec = random_spec(rng)
+            spec['lines'] = rng.randint(16, 100)
+            # room for every packet, so that what was written is a prefix of the model's
+            spec['out_delta'] = 64
+            make_entry(writer, plan, dict(spec, kind='aborted'), seed)
+            for n in range(pending):
+                spec = bad_spec(rng, ctx) if rng.random() < 0.3 else random_spec(rng)
+                make_entry(writer, plan, dict(spec, kind='skipped'), seed)
+            first = len(plan.entries)
+            for n in range(rng.randint(1, 2)):
+                make_entry(writer, plan, random_spec(rng), seed)
+            plan.batches = [(first, 'now', False), (len(plan.entries) - first, 'now', False)]
+            aborts.append((plan, before, pending, rng.uniform(0.1, 0.9)))
+        else:
+            for n in range(rng.randint(2, 3)):
+                if n > 0 and rng.random() < 0.3:
+                    make_entry(writer, plan, bad_spec(rng, ctx), seed)
+                else:
+                    make_entry(writer, plan, random_spec(rng), seed)
+            plan.batches = [(len(plan.entries), 'now', False)]
+        plans.append(plan)
+    for plan in plans:
+        store_first(writer, plan, plan.batches[0][0])
+    stalls = [rng.choice([0, 10, 30]) for _ in range(5)]
+    start(writer, plans, backpressure=stalls)
+    # an aborted queue starts only when its turn comes, so that its job is still running
+    # when the abort is written
+    for plan in plans:
+        if plan.ctx not in aborted:
+            count, when, refuse = plan.batches[0]
+            submit(writer, plan, count, when, refuse)
+    for plan, before, pending, fraction in aborts:
+        count, when, refuse = plan.batches[0]
+        submit(writer, plan, count, when, refuse)
+        target = plan.entries[before]
+        point = target['source'] + int(fraction * target['source_bytes']) // 32 * 32
+        writer.command('wait_read', point, point + 32, 1_500_000)
+        writer.write(g.queue_reg(plan.ctx, g.Q_CTRL), 1)
+        writer.poll(g.queue_reg(plan.ctx, g.Q_CTRL), 0, 1, 'queue %d abort done' % plan.ctx,
+                    400000)
+        writer.read(g.queue_reg(plan.ctx, g.Q_SKIPPED), pending,
+                    what='queue %d skipped' % plan.ctx)
+        writer.read(g.queue_reg(plan.ctx, g.Q_HEAD), before + 1 + pending, 0xFFFF,
+                    'queue %d head at the old tail' % plan.ctx)
+        writer.read(g.queue_reg(plan.ctx, g.Q_STATUS), ar.ABORTED << 8, 0xFF00,
+                    'queue %d aborted status' % plan.ctx)
+    for plan in plans:
+        if len(plan.batches) > 1:
+            count, when, refuse = plan.batches[1]
+            submit(writer, plan, count, when, refuse)
+    for plan in plans:
+        skipped = sum(1 for e in plan.entries if e['kind'] == 'skipped')
+        finish_queue(writer, plan, skipped=skipped)
+    writer.command('backpressure', 0, 0, 0, 0, 0)
+    writer.phase['faults'] = dict(contexts=sorted(aborted))
+    close(writer, plans)
+    writer.expect['summary'] = ['queue %d ring %d: %s' % (plan.ctx, plan.ring, ', '.join(
+        '%s %s' % (e['kind'], describe(e)) for e in plan.entries)) for plan in plans]
+
+
 def describe(entry):
     config = entry['job'].config
-    if entry['kind'] == 'refused':
+    if entry['failed']:
         return 'refused 0x%02x' % entry['failed']
     return 'W%d NB%d L%d %s%s %s%s' % (
         config.width, config.bands, entry['job'].lines,
@@ -587,4 +809,6 @@ def register(module, tests):
         'abort_restart': abort_restart,
         'disable_mid_job': disable_mid_job,
         'random_mix': random_mix,
+        'random_abort': random_abort,
+        'queue_enable': queue_enable,
     })
