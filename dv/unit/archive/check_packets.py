@@ -59,6 +59,9 @@ class Checker:
         record = words[8:]
         kind = entry['kind']
         where = 'queue %d entry %d (%s)' % (entry['ctx'], entry['index'], kind)
+        if 'serial' in entry:
+            where = 'queue %d entry %d, job %d (%s)' % (entry['ctx'], entry['index'],
+                                                       entry['serial'], kind)
         if kind == 'skipped':
             if words != entry['descriptor']:
                 self.fail('%s: descriptor changed: %s' % (where, hexwords(words[8:])))

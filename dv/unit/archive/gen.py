@@ -125,7 +125,8 @@ def make_config(spec, ctx):
                      progression=spec.get('progression', 'resolution'),
                      layers=spec.get('layers', 1), budget=budget,
                      bin_cap=spec.get('bin_cap', 0x100), roi=spec.get('roi'),
-                     sat_level=spec.get('sat_level', 65535), stuck_band=0, context=ctx)
+                     sat_level=spec.get('sat_level', 65535),
+                     stuck_band=spec.get('stuck_band', 0), context=ctx)
 
 
 class Writer:

@@ -51,6 +51,11 @@ def make_entry(writer, plan, spec, seed, work_size=None):
     need = sum(ar.padded(len(r.packet)) for r in results)
     size = spec.get('out_size', need + spec.get('out_delta', 64))
     size = max(size, spec.get('out_floor', 32))
+    if spec.get('at_end'):
+        # the cube and the job buffer end within a beat of their windows' ends
+        source = queue.in_base + queue.in_size - ar.padded(len(image))
+        size = -(-size // 256) * 256
+        out = queue.out_base + queue.out_size - size
     entry = ar.Job(config, lines, source, out, size, spec['order'],
                    tag=TAG | (writer.phase['number'] << 20) | (ctx << 12) | serial,
                    reserved=spec.get('reserved', (0, 0, 0, 0, 0)))
@@ -380,6 +385,12 @@ def abort_restart(writer, seed):
     for n in range(2):
         make_entry(writer, wrap, small(14 + n, kind='skipped'), seed)
     make_entry(writer, wrap, job(8, 3, 41), seed)
+    # and a second abort there, to count skipped entries across aborts
+    make_entry(writer, wrap, job(16, 4, 90), seed)
+    wrap.entries[6]['kind'] = 'aborted'
+    for n in range(2):
+        make_entry(writer, wrap, small(11 + n, kind='skipped'), seed)
+    make_entry(writer, wrap, small(17), seed)
     plans = [empty, busy, halt, plain, late, wrap]
     store_first(writer, late, 2)
     store_first(writer, wrap, 2)
@@ -440,6 +451,15 @@ def abort_restart(writer, seed):
     writer.read(g.queue_reg(5, g.Q_HEAD), 1, 0xFFFF, 'queue 5 head at the old tail')
     writer.read(g.queue_reg(5, g.Q_JOBS), 3, what='queue 5 records')
     submit(writer, wrap, 1)
+    submit(writer, wrap, 3)
+    first = wrap.entries[6]
+    middle = first['source'] + first['source_bytes'] // 2
+    writer.command('wait_read', middle, middle + 32, 1_500_000)
+    writer.write(g.queue_reg(5, g.Q_CTRL), 1)
+    writer.poll(g.queue_reg(5, g.Q_CTRL), 0, 1, 'queue 5 second abort done', 200000)
+    writer.read(g.queue_reg(5, g.Q_SKIPPED), 4, what='queue 5 skipped by both aborts')
+    writer.read(g.queue_reg(5, g.Q_HEAD), 1, 0xFFFF, 'queue 5 head at the second old tail')
+    submit(writer, wrap, 1)
 
     # queue 1: ABORT in mid-job, then a tail write and a second ABORT during the drain
     first = busy.entries[0]
@@ -485,7 +505,7 @@ def abort_restart(writer, seed):
     finish_queue(writer, empty)
     finish_queue(writer, plain)
     finish_queue(writer, late, skipped=1)
-    finish_queue(writer, wrap, skipped=2)
+    finish_queue(writer, wrap, skipped=4)
     writer.phase['faults'] = dict(abort=1, ctx=2, contexts=[0])
     close(writer, plans)
 
@@ -612,6 +632,34 @@ def queue_enable(writer, seed):
     close(writer, plans)
 
 
+def tail_race(writer, seed):
+    """Per seed: many tiny jobs added one or two at a time after random gaps on rings
+    of 2 to 4, so that Q_TAIL writes meet records and head moves."""
+    g = base
+    rng = random.Random(0x7A11 * seed + 9)
+    writer.begin_phase(0)
+    plans = []
+    for ctx, ring in zip((1, 4, 6), (2, 3, 4)):
+        plan = Plan(ctx, entries=ring)
+        for n in range(12):
+            spec = job(8, rng.choice([1, 2]), rng.randint(1, 8), lossless=rng.random() < 0.7)
+            if rng.random() < 0.15:
+                spec = dict(bad_spec(rng, ctx), lines=rng.randint(1, 8))
+            make_entry(writer, plan, spec, seed)
+        plans.append(plan)
+    store_first(writer, plans[0], 0)
+    start(writer, plans)
+    while any(p.submitted < len(p.entries) for p in plans):
+        for plan in plans:
+            left = len(plan.entries) - plan.submitted
+            if left:
+                writer.command('wait', rng.randint(0, 1500))
+                submit(writer, plan, min(left, rng.randint(1, plan.ring - 1)))
+    for plan in plans:
+        finish_queue(writer, plan)
+    close(writer, plans)
+
+
 # -- random mix ------------------------------------------------------------------
 
 WIDTHS = [8, 16, 24, 32]
@@ -638,6 +686,12 @@ def random_spec(rng):
         spec['roi'] = (first, rng.randrange(first, columns), row, rng.randrange(row, 8))
     if rng.random() < 0.2:
         spec['sat_level'] = rng.randint(20000, 40000)
+    if rng.random() < 0.3:
+        spec['stuck_band'] = rng.randrange(bands)
+    if not spec['lossless'] and rng.random() < 0.1:
+        spec['budget'] = rng.randint(8, 120)
+    if rng.random() < 0.15:
+        spec['bin_cap'] = rng.choice([0x010, 0x020, 0x040])
     # buffers near the size of the packets: room to spare, an exact fit, one beat
     # short, or room for only the stub
     spec['out_delta'] = rng.choice([64, 32, 0, 0, -32, -64])
@@ -662,7 +716,7 @@ def bad_spec(rng, ctx):
     elif kind == 'source_align':
         spec['source'] = queue.in_base + base.CUBES + 0x3F_0000 + rng.choice([2, 16, 30])
     elif kind == 'source_window':
-        spec['source'] = queue.in_base + queue.in_size - 512
+        spec['source'] = queue.in_base + queue.in_size
     elif kind == 'buffer_align':
         spec['out_offset'] = rng.choice([0x20, 0x80])
     elif kind == 'buffer_small':
@@ -692,7 +746,9 @@ def random_mix(writer, seed):
             if n > 0 and rng.random() < 0.3:
                 make_entry(writer, plan, bad_spec(rng, ctx), seed)
             else:
-                make_entry(writer, plan, random_spec(rng), seed)
+                spec = random_spec(rng)
+                spec['at_end'] = n == count - 1 and rng.random() < 0.3
+                make_entry(writer, plan, spec, seed)
         left = count
         while left:
             size = rng.randint(1, min(left, plan.ring - 1))
@@ -811,4 +867,5 @@ def register(module, tests):
         'random_mix': random_mix,
         'random_abort': random_abort,
         'queue_enable': queue_enable,
+        'tail_race': tail_race,
     })
