@@ -87,10 +87,28 @@ class Checker:
             self.compare_buffer(where, name, buffer, image)
             self.untouched(where, buffer, len(image))
             return words, buffer
+        if kind == 'write_error':
+            return self.check_write_error(entry, where, name, record, buffer)
         if kind == 'disabled':
             return self.check_disabled(entry, where, name, record, buffer)
         self.check_drained(entry, where, record, buffer)
         return words, buffer
+
+    def check_write_error(self, entry, where, name, record, buffer):
+        """A job whose buffer write was answered with an error: the ERROR record, and
+        the bytes ahead of the refused bursts as the model's."""
+        good = entry['good_bytes']
+        print('  %s: record %s' % (where, hexwords(record)))
+        status, code = record[0] & 0xFF, (record[0] >> 8) & 0xF
+        if status != ar.ERROR or code != ar.ERR_AXI_RESPONSE or not record[0] & ar.RECORD_WRITTEN:
+            self.fail('%s: record word 8 0x%08x, expected ERROR with code %d' % (
+                where, record[0], ar.ERR_AXI_RESPONSE))
+        if record[4:] != [entry['tag'], 0, 0, 0]:
+            self.fail('%s: record words 12 to 15 %s' % (where, hexwords(record[4:])))
+        image = self.expected_image(name)
+        if buffer[:good] != image[:good]:
+            self.compare_buffer(where, name, buffer[:good], image[:good])
+        return record, buffer
 
     def check_disabled(self, entry, where, name, record, buffer):
         """A job whose context was disabled while it ran: a record in any case, and

@@ -660,6 +660,48 @@ def tail_race(writer, seed):
     close(writer, plans)
 
 
+def write_error(writer, seed):
+    """A job buffer write answered with SLVERR: the job's ERROR record, the context
+    halted until RESUME, then the next job."""
+    g = base
+    writer.begin_phase(0)
+    target = Plan(3, entries=4)
+    make_entry(writer, target, job(8, 4, 130), seed)
+    make_entry(writer, target, job(16, 2, 40), seed)
+    other = Plan(5, entries=4)
+    for n in range(2):
+        make_entry(writer, other, job(16, 4, 50 + 20 * n, lossless=n == 1), seed)
+    plans = [target, other]
+    first = target.entries[0]
+    first['kind'] = 'write_error'
+    good = -(-len(first['results'][0].packet) // 256) * 256
+    first['good_bytes'] = good
+    for plan in plans:
+        store_first(writer, plan, len(plan.entries))
+    start(writer, plans)
+    writer.command('error', first['out'] + good, first['out'] + first['size'], g.SLVERR, 0, 1)
+    writer.write(g.queue_reg(5, g.Q_TAIL), 2)
+    other.submitted = 2
+    writer.write(g.queue_reg(3, g.Q_TAIL), 2)
+    target.submitted = 2
+    writer.poll(g.queue_reg(3, g.Q_JOBS), 1, what='queue 3 error record')
+    writer.read(g.queue_reg(3, g.Q_STATUS), ar.ERROR << 8, 0xFF00, 'queue 3 error status')
+    writer.poll(g.ctx_reg(3, g.CTX_STATUS), 3, 3, 'context 3 halted', 4000)
+    writer.read(g.REG_IRQ_PENDING, 1 << 11, 1 << 11, 'context 3 halted bit')
+    writer.command('wait', 20000)
+    writer.read(g.queue_reg(3, g.Q_JOBS), 1, what='queue 3 no job while halted')
+    writer.read(g.queue_reg(3, g.Q_HEAD), 1, 0xFFFF, 'queue 3 head after the error job')
+    writer.command('noerror')
+    writer.write(g.ctx_reg(3, g.CTX_CTRL), 5)
+    writer.poll(g.ctx_reg(3, g.CTX_STATUS), 1, 3, 'context 3 running after RESUME', 4000)
+    for plan in plans:
+        finish_queue(writer, plan)
+    writer.phase['faults'] = dict(ctx=3)
+    writer.phase['log'] = [[ar.ERR_AXI_RESPONSE, 3, 0x12]]
+    close(writer, plans)
+    writer.phase['queues'][0][0]['good_bytes'] = good
+
+
 # -- random mix ------------------------------------------------------------------
 
 WIDTHS = [8, 16, 24, 32]
@@ -868,4 +910,5 @@ def register(module, tests):
         'random_abort': random_abort,
         'queue_enable': queue_enable,
         'tail_race': tail_race,
+        'write_error': write_error,
     })
