@@ -313,6 +313,7 @@ class Checker:
                         self.fail('queue %d entry %d (%s): its cube read at %x, cycle %d' % (
                             entry['ctx'], entry['index'], entry['kind'], addr, cycle))
                         break
+        self.check_descriptor_reads(entries, bursts)
         buffers = [(e['out'], e['out'] + e['size']) for e in entries]
         records = {e['out'] for e in entries}
         for kind, cycle, ident, addr, beats in bursts:
@@ -326,6 +327,23 @@ class Checker:
                 self.fail('job queue write at %x (%d beats), cycle %d, not a completion record'
                           % (addr, beats, cycle))
         del records
+
+    def check_descriptor_reads(self, entries, bursts):
+        """Every entry that gets a record is read, and no entry is read twice (a
+        skipped entry may have been read ahead)."""
+        slots = {}
+        for entry in entries:
+            if 'desc_addr' in entry:
+                slots.setdefault(entry['desc_addr'], []).append(entry)
+        for addr, users in sorted(slots.items()):
+            reads = sum(1 for kind, _, _, start, beats in bursts
+                        if kind == 'R' and start < addr + ar.DESC_BYTES and
+                        start + 32 * beats > addr)
+            least = sum(1 for e in users if e['kind'] != 'skipped')
+            if not least <= reads <= len(users):
+                self.fail('queue %d entry %d: descriptor read %d times for %d entries (%d with '
+                          'a record)' % (users[0]['ctx'], users[0]['index'], reads, len(users),
+                                         least))
 
     # -- across phases -----------------------------------------------------------
 

@@ -228,6 +228,7 @@ def close(writer, plans, halted=()):
         for entry in plan.entries[:plan.submitted]:
             expect = base.expectation(writer, plan.ctx, entry, entry['kind'], entry['name'])
             expect['serial'] = entry['serial']
+            expect['desc_addr'] = entry['desc_addr']
             queue.append(expect)
         writer.phase['queues'].append(queue)
 
