@@ -703,6 +703,45 @@ def write_error(writer, seed):
     writer.phase['queues'][0][0]['good_bytes'] = good
 
 
+def abort_disabled(writer, seed):
+    """ABORT of a disabled context's queue with two entries pending: both skipped,
+    and the queue takes the next entry once the context is enabled."""
+    g = base
+    writer.begin_phase(0)
+    idle = Plan(0, entries=4)
+    for n in range(2):
+        make_entry(writer, idle, small(10 + n, kind='skipped'), seed)
+    make_entry(writer, idle, job(8, 4, 30), seed)
+    other = Plan(1, entries=4)
+    make_entry(writer, other, job(16, 4, 70), seed)
+    plans = [idle, other]
+    for plan in plans:
+        store_first(writer, plan, len(plan.entries))
+        for entry in plan.entries:
+            writer.command('fill', entry['out'], entry['size'] + g.SLACK, g.PATTERN)
+    g.global_setup(writer)
+    configure(writer, other)
+    writer.poll(g.ctx_reg(1, g.CTX_STATUS), 1, 3, 'context 1 running', 2000)
+    writer.write(g.queue_reg(1, g.Q_TAIL), 1)
+    other.submitted = 1
+    writer.write(g.queue_reg(0, g.Q_ENTRIES), idle.ring)
+    writer.write(g.queue_reg(0, g.Q_TAIL), 2)
+    idle.submitted = 2
+    writer.write(g.queue_reg(0, g.Q_CTRL), 1)
+    writer.poll(g.queue_reg(0, g.Q_CTRL), 0, 1, 'queue 0 abort while disabled done', 20000)
+    writer.read(g.queue_reg(0, g.Q_SKIPPED), 2, what='queue 0 pending entries skipped')
+    writer.read(g.queue_reg(0, g.Q_HEAD), 2, 0xFFFF, 'queue 0 head at the tail')
+    writer.read(g.queue_reg(0, g.Q_JOBS), 0, what='queue 0 no record')
+    writer.read(g.ctx_reg(0, g.CTX_STATUS), 0, 3, 'context 0 still disabled')
+    configure(writer, idle)
+    writer.poll(g.ctx_reg(0, g.CTX_STATUS), 1, 3, 'context 0 running', 2000)
+    submit(writer, idle, 1)
+    finish_queue(writer, idle, skipped=2)
+    finish_queue(writer, other)
+    writer.phase['faults'] = dict(contexts=[0])
+    close(writer, plans)
+
+
 # -- random mix ------------------------------------------------------------------
 
 WIDTHS = [8, 16, 24, 32]
@@ -790,7 +829,9 @@ def random_mix(writer, seed):
                 make_entry(writer, plan, bad_spec(rng, ctx), seed)
             else:
                 spec = random_spec(rng)
-                spec['at_end'] = n == count - 1 and rng.random() < 0.3
+                # a buffer at the window's end would overlap a refused one across it
+                crossing = any('out_at' in e['spec'] for e in plan.entries)
+                spec['at_end'] = n == count - 1 and rng.random() < 0.3 and not crossing
                 make_entry(writer, plan, spec, seed)
         left = count
         while left:
@@ -912,4 +953,5 @@ def register(module, tests):
         'queue_enable': queue_enable,
         'tail_race': tail_race,
         'write_error': write_error,
+        'abort_disabled': abort_disabled,
     })
