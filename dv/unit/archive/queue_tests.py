@@ -569,6 +569,7 @@ def queue_enable(writer, seed):
     make_entry(writer, irq, job(8, 2, 12), seed)
     reader = Plan(3, entries=4)
     make_entry(writer, reader, job(16, 4, 100), seed)
+    make_entry(writer, reader, job(8, 4, 40), seed)
     plans = [short, early, irq, reader]
     for plan in plans:
         store_first(writer, plan, len(plan.entries))
@@ -627,6 +628,14 @@ def queue_enable(writer, seed):
     writer.read(g.REG_IRQ_PENDING, 1 << 2, 1 << 2, 'queue 2 completion bit for a refusal')
     submit(writer, short, 1)
     submit(writer, irq, 1)
+
+    # queue 3: ring base and windows written while enabled apply from the next enable
+    wait_records(writer, reader, 1, 'queue 3 first record')
+    for offset, value in [(g.Q_BASE_LO, 0x1000), (g.IN_SIZE, 0x1000), (g.IN_BASE_LO, 0)]:
+        writer.write(g.queue_reg(3, offset), value)
+    for offset, value in [(g.CTX_RING + 8, 0x1000), (g.CTX_WORK + 8, 0x1000)]:
+        writer.write(g.ctx_reg(3, offset), value)
+    submit(writer, reader, 1)
     for plan in plans:
         finish_queue(writer, plan)
     writer.phase['faults'] = dict(contexts=[0])
