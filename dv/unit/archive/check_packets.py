@@ -271,6 +271,15 @@ class Checker:
             for entry in queue:
                 if entry['kind'] == 'done':
                     allowed.setdefault(entry['ctx'], set()).update(self.packet_codes(entry))
+        if phase.get('strict_log'):
+            # a queue's own faults add only their codes
+            extra = {'refused': ar.ERR_BAD_DESCRIPTOR, 'aborted': ar.ERR_RESET_DRAIN,
+                     'error': ar.ERR_AXI_RESPONSE}
+            for queue in phase['queues']:
+                for entry in queue:
+                    if entry['kind'] in extra:
+                        allowed.setdefault(entry['ctx'], set()).add(extra[entry['kind']])
+            faulty = set()
         for data0, data1 in entries:
             ctx = (data0 >> 24) & 7
             if ctx not in faulty and data0 >> 28 not in allowed.get(ctx, set()):

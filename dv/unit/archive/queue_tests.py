@@ -537,7 +537,7 @@ def disable_mid_job(writer, seed):
     writer.command('wait_read', first['source'] + 70 * line_bytes,
                    first['source'] + first['source_bytes'], 1_500_000)
     writer.write(g.ctx_reg(0, g.CTX_CTRL), 0)
-    writer.command('poll_ge', g.queue_reg(0, g.Q_JOBS), 1, 0xFFFFFFFF, 400000,
+    writer.command('poll_ge', g.queue_reg(0, g.Q_JOBS), 1, 0xFFFFFFFF, 150000,
                    'queue_0_record_of_the_job_in_progress')
     writer.poll(g.queue_reg(0, g.Q_HEAD), 1, 0xFFFF, 'queue 0 head past the job', 4000)
     writer.poll(g.ctx_reg(0, g.CTX_STATUS), 0, 3, 'context 0 disabled', 200000)
@@ -667,6 +667,7 @@ def tail_race(writer, seed):
                 submit(writer, plan, min(left, rng.randint(1, plan.ring - 1)))
     for plan in plans:
         finish_queue(writer, plan)
+    writer.phase['strict_log'] = True
     close(writer, plans)
 
 
@@ -854,6 +855,7 @@ def random_mix(writer, seed):
     start(writer, plans, backpressure=stalls)
     run_batches(writer, plans)
     writer.command('backpressure', 0, 0, 0, 0, 0)
+    writer.phase['strict_log'] = True
     close(writer, plans)
     summary = []
     for plan in plans:
@@ -934,6 +936,7 @@ def random_abort(writer, seed):
         finish_queue(writer, plan, skipped=skipped)
     writer.command('backpressure', 0, 0, 0, 0, 0)
     writer.phase['faults'] = dict(contexts=sorted(aborted))
+    writer.phase['strict_log'] = True
     close(writer, plans)
     writer.expect['summary'] = ['queue %d ring %d: %s' % (plan.ctx, plan.ring, ', '.join(
         '%s %s' % (e['kind'], describe(e)) for e in plan.entries)) for plan in plans]
