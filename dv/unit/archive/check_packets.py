@@ -91,6 +91,8 @@ class Checker:
             return self.check_write_error(entry, where, name, record, buffer)
         if kind == 'disabled':
             return self.check_disabled(entry, where, name, record, buffer)
+        if kind == 'reset':
+            return self.check_reset(entry, where, name, record, buffer)
         self.check_drained(entry, where, record, buffer)
         return words, buffer
 
@@ -108,6 +110,39 @@ class Checker:
         image = self.expected_image(name)
         if buffer[:good] != image[:good]:
             self.compare_buffer(where, name, buffer[:good], image[:good])
+        return record, buffer
+
+    def check_reset(self, entry, where, name, record, buffer):
+        """A job whose context was reset while it ran: a record, and every packet in
+        its buffer either the model's or the header-only packet of a drained segment."""
+        print('  %s: record %s' % (where, hexwords(record)))
+        if not record[0] & ar.RECORD_WRITTEN:
+            self.fail('%s: no completion record' % where)
+            return record, buffer
+        if record[4] != entry['tag']:
+            self.fail('%s: record tag 0x%08x' % (where, record[4]))
+        written = record[1]
+        if written > len(buffer) or written % 32:
+            self.fail('%s: record says %d bytes written' % (where, written))
+            return record, buffer
+        packets = self.model_packets(name)
+        config = pk.Config(**{k: (tuple(v) if k == 'roi' and v else v)
+                              for k, v in entry['config'].items()})
+        try:
+            found = ar.split_buffer(buffer, written)
+        except (ValueError, struct.error) as error:
+            self.fail('%s: job buffer does not parse: %s' % (where, error))
+            return record, buffer
+        for number, data in enumerate(found):
+            segment = pk.unpack_header(data[:pk.HEADER_BYTES]).segment
+            if data in packets or data == ar.drained_packet(config, segment, pk.FLAG_RESET):
+                continue
+            self.fail('%s: packet %d (segment %d) is neither the model\'s nor a drained '
+                      'header: %s' % (where, number, segment, data[:32].hex()))
+        if record[2] != len(found):
+            self.fail('%s: record counts %d packets, the buffer holds %d' % (
+                where, record[2], len(found)))
+        self.untouched(where, buffer, written)
         return record, buffer
 
     def check_disabled(self, entry, where, name, record, buffer):

@@ -752,6 +752,41 @@ def abort_disabled(writer, seed):
     close(writer, plans)
 
 
+def reset_mid_job(writer, seed):
+    """RESET (CTRL[1]) of a context while its job is read: the drain completes, the
+    context runs again, and its queue goes on: the job gets a record and the next
+    entries run."""
+    g = base
+    writer.begin_phase(0)
+    target = Plan(0, entries=4)
+    make_entry(writer, target, job(16, 8, 130, lossless=False), seed)
+    target.entries[0]['kind'] = 'reset'
+    for n in range(2):
+        make_entry(writer, target, job(8, 4, 20 + n), seed)
+    other = Plan(2, entries=4)
+    make_entry(writer, other, job(16, 4, 70), seed)
+    plans = [target, other]
+    store_first(writer, target, 3)
+    store_first(writer, other, 1)
+    start(writer, plans)
+    writer.write(g.queue_reg(2, g.Q_TAIL), 1)
+    other.submitted = 1
+    writer.write(g.queue_reg(0, g.Q_TAIL), 3)
+    target.submitted = 3
+    first = target.entries[0]
+    writer.command('wait_read', first['source'] + 70 * 256, first['source'] + first['source_bytes'],
+                   1_500_000)
+    writer.write(g.ctx_reg(0, g.CTX_CTRL), 3)
+    writer.poll(g.ctx_reg(0, g.CTX_CTRL), 1, 3, 'context 0 reset done', 200000)
+    writer.poll(g.ctx_reg(0, g.CTX_STATUS), 1, 3, 'context 0 running after the reset', 4000)
+    writer.command('poll_ge', g.queue_reg(0, g.Q_JOBS), 1, 0xFFFFFFFF, 100000,
+                   'queue_0_record_of_the_job_in_progress')
+    finish_queue(writer, target, limit=100000)
+    finish_queue(writer, other)
+    writer.phase['faults'] = dict(ctx=0)
+    close(writer, plans)
+
+
 # -- random mix ------------------------------------------------------------------
 
 WIDTHS = [8, 16, 24, 32]
@@ -966,4 +1001,5 @@ def register(module, tests):
         'tail_race': tail_race,
         'write_error': write_error,
         'abort_disabled': abort_disabled,
+        'reset_mid_job': reset_mid_job,
     })
