@@ -161,7 +161,9 @@ class Checker:
             self.compare_buffer(where, name, buffer, image)
             self.untouched(where, buffer, len(image))
         elif status == ar.ABORTED:
-            self.check_drained(dict(entry, kind='aborted'), where, record, buffer)
+            # a disable may drain without a RESET_DRAIN entry of its own
+            self.check_drained(dict(entry, kind='aborted'), where, record, buffer,
+                               codes=(0, ar.ERR_RESET_DRAIN))
         else:
             self.fail('%s: status %d, expected DONE or ABORTED' % (where, status))
         return record, buffer
@@ -200,21 +202,22 @@ class Checker:
                         return entry['config']
         return {}
 
-    def check_drained(self, entry, where, record, buffer):
+    def check_drained(self, entry, where, record, buffer, codes=None):
         """An aborted or halted job: a prefix of the model's packets, then at most
         the header-only packet of the segment being read."""
         status = ar.ABORTED if entry['kind'] == 'aborted' else ar.ERROR
         flag = pk.FLAG_RESET if status == ar.ABORTED else pk.FLAG_ERROR
         code = ar.ERR_RESET_DRAIN if status == ar.ABORTED else ar.ERR_AXI_RESPONSE
+        codes = codes or (code,)
         name = entry['name']
         packets = self.model_packets(name)
         written = record[1]
         if record[0] & 0xFF != status or not record[0] & ar.RECORD_WRITTEN:
             self.fail('%s: record word 8 0x%08x, expected status %s' % (
                 where, record[0], STATUS_NAMES[status]))
-        if (record[0] >> 8) & 0xF != code:
-            self.fail('%s: record error code %d, expected %d' % (where, (record[0] >> 8) & 0xF,
-                                                                 code))
+        if (record[0] >> 8) & 0xF not in codes:
+            self.fail('%s: record error code %d, expected %s' % (
+                where, (record[0] >> 8) & 0xF, ' or '.join(str(c) for c in codes)))
         if written > len(buffer) or written % 32:
             self.fail('%s: record says %d bytes written' % (where, written))
             return
