@@ -919,6 +919,8 @@ with the reset flag on the header-only packet but without a RESET_DRAIN entry.
 When the context is disabled, the job gets its completion record with status
 ABORTED and what it wrote so far, and ``Q_HEAD`` moves past it. Later entries
 are not skipped: they stay pending and run once the context is enabled again.
+A descriptor read ahead is dropped with the disable and read again after the
+enable, so software may rewrite pending entries while the context is disabled.
 A record that was due or being written when the context was disabled is
 written all the same.
 
@@ -932,6 +934,7 @@ Q_TAIL write and Q_HEAD move in the same     both take effect; the queue is empt
 cycle                                        two are equal after the cycle
 Q_TAIL write while the queue is working      the new entries are taken after the ones before
                                              them; an entry already fetched is never read again
+                                             while the context stays enabled
 Q_TAIL write in the cycle ABORT is written   the abort skips up to the old Q_TAIL; the new
                                              entries run after the abort
 ABORT while no job is in progress            the drain finds nothing; pending entries up to

@@ -387,7 +387,8 @@ class Checker:
                         if kind == 'R' and start < addr + ar.DESC_BYTES and
                         start + 32 * beats > addr)
             least = sum(1 for e in users if e['kind'] != 'skipped')
-            if not least <= reads <= len(users):
+            most = sum(e.get('reads', 1) for e in users)
+            if not least <= reads <= most:
                 self.fail('queue %d entry %d: descriptor read %d times for %d entries (%d with '
                           'a record)' % (users[0]['ctx'], users[0]['index'], reads, len(users),
                                          least))

@@ -229,6 +229,7 @@ def close(writer, plans, halted=()):
             expect = base.expectation(writer, plan.ctx, entry, entry['kind'], entry['name'])
             expect['serial'] = entry['serial']
             expect['desc_addr'] = entry['desc_addr']
+            expect['reads'] = entry.get('reads', 1)
             queue.append(expect)
         writer.phase['queues'].append(queue)
 
@@ -521,6 +522,8 @@ def disable_mid_job(writer, seed):
     target.entries[0]['kind'] = 'disabled'
     for n in range(2):
         make_entry(writer, target, job(8, 4, 20 + n), seed)
+    # the entry read ahead is read again after the enable
+    target.entries[1]['reads'] = 2
     other = Plan(1, entries=4)
     for n in range(2):
         make_entry(writer, other, job(16, 4, 64 + 10 * n, lossless=n == 0), seed)
