@@ -192,12 +192,16 @@ module tb_sched;
     end
   end
 
+  // segments opened before a mid-traffic rst_ni are dropped, since sched forgets them
+  int resets = 0;
+
   task automatic ingest(input int c);
     forever begin
       seg_open_t o;
       seg_close_t cl;
       seg_flushed_t f;
       int lines;
+      int opened_in;
       // wait for a slot, take it, and let the event reach the DUT before looking again
       do
       @(posedge clk);
@@ -210,6 +214,7 @@ module tb_sched;
       o.cfg.lossless = (c == 3);
       open_q.push_back(o);
       opened[c]++;
+      opened_in = resets;
       repeat (3) @(posedge clk);
       lines = 64;
       if (lines_plan[c].size() > 0) lines = lines_plan[c].pop_front();
@@ -227,8 +232,10 @@ module tb_sched;
       cl.lines = LineCntW'(lines);
       cl.flags.partial = (lines != 64);
       cl.flags.reset = (lines == 0) && (ctx_state[c] == CTX_DRAINING);
+      if (opened_in != resets) continue;
       close_q.push_back(cl);
       repeat ($urandom_range(5, 40)) @(posedge clk);
+      if (opened_in != resets) continue;
       f.ctx  = CtxW'(c);
       f.slot = o.slot;
       flushed_q.push_back(f);
@@ -781,6 +788,7 @@ module tb_sched;
     repeat (20000) @(posedge clk);
 
     // rst_ni in mid-traffic, then a job in the first cycles after
+    resets++;
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     for (int c = 0; c < NumCtx; c++) begin
