@@ -618,6 +618,14 @@ module ith_sched
   logic lane_free_valid;
   logic [LaneW-1:0] lane_free;
   logic [NumLanes-1:0] lane_open;
+  // lane choice by estimated work ahead
+  localparam int unsigned LaneWorkW = EstimateW + 2;
+  localparam int unsigned LaneJobsW = 3;
+  localparam int unsigned LaneKeyW = LaneWorkW + LaneJobsW + LaneW;
+  logic [NumLanes-1:0][LaneWorkW-1:0] lane_work_q;
+  logic [NumLanes-1:0][LaneJobsW-1:0] lane_jobs_q;
+  logic [NumLanes-1:0][NumLanes-1:0] lane_before_q;
+  logic [EstimateW-1:0] prep_estimate_q;
   logic prep_fire;
   lane_job_t prep_job_q;
   logic prep_job_valid_q;
@@ -655,11 +663,9 @@ module ith_sched
     end
     lane_free_valid = 1'b0;
     lane_free = '0;
-    for (int l = NumLanes - 1; l >= 0; l--) begin
-      if (lane_open[l]) begin
-        lane_free_valid = 1'b1;
-        lane_free = LaneW'(l);
-      end
+    for (int l = 0; l < NumLanes; l++) begin
+      if (lane_open[l]) lane_free_valid = 1'b1;
+      if (lane_open[l] && &(lane_before_q[l] | ~lane_open)) lane_free = LaneW'(l);
     end
   end
 
@@ -714,6 +720,51 @@ module ith_sched
       .weight_sum_i(weight_sum),
       .active_count_i(active_count)
   );
+
+  // Lane choice. A group goes to the open lane with the least estimated work
+  // ahead of it, not to the lowest-numbered one, because a group that waits in
+  // a bank behind a long group of another context finishes several of its own
+  // costs late. The work of a lane gains the estimate charged at each dispatch
+  // and runs down by one a clock; its last report clears it. The order is
+  // registered, so it is a clock old, and treeprep keeps dispatches further apart.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_work_q <= '0;
+      lane_jobs_q <= '0;
+      prep_estimate_q <= '0;
+      for (int l = 0; l < NumLanes; l++) begin
+        for (int m = 0; m < NumLanes; m++) begin
+          lane_before_q[l][m] <= (l <= m);
+        end
+      end
+    end else begin
+      if (can_dispatch) prep_estimate_q <= estimate_q[lane_rr_q];
+
+      for (int l = 0; l < NumLanes; l++) begin
+        logic sent, reported;
+        sent = prep_pending_q && (prep_job_q.lane == LaneW'(l));
+        reported = done_valid_q && (done_q.lane == LaneW'(l)) && (lane_jobs_q[l] != '0);
+        lane_jobs_q[l] <= lane_jobs_q[l] + LaneJobsW'(sent) - LaneJobsW'(reported);
+        if (sent) begin
+          lane_work_q[l] <= lane_work_q[l] + LaneWorkW'(prep_estimate_q);
+        end else if (reported && lane_jobs_q[l] == LaneJobsW'(1)) begin
+          lane_work_q[l] <= '0;
+        end else if (lane_work_q[l] != '0) begin
+          lane_work_q[l] <= lane_work_q[l] - 1'b1;
+        end
+      end
+
+      // ties go by jobs in flight, then to the lower lane
+      for (int l = 0; l < NumLanes; l++) begin
+        for (int m = 0; m < NumLanes; m++) begin
+          logic [LaneKeyW-1:0] key_l, key_m;
+          key_l = {lane_work_q[l], lane_jobs_q[l], LaneW'(l)};
+          key_m = {lane_work_q[m], lane_jobs_q[m], LaneW'(m)};
+          lane_before_q[l][m] <= (key_l <= key_m);
+        end
+      end
+    end
+  end
 
   // Estimate: an eighth of each report's error, kept between one quantum and
   // the worst case of the segment being coded.
@@ -1167,6 +1218,8 @@ module ith_sched
 
   `ITH_ASSERT_HANDSHAKE(vdwt_job, vdwt_job_valid_o, vdwt_job_ready_i, vdwt_job_o)
   `ITH_ASSERT_HANDSHAKE(prep_job, prep_job_valid_o, prep_job_ready_i, prep_job_o)
+  `ITH_ASSERT(dispatch_to_open_lane, can_dispatch |-> lane_open[lane_free])
+  `ITH_ASSERT(lane_jobs_bounded, prep_pending_q |-> lane_jobs_q[prep_job_q.lane] != '1)
   `ITH_ASSERT_HANDSHAKE(rda_job, rda_job_valid_o, rda_job_ready_i, rda_job_o)
   `ITH_ASSERT_HANDSHAKE(pack_job, pack_job_valid_o, pack_job_ready_i, pack_job_o)
   `ITH_ASSERT_HANDSHAKE(err, err_valid_o, err_ready_i, err_o)
