@@ -544,17 +544,14 @@ enabled lane with a free bank that has the least estimated work ahead of it.
 Work is counted in lane cycles, the clocks a lane holds a group's bank, which
 the lane reports in the ``cycles`` field of its result.
 
-A lane holds two banks, so a group can wait in a lane behind the group being
-coded there. The scheduler keeps, per lane, the work ahead (the estimate ``e_c``
-charged at each dispatch to the lane, less one every clock, and 0 once the lane
-has reported every group it was given) and the number of groups given and not
-reported. Lanes are ordered by the work ahead, then by that number, then by
-index, from values at most one clock old. Without this rule a group of a few
-hundred lane cycles could wait in the second bank of the lowest-numbered lane
-behind a lossless group of ten thousand while other lanes are idle, and its
-segment's latency would then depend on the other contexts' work, which strict
-share must not allow. The choice never changes a packet, the share or the wait
-bound below, because it only orders the lanes that may take the group.
+A lane holds two banks, so a group can wait behind the group being coded in its
+lane. Per lane the scheduler keeps the work ahead, which gains the estimate
+``e_c`` charged at each dispatch to the lane, loses one every clock down to 0,
+and returns to 0 once the lane has reported every group it was given. Lanes are
+ordered by work ahead, then by groups given and not reported, then by index,
+from values at most one clock old. A short group therefore does not wait behind another
+context's long one while a less loaded lane is free. The choice changes no
+packet, share or wait bound.
 
 The terms below are kept per context.
 
