@@ -1,8 +1,9 @@
 // Bookkeeping of one job queue: head and fetch indices, the descriptor that
 // waits for its turn, the job in progress and its counts, the abort, and the
 // completion record the queue asks for. A job ends when its last packet is
-// in and the error entries of its packets had time to reach the log, when the
-// drain of an abort is over, or when a halt has drained the context.
+// in and no error entry of its context is still on its way to the log, when
+// the drain of an abort or a disable is over, or when a halt has drained the
+// context.
 
 module ith_jobq_queue
   import ith_pkg::*;
@@ -43,6 +44,7 @@ module ith_jobq_queue
     input  pack_done_t                    packet_info_i,
     input  logic                          log_i,
     input  err_code_e                     log_code_i,
+    input  logic                          log_pending_i,
     // completion record
     output logic                          rec_want_o,
     output record_t                       rec_o,
@@ -87,6 +89,8 @@ module ith_jobq_queue
   // job in progress
   logic job_error_q;
   logic job_aborted_q;
+  logic job_disabled_q;
+  logic job_off_q;
   logic truncated_q;
   logic [JobSegW:0] opened_q;
   logic [JobSegW:0] packets_q;
@@ -107,18 +111,28 @@ module ith_jobq_queue
   logic settled;
   logic drained;
   logic halt_drained;
+  logic disable_drained;
+  logic job_next;
   logic job_complete;
   logic pending_zero;
   logic [QueueIdxW-1:0] skip_count;
 
   assign running = enable_i && (state_i == CTX_RUNNING);
   assign pending_zero = (opened_q == packets_q);
-  assign settled = (settle_q == SettleW'(RecordSettle));
+  assign settled = (settle_q == SettleW'(HaltSettle));
   assign drained = (!expect_drain_q || (saw_drain_q && state_i != CTX_DRAINING)) &&
-      stream_idle_i && !fetch_busy_q && pending_zero && settle_q >= SettleW'(HaltSettle);
+      stream_idle_i && !fetch_busy_q && pending_zero && settled && !log_pending_i;
   assign halt_drained = (state_i == CTX_HALTED) && pending_zero && mem_idle_i && stream_idle_i &&
-      (settle_q >= SettleW'(HaltSettle));
-  assign job_complete = stream_done_i && (packets_q == (JobSegW + 1)'(job_q.segments)) && settled;
+      settled && !log_pending_i;
+  // the context may be enabled again before the last entries are in
+  assign disable_drained = (job_off_q || state_i == CTX_DISABLED) && pending_zero && mem_idle_i &&
+      stream_idle_i && settled && !log_pending_i;
+  // every entry of a packet is raised before the packet is reported, so the
+  // record waits only for the entries already raised
+  assign job_complete = stream_done_i && (packets_q == (JobSegW + 1)'(job_q.segments)) &&
+      !log_pending_i;
+  // the entry after the one in hand, where a disable resumes
+  assign job_next = (phase_q == Q_JOB) || (phase_q == Q_RECORD) || (phase_q == Q_WRITING);
   assign skip_count = (abort_tail_q >= head_q) ? abort_tail_q - head_q :
       abort_tail_q + entries_i - head_q;
 
@@ -192,6 +206,8 @@ module ith_jobq_queue
       saw_drain_q <= 1'b0;
       job_error_q <= 1'b0;
       job_aborted_q <= 1'b0;
+      job_disabled_q <= 1'b0;
+      job_off_q <= 1'b0;
       truncated_q <= 1'b0;
       opened_q <= '0;
       packets_q <= '0;
@@ -243,6 +259,8 @@ module ith_jobq_queue
         end
         if (log_i && first_err_q == ERR_NONE) first_err_q <= log_code_i;
         if (state_i == CTX_HALTED) job_error_q <= 1'b1;
+        if (!enable_i) job_disabled_q <= 1'b1;
+        if (job_disabled_q && state_i == CTX_DISABLED) job_off_q <= 1'b1;
       end
 
       // abort request
@@ -295,6 +313,8 @@ module ith_jobq_queue
               phase_q <= Q_JOB;
               job_error_q <= 1'b0;
               job_aborted_q <= 1'b0;
+              job_disabled_q <= 1'b0;
+              job_off_q <= 1'b0;
               truncated_q <= 1'b0;
               opened_q <= '0;
               packets_q <= '0;
@@ -309,8 +329,14 @@ module ith_jobq_queue
           end
         end
 
+        // a disable drains the context as an abort does, without the skip
         Q_JOB: begin
-          if (aborting_q) begin
+          if (job_disabled_q || !enable_i) begin
+            if (disable_drained) begin
+              job_aborted_q <= !job_complete;
+              phase_q <= Q_RECORD;
+            end
+          end else if (aborting_q) begin
             if (drained) begin
               job_aborted_q <= 1'b1;
               phase_q <= Q_RECORD;
@@ -339,12 +365,12 @@ module ith_jobq_queue
         default: phase_q <= Q_IDLE;
       endcase
 
-      // a disabled queue forgets its work, except a record being written
+      // a disabled queue forgets its work, except the job in hand and its record
       if (!enable_i) begin
-        if (phase_q != Q_WRITING) phase_q <= Q_IDLE;
+        if (!job_next) phase_q <= Q_IDLE;
         desc_valid_q <= 1'b0;
         aborting_q <= 1'b0;
-        fetch_q <= head_q;
+        fetch_q <= job_next ? next_index(head_q, entries_i) : head_q;
         if (fetch_busy_q && !fetch_done_i) fetch_drop_q <= 1'b1;
       end
     end
@@ -370,5 +396,9 @@ module ith_jobq_queue
   `ITH_ASSERT(record_done_when_writing, rec_done_i |-> phase_q == Q_WRITING)
   `ITH_ASSERT(packets_within_opened, packets_q <= opened_q || phase_q != Q_JOB)
   `ITH_ASSERT(stream_start_idle, stream_start_o |-> stream_idle_i)
+  // the record is decided only once the entries of the job's packets are in
+  `ITH_ASSERT(
+      packet_entries_in_job,
+      log_i && (log_code_i == ERR_BUDGET_STUB || log_code_i == ERR_PACKET_TOO_LARGE) |-> phase_q == Q_JOB)
 
 endmodule
