@@ -551,9 +551,18 @@ Lanes
 Groups go to the lanes one at a time through treeprep, the one loader shared by
 every lane, which reads a group at two coefficients a clock (``32 NB`` clocks for
 a full group). The scheduler picks the context, and gives the group to the
-lowest-numbered enabled lane that has a free bank. Work is counted in lane
-cycles, the clocks a lane holds a group's bank, which the lane reports in the
-``cycles`` field of its result.
+enabled lane with a free bank that has the least estimated work ahead of it.
+Work is counted in lane cycles, the clocks a lane holds a group's bank, which
+the lane reports in the ``cycles`` field of its result.
+
+A lane holds two banks, so a group can wait behind the group being coded in its
+lane. Per lane the scheduler keeps the work ahead, which gains the estimate
+``e_c`` charged at each dispatch to the lane, loses one every clock down to 0,
+and returns to 0 once the lane has reported every group it was given. Lanes are
+ordered by work ahead, then by groups given and not reported, then by index,
+from values at most one clock old. A short group therefore does not wait behind another
+context's long one while a less loaded lane is free. The choice changes no
+packet, share or wait bound.
 
 The terms below are kept per context.
 
