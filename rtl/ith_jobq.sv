@@ -80,9 +80,25 @@ module ith_jobq
   logic [NumCtx-1:0] rec_want, rec_take, rec_done;
   record_t [NumCtx-1:0] rec;
 
+  // A packet reaches its queue a clock after pack reports it, which keeps the
+  // port off the job's byte and packet counts. The queue waits a settle time
+  // after the last packet anyway, so the clock is not seen in the records.
+  logic packet_valid_q;
+  pack_done_t packet_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      packet_valid_q <= 1'b0;
+      packet_q <= '0;
+    end else begin
+      packet_valid_q <= packet_valid_i;
+      if (packet_valid_i) packet_q <= packet_i;
+    end
+  end
+
   for (genvar c = 0; c < NumCtx; c++) begin : g_queue
     assign ack[c] = job_ack_valid_i && (32'(job_ack_ctx_i) == c);
-    assign packet[c] = packet_valid_i && (32'(packet_i.ctx) == c);
+    assign packet[c] = packet_valid_q && (32'(packet_q.ctx) == c);
     assign log_hit[c] = log_valid_i && (32'(log_i.ctx) == c);
 
     ith_jobq_queue #(
@@ -114,7 +130,7 @@ module ith_jobq
         .stream_idle_i (stream_idle[c]),
         .opened_i      (seg_opened_i[c]),
         .packet_i      (packet[c]),
-        .packet_info_i (packet_i),
+        .packet_info_i (packet_q),
         .log_i         (log_hit[c]),
         .log_code_i    (log_i.code),
         .rec_want_o    (rec_want[c]),

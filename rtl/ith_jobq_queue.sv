@@ -111,6 +111,19 @@ module ith_jobq_queue
   logic pending_zero;
   logic [QueueIdxW-1:0] skip_count;
 
+  // Q_ENTRIES is latched at enable and used from the fetch on, many clocks
+  // later, so we take it through a register to keep the port off the index and
+  // skip arithmetic.
+  logic [QueueIdxW-1:0] entries_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entries_q <= '0;
+    end else begin
+      entries_q <= entries_i;
+    end
+  end
+
   assign running = enable_i && (state_i == CTX_RUNNING);
   assign pending_zero = (opened_q == packets_q);
   assign settled = (settle_q == SettleW'(RecordSettle));
@@ -120,7 +133,7 @@ module ith_jobq_queue
       (settle_q >= SettleW'(HaltSettle));
   assign job_complete = stream_done_i && (packets_q == (JobSegW + 1)'(job_q.segments)) && settled;
   assign skip_count = (abort_tail_q >= head_q) ? abort_tail_q - head_q :
-      abort_tail_q + entries_i - head_q;
+      abort_tail_q + entries_q - head_q;
 
   // ---------------------------------------------------------------------------
   // Requests
@@ -218,7 +231,7 @@ module ith_jobq_queue
         if (!fetch_drop_q && !aborting_q && enable_i) begin
           desc_valid_q <= 1'b1;
           desc_q <= desc_i;
-          fetch_q <= next_index(fetch_q, entries_i);
+          fetch_q <= next_index(fetch_q, entries_q);
         end
       end
 
@@ -328,7 +341,7 @@ module ith_jobq_queue
 
         Q_WRITING: begin
           if (rec_done_i) begin
-            head_q <= next_index(head_q, entries_i);
+            head_q <= next_index(head_q, entries_q);
             jobs_q <= jobs_q + 1'b1;
             last_status_q <= rec_o.status;
             done_q <= 1'b1;
@@ -370,5 +383,6 @@ module ith_jobq_queue
   `ITH_ASSERT(record_done_when_writing, rec_done_i |-> phase_q == Q_WRITING)
   `ITH_ASSERT(packets_within_opened, packets_q <= opened_q || phase_q != Q_JOB)
   `ITH_ASSERT(stream_start_idle, stream_start_o |-> stream_idle_i)
+  `ITH_ASSERT(entries_steady, running |-> entries_q == entries_i)
 
 endmodule
