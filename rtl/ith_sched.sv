@@ -733,6 +733,10 @@ module ith_sched
 
   // Worst case from the latched NB and the segment's bin cap: twice the bins
   // of a full group row in lossy mode, 4096 cycles a band in lossless mode.
+  // The cap comes from the coding head's base, which is ready a clock before
+  // the segment starts. The base latched at the start comes a clock late, and
+  // a lossy context's estimate was then clamped to one quantum by the worst
+  // case of the previous segment, or of none.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       worst_q <= '0;
@@ -741,8 +745,8 @@ module ith_sched
         logic [EstimateW-1:0] full, worst;
         full  = EstimateW'(BandCntW'(geom_i[c].nb_m1) + 1'b1) << 12;
         worst = full;
-        if (!rec_q[c][code_ptr_q[c]].cfg.lossless && EstimateW'(cap_base_q[c]) < full) begin
-          worst = EstimateW'(cap_base_q[c]);
+        if (!rec_q[c][code_ptr_q[c]].cfg.lossless && EstimateW'(cap_next_q[c]) < full) begin
+          worst = EstimateW'(cap_next_q[c]);
         end
         if (worst < EstimateW'(Quantum)) worst = EstimateW'(Quantum);
         worst_q[c] <= worst;
