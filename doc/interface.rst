@@ -551,9 +551,10 @@ term        value
             and the segment's bin cap register ``C`` (8.4 fixed point):
             ``4096 NB`` in lossless mode, ``min(4096 NB, 8 C NB)`` in lossy
             mode (twice the bins of a full group row), never below ``Q``
-``e_c``     estimate, the running average of the context's reported costs:
-            it starts at ``256 NB`` and moves an eighth of the way towards
-            each reported cost, and is kept between ``Q`` and ``W_c``
+``e_c``     estimate of a group's cost: ``W_c`` until the context's first
+            report, then that report's cost, then an eighth of the way
+            towards each further reported cost, always kept between ``Q``
+            and ``W_c``
 ``d_c``     deficit, in lane cycles
 ``b_c``     token bucket (strict-share mode), in lane cycles times ``S``
 ``N``       number of lanes enabled in CTRL[15:8]
@@ -571,6 +572,14 @@ may dispatch or waits only for treeprep or a lane, and otherwise moves to the
 next context after one clock. A context reached by the pointer with a group
 ready receives its quantum ``w_c Q``, and a context with no group ready gives up
 a positive deficit.
+
+A context that has had no report yet has one group on the lanes at a time.
+Its first group is charged ``W_c`` and its report returns the difference in
+full, and the next group waits ``4 K_max + 8`` clocks more (``K_max`` is the
+number of contexts of the variant, 4 or 8) so that its charge is taken at the
+reported cost. We start high because a low first estimate would let every
+context dispatch about once a round while the lanes fill, whatever its weight,
+and the reports would correct that only after the groups were coded.
 
 In lending mode the quantum is added to the deficit, and a lane's report
 corrects the deficit by ``e_c - cycles``, taken with the estimate current at the
@@ -607,7 +616,8 @@ dispatched within
    B_c = (S - w_c + K) * D + 8  clocks,   D = max(T, J) + 4
 
 as long as its bucket stays non-negative (a report of its own group that cost
-more than its estimate can make it negative). ``T`` is the longest treeprep job,
+more than its estimate can make it negative). A context waiting for its first
+report counts as having no group ready. ``T`` is the longest treeprep job,
 from taking a job to being ready for the next (at least ``32 NB`` clocks of
 reads, plus memory latency and the hand-over to the lane), and ``J`` is the
 longest lane job, from taking the bank to the free bank being seen by the

@@ -601,6 +601,11 @@ module ith_sched
   logic [NumCtx-1:0][EstimateW-1:0] estimate_q;
   logic [NumCtx-1:0][EstimateW-1:0] estimate_d;
   logic [NumCtx-1:0] seeded_q;
+  logic [NumCtx-1:0] trial_q;
+  // clocks for a new estimate to reach the bucket's charge products
+  localparam int unsigned TrialSettle = 4 * NumCtx + 8;
+  localparam int unsigned TrialW = $clog2(TrialSettle + 1);
+  logic [NumCtx-1:0][TrialW-1:0] trial_wait_q;
   logic [NumCtx-1:0][EstimateW-1:0] worst_q;
   logic [NumCtx-1:0][CapBaseW-1:0] cap_base_q;
   logic [CtxIdxW-1:0] lane_rr_q;
@@ -649,7 +654,7 @@ module ith_sched
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      group_want[c] = (rec_q[c][code_ptr_q[c]].stage == SEG_CODE) &&
+      group_want[c] = (rec_q[c][code_ptr_q[c]].stage == SEG_CODE) && !trial_q[c] &&
           (group_next_q[c] != group_total_q[c]) && !(last_group[c] && older_unallocated[c]);
       ctx_active[c] = (state_q[c] != CTX_DISABLED);
     end
@@ -715,13 +720,21 @@ module ith_sched
       .active_count_i(active_count)
   );
 
-  // Estimate: an eighth of each report's error, kept between one quantum and
-  // the worst case of the segment being coded.
+  // Estimate: the worst case of the segment being coded until the context's
+  // first report, which it then takes whole, and after that an eighth of each
+  // report's error, kept between one quantum and the worst case. A low first
+  // guess would let every context dispatch about once a round while the lanes
+  // fill, whatever its weight, so we start high and let the report bring it
+  // down.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       logic signed [EstimateW+1:0] step, moved, over, under;
       step = '0;
-      if (error_valid_q && error_ctx_q == CtxIdxW'(c)) step = error_q >>> 3;
+      if (error_valid_q && error_ctx_q == CtxIdxW'(c)) begin
+        step = seeded_q[c] ? error_q >>> 3 : error_q;
+      end else if (!seeded_q[c]) begin
+        step = $signed({2'b00, worst_q[c]}) - $signed({2'b00, estimate_q[c]});
+      end
       moved = $signed({2'b00, estimate_q[c]}) + step;
       over  = $signed({2'b00, estimate_q[c]}) + step - $signed({2'b00, worst_q[c]});
       under = $signed({2'b00, estimate_q[c]}) + step - $signed((EstimateW + 2)'(Quantum));
@@ -808,6 +821,8 @@ module ith_sched
       prep_job_q <= '0;
       estimate_q <= '0;
       seeded_q <= '0;
+      trial_q <= '0;
+      trial_wait_q <= '0;
       cap_base_q <= '0;
       group_next_q <= '0;
       group_total_q <= '0;
@@ -841,10 +856,19 @@ module ith_sched
           group_col_q[c] <= '0;
           rda_sent_q[c] <= 1'b0;
           cap_base_q[c] <= cap_next_q[c];
-          if (!seeded_q[c]) begin
-            estimate_q[c] <= EstimateW'((BandCntW'(geom_i[c].nb_m1) + 1'b1)) << 8;
-            seeded_q[c]   <= 1'b1;
-          end
+        end
+        // Until its first report a context has one group at a time on the
+        // lanes. That group is charged and corrected at the same worst-case
+        // estimate, so the dear first charge is returned exactly. The next
+        // group waits until the charge products hold the reported cost, or it
+        // would be charged the worst case again with nothing to return it.
+        if (can_dispatch && lane_rr_q == CtxIdxW'(c) && !seeded_q[c]) trial_q[c] <= 1'b1;
+        if (error_valid_q && error_ctx_q == CtxIdxW'(c) && !seeded_q[c]) begin
+          seeded_q[c] <= 1'b1;
+          trial_wait_q[c] <= TrialW'(TrialSettle);
+        end else if (trial_wait_q[c] != '0) begin
+          trial_wait_q[c] <= trial_wait_q[c] - 1'b1;
+          if (trial_wait_q[c] == TrialW'(1)) trial_q[c] <= 1'b0;
         end
         if (rda_job_valid_o && rda_job_ready_i && rda_job_o.ctx == CtxW'(c)) begin
           rda_sent_q[c] <= 1'b1;
@@ -1197,6 +1221,7 @@ module ith_sched
   end
   `ITH_ASSERT(lane_enabled, can_dispatch |-> lane_enable_i[lane_free] && bank_free_i[lane_free])
   `ITH_ASSERT(pending_job_not_offered, prep_pending_q |-> !prep_job_valid_q && !can_dispatch)
+  `ITH_ASSERT(one_group_before_report, can_dispatch |-> !trial_q[lane_rr_q])
 
 
   `ITH_ASSERT(rda_order_fits, rda_done_valid_i |-> order_in_ready)
