@@ -311,7 +311,14 @@ class Checker:
         early = sum(1 for cycle, _ in dispatches if cycle < started)
         if started < 0 or early:
             self.fail('%d groups dispatched before the lanes were enabled' % early)
+        # every queue is backlogged from the dispatch after each one's first
         first = early
+        seen = set()
+        for i, (_, ctx) in enumerate(dispatches):
+            seen.add(ctx)
+            if len(seen) == contexts:
+                first = max(first, i + 1)
+                break
         last = len(dispatches)
         count = [0] * contexts
         for i, (_, ctx) in enumerate(dispatches):
@@ -336,9 +343,11 @@ class Checker:
             for c in range(contexts):
                 error = abs((share[c] / total) / (weights[c] / total_weight) - 1.0)
                 worst[c] = max(worst[c], error)
-        print('fair share over %d windows of %d dispatches (dispatches %d to %d of %d), '
-              'weights %s' % (windows, WINDOW, first, last, len(dispatches),
-                              ':'.join(str(w) for w in weights)))
+        print('fair share over %d windows of %d dispatches (dispatches %d to %d of %d, '
+              'from cycle %d, the first dispatch after every queue had one), weights %s' % (
+                  windows, WINDOW, first, last, len(dispatches),
+                  dispatches[first][0] if first < len(dispatches) else -1,
+                  ':'.join(str(w) for w in weights)))
         print('  dispatches per queue until then: %s' % ' '.join(str(c) for c in count))
         if windows == 0:
             self.fail('no window of %d dispatches while every queue was backlogged' % WINDOW)

@@ -473,8 +473,10 @@ def fair_share(writer, seed):
         entry = entries[0]
         end = entry['source'] + entry['source_bytes']
         writer.command('wait_read', end - 32, end, 2 * POLL)
-    # vdwt's coefficient store writes (ID 2) stop once every segment is transformed
-    writer.command('wait_quiet', 2, 5000, 2 * POLL)
+    # vdwt's coefficient store writes (ID 2) pause while it waits for a weight-1 queue's
+    # tokens, about 2,048 * 14 clocks a strip in strict share, so only a longer pause
+    # means that the first segments are transformed
+    writer.command('wait_quiet', 2, 40000, 2 * POLL)
     writer.command('lanes_start')
     writer.write(REG_CTRL, 0xFF00)
     # a weight-1 queue takes about 14 / 8 of its lane cycles in clocks
