@@ -132,6 +132,16 @@ read back in column blocks before the spectral transform (see Work region).
 While both line slots of a context are taken, its beats wait in the input
 FIFO, and when that is full the overrun rule above applies.
 
+BIL rate. A BIL port takes one sample a clock on average when W is a multiple
+of 16, half of what a BIP port takes. Every 16 samples of a band row cost a
+write burst of their own, and with the context's quota of 12 write bursts in
+flight and the memory round trips of two line slots the staging store drains
+one port at about 1.2 samples a clock (W 32, NB 8, 115 clocks of memory
+latency). When W is an odd multiple of 8 the 8-pixel tile costs a whole burst,
+so the rate is ``W / (W + 8)`` samples a clock. A port sent faster fills its
+input FIFO (2,108 beats) and then overruns. For example, a W 32, NB 8 stream
+sent at two samples a clock overruns in its 40th line.
+
 Memory master
 -------------
 
@@ -291,8 +301,9 @@ code               DATA1
 ================== =============================================================
 OVERRUN, DROPOUT   line count of the segment
 FIREWALL           byte offset of the refused burst
-AXI_RESPONSE       [1:0] response, [4] set for a write; read errors of one
-                   context that meet before the entry is queued share it
+AXI_RESPONSE       [1:0] response, [4] set for a write; after a read error,
+                   the read errors of the same context share its entry until
+                   none of the context's read bursts is in flight
 CONFIG_INVALID     failed checks: [2] Ls, [4] input order, [5] weight, [6] work
                    size, [7] ring size, [8] Q_ENTRIES below 2 (archive variant;
                    [0], [1] and [3] are not used)
@@ -781,8 +792,15 @@ not 0 and is then flagged partial (only partial). The committed set of every
 segment of the job is taken from words 3 to 6.
 
 Completion record. When the job's last packet is written (its last B response
-in), the block writes one 32-byte beat over bytes 32 to 63 of the entry, then
-moves ``Q_HEAD`` and sets the queue's IRQ_PENDING bit:
+in) and no unit holds an error entry of the context that the log has not yet
+taken, the block writes one 32-byte beat over bytes 32 to 63 of the entry,
+then moves ``Q_HEAD`` and sets the queue's IRQ_PENDING bit. Every unit raises
+the entries of a packet before it reports the packet written (pack holds its
+report until its PACKET_TOO_LARGE entry is taken, and rda raises BUDGET_STUB
+before it passes the allocation on), so word 8 names the job's first entry
+however long the log takes. A BUDGET_STUB or PACKET_TOO_LARGE entry of a
+context that reaches the log while its queue has no job running fails an
+assertion.
 
 ==== ==========================================================================
 word fields
@@ -803,7 +821,8 @@ status name        meaning
 ====== =========== ===========================================================
 0      DONE        every segment was coded and written
 1      REFUSED     the descriptor failed a check; nothing was read or written
-2      ABORTED     the queue was aborted during the job
+2      ABORTED     the queue was aborted, or its context disabled, during
+                   the job
 3      TRUNCATED   at least one packet did not fit the job buffer (stub or
                    missing, below)
 4      ERROR       a firewall or AXI error halted the context during the job
@@ -818,6 +837,15 @@ source range (``L W NB 2`` bytes) is not inside the input window; [5] the job bu
 region the geometry needs; [7] the descriptor's read was answered with an
 error. A refused descriptor never halts the queue or its context, and the next
 descriptor is taken.
+
+Checks 0 to 5 and 7 are made when the descriptor has been read, and word 13
+holds every one of them that fails. Check 6 comes last: it is made only for a
+descriptor that passes all the others, when its job starts, because the work
+region a geometry needs comes from the layout calculation in csr that the
+enable of a context also uses, and csr lays out a job only at its start. Word
+13 therefore never holds bit 6 together with another bit, and a descriptor
+that fails check 6 alone is refused when its turn comes, once the previous job
+of the queue is complete.
 
 Output. The packets of a job are written to its job buffer back to back from
 offset 0, each padded to 32 bytes, with no wrap and no waiting for space.
@@ -895,6 +923,14 @@ another queue's packets or completion records.
 A firewall or AXI error of a context halts it through the same drain; the job
 in progress is completed with status ERROR, and the queue waits for RESUME
 before it takes its next entry.
+
+Disabling a context (CTRL[0] written with 0) during a job drains it as well,
+with the reset flag on the header-only packet but without a RESET_DRAIN entry.
+When the context is disabled, the job gets its completion record with status
+ABORTED and what it wrote so far, and ``Q_HEAD`` moves past it. Later entries
+are not skipped: they stay pending and run once the context is enabled again.
+A record that was due or being written when the context was disabled is
+written all the same.
 
 Meeting requests of the queues
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -179,9 +179,10 @@ module ith_core
   logic [NumCtx-1:0] ingest_close;
   logic [NumCtx-1:0] ingest_open_room;
 
-  // error entries as the log takes them
+  // error entries as the log takes them, and those still waiting at a source
   logic log_taken;
   err_evt_t log_entry;
+  logic [NumCtx-1:0] log_pending;
 
   always_comb begin
     log_taken = 1'b0;
@@ -194,12 +195,20 @@ module ith_core
     end
   end
 
+  always_comb begin
+    log_pending = '0;
+    for (int unsigned i = 0; i < NumErrSrc; i++) begin
+      if (err_valid[i] && 32'(err[i].ctx) < NumCtx) log_pending[err[i].ctx[CtxIdxW-1:0]] = 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Unit-to-unit channels
   // ---------------------------------------------------------------------------
 
   logic [NumCtx-1:0]            slot_avail;
   logic [NumCtx-1:0][SlotW-1:0] slot_id;
+  logic [NumCtx-1:0]            slot_pair;
   logic seg_open_valid, seg_open_ready;
   seg_open_t seg_open;
   logic seg_close_valid, seg_close_ready;
@@ -364,6 +373,7 @@ module ith_core
       .ctx_seg_pending_o  (ctx_seg_pending),
       .slot_avail_o       (slot_avail),
       .slot_id_o          (slot_id),
+      .slot_pair_o        (slot_pair),
       .seg_open_valid_i   (seg_open_valid),
       .seg_open_ready_o   (seg_open_ready),
       .seg_open_i         (seg_open),
@@ -427,6 +437,7 @@ module ith_core
       .line_timeout_i       (line_timeout),
       .slot_avail_i         (slot_avail),
       .slot_id_i            (slot_id),
+      .slot_pair_i          (slot_pair),
       .seg_open_valid_o     (seg_open_valid),
       .seg_open_ready_i     (seg_open_ready),
       .seg_open_o           (seg_open),
@@ -739,6 +750,7 @@ module ith_core
         .packet_i         (pack_done),
         .log_valid_i      (log_taken),
         .log_i            (log_entry),
+        .log_pending_i    (log_pending),
         .err_valid_o      (err_valid[ErrJobq]),
         .err_ready_i      (err_ready[ErrJobq]),
         .err_o            (err[ErrJobq]),
@@ -769,6 +781,7 @@ module ith_core
       ingest_seg_opened,
       log_taken,
       log_entry,
+      log_pending,
       rd_req_ready[RC_JOBQ],
       rd_data_valid[RC_JOBQ],
       wr_req_ready[WC_JOBQ],

@@ -31,6 +31,7 @@ module ith_ingest
     input  logic        [      31:0]            line_timeout_i,
     input  logic        [NumCtx-1:0]            slot_avail_i,
     input  logic        [NumCtx-1:0][SlotW-1:0] slot_id_i,
+    input  logic        [NumCtx-1:0]            slot_pair_i,
     output logic                                seg_open_valid_o,
     input  logic                                seg_open_ready_i,
     output seg_open_t                           seg_open_o,
@@ -130,6 +131,7 @@ module ith_ingest
         .line_timeout_i (line_timeout_i),
         .slot_avail_i   (slot_avail_i[c]),
         .slot_id_i      (slot_id_i[c]),
+        .slot_pair_i    (slot_pair_i[c]),
         .open_valid_o   (open_valid[c]),
         .open_ready_i   (open_ready[c]),
         .open_o         (open_data[c]),
@@ -264,6 +266,9 @@ module ith_ingest
     assign unit_inc[c] = port_inc[c] + bil_inc[c];
 
     `ITH_ASSERT(bil_push_fits, bil_push_q |-> bil_in_ready)
+    // The order changes only while the context is disabled, or at a job's
+    // start, and both come after its segments have left the staging path.
+    `ITH_ASSERT(order_change_drained, $changed(bil_q[c]) |-> !bil_valid[c] && !head_valid[c])
   end
 
   // ---------------------------------------------------------------------------

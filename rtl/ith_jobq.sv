@@ -40,6 +40,7 @@ module ith_jobq
     input  pack_done_t                                packet_i,
     input  logic                                      log_valid_i,
     input  err_evt_t                                  log_i,
+    input  logic          [NumCtx-1:0]                log_pending_i,
     output logic                                      err_valid_o,
     input  logic                                      err_ready_i,
     output err_evt_t                                  err_o,
@@ -81,8 +82,8 @@ module ith_jobq
   record_t [NumCtx-1:0] rec;
 
   // A packet reaches its queue a clock after pack reports it, which keeps the
-  // port off the job's byte and packet counts. The queue waits a settle time
-  // after the last packet anyway, so the clock is not seen in the records.
+  // port off the job's byte and packet counts. The job can then end a clock
+  // later, which only gives the packet's error entries more time to come in.
   logic packet_valid_q;
   pack_done_t packet_q;
 
@@ -133,6 +134,7 @@ module ith_jobq
         .packet_info_i (packet_q),
         .log_i         (log_hit[c]),
         .log_code_i    (log_i.code),
+        .log_pending_i (log_pending_i[c]),
         .rec_want_o    (rec_want[c]),
         .rec_o         (rec[c]),
         .rec_take_i    (rec_take[c]),

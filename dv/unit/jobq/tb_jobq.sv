@@ -10,6 +10,10 @@ module tb_jobq;
   timeunit 1ns; timeprecision 1ps;
 
   localparam int unsigned NumCtx = 4;
+  localparam int unsigned Quota = 12;
+  localparam int unsigned Latency = 115;
+  localparam string MemName = "jobq_mem";
+  localparam int unsigned CtxIdxW = $clog2(NumCtx);
   localparam longint WatchdogCycles = 2_000_000;
   localparam int unsigned Entries = 16;
   localparam longint unsigned InSize = 'h80_0000;
@@ -36,6 +40,7 @@ module tb_jobq;
     bit read_err;
     bit cube_err;
     err_code_e inject;
+    bit late_entry;
     int unwritten_seg;
     job_status_e status;
     logic [7:0] failed;
@@ -77,6 +82,7 @@ module tb_jobq;
   pack_done_t packet;
   logic log_valid;
   err_evt_t log_entry;
+  logic [NumCtx-1:0] log_pending;
   logic jobq_err_valid, jobq_err_ready;
   err_evt_t jobq_err;
   logic mem_err_valid, mem_err_ready;
@@ -122,6 +128,7 @@ module tb_jobq;
       .packet_i         (packet),
       .log_valid_i      (log_valid),
       .log_i            (log_entry),
+      .log_pending_i    (log_pending),
       .err_valid_o      (jobq_err_valid),
       .err_ready_i      (jobq_err_ready),
       .err_o            (jobq_err),
@@ -156,118 +163,7 @@ module tb_jobq;
     end
   end
 
-  logic [AxiIdW-1:0] awid, bid, arid, rid;
-  logic [AxiAddrW-1:0] awaddr, araddr;
-  logic [AxiLenW-1:0] awlen, arlen;
-  logic [2:0] awsize, arsize, awprot, arprot;
-  logic [1:0] awburst, arburst, bresp, rresp;
-  logic [3:0] awcache, arcache;
-  logic awvalid, awready, wvalid, wready, wlast, bvalid, bready;
-  logic arvalid, arready, rvalid, rready, rlast;
-  logic [AxiDataW-1:0] wdata, rdata;
-  logic [AxiStrbW-1:0] wstrb;
-
-  ith_mem #(
-      .NumCtx(NumCtx)
-  ) u_mem (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .region_i       (region),
-      .layout_i       (layout),
-      .queue_cfg_i    (queue_cfg),
-      .rd_req_valid_i (rd_req_valid),
-      .rd_req_ready_o (rd_req_ready),
-      .rd_req_i       (rd_req),
-      .rd_data_valid_o(rd_data_valid),
-      .rd_data_o      (rd_data),
-      .wr_req_valid_i (wr_req_valid),
-      .wr_req_ready_o (wr_req_ready),
-      .wr_req_i       (wr_req),
-      .wr_data_valid_i(wr_data_valid),
-      .wr_data_ready_o(wr_data_ready),
-      .wr_data_i      (wr_data),
-      .wr_done_o      (wr_done),
-      .wr_err_o       (wr_err),
-      .ctx_idle_o     (ctx_mem_idle),
-      .err_valid_o    (mem_err_valid),
-      .err_ready_i    (mem_err_ready),
-      .err_o          (mem_err),
-      .m_axi_awid_o   (awid),
-      .m_axi_awaddr_o (awaddr),
-      .m_axi_awlen_o  (awlen),
-      .m_axi_awsize_o (awsize),
-      .m_axi_awburst_o(awburst),
-      .m_axi_awcache_o(awcache),
-      .m_axi_awprot_o (awprot),
-      .m_axi_awvalid_o(awvalid),
-      .m_axi_awready_i(awready),
-      .m_axi_wdata_o  (wdata),
-      .m_axi_wstrb_o  (wstrb),
-      .m_axi_wlast_o  (wlast),
-      .m_axi_wvalid_o (wvalid),
-      .m_axi_wready_i (wready),
-      .m_axi_bid_i    (bid),
-      .m_axi_bresp_i  (bresp),
-      .m_axi_bvalid_i (bvalid),
-      .m_axi_bready_o (bready),
-      .m_axi_arid_o   (arid),
-      .m_axi_araddr_o (araddr),
-      .m_axi_arlen_o  (arlen),
-      .m_axi_arsize_o (arsize),
-      .m_axi_arburst_o(arburst),
-      .m_axi_arcache_o(arcache),
-      .m_axi_arprot_o (arprot),
-      .m_axi_arvalid_o(arvalid),
-      .m_axi_arready_i(arready),
-      .m_axi_rid_i    (rid),
-      .m_axi_rdata_i  (rdata),
-      .m_axi_rresp_i  (rresp),
-      .m_axi_rlast_i  (rlast),
-      .m_axi_rvalid_i (rvalid),
-      .m_axi_rready_o (rready)
-  );
-
-  ith_axi_mem_model #(
-      .ExpectCache(3),
-      .ExpectProt (0),
-      .Name       ("jobq_mem")
-  ) u_model (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .s_axi_awid_i   (awid),
-      .s_axi_awaddr_i (awaddr),
-      .s_axi_awlen_i  (awlen),
-      .s_axi_awsize_i (awsize),
-      .s_axi_awburst_i(awburst),
-      .s_axi_awcache_i(awcache),
-      .s_axi_awprot_i (awprot),
-      .s_axi_awvalid_i(awvalid),
-      .s_axi_awready_o(awready),
-      .s_axi_wdata_i  (wdata),
-      .s_axi_wstrb_i  (wstrb),
-      .s_axi_wlast_i  (wlast),
-      .s_axi_wvalid_i (wvalid),
-      .s_axi_wready_o (wready),
-      .s_axi_bid_o    (bid),
-      .s_axi_bresp_o  (bresp),
-      .s_axi_bvalid_o (bvalid),
-      .s_axi_bready_i (bready),
-      .s_axi_arid_i   (arid),
-      .s_axi_araddr_i (araddr),
-      .s_axi_arlen_i  (arlen),
-      .s_axi_arsize_i (arsize),
-      .s_axi_arburst_i(arburst),
-      .s_axi_arcache_i(arcache),
-      .s_axi_arprot_i (arprot),
-      .s_axi_arvalid_i(arvalid),
-      .s_axi_arready_o(arready),
-      .s_axi_rid_o    (rid),
-      .s_axi_rdata_o  (rdata),
-      .s_axi_rresp_o  (rresp),
-      .s_axi_rlast_o  (rlast),
-      .s_axi_rvalid_o (rvalid),
-      .s_axi_rready_i (rready)
-  );
+  `include "tb_mem_port.svh"
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -366,6 +262,7 @@ module tb_jobq;
     j.read_err = 1'b0;
     j.cube_err = 1'b0;
     j.inject = ERR_NONE;
+    j.late_entry = 1'b0;
     j.unwritten_seg = -1;
     j.status = JOB_DONE;
     j.failed = '0;
@@ -503,7 +400,14 @@ module tb_jobq;
     seg_flags_t flags;
     int bytes;
     bit written;
+    bit late_entry;
   } packet_t;
+
+  // an entry that reaches the log long after the packet that raised it
+  typedef struct {
+    longint   due;
+    err_evt_t entry;
+  } late_t;
 
   int unsigned ready_pct[NumCtx];
   bit seg_open[NumCtx];
@@ -525,6 +429,7 @@ module tb_jobq;
   err_code_e rec_first_err[NumCtx];
   bit sent;
   err_evt_t inject_q[$];
+  late_t late_q[$];
   logic [NumCtx-1:0] resume;
   bit [NumCtx-1:0] hold_resume = '0;
 
@@ -535,6 +440,7 @@ module tb_jobq;
     p.flags = flags;
     p.bytes = 32 + 40 * lines + seg_count[c] * 3 + (j.index % 5);
     p.written = 1'b1;
+    p.late_entry = j.late_entry && exp_beats[c].size() == 0;
     if (seg_count[c] - 1 == j.unwritten_seg) begin
       p.written = 1'b0;
       p.flags.stub = 1'b1;
@@ -701,6 +607,15 @@ module tb_jobq;
             rec_written[c]++;
             rec_bytes[c] += longint'((p.bytes + 31) / 32 * 32);
           end
+          if (p.late_entry) begin
+            late_t l;
+            l.due = cycle + 100;
+            l.entry.code = ERR_BUDGET_STUB;
+            l.entry.ctx = CtxW'(c);
+            l.entry.seg_num = '0;
+            l.entry.detail = 32'd8;
+            late_q.push_back(l);
+          end
         end
       end
 
@@ -743,8 +658,25 @@ module tb_jobq;
         log_valid <= 1'b1;
         log_entry <= e;
         if (rec_first_err[e.ctx] == ERR_NONE) rec_first_err[e.ctx] = e.code;
+      end else if (late_q.size() != 0 && late_q[0].due <= cycle) begin
+        err_evt_t e;
+        e = late_q.pop_front().entry;
+        log_valid <= 1'b1;
+        log_entry <= e;
+        if (rec_first_err[e.ctx] == ERR_NONE) rec_first_err[e.ctx] = e.code;
       end
     end
+  end
+
+  // entries raised and not yet in the log, by context
+  always @(negedge clk) begin
+    logic [NumCtx-1:0] pending;
+    pending = '0;
+    if (jobq_err_valid) pending[jobq_err.ctx[CtxIdxW-1:0]] = 1'b1;
+    if (mem_err_valid) pending[mem_err.ctx[CtxIdxW-1:0]] = 1'b1;
+    foreach (inject_q[i]) pending[inject_q[i].ctx[CtxIdxW-1:0]] = 1'b1;
+    foreach (late_q[i]) pending[late_q[i].entry.ctx[CtxIdxW-1:0]] = 1'b1;
+    log_pending <= pending;
   end
 
   // sched states: drains end once the context's packets are out and its
@@ -754,7 +686,7 @@ module tb_jobq;
       for (int c = 0; c < NumCtx; c++) begin
         if (ctx_state[c] == CTX_DRAINING && packets[c].size() == 0 && !seg_open[c] &&
             ctx_mem_idle[c]) begin
-          ctx_state[c] <= CTX_RUNNING;
+          ctx_state[c] <= ctx_enable[c] ? CTX_RUNNING : CTX_DISABLED;
         end
         if (ctx_state[c] == CTX_HALTED && resume[c]) ctx_state[c] <= CTX_RUNNING;
       end
@@ -1057,6 +989,64 @@ module tb_jobq;
     if (one_rate < 0.5 || all_rate < 0.5) fail("source below one sample per clock");
   endtask
 
+  // The last packet's entry reaches the log 100 clocks after the packet, and
+  // the record must still name it.
+  task automatic phase_late_entry();
+    job_t j;
+    int   head = int'(queue_status[3].head);
+    $display("phase late entry");
+    j = new_job(3, head, 70, 0, 3, 2);
+    j.late_entry = 1'b1;
+    add_job(j);
+    set_tail(3, head + 1);
+    wait_queue(3, head + 1);
+    if (late_q.size() != 0) fail("late entry still waiting after the record");
+  endtask
+
+  // Disabling a context in mid-job completes the job as ABORTED once the
+  // drain is over; the next entry stays pending until the context is enabled.
+  task automatic phase_disable();
+    job_t j;
+    int head = int'(queue_status[2].head);
+    int jobs_before = int'(queue_status[2].jobs);
+    int starts_before;
+    longint start;
+    $display("phase disable");
+    ready_pct[2] = 30;
+    j = new_job(2, head, 200, 0, 3, 2);
+    j.status = JOB_ABORTED;
+    add_job(j);
+    j = new_job(2, head + 1, 20, 0, 3, 2);
+    add_job(j);
+    beats_seen[2] = 0;
+    set_tail(2, head + 2);
+    while (beats_seen[2] < 1500) @(negedge clk);
+    ctx_enable[2] = 1'b0;
+    ctx_state[2] <= CTX_DRAINING;
+    stop_context(2, 1'b0);
+    starts_before = int'(starts_seen[2]);
+    start = cycle;
+    while (32'(queue_status[2].jobs) != 32'(jobs_before + 1)) begin
+      @(negedge clk);
+      if (cycle - start > 100_000) begin
+        fail("no record for the job of the disabled context");
+        break;
+      end
+    end
+    repeat (2000) @(negedge clk);
+    if (ctx_state[2] != CTX_DISABLED) fail("ctx 2 not disabled after its drain");
+    if (32'(queue_status[2].head) != 32'(head + 1)) fail("Q_HEAD after the disabled job");
+    if (queue_status[2].last_status != JOB_ABORTED) fail("Q_STATUS after the disabled job");
+    if (int'(starts_seen[2]) != starts_before) fail("ctx 2 started a job while disabled");
+    // csr latches RING_BASE and RING_SIZE again at the enable
+    region[2].ring_base = out_window(2);
+    region[2].ring_size = 32'(OutSize);
+    ctx_enable[2] = 1'b1;
+    ctx_state[2] <= CTX_RUNNING;
+    wait_queue(2, head + 2);
+    check_counts(2, jobs_before + 2, 0);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
@@ -1113,6 +1103,8 @@ module tb_jobq;
     join
     phase_cube_error();
     phase_full_rate();
+    phase_late_entry();
+    phase_disable();
 
     if (u_model.protocol_errors != 0) fail("the memory model saw protocol errors");
     $display(
