@@ -59,6 +59,9 @@ class Checker:
         record = words[8:]
         kind = entry['kind']
         where = 'queue %d entry %d (%s)' % (entry['ctx'], entry['index'], kind)
+        if 'serial' in entry:
+            where = 'queue %d entry %d, job %d (%s)' % (entry['ctx'], entry['index'],
+                                                       entry['serial'], kind)
         if kind == 'skipped':
             if words != entry['descriptor']:
                 self.fail('%s: descriptor changed: %s' % (where, hexwords(words[8:])))
@@ -84,8 +87,86 @@ class Checker:
             self.compare_buffer(where, name, buffer, image)
             self.untouched(where, buffer, len(image))
             return words, buffer
+        if kind == 'write_error':
+            return self.check_write_error(entry, where, name, record, buffer)
+        if kind == 'disabled':
+            return self.check_disabled(entry, where, name, record, buffer)
+        if kind == 'reset':
+            return self.check_reset(entry, where, name, record, buffer)
         self.check_drained(entry, where, record, buffer)
         return words, buffer
+
+    def check_write_error(self, entry, where, name, record, buffer):
+        """A job whose buffer write was answered with an error: the ERROR record, and
+        the bytes ahead of the refused bursts as the model's."""
+        good = entry['good_bytes']
+        print('  %s: record %s' % (where, hexwords(record)))
+        status, code = record[0] & 0xFF, (record[0] >> 8) & 0xF
+        if status != ar.ERROR or code != ar.ERR_AXI_RESPONSE or not record[0] & ar.RECORD_WRITTEN:
+            self.fail('%s: record word 8 0x%08x, expected ERROR with code %d' % (
+                where, record[0], ar.ERR_AXI_RESPONSE))
+        if record[4:] != [entry['tag'], 0, 0, 0]:
+            self.fail('%s: record words 12 to 15 %s' % (where, hexwords(record[4:])))
+        image = self.expected_image(name)
+        if buffer[:good] != image[:good]:
+            self.compare_buffer(where, name, buffer[:good], image[:good])
+        return record, buffer
+
+    def check_reset(self, entry, where, name, record, buffer):
+        """A job whose context was reset while it ran: a record, and every packet in
+        its buffer either the model's or the header-only packet of a drained segment."""
+        print('  %s: record %s' % (where, hexwords(record)))
+        if not record[0] & ar.RECORD_WRITTEN:
+            self.fail('%s: no completion record' % where)
+            return record, buffer
+        if record[4] != entry['tag']:
+            self.fail('%s: record tag 0x%08x' % (where, record[4]))
+        written = record[1]
+        if written > len(buffer) or written % 32:
+            self.fail('%s: record says %d bytes written' % (where, written))
+            return record, buffer
+        packets = self.model_packets(name)
+        config = pk.Config(**{k: (tuple(v) if k == 'roi' and v else v)
+                              for k, v in entry['config'].items()})
+        try:
+            found = ar.split_buffer(buffer, written)
+        except (ValueError, struct.error) as error:
+            self.fail('%s: job buffer does not parse: %s' % (where, error))
+            return record, buffer
+        for number, data in enumerate(found):
+            segment = pk.unpack_header(data[:pk.HEADER_BYTES]).segment
+            if data in packets or data == ar.drained_packet(config, segment, pk.FLAG_RESET):
+                continue
+            self.fail('%s: packet %d (segment %d) is neither the model\'s nor a drained '
+                      'header: %s' % (where, number, segment, data[:32].hex()))
+        if record[2] != len(found):
+            self.fail('%s: record counts %d packets, the buffer holds %d' % (
+                where, record[2], len(found)))
+        self.untouched(where, buffer, written)
+        return record, buffer
+
+    def check_disabled(self, entry, where, name, record, buffer):
+        """A job whose context was disabled while it ran: a record in any case, and
+        either the whole job or a drained prefix of it."""
+        status = record[0] & 0xFF
+        print('  %s: record word 8 0x%08x (%s), %d bytes, %d packets' % (
+            where, record[0], STATUS_NAMES.get(status, '?'), record[1], record[2]))
+        if not record[0] & ar.RECORD_WRITTEN:
+            self.fail('%s: no completion record' % where)
+        elif status == ar.DONE:
+            image = self.expected_image(name)
+            if record != entry['record']:
+                self.fail('%s: record %s, expected %s' % (where, hexwords(record),
+                                                          hexwords(entry['record'])))
+            self.compare_buffer(where, name, buffer, image)
+            self.untouched(where, buffer, len(image))
+        elif status == ar.ABORTED:
+            # a disable may drain without a RESET_DRAIN entry of its own
+            self.check_drained(dict(entry, kind='aborted'), where, record, buffer,
+                               codes=(0, ar.ERR_RESET_DRAIN))
+        else:
+            self.fail('%s: status %d, expected DONE or ABORTED' % (where, status))
+        return record, buffer
 
     def untouched(self, where, buffer, start):
         for offset in range(start, len(buffer)):
@@ -121,21 +202,22 @@ class Checker:
                         return entry['config']
         return {}
 
-    def check_drained(self, entry, where, record, buffer):
+    def check_drained(self, entry, where, record, buffer, codes=None):
         """An aborted or halted job: a prefix of the model's packets, then at most
         the header-only packet of the segment being read."""
         status = ar.ABORTED if entry['kind'] == 'aborted' else ar.ERROR
         flag = pk.FLAG_RESET if status == ar.ABORTED else pk.FLAG_ERROR
         code = ar.ERR_RESET_DRAIN if status == ar.ABORTED else ar.ERR_AXI_RESPONSE
+        codes = codes or (code,)
         name = entry['name']
         packets = self.model_packets(name)
         written = record[1]
         if record[0] & 0xFF != status or not record[0] & ar.RECORD_WRITTEN:
             self.fail('%s: record word 8 0x%08x, expected status %s' % (
                 where, record[0], STATUS_NAMES[status]))
-        if (record[0] >> 8) & 0xF != code:
-            self.fail('%s: record error code %d, expected %d' % (where, (record[0] >> 8) & 0xF,
-                                                                 code))
+        if (record[0] >> 8) & 0xF not in codes:
+            self.fail('%s: record error code %d, expected %s' % (
+                where, (record[0] >> 8) & 0xF, ' or '.join(str(c) for c in codes)))
         if written > len(buffer) or written % 32:
             self.fail('%s: record says %d bytes written' % (where, written))
             return
@@ -201,8 +283,12 @@ class Checker:
         for data0, data1 in entries:
             print('  error log: code %d context %d segment/index %d detail 0x%x' % (
                 data0 >> 28, (data0 >> 24) & 7, data0 & 0xFFFFFF, data1))
+        # an entry index can come back when a ring wraps, so every log entry is used once
+        unused = list(entries)
         for data0, data1 in wanted:
-            matches = [e for e in entries if e[0] == data0]
+            matches = [e for e in unused if e[0] == data0]
+            if matches:
+                unused.remove(matches[0])
             if not matches:
                 self.fail('no BAD_DESCRIPTOR entry 0x%08x in the error log' % data0)
             elif data1 & ar.CHECK_READ:
@@ -211,6 +297,11 @@ class Checker:
             elif matches[0][1] != data1:
                 self.fail('BAD_DESCRIPTOR entry 0x%08x detail 0x%x, expected 0x%x' % (
                     data0, matches[0][1], data1))
+        for code, ctx, detail in phase.get('log', []):
+            if not any(d0 >> 28 == code and (d0 >> 24) & 7 == ctx and d1 == detail
+                       for d0, d1 in entries):
+                self.fail('no entry of code %d, context %d, detail 0x%x in the error log' % (
+                    code, ctx, detail))
         # a queue without a fault of its own raises only what its packets raise
         faulty = self.faulty_contexts(phase)
         allowed = {}
@@ -218,6 +309,15 @@ class Checker:
             for entry in queue:
                 if entry['kind'] == 'done':
                     allowed.setdefault(entry['ctx'], set()).update(self.packet_codes(entry))
+        if phase.get('strict_log'):
+            # a queue's own faults add only their codes
+            extra = {'refused': ar.ERR_BAD_DESCRIPTOR, 'aborted': ar.ERR_RESET_DRAIN,
+                     'error': ar.ERR_AXI_RESPONSE}
+            for queue in phase['queues']:
+                for entry in queue:
+                    if entry['kind'] in extra:
+                        allowed.setdefault(entry['ctx'], set()).add(extra[entry['kind']])
+            faulty = set()
         for data0, data1 in entries:
             ctx = (data0 >> 24) & 7
             if ctx not in faulty and data0 >> 28 not in allowed.get(ctx, set()):
@@ -238,6 +338,7 @@ class Checker:
     def faulty_contexts(self, phase):
         faults = phase.get('faults', {})
         named = {faults[key] for key in ('abort', 'ctx') if faults.get(key) is not None}
+        named |= set(faults.get('contexts', []))
         return named | {entry['ctx'] for queue in phase['queues'] for entry in queue
                         if entry['kind'] != 'done'}
 
@@ -259,6 +360,7 @@ class Checker:
                         self.fail('queue %d entry %d (%s): its cube read at %x, cycle %d' % (
                             entry['ctx'], entry['index'], entry['kind'], addr, cycle))
                         break
+        self.check_descriptor_reads(entries, bursts)
         buffers = [(e['out'], e['out'] + e['size']) for e in entries]
         records = {e['out'] for e in entries}
         for kind, cycle, ident, addr, beats in bursts:
@@ -272,6 +374,23 @@ class Checker:
                 self.fail('job queue write at %x (%d beats), cycle %d, not a completion record'
                           % (addr, beats, cycle))
         del records
+
+    def check_descriptor_reads(self, entries, bursts):
+        """Every entry that gets a record is read, and no entry is read twice (a
+        skipped entry may have been read ahead)."""
+        slots = {}
+        for entry in entries:
+            if 'desc_addr' in entry:
+                slots.setdefault(entry['desc_addr'], []).append(entry)
+        for addr, users in sorted(slots.items()):
+            reads = sum(1 for kind, _, _, start, beats in bursts
+                        if kind == 'R' and start < addr + ar.DESC_BYTES and
+                        start + 32 * beats > addr)
+            least = sum(1 for e in users if e['kind'] != 'skipped')
+            if not least <= reads <= len(users):
+                self.fail('queue %d entry %d: descriptor read %d times for %d entries (%d with '
+                          'a record)' % (users[0]['ctx'], users[0]['index'], reads, len(users),
+                                         least))
 
     # -- across phases -----------------------------------------------------------
 
@@ -364,6 +483,8 @@ class Checker:
         text = open(log).read() if os.path.exists(log) else ''
         if 'script of %s complete' % self.test not in text:
             self.fail('the bench did not complete its script')
+        for line in self.expect.get('summary', []):
+            print('  ' + line)
         phases = self.expect['phases']
         results = [self.check_phase(phase) for phase in phases]
         for phase, seen in zip(phases[1:], results[1:]):
