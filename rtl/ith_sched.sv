@@ -590,6 +590,15 @@ module ith_sched
     end
   end
 
+  // Weights from the register file, registered once for both engines, so the
+  // deficit and bucket updates start from a flop.
+  logic [NumCtx-1:0][7:0] weight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) weight_q <= '0;
+    else weight_q <= weight_i;
+  end
+
   // ---------------------------------------------------------------------------
   // Group dispatch: deficit-weighted round robin in lane cycles
   // ---------------------------------------------------------------------------
@@ -719,7 +728,7 @@ module ith_sched
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .strict_i(strict),
-      .weight_i(weight_i),
+      .weight_i(weight_q),
       .want_i(group_want),
       .ok_i(bucket_ok),
       .estimate_i(estimate_q),
@@ -836,7 +845,7 @@ module ith_sched
       .rst_ni        (rst_ni),
       .strict_i      (strict),
       .active_i      (ctx_active),
-      .weight_i      (weight_i),
+      .weight_i      (weight_q),
       .lane_enable_i (lane_enable_i),
       .estimate_i    (estimate_q),
       .charge_valid_i(charge_valid),
