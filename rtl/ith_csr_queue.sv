@@ -72,7 +72,7 @@ module ith_csr_queue
     // a second ABORT while one runs has no effect
     assign aborting = queue_status_i[i].aborting || abort_q[i] || abort_hold_q[i];
     assign abort_write[i] = queue_wr[i] && (wr_i.sel.word == QCtrl) && wr_i.mask[0] &&
-        wr_i.data[0] && ctx_on_i[i] && !aborting;
+        wr_i.data[0] && !aborting;
   end
 
   assign tail_refused_o = |tail_refused;
@@ -142,7 +142,6 @@ module ith_csr_queue
   `ITH_ASSERT_INIT(queue_count_in_range, NumCtx >= 1 && NumCtx <= MaxCtx)
   for (genvar i = 0; i < NumCtx; i++) begin : g_check
     `ITH_ASSERT(abort_one_cycle, queue_abort_o[i] |=> !queue_abort_o[i])
-    `ITH_ASSERT(abort_only_when_on, queue_abort_o[i] |-> $past(ctx_on_i[i]))
     `ITH_ASSERT(tail_inside_ring,
                 queue_wr[i] && wr_i.sel.word == QTail && !tail_refused[i] && ctx_on_i[i] |=>
                 queue_tail_o[i] < cfg_q[i].entries)

@@ -121,12 +121,15 @@ module ith_jobq_queue
   // later, so we take it through a register to keep the port off the index and
   // skip arithmetic.
   logic [QueueIdxW-1:0] entries_q;
+  logic enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entries_q <= '0;
+      enable_q  <= 1'b0;
     end else begin
       entries_q <= entries_i;
+      enable_q  <= enable_i;
     end
   end
 
@@ -276,8 +279,8 @@ module ith_jobq_queue
         if (job_disabled_q && state_i == CTX_DISABLED) job_off_q <= 1'b1;
       end
 
-      // abort request
-      if (abort_i && enable_i && !aborting_q) begin
+      // abort request, taken while disabled as well
+      if (abort_i && !aborting_q) begin
         aborting_q <= 1'b1;
         abort_tail_q <= tail_i;
         expect_drain_q <= (state_i == CTX_RUNNING);
@@ -378,11 +381,13 @@ module ith_jobq_queue
         default: phase_q <= Q_IDLE;
       endcase
 
-      // a disabled queue forgets its work, except the job in hand and its record
+      // A disabled queue forgets its work, except the job in hand and its record.
+      // An abort in progress ends with the disable, but an abort written while
+      // the context is off is kept and skips the pending entries.
       if (!enable_i) begin
         if (!job_next) phase_q <= Q_IDLE;
         desc_valid_q <= 1'b0;
-        aborting_q <= 1'b0;
+        if (enable_q) aborting_q <= 1'b0;
         fetch_q <= job_next ? next_index(head_q, entries_i) : head_q;
         if (fetch_busy_q && !fetch_done_i) fetch_drop_q <= 1'b1;
       end

@@ -1047,6 +1047,40 @@ module tb_jobq;
     check_counts(2, jobs_before + 2, 0);
   endtask
 
+  // ABORT of a disabled queue skips its pending entries at once, and the
+  // entry added after the enable runs.
+  task automatic phase_abort_disabled();
+    job_t j;
+    int   head = int'(queue_status[1].head);
+    int   jobs_before = int'(queue_status[1].jobs);
+    int   skipped_before = int'(queue_status[1].skipped);
+    $display("phase abort while disabled");
+    ctx_enable[1] = 1'b0;
+    ctx_state[1] <= CTX_DISABLED;
+    for (int i = 0; i < 3; i++) begin
+      j = new_job(1, (head + i) % Entries, 20, 1, 1, 1);
+      add_job(j);
+    end
+    set_tail(1, (head + 2) % Entries);
+    repeat (20) @(negedge clk);
+    queue_abort[1] = 1'b1;
+    @(negedge clk);
+    queue_abort[1] = 1'b0;
+    repeat (50) @(negedge clk);
+    if (queue_status[1].aborting) fail("ctx 1 still aborting while disabled");
+    if (32'(queue_status[1].head) != 32'((head + 2) % Entries)) fail("Q_HEAD after the abort");
+    check_counts(1, jobs_before, skipped_before + 2);
+    exp_head[1] = (head + 2) % Entries;
+    // csr latches RING_BASE and RING_SIZE again at the enable
+    region[1].ring_base = out_window(1);
+    region[1].ring_size = 32'(OutSize);
+    ctx_enable[1] = 1'b1;
+    ctx_state[1] <= CTX_RUNNING;
+    set_tail(1, (head + 3) % Entries);
+    wait_queue(1, (head + 3) % Entries);
+    check_counts(1, jobs_before + 1, skipped_before + 2);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
@@ -1105,6 +1139,7 @@ module tb_jobq;
     phase_full_rate();
     phase_late_entry();
     phase_disable();
+    phase_abort_disabled();
 
     if (u_model.protocol_errors != 0) fail("the memory model saw protocol errors");
     $display(
