@@ -943,6 +943,10 @@ enable, so software may rewrite pending entries while the context is disabled.
 A record that was due or being written when the context was disabled is
 written all the same.
 
+A context RESET (CTRL[1]) during a job ends the job with status ABORTED and
+what it wrote so far, moves ``Q_HEAD`` past it, and the queue goes on with the
+next entry once the drain is complete, skipping none of the pending entries.
+
 Meeting requests of the queues
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -91,6 +91,7 @@ module ith_jobq_queue
   logic job_aborted_q;
   logic job_disabled_q;
   logic job_off_q;
+  logic job_reset_q;
   logic truncated_q;
   logic [JobSegW:0] opened_q;
   logic [JobSegW:0] packets_q;
@@ -112,6 +113,7 @@ module ith_jobq_queue
   logic drained;
   logic halt_drained;
   logic disable_drained;
+  logic reset_drained;
   logic job_next;
   logic job_complete;
   logic pending_zero;
@@ -143,6 +145,8 @@ module ith_jobq_queue
   // the context may be enabled again before the last entries are in
   assign disable_drained = (job_off_q || state_i == CTX_DISABLED) && pending_zero && mem_idle_i &&
       stream_idle_i && settled && !log_pending_i;
+  assign reset_drained = job_reset_q && (state_i != CTX_DRAINING) && stream_idle_i &&
+      pending_zero && settled && !log_pending_i;
   // every entry of a packet is raised before the packet is reported, so the
   // record waits only for the entries already raised
   assign job_complete = stream_done_i && (packets_q == (JobSegW + 1)'(job_q.segments)) &&
@@ -163,7 +167,8 @@ module ith_jobq_queue
   assign start_want_o = (phase_q == Q_START) && !aborting_q;
   assign desc_o = job_q;
 
-  assign stream_run_o = running && (phase_q == Q_JOB) && !aborting_q && !job_error_q;
+  assign stream_run_o = running && (phase_q == Q_JOB) && !aborting_q && !job_error_q &&
+      !job_reset_q;
 
   always_comb begin
     rec_o = '0;
@@ -224,6 +229,7 @@ module ith_jobq_queue
       job_aborted_q <= 1'b0;
       job_disabled_q <= 1'b0;
       job_off_q <= 1'b0;
+      job_reset_q <= 1'b0;
       truncated_q <= 1'b0;
       opened_q <= '0;
       packets_q <= '0;
@@ -277,6 +283,8 @@ module ith_jobq_queue
         if (state_i == CTX_HALTED) job_error_q <= 1'b1;
         if (!enable_i) job_disabled_q <= 1'b1;
         if (job_disabled_q && state_i == CTX_DISABLED) job_off_q <= 1'b1;
+        // only a RESET drains a context that stays enabled
+        if (enable_i && state_i == CTX_DRAINING && !aborting_q && !abort_i) job_reset_q <= 1'b1;
       end
 
       // abort request, taken while disabled as well
@@ -331,6 +339,7 @@ module ith_jobq_queue
               job_aborted_q <= 1'b0;
               job_disabled_q <= 1'b0;
               job_off_q <= 1'b0;
+              job_reset_q <= 1'b0;
               truncated_q <= 1'b0;
               opened_q <= '0;
               packets_q <= '0;
@@ -355,6 +364,12 @@ module ith_jobq_queue
           end else if (aborting_q) begin
             if (drained) begin
               job_aborted_q <= 1'b1;
+              phase_q <= Q_RECORD;
+            end
+          end else if (job_reset_q) begin
+            // a RESET ends the job as a disable does, and the queue goes on
+            if (reset_drained) begin
+              job_aborted_q <= !job_complete;
               phase_q <= Q_RECORD;
             end
           end else if (job_error_q) begin

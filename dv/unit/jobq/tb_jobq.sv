@@ -1047,6 +1047,30 @@ module tb_jobq;
     check_counts(2, jobs_before + 2, 0);
   endtask
 
+  // A RESET in mid-job drains the context, which stays enabled: the job is
+  // completed as ABORTED and the next entry runs without a skip.
+  task automatic phase_reset();
+    job_t j;
+    int   head = int'(queue_status[2].head);
+    int   jobs_before = int'(queue_status[2].jobs);
+    int   skipped_before = int'(queue_status[2].skipped);
+    $display("phase reset");
+    ready_pct[2] = 30;
+    j = new_job(2, head, 200, 0, 3, 2);
+    j.status = JOB_ABORTED;
+    add_job(j);
+    j = new_job(2, (head + 1) % Entries, 20, 0, 3, 2);
+    add_job(j);
+    beats_seen[2] = 0;
+    set_tail(2, (head + 2) % Entries);
+    while (beats_seen[2] < 1500) @(negedge clk);
+    ctx_state[2] <= CTX_DRAINING;
+    stop_context(2, 1'b0);
+    wait_queue(2, (head + 2) % Entries);
+    if (ctx_state[2] != CTX_RUNNING) fail("ctx 2 not running after its drain");
+    check_counts(2, jobs_before + 2, skipped_before);
+  endtask
+
   // ABORT of a disabled queue skips its pending entries at once, and the
   // entry added after the enable runs.
   task automatic phase_abort_disabled();
@@ -1139,6 +1163,7 @@ module tb_jobq;
     phase_full_rate();
     phase_late_entry();
     phase_disable();
+    phase_reset();
     phase_abort_disabled();
 
     if (u_model.protocol_errors != 0) fail("the memory model saw protocol errors");
