@@ -830,8 +830,8 @@ status name        meaning
 ====== =========== ===========================================================
 0      DONE        every segment was coded and written
 1      REFUSED     the descriptor failed a check; nothing was read or written
-2      ABORTED     the queue was aborted, or its context disabled, during
-                   the job
+2      ABORTED     the queue was aborted, or its context disabled or reset,
+                   during the job
 3      TRUNCATED   at least one packet did not fit the job buffer (stub or
                    missing, below)
 4      ERROR       a firewall or AXI error halted the context during the job
