@@ -86,10 +86,10 @@ one instance under the tiling rule above.
 
 | unit | instance | depth x width | count | holds | macros each | size |
 | --- | --- | --- | ---: | --- | --- | --- |
-| ith_ingest | `u_ingest.g_port[*].u_port.u_in_fifo` | 2,112 x 35 | 4 | input FIFO of a sensor port, two samples and flags an entry | 17 `fakeregfile_128x64` | two column blocks at NB 256 (2,048 entries) plus 64 of slack |
-| ith_ingest | `u_ingest.g_port[*].u_port.u_stats.g_bank[*]` | 1,024 x 22 | 8 | stuck-column word of each column (line-0 value, last matching line), even and odd columns in two banks | 8 `fakeregfile_128x64` | one word per column at W 2,048 |
-| ith_ingest | `u_ingest.u_stage_rd.g_bank[*]` | 256 x 256 | 2 | beats read back from the BIL staging store, even and odd bands in two banks | 8 `fakeregfile_128x64` | a ring of 512 beats, set in the RTL |
-| ith_ingest | `u_ingest.g_bil[*].u_bil_fifo` | 1,056 x 35 | 4 | BIL samples of a context in BIP order, two per entry | 9 `fakeregfile_128x64` | one column block at NB 256 (1,024 entries) plus 32 of slack |
+| ith_ingest | 73,088 | 184 | 286.5 | 434.1 | `u_stage_rd.arrived_q[3]` -> `u_stage_rd.g_bank[1]` macro `raddr_in` |
+| ith_ingest | 73,088 | 184 | 286.5 | 434.1 | `u_stage_rd.arrived_q[3]` -> `u_stage_rd.g_bank[1]` macro `raddr_in` |
+| ith_ingest | 73,088 | 184 | 286.5 | 434.1 | `u_stage_rd.arrived_q[3]` -> `u_stage_rd.g_bank[1]` macro `raddr_in` |
+| ith_ingest | 73,088 | 184 | 286.5 | 434.1 | `u_stage_rd.arrived_q[3]` -> `u_stage_rd.g_bank[1]` macro `raddr_in` |
 | ith_specdwt | `u_specdwt.g_store[0].u_store.g_bank[*]` | 512 x 32 | 2 | word ring of spectral level 0, even and odd words | 4 `fakeregfile_128x64` | larger than needed: three pixels of 256 words (768) rounded up to 1,024 |
 | ith_specdwt | `u_specdwt.g_store[1].u_store.g_bank[*]` | 256 x 32 | 2 | word ring of level 1 | 2 `fakeregfile_128x64` | larger than needed: three pixels of 128 words (384) rounded up to 512 |
 | ith_specdwt | `u_specdwt.u_desc_fifo` | 256 x 90 | 1 | one descriptor per pixel or marker in the stores | 4 `fakeregfile_128x64` | not derived in the RTL |
@@ -105,11 +105,11 @@ one instance under the tiling rule above.
 | ith_vdwt | `u_vdwt.u_write.g_bank[*].u_b` | 256 x 64 | 32 | group buffer B, the LL1 square of V2 and V3, two lane banks a word | 2 `fakeregfile_128x64` | four jobs of four group columns, on the slots of buffer A, because a column's square fills during the next three strips at Lxy 3 |
 | ith_treeprep | `u_treeprep.u_beat_fifo` | 64 x 258 | 1 | coefficient beats read from the coefficient store | 5 `fakeregfile_64x64` | 64 beats of read credit |
 | ith_treeprep | `u_treeprep.u_band_table` | 256 x 640 | 1 | per band, the map words of the 64 positions | 20 `fakeregfile_128x64` | one row per band at NB 256 |
-| ith_bpc | `u_bpc.gen_lane[*].u_lane.u_banks.gen_bank[*].gen_half[*]` (`ith_ram_1p`) | 8,192 x 37 | 32 | node banks, two per lane (one filled while the other is coded), each in even and odd halves | 4 `fakeram7_2048x39` | a group of 16,384 coefficients at NB 256 |
-| ith_bpc | `u_bpc.gen_lane[*].u_lane.u_walk.u_sig_ram` | 1,024 x 128 | 8 | significance map of each 64-node word, two bits a position | 16 `fakeregfile_128x64` | four spatial classes of 256 spectral indices |
-| ith_bpc | `u_bpc.gen_lane[*].u_lane.u_report.u_len_ram` | 2,048 x 20 | 8 | resolved length of each chunk, one bank for the group being coded and one for the group being reported | 16 `fakeregfile_128x64` | larger than needed: 624 chunks (26 x 24) in a bank of 1,024 |
-| ith_bpc | `u_bpc.gen_lane[*].u_lane.u_report.u_dist_ram` | 2,048 x 64 | 8 | running distortion of each chunk, in the same two banks | 16 `fakeregfile_128x64` | larger than needed: 624 chunks in a bank of 1,024 |
-| ith_bpc | `u_bpc.gen_lane[*].u_lane.u_store.u_partial_ram` | 24 x 300 | 8 | partial beat of each codeword waiting for its next byte | 7 `fakeregfile_32x46` | one per class (24) |
+| ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
+| ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
+| ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
+| ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
+| ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
 | ith_mqc | `g_mqc[*].u_mqc.u_interval.u_ctx_ram` | 456 x 23 | 8 | coder contexts, 19 per codeword | 4 `fakeregfile_128x64` | 24 codewords of 19 contexts |
 | ith_mqc | `g_mqc[*].u_mqc.u_walk.u_links` | 624 x 10 | 8 | lists of pending cutoffs, linked by chunk number | 5 `fakeregfile_128x64` | one link per chunk (26 x 24) |
 | ith_rda | `u_rda.u_hull.g_bank[*].u_stack` | 1,024 x 128 | 2 | hull stacks with the name of each kept cutoff, one built while the other is finalized | 16 `fakeregfile_128x64` | larger than needed: at most 624 points (one per chunk) |
@@ -122,12 +122,12 @@ one instance under the tiling rule above.
 
 | unit | bits | macros |
 | --- | ---: | ---: |
-| ith_ingest | 754,816 | 184 |
+| ith_ingest | 73,088 | 184 | 286.5 | 434.1 | `u_stage_rd.arrived_q[3]` -> `u_stage_rd.g_bank[1]` macro `raddr_in` |
 | ith_specdwt | 72,192 | 16 |
 | ith_hdwt | 1,242,176 | 306 |
 | ith_vdwt | 2,653,024 | 331 |
 | ith_treeprep | 180,352 | 25 |
-| ith_bpc | 12,181,760 | 568 |
+| ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
 | ith_mqc (eight) | 133,824 | 72 |
 | ith_rda | 411,392 | 67 |
 | ith_pack | 311,296 | 60 |
@@ -153,18 +153,18 @@ memory limit (4,096 bits), and the flow accepts each of them.
 | unit | cells | RAM macros | worst setup slack (ps) | after sizing (ps) | worst path |
 | --- | ---: | ---: | ---: | ---: | --- |
 | ith_csr | 33,795 | 0 | 471.2 | 471.2 | `ingest_evt_i[13]` -> `u_stats.short_lines_q[127]` |
-| ith_ingest | 72,477 | 184 | 170.4 | 451.7 | `u_stage_rd.arrived_q[5]` -> `u_stage_rd.g_bank[1]` macro `ren_in` |
+| ith_ingest | 73,088 | 184 | 286.5 | 434.1 | `u_stage_rd.arrived_q[3]` -> `u_stage_rd.g_bank[1]` macro `raddr_in` |
 | ith_mem | 108,808 | 0 | 293.5 | 293.5 | `queue_cfg_i[7]` -> `g_io[0].room_q[0]` |
 | ith_mqc | 50,122 | 9 | 453.3 | 453.3 | `op_i[21]` -> `u_interval.fwd_wb_q` |
 | ith_specdwt | 164,654 | 16 | 534.7 | 534.7 | `u_in_fifo.rd_ptr_q` -> `u_desc_fifo.wr_ptr_q[7]` |
 | ith_treeprep | 67,629 | 25 | 285.6 | 285.6 | `read_bands_left_q[0]` -> `rd_req_o[33]` |
 | ith_sched | 61,738 | 0 | 280.0 | 280.0 | `error_q[7]` -> `u_pick.deficit_q[92]` |
 | ith_rda | 59,810 | 67 | 235.8 | 235.8 | `u_hull.step_dist_q[3]` -> `u_hull.bin_q[7]` |
-| ith_bpc | 560,622 | 568 | 41.8 | 41.8 | `gen_lane[0].u_lane.u_store.u_byte_fifo.rd_ptr_q` -> `u_store.held_q[11]` |
+| ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
 | ith_pack | 92,681 | 60 | 118.2 | 250.5 | `u_walk.item_o[40]` -> `u_walk.base_q[23]` |
 | ith_hdwt | 155,486 | 306 | 237.0 | 237.0 | `in_i[94]` -> `d_q[82]` |
 | ith_vdwt | 379,956 | 331 | 194.2 | 295.0 | `vop_valid_q[21]` -> `u_read.u_data_fifo.ram_count_q[4]` |
-| ith_jobq | 79,849 | 48 | 70.1 | 70.1 | `queue_cfg_i[585]` -> `g_queue[4].u_queue.skipped_q[28]` |
+| ith_jobq | 81,216 | 48 | 346.5 | 346.5 | `packet_q[17]` -> `g_queue[0].u_queue.bytes_q[31]` |
 
 Each row was measured by `scripts/synth.sh UNIT` (`make synth-UNIT`) on the
 unit as it stood after its own last timing change. The ith_vdwt row is from
@@ -177,10 +177,13 @@ the payload's), and the ith_jobq row is the archive variant's job queue unit
 alone. ith_specdwt has not changed since its row
 was measured.
 
-The ith_bpc row is the run after the lane's report stage (two chunk-memory
-banks, 128 more macros) and the walker's queued map address. The same unit
-without the queued address had -42.3 ps (64 endpoints, all on the walker's
-map address) and +63.8 ps after sizing.
+The ith_bpc row is the run after the walker loads a detail chunk at Ls 0 while
+the chunk before it is in flight, with the coded store's area offsets and beat
+offsets registered off the byte queue's read paths and tree encoders in the
+walker's scan (30,769 cells more than the run before, which had +41.8 ps). The
+ith_ingest row is the run after the BIL staging slot is released at a line's
+last read beat, and the ith_jobq row the run with Q_ENTRIES and the packet
+reports registered on the way in.
 
 ## Failing paths
 
@@ -189,12 +192,8 @@ address in the same cycle from the word FIFO's head and the chunk tables. The
 scan stage now computes it and queues it with the word, so the RAM address
 comes from the FIFO head through one multiplexer.
 
-Four units pass with less than the 10% of the period (174 ps) that wires will
-take in layout: ith_bpc (+41.8 ps, the coded store's held flags from the byte
-FIFO's read pointer through the area compare), ith_jobq (+70.1 ps, a queue's
-ring size from the input port into its skip count), ith_pack (+118.2 ps before
-sizing, the walk's advance) and ith_ingest (+170.4 ps before sizing, the
-staging read's arrival flags into a macro's read enable).
+One unit passes with less than the 10% of the period (174 ps) that wires will
+take in layout: ith_pack (+118.2 ps before sizing, the walk's advance).
 
 ## Not run
 
