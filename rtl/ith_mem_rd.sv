@@ -525,7 +525,9 @@ module ith_mem_rd
   `ITH_ASSERT(
       ar_no_4k_cross,
       m_axi_arvalid_o |-> (13'(m_axi_araddr_o[11:0]) + 13'({ar_beats_m1, 5'd0}) + 13'(BeatBytes)) <= 13'd4096)
-  `ITH_COVER(r_errors_merged, r_report && r_flag_q[r_track.ctx[$clog2(NumCtx)-1:0]])
+  `ITH_COVER(
+      r_error_muted,
+      r_beat && r_error && !r_reported_q[r_client] && !r_track.quiet && r_mute_q[r_track.ctx[CtxIdxW-1:0]])
   `ITH_COVER(throttled, throttle)
   `ITH_COVER(quota_reached, ctx_full[0] && head_valid[0] && head_ok[0])
 

@@ -218,7 +218,8 @@ module tb_csr_archive;
       for (int w = 0; w < 12; w++) begin
         logic [31:0] value;
         logic [ 3:0] strb;
-        if (w == 3) continue;
+        // Q_CTRL starts an abort even on a disabled queue, so the abort test writes it
+        if (w == 3 || w == 5) continue;
         for (int k = 0; k < 3; k++) begin
           logic [31:0] bits;
           value = (k == 0) ? '1 : $urandom;
@@ -226,7 +227,6 @@ module tb_csr_archive;
           for (int b = 0; b < 4; b++) bits[8*b+:8] = {8{strb[b]}};
           wr(qaddr(q, 16'(4 * w)), value, AxiRespOkay, strb);
           model[q][w] = (model[q][w] & ~(bits & QueueMask[w])) | (value & bits & QueueMask[w]);
-          if (w == 5) continue;  // Q_CTRL, checked with the aborts
           expect_rd(qaddr(q, 16'(4 * w)), model[q][w], $sformatf("queue %0d word %0d", q, w));
         end
       end
@@ -480,14 +480,23 @@ module tb_csr_archive;
     expect_rd(qaddr(0, QCtrl), 32'h0, "Q_CTRL after the abort");
     expect_rd(caddr(0, CtxCtrl), 32'h1, "CTRL after the drain");
 
-    // written with 0, or on a disabled context: nothing
+    // written with 0: nothing; on a disabled context: the queue's skip, no drain
     wr(qaddr(0, QCtrl), 32'h0);
+    cycles(3);
+    if (reset_pulses[0] != resets + 1 || abort_pulses[0] != aborts + 1)
+      fail("ABORT pulse from a write of 0");
     wr(qaddr(6, QCtrl), 32'h1);
     cycles(3);
-    if (reset_pulses[0] != resets + 1 || abort_pulses[0] != aborts + 1 || abort_pulses[6] != 0)
-      fail("ABORT pulse from a write of 0 or on a disabled context");
+    if (abort_pulses[6] != 1 || reset_pulses[6] != 0)
+      fail($sformatf(
+           "ABORT of a disabled queue gave %0d abort pulses and %0d drain requests",
+           abort_pulses[6],
+           reset_pulses[6]
+           ));
+    expect_rd(qaddr(6, QCtrl), 32'h1, "Q_CTRL of a disabled queue while it skips");
+    queue_status[6].aborting = 1'b0;
     axil_read(qaddr(6, QCtrl), data);
-    if (data !== 32'h0) fail("Q_CTRL of a disabled context reads 1");
+    if (data !== 32'h0) fail("Q_CTRL of a disabled queue after the skip");
   endtask
 
   // IRQ_PENDING: [7:0] completion records, [15:8] context errors
