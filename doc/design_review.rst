@@ -76,9 +76,9 @@ First review
      - Reset, abort and halt are drains with per-context epochs; in-flight work
        retires and is discarded; ring pointers are kept.
      - ``sched`` bench (reset drain and halt in mid-traffic); ``top`` bench
-       ``streams_fault_reset`` (a reset in mid-segment under four streams) fails,
-       known issue: every packet equals the model's, but another stream's
-       segment latency rises 26.6%
+       ``streams_fault_reset`` (a reset in mid-segment under four streams):
+       every packet equals the model's, and another stream's segment latency
+       rises 7.3%
    * - L3
      - Work-conserving shared engines let a faulty stream's early partial segment
        raise a healthy stream's latency by 15% to 36%.
@@ -86,10 +86,10 @@ First review
      - Strict-share mode with token buckets on lanes and vdwt, and each group
        given to the lane with the least estimated work ahead, so that it does
        not wait behind another context's long group while other lanes are free.
-     - ``top`` bench: ``streams_fault_unread_ring`` (2.9% on one stream) and
-       ``streams_fault_noise`` (4.2%) pass; ``streams_fault_saturated``
-       (10.3%), ``streams_fault_dropout`` (22.0%), ``streams_fault_reset``
-       (26.6%) and ``streams_fault_line_segments`` (36.2%) fail, known issue:
+     - ``top`` bench: ``streams_fault_unread_ring`` (2.9% on one stream),
+       ``streams_fault_noise`` (0.7%) and ``streams_fault_reset`` (7.3%)
+       pass; ``streams_fault_saturated`` (13.5%), ``streams_fault_dropout``
+       (13.2%) and ``streams_fault_line_segments`` (12.0%) fail, known issue:
        every packet of the other streams equals the model's, but their latency
        rises above 10%. A packet can wait in pack behind the faulty stream's,
        and the faulty stream's groups hold the shared treeprep. The ratios move
@@ -119,9 +119,9 @@ First review
      - bin cap scaling in the ``lane`` bench (rows 1, 3, 5); ``vdwt`` bench
        (one context sending H = 1 segments leaves the others within 0.7% of
        their weight share); ``top`` bench ``streams_fault_line_segments``
-       runs to the end, and each of the 192 one-line segments dropped for want
-       of a slot has its own number and OVERRUN entry, but the test fails,
-       known issue: another stream's segment latency rises by 36.2%
+       runs to the end, and each one-line segment dropped for want of a slot
+       (189 of 256) has its own number and OVERRUN entry, but the test fails,
+       known issue: another stream's segment latency rises by 12.0%
    * - B2
      - A two-stage interval loop in the arithmetic coder halves lane throughput.
      - medium
@@ -137,8 +137,8 @@ First review
        at dispatch.
      - ``sched`` bench (lossless weight-1 stream, share measured in lane cycles
        per 256-dispatch window); ``top`` bench ``streams_fair_share`` (weights
-       4:2:1:1 with real lanes, every context within 2.6% of its share in every
-       window of 256 dispatches, the lossless weight-1 stream within 2.4%)
+       4:2:1:1 with real lanes, every context within 2.7% of its share in every
+       window of 256 dispatches, the lossless weight-1 stream within 2.2%)
 
 Second review
 -------------
@@ -182,9 +182,8 @@ Second review
        discarded and written as a header-only packet with the reset flag.
      - ``sched`` bench (segments in flight finish during a drain); ``ingest``
        bench (the open segment closes with H = 0); ``top`` bench
-       ``streams_fault_reset`` fails, known issue: the earlier segments and the
-       H = 0 packet equal the model's, but another stream's segment latency
-       rises 26.6%
+       ``streams_fault_reset``: the earlier segments and the H = 0 packet equal
+       the model's, and another stream's segment latency rises 7.3%
    * - S4
      - After rst_ni, the memory controller delivered responses of transactions
        the block had forgotten, and continued a half-written burst.
