@@ -6,7 +6,7 @@ JOBS ?= $(shell nproc)
 TOP_LIST := rtl/ith_payload_top.f
 LIST_FILES := $(sort $(wildcard rtl/ith_*.f))
 
-.PHONY: all lint test test-unit test-model test-regs test-streams-large coverage elab formal mutants synth clean
+.PHONY: all lint test test-unit test-model test-regs test-streams-large coverage elab formal mutants synth synth-top clean
 
 all: lint test elab
 
@@ -56,6 +56,10 @@ synth:
 
 synth-%:
 	BUILD_DIR=$(abspath $(BUILD)) scripts/synth.sh $*
+
+# the whole payload top, hierarchical, about two hours and 9 GB
+synth-top:
+	SYNTH_HIERARCHICAL=1 BUILD_DIR=$(abspath $(BUILD)) scripts/synth.sh ith_payload_top
 
 # one-line RTL faults of dv/mutants/table.tsv, each against its test
 mutants:

@@ -16,7 +16,7 @@ else
   units=()
   for list in "$root"/rtl/ith_*.f; do
     unit=$(basename "$list" .f)
-    case $unit in ith_prims | ith_core) ;; *) units+=("$unit") ;; esac
+    case $unit in ith_prims | ith_core | ith_payload_top | ith_archive_top) ;; *) units+=("$unit") ;; esac
   done
 fi
 

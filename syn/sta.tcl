@@ -33,9 +33,9 @@ foreach path_end $failing {
 }
 close $file
 
-# Summary
-set cells [llength [get_cells *]]
-set macros [llength [get_cells -filter "ref_name =~ fake*" *]]
+# Summary; a hierarchical netlist counts its leaf cells, not its instances
+set cells [llength [get_cells -hierarchical -filter "is_hierarchical == 0" *]]
+set macros [llength [get_cells -hierarchical -filter "ref_name =~ fake*" *]]
 set worst [lindex [find_timing_paths -path_delay max -sort_by_slack] 0]
 if {$worst eq ""} {
   puts "$unit: $cells cells, no constrained setup path"
@@ -45,3 +45,20 @@ if {$worst eq ""} {
     worst path [get_full_name [[$path start_path] pin]] -> [get_full_name [$path pin]]"
 }
 puts "$unit: $macros RAM macros, [llength $failing] failing setup endpoints"
+
+# At a top, the synchronized reset is one unbuffered net until placement, and
+# the pins that read it as data show its load. The same figures without it:
+set sync [get_cells -quiet -hierarchical u_reset_sync*sync_q*]
+if {[llength $sync] > 0} {
+  set_false_path -from $sync
+  set failing [find_timing_paths -path_delay max -group_path_count 100000 \
+    -endpoint_path_count 1 -slack_max 0 -sort_by_slack]
+  set file [open $reports/failing_no_reset.txt w]
+  foreach path_end $failing {
+    puts $file [path_line $path_end]
+  }
+  close $file
+  set worst [lindex [find_timing_paths -path_delay max -sort_by_slack] 0]
+  puts "$unit: without the reset net, worst setup slack [path_line $worst],\
+    [llength $failing] failing setup endpoints"
+}

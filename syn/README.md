@@ -1,14 +1,15 @@
 # Synthesis on ASAP7
 
-Every unit, and the whole core, is synthesized by the synth step of the OpenROAD
+Every unit, and the whole payload top, is synthesized by the synth step of the OpenROAD
 flow scripts (ORFS) on the asap7 platform. The synthesized netlist is then timed
 by OpenSTA at the slow corner. All runs share `config.mk` and `constraint.sdc`,
 and the unit is picked by `DESIGN_NAME`. Its file list is `rtl/<DESIGN_NAME>.f`
 unless `ITH_LIST` names another.
 
 ```
-make synth                    # every file list in rtl/, the whole core included
-scripts/synth.sh ith_mem      # one unit
+make synth                    # every unit's file list in rtl/
+make synth-ith_mem            # one unit
+make synth-top                # ith_payload_top whole, hierarchical
 ```
 
 Each unit gets a summary line, for example
@@ -158,7 +159,7 @@ memory limit (4,096 bits), and the flow accepts each of them.
 | ith_mqc | 50,122 | 9 | 453.3 | 453.3 | `op_i[21]` -> `u_interval.fwd_wb_q` |
 | ith_specdwt | 164,654 | 16 | 534.7 | 534.7 | `u_in_fifo.rd_ptr_q` -> `u_desc_fifo.wr_ptr_q[7]` |
 | ith_treeprep | 67,629 | 25 | 285.6 | 285.6 | `read_bands_left_q[0]` -> `rd_req_o[33]` |
-| ith_sched | 61,738 | 0 | 280.0 | 280.0 | `error_q[7]` -> `u_pick.deficit_q[92]` |
+| ith_sched | 66,652 | 0 | 240.3 | 240.3 | `error_ctx_q[1]` -> `estimate_q[76]` |
 | ith_rda | 59,810 | 67 | 235.8 | 235.8 | `u_hull.step_dist_q[3]` -> `u_hull.bin_q[7]` |
 | ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
 | ith_pack | 92,681 | 60 | 118.2 | 250.5 | `u_walk.item_o[40]` -> `u_walk.base_q[23]` |
@@ -195,14 +196,49 @@ comes from the FIFO head through one multiplexer.
 One unit passes with less than the 10% of the period (174 ps) that wires will
 take in layout: ith_pack (+118.2 ps before sizing, the walk's advance).
 
-## Not run
+## Whole top
 
-The whole core has not been synthesized. A run of `ith_payload_top` with the
-memory limit raised to 16,384 bits was started on the design as it stood before
-the restructuring of ith_hdwt and ith_vdwt and stopped after 60 minutes, still
-in Yosys's coarse optimization passes, when the machine ran short of memory
-(7.5 GB at that point, with several unit runs beside it). The units add up to
-about two million cells (ith_mqc counted once per lane), so a whole-core run
-takes several hours on its own. Hold timing is reported (`hold_paths.rpt`) but
-not judged, because before clock tree synthesis it means little. No layout has
-been run.
+`make synth-top` synthesizes `ith_payload_top` in one run with
+`SYNTH_HIERARCHICAL=1`, so that abc maps each large module on its own; a flat
+run did not finish in the memory the machine had beside other work. It was run
+once, on the design as it stood before the lane choice by estimated work ahead,
+the walker and store changes of ith_bpc, the second slot offer of ith_ingest and
+the registered weights of ith_sched. Yosys took 1 h 47 min and 8.4 GB.
+
+| figure | value |
+| --- | --- |
+| cells | 2,318,620, of which 1,629 RAM macros |
+| area | 1.151 mm2, of which 0.828 mm2 in macros and 0.136 mm2 in flops |
+| worst setup slack | -324.6 ns, `u_reset_sync.sync_q[1]` -> `s_sensor_tready_o[0]`, 8,294 failing endpoints |
+| the same without the reset net | -2,316 ps, `u_treeprep/drain_index_q[0]` -> `u_treeprep/max_bits_q[0]`, 8,220 failing endpoints |
+
+Every unit meets timing on its own, so the failures are where units meet and
+where the hierarchy cuts a path that the unit runs optimized whole. The
+synchronized reset leaves `ith_reset_sync` as one unbuffered net to every flop,
+and the pins that read it as data (the sensor `tready` outputs among them) see
+its load; `sta.tcl` prints the figures with and without it. Without it, the
+failing endpoints are, worst first:
+
+| from | to | worst (ps) | endpoints |
+| --- | --- | ---: | ---: |
+| ith_treeprep drain index (selects the node pair from its output buffer) | ith_treeprep's own maximum | -2,316 | 5 |
+| ith_pack `ring_write_o` | ith_sched allocation room | -1,014 | 4 |
+| ith_treeprep drain index | the lanes' bank RAM write data, every lane | -1,004 | 3,712 |
+| ith_csr `ring_read_o` | ith_sched allocation room | -981 | 4 |
+| `s_sensor_tvalid_i` | ith_ingest port beat register | -424 | 4 |
+| ith_specdwt predict stage | its lifting carry input | -424 | 60 |
+| ith_bpc walker `rem_q` (changed since) | the walker's tags | -262 | 4,258 |
+| ith_specdwt delta stage output | the next stage | -245 | 160 |
+| ith_pack item queue read pointer | its read path | -93 | 8 |
+
+The treeprep node pair goes from a 32-to-1 selection of its output buffer
+straight to the write data of every lane's bank RAMs, and the drain index that
+selects it drives every multiplexer. A register on the node pair, one per lane,
+would take both rows. The ring pointers reach sched's allocation room through
+the whole ring arithmetic in one cycle. The specdwt and walker rows passed in
+the flat unit runs, where abc optimized across the submodules. Sizing
+(`sized.tcl`) was started on the whole top and stopped unfinished after an
+hour, so only the figures before sizing are given. Hold timing is reported
+(`hold_paths.rpt`) but not judged, because before clock tree synthesis it means
+little. `ith_archive_top` has not been synthesized: its run was stopped in
+Yosys's coarse passes to leave memory to a test run. No layout has been run.
