@@ -92,19 +92,19 @@ and completion records equal to the model's.
 
 | unit | what works today |
 | --- | --- |
-| ith_ingest | four ports, per-port FIFO, framing, short and long lines, dropout and overrun closure, saturation and stuck-column counts, merge by column block, BIL input through a staging store in memory (two line slots per context, tiles read back in BIP order); a dropped segment keeps its number; in the archive variant, ports fed under tready by the job queues |
+| ith_ingest | four ports, per-port FIFO, framing, short and long lines, dropout and overrun closure, saturation and stuck-column counts, merge by column block, BIL input through a staging store in memory (two line slots per context, tiles read back in BIP order); a line slot released at the line's last read beat; a second segment opened in the other slot while the first open is on its way to sched; a dropped segment keeps its number; in the archive variant, ports fed under tready by the job queues |
 | ith_specdwt | 5/3 and 9/7 spectral lifting for NB 1 to 256 and Ls 0 to 5, one beat a cycle |
 | ith_hdwt | level-1 line engine with per-band state, write combining into 256-byte bursts, strip engine for H2 and H3 |
 | ith_vdwt | V1 to V3 over column strips, partial segments by row fold, group rows written as soon as they are complete, contexts interleaved strip by strip and served by weight from token buckets (strict share or lending) |
-| ith_mem | AXI4 master with IDs per unit, firewall, per-context quota, weighted arbitration, 32 bursts in flight per direction, BIL staging clients, and in the archive variant the job-queue clients with their input window and descriptor ring |
+| ith_mem | AXI4 master with IDs per unit, firewall, per-context quota, weighted arbitration, 32 bursts in flight per direction, BIL staging clients, and in the archive variant the job-queue clients with their input window and descriptor ring; one AXI_RESPONSE entry for the read errors of a context that meet |
 | ith_treeprep | group loading, rounding, descendant and grand-descendant maps at two nodes a cycle |
 | ith_bpc | eight list-free set-partitioning lanes with subtree skipping, a walker up to four chunks ahead of the coder, distortion, length tables, cutoff reports from a report stage that overlaps the next group, the coded-store area stop |
 | ith_mqc | arithmetic coder, one bin a cycle, terminated lengths resolved after the cutoff |
 | ith_rda | hull pipelined at up to one cutoff a clock, slope histogram, threshold, fill in group order, quality layers |
 | ith_pack | header, group table, resolution and quality order, ROI tier, stub, ring writes; job-buffer output in the archive variant (no wrap, no wait, the stub for want of space) |
-| ith_sched | segment lifecycle, group dispatch by deficit-weighted round robin with strict-share token buckets (the default) or lending, estimate and correction, lane-enable mask, drains with epochs, a context's next allocation overlapped with its previous packet when the ring has room for both |
+| ith_sched | segment lifecycle, group dispatch by deficit-weighted round robin with strict-share token buckets (the default) or lending, each group to the open lane with the least estimated work ahead, an estimate that starts at the worst case until the context's first report and is corrected at completion, lane-enable mask, drains with epochs, a context's next allocation overlapped with its previous packet when the ring has room for both |
 | ith_csr | register map, shadow set with commit, layout at enable, error log, interrupt; in the archive variant eight contexts, the queue registers, ABORT, and the latch of each job's geometry, settings and job buffer |
-| ith_jobq | archive variant only: descriptor fetch and checks, the cube read from memory into ingest, completion records, abort and halt with the skip of pending entries |
+| ith_jobq | archive variant only: descriptor fetch and checks, the cube read from memory into ingest, completion records once no error entry of the job is on its way to the log, abort with the skip of pending entries (a disabled queue included), and an ABORTED record for a job whose context is disabled or reset |
 
 The reference model in `dv/model/` encodes and decodes segments (full decode,
 reduced resolution, quality layers, ROI tier) and computes MAD, MAE, RRMSE,
@@ -126,34 +126,37 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | RRMSE and MAD of the RTL's packets at 1.0 bpppb against the float64 model | RRMSE ratio 0.9999 (W 32, NB 8), 1.0024 and 1.0091 (W 64, NB 8, seeds 8 and 7), 1.0010 (W 64, NB 32, seed 7); MAD ratio 1.0017, 0.9625, 1.150 and 1.627 | within 2% (target 4) | `make test`, bench `top` (`lossy_97_1bpppb`, `accuracy_*`) |
 | prefixes of the RTL's packets | every class prefix decodes the coarser classes exactly; quality layers at 684, 1,115, 2,107 and 4,091 bytes give sample MSE 3,367,228, 550,160, 56,948 and 4,817; the ROI tier decodes whole from the first 1,001 of 2,044 bytes | use case 5 | `make test`, bench `top` (`resolution_prefix`, `quality_layers`, `roi_tier`, `roi_tier_quality`) |
 | one lane against eight (CTRL[15:8] = 0x01) | same packets; 215,799 against 65,182 cycles from the first beat to the packet | same packets | `make test`, bench `top` (`one_lane`) |
-| four streams, 9/7 at 2.0 bpppb, W/NB 64/1, 32/4, 16/32, 32/16, four segments each, lending mode | 311,296 samples in 311,374 cycles (1.000 a clock), no beat dropped, every packet equal to the model's; 0.585 samples a clock from the first beat to the last packet (0.588 with NB 3) | one sample a clock, no drop (target 1) | `make test`, bench `top` (`streams_97_2bpppb`, and `_nb3` with NB 3) |
-| four streams, 9/7 at 2.0 bpppb, W up to 256 and NB up to 64, two segments each, lending mode | 2,752,512 samples in 2,753,130 cycles (1.000 a clock), no beat dropped, every packet equal to the model's; 0.553 end to end | one sample a clock, no drop (target 1) | `make test-streams-large`, run before rda took a cutoff a clock |
-| four streams, 5/3 lossless, the same shapes with NB 3 | 0.500 samples a clock taken, no beat dropped; 0.383 end to end | half a sample a clock (target 1) | `make test`, bench `top` (`streams_53_lossless`) |
-| four streams, 9/7 at 2.0 bpppb, BIN_CAP 2.0 bins a coefficient, weights in proportion to the rates, six segments each, lending mode | 1.000 samples a clock taken, every packet equal to the model's; 0.767 samples a clock from the first beat to the last packet; in strict share one segment of the NB 1 stream is dropped for want of a slot | one sample a clock, no drop (target 1) | `make test`, bench `top` (`streams_97_2bpppb_rate_cap_lending`, `streams_97_2bpppb_rate_cap`) |
-| four streams, two of them BIL, 9/7 at 2.0 bpppb | 1.000 samples a clock taken, no beat dropped, every packet equal to the model's, 0.575 end to end; staging adds 2.0 B written and 2.0 B read per BIL sample | target 1; 4 B a sample by the specification (NB a multiple of 8) | `make test`, bench `top` (`streams_97_2bpppb_bil`) |
+| four streams, 9/7 at 2.0 bpppb, W/NB 64/1, 32/4, 16/32, 32/16, four segments each, lending mode | 311,296 samples in 311,374 cycles (1.000 a clock), no beat dropped, every packet equal to the model's; 0.599 samples a clock from the first beat to the last packet (0.615 with NB 3) | one sample a clock, no drop (target 1) | `make test`, bench `top` (`streams_97_2bpppb`, and `_nb3` with NB 3) |
+| four streams, 9/7 at 2.0 bpppb, W up to 256 and NB up to 64, two segments each, lending mode | 2,752,512 samples in 2,753,130 cycles (1.000 a clock), no beat dropped, every packet equal to the model's; 0.563 end to end | one sample a clock, no drop (target 1) | the test of `make test-streams-large`, run once on the design before the lane choice by estimated work ahead |
+| four streams, 5/3 lossless, the same shapes with NB 3 | 0.500 samples a clock taken, no beat dropped; 0.389 end to end | half a sample a clock (target 1) | `make test`, bench `top` (`streams_53_lossless`) |
+| four streams, 9/7 at 2.0 bpppb, BIN_CAP 2.0 bins a coefficient, weights in proportion to the rates, six segments each, lending mode | 1.000 samples a clock taken, every packet equal to the model's; 0.777 samples a clock from the first beat to the last packet; in strict share one segment of the NB 1 stream is dropped for want of a slot | one sample a clock, no drop (target 1) | `make test`, bench `top` (`streams_97_2bpppb_rate_cap_lending`, `streams_97_2bpppb_rate_cap`) |
+| four streams, two of them BIL, 9/7 at 2.0 bpppb | 1.000 samples a clock taken, no beat dropped, every packet equal to the model's, 0.605 end to end; staging adds 2.0 B written and 2.0 B read per BIL sample | target 1; 4 B a sample by the specification (NB a multiple of 8) | `make test`, bench `top` (`streams_97_2bpppb_bil`) |
 | one BIL stream against BIP (5/3 and 9/7, NB 8 and 13, W 24 and 32, dropouts and short lines that stop inside a band row) | 8 of 8 packets equal to the model's BIP packets at one sample a clock | all | `make test`, bench `top` (`bil_*`) |
-| fair share of lane cycles at the top, strict share, weights 4:2:1:1, one lossless stream, every window of 256 dispatches | worst 0.7%, 1.8%, 2.6% and 2.4% from the weight shares | 5% (target 2) | `make test`, bench `top` (`streams_fair_share`) |
-| fair share of lane cycles, modelled lanes, strict share, the same weights | worst 3.9% (seeds 1 and 2); a context without work leaves its share idle, lending gives one context 0.999 of the lanes | 5% (target 2) | `make test`, bench `sched` |
-| longest wait for a lane in strict share | 12,638 cycles at the top (weight 1, bound 135,272 from the largest dispatch-to-result time seen); 4,104 against a bound of 19,368 to 26,628 with modelled lanes | the bound of `doc/interface.rst` | `make test`, benches `top` (`streams_fair_share`) and `sched` |
+| fair share of lane cycles at the top, strict share, weights 4:2:1:1, one lossless stream, every window of 256 dispatches | worst 1.0%, 1.9%, 2.7% and 2.2% from the weight shares | 5% (target 2) | `make test`, bench `top` (`streams_fair_share`) |
+| fair share of lane cycles, modelled lanes, strict share, the same weights | worst 4.1% and 5.0% (seeds 1 and 2, the second at the limit); a context without work leaves its share idle, lending gives one context 0.999 of the lanes | 5% (target 2) | `make test`, bench `sched` |
+| longest wait for a lane in strict share | 6,364 cycles at the top (weight 2, bound 106,934 from the largest dispatch-to-result time seen); 3,838 against a bound of 19,368 to 26,628 with modelled lanes | the bound of `doc/interface.rst` | `make test`, benches `top` (`streams_fair_share`) and `sched` |
 | share of vdwt cycles, weights 4:2:1:1, strict and lending, and with one context sending H = 1 segments | worst 0.7% from the weight shares; a lone context at a share of 0.5 draws 0.4995 (strict) and 0.966 (lending) | 5% | `make test`, bench `vdwt` |
-| other streams' segment latency under a fault, four streams | all-saturated 1.125, unread ring 1.187, noise 1.310, dropout 1.336, context reset 1.372 times the fault-free run; one stream closing a segment after every line 1.446 | at most 1.10 (use case 3) | `make test`, bench `top` (`streams_fault_*`) |
+| other streams' segment latency under a fault, four streams | all-saturated 1.135, unread ring 1.029, noise 1.007, dropout 1.132, context reset 1.073 times the fault-free run; one stream closing a segment after every line 1.120 | at most 1.10 (use case 3) | `make test`, bench `top` (`streams_fault_*`) |
 | archive variant, use case 6: eight queues, 19 jobs (5/3 lossless, 9/7 at 1.0 and 2.0 bpppb, BIP and BIL, W 8 to 32, NB 1 to 16, quality order, ROI, 1 to 3 segments with partial last segments) | every job buffer and completion record equal to the model's; with queue 5 aborted mid-job the other 15 entries byte-identical, an ABORTED record, Q_HEAD at the old Q_TAIL, 2 entries skipped, and the next entry DONE | use case 6 | `make test`, bench `archive` (`use_case_6`) |
 | archive variant, faults on one queue | job buffers too small (stubs, TRUNCATED), twelve refused descriptors (every check, with its entry and word 13) and a cube read answered with an error (ERROR record, context halted until RESUME): records equal to the model's, the other queues byte-identical | all | `make test`, bench `archive` (`truncated`, `refused`, `axi_error`) |
-| fair share of lane cycles, archive, eight queues weighted 1:1:1:1:2:2:3:3 | worst 22.0% to 26.8% (weight 1), 10.2% and 11.0% (weight 2), 9.2% and 9.8% (weight 3) | 5% (target 2) | `make test`, bench `archive` (`fair_share`) |
+| fair share of lane cycles, archive, eight queues weighted 1:1:1:1:2:2:3:3, 36 windows from the first dispatch after every queue had one | worst 4.0%, 2.8%, 3.0% and 2.9% (weight 1), 1.1% and 1.4% (weight 2), 1.5% and 1.1% (weight 3) | 5% (target 2) | `make test`, bench `archive` (`fair_share`) |
+| archive queue protocol: tails written while queues run on rings of 2 to 16, aborts of empty, idle, disabled and busy queues, across the wrap and twice, restart after an abort, a context disabled or reset in mid-job, a job-buffer write answered with an error, random mixes and random aborts under memory stalls | 13 of 13 runs pass, every job buffer, completion record, head pointer and error entry as the model and the specification give them | use case 6 | `make test`, bench `archive` (`queue_tail`, `abort_restart`, `abort_disabled`, `queue_enable`, `write_error`, `disable_mid_job`, `reset_mid_job`, `random_mix`, `random_abort`, `tail_race`) |
+| seeded random runs at the top (one to four ports, BIP and BIL, 5/3 and 9/7, resolution and quality order, ROI, budgets down to the stub, memory stalls, late and stalled ring readers, pauses, resets, commits, lanes and share mode switched mid-run) | 8 of 8 seeds pass, every packet, error entry and counter equal to the model's | all | `make test`, bench `top` (`random`, seeds 3, 7, 10, 12, 16, 18, 22 and 26) |
 | archive cube source | one queue 0.656 beats a clock (1.31 samples), four queues 4.92 samples a clock | one sample a clock in aggregate | `make test`, bench `jobq` |
 | RTL coverage over the suite, lines and branches | 98.7% and 98.5% (8,235 of 8,340 lines, 9,827 of 9,979 branches; every unit above 92%, the shared modules at 64%); 29 of 29 cover points; 11 exclusions, each with its reason in `dv/coverage/exclusions.list` | 90% and every cover point | `make coverage` |
 | spectral transform rate | 2.0 samples a cycle for even NB, one beat a cycle always | 2 | `make test`, bench `specdwt` |
 | level-1 horizontal rate | 2.000 coefficients a cycle for even NB (NB 8 and 256), 1.998 with four contexts at NB 241 to 256 | 2 | `make test`, bench `hdwt` |
 | vertical transform rate, end to end | 1.996, 1.989 and 1.967 (9/7, Lxy 1, 2 and 3), 1.996, 1.993 and 1.988 (5/3) coefficients a cycle for one context at W 256; 1.992 to 1.999 with four contexts; reads at 2.006 | 2 | `make test`, bench `vdwt` |
 | arithmetic coder rate | 1.000 bins a cycle, back to back | 1 | `make test`, bench `mqc` |
-| lane cost | 1.014 cycles a bin; a group capped at 2.0 bpppb holds its bank for at most 229, 1,369 and 4,768 cycles at NB 1, 8 and 32, and one lane codes 4.63, 0.80 and 0.22 such groups per 1,000 clocks back to back | within the lane's share of one sample a clock (480, 3,840 and 15,360 cycles) | `make test`, benches `bpc` and `lane` |
+| lane cost | 1.014 cycles a bin; a group capped at 2.0 bpppb holds its bank for at most 183, 1,371 and 4,768 cycles at NB 1, 8 and 32, and one lane codes 5.53, 0.80 and 0.22 such groups per 1,000 clocks back to back | within the lane's share of one sample a clock (480, 3,840 and 15,360 cycles) | `make test`, benches `bpc` and `lane` |
 | rda cutoff acceptance, the model's 9/7 cutoffs back to back | 0.995 and 0.987 a clock (seeds 1 and 2); 0.960 in `back_to_back` | one a clock | `make test`, bench `rda` |
 | memory channels at 115 cycles of latency | 1.0 read and 1.0 write beat a cycle, 32 bursts in flight | 32 bursts | `make test`, bench `mem` |
 | word growth, worst 3D gain | 21.3 (5/3), 100.4 (9/7) | fits the 32-bit word | `python3 -m ith_model bounds` in `dv/model` |
 | fixed-point 9/7 against float64, per coefficient | rounding alone: max 0.41, RMS 0.048; with the constants: max 406, RMS 7.0 on coefficients up to 1.1e6 | stated in the algorithm specification | `python3 -m ith_model error` in `dv/model` |
-| proofs | mem_quota (depth 24), mem_window (23) and sched_once (20) bounded; sched_wait (wait bound) and ring_forward (RING_WRITE only forward) unbounded; mutants M06, M12 and M14 proved equivalent, unbounded | proved invariants | `make formal` |
+| proofs | mem_quota (depth 24), mem_window (25), mem_io (25, the job queues' input window and descriptor ring) and sched_once (20) bounded; sched_wait (wait bound) and ring_forward (RING_WRITE only forward) unbounded; mutants M06, M12 and M14 proved equivalent, unbounded | proved invariants | `make formal` |
 | mutants | 25 killed, 3 proved equivalent (M06, M12, M14), 2 waived as equivalent (M03, M09) | all killed or waived | `make mutants` |
-| worst setup slack at the slow corner after synthesis, ideal clock, no wires | csr +471, ingest +170, mem +294, mqc +453, specdwt +535, treeprep +286, sched +280, rda +236, pack +118, hdwt +237, vdwt +194, bpc +42, jobq +70 ps | 0 at 1,739 ps | `make synth-UNIT` (`syn/README.md`) |
+| worst setup slack at the slow corner after synthesis, ideal clock, no wires | csr +471, ingest +287, mem +294, mqc +453, specdwt +535, treeprep +286, sched +240, rda +236, pack +118, hdwt +237, vdwt +194, bpc +194, jobq +347 ps | 0 at 1,739 ps | `make synth-UNIT` (`syn/README.md`) |
+| ith_payload_top synthesized whole, before sizing | 2,318,620 cells with 1,629 RAM macros, 1.151 mm2; worst setup slack -324.6 ns on the unbuffered reset net, -2,316 ps without it, 8,220 failing endpoints where units meet (treeprep into the lanes, the ring pointers into sched) | 0 at 1,739 ps | `make synth-top` (`syn/README.md`, whole top) |
 
 We read target 4 as "at most 2% worse than the float64 model": the fixed-point
 path lands below the float64 MAD in most seeds, which a two-sided reading would
@@ -166,31 +169,38 @@ weakness found by reading or by a probe.
 
 - Target 1 holds only as long as the block's buffering lasts. Over four
   segments per stream no beat is dropped at one sample a clock, but the block
-  finishes at 0.585 samples a clock from the first beat to the last packet with
-  a bin cap of 8.0 bins a coefficient (`streams_97_2bpppb`), 0.767 with 2.0 in
-  lending mode, and 0.553 in the larger run (`make test-streams-large`, not
-  rerun since rda takes a cutoff a clock). The NB 1 stream still costs about
-  12.5 lane cycles a sample, mostly because at Ls 0 each chunk waits about six
-  clocks for the previous one to leave the walker's read stage.
+  finishes at 0.599 samples a clock from the first beat to the last packet with
+  a bin cap of 8.0 bins a coefficient (`streams_97_2bpppb`), 0.777 with 2.0 in
+  lending mode, and 0.563 in the larger run (`make test-streams-large`, run
+  once before the lane choice by estimated work ahead). The lanes are
+  bin-bound: the NB 16 and NB 32 streams cost 8.3 to 8.8 lane cycles a sample,
+  the NB 1 stream 11.3, and an NB 1 group holds its bank for about 52 of its
+  182 clocks while the flush, the lengths and the store drain finish. Detail
+  chunks at Ls 1 and 2, and LL chunks past band 0, still wait for the chunk
+  before them to leave the walker's read stage.
 - In strict-share mode the four-stream mix at BIN_CAP 2.0 and six segments
   (`streams_97_2bpppb_rate_cap`) drops segment 3 of the NB 1 stream for want
-  of a slot. The drop is numbered, logged and counted as the specification
+  of a slot: its segment latency (152,243 cycles) is close to two segment
+  periods of about 78,000. The drop is numbered, logged and counted as the specification
   requires, and every packet written equals the model's. The lending twin
   passes.
-- Use case 3 misses its latency limit for every fault: another stream's
-  segment latency rises 12.5% (all-saturated), 18.7% (unread ring), 31.0%
-  (noise), 33.6% (dropout), 37.2% (context reset) and 44.6% (one-line
-  segments) against 10% (`streams_fault_*`), while every packet of the other
-  streams is byte-identical to the fault-free run. The healthy stream's lane cycles stay
-  within 1%, so the delay is elsewhere; the shared treeprep loader (not
-  charged to the share), rda's walk over 512 bins a segment with one memory
-  round trip per group, and the order of pack between contexts are the
-  candidates, none confirmed. The ratios also move by several points with the
-  bench's own register traffic.
-- Target 2 is missed in the archive variant: with eight strict-share queues
-  weighted 1:1:1:1:2:2:3:3 the weight-1 queues are 22.0% to 26.8% off their
-  share, the others 9.2% to 11.0% (`archive` `fair_share`). The four-stream
-  payload case passes.
+- Use case 3 misses its latency limit for three faults: another stream's
+  segment latency rises 13.5% (all-saturated), 13.2% (dropout) and 12.0%
+  (one-line segments) against 10% (`streams_fault_*`), while every packet of
+  the other streams is byte-identical to the fault-free run. The noise,
+  unread-ring and context-reset cases pass (0.7%, 2.9% and 7.3%). What is left
+  is in shared units that serve one request at a time and are not metered by
+  weight: treeprep loads one group at a time with its memory latency (a
+  one-row group of the faulty stream holds it about 667 clocks), pack takes
+  packets one at a time in the order rda finishes them (a healthy packet can
+  wait a whole 4 KB packet of the faulty stream), and rda reads each group's
+  entries with one memory round trip. The ratios move by several points with
+  any change of timing, so one run per fault is a sample, not a bound.
+- Target 2 in the archive variant passes with the weight-1 queues at up to
+  4.0%, within one group of the limit: a weight-1 queue gets about 18 of 256
+  dispatches, so one group is about 5.4% of its share and another seed or
+  cost mix can go over 5%. The sched bench's modelled lanes reach 5.0% with
+  seed 2, and the bench prints a miss above 5% without failing.
 - Target 4 on MAD is missed for seed 7, in the model and on the RTL's packets
   (1.627 at W 64, NB 32 and 1.150 at W 64, NB 8), while RRMSE stays within
   1%. The fill of the allocation, taken from the specification, moves one
@@ -198,22 +208,24 @@ weakness found by reading or by a probe.
   group (`dv/model/README.md`, accuracy).
 - rda takes the model's cutoffs at 0.960 to 0.995 a clock back to back, not one
   a clock: a pop whose next point is not among the bins worked out ahead costs
-  two more clocks (`rda.1.back_to_back`). A lane holds one group in its report
-  stage, so while rda is slow an NB 1 lane is limited by its report (262
-  against 233 clocks a group).
-- A start of segment that arrives within about three clocks of the previous
-  one, while that segment's open record is still on its way to sched, is
-  dropped as if no slot were free, because the port sees only sched's
-  registered slot offer (`ingest.1.open_window`).
+  two more clocks (`rda.1.back_to_back`).
+- A second start of segment within about three clocks of the first is still
+  dropped when only one slot was free at the first open and the other frees
+  meanwhile, because the slot offer it sees is three clocks old. Found by
+  reading and not probed: an open made in the clock or two as a context leaves
+  the running state can reach sched after an empty context has gone to
+  disabled, where sched's `open_only_with_slot` assertion would fire.
 - With one context vdwt reaches 1.967 coefficients a cycle at Lxy 3 with 9/7,
   because a context holds one job and the job's last group rows finish before
   the next starts. Four contexts reach 1.992 or more.
-- One BIL port sent faster than about 1.0 to 1.3 samples a clock overruns its
-  two staging slots (W 32, NB 8: the segment closes at line 30 at 2.0 samples
-  a clock, and is whole at 0.99), where BIP takes 2.0
-  (`bil_53_nb8_full_rate`). Staging writes are single beats, and a change of
-  input order at re-enable before the staged lines have drained is not
-  guarded.
+- One BIL port is drained at about 1.2 samples a clock (W 32, NB 8, memory
+  latency 115 cycles): every 16 samples of a band row is a single-beat write
+  burst and the context's 12 write bursts in flight are full, so a port sent
+  at 2.0 samples a clock overruns at line 39 (`bil_53_nb8_full_rate`). The
+  specification gives one sample a clock as the BIL rate per port, and W/(W+8)
+  for W an odd multiple of 8, which is worked out from the bursts and not
+  measured. A change of input order at re-enable is kept safe by the drain and
+  checked by an assertion.
 - RAM is above the plan: 1.24 Mbit in ith_hdwt (four contexts by two fronts by
   32 open units need 512 kbit alone), 2.65 Mbit in ith_vdwt (four group
   columns per context, of which 9/7 at Lxy 3 fills 28 of 32 group rows), 1.52
@@ -221,24 +233,46 @@ weakness found by reading or by a probe.
   stage), 0.41 Mbit in ith_rda (two hull banks), and about 0.28 Mbit of BIL
   staging in ith_ingest (`syn/README.md`, RAM inventory). The job queues' word
   FIFOs are 257 bits wide and take 48 macros in the archive variant.
-- Timing: ith_bpc (+41.8 ps), ith_jobq (+70.1 ps), ith_pack (+118.2 ps) and
-  ith_ingest (+170.4 ps) pass inside the 10% margin that wires will take
-  (`syn/README.md`). Neither top has been synthesized whole: two runs of
-  `ith_payload_top` reached Yosys's fine passes after about 35 minutes and
-  were stopped at about 8 GB when the machine ran short of memory beside other
-  work (the slang front end gives every instance its own module, so
-  hierarchical synthesis does not share the eight lanes). Layout (`make pnr`) and the gate-level check have not been run.
-- Archive variant: check 6 (work size) is reported only for a descriptor that
-  passes every other check, because csr answers at job start; a completion
-  record waits 32 cycles for the job's error entries, so an entry held up
-  longer is missing from word 8; one cube read error can log two AXI_RESPONSE
-  entries; disabling a context in mid-job writes no record, a case the specification does not
-  settle. No proof covers the input window or the descriptor ring firewall.
+- Timing at the top: `ith_payload_top` synthesized whole fails setup by
+  2,316 ps at 8,220 endpoints before sizing (`make synth-top`), all where units
+  meet or where the hierarchy cuts a path that the unit runs optimized whole.
+  The treeprep node pair goes from a 32-to-1 selection of its output buffer to
+  the bank write data of all eight lanes (3,712 endpoints, -1,004 ps), and the
+  ring pointers of pack and csr reach sched's allocation room through the whole
+  ring arithmetic in one cycle (-1,014 ps); both need a register stage in the
+  RTL. The synchronized reset is one unbuffered net until placement. That run
+  predates this version's changes to the lanes, ingest and sched, sizing was
+  stopped unfinished, and `ith_archive_top` has not been synthesized (its run
+  was stopped to leave memory to a test run). ith_pack (+118.2 ps) passes
+  inside the 10% margin that wires will take. Layout and the gate-level check
+  have not been run.
+- Archive variant, found by reading and not tested: a context RESET that comes
+  between a job's start request and csr's answer is not handled as a mid-job
+  reset; sched ignores RESET while a context is halted, so a job in a halted
+  context waits for RESUME; an ABORT that meets the disable of its context in
+  the same cycle is cancelled, and a disable while an abort runs drops the
+  abort's skip; Q_SKIPPED of an abort while disabled uses the Q_ENTRIES of the
+  last enable; the ith_mem window assertions compare against the queue
+  registers at the port, so a re-enable with a smaller window could trip them
+  falsely. A completion record waits until no error entry of its context is on
+  its way to the log, which relies on every unit raising a packet's entries
+  before it reports the packet (checked by an assertion, not proved). After a
+  job-buffer write answered with an error, the ERROR record counts the bytes
+  of the refused bursts in word 9, which the specification leaves open. ABORT
+  and a Q_TAIL write in the same cycle, and a Q_TAIL write meeting a Q_HEAD
+  move, are only made likely by `tail_race`, not forced. A context's estimate
+  is set once after reset and not per job, so a job of another NB starts from
+  the previous job's estimate.
+- The seeded random top runs accept either SHORT_LINES count for a line left
+  incomplete by an early close (the specification does not settle it), do not
+  check the detail of CODED_AREA_FULL entries, never reach a segment closed
+  part-way by an overrun, and print a meaningless longest segment latency of 0.
 - Coverage makes the suite slow: CI's test step, built with coverage, took
   2,737 s on a machine shared with another run, and most of it is the top
   bench. Lines of `ith_lift_step` (71 points) and the flush of `ith_fifo_ram`
   are never reached, which leaves the shared modules at 64%.
-- sched_once, mem_quota and mem_window are bounded proofs; sched_wait proves
+- sched_once, mem_quota, mem_window and mem_io are bounded proofs (mem_quota
+  has one step with bursts at the ports within its depth of 24); sched_wait proves
   the dispatch choice of ith_sched_pick with the buckets as free inputs;
   ring_forward proves ith_pack with its other stages free; the M06 proof
   covers the payload port only (`Archive = 0`).
