@@ -156,7 +156,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | proofs | mem_quota (depth 24), mem_window (25), mem_io (25, the job queues' input window and descriptor ring) and sched_once (20) bounded; sched_wait (wait bound) and ring_forward (RING_WRITE only forward) unbounded; mutants M06, M12 and M14 proved equivalent, unbounded | proved invariants | `make formal` |
 | mutants | 25 killed, 3 proved equivalent (M06, M12, M14), 2 waived as equivalent (M03, M09) | all killed or waived | `make mutants` |
 | worst setup slack at the slow corner after synthesis, ideal clock, no wires | csr +471, ingest +287, mem +294, mqc +453, specdwt +535, treeprep +286, sched +240, rda +236, pack +118, hdwt +237, vdwt +194, bpc +194, jobq +347 ps | 0 at 1,739 ps | `make synth-UNIT` (`syn/README.md`) |
-| ith_payload_top synthesized whole, before sizing | 2,318,620 cells with 1,629 RAM macros, 1.151 mm2; worst setup slack -324.6 ns on the unbuffered reset net, -2,316 ps without it, 8,220 failing endpoints where units meet (treeprep into the lanes, the ring pointers into sched) | 0 at 1,739 ps | `make synth-top` (`syn/README.md`, whole top) |
+| ith_payload_top synthesized whole, before sizing | 2,318,620 cells with 1,629 RAM macros, 1.151 mm2; worst setup slack -324.6 ns on the unbuffered reset net, -2,316 ps without it, 8,220 failing endpoints where units meet (treeprep into the lanes, the ring pointers into sched); after sizing -90.5 ns on the reset net and 7,136 failing endpoints | 0 at 1,739 ps | `make synth-top` (`syn/README.md`, whole top) |
 
 We read target 4 as "at most 2% worse than the float64 model": the fixed-point
 path lands below the float64 MAD in most seeds, which a two-sided reading would
@@ -240,10 +240,10 @@ weakness found by reading or by a probe.
   the bank write data of all eight lanes (3,712 endpoints, -1,004 ps), and the
   ring pointers of pack and csr reach sched's allocation room through the whole
   ring arithmetic in one cycle (-1,014 ps); both need a register stage in the
-  RTL. The synchronized reset is one unbuffered net until placement. That run
-  predates this version's changes to the lanes, ingest and sched, sizing was
-  stopped unfinished, and `ith_archive_top` has not been synthesized (its run
-  was stopped to leave memory to a test run). ith_pack (+118.2 ps) passes
+  RTL. The synchronized reset is one unbuffered net until placement. Sizing
+  leaves 7,136 failing endpoints. That run predates this version's changes to
+  the lanes, ingest and sched, and `ith_archive_top` has not been synthesized
+  (its run was stopped to leave memory to a test run). ith_pack (+118.2 ps) passes
   inside the 10% margin that wires will take. Layout and the gate-level check
   have not been run.
 - Archive variant, found by reading and not tested: a context RESET that comes

@@ -211,34 +211,35 @@ the registered weights of ith_sched. Yosys took 1 h 47 min and 8.4 GB.
 | area | 1.151 mm2, of which 0.828 mm2 in macros and 0.136 mm2 in flops |
 | worst setup slack | -324.6 ns, `u_reset_sync.sync_q[1]` -> `s_sensor_tready_o[0]`, 8,294 failing endpoints |
 | the same without the reset net | -2,316 ps, `u_treeprep/drain_index_q[0]` -> `u_treeprep/max_bits_q[0]`, 8,220 failing endpoints |
+| after sizing (`sized.tcl`, 1,581 instances resized) | -90.5 ns on the reset net, 7,136 failing endpoints; -2,117 ps on the same treeprep path for the worst endpoint not reached from the reset |
 
 Every unit meets timing on its own, so the failures are where units meet and
 where the hierarchy cuts a path that the unit runs optimized whole. The
 synchronized reset leaves `ith_reset_sync` as one unbuffered net to every flop,
 and the pins that read it as data (the sensor `tready` outputs among them) see
 its load; `sta.tcl` prints the figures with and without it. Without it, the
-failing endpoints are, worst first:
+failing endpoints are, worst first (before sizing, with the worst after sizing of the
+same rows taken from `sized_failing.txt`, one path per endpoint):
 
-| from | to | worst (ps) | endpoints |
-| --- | --- | ---: | ---: |
-| ith_treeprep drain index (selects the node pair from its output buffer) | ith_treeprep's own maximum | -2,316 | 5 |
-| ith_pack `ring_write_o` | ith_sched allocation room | -1,014 | 4 |
-| ith_treeprep drain index | the lanes' bank RAM write data, every lane | -1,004 | 3,712 |
-| ith_csr `ring_read_o` | ith_sched allocation room | -981 | 4 |
-| `s_sensor_tvalid_i` | ith_ingest port beat register | -424 | 4 |
-| ith_specdwt predict stage | its lifting carry input | -424 | 60 |
-| ith_bpc walker `rem_q` (changed since) | the walker's tags | -262 | 4,258 |
-| ith_specdwt delta stage output | the next stage | -245 | 160 |
-| ith_pack item queue read pointer | its read path | -93 | 8 |
+| from | to | worst (ps) | endpoints | after sizing (ps) | endpoints |
+| --- | --- | ---: | ---: | ---: | ---: |
+| ith_treeprep drain index (selects the node pair from its output buffer) | ith_treeprep's own maximum | -2,316 | 5 | -2,117 | 5 |
+| ith_pack `ring_write_o` | ith_sched allocation room | -1,014 | 4 | -1,014 | 4 |
+| ith_treeprep drain index | the lanes' bank RAM write data, every lane | -1,004 | 3,712 | -883 | 2,624 |
+| ith_csr `ring_read_o` | ith_sched allocation room | -981 | 4 | -981 | 4 |
+| `s_sensor_tvalid_i` | ith_ingest port beat register | -424 | 4 | passes | |
+| ith_specdwt predict stage | its lifting carry input | -424 | 60 | passes | |
+| ith_bpc walker `rem_q` (changed since) | the walker's tags | -262 | 4,258 | -262 | 4,258 |
+| ith_specdwt delta stage output | the next stage | -245 | 160 | -245 | 155 |
+| ith_pack item queue read pointer | its read path | -93 | 8 | -93 | 8 |
 
 The treeprep node pair goes from a 32-to-1 selection of its output buffer
 straight to the write data of every lane's bank RAMs, and the drain index that
 selects it drives every multiplexer. A register on the node pair, one per lane,
 would take both rows. The ring pointers reach sched's allocation room through
 the whole ring arithmetic in one cycle. The specdwt and walker rows passed in
-the flat unit runs, where abc optimized across the submodules. Sizing
-(`sized.tcl`) was started on the whole top and stopped unfinished after an
-hour, so only the figures before sizing are given. Hold timing is reported
+the flat unit runs, where abc optimized across the submodules. Sizing took 78
+minutes. Hold timing is reported
 (`hold_paths.rpt`) but not judged, because before clock tree synthesis it means
 little. `ith_archive_top` has not been synthesized: its run was stopped in
 Yosys's coarse passes to leave memory to a test run. No layout has been run.
