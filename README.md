@@ -143,7 +143,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | archive queue protocol: tails written while queues run on rings of 2 to 16, aborts of empty, idle, disabled and busy queues, across the wrap and twice, restart after an abort, a context disabled or reset in mid-job, a job-buffer write answered with an error, random mixes and random aborts under memory stalls | 13 of 13 runs pass, every job buffer, completion record, head pointer and error entry as the model and the specification give them | use case 6 | `make test`, bench `archive` (`queue_tail`, `abort_restart`, `abort_disabled`, `queue_enable`, `write_error`, `disable_mid_job`, `reset_mid_job`, `random_mix`, `random_abort`, `tail_race`) |
 | seeded random runs at the top (one to four ports, BIP and BIL, 5/3 and 9/7, resolution and quality order, ROI, budgets down to the stub, memory stalls, late and stalled ring readers, pauses, resets, commits, lanes and share mode switched mid-run) | 8 of 8 seeds pass, every packet, error entry and counter equal to the model's | all | `make test`, bench `top` (`random`, seeds 3, 7, 10, 12, 16, 18, 22 and 26) |
 | archive cube source | one queue 0.656 beats a clock (1.31 samples), four queues 4.92 samples a clock | one sample a clock in aggregate | `make test`, bench `jobq` |
-| RTL coverage over the suite, lines and branches | 98.7% and 98.5% (8,235 of 8,340 lines, 9,827 of 9,979 branches; every unit above 92%, the shared modules at 64%); 29 of 29 cover points; 11 exclusions, each with its reason in `dv/coverage/exclusions.list` | 90% and every cover point | `make coverage` |
+| RTL coverage over the suite, lines and branches | 98.9% and 98.7% (8,427 of 8,521 lines, 10,066 of 10,198 branches; every unit above 92%, the shared modules at 64%); 29 of 29 cover points; 11 exclusions, each with its reason in `dv/coverage/exclusions.list` | 90% and every cover point | `make coverage` |
 | spectral transform rate | 2.0 samples a cycle for even NB, one beat a cycle always | 2 | `make test`, bench `specdwt` |
 | level-1 horizontal rate | 2.000 coefficients a cycle for even NB (NB 8 and 256), 1.998 with four contexts at NB 241 to 256 | 2 | `make test`, bench `hdwt` |
 | vertical transform rate, end to end | 1.996, 1.989 and 1.967 (9/7, Lxy 1, 2 and 3), 1.996, 1.993 and 1.988 (5/3) coefficients a cycle for one context at W 256; 1.992 to 1.999 with four contexts; reads at 2.006 | 2 | `make test`, bench `vdwt` |
@@ -268,7 +268,7 @@ weakness found by reading or by a probe.
   check the detail of CODED_AREA_FULL entries, never reach a segment closed
   part-way by an overrun, and print a meaningless longest segment latency of 0.
 - Coverage makes the suite slow: CI's test step, built with coverage, took
-  2,737 s on a machine shared with another run, and most of it is the top
+  1,836 s on a machine shared with other work, and most of it is the top
   bench. Lines of `ith_lift_step` (71 points) and the flush of `ith_fifo_ram`
   are never reached, which leaves the shared modules at 64%.
 - sched_once, mem_quota, mem_window and mem_io are bounded proofs (mem_quota
