@@ -41,7 +41,7 @@ fi
 # runs of one bench share its build; the lock keeps two builds apart
 (
   flock 9
-  verilator --binary --timing --assert -j "$(nproc)" -O1 \
+  verilator --binary --timing --assert -j "${VERILATOR_JOBS:-$(nproc)}" -O1 \
     -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique \
     -I"$rtl_dir" "${rtl_args[@]}" -F "$dir/tb.f" "${extra[@]}" "${cover_args[@]}" \
