@@ -70,18 +70,6 @@ module ith_archive_top
 
   localparam int unsigned NumQueues = 8;
 
-  // Every port stays not ready for two cycles after rst_ni is released, so the
-  // whole core runs on a synchronized reset.
-  logic core_rst_n;
-
-  ith_reset_sync #(
-      .Stages(2)
-  ) u_reset_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(core_rst_n)
-  );
-
   // the core's sensor ports are unused
   logic [NumQueues-1:0] sensor_tready;
   logic unused_sensor;
@@ -92,7 +80,7 @@ module ith_archive_top
       .Archive(1'b1)
   ) u_core (
       .clk_i            (clk_i),
-      .rst_ni           (core_rst_n),
+      .rst_ni           (rst_ni),
       .s_sensor_tvalid_i('0),
       .s_sensor_tready_o(sensor_tready),
       .s_sensor_tdata_i ('0),
@@ -151,8 +139,5 @@ module ith_archive_top
       .s_axil_rready_i  (s_axil_rready_i),
       .irq_o            (irq_o)
   );
-
-  `ITH_ASSERT(no_lite_ready_in_reset,
-              !core_rst_n |-> !s_axil_awready_o && !s_axil_arready_o && !s_axil_wready_o)
 
 endmodule

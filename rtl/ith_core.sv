@@ -89,6 +89,42 @@ module ith_core
   localparam int unsigned NumErrSrc = 6;
 
   // ---------------------------------------------------------------------------
+  // Reset tree
+  // ---------------------------------------------------------------------------
+
+  // Each unit, and each arithmetic coder, gets its own last synchronizer stage,
+  // so the reset net that layout has to buffer is one unit's, and every branch
+  // leaves reset in the same cycle, two clocks after rst_ni rises.
+  typedef enum int unsigned {
+    RST_CSR,
+    RST_SCHED,
+    RST_INGEST,
+    RST_SPECDWT,
+    RST_HDWT,
+    RST_VDWT,
+    RST_TREEPREP,
+    RST_BPC,
+    RST_RDA,
+    RST_PACK,
+    RST_JOBQ,
+    RST_MEM,
+    RST_MQC
+  } reset_branch_e;
+
+  localparam int unsigned ResetBranches = RST_MQC + NumLanes;
+
+  logic [ResetBranches-1:0] unit_rst_n;
+
+  ith_reset_sync #(
+      .Stages(2),
+      .Copies(ResetBranches)
+  ) u_reset_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(unit_rst_n)
+  );
+
+  // ---------------------------------------------------------------------------
   // Configuration and context control
   // ---------------------------------------------------------------------------
 
@@ -292,7 +328,7 @@ module ith_core
       .Archive  (Archive)
   ) u_csr (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (unit_rst_n[RST_CSR]),
       .s_axil_awaddr_i  (s_axil_awaddr_i),
       .s_axil_awprot_i  (s_axil_awprot_i),
       .s_axil_awvalid_i (s_axil_awvalid_i),
@@ -356,7 +392,7 @@ module ith_core
       .NumCtx(NumCtx)
   ) u_sched (
       .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
+      .rst_ni             (unit_rst_n[RST_SCHED]),
       .ctx_enable_i       (ctx_enable),
       .ctx_cfg_ok_i       (ctx_cfg_ok),
       .geom_i             (geom),
@@ -423,7 +459,7 @@ module ith_core
       .Archive  (Archive)
   ) u_ingest (
       .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
+      .rst_ni               (unit_rst_n[RST_INGEST]),
       .s_tvalid_i           (in_tvalid),
       .s_tready_o           (in_tready),
       .s_tdata_i            (in_tdata),
@@ -470,7 +506,7 @@ module ith_core
       .NumCtx(NumCtx)
   ) u_specdwt (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (unit_rst_n[RST_SPECDWT]),
       .geom_i     (geom),
       .in_valid_i (smp_valid),
       .in_ready_o (smp_ready),
@@ -489,7 +525,7 @@ module ith_core
       .NumCtx(NumCtx)
   ) u_hdwt (
       .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
+      .rst_ni             (unit_rst_n[RST_HDWT]),
       .geom_i             (geom),
       .in_valid_i         (coef_valid),
       .in_ready_o         (coef_ready),
@@ -523,7 +559,7 @@ module ith_core
       .NumCtx(NumCtx)
   ) u_vdwt (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (unit_rst_n[RST_VDWT]),
       .ctx_enable_i   (ctx_enable),
       .weight_i       (weight),
       .share_lending_i(share_lending),
@@ -564,7 +600,7 @@ module ith_core
       .NumCtx(NumCtx)
   ) u_treeprep (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_ni            (unit_rst_n[RST_TREEPREP]),
       .job_valid_i       (prep_job_valid),
       .job_ready_o       (prep_job_ready),
       .job_i             (prep_job),
@@ -586,7 +622,7 @@ module ith_core
       .NumCtx(NumCtx)
   ) u_bpc (
       .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
+      .rst_ni            (unit_rst_n[RST_BPC]),
       .node_valid_i      (node_valid),
       .node_i            (node),
       .node_lane_i       (node_lane),
@@ -625,7 +661,7 @@ module ith_core
         .NumCw(MaxClasses)
     ) u_mqc (
         .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
+        .rst_ni      (unit_rst_n[RST_MQC + lane]),
         .op_valid_i  (mq_op_valid[lane]),
         .op_ready_o  (mq_op_ready[lane]),
         .op_i        (mq_op[lane]),
@@ -643,7 +679,7 @@ module ith_core
       .NumCtx(NumCtx)
   ) u_rda (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (unit_rst_n[RST_RDA]),
       .pack_room_i    (pack_room),
       .cut_valid_i    (cut_valid),
       .cut_ready_o    (cut_ready),
@@ -680,7 +716,7 @@ module ith_core
       .Archive(Archive)
   ) u_pack (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (unit_rst_n[RST_PACK]),
       .region_i       (region),
       .ctx_job_start_i(ctx_job_start),
       .job_valid_i    (pack_job_valid),
@@ -722,7 +758,7 @@ module ith_core
         .NumCtx(NumCtx)
     ) u_jobq (
         .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
+        .rst_ni           (unit_rst_n[RST_JOBQ]),
         .ctx_enable_i     (ctx_enable),
         .ctx_state_i      (ctx_state),
         .ctx_mem_idle_i   (ctx_mem_idle),
@@ -787,7 +823,8 @@ module ith_core
       wr_req_ready[WC_JOBQ],
       wr_data_ready[WC_JOBQ],
       wr_done[WC_JOBQ],
-      wr_err[WC_JOBQ]
+      wr_err[WC_JOBQ],
+      unit_rst_n[RST_JOBQ]
     };
     assign in_tvalid = s_sensor_tvalid_i;
     assign in_tdata = s_sensor_tdata_i;
@@ -812,7 +849,7 @@ module ith_core
       .NumCtx(NumCtx)
   ) u_mem (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (unit_rst_n[RST_MEM]),
       .region_i       (region),
       .layout_i       (layout),
       .queue_cfg_i    (queue_cfg),
@@ -869,5 +906,10 @@ module ith_core
   );
 
   `ITH_ASSERT(one_halt_source, $onehot0(ctx_halt_req))
+
+  // no port takes a transfer while the unit behind it is in reset
+  `ITH_ASSERT(no_sensor_ready_in_reset, !unit_rst_n[RST_INGEST] |-> (s_sensor_tready_o == '0))
+  `ITH_ASSERT(no_lite_ready_in_reset,
+              !unit_rst_n[RST_CSR] |-> !s_axil_awready_o && !s_axil_arready_o && !s_axil_wready_o)
 
 endmodule

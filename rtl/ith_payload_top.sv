@@ -73,23 +73,11 @@ module ith_payload_top
 
   `include "ith_assert.svh"
 
-  // Every port stays not ready for two cycles after rst_ni is released, so the
-  // whole core runs on a synchronized reset.
-  logic core_rst_n;
-
-  ith_reset_sync #(
-      .Stages(2)
-  ) u_reset_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(core_rst_n)
-  );
-
   ith_core #(
       .NumCtx(NumPorts)
   ) u_core (
       .clk_i            (clk_i),
-      .rst_ni           (core_rst_n),
+      .rst_ni           (rst_ni),
       .s_sensor_tvalid_i(s_sensor_tvalid_i),
       .s_sensor_tready_o(s_sensor_tready_o),
       .s_sensor_tdata_i (s_sensor_tdata_i),
@@ -148,9 +136,5 @@ module ith_payload_top
       .s_axil_rready_i  (s_axil_rready_i),
       .irq_o            (irq_o)
   );
-
-  `ITH_ASSERT(no_sensor_ready_in_reset, !core_rst_n |-> (s_sensor_tready_o == '0))
-  `ITH_ASSERT(no_lite_ready_in_reset,
-              !core_rst_n |-> !s_axil_awready_o && !s_axil_arready_o && !s_axil_wready_o)
 
 endmodule
