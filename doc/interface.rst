@@ -279,6 +279,51 @@ NB))``, WEIGHT is 0, WORK_SIZE is below WORK_NEEDED, or RING_SIZE is below
 value in the payload variant. An ENABLE written while the context is still
 draining takes effect once it is disabled.
 
+Bin cap and weights for one sample a clock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In lossy mode the bin cap sets how much lane work a group may take, and the
+budget then decides how much of it reaches the packet. The lanes keep up with
+one sample a clock only when the cap is close to what the budget needs, so we
+set BIN_CAP from the budget with the table below. Each row is the smallest cap
+at which every segment of the test cube generator fills at least 98% of its
+budget (target 3 asks for 97%), over seeds 1 to 3 and the shapes W x NB of
+64 x 1, 32 x 4, 16 x 32 and 32 x 16 (9/7, Lxy 3, Ls up to 3). A budget between
+two rows takes the row above it, and one above 4.0 bpppb takes 16.0 (0x100).
+
+============== ========= ===================== ======================
+budget (bpppb) BIN_CAP   bins a coefficient    fill at the cap
+============== ========= ===================== ======================
+0.5            0x008     0.5                   98.4% to 99.9%
+1.0            0x00F     0.9375                99.0% to 99.9%
+2.0            0x01F     1.9375                99.1% to 100.0%
+4.0            0x03F     3.9375                98.6% to 100.0%
+============== ========= ===================== ======================
+
+Note that the fill does not grow steadily with the cap above these values.
+It moves between about 97% and 100% as the last steps of the allocation fall,
+so a larger cap gives no more margin on target 3.
+
+A lane spends about one cycle a bin and about 64 cycles at the end of every
+group (flush, lengths and the store drain). At one sample a clock the eight
+lanes have eight lane cycles a sample between them. A cap of 8.0 (0x080) lets
+the NB 16 to NB 32 streams take 8.3 to 8.8 lane cycles a sample and the NB 1
+stream 11.3, so the lanes are bin-bound and fall behind the input. BIN_CAP 8.0
+is therefore not a setting for one sample a clock.
+
+Weights. In strict-share mode a stream gets only its weight's share of the
+lanes, so a mix of streams must be weighted by the lane work each one brings.
+WEIGHT is set in proportion to the stream's lane cycles a second at its rate,
+that is its samples a second times its lane cycles a sample. A stream costs
+its bins a sample (close to the cap in bins a coefficient in lossy mode at the
+table's cap, and the coded bins of the data in lossless mode) plus ``1 / NB``
+for the end of its groups. The weights are scaled so that the largest is about
+64, which keeps the smallest share exact to a few percent. For example, four
+streams of W x NB 32 x 1, 16 x 4, 8 x 16 and 8 x 32 at 2.0 bpppb and BIN_CAP
+0x01F, each sending a segment in the same period, take 0.20, 0.29, 0.53 and
+1.05 lane cycles a clock when they send one sample a clock together, and get
+the weights 12, 18, 33 and 64.
+
 Error log
 ~~~~~~~~~
 
