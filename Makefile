@@ -31,7 +31,8 @@ coverage:
 test-unit-%:
 	scripts/run_unit.sh $* $(or $(SEED),1)
 
-# four streams at one sample per clock at W up to 256 and NB up to 64, outside CI
+# four streams at one sample per clock at W up to 256 and NB up to 64, twelve
+# segments each with the steady-state checks of streams_sustained, outside CI
 test-streams-large:
 	SIM_ARGS=+test=streams_97_large scripts/run_unit.sh top 1
 

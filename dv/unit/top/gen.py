@@ -10,7 +10,7 @@ sys.path.insert(0, os.path.join(here, '..', '..', 'model'))
 
 import numpy as np  # noqa: E402
 
-from ith_model import cli, cube, group, packet as pk, segment  # noqa: E402
+from ith_model import cli, cube, group, packet as pk, rate_cap, segment  # noqa: E402
 from ith_model.tree import group_tree, legal_levels  # noqa: E402
 
 import gen_random  # noqa: E402
@@ -187,6 +187,17 @@ TESTS = {
 }
 
 
+
+# target 4 again at the bin cap the rule gives for 1.0 bpppb
+def rule_cap_accuracy_tests():
+    cap = rate_cap.rule_cap(1.0)
+    return {name + '_rule_cap': dict(TESTS[name], bin_cap=cap)
+            for name in ('accuracy_seed7', 'accuracy_seed8', 'accuracy_w64_seed7',
+                         'accuracy_w64_seed8')}
+
+
+TESTS.update(rule_cap_accuracy_tests())
+
 def make_config(spec):
     width, bands = spec['width'], spec['bands']
     ls = spec.get('ls', min(3, legal_levels(bands)))
@@ -200,7 +211,8 @@ def make_config(spec):
                      filter=spec.get('filter', '53'), lossless=spec['lossless'], budget=budget,
                      progression=spec.get('progression', 'resolution'),
                      layers=spec.get('layers', 1), roi=spec.get('roi'),
-                     bin_cap=0x100 if spec['lossless'] else 0x080, sat_level=65535,
+                     bin_cap=spec.get('bin_cap') or (0x100 if spec['lossless'] else 0x080),
+                     sat_level=65535,
                      stuck_band=0, context=0, ring_size=RING_SIZE)
 
 
@@ -291,18 +303,14 @@ def target_streams(lossless, thermal_bands=3):
             shape(32, 16, lossless=lossless, weight=32)]
 
 
-# two segments a stream keep the large run near five million cycles, so that it ends
-# within about 40 minutes on a shared machine
-LARGE_STREAMS = [shape(256, 1, segments=2, weight=6), shape(256, 3, segments=2, weight=12),
-                 shape(64, 64, segments=2, weight=50), shape(256, 64, segments=2, weight=200)]
-
-
-# the fault-free streams every fault test is measured against; the thermal stream
-# runs eight segments so that a full ring backs it up into its input
-FAULT_STREAMS = [shape(32, 1, weight=1),
-                 shape(16, 3, segments=8, weight=4),
-                 shape(16, 16, weight=8),
-                 shape(16, 16, lossless=True, weight=8)]
+# the fault-free streams every fault test is measured against; eight segments a
+# stream let a lasting fault reach its steady state, and let a full ring back the
+# thermal stream up into its input
+FAULT_SEGMENTS = 8
+FAULT_STREAMS = [shape(32, 1, segments=FAULT_SEGMENTS, weight=1),
+                 shape(16, 3, segments=FAULT_SEGMENTS, weight=4),
+                 shape(16, 16, segments=FAULT_SEGMENTS, weight=8),
+                 shape(16, 16, segments=FAULT_SEGMENTS, lossless=True, weight=8)]
 
 # two segments a stream are transformed with the lanes off, so that every
 # context has 256 groups waiting when they start
@@ -342,7 +350,6 @@ STREAM_TESTS = {
                               lending=True),
     'streams_97_2bpppb_nb3': dict(streams=target_streams(False), load=1.0, lending=True),
     'streams_53_lossless': dict(streams=target_streams(True), load=0.5, lending=True),
-    'streams_97_large': dict(streams=LARGE_STREAMS, load=1.0, lending=True),
     'streams_fair_share': dict(streams=FAIR_STREAMS, load=1.0, backlog=2),
     'streams_fault_saturated': dict(streams=FAULT_STREAMS, load=0.5,
                                     fault=dict(ctx=2, kind='saturated')),
@@ -362,6 +369,62 @@ STREAM_TESTS = {
     'streams_97_2bpppb_rate_cap_lending': dict(streams=RATE_STREAMS, load=1.0, lending=True),
 }
 
+
+
+# Sustained runs: four streams of NB 1, 4, 16 and 32 that send for twelve
+# segments each at their share of the load, lossy ones at the bin cap of the
+# rule for their budget and every weight by the weight rule. The bench checks
+# that each stream's packets keep pace with its input after the first segments.
+SUSTAINED_SEGMENTS = 12
+SUSTAINED_SHAPES = ((32, 1), (16, 4), (8, 16), (8, 32))
+SUSTAINED_WEIGHT_TOP = 64
+
+
+# the large run reaches W 256 and NB 64 and is not part of make test
+LARGE_SUSTAINED_SHAPES = ((256, 1), (128, 4), (32, 16), (16, 64))
+
+
+def sustained_streams(lossless, bpppb=2.0, shapes=SUSTAINED_SHAPES):
+    cap = None if lossless else rate_cap.rule_cap(bpppb)
+    return [dict(shape(width, bands, segments=SUSTAINED_SEGMENTS, lossless=lossless,
+                       bpppb=bpppb), bin_cap=cap)
+            for width, bands in shapes]
+
+
+SUSTAINED_TESTS = {
+    'streams_sustained': dict(streams=sustained_streams(False), load=1.0, sustained=True),
+    'streams_sustained_lending': dict(streams=sustained_streams(False), load=1.0, lending=True,
+                                      sustained=True),
+    'streams_sustained_lossless': dict(streams=sustained_streams(True), load=0.5,
+                                       sustained=True),
+    'streams_97_large': dict(streams=sustained_streams(False, shapes=LARGE_SUSTAINED_SHAPES),
+                             load=1.0, sustained=True),
+}
+STREAM_TESTS.update(SUSTAINED_TESTS)
+
+
+def rule_weights(test, seed):
+    """Weights in proportion to each stream's lane cycles a second at its rate, the
+    lane cycles of a sample taken from the model's bins on the stream's first segment."""
+    cubes = stream_cubes(test, seed)
+    total = sum(data.size for data in cubes)
+    demand = []
+    for c, (spec, data) in enumerate(zip(test['streams'], cubes)):
+        config = stream_config(spec, c, None)
+        demand.append(data.size / total * rate_cap.lane_cycles_a_sample(data[:64], config))
+    return [max(1, round(SUSTAINED_WEIGHT_TOP * d / max(demand))) for d in demand], demand
+
+
+def write_sustained_test(out, name, test, seed):
+    weights, demand = rule_weights(test, seed)
+    test = dict(test, streams=[dict(spec, weight=weight)
+                               for spec, weight in zip(test['streams'], weights)])
+    text = write_stream_test(out, name, test, seed)
+    with open(os.path.join(out, 'settings.txt'), 'a') as handle:
+        handle.write('sustained %x\n' % SUSTAINED_SEGMENTS)
+    return '%s\n  weights by the rule %s, from %s lane cycles a clock at the offered rates' % (
+        text, ':'.join(map(str, weights)), ' '.join('%.3f' % (test['load'] * d)
+                                                    for d in demand))
 
 def stream_config(spec, ctx, ring_size):
     width, bands = spec['width'], spec['bands']
@@ -555,7 +618,7 @@ def write_stream_test(out, name, test, seed):
                                                  100 * fill, config.budget))
     phases = 2 if fault else 1
     # coding may end well after the input when the lanes fall behind it
-    tail = 3 * longest if test.get('lending') else 400_000
+    tail = 3 * longest if test.get('lending') or test.get('sustained') else 400_000
     settings['watchdog'] = int(phases * (1.5 * longest + tail))
     if test.get('backlog'):
         # the lanes start after the input, and then code every group
@@ -584,7 +647,8 @@ def main():
         # the large run is generated only when asked for by name
         if (wanted and name not in wanted) or (not wanted and name == 'streams_97_large'):
             continue
-        print(write_stream_test(os.path.join(args.out, name), name, test, args.seed))
+        write = write_sustained_test if name in SUSTAINED_TESTS else write_stream_test
+        print(write(os.path.join(args.out, name), name, test, args.seed))
     # the random run draws its settings from the seed, and is generated only when asked for
     if 'random' in wanted:
         print(gen_random.write_random_test(os.path.join(args.out, 'random'), 'random',

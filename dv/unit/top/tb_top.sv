@@ -1437,38 +1437,6 @@ module tb_top;
     $display("  memory: %s", u_monitor.summary());
   endfunction
 
-  function automatic void compare_latency();
-    real worst_all = 0.0;
-    for (int c = 0; c < Ports; c++) begin
-      real worst = 0.0;
-      int at = -1;
-      if (c == int'(setting("fault_ctx"))) continue;
-      if (latency[0][c].size() != latency[1][c].size()) begin
-        fail($sformatf("context %0d: %0d latencies without the fault, %0d with it", c,
-                       latency[0][c].size(), latency[1][c].size()));
-        continue;
-      end
-      foreach (latency[1][c][k]) begin
-        real ratio;
-        if (latency[1][c][k] < 0 || latency[0][c][k] < 0) continue;
-        ratio = real'(latency[1][c][k]) / real'(latency[0][c][k]);
-        if (ratio > worst) begin
-          worst = ratio;
-          at = k;
-        end
-      end
-      if (at >= 0)
-        $display("  port %0d: worst segment latency ratio %.3f (segment %0d: %0d cycles with the fault, %0d without)",
-                 c, worst, at, latency[1][c][at], latency[0][c][at]);
-      if (worst > worst_all) worst_all = worst;
-    end
-    $display("latency: worst ratio %.3f over the three other streams (limit %.2f)", worst_all,
-             LatencyLimit);
-    if (worst_all > LatencyLimit)
-      fail($sformatf("segment latency of another stream rose by %.1f%%, above 10%%",
-                     100.0 * (worst_all - 1.0)));
-  endfunction
-
   // Share of lane cycles over the dispatches made while every context still had
   // preloaded groups, and the longest time between two dispatches of a context.
   function automatic void report_share();
@@ -1525,11 +1493,13 @@ module tb_top;
   endfunction
 
   `include "tb_top_random.svh"
+  `include "tb_top_sustained.svh"
 
   task automatic test_streams();
     phase = 0;
     run_phase();
     report_streams();
+    if (settings.exists("sustained")) check_sustained();
     if (setting("backlog") != 0) report_share();
     if (setting("fault") == FaultNone) return;
     reset_block(8);
@@ -1537,7 +1507,7 @@ module tb_top;
     phase = 1;
     run_phase();
     report_streams();
-    compare_latency();
+    compare_every_segment();
   endtask
 
   initial begin

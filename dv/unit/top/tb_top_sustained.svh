@@ -1,0 +1,114 @@
+  // ---------------------------------------------------------------------------
+  // Sustained throughput and isolation checks of the four-stream runs
+  // ---------------------------------------------------------------------------
+
+  localparam real SteadyLimit = 0.05;
+  localparam int SteadyFirst = 3;
+  localparam int SteadyCount = 4;
+
+  function automatic real mean_latency(int ctx, int from, int count);
+    longint sum = 0;
+    for (int k = from; k < from + count; k++) sum += latency[phase][ctx][k];
+    return real'(sum) / real'(count);
+  endfunction
+
+  // Each stream must keep pace with its input once its first segments are through:
+  // packets leave at the input's segment period, and the latency of the last four
+  // segments stays within SteadyLimit of segments 3 to 6.
+  function automatic void check_sustained();
+    real coded = 0.0;
+    $display("sustained: %s, %s mode, segments %0d to %0d against the last %0d", test_name,
+             setting("lending") != 0 ? "lending" : "strict-share", SteadyFirst,
+             SteadyFirst + SteadyCount - 1, SteadyCount);
+    for (int c = 0; c < Ports; c++) begin
+      int count = expected_length[c].size();
+      int span = count - 1 - SteadyFirst;
+      bit whole = 1'b1;
+      string text = "";
+      real input_period, output_period, early, late;
+      if (!port_active(c)) continue;
+      foreach (latency[phase][c][k]) begin
+        if (latency[phase][c][k] < 0) whole = 1'b0;
+        text = {text, $sformatf(" %0d", latency[phase][c][k])};
+      end
+      $display("  port %0d: W %0d NB %0d, weight %0d, %0d segments, latency of each segment in cycles:%s",
+               c, port_setting("width", c), port_setting("bands", c), port_setting("weight", c),
+               count, text);
+      if (count < SteadyFirst + 2 * SteadyCount || latency[phase][c].size() != count) begin
+        fail($sformatf("port %0d: %0d segments with %0d latencies, %0d needed for the steady state",
+                       c, count, latency[phase][c].size(), SteadyFirst + 2 * SteadyCount));
+        continue;
+      end
+      if (!whole) begin
+        fail($sformatf("port %0d: a segment has no packet, so the steady state is not measured", c));
+        continue;
+      end
+
+      input_period = real'(segment_end(c, count - 1) - segment_end(c, SteadyFirst)) / real'(span);
+      output_period = real'(read_cycle[c][count-1] - read_cycle[c][SteadyFirst]) / real'(span);
+      early = mean_latency(c, SteadyFirst, SteadyCount);
+      late = mean_latency(c, count - SteadyCount, SteadyCount);
+      coded += real'(port_setting("samples", c)) / real'(count) / output_period;
+      $display("  port %0d: a packet every %.0f cycles from segment %0d, input every %.0f (ratio %.3f); latency %.0f over segments %0d to %0d, %.0f over the last %0d (ratio %.3f)",
+               c, output_period, SteadyFirst, input_period, output_period / input_period, early,
+               SteadyFirst, SteadyFirst + SteadyCount - 1, late, SteadyCount, late / early);
+      if (output_period > (1.0 + SteadyLimit) * input_period)
+        fail($sformatf("port %0d: packets leave every %.0f cycles, the input sends a segment every %.0f",
+                       c, output_period, input_period));
+      if (late > (1.0 + SteadyLimit) * early || late < (1.0 - SteadyLimit) * early)
+        fail($sformatf("port %0d: latency of the last %0d segments %.0f cycles against %.0f for segments %0d to %0d (ratio %.3f), more than %.0f%% apart",
+                       c, SteadyCount, late, early, SteadyFirst, SteadyFirst + SteadyCount - 1,
+                       late / early, 100.0 * SteadyLimit));
+    end
+    $display("  steady state: %.3f samples a clock coded at the packets' pace, %.3f offered",
+             coded, real'(setting("load")) / 65536.0);
+  endfunction
+
+  // Every segment of the other streams against the same segment of the fault-free
+  // run, by segment number; the worst and the mean ratio are printed.
+  function automatic void compare_every_segment();
+    real worst_all = 0.0;
+    real sum_all = 0.0;
+    int count_all = 0;
+    for (int c = 0; c < Ports; c++) begin
+      real worst = 0.0;
+      real sum = 0.0;
+      int at = -1;
+      string text = "";
+      if (c == int'(setting("fault_ctx")) || !port_active(c)) continue;
+      if (latency[0][c].size() != latency[1][c].size()) begin
+        fail($sformatf("context %0d: %0d latencies without the fault, %0d with it", c,
+                       latency[0][c].size(), latency[1][c].size()));
+        continue;
+      end
+      foreach (latency[1][c][k]) begin
+        real ratio;
+        if (latency[1][c][k] < 0 || latency[0][c][k] < 0) begin
+          fail($sformatf("context %0d: segment %0d has no packet in the %s run", c, k,
+                         latency[0][c][k] < 0 ? "fault-free" : "faulty"));
+          continue;
+        end
+        ratio = real'(latency[1][c][k]) / real'(latency[0][c][k]);
+        text = {text, $sformatf(" %.3f", ratio)};
+        sum += ratio;
+        sum_all += ratio;
+        count_all++;
+        if (ratio > worst) begin
+          worst = ratio;
+          at = k;
+        end
+      end
+      if (at >= 0)
+        $display("  port %0d: latency ratio per segment%s; worst %.3f (segment %0d: %0d cycles with the fault, %0d without), mean %.3f",
+                 c, text, worst, at, latency[1][c][at], latency[0][c][at],
+                 sum / real'(latency[1][c].size()));
+      if (worst > worst_all) worst_all = worst;
+    end
+    $display("latency: worst ratio %.3f, mean %.3f over %0d segments of the three other streams (limit %.2f)",
+             worst_all, count_all == 0 ? 0.0 : sum_all / real'(count_all), count_all,
+             LatencyLimit);
+    if (count_all == 0) fail("no segment latency to compare");
+    if (worst_all > LatencyLimit)
+      fail($sformatf("segment latency of another stream rose by %.1f%%, above 10%%",
+                     100.0 * (worst_all - 1.0)));
+  endfunction
