@@ -302,7 +302,11 @@ budget (bpppb) BIN_CAP   bins a coefficient    fill at the cap
 
 Note that the fill does not grow steadily with the cap above these values.
 It moves between about 97% and 100% as the last steps of the allocation fall,
-so a larger cap gives no more margin on target 3.
+so a larger cap gives no more margin on target 3. A cap this close to the
+budget also costs quality, because every group stops near the same bin count
+and the allocation can no longer move rate between groups. For example, at
+1.0 bpppb on a 64 x 64 x 32 cube, MAD rises from 275 at 0x080 to 855 at
+0x00F.
 
 A lane spends about one cycle a bin and about 64 cycles at the end of every
 group (flush, lengths and the store drain). At one sample a clock the eight

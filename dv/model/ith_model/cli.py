@@ -7,7 +7,7 @@ import sys
 
 import numpy as np
 
-from . import analysis, criteria, cube, segment
+from . import analysis, criteria, cube, rate_cap, segment
 from .packet import FLAG_DROPOUT, Config
 from .tree import legal_levels
 
@@ -277,6 +277,10 @@ def main(argv=None):
     p.add_argument('--bands', type=int, default=32)
     p.set_defaults(run=lambda args: print(analysis.accuracy_report(args.seeds, args.width,
                                                                    args.bands)))
+
+    p = commands.add_parser('caps', help='smallest BIN_CAP that fills each lossy budget')
+    p.add_argument('--jobs', type=int, default=2)
+    p.set_defaults(run=lambda args: print(rate_cap.cap_report(args.jobs)))
 
     args = parser.parse_args(argv)
     if args.command in ('testbench',):

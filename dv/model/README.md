@@ -142,6 +142,28 @@ Rate fill (target 3), 9/7, Lxy = 3, bin cap 8.0, one 64-line segment:
 | 64 x 3, resolution | 99.90% | 99.54% |
 | 64 x 3, quality | 99.97% | 99.80% |
 
+Bin cap rule (`caps`, the table of BIN_CAP per budget in the interface
+specification). We bisected each case (W x NB 64 x 1, 32 x 4, 16 x 32 and
+32 x 16, seeds 1 to 3) for the cap where its segment first fills 98% of the
+budget, then scanned up from there one step of 1/16 bin at a time until every
+case filled 98%. The fill is not monotonic past the knee: W 64, NB 1 at 1.0
+bpppb, seed 1 fills 99.4% at 0x006 and 97.1% at 0x020, and W 16, NB 32 at
+2.0 bpppb, seed 3 fills 97.9% at every cap from 0x030 up.
+
+| bpppb | BIN_CAP | fill over the 12 cases |
+| --- | --- | --- |
+| 0.5 | 0x008 | 98.39% to 99.95% (0x007 gives 97.66%) |
+| 1.0 | 0x00F | 99.00% to 99.90% |
+| 2.0 | 0x01F | 99.12% to 99.98% |
+| 4.0 | 0x03F | 98.58% to 99.99% |
+
+The cap costs quality. With every group stopped near the same bin count, the
+allocation can no longer move rate between groups: at 1.0 bpppb on the
+64 x 64 x 32 accuracy cube of seed 7, MAD is 855 at 0x00F against 275 at
+0x080, while target 4 holds at both caps against the float64 model at the
+same cap (MAD 855 against 862, RRMSE ratio 1.0025 at 0x00F; seed 8: 848
+against 854, 1.0010; W 64, NB 8, seed 7: 5,660 against 5,655, 1.0002).
+
 Accuracy (target 4) from `accuracy`, 64 x 64 x 32 cubes, Ls = 4, Lxy = 3,
 1.0 bpppb, resolution order, fixed point against the float64 model:
 
