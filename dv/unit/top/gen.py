@@ -187,7 +187,6 @@ TESTS = {
 }
 
 
-
 # target 4 again at the bin cap the rule gives for 1.0 bpppb
 def rule_cap_accuracy_tests():
     cap = rate_cap.rule_cap(1.0)
@@ -197,6 +196,7 @@ def rule_cap_accuracy_tests():
 
 
 TESTS.update(rule_cap_accuracy_tests())
+
 
 def make_config(spec):
     width, bands = spec['width'], spec['bands']
@@ -370,7 +370,6 @@ STREAM_TESTS = {
 }
 
 
-
 # Sustained runs: four streams of NB 1, 4, 16 and 32 that send for twelve
 # segments each at their share of the load, lossy ones at the bin cap of the
 # rule for their budget and every weight by the weight rule. The bench checks
@@ -378,7 +377,6 @@ STREAM_TESTS = {
 SUSTAINED_SEGMENTS = 12
 SUSTAINED_SHAPES = ((32, 1), (16, 4), (8, 16), (8, 32))
 SUSTAINED_WEIGHT_TOP = 64
-
 
 # the large run reaches W 256 and NB 64 and is not part of make test
 LARGE_SUSTAINED_SHAPES = ((256, 1), (128, 4), (32, 16), (16, 64))
@@ -425,6 +423,7 @@ def write_sustained_test(out, name, test, seed):
     return '%s\n  weights by the rule %s, from %s lane cycles a clock at the offered rates' % (
         text, ':'.join(map(str, weights)), ' '.join('%.3f' % (test['load'] * d)
                                                     for d in demand))
+
 
 def stream_config(spec, ctx, ring_size):
     width, bands = spec['width'], spec['bands']
