@@ -16,6 +16,7 @@ done
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 out=${BUILD_DIR:-$root/build}/results
+durations=${BUILD_DIR:-$root/build}/durations
 rm -rf "$out"
 mkdir -p "$out"
 
@@ -24,17 +25,33 @@ grep -v '^\s*#' dv/tests.list | awk 'NF >= 2' >"$out/list"
 label() { echo "$*" | sed 's/+test=//; s/ *$//; s/[ +=]/./g'; }
 export -f label
 export out root
+
+# Runs start longest first, by the seconds each took in the last run here, so
+# that a long run does not start last and leave the other jobs idle. Runs with
+# no recorded time go first, in the order of dv/tests.list, which lists the
+# benches longest first as well.
+touch "$durations"
+while read -r line; do
+  tag=$(label $line)
+  seconds=$(awk -v t="$tag" '$1 == t {print $2}' "$durations")
+  echo "${seconds:-999999} $line"
+done <"$out/list" | awk '{s = $1; $1 = ""; printf "%d %06d%s\n", s, NR, $0}' |
+  sort -k1,1nr -k2,2n | cut -d' ' -f3- >"$out/order"
+
 xargs -P "$jobs" -d '\n' -n 1 bash -c '
   set -- $0
   name=$1 seed=$2
   shift 2
   args="$*"
   tag=$(label "$name" "$seed" "$args")
+  start=$SECONDS
   if RUN_DIR="$out/runs/$tag" SIM_ARGS="$args" scripts/run_unit.sh "$name" "$seed" >"$out/$tag.log" 2>&1; then
     echo pass >"$out/$tag.result"
   else
     echo fail >"$out/$tag.result"
-  fi' <"$out/list"
+  fi
+  echo "$tag $((SECONDS - start))" >"$out/$tag.time"' <"$out/order"
+cat "$out"/*.time >"$durations" 2>/dev/null
 
 passed=0
 failed=0
