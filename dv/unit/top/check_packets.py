@@ -363,50 +363,88 @@ def run_streams(directory, name, seed):
     return True
 
 
+def read_entries(path):
+    """Error log entries as (code, segment, detail), one a line in hexadecimal."""
+    with open(path) as handle:
+        return [tuple(int(token, 16) for token in line.split()) for line in handle if line.strip()]
+
+
+def check_overrun_entries(ctx, number, seen, want):
+    """The entries of one segment against the model's; CODED_AREA_FULL entries
+    count from one up to the model's number of groups whose area ended."""
+    area = [e for e in want if e[0] == gen_random.CODED_AREA_FULL]
+    limit = area[0][2] if area else 0
+    found = sum(1 for e in seen if e[0] == gen_random.CODED_AREA_FULL)
+    if (limit and not 1 <= found <= limit) or (found and not limit):
+        raise Failed('port %d segment %d: %d CODED_AREA_FULL entries, the model has %d groups '
+                     'whose area ended' % (ctx, number, found, limit))
+    rest = sorted(e for e in seen if e[0] != gen_random.CODED_AREA_FULL)
+    expected = sorted(e for e in want if e[0] != gen_random.CODED_AREA_FULL)
+    if rest != expected:
+        raise Failed('port %d segment %d: error log entries %s, expected %s' % (
+            ctx, number, ' '.join('%d/%d/%d' % e for e in rest),
+            ' '.join('%d/%d/%d' % e for e in expected)))
+
+
 def check_overruns(directory, ctx, port, packets):
-    """A stalled port's packets closed by an overrun, each against the model's packet
-    of its segment's first H lines, H as its OVERRUN entry gives it. Returns the
-    packets whose whole segment the decoder can check."""
-    entries = {}
-    with open(os.path.join(directory, 'overrun_ctx%d.txt' % ctx)) as handle:
-        for line in handle:
-            _, number, detail = (int(token, 16) for token in line.split())
-            entries[number] = detail
+    """Packets of a port allowed to overrun. A packet closed by an overrun must
+    equal the model's packet of its segment's first H lines, H as its OVERRUN
+    entry gives it, and the segment's entries are the OVERRUN entry and those of
+    that packet. A segment dropped whole has one OVERRUN entry with line count 0.
+    Returns the packets whose whole segment the decoder can check."""
+    seen = read_entries(os.path.join(directory, 'errlog_seen_ctx%d.txt' % ctx))
+    entries = {number: detail for code, number, detail in seen if code == gen_random.OVERRUN}
     whole = []
     closed = []
-    for seen in packets:
-        header = pk.unpack_header(seen)
+    closed_numbers = set()
+    for data in packets:
+        header = pk.unpack_header(data)
         number = header.segment
         if not header.flags & pk.FLAG_OVERRUN:
-            whole.append(seen)
+            whole.append(data)
             continue
         lines = header.lines
         if entries.get(number) != lines:
             raise Failed('port %d: the overrun packet of segment %d has H = %d, its OVERRUN '
                          'entry gives %s' % (ctx, number, lines, entries.get(number)))
-        want = segment.encode_segment(port['parts'][number][:lines], port['sets'][number],
-                                      number, pk.FLAG_OVERRUN).packet
-        if seen != want:
+        config = port['sets'][number]
+        result = segment.encode_segment(port['parts'][number][:lines], config, number,
+                                        pk.FLAG_OVERRUN)
+        if data != result.packet:
             raise Failed('port %d: the overrun packet of segment %d (H = %d, %d bytes) differs '
                          'from the model\'s packet of its first %d lines (%d bytes)' % (
-                             ctx, number, lines, len(seen), lines, len(want)))
+                             ctx, number, lines, len(data), lines, len(result.packet)))
+        want = [(gen_random.OVERRUN, number, lines)]
+        want += gen_random.coded_entries(number, result, config)
+        check_overrun_entries(ctx, number, [e for e in seen if e[1] == number], want)
         closed.append('%d (H = %d)' % (number, lines))
-    read = {pk.unpack_header(seen).segment for seen in packets}
+        closed_numbers.add(number)
+    read = {pk.unpack_header(data).segment for data in packets}
     dropped = sorted(set(entries) - read)
+    for number in dropped:
+        got = [e for e in seen if e[1] == number]
+        if got != [(gen_random.OVERRUN, number, 0)]:
+            raise Failed('port %d: segment %d dropped whole logged %s, expected one OVERRUN '
+                         'entry with line count 0' % (
+                             ctx, number, ' '.join('%d/%d/%d' % e for e in got)))
+    if 'burst' in port and port['burst'] not in closed_numbers:
+        raise Failed('port %d: segment %d, sent at one beat a clock, was not closed by an '
+                     'overrun (segments dropped whole: %s)' % (
+                         ctx, port['burst'], ' '.join(map(str, dropped)) or 'none'))
     print('  port %d: segments closed by an overrun, each equal to the model\'s packet of its '
-          'lines: %s; segments dropped whole: %s' % (ctx, ', '.join(closed) or 'none',
-                                                    ' '.join(map(str, dropped)) or 'none'))
+          'lines, with its entries: %s; segments dropped whole: %s' % (
+              ctx, ', '.join(closed) or 'none', ' '.join(map(str, dropped)) or 'none'))
     return whole
 
 
-def run_random(directory, seed):
+def run_random(directory, seed, name='random'):
     """Every packet the bench read, decoded again: 5/3 lossless segments with a
     budget of 4 bytes a sample must come back sample for sample, the others print
     their criteria."""
-    plan = gen_random.prepare(seed)
+    plan = gen_random.prepare(seed, name)
     for ctx, port in plan['ports'].items():
         packets = read_packets(os.path.join(directory, 'packets_ctx%d.bin' % ctx))
-        if port.get('stall'):
+        if port.get('stall') or 'burst' in port:
             packets = check_overruns(directory, ctx, port, packets)
         elif len(packets) != len(port['packets']):
             raise Failed('port %d: %d packets read, the model has %d' % (
@@ -450,8 +488,8 @@ def main():
                   if a.startswith('+test=')]
         name = wanted[0] if wanted else 'one_stream_lossless'
     try:
-        if name == 'random':
-            run_random(args.dir, args.seed)
+        if name == 'random' or name in gen_random.DIRECTED:
+            run_random(args.dir, args.seed, name)
         elif name in gen.STREAM_TESTS:
             if not run_streams(args.dir, name, args.seed):
                 return 0

@@ -586,9 +586,9 @@ def main():
             continue
         print(write_stream_test(os.path.join(args.out, name), name, test, args.seed))
     # the random run draws its settings from the seed, and is generated only when asked for
-    if 'random' in wanted:
-        print(gen_random.write_random_test(os.path.join(args.out, 'random'), 'random',
-                                           args.seed))
+    for name in wanted:
+        if name == 'random' or name in gen_random.DIRECTED:
+            print(gen_random.write_random_test(os.path.join(args.out, name), name, args.seed))
 
 
 if __name__ == '__main__':

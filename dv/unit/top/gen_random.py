@@ -13,6 +13,7 @@ FILL = 0x8000
 TAIL_WORD = cli.TAIL_WORD
 
 # error log codes
+OVERRUN = 1
 DROPOUT = 2
 BUDGET_STUB = 6
 PACKET_TOO_LARGE = 7
@@ -25,7 +26,13 @@ EVENT_PAUSE = 1
 EVENT_RESET = 2
 ACTION_COMMIT = 3
 ACTION_SHADOW = 4
+ACTION_BURST = 5
 REG_COMMIT = 0x4C
+
+# A line left incomplete by an early close (early start of segment, line
+# timeout, overrun or drain) is filled with 0x8000 but lies past the segment's
+# H lines, and SHORT_LINES does not count it.
+INCOMPLETE_LINE_IS_SHORT = False
 
 WIDTHS = (8, 16, 24, 32, 40)
 BANDS = (1, 3, 5, 6, 7, 9, 11, 12, 13, 15, 17)
@@ -164,6 +171,28 @@ def draw_short(rng, port, event):
     return sorted(short.items())
 
 
+def short_lines(cut, incomplete):
+    """SHORT_LINES for lines cut short by a start of line and lines left
+    incomplete by an early close."""
+    return cut + (incomplete if INCOMPLETE_LINE_IS_SHORT else 0)
+
+
+def coded_entries(number, result, config):
+    """Entries a coded segment raises: a stub for want of budget or ring, and one
+    CODED_AREA_FULL line with the number of groups whose area ended."""
+    entries = []
+    data_bytes = result.packet
+    if result.header.lines and data_bytes[2] & pk.FLAG_STUB:
+        if data_bytes[2] & pk.FLAG_TRUNCATED and result.available >= 0:
+            entries.append((PACKET_TOO_LARGE, number, result.header.packet_bytes))
+        else:
+            entries.append((BUDGET_STUB, number, config.budget))
+    full = sum(1 for code in (result.codes or ()) if code.area_full)
+    if full:
+        entries.append((CODED_AREA_FULL, number, full))
+    return entries
+
+
 def line_words(data, order):
     """[lines, W NB / 2] beat words of a cube in the port's input order."""
     lines, width, bands = data.shape
@@ -239,7 +268,7 @@ def build_stream(port, data):
         parts.append(coded[:0])
         masks.append(mask[:0])
     packets, entries, kept = [], [], []
-    short_lines = 0
+    short_lines_cut = 0
     dropouts = 0
     for number, (part, part_mask) in enumerate(zip(parts, masks)):
         config = port['sets'][number]
@@ -268,25 +297,16 @@ def build_stream(port, data):
         in_part = [line for line, _ in short if line // 64 == number and line % 64 < part.shape[0]]
         if in_part:
             flags |= pk.FLAG_SHORT_LINE
-            short_lines += len(in_part)
+            short_lines_cut += len(in_part)
         result = segment.encode_segment(part, config, number, flags, fill=part_mask)
-        data_bytes = result.packet
-        if part.shape[0] and data_bytes[2] & pk.FLAG_STUB:
-            if data_bytes[2] & pk.FLAG_TRUNCATED and result.available >= 0:
-                entries.append((PACKET_TOO_LARGE, number, result.header.packet_bytes))
-            else:
-                entries.append((BUDGET_STUB, number, config.budget))
-        if result.codes and any(code.area_full for code in result.codes):
-            entries.append((CODED_AREA_FULL, number, -1))
-        packets.append(data_bytes)
+        entries += coded_entries(number, result, config)
+        packets.append(result.packet)
         kept.append(part)
 
-    # A line left incomplete by an early close is filled, and whether SHORT_LINES
-    # counts it is open, so the bench takes either count.
-    unsure = int(bool(event and event['extra'])) + int(bool(port['tail_beats']))
+    incomplete = int(bool(event and event['extra'])) + int(bool(port['tail_beats']))
     port['parts'] = kept
     port['starts'] = starts
-    return beats, pause_beat, packets, entries, (short_lines, unsure), dropouts
+    return beats, pause_beat, packets, entries, short_lines(short_lines_cut, incomplete), dropouts
 
 
 def work_needed(config, order):
@@ -350,8 +370,35 @@ def draw(seed):
         if port['config'].roi:
             port['config'].roi = (0, 0) + port['config'].roi[2:]
         port['sets'], port['changes'] = draw_sets(seed, ctx, port)
+    # One BIL port sends one of its segments at two samples a clock, above the
+    # port's rate, so that the input FIFO fills and the segment closes part-way by
+    # an overrun. The draw has its own generator, so the other settings of a seed
+    # stay as they were.
+    burst_rng = np.random.default_rng(0xB0_5700 + seed)
+    candidates = [c for c in active if not ports[c].get('stall')]
+    if candidates and burst_rng.random() < 0.6:
+        ctx = int(burst_rng.choice(candidates))
+        draw_burst(burst_rng, seed, ctx, ports[ctx])
     return dict(active=active, lending=lending, load=load, memory=memory,
                 line_timeout=line_timeout, ports=ports, controls=controls)
+
+
+def draw_burst(rng, seed, ctx, port):
+    """A BIL geometry with at least 8,192 beats a segment, well past the 2,108 of
+    the input FIFO at the staging store's drain rate, and the segment sent at
+    one beat a clock."""
+    config = port['config']
+    shapes = [(w, b) for w in (16, 24, 32, 40) for b in BANDS if 256 <= w * b <= 625]
+    config.width, config.bands = shapes[int(rng.integers(len(shapes)))]
+    config.ls = min(config.ls, legal_levels(config.bands))
+    config.stuck_band = min(config.stuck_band, config.bands - 1)
+    if config.roi:
+        last = config.width // 8 - 1
+        config.roi = (min(config.roi[0], last), min(config.roi[1], last)) + config.roi[2:]
+    segments = int(rng.integers(1, 4))
+    port.update(order='bil', event=None, short=[], tail_lines=0, tail_beats=0,
+                segments=segments, burst=int(rng.integers(segments)))
+    port['sets'], port['changes'] = draw_sets(seed, ctx, port)
 
 
 def describe(ctx, port, rate, weight, ring_size, packets, entries):
@@ -370,7 +417,8 @@ def describe(ctx, port, rate, weight, ring_size, packets, entries):
                 port['tail_beats'], port['short'] or 'none', port['event'],
                 'paced' if port['paced'] else 'random gaps', 2 * rate, weight, ring_size,
                 port['reader_delay'],
-                ', ring not read for a while after the first packet' if port.get('stall') else '',
+                ', ring not read for a while after the first packet' if port.get('stall') else
+                ', segment %d sent at one beat a clock' % port['burst'] if 'burst' in port else '',
                 ' '.join(str(len(p)) for p in packets),
                 ' '.join('%d/%d/%d' % e for e in entries) or 'none'))
     for number in port.get('changes', ()):
@@ -383,10 +431,35 @@ def describe(ctx, port, rate, weight, ring_size, packets, entries):
     return text
 
 
-def prepare(seed):
+def draw_context_reset(seed):
+    """Four ports in strict share, three segments each, and a context RESET of
+    port 1 halfway through a line of its second segment."""
+    rng = np.random.default_rng(0xD1_0000 + seed)
+    ports = {}
+    for ctx in range(4):
+        port = draw_port(rng, ctx)
+        port.update(segments=3, tail_lines=0, tail_beats=0, event=None, short=[], paced=True,
+                    reader_delay=0, skew=1.0, ring='large', weight_factor=1.0)
+        port['sets'], port['changes'] = draw_sets(seed, ctx, port)
+        ports[ctx] = port
+    # port 1 keeps one set, so that no COMMIT waits on the beat after the drain
+    config = ports[1]['config']
+    ports[1].update(sets=[config] * 3, changes=[],
+                    event=dict(kind='reset', segment=1, line=20,
+                               extra=config.width * config.bands // 4))
+    return dict(active=[0, 1, 2, 3], lending=False, load=0.4,
+                memory=dict(aw=0, w=10, ar=0, r=10, b=0), line_timeout=4000, ports=ports,
+                controls=0)
+
+
+# directed runs built like the random ones, by test name
+DIRECTED = {'context_reset_mid_traffic': draw_context_reset}
+
+
+def prepare(seed, name='random'):
     """The drawn settings with every port's rate, weight, ring, beats and expected
     packets and entries."""
-    plan = draw(seed)
+    plan = DIRECTED[name](seed) if name in DIRECTED else draw(seed)
     for ctx, port in plan['ports'].items():
         lines = 64 * port['segments'] + port['tail_lines']
         config = port['config']
@@ -421,10 +494,11 @@ def prepare(seed):
 
 def write_random_test(out, name, seed):
     os.makedirs(out, exist_ok=True)
-    plan = prepare(seed)
+    plan = prepare(seed, name)
     settings = dict(streams=4, random=1, load=int(plan['load'] * 65536),
                     line_timeout=plan['line_timeout'], fault=0, fault_ctx=0, backlog=0,
-                    gap=0, reset=0, lending=int(plan['lending']), controls=plan['controls'])
+                    gap=0, reset=0, lending=int(plan['lending']), controls=plan['controls'],
+                    incomplete_short=int(INCOMPLETE_LINE_IS_SHORT))
     for key, value in plan['memory'].items():
         settings['mem_%s' % key] = value
     text = ['%s seed %d: ports %s, %s, load %.3f samples a clock, LINE_TIMEOUT %d, memory '
@@ -478,6 +552,9 @@ def write_random_test(out, name, seed):
         if kind != EVENT_NONE:
             actions.append((port['pause'], kind, 0))
         starts = port['starts']
+        if 'burst' in port:
+            end = starts[port['burst'] + 1] if port['burst'] + 1 < len(starts) else len(beats)
+            actions.append((starts[port['burst']], ACTION_BURST, end - starts[port['burst']]))
         for index, number in enumerate(port['changes']):
             actions.append(((starts[number - 1] + starts[number]) // 2, ACTION_SHADOW, index))
             actions.append((starts[number], ACTION_COMMIT, index))
@@ -500,7 +577,6 @@ def write_random_test(out, name, seed):
             waits += stall
         if kind != EVENT_NONE:
             waits += plan['line_timeout'] + 200_000
-        short_lines, unsure = port['short_lines']
         settings.update({
             'active_%d' % ctx: 1, 'rate_%d' % ctx: int(rate * 65536),
             'gap_%d' % ctx: gap, 'samples_%d' % ctx: 2 * len(beats),
@@ -512,8 +588,8 @@ def write_random_test(out, name, seed):
             'pause_cycles_%d' % ctx: plan['line_timeout'] + 2000, 'loose_%d' % ctx: 0,
             'held_%d' % ctx: 0, 'width_%d' % ctx: config.width,
             'bands_%d' % ctx: config.bands, 'worst_cost_%d' % ctx: 0,
-            'short_lines_%d' % ctx: short_lines,
-            'short_lines_max_%d' % ctx: short_lines + unsure,
+            'short_lines_%d' % ctx: port['short_lines'],
+            'burst_beats_%d' % ctx: sum(a[2] for a in actions if a[1] == ACTION_BURST),
             'dropouts_%d' % ctx: port['dropouts'],
             'entries_%d' % ctx: len([e for e in entries if e[0] != CODED_AREA_FULL]),
             'reader_delay_%d' % ctx: port['reader_delay'], 'reader_stall_%d' % ctx: stall})

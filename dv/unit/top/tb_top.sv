@@ -1044,6 +1044,7 @@ module tb_top;
       u_axil.read(RegIrqPending, pending);
       if (pending[Ports-1:0] == '0) continue;
       u_axil.write(RegIrqPending, 32'(pending[Ports-1:0]));
+      note_ring_writes(pending, seen);
       for (int c = 0; c < Ports; c++)
         if (pending[c] && !kick[c]) begin
           kick[c] = 1'b1;

@@ -5,6 +5,7 @@
 localparam int unsigned EventReset = 2;
 localparam int unsigned ActionCommit = 3;
 localparam int unsigned ActionShadow = 4;
+localparam int unsigned ActionBurst = 5;
 localparam logic [3:0] ErrCodedAreaFull = 4'd8;
 localparam logic [15:0] CtxErrors = 16'h64;
 localparam logic [15:0] CtxBudget = 16'h34;
@@ -12,6 +13,26 @@ localparam logic [15:0] CtxBudget = 16'h34;
 int logged[Ports][string];
 int expected_log[Ports][string];
 int area_full_entries[Ports] = '{default: 0};
+string area_full_text[Ports][$];
+int burst_until[Ports] = '{default: 0};
+
+// RING_WRITE as the interrupt handler read it: bytes written since enable, and
+// the cycle the packet interrupt was seen
+longint ring_total[Ports] = '{default: 0};
+longint ring_last[Ports] = '{default: 0};
+longint ring_seen_bytes[Ports][$];
+longint ring_seen_cycle[Ports][$];
+
+// cycle of the last beat taken of each segment of the stimulus
+longint last_taken[Ports] = '{default: -1};
+longint segment_last_beat[Ports][$];
+
+always @(posedge clk)
+  for (int c = 0; c < Ports; c++)
+    if (s_tvalid[c] && s_tready[c]) begin
+      if (s_tuser[c][1] && last_taken[c] >= 0) segment_last_beat[c].push_back(last_taken[c]);
+      last_taken[c] = cycle;
+    end
 
 function automatic bit random_run();
   return settings.exists("random");
@@ -42,6 +63,13 @@ function automatic void load_expected_log(int ctx);
   expected_log[ctx].delete();
   logged[ctx].delete();
   area_full_entries[ctx] = 0;
+  area_full_text[ctx].delete();
+  ring_total[ctx] = 0;
+  ring_last[ctx] = 0;
+  ring_seen_bytes[ctx].delete();
+  ring_seen_cycle[ctx].delete();
+  last_taken[ctx] = -1;
+  segment_last_beat[ctx].delete();
   fd = $fopen($sformatf("%s/%s/errlog_%0d.txt", dir, test_name, ctx), "r");
   if (fd == 0) begin
     fail($sformatf("cannot open the expected error log of port %0d", ctx));
@@ -57,15 +85,32 @@ endfunction
 
 function automatic void log_entry(int ctx, logic [31:0] data0, logic [31:0] data1);
   string key;
+  if (random_run() && data0[27])
+    fail($sformatf("error log entry %h %h: reserved bit 27 of word 0 set", data0, data1));
   if (ctx >= Ports) return;
-  // the detail of a CODED_AREA_FULL entry is not specified
+  // DATA1 of CODED_AREA_FULL is not specified, so only code, context and segment count
   if (data0[31:28] == ErrCodedAreaFull) begin
     area_full_entries[ctx]++;
-    key = entry_key(int'(data0[31:28]), int'(data0[23:0]), 64'hFFFF_FFFF);
+    area_full_text[ctx].push_back($sformatf("segment %0d detail %h", data0[23:0], data1));
+    key = entry_key(int'(data0[31:28]), int'(data0[23:0]), 0);
   end else key = entry_key(int'(data0[31:28]), int'(data0[23:0]), longint'(data1));
   if (logged[ctx].exists(key)) logged[ctx][key]++;
   else logged[ctx][key] = 1;
 endfunction
+
+// Called by the interrupt handler after it cleared the packet bits it found.
+task automatic note_ring_writes(logic [31:0] pending, longint seen);
+  logic [31:0] value;
+  if (!random_run()) return;
+  for (int c = 0; c < Ports; c++) begin
+    if (!pending[c] || ring_size[c] == 0) continue;
+    u_axil.read(ctx_reg(c, CtxRingWrite), value);
+    ring_total[c] += (longint'(value) - ring_last[c] + ring_size[c]) % ring_size[c];
+    ring_last[c] = longint'(value);
+    ring_seen_bytes[c].push_back(ring_total[c]);
+    ring_seen_cycle[c].push_back(seen);
+  end
+endtask
 
 task automatic sensor_play(int ctx, int unsigned gap, int from, int to);
   case (ctx)
@@ -76,86 +121,279 @@ task automatic sensor_play(int ctx, int unsigned gap, int from, int to);
   endcase
 endtask
 
+// beats up to burst_until go one a clock, the rest at the port's own rate
 task automatic random_send(int ctx, int from, int to);
   int unsigned gap = int'(port_setting("gap", ctx));
+  if (from < burst_until[ctx]) begin
+    int last = to >= 0 && to < burst_until[ctx] ? to : burst_until[ctx];
+    $display("port %0d: beats %0d to %0d at one a clock from cycle %0d", ctx, from, last - 1,
+             cycle);
+    sensor_play(ctx, 0, from, last);
+    from = last;
+    if (from == to) return;
+  end
   if (gap != 0) sensor_play(ctx, gap, from, to);
   else sensor_pace(ctx, int'(port_setting("rate", ctx)), from, to);
 endtask
 
 // The stream, stopped at each action's beat: a pause past the line timeout, a
-// RESET, the shadow writes of a new set, or its COMMIT before the segment's first beat.
+// RESET, the shadow writes of a new set, its COMMIT before the segment's first
+// beat, or the start of a stretch sent at one beat a clock.
 task automatic random_play_port(int ctx);
   int fd;
   int beat, action, index;
+  int beats[$], actions[$], indices[$];
   int from = 0;
   string path = $sformatf("%s/%s/actions_%0d.txt", dir, test_name, ctx);
+  burst_until[ctx] = 0;
+  if (port_setting("burst_beats", ctx) != 0) may_overrun[ctx] = 1'b1;
   fd = $fopen(path, "r");
   if (fd == 0) fail($sformatf("cannot open %s", path));
   while (fd != 0 && $fscanf(fd, "%h %h %h", beat, action, index) == 3) begin
+    beats.push_back(beat);
+    actions.push_back(action);
+    indices.push_back(index);
+  end
+  if (fd != 0) $fclose(fd);
+
+  foreach (beats[i]) begin
+    beat = beats[i];
     random_send(ctx, from, beat);
     from = beat;
-    case (action)
-      EventReset: reset_context(ctx);
+    case (actions[i])
+      // the next beat goes with the first access unless another action needs it held
+      EventReset: begin
+        bit offer = beat < sensor_beats(ctx) && !(i + 1 < beats.size() && beats[i+1] == beat);
+        reset_then_access(ctx, offer ? beat : -1);
+        if (offer) from = beat + 1;
+      end
       ActionCommit:
       apply_registers($sformatf("%s/%s/commit_%0d.txt", dir, test_name, ctx));
       ActionShadow:
-      apply_registers($sformatf("%s/%s/shadow_%0d_%0d.txt", dir, test_name, ctx, index));
+      apply_registers($sformatf("%s/%s/shadow_%0d_%0d.txt", dir, test_name, ctx, indices[i]));
+      ActionBurst: burst_until[ctx] = beat + indices[i];
       default: begin
         $display("port %0d: sensor paused at cycle %0d after %0d beats", ctx, cycle, beat);
         cycles(int'(port_setting("pause_cycles", ctx)));
       end
     endcase
   end
-  if (fd != 0) $fclose(fd);
   random_send(ctx, from, -1);
   player_done[ctx] = 1'b1;
 endtask
 
-// Every entry the model expects, exactly once, and no other; CODED_AREA_FULL
-// entries only for segments the model finds truncated, in any number.
-task automatic check_random_port(int ctx);
-  logic [31:0] value;
-  int entries = int'(port_setting("entries", ctx));
-  int overrun_seen = 0;
-  int total = 0;
+function automatic int sensor_beats(int ctx);
+  case (ctx)
+    0: return u_sensor0.beats.size();
+    1: return u_sensor1.beats.size();
+    2: return u_sensor2.beats.size();
+    default: return u_sensor3.beats.size();
+  endcase
+endfunction
+
+// one beat of the stimulus, held from this falling edge until taken
+task automatic sensor_offer(int ctx, int index, output int waited);
+  case (ctx)
+    0: u_sensor0.offer(u_sensor0.beats[index].tuser, u_sensor0.beats[index].tdata, waited);
+    1: u_sensor1.offer(u_sensor1.beats[index].tuser, u_sensor1.beats[index].tdata, waited);
+    2: u_sensor2.offer(u_sensor2.beats[index].tuser, u_sensor2.beats[index].tdata, waited);
+    default: u_sensor3.offer(u_sensor3.beats[index].tuser, u_sensor3.beats[index].tdata, waited);
+  endcase
+endtask
+
+// RESET while the sensor holds its beats. CTRL is read back to back until the
+// drain is complete, and at the falling edge that ends that read a STATUS read,
+// an IRQ_ENABLE write and the port's next beat (the next segment's first) go out
+// together. The register port is held from the last CTRL read on, so that no
+// other access comes between.
+int resets_done[Ports] = '{default: 0};
+
+task automatic reset_then_access(int ctx, int beat);
+  logic [31:0] value, status;
+  logic [31:0] enable = 32'((1 << Ports) - 1);
+  logic [1:0] resp;
+  int read_waited, write_waited, beat_waited = 0;
+  longint start = cycle;
+  u_axil.write(ctx_reg(ctx, CtxCtrl), 32'h3);
+  do begin
+    u_axil.acquire();
+    u_axil.read_raw(ctx_reg(ctx, CtxCtrl), value, resp);
+    if (value[1]) u_axil.release_port();
+  end while (value[1] && cycle - start < DrainLimit);
+  if (value[1]) begin
+    fail($sformatf("context %0d: drain not complete after %0d cycles", ctx, DrainLimit));
+    return;
+  end
+  u_axil.release_port();
+  resets_done[ctx]++;
+  fork
+    u_axil.read_and_write(ctx_reg(ctx, CtxStatus), status, RegIrqEnable, enable | 32'h0002_0000,
+                          read_waited, write_waited);
+    if (beat >= 0) sensor_offer(ctx, beat, beat_waited);
+  join
+  $display("context %0d: RESET at cycle %0d, drain seen complete after %0d cycles; STATUS read in the next cycle %h (waited %0d), IRQ_ENABLE write waited %0d%s",
+           ctx, start, cycle - start, status, read_waited, write_waited,
+           beat >= 0 ? $sformatf(", beat %0d taken after %0d cycles", beat, beat_waited) :
+           ", no beat offered");
+  if (status[1:0] != 2'd1 || status[7:4] != 4'(resets_done[ctx]))
+    fail($sformatf("context %0d: STATUS %h in the first cycle after the drain, expected running with epoch %0d",
+                   ctx, status, resets_done[ctx] % 16));
+  if (beat_waited != 0)
+    fail($sformatf("context %0d: the beat offered in the first cycle after the drain waited %0d cycles",
+                   ctx, beat_waited));
+  u_axil.expect_value(RegIrqEnable, enable | 32'h0002_0000);
+  u_axil.write(RegIrqEnable, enable);
+endtask
+
+// Segments of a port allowed to overrun that were dropped or closed by an
+// overrun: check_packets.py checks their entries against their line count.
+function automatic bit overrun_segment(int ctx, int number);
+  if (!may_overrun[ctx]) return 1'b0;
+  return !numbers_read[ctx].exists(number) || overrun_flag[ctx][number];
+endfunction
+
+function automatic int key_number(string key);
+  int code, number;
+  longint detail;
+  void'($sscanf(key, "%h %h %h", code, number, detail));
+  return number;
+endfunction
+
+// Every entry the model expects, exactly once, and no other. A CODED_AREA_FULL
+// line of the model carries the number of groups whose area ended, and the
+// segment must log from one entry up to that many.
+task automatic check_entries(int ctx, output int total);
   int fd;
+  total = 0;
   foreach (expected_log[ctx][key]) begin
     int seen = logged[ctx].exists(key) ? logged[ctx][key] : 0;
     int code, number;
     longint detail;
-    bit any = key.substr(0, 1) == "8 ";
-    string times = "once";
     void'($sscanf(key, "%h %h %h", code, number, detail));
-    // a segment a stalled port dropped whole raises no entry of its own
-    if (may_overrun[ctx] && !numbers_read[ctx].exists(number)) continue;
-    if (any) times = "at least once";
-    if (any ? seen == 0 : seen != expected_log[ctx][key])
-      fail($sformatf("context %0d: error log entry %s seen %0d times, expected %s", ctx,
-                     entry_text(key), seen, times));
+    if (overrun_segment(ctx, number)) continue;
+    if (code == ErrCodedAreaFull) begin
+      string area_key = entry_key(code, number, 0);
+      seen = logged[ctx].exists(area_key) ? logged[ctx][area_key] : 0;
+      if (seen < 1 || seen > int'(detail))
+        fail($sformatf("context %0d: %0d CODED_AREA_FULL entries for segment %0d, expected 1 to %0d (groups whose area ended)",
+                       ctx, seen, number, detail));
+    end else if (seen != expected_log[ctx][key])
+      fail($sformatf("context %0d: error log entry %s seen %0d times, expected once", ctx,
+                     entry_text(key), seen));
   end
-  foreach (logged[ctx][key]) total += logged[ctx][key];
-  foreach (logged[ctx][key])
-    if (may_overrun[ctx] && key.substr(0, 1) == "1 ") overrun_seen += logged[ctx][key];
-    else if (!expected_log[ctx].exists(key))
+  foreach (logged[ctx][key]) begin
+    int number = key_number(key);
+    total += logged[ctx][key];
+    if (overrun_segment(ctx, number)) continue;
+    if (key.substr(0, 1) == "8 ") begin
+      bit known = 1'b0;
+      foreach (expected_log[ctx][want])
+        if (want.substr(0, 1) == "8 " && key_number(want) == number) known = 1'b1;
+      if (!known)
+        fail($sformatf("context %0d: %0d CODED_AREA_FULL entries for segment %0d, whose groups all fit their areas in the model",
+                       ctx, logged[ctx][key], number));
+    end else if (!expected_log[ctx].exists(key))
       fail($sformatf("context %0d: error log entry %s (%0d times) not expected", ctx,
                      entry_text(key), logged[ctx][key]));
+  end
+  foreach (area_full_text[ctx][i]) $display("  port %0d: CODED_AREA_FULL %s", ctx, area_full_text[ctx][i]);
 
-  // OVERRUN entries of a stalled port, for check_packets.py
+  // every entry of a port allowed to overrun, for check_packets.py
   if (may_overrun[ctx]) begin
-    fd = $fopen($sformatf("%s/overrun_ctx%0d.txt", dir, ctx), "w");
-    if (fd == 0) fail($sformatf("cannot write %s/overrun_ctx%0d.txt", dir, ctx));
+    fd = $fopen($sformatf("%s/errlog_seen_ctx%0d.txt", dir, ctx), "w");
+    if (fd == 0) fail($sformatf("cannot write %s/errlog_seen_ctx%0d.txt", dir, ctx));
     foreach (logged[ctx][key])
-      if (fd != 0 && key.substr(0, 1) == "1 ")
+      if (fd != 0)
         for (int i = 0; i < logged[ctx][key]; i++) $fwrite(fd, "%s\n", key);
     if (fd != 0) $fclose(fd);
   end
+endtask
 
-  // a line cut by an overrun close may count as short
-  u_axil.read(ctx_reg(ctx, CtxShortLines), value);
-  if (value < 32'(port_setting("short_lines", ctx)) ||
-      value > 32'(port_setting("short_lines_max", ctx) + overrun_seen))
-    fail($sformatf("context %0d: SHORT_LINES %0d, expected %0d to %0d", ctx, value,
-                   port_setting("short_lines", ctx), port_setting("short_lines_max", ctx)));
+// Beats of the segments an overrun closed: the beats taken before the drop are
+// the H whole lines of the OVERRUN entry and at most one line begun, and
+// OVERRUN_BEATS holds the rest plus every beat of a segment dropped whole.
+// Returns the bounds on the lines left incomplete, exact for one such segment.
+task automatic check_overrun_beats(int ctx, output int incomplete_min, output int incomplete_max);
+  logic [31:0] overrun;
+  longint per_line = port_setting("width", ctx) * port_setting("bands", ctx) / 2;
+  longint sent = 0, whole = 0, lines = 0, kept, extra;
+  int closed = 0;
+  incomplete_min = 0;
+  incomplete_max = 0;
+  if (!may_overrun[ctx]) return;
+  foreach (logged[ctx][key]) begin
+    int code, number;
+    longint detail;
+    void'($sscanf(key, "%h %h %h", code, number, detail));
+    if (code != int'(ErrOverrun)) continue;
+    if (!numbers_read[ctx].exists(number)) whole += sensor_segment_beats(ctx, number);
+    else if (overrun_flag[ctx][number]) begin
+      closed++;
+      sent += sensor_segment_beats(ctx, number);
+      lines += detail;
+    end
+  end
+  u_axil.read(ctx_reg(ctx, CtxOverrunBeats), overrun);
+  kept = sent + whole - longint'(overrun);
+  extra = kept - lines * per_line;
+  $display("  port %0d: %0d segments closed by an overrun, %0d whole lines and %0d beats of a line begun taken of their %0d beats; %0d beats of segments dropped whole; OVERRUN_BEATS %0d",
+           ctx, closed, lines, extra, sent, whole, overrun);
+  if (extra < 0 || extra > closed * (per_line - 1)) begin
+    fail($sformatf("context %0d: OVERRUN_BEATS %0d, expected %0d to %0d from the %0d beats sent in %0d segments closed by an overrun after %0d lines, and %0d beats of segments dropped whole",
+                   ctx, overrun, sent + whole - lines * per_line - closed * (per_line - 1),
+                   sent + whole - lines * per_line, sent, closed, lines, whole));
+    return;
+  end
+  if (extra > 0) incomplete_min = int'((extra + per_line - 2) / (per_line - 1));
+  incomplete_max = extra < closed ? int'(extra) : closed;
+endtask
+
+// Segment latency, from the last beat of a segment to the interrupt of the
+// RING_WRITE update that covers its packet.
+task automatic segment_latency(int ctx);
+  longint worst = -1, written = 0;
+  int worst_number = -1, index = 0, seen = 0;
+  foreach (read_cycle[ctx][number]) begin
+    longint update, span;
+    written += (packet_bytes[ctx][index] + 31) / 32 * 32;
+    index++;
+    while (seen < ring_seen_bytes[ctx].size() && ring_seen_bytes[ctx][seen] < written) seen++;
+    if (seen == ring_seen_bytes[ctx].size()) begin
+      fail($sformatf("context %0d: no interrupt seen for the RING_WRITE update of the packet of segment %0d",
+                     ctx, number));
+      break;
+    end
+    update = ring_seen_cycle[ctx][seen];
+    // the last segment ends with the last beat taken
+    if (number < segment_last_beat[ctx].size()) span = update - segment_last_beat[ctx][number];
+    else if (number == segment_last_beat[ctx].size()) span = update - last_taken[ctx];
+    else continue;
+    latency[phase][ctx].push_back(span);
+    if (span > worst) begin
+      worst = span;
+      worst_number = number;
+    end
+  end
+  if (worst_number >= 0)
+    $display("  port %0d: longest segment latency %0d cycles (segment %0d), last beat to the interrupt of its RING_WRITE update",
+             ctx, worst, worst_number);
+endtask
+
+task automatic check_random_port(int ctx);
+  logic [31:0] value, short_seen;
+  int entries = int'(port_setting("entries", ctx));
+  int total, incomplete_min, incomplete_max, cut, short_min, short_max;
+  check_entries(ctx, total);
+  check_overrun_beats(ctx, incomplete_min, incomplete_max);
+
+  // an overrun leaves a line incomplete when its drop comes after a line's first beat
+  cut = int'(port_setting("short_lines", ctx));
+  short_min = cut + (setting("incomplete_short") != 0 ? incomplete_min : 0);
+  short_max = cut + (setting("incomplete_short") != 0 ? incomplete_max : 0);
+  u_axil.read(ctx_reg(ctx, CtxShortLines), short_seen);
+  if (short_seen < 32'(short_min) || short_seen > 32'(short_max))
+    fail($sformatf("context %0d: SHORT_LINES %0d, expected %0d%s", ctx, short_seen, short_min,
+                   short_max == short_min ? "" : $sformatf(" to %0d", short_max)));
   u_axil.expect_value(ctx_reg(ctx, CtxDropouts), 32'(port_setting("dropouts", ctx)));
   u_axil.expect_value(ctx_reg(ctx, CtxErrors), 32'(total));
   u_axil.read(ctx_reg(ctx, CtxStatus), value);
@@ -166,8 +404,9 @@ task automatic check_random_port(int ctx);
   if (value[8+ctx] != (total != 0))
     fail($sformatf("context %0d: IRQ_PENDING %h after %0d error log entries of the context", ctx,
                    value, total));
-  $display("  port %0d: %0d error log entries (%0d from the model, %0d OVERRUN), SHORT_LINES and DROPOUTS as expected",
-           ctx, total, entries + area_full_entries[ctx], overrun_seen);
+  segment_latency(ctx);
+  $display("  port %0d: %0d error log entries (%0d from the model), SHORT_LINES %0d, DROPOUTS as expected",
+           ctx, total, entries + area_full_entries[ctx], short_seen);
 endtask
 
 function automatic void set_memory_stalls();
