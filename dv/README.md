@@ -26,6 +26,17 @@ the seed: one to four ports, each with its own geometry, mode, budget, input ord
 progression, ROI, stream length and rate, with memory stalls, late ring reads,
 pauses past the line timeout, early starts of segment, context resets, new sets
 committed between segments, and lanes and share mode switched while it runs.
-`unit/top/gen_random.py` draws them and takes every packet, error log entry and
-counter from the model, and `SIM_ARGS=+test=random scripts/run_unit.sh top N` runs
-seed N. The generator prints what it drew.
+Some seeds also send one segment of a BIL port at two samples a clock, above the
+port's rate, so that its input FIFO fills and the segment closes part-way by an
+overrun. `unit/top/gen_random.py` draws them and takes every packet, error log
+entry and counter from the model, and `SIM_ARGS=+test=random scripts/run_unit.sh
+top N` runs seed N. The generator prints what it drew. A packet closed by an
+overrun is checked by `check_packets.py` against the model's packet of the line
+count in its OVERRUN entry, together with that segment's entries, and
+OVERRUN_BEATS must hold exactly the beats sent past those lines. After every
+context RESET the bench reads CTRL back to back until the drain is complete, and
+then sends a STATUS read, a register write and the port's next beat in the same
+cycle. The run prints each port's longest segment latency, from the last beat of
+a segment to the interrupt that shows the RING_WRITE update covering its packet.
+`+test=context_reset_mid_traffic` is a fixed run of the same kind, with a RESET of
+port 1 halfway through a line while all four ports stream.
