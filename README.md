@@ -141,7 +141,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | archive variant, faults on one queue | job buffers too small (stubs, TRUNCATED), twelve refused descriptors (every check, with its entry and word 13) and a cube read answered with an error (ERROR record, context halted until RESUME): records equal to the model's, the other queues byte-identical | all | `make test`, bench `archive` (`truncated`, `refused`, `axi_error`) |
 | fair share of lane cycles, archive, eight queues weighted 1:1:1:1:2:2:3:3, 36 windows from the first dispatch after every queue had one | worst 4.0%, 2.8%, 3.0% and 2.9% (weight 1), 1.1% and 1.4% (weight 2), 1.5% and 1.1% (weight 3) | 5% (target 2) | `make test`, bench `archive` (`fair_share`) |
 | archive queue protocol: tails written while queues run on rings of 2 to 16, aborts of empty, idle, disabled and busy queues, across the wrap and twice, restart after an abort, a context disabled or reset in mid-job, a job-buffer write answered with an error, random mixes and random aborts under memory stalls | 13 of 13 runs pass, every job buffer, completion record, head pointer and error entry as the model and the specification give them | use case 6 | `make test`, bench `archive` (`queue_tail`, `abort_restart`, `abort_disabled`, `queue_enable`, `write_error`, `disable_mid_job`, `reset_mid_job`, `random_mix`, `random_abort`, `tail_race`) |
-| seeded random runs at the top (one to four ports, BIP and BIL, 5/3 and 9/7, resolution and quality order, ROI, budgets down to the stub, memory stalls, late and stalled ring readers, pauses, resets, commits, lanes and share mode switched mid-run) | 8 of 8 seeds pass, every packet, error entry and counter equal to the model's | all | `make test`, bench `top` (`random`, seeds 3, 7, 10, 12, 16, 18, 22 and 26) |
+| seeded random runs at the top (one to four ports, BIP and BIL, 5/3 and 9/7, resolution and quality order, ROI, budgets down to the stub, memory stalls, late and stalled ring readers, pauses, resets, commits, lanes and share mode switched mid-run) | 8 of 8 seeds passed before the overrun segments and the stricter checks were added; not run since | all | `make test`, bench `top` (`random`, seeds 3, 7, 10, 12, 16, 18, 22 and 26) |
 | archive cube source | one queue 0.656 beats a clock (1.31 samples), four queues 4.92 samples a clock | one sample a clock in aggregate | `make test`, bench `jobq` |
 | RTL coverage over the suite, lines and branches | 98.9% and 98.7% (8,427 of 8,521 lines, 10,066 of 10,198 branches; every unit above 92%, the shared modules at 64%); 29 of 29 cover points; 11 exclusions, each with its reason in `dv/coverage/exclusions.list` | 90% and every cover point | `make coverage` |
 | spectral transform rate | 2.0 samples a cycle for even NB, one beat a cycle always | 2 | `make test`, bench `specdwt` |
@@ -263,10 +263,18 @@ weakness found by reading or by a probe.
   move, are only made likely by `tail_race`, not forced. A context's estimate
   is set once after reset and not per job, so a job of another NB starts from
   the previous job's estimate.
-- The seeded random top runs accept either SHORT_LINES count for a line left
-  incomplete by an early close (the specification does not settle it), do not
-  check the detail of CODED_AREA_FULL entries, never reach a segment closed
-  part-way by an overrun, and print a meaningless longest segment latency of 0.
+- The seeded random top runs now send one BIL segment above the port's rate in
+  five of the eight seeds, so that an overrun closes it part-way, and check its
+  packet and entries against the model, OVERRUN_BEATS and SHORT_LINES exactly
+  (a line left incomplete by an early close is not counted), the fields of
+  CODED_AREA_FULL entries, and a register access and a sensor beat in the cycle
+  after each context reset is seen complete. They print the longest segment
+  latency. These checks and `context_reset_mid_traffic` have not been run yet,
+  so the eight seeds are not known to pass with them. No drawn cube reaches a
+  full coded area in the model (16-bit samples code well below the area's 4
+  bytes a coefficient), so the CODED_AREA_FULL check is not exercised at the top.
+  The archive variant has no test of rst_ni in mid-job, nor of a register
+  access in the first cycle after rst_ni or after a context reset.
 - Coverage makes the suite slow: CI's test step, built with coverage, took
   1,836 s on a machine shared with other work, and most of it is the top
   bench. Lines of `ith_lift_step` (71 points) and the flush of `ith_fifo_ram`
