@@ -334,6 +334,17 @@ class Port:
         self.emit(f"F {int(on)}")
         self.model.kept = 0 if on else None
 
+    def retired(self):
+        """Wait until every closed segment's close record and end marker are out."""
+        assert not self.model.open
+        self.emit(f"R {self.model.closed}")
+
+    def free_kept(self):
+        # sched frees the oldest kept slot now, and keeps the others
+        assert self.model.kept
+        self.emit("U")
+        self.model.kept -= 1
+
     def hold_open(self, on):
         self.emit(f"Q {int(on)}")
         self.model.open_held = on
@@ -825,6 +836,34 @@ def plan_open_window(port, rng):
     port.sync()
 
 
+def plan_slot_freed(port, rng):
+    # Only one slot is free when a segment opens, and sched frees the other
+    # while that open is still on its way. A start of segment zero to two
+    # clocks after the first finds the freed slot and is kept.
+    m = port.model
+    enable(port, rng, pick_geometry(rng, 64))
+    port.idle(5)
+    gaps = [0, 1, 2, 0, 1, 2]
+    rng.shuffle(gaps)
+    for gap in gaps:
+        port.sync()
+        port.keep_slots(True)
+        port.segment(opener=SOS, lines=1)
+        port.idle(TIMEOUT)
+        port.retired()
+        port.set_pace(0)
+        port.send_line([port.value() for _ in range(m.line_samples)], SOS, cut=1)
+        port.free_kept()
+        if gap:
+            port.idle(gap)
+        port.segment(opener=SOS, lines=rng.randint(1, 3))
+        port.set_pace(port.pace)
+        port.idle(TIMEOUT)
+        port.keep_slots(False)
+    port.idle(50)
+    port.sync()
+
+
 def write_port(out, port):
     m = port.model
     ctx = port.ctx
@@ -869,6 +908,15 @@ def main():
         plan_open_window(port, port.rng)
         write_port(window, port)
     write_lines(os.path.join(window, "config.txt"), [f"T {TIMEOUT}", "END"])
+
+    freed = os.path.join(args.out, "slot_freed")
+    os.makedirs(freed, exist_ok=True)
+    freed_rng = random.Random(args.seed + 2000)
+    for ctx in range(NUM_CTX):
+        port = Port(ctx, random.Random(freed_rng.getrandbits(64)))
+        plan_slot_freed(port, port.rng)
+        write_port(freed, port)
+    write_lines(os.path.join(freed, "config.txt"), [f"T {TIMEOUT}", "END"])
 
 
 if __name__ == "__main__":

@@ -138,7 +138,7 @@ module tb_ingest;
   // ---------------------------------------------------------------------------
   // Sched model: two slots per context, freed once both the close record and
   // the end marker of a segment have been seen, unless the stimulus keeps the
-  // context's slots
+  // context's slots and frees them one at a time
   // ---------------------------------------------------------------------------
 
   bit busy[NumCtx][2];
@@ -438,6 +438,20 @@ module tb_ingest;
           void'($sscanf(cmd, "F %d", value));
           keep[p] = value[0];
           try_free(p);
+        end
+        "R": begin
+          void'($sscanf(cmd, "R %d", value));
+          if (closes_seen[p] < value || markers_seen[p] < value) return;
+        end
+        "U": begin
+          int k = freed[p] + free_at[p].size();
+          if (k >= closes_seen[p] || k >= markers_seen[p])
+            fail($sformatf("ctx %0d: kept slot freed before its segment is out", p));
+          else begin
+            busy[p][seg_slot[p][k]] = 1'b0;
+            freed[p]++;
+            update_slots();
+          end
         end
         "H": begin
           void'($sscanf(cmd, "H %d", value));
