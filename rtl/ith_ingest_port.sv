@@ -155,7 +155,6 @@ module ith_ingest_port
   logic cut_q, cut_d;
   logic short_q, short_d;
   logic [1:0] pending_q;
-  logic spare_q;
   logic [ColW-1:0] col_q, col_d;
   logic [BandW-1:0] band_q, band_d;
   logic [LineW-1:0] line_q, line_d;
@@ -323,14 +322,15 @@ module ith_ingest_port
     close_now = 1'b0;
     pos_line = line_q;
 
-    // While an open is on its way to sched, the registered offer still names
-    // the slot it took. A second open then goes to the other slot, and only if
-    // the offer at the first open had both slots free.
+    // While an open is on its way to sched, the registered offer has not seen
+    // it yet and still names the slot it took. A second open then goes to the
+    // other slot, and only if the offer has both slots free now, which also
+    // covers a slot that sched freed after the first open.
     if (pending_q == '0) begin
       slot_free = slot_avail_q;
       open_slot = slot_id_q;
     end else begin
-      slot_free = spare_q;
+      slot_free = (pending_q == 2'd1) && slot_pair_q;
       open_slot = ~slot_q;
     end
 
@@ -639,7 +639,6 @@ module ith_ingest_port
       ref_limit_q <= '0;
       remain_q <= '0;
       pending_q <= '0;
-      spare_q <= 1'b0;
       accepted_q <= 1'b0;
       owed_q <= '0;
       room_q <= 1'b0;
@@ -663,9 +662,6 @@ module ith_ingest_port
       // cycle past its acceptance, until the offer seen is the one after it.
       accepted_q <= open_accepted_i;
       pending_q <= pending_q + 2'(open_push) - 2'(accepted_q);
-      if (open_push) begin
-        spare_q <= (pending_q == '0) && slot_pair_q;
-      end
       owed_q <= owed_q + OwedW'(close_now) - OwedW'(close_pop);
       // One entry per cycle at most, and each goes in a cycle after its
       // decision, so the count can rise by two before the entry decided on

@@ -209,12 +209,9 @@ weakness found by reading or by a probe.
 - rda takes the model's cutoffs at 0.960 to 0.995 a clock back to back, not one
   a clock: a pop whose next point is not among the bins worked out ahead costs
   two more clocks (`rda.1.back_to_back`).
-- A second start of segment within about three clocks of the first is still
-  dropped when only one slot was free at the first open and the other frees
-  meanwhile, because the slot offer it sees is three clocks old. Found by
-  reading and not probed: an open made in the clock or two as a context leaves
-  the running state can reach sched after an empty context has gone to
-  disabled, where sched's `open_only_with_slot` assertion would fire.
+- Found by reading and not probed: an open made in the clock or two as a
+  context leaves the running state can reach sched after an empty context has
+  gone to disabled, where sched's `open_only_with_slot` assertion would fire.
 - With one context vdwt reaches 1.967 coefficients a cycle at Lxy 3 with 9/7,
   because a context holds one job and the job's last group rows finish before
   the next starts. Four contexts reach 1.992 or more.
