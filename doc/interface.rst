@@ -103,7 +103,10 @@ number starts again from 0 at the next enable.
 Counters. OVERRUN_BEATS counts every beat dropped while the context is running
 (no slot, FIFO overflow, long lines, beats outside a segment); beats dropped
 while the context is disabled, draining or halted are not counted. SHORT_LINES
-counts each filled or cut line once. A segment whose first beat cannot be
+counts each filled or cut line once. A line left incomplete by an early close
+(early start of segment, line timeout, overrun, drain or halt) is filled but
+not counted in SHORT_LINES, and it does not set the short line flag, because it
+lies past the segment's H complete lines. A segment whose first beat cannot be
 buffered is handled like a segment with no free slot. The line timeout closes the
 segment in the LINE_TIMEOUT-th cycle without a beat.
 

@@ -91,6 +91,8 @@ class Model:
         self.segments = 0
         self.overrun = 0
         self.short_lines = 0
+        # lines left incomplete by an early close, filled but not short lines
+        self.left_lines = 0
         self.dropouts = 0
 
     @property
@@ -233,6 +235,7 @@ class Model:
         if self.buf:
             rest = self.line_samples - len(self.buf)
             self.emit_line(full, self.order(self.buf + [FILL] * rest))
+            self.left_lines += 1
         self.out.append("M")
         sat, stuck = self.counts(lines)
         self.closes.append(f"Z {lines} {flags:x} {sat:x} {stuck:x}")
@@ -873,7 +876,8 @@ def write_port(out, port):
     write_lines(os.path.join(out, f"close_{ctx}.txt"), m.closes + ["END"])
     write_lines(os.path.join(out, f"err_{ctx}.txt"), m.errs + ["END"])
     write_lines(os.path.join(out, f"count_{ctx}.txt"),
-                [f"K {m.segments} {m.overrun} {m.short_lines} {m.dropouts}", "END"])
+                [f"K {m.segments} {m.overrun} {m.short_lines} {m.dropouts} {m.left_lines}",
+                 "END"])
 
 
 def write_lines(path, lines):

@@ -113,6 +113,7 @@ module tb_ingest;
   int exp_open_num[NumCtx][$];
   segcfg_t exp_open_cfg[NumCtx][$];
   int exp_count[NumCtx][4];
+  int exp_left[NumCtx];
 
   function automatic void load(input string path, output string lines[$]);
     int fd;
@@ -979,11 +980,12 @@ module tb_ingest;
       load({dir, "/", $sformatf("count_%0d.txt", c)}, lines);
       void'($sscanf(
           lines[0],
-          "K %d %d %d %d",
+          "K %d %d %d %d %d",
           exp_count[c][0],
           exp_count[c][1],
           exp_count[c][2],
-          exp_count[c][3]
+          exp_count[c][3],
+          exp_left[c]
       ));
     end
 
@@ -1073,6 +1075,15 @@ module tb_ingest;
     end
     if (cycle >= MaxCycles) fail("timeout");
     if (test == "" && rate_windows != 1) fail("output rate not measured");
+
+    // SHORT_LINES leaves out a line cut off by an early close, and the counter
+    // check above only means that with such lines in the plan
+    begin
+      int left = 0;
+      foreach (exp_left[c]) left += exp_left[c];
+      $display("%0d lines left incomplete by early closes, none of them in SHORT_LINES", left);
+      if (test == "" && left == 0) fail("no line left incomplete by an early close");
+    end
     final_checks();
     if (wr_wait_data.size() != 0 || wr_wait_done.size() != 0 || rd_wait.size() != 0)
       fail("staging transfers left open");
