@@ -59,12 +59,13 @@ without is taken as if it had. In BIL the first beat of a line is the one with
 pixels 0 and 1 of band 0; no beat marks the start of a band row. ``tlast`` is
 not used.
 
-Readiness. ``tready`` is high whenever the context's input logic is out of
-reset, whatever the context's state. A beat that cannot be buffered is taken and
-dropped, never back-pressured, so a faulty stream cannot stall its sensor. While
-``rst_ni`` is asserted and during the two cycles after its release, every
-``tready`` is low. While a context is disabled its beats are taken and dropped
-without counting.
+Readiness. ``tready`` comes straight from a register. It is high from the
+cycle after the context's input logic leaves reset, whatever the context's
+state. A beat that cannot be buffered is taken and dropped, never
+back-pressured, so a faulty stream cannot stall its sensor. While ``rst_ni`` is
+asserted and during the three cycles after its release, every ``tready`` is
+low, and from the fourth cycle it is high. While a context is disabled its beats
+are taken and dropped without counting.
 
 Segment framing
 ~~~~~~~~~~~~~~~
@@ -531,8 +532,9 @@ then on. A register access in the first cycle after the drain completes is serve
 normally.
 
 rst_ni resets every register, counter and pointer. No port accepts a transfer
-while it is asserted, nor in the two cycles after its release, and the first
-transfer after that is accepted normally.
+while it is asserted, nor in the two cycles after its release (three for the
+sensor ports), and the first transfer after that is accepted
+normally.
 
 Shared engines
 --------------

@@ -12,7 +12,8 @@ module ith_ingest
   import ith_ingest_pkg::*;
 #(
     parameter int unsigned NumCtx = 4,
-    parameter int unsigned ReadyHold = 2,
+    // clocks tready stays low after reset release, besides its own register
+    parameter int unsigned ReadyHold = 1,
     // job queues feed the ports: tready follows input FIFO room
     parameter bit Archive = 1'b0
 ) (

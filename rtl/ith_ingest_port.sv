@@ -11,9 +11,9 @@ module ith_ingest_port
   import ith_ingest_pkg::*;
 #(
     parameter int unsigned CtxIndex  = 0,
-    // cycles tready stays low after reset release; 0 where the reset already
-    // comes from a synchronizer that provides the window
-    parameter int unsigned ReadyHold = 2,
+    // tready rises ReadyHold + 1 clocks after reset release, the last clock
+    // being its own register; 0 where the reset comes from a synchronizer
+    parameter int unsigned ReadyHold = 1,
     // fed by a job queue: tready follows input FIFO room, and a job's last
     // segment is closed on request
     parameter bit          Archive   = 1'b0
@@ -70,33 +70,45 @@ module ith_ingest_port
   // Readiness and input registers
   // ---------------------------------------------------------------------------
 
-  logic out_of_reset;
-  logic feed_room_q;
+  // tready is a register reset to zero, so the reset net never reaches the
+  // port as data
+  logic hold_done;
+  logic ready_d, ready_q;
+  logic [InFifoCntW-1:0] fifo_count;
 
   if (ReadyHold > 0) begin : g_hold
-    logic [ReadyHold-1:0] ready_q;
+    logic [ReadyHold-1:0] hold_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        ready_q <= '0;
+        hold_q <= '0;
       end else begin
-        ready_q <= ReadyHold'({ready_q, 1'b1});
+        hold_q <= ReadyHold'({hold_q, 1'b1});
       end
     end
 
-    assign out_of_reset = ready_q[ReadyHold-1];
-    `ITH_ASSERT(tready_after_reset, $rose(s_tready_o) |-> $past(rst_ni, ReadyHold))
+    assign hold_done = hold_q[ReadyHold-1];
   end else begin : g_no_hold
-    assign out_of_reset = rst_ni;
+    assign hold_done = 1'b1;
   end
 
   if (Archive) begin : g_feed_ready
-    assign s_tready_o = out_of_reset && feed_room_q;
+    assign ready_d = hold_done && (fifo_count < InFifoCntW'(DataLimit - FeedMargin));
   end else begin : g_sensor_ready
-    logic unused_room;
-    assign unused_room = feed_room_q;
-    assign s_tready_o  = out_of_reset;
+    assign ready_d = hold_done;
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= ready_d;
+    end
+  end
+
+  assign s_tready_o = ready_q;
+
+  `ITH_ASSERT(tready_after_reset, $rose(s_tready_o) |-> $past(rst_ni, ReadyHold + 1))
 
   logic beat_q;
   logic close_q;
@@ -270,7 +282,6 @@ module ith_ingest_port
   logic fifo_push;
   in_entry_t fifo_wdata;
   logic fifo_in_ready;
-  logic [InFifoCntW-1:0] fifo_count;
 
   logic open_push, open_in_ready;
   logic seg_in_ready;
@@ -642,7 +653,6 @@ module ith_ingest_port
       accepted_q <= 1'b0;
       owed_q <= '0;
       room_q <= 1'b0;
-      feed_room_q <= 1'b0;
     end else begin
       open_q <= open_d;
       skip_q <= skip_d;
@@ -667,7 +677,6 @@ module ith_ingest_port
       // decision, so the count can rise by two before the entry decided on
       // this compare is written.
       room_q <= (fifo_count < InFifoCntW'(DataLimit - 2));
-      feed_room_q <= (fifo_count < InFifoCntW'(DataLimit - FeedMargin));
     end
   end
 

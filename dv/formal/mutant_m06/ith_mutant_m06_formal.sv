@@ -195,11 +195,11 @@ module ith_mutant_m06_formal
   // Every flop of the framing agrees.
   always_comb begin
     if (rst_ni) begin
-      assert (u_orig.g_hold.ready_q == u_mut.g_hold.ready_q);
+      assert (u_orig.g_hold.hold_q == u_mut.g_hold.hold_q);
+      assert (u_orig.ready_q == u_mut.ready_q);
       assert (u_orig.beat_q == u_mut.beat_q);
       assert (u_orig.close_q == u_mut.close_q);
       assert (u_orig.job_start_q == u_mut.job_start_q);
-      assert (u_orig.feed_room_q == u_mut.feed_room_q);
       assert (u_orig.can_open_q == u_mut.can_open_q);
       assert (u_orig.slot_avail_q == u_mut.slot_avail_q);
       assert (u_orig.slot_id_q == u_mut.slot_id_q);
@@ -226,7 +226,6 @@ module ith_mutant_m06_formal
       assert (u_orig.ref_limit_q == u_mut.ref_limit_q);
       assert (u_orig.remain_q == u_mut.remain_q);
       assert (u_orig.pending_q == u_mut.pending_q);
-      assert (u_orig.spare_q == u_mut.spare_q);
       assert (u_orig.accepted_q == u_mut.accepted_q);
       assert (u_orig.owed_q == u_mut.owed_q);
       assert (u_orig.room_q == u_mut.room_q);

@@ -415,7 +415,7 @@ module tb_top;
     #20ps;
     if (!rst_n) since_release = 0;
     else since_release++;
-    if ((!rst_n || since_release <= 2) && s_tready != '0)
+    if ((!rst_n || since_release <= 3) && s_tready != '0)
       fail($sformatf("TREADY %b %s", s_tready, rst_n ? $sformatf("in cycle %0d after reset",
                                                                     since_release)
                                                    : "while rst_ni is asserted"));
@@ -423,7 +423,7 @@ module tb_top;
       fail($sformatf("register port ready %s", rst_n ? $sformatf("in cycle %0d after reset",
                                                                  since_release)
                                                      : "while rst_ni is asserted"));
-    if (rst_n && since_release > 2 && s_tready != '1)
+    if (rst_n && since_release > 3 && s_tready != '1)
       fail($sformatf("TREADY %b low out of reset", s_tready));
   end
 
