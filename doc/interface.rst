@@ -533,8 +533,7 @@ normally.
 
 rst_ni resets every register, counter and pointer. No port accepts a transfer
 while it is asserted, nor in the two cycles after its release (three for the
-sensor ports), and the first transfer after that is accepted
-normally.
+sensor ports), and the first transfer after that is accepted normally.
 
 Shared engines
 --------------

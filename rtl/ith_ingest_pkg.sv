@@ -9,6 +9,7 @@ package ith_ingest_pkg;
   localparam int unsigned InFifoCntW = $clog2(InFifoDepth + 3);
   localparam int unsigned SegQueueDepth = 4;
   localparam int unsigned CloseQueueDepth = 4;
+  localparam int unsigned CloseCntW = $clog2(CloseQueueDepth + 1);
   localparam int unsigned ErrQueueDepth = 4;
 
   // output units: a column block or a segment end marker

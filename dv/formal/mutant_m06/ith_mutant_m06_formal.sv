@@ -166,7 +166,7 @@ module ith_mutant_m06_formal
   logic fresh_in_q, fresh_q;
   logic fresh3, fresh2;
 
-  assign ctl = u_orig.op1_full.ctl;
+  assign ctl = u_orig.stat.ctl;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -184,7 +184,7 @@ module ith_mutant_m06_formal
   always_comb begin
     if (rst_ni) begin
       assert (lines_complete(fresh_in_q, ctl));
-      assert (!fresh_in_q || u_orig.line_q == '0);
+      assert (!fresh_in_q || u_orig.u_frame.line_q == '0);
       assert (lines_complete(fresh_q, u_orig.u_stats.ctl4_q));
       assert (lines_complete(fresh3, u_orig.u_stats.ctl3_q));
       assert (lines_complete(fresh2, u_orig.u_stats.op2_q.ctl));
@@ -200,7 +200,7 @@ module ith_mutant_m06_formal
       assert (u_orig.beat_q == u_mut.beat_q);
       assert (u_orig.close_q == u_mut.close_q);
       assert (u_orig.job_start_q == u_mut.job_start_q);
-      assert (u_orig.can_open_q == u_mut.can_open_q);
+      assert (u_orig.u_frame.can_open_q == u_mut.u_frame.can_open_q);
       assert (u_orig.slot_avail_q == u_mut.slot_avail_q);
       assert (u_orig.slot_id_q == u_mut.slot_id_q);
       assert (u_orig.slot_pair_q == u_mut.slot_pair_q);
@@ -211,24 +211,24 @@ module ith_mutant_m06_formal
       assert (u_orig.w8_m1_q == u_mut.w8_m1_q);
       assert (u_orig.nb_m1_q == u_mut.nb_m1_q);
       assert (u_orig.cfg_q == u_mut.cfg_q);
-      assert (u_orig.open_q == u_mut.open_q);
-      assert (u_orig.skip_q == u_mut.skip_q);
-      assert (u_orig.cut_q == u_mut.cut_q);
-      assert (u_orig.short_q == u_mut.short_q);
-      assert (u_orig.col_q == u_mut.col_q);
-      assert (u_orig.band_q == u_mut.band_q);
-      assert (u_orig.line_q == u_mut.line_q);
-      assert (u_orig.slot_q == u_mut.slot_q);
-      assert (u_orig.seg_count_q == u_mut.seg_count_q);
-      assert (u_orig.open_num_q == u_mut.open_num_q);
-      assert (u_orig.sat_level_q == u_mut.sat_level_q);
-      assert (u_orig.stuck_band_q == u_mut.stuck_band_q);
-      assert (u_orig.ref_limit_q == u_mut.ref_limit_q);
-      assert (u_orig.remain_q == u_mut.remain_q);
-      assert (u_orig.pending_q == u_mut.pending_q);
-      assert (u_orig.accepted_q == u_mut.accepted_q);
-      assert (u_orig.owed_q == u_mut.owed_q);
-      assert (u_orig.room_q == u_mut.room_q);
+      assert (u_orig.u_frame.open_q == u_mut.u_frame.open_q);
+      assert (u_orig.u_frame.skip_q == u_mut.u_frame.skip_q);
+      assert (u_orig.u_frame.cut_q == u_mut.u_frame.cut_q);
+      assert (u_orig.u_frame.short_q == u_mut.u_frame.short_q);
+      assert (u_orig.u_frame.col_q == u_mut.u_frame.col_q);
+      assert (u_orig.u_frame.band_q == u_mut.u_frame.band_q);
+      assert (u_orig.u_frame.line_q == u_mut.u_frame.line_q);
+      assert (u_orig.u_frame.slot_q == u_mut.u_frame.slot_q);
+      assert (u_orig.u_frame.seg_count_q == u_mut.u_frame.seg_count_q);
+      assert (u_orig.u_frame.open_num_q == u_mut.u_frame.open_num_q);
+      assert (u_orig.u_frame.sat_level_q == u_mut.u_frame.sat_level_q);
+      assert (u_orig.u_frame.stuck_band_q == u_mut.u_frame.stuck_band_q);
+      assert (u_orig.u_frame.ref_limit_q == u_mut.u_frame.ref_limit_q);
+      assert (u_orig.u_frame.remain_q == u_mut.u_frame.remain_q);
+      assert (u_orig.u_frame.pending_q == u_mut.u_frame.pending_q);
+      assert (u_orig.u_frame.accepted_q == u_mut.u_frame.accepted_q);
+      assert (u_orig.u_frame.owed_q == u_mut.u_frame.owed_q);
+      assert (u_orig.u_frame.room_q == u_mut.u_frame.room_q);
       assert (u_orig.fifo_push_q == u_mut.fifo_push_q);
       assert (u_orig.fifo_wdata_q == u_mut.fifo_wdata_q);
       assert (u_orig.unit_inc_q == u_mut.unit_inc_q);

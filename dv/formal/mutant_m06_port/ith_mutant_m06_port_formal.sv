@@ -81,7 +81,7 @@ module ith_mutant_m06_port_formal
   stat_ctl_t ctl;
   logic fresh_q;
 
-  assign ctl = u_port.op1_full.ctl;
+  assign ctl = u_port.stat.ctl;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -94,7 +94,7 @@ module ith_mutant_m06_port_formal
   always_comb begin
     if (rst_ni) begin
       assert (lines_complete(fresh_q, ctl));
-      assert (!fresh_q || u_port.line_q == '0);
+      assert (!fresh_q || u_port.u_frame.line_q == '0);
     end
   end
 

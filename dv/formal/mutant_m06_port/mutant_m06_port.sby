@@ -6,7 +6,7 @@ depth 1
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL ith_pkg.sv ith_ingest_pkg.sv ith_ram_1r1w.sv ith_fifo.sv ith_fifo_ram.sv ith_ingest_errq.sv ith_ingest_stats.sv ith_ingest_port.sv ith_mutant_m06_port_formal.sv --top ith_mutant_m06_port_formal
+read_slang -DSYNTHESIS -DFORMAL ith_pkg.sv ith_ingest_pkg.sv ith_ram_1r1w.sv ith_fifo.sv ith_fifo_ram.sv ith_ingest_errq.sv ith_ingest_stats.sv ith_ingest_frame.sv ith_ingest_port.sv ith_mutant_m06_port_formal.sv --top ith_mutant_m06_port_formal
 prep -top ith_mutant_m06_port_formal
 
 [files]
@@ -17,6 +17,7 @@ prep -top ith_mutant_m06_port_formal
 ../../../rtl/ith_fifo_ram.sv
 ../../../rtl/ith_ingest_errq.sv
 ../../../rtl/ith_ingest_stats.sv
+../../../rtl/ith_ingest_frame.sv
 ../../../rtl/ith_ingest_port.sv
 ../../../rtl/ith_ram_1r1w.sv
 ith_mutant_m06_port_formal.sv
