@@ -261,7 +261,8 @@ weakness found by reading or by a probe.
   is set once after reset and not per job, so a job of another NB starts from
   the previous job's estimate.
 - The seeded random top runs accept either SHORT_LINES count for a line left
-  incomplete by an early close (the specification does not settle it), do not
+  incomplete by an early close, although the specification leaves such a line
+  out of the count and the ingest bench checks exactly that. They also do not
   check the detail of CODED_AREA_FULL entries, never reach a segment closed
   part-way by an overrun, and print a meaningless longest segment latency of 0.
 - Coverage makes the suite slow: CI's test step, built with coverage, took
