@@ -91,6 +91,8 @@ class Model:
         self.segments = 0
         self.overrun = 0
         self.short_lines = 0
+        # lines left incomplete by an early close, filled but not short lines
+        self.left_lines = 0
         self.dropouts = 0
 
     @property
@@ -233,6 +235,7 @@ class Model:
         if self.buf:
             rest = self.line_samples - len(self.buf)
             self.emit_line(full, self.order(self.buf + [FILL] * rest))
+            self.left_lines += 1
         self.out.append("M")
         sat, stuck = self.counts(lines)
         self.closes.append(f"Z {lines} {flags:x} {sat:x} {stuck:x}")
@@ -333,6 +336,17 @@ class Port:
             self.sync()
         self.emit(f"F {int(on)}")
         self.model.kept = 0 if on else None
+
+    def retired(self):
+        """Wait until every closed segment's close record and end marker are out."""
+        assert not self.model.open
+        self.emit(f"R {self.model.closed}")
+
+    def free_kept(self):
+        # sched frees the oldest kept slot now, and keeps the others
+        assert self.model.kept
+        self.emit("U")
+        self.model.kept -= 1
 
     def hold_open(self, on):
         self.emit(f"Q {int(on)}")
@@ -825,6 +839,34 @@ def plan_open_window(port, rng):
     port.sync()
 
 
+def plan_slot_freed(port, rng):
+    # Only one slot is free when a segment opens, and sched frees the other
+    # while that open is still on its way. A start of segment zero to two
+    # clocks after the first finds the freed slot and is kept.
+    m = port.model
+    enable(port, rng, pick_geometry(rng, 64))
+    port.idle(5)
+    gaps = [0, 1, 2, 0, 1, 2]
+    rng.shuffle(gaps)
+    for gap in gaps:
+        port.sync()
+        port.keep_slots(True)
+        port.segment(opener=SOS, lines=1)
+        port.idle(TIMEOUT)
+        port.retired()
+        port.set_pace(0)
+        port.send_line([port.value() for _ in range(m.line_samples)], SOS, cut=1)
+        port.free_kept()
+        if gap:
+            port.idle(gap)
+        port.segment(opener=SOS, lines=rng.randint(1, 3))
+        port.set_pace(port.pace)
+        port.idle(TIMEOUT)
+        port.keep_slots(False)
+    port.idle(50)
+    port.sync()
+
+
 def write_port(out, port):
     m = port.model
     ctx = port.ctx
@@ -834,7 +876,8 @@ def write_port(out, port):
     write_lines(os.path.join(out, f"close_{ctx}.txt"), m.closes + ["END"])
     write_lines(os.path.join(out, f"err_{ctx}.txt"), m.errs + ["END"])
     write_lines(os.path.join(out, f"count_{ctx}.txt"),
-                [f"K {m.segments} {m.overrun} {m.short_lines} {m.dropouts}", "END"])
+                [f"K {m.segments} {m.overrun} {m.short_lines} {m.dropouts} {m.left_lines}",
+                 "END"])
 
 
 def write_lines(path, lines):
@@ -869,6 +912,15 @@ def main():
         plan_open_window(port, port.rng)
         write_port(window, port)
     write_lines(os.path.join(window, "config.txt"), [f"T {TIMEOUT}", "END"])
+
+    freed = os.path.join(args.out, "slot_freed")
+    os.makedirs(freed, exist_ok=True)
+    freed_rng = random.Random(args.seed + 2000)
+    for ctx in range(NUM_CTX):
+        port = Port(ctx, random.Random(freed_rng.getrandbits(64)))
+        plan_slot_freed(port, port.rng)
+        write_port(freed, port)
+    write_lines(os.path.join(freed, "config.txt"), [f"T {TIMEOUT}", "END"])
 
 
 if __name__ == "__main__":

@@ -113,6 +113,7 @@ module tb_ingest;
   int exp_open_num[NumCtx][$];
   segcfg_t exp_open_cfg[NumCtx][$];
   int exp_count[NumCtx][4];
+  int exp_left[NumCtx];
 
   function automatic void load(input string path, output string lines[$]);
     int fd;
@@ -138,7 +139,7 @@ module tb_ingest;
   // ---------------------------------------------------------------------------
   // Sched model: two slots per context, freed once both the close record and
   // the end marker of a segment have been seen, unless the stimulus keeps the
-  // context's slots
+  // context's slots and frees them one at a time
   // ---------------------------------------------------------------------------
 
   bit busy[NumCtx][2];
@@ -438,6 +439,20 @@ module tb_ingest;
           void'($sscanf(cmd, "F %d", value));
           keep[p] = value[0];
           try_free(p);
+        end
+        "R": begin
+          void'($sscanf(cmd, "R %d", value));
+          if (closes_seen[p] < value || markers_seen[p] < value) return;
+        end
+        "U": begin
+          int k = freed[p] + free_at[p].size();
+          if (k >= closes_seen[p] || k >= markers_seen[p])
+            fail($sformatf("ctx %0d: kept slot freed before its segment is out", p));
+          else begin
+            busy[p][seg_slot[p][k]] = 1'b0;
+            freed[p]++;
+            update_slots();
+          end
         end
         "H": begin
           void'($sscanf(cmd, "H %d", value));
@@ -965,11 +980,12 @@ module tb_ingest;
       load({dir, "/", $sformatf("count_%0d.txt", c)}, lines);
       void'($sscanf(
           lines[0],
-          "K %d %d %d %d",
+          "K %d %d %d %d %d",
           exp_count[c][0],
           exp_count[c][1],
           exp_count[c][2],
-          exp_count[c][3]
+          exp_count[c][3],
+          exp_left[c]
       ));
     end
 
@@ -1059,6 +1075,15 @@ module tb_ingest;
     end
     if (cycle >= MaxCycles) fail("timeout");
     if (test == "" && rate_windows != 1) fail("output rate not measured");
+
+    // SHORT_LINES leaves out a line cut off by an early close, and the counter
+    // check above only means that with such lines in the plan
+    begin
+      int left = 0;
+      foreach (exp_left[c]) left += exp_left[c];
+      $display("%0d lines left incomplete by early closes, none of them in SHORT_LINES", left);
+      if (test == "" && left == 0) fail("no line left incomplete by an early close");
+    end
     final_checks();
     if (wr_wait_data.size() != 0 || wr_wait_done.size() != 0 || rd_wait.size() != 0)
       fail("staging transfers left open");
