@@ -22,6 +22,7 @@ ith_csr.sv
 ith_sched_mul.sv
 ith_sched_share.sv
 ith_sched_pick.sv
+ith_sched_ring.sv
 ith_sched.sv
 ith_ingest_arb.sv
 ith_ingest_errq.sv

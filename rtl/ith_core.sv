@@ -119,7 +119,7 @@ module ith_core
   ingest_evt_t [NumCtx-1:0]             ingest_evt;
   logic        [NumCtx-1:0]             ingest_seg_opened;
 
-  // free bytes of each ring, keeping the 32 bytes that tell full from empty
+  // free bytes of each ring, a few clocks old
   logic        [NumCtx-1:0][      31:0] ring_free;
   logic        [NumCtx-1:0][      31:0] ring_size;
   logic        [NumCtx-1:0]             pack_room;
@@ -128,21 +128,20 @@ module ith_core
     assign ring_size[c] = region[c].ring_size;
   end
 
-  always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
-      logic [31:0] used;
-      used = ring_write[c] - ring_read[c];
-      if (ring_write[c] < ring_read[c]) used = used + region[c].ring_size;
-      // An empty ring counts as room for any packet: one larger than the ring
-      // becomes a stub, so it must not wait for space that never comes.
-      // An archive job buffer never waits for space: pack fits or stubs.
-      if (used == '0 || Archive) begin
-        ring_free[c] = '1;
-      end else begin
-        ring_free[c] = (region[c].ring_size > used + 32'd32) ? region[c].ring_size - used - 32'd32 : '0;
-      end
-    end
-  end
+  // Both pointers are registered before the ring arithmetic, because they
+  // come from flops deep in pack and csr and the allocation room in sched
+  // takes a compare of its own.
+  ith_sched_ring #(
+      .NumCtx (NumCtx),
+      .Archive(Archive)
+  ) u_ring_room (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ring_write_i(ring_write),
+      .ring_read_i (ring_read),
+      .ring_size_i (ring_size),
+      .ring_free_o (ring_free)
+  );
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin

@@ -1059,10 +1059,13 @@ module ith_sched
   end
 
   // Pack jobs and rda read the room a clock late, which keeps the budget sum
-  // out of the job choice and off the port, and wait a clock after a new head
-  // takes its room.
+  // out of the job choice and off the port. The ring room itself is three
+  // clocks old, so a new head waits until the room has seen RING_WRITE move
+  // past the packet before it.
+  localparam int unsigned RoomLag = 4;
+  localparam int unsigned RoomLagW = $clog2(RoomLag + 1);
   logic [NumCtx-1:0] room_q;
-  logic [NumCtx-1:0] head_moved_q;
+  logic [NumCtx-1:0][RoomLagW-1:0] head_wait_q;
 
   // rda allocates a segment only while its ring has room for the whole budget
   // of every packet from the pack head up to that segment, so the order in
@@ -1070,6 +1073,8 @@ module ith_sched
   // context's next segment can be allocated while its previous packet is
   // being packed. The sum runs in registered steps, so the room is offered
   // only once the records it was summed over have been still for as long.
+  // The same wait keeps a reported packet's budget in the sum until the ring
+  // room, three clocks late, has seen RING_WRITE move past the packet.
   // An empty ring, which counts as room for any packet on its own, counts as
   // its size when a packet is ahead.
   localparam int unsigned NeedW = 35;
@@ -1192,10 +1197,13 @@ module ith_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       room_q <= '0;
-      head_moved_q <= '0;
+      head_wait_q <= '0;
     end else begin
       room_q <= ring_room;
-      head_moved_q <= pack_finish;
+      for (int c = 0; c < NumCtx; c++) begin
+        if (pack_finish[c]) head_wait_q[c] <= RoomLagW'(RoomLag);
+        else if (head_wait_q[c] != '0) head_wait_q[c] <= head_wait_q[c] - 1'b1;
+      end
     end
   end
   logic pack_job_valid_q;
@@ -1208,7 +1216,7 @@ module ith_sched
     for (int c = 0; c < NumCtx; c++) begin
       seg_rec_t rec;
       rec = rec_q[c][pack_ptr_q[c]];
-      pack_want[c] = (rec.stage == SEG_PACK_READY) && room_q[c] && !head_moved_q[c] &&
+      pack_want[c] = (rec.stage == SEG_PACK_READY) && room_q[c] && (head_wait_q[c] == '0) &&
           ((rec.lines == '0) || (order_valid && order_head.ctx == CtxW'(c) &&
                                   order_head.slot == rec.code_slot));
     end
@@ -1295,6 +1303,27 @@ module ith_sched
   `ITH_ASSERT(pending_job_not_offered, prep_pending_q |-> !prep_job_valid_q && !can_dispatch)
   `ITH_ASSERT(one_group_before_report, can_dispatch |-> !trial_q[lane_rr_q])
 
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_room_check
+    `ITH_ASSERT(room_after_write_pointer,
+                pack_room_o[c] |-> !$past(
+                    pack_finish[c], 1
+                ) && !$past(
+                    pack_finish[c], 2
+                ) && !$past(
+                    pack_finish[c], 3
+                ) && !$past(
+                    pack_finish[c], 4
+                ))
+    `ITH_ASSERT(head_after_write_pointer,
+                pack_start[c] |-> !$past(
+                    pack_finish[c], 1
+                ) && !$past(
+                    pack_finish[c], 2
+                ) && !$past(
+                    pack_finish[c], 3
+                ))
+  end
 
   `ITH_ASSERT(rda_order_fits, rda_done_valid_i |-> order_in_ready)
   `ITH_ASSERT(rda_order_bounded, 32'(order_count) <= 2 * NumCtx)
