@@ -13,6 +13,7 @@ ith_mqc_pkg.sv
 ith_pack_pkg.sv
 ith_jobq_pkg.sv
 ith_rda_pkg.sv
+ith_sched_pkg.sv
 ith_csr_axil.sv
 ith_csr_layout.sv
 ith_csr_errlog.sv
@@ -23,6 +24,11 @@ ith_sched_mul.sv
 ith_sched_share.sv
 ith_sched_pick.sv
 ith_sched_ring.sv
+ith_sched_drain.sv
+ith_sched_seg.sv
+ith_sched_estimate.sv
+ith_sched_dispatch.sv
+ith_sched_room.sv
 ith_sched.sv
 ith_ingest_arb.sv
 ith_ingest_errq.sv

@@ -507,12 +507,12 @@ module tb_sched;
     if (!rst_n) begin
       order_stuck <= 0;
     end else begin
-      if (dut.order_valid && ring_free[dut.order_head.ctx] == '0) order_stuck <= order_stuck + 1;
+      if (dut.u_room.order_valid && ring_free[dut.u_room.order_head.ctx] == '0) order_stuck <= order_stuck + 1;
       else order_stuck <= 0;
       if (order_stuck > 2000)
         fail($sformatf(
              "allocation of context %0d waits for its full ring ahead of the others",
-             dut.order_head.ctx
+             dut.u_room.order_head.ctx
              ));
       for (int c = 0; c < NumCtx; c++) begin
         if (ring_wait[c] && !ring_held[c]) fail($sformatf("STATUS[3] of context %0d with room", c));
@@ -588,9 +588,9 @@ module tb_sched;
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
         longint bound;
-        bound = (longint'(dut.weight_sum) - longint'(weight[c]) + longint'(dut.active_count)) *
+        bound = (longint'(dut.u_dispatch.weight_sum) - longint'(weight[c]) + longint'(dut.u_dispatch.active_count)) *
             DispatchClocks + 8;
-        if (dut.u_pick.waiting[c] && !(prep_job_valid && prep_job_ready && prep_job.ctx == CtxW'(c))) begin
+        if (dut.u_dispatch.u_pick.waiting[c] && !(prep_job_valid && prep_job_ready && prep_job.ctx == CtxW'(c))) begin
           if (wait_now[c] == 0 || bound > wait_bound[c]) wait_bound[c] = bound;
           wait_now[c]++;
         end else begin
@@ -614,40 +614,40 @@ module tb_sched;
     if (cycle % 20000 == 0 && $test$plusargs("trace")) begin
       $display(
           "%0d: dispatches %0d prep_busy %0d rr %0d order %0d head %0d/%0d count %0d pack valid %0d",
-          cycle, dispatch_time.size(), prep_busy, dut.lane_rr_q, dut.order_valid,
-          dut.order_head.ctx, dut.order_head.slot, dut.order_count, dut.pack_job_valid_q);
+          cycle, dispatch_time.size(), prep_busy, dut.u_dispatch.lane_rr_q, dut.u_room.order_valid,
+          dut.u_room.order_head.ctx, dut.u_room.order_head.slot, dut.u_room.order_count, dut.u_room.pack_job_valid_q);
       for (int c = 0; c < NumCtx; c++)
       $display(
           "  ctx %0d state %0d stages %0d %0d %0d %0d ptrs o%0d c%0d f%0d x%0d k%0d p%0d next %0d total %0d deficit %0d want %0d",
           c,
           ctx_state[c],
-          dut.rec_q[c][0].stage,
-          dut.rec_q[c][1].stage,
-          dut.rec_q[c][2].stage,
-          dut.rec_q[c][3].stage,
-          dut.open_ptr_q[c],
-          dut.close_ptr_q[c],
-          dut.flush_ptr_q[c],
-          dut.xform_ptr_q[c],
-          dut.code_ptr_q[c],
-          dut.pack_ptr_q[c],
-          dut.group_next_q[c],
-          dut.group_total_q[c],
-          dut.u_pick.deficit_q[c],
-          dut.group_want[c]
+          dut.rec[c][0].stage,
+          dut.rec[c][1].stage,
+          dut.rec[c][2].stage,
+          dut.rec[c][3].stage,
+          dut.u_seg.open_ptr_q[c],
+          dut.u_seg.close_ptr_q[c],
+          dut.u_seg.flush_ptr_q[c],
+          dut.u_seg.xform_ptr_q[c],
+          dut.u_seg.code_ptr_q[c],
+          dut.u_seg.pack_ptr_q[c],
+          dut.u_dispatch.group_next_q[c],
+          dut.u_dispatch.group_total_q[c],
+          dut.u_dispatch.u_pick.deficit_q[c],
+          dut.u_dispatch.group_want[c]
       );
       for (int c = 0; c < NumCtx; c++)
       $display(
           "  ctx %0d slots %0d %0d %0d %0d lines %0d %0d %0d %0d",
           c,
-          dut.rec_q[c][0].code_slot,
-          dut.rec_q[c][1].code_slot,
-          dut.rec_q[c][2].code_slot,
-          dut.rec_q[c][3].code_slot,
-          dut.rec_q[c][0].lines,
-          dut.rec_q[c][1].lines,
-          dut.rec_q[c][2].lines,
-          dut.rec_q[c][3].lines
+          dut.rec[c][0].code_slot,
+          dut.rec[c][1].code_slot,
+          dut.rec[c][2].code_slot,
+          dut.rec[c][3].code_slot,
+          dut.rec[c][0].lines,
+          dut.rec[c][1].lines,
+          dut.rec[c][2].lines,
+          dut.rec[c][3].lines
       );
     end
   end
@@ -874,7 +874,7 @@ module tb_sched;
       for (int t = 0; t < 2000000 && !coded; t++) begin
         @(posedge clk);
         for (int r = 0; r < 4; r++) begin
-          if (dut.rec_q[1][r].stage == 4'd8 && dut.rec_q[1][r].lines == 7'd64) coded = 1'b1;
+          if (dut.rec[1][r].stage == 4'd8 && dut.rec[1][r].lines == 7'd64) coded = 1'b1;
         end
       end
       if (!coded) fail("full segment of context 1 was not coded");

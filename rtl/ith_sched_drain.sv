@@ -1,0 +1,143 @@
+// Context states and drains. A context runs while enabled, and a disable, a
+// halt or a RESET drains it: the epoch moves on, and the context waits until
+// it holds no segment and its memory traffic is idle. A reset drain logs a
+// RESET_DRAIN entry.
+
+module ith_sched_drain
+  import ith_pkg::*;
+#(
+    parameter int unsigned NumCtx = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic       [NumCtx-1:0]             ctx_enable_i,
+    input  logic       [NumCtx-1:0]             ctx_cfg_ok_i,
+    input  logic       [NumCtx-1:0]             ctx_reset_req_i,
+    input  logic       [NumCtx-1:0]             ctx_resume_i,
+    input  logic       [NumCtx-1:0]             ctx_halt_req_i,
+    input  logic       [NumCtx-1:0]             ctx_mem_idle_i,
+    input  logic       [NumCtx-1:0]             ctx_empty_i,
+    input  logic       [NumCtx-1:0][      23:0] last_seg_num_i,
+    output ctx_state_e [NumCtx-1:0]             state_o,
+    output logic       [NumCtx-1:0][EpochW-1:0] epoch_o,
+    output logic       [NumCtx-1:0]             drain_done_o,
+
+    output logic     err_valid_o,
+    input  logic     err_ready_i,
+    output err_evt_t err_o
+);
+
+  `include "ith_assert.svh"
+
+  localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
+
+  typedef enum logic [1:0] {
+    DRAIN_NONE,
+    DRAIN_RESET,
+    DRAIN_HALT,
+    DRAIN_DISABLE
+  } drain_e;
+
+  ctx_state_e [NumCtx-1:0] state_q;
+  drain_e [NumCtx-1:0] drain_q;
+  logic [NumCtx-1:0] enable_q;
+  logic [NumCtx-1:0][EpochW-1:0] epoch_q;
+  logic [NumCtx-1:0] drain_done_q;
+  logic [NumCtx-1:0] log_reset_q;
+  logic [NumCtx-1:0][23:0] log_seg_q;
+  logic [CtxIdxW-1:0] log_ctx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= '{default: CTX_DISABLED};
+      drain_q <= '{default: DRAIN_NONE};
+      enable_q <= '0;
+      epoch_q <= '0;
+      drain_done_q <= '0;
+      log_reset_q <= '0;
+      log_seg_q <= '0;
+    end else begin
+      drain_done_q <= '0;
+      for (int c = 0; c < NumCtx; c++) begin
+        enable_q[c] <= ctx_enable_i[c];
+        if (err_valid_o && err_ready_i && log_ctx == CtxIdxW'(c)) log_reset_q[c] <= 1'b0;
+
+        unique case (state_q[c])
+          CTX_DISABLED: begin
+            if (ctx_enable_i[c] && !enable_q[c]) begin
+              state_q[c] <= ctx_cfg_ok_i[c] ? CTX_RUNNING : CTX_HALTED;
+              drain_q[c] <= ctx_cfg_ok_i[c] ? DRAIN_NONE : DRAIN_HALT;
+            end
+          end
+
+          CTX_RUNNING: begin
+            if (!ctx_enable_i[c]) begin
+              state_q[c] <= CTX_DRAINING;
+              drain_q[c] <= DRAIN_DISABLE;
+              epoch_q[c] <= epoch_q[c] + 1'b1;
+            end else if (ctx_halt_req_i[c]) begin
+              state_q[c] <= CTX_HALTED;
+              drain_q[c] <= DRAIN_HALT;
+              epoch_q[c] <= epoch_q[c] + 1'b1;
+            end else if (ctx_reset_req_i[c]) begin
+              state_q[c] <= CTX_DRAINING;
+              drain_q[c] <= DRAIN_RESET;
+              epoch_q[c] <= epoch_q[c] + 1'b1;
+              log_reset_q[c] <= 1'b1;
+              log_seg_q[c] <= last_seg_num_i[c];
+            end
+          end
+
+          CTX_DRAINING: begin
+            if (ctx_empty_i[c] && ctx_mem_idle_i[c]) begin
+              drain_q[c] <= DRAIN_NONE;
+              if (drain_q[c] == DRAIN_RESET && ctx_enable_i[c]) begin
+                state_q[c] <= CTX_RUNNING;
+                drain_done_q[c] <= 1'b1;
+              end else begin
+                state_q[c] <= CTX_DISABLED;
+                drain_done_q[c] <= (drain_q[c] == DRAIN_RESET);
+              end
+            end
+          end
+
+          // A halted context finishes the segments it already received, then
+          // waits for RESUME, or for a disable.
+          CTX_HALTED: begin
+            if (ctx_empty_i[c] && ctx_mem_idle_i[c]) begin
+              drain_q[c] <= DRAIN_NONE;
+              if (!ctx_enable_i[c]) begin
+                state_q[c] <= CTX_DISABLED;
+              end else if (ctx_resume_i[c] && ctx_cfg_ok_i[c]) begin
+                state_q[c] <= CTX_RUNNING;
+              end
+            end
+          end
+
+          default: state_q[c] <= CTX_DISABLED;
+        endcase
+      end
+    end
+  end
+
+  assign state_o = state_q;
+  assign epoch_o = epoch_q;
+  assign drain_done_o = drain_done_q;
+
+  // drain entries for the error log
+  always_comb begin
+    log_ctx = '0;
+    for (int c = NumCtx - 1; c >= 0; c--) begin
+      if (log_reset_q[c]) log_ctx = CtxIdxW'(c);
+    end
+  end
+  assign err_valid_o = (log_reset_q != '0);
+  assign err_o.code = ERR_RESET_DRAIN;
+  assign err_o.ctx = CtxW'(log_ctx);
+  assign err_o.seg_num = log_seg_q[log_ctx];
+  assign err_o.detail = 32'(epoch_q[log_ctx]);
+
+  `ITH_ASSERT_HANDSHAKE(err, err_valid_o, err_ready_i, err_o)
+
+endmodule
