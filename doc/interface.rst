@@ -497,6 +497,15 @@ software is late never holds another context's packets. RING_WRITE moves past th
 its last burst, and only forward (modulo the ring). Software consumes packets
 and then writes RING_READ.
 
+The scheduler sees the room of each ring three clocks late, computed from
+RING_WRITE and RING_READ registered in the core, and the empty-ring and archive
+rules above are applied to those registered pointers. A late RING_READ only
+understates the room. A late RING_WRITE would overstate it, so for four clocks
+after pack reports a packet the scheduler keeps the packet's whole budget in its
+sums and issues no pack job of that context. RING_WRITE moves a clock before the
+report, so by then the room already excludes the packet, and no allocation
+counts on room that the current pointers do not have.
+
 Errors and drains
 -----------------
 
@@ -522,10 +531,23 @@ partial and reset flags (for a reset) or the partial and error flags (for a
 halt). Bursts and lane jobs already issued retire, and their results are
 discarded when they belong to the discarded segment (each carries the context's
 epoch, which increments at the start of every drain). Counters stay consistent
-and ring pointers are kept. A halted context waits for RESUME; a reset context
-returns to the running state when its drain completes, and CTRL[1] reads 0 from
-then on. A register access in the first cycle after the drain completes is served
+and ring pointers are kept. A halted context waits for RESUME or a RESET. A
+RESET of a halted context drains it exactly as it drains a running one (the
+epoch increments and a RESET_DRAIN entry is logged). A reset context returns to
+the running state when its drain completes (to the halted state if its
+configuration check fails), and CTRL[1] reads 0 from then on. A
+register access in the first cycle after the drain completes is served
 normally.
+
+Ingest decides each open from the context state of the clock before, and the
+open then waits in the event channel behind at most two opens of every context.
+An open can therefore reach the scheduler up to ``2 K_max + 4`` clocks after the
+context left the running state (``K_max`` is 4 or 8, the contexts of the
+variant). The scheduler takes it, and ingest closes that segment at once with
+H = 0, so it becomes the header-only packet of the drain. A context leaves the
+draining or halted state no earlier than ``2 K_max + 4`` clocks after it left
+the running state, so such a segment always has its record and its packet, and
+the packet numbers of the context keep no gap.
 
 rst_ni resets every register, counter and pointer. No port accepts a transfer
 while it is asserted, nor in the two cycles after its release, and the first
@@ -575,7 +597,8 @@ term        value
             ``4096 NB`` in lossless mode, ``min(4096 NB, 8 C NB)`` in lossy
             mode (twice the bins of a full group row), never below ``Q``
 ``e_c``     estimate of a group's cost: ``W_c`` until the context's first
-            report, then that report's cost, then an eighth of the way
+            report after reset, an enable or (in the archive variant) a job
+            start, then that report's cost, then an eighth of the way
             towards each further reported cost, always kept between ``Q``
             and ``W_c``
 ``d_c``     deficit, in lane cycles
@@ -930,8 +953,10 @@ entries that software adds from there on. An abort of one queue never changes
 another queue's packets or completion records.
 
 A firewall or AXI error of a context halts it through the same drain; the job
-in progress is completed with status ERROR, and the queue waits for RESUME
-before it takes its next entry.
+in progress is completed with status ERROR, and the queue waits for RESUME or a
+context RESET before it takes its next entry. A RESET that comes while the
+halted context is still draining ends the job with status ABORTED instead, as
+below.
 
 Disabling a context (CTRL[0] written with 0) during a job drains it as well,
 with the reset flag on the header-only packet but without a RESET_DRAIN entry.

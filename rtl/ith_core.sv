@@ -366,6 +366,7 @@ module ith_core
       .ctx_resume_i       (ctx_resume),
       .ctx_halt_req_i     (ctx_halt_req),
       .ctx_mem_idle_i     (ctx_mem_idle),
+      .ctx_job_start_i    (ctx_job_start),
       .ctx_state_o        (ctx_state),
       .ctx_epoch_o        (ctx_epoch),
       .ctx_drain_done_o   (ctx_drain_done),

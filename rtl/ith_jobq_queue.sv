@@ -281,6 +281,8 @@ module ith_jobq_queue
         end
         if (log_i && first_err_q == ERR_NONE) first_err_q <= log_code_i;
         if (state_i == CTX_HALTED) job_error_q <= 1'b1;
+        // a RESET or ABORT of a halted context ends its job as aborted
+        if (enable_i && state_i == CTX_DRAINING) job_error_q <= 1'b0;
         if (!enable_i) job_disabled_q <= 1'b1;
         if (job_disabled_q && state_i == CTX_DISABLED) job_off_q <= 1'b1;
         // only a RESET drains a context that stays enabled

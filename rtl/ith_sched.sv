@@ -28,6 +28,7 @@ module ith_sched
     input  logic       [  NumCtx-1:0]             ctx_resume_i,
     input  logic       [  NumCtx-1:0]             ctx_halt_req_i,
     input  logic       [  NumCtx-1:0]             ctx_mem_idle_i,
+    input  logic       [  NumCtx-1:0]             ctx_job_start_i,
     output ctx_state_e [  NumCtx-1:0]             ctx_state_o,
     output logic       [  NumCtx-1:0][EpochW-1:0] ctx_epoch_o,
     output logic       [  NumCtx-1:0]             ctx_drain_done_o,
@@ -108,6 +109,7 @@ module ith_sched
   logic [NumCtx-1:0][1:0] slot_coded;
   logic [NumCtx-1:0][CapBaseW-1:0] cap_next;
   logic [NumCtx-1:0] pack_start, pack_finish;
+  logic [NumCtx-1:0] open_window, ctx_start;
 
   logic [NumCtx-1:0][EstimateW-1:0] estimate;
   logic [NumCtx-1:0] trial;
@@ -140,6 +142,8 @@ module ith_sched
       .state_o        (ctx_state_o),
       .epoch_o        (ctx_epoch_o),
       .drain_done_o   (ctx_drain_done_o),
+      .open_window_o  (open_window),
+      .start_o        (ctx_start),
       .err_valid_o    (err_valid_o),
       .err_ready_i    (err_ready_i),
       .err_o          (err_o)
@@ -155,6 +159,7 @@ module ith_sched
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .state_i            (ctx_state_o),
+      .open_window_i      (open_window),
       .epoch_i            (ctx_epoch_o),
       .geom_i             (geom_i),
       .slot_avail_o       (slot_avail_o),
@@ -208,6 +213,7 @@ module ith_sched
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .geom_i        (geom_i),
+      .job_start_i   (ctx_job_start_i | ctx_start),
       .rec_i         (rec),
       .code_ptr_i    (code_ptr),
       .code_ready_o  (code_ready),

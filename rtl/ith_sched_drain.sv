@@ -1,7 +1,7 @@
 // Context states and drains. A context runs while enabled, and a disable, a
 // halt or a RESET drains it: the epoch moves on, and the context waits until
 // it holds no segment and its memory traffic is idle. A reset drain logs a
-// RESET_DRAIN entry.
+// RESET_DRAIN entry, and a RESET of a halted context drains it the same way.
 
 module ith_sched_drain
   import ith_pkg::*;
@@ -22,6 +22,8 @@ module ith_sched_drain
     output ctx_state_e [NumCtx-1:0]             state_o,
     output logic       [NumCtx-1:0][EpochW-1:0] epoch_o,
     output logic       [NumCtx-1:0]             drain_done_o,
+    output logic       [NumCtx-1:0]             open_window_o,
+    output logic       [NumCtx-1:0]             start_o,
 
     output logic     err_valid_o,
     input  logic     err_ready_i,
@@ -31,6 +33,10 @@ module ith_sched_drain
   `include "ith_assert.svh"
 
   localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
+  // Ingest decides an open from the state a clock old, and the open then
+  // queues behind at most two opens of each context in the event channel.
+  localparam int unsigned OpenLag = 2 * NumCtx + 4;
+  localparam int unsigned OpenLagW = $clog2(OpenLag + 1);
 
   typedef enum logic [1:0] {
     DRAIN_NONE,
@@ -47,6 +53,19 @@ module ith_sched_drain
   logic [NumCtx-1:0] log_reset_q;
   logic [NumCtx-1:0][23:0] log_seg_q;
   logic [CtxIdxW-1:0] log_ctx;
+  logic [NumCtx-1:0][OpenLagW-1:0] leave_wait_q;
+  logic [NumCtx-1:0] settled;
+
+  // A context that has left the running state stays out of the disabled and
+  // running states until every open that ingest made before it saw the change
+  // has arrived, so that such a segment gets its record and its packet.
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      settled[c] = ctx_empty_i[c] && ctx_mem_idle_i[c] && (leave_wait_q[c] == '0);
+      open_window_o[c] = (state_q[c] == CTX_RUNNING) || (leave_wait_q[c] != '0);
+      start_o[c] = (state_q[c] == CTX_DISABLED) && ctx_enable_i[c] && !enable_q[c];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -57,10 +76,13 @@ module ith_sched_drain
       drain_done_q <= '0;
       log_reset_q <= '0;
       log_seg_q <= '0;
+      leave_wait_q <= '0;
     end else begin
       drain_done_q <= '0;
       for (int c = 0; c < NumCtx; c++) begin
         enable_q[c] <= ctx_enable_i[c];
+        if (state_q[c] == CTX_RUNNING) leave_wait_q[c] <= OpenLagW'(OpenLag);
+        else if (leave_wait_q[c] != '0) leave_wait_q[c] <= leave_wait_q[c] - 1'b1;
         if (err_valid_o && err_ready_i && log_ctx == CtxIdxW'(c)) log_reset_q[c] <= 1'b0;
 
         unique case (state_q[c])
@@ -90,10 +112,10 @@ module ith_sched_drain
           end
 
           CTX_DRAINING: begin
-            if (ctx_empty_i[c] && ctx_mem_idle_i[c]) begin
+            if (settled[c]) begin
               drain_q[c] <= DRAIN_NONE;
               if (drain_q[c] == DRAIN_RESET && ctx_enable_i[c]) begin
-                state_q[c] <= CTX_RUNNING;
+                state_q[c] <= ctx_cfg_ok_i[c] ? CTX_RUNNING : CTX_HALTED;
                 drain_done_q[c] <= 1'b1;
               end else begin
                 state_q[c] <= CTX_DISABLED;
@@ -103,9 +125,15 @@ module ith_sched_drain
           end
 
           // A halted context finishes the segments it already received, then
-          // waits for RESUME, or for a disable.
+          // waits for RESUME, a RESET or a disable.
           CTX_HALTED: begin
-            if (ctx_empty_i[c] && ctx_mem_idle_i[c]) begin
+            if (ctx_reset_req_i[c] && ctx_enable_i[c]) begin
+              state_q[c] <= CTX_DRAINING;
+              drain_q[c] <= DRAIN_RESET;
+              epoch_q[c] <= epoch_q[c] + 1'b1;
+              log_reset_q[c] <= 1'b1;
+              log_seg_q[c] <= last_seg_num_i[c];
+            end else if (settled[c]) begin
               drain_q[c] <= DRAIN_NONE;
               if (!ctx_enable_i[c]) begin
                 state_q[c] <= CTX_DISABLED;
@@ -139,5 +167,13 @@ module ith_sched_drain
   assign err_o.detail = 32'(epoch_q[log_ctx]);
 
   `ITH_ASSERT_HANDSHAKE(err, err_valid_o, err_ready_i, err_o)
+  for (genvar c = 0; c < NumCtx; c++) begin : g_check
+    `ITH_ASSERT(leave_after_open_lag,
+                $past(
+                    state_q[c]
+                ) inside {CTX_DRAINING, CTX_HALTED} && state_q[c] inside {CTX_DISABLED, CTX_RUNNING} |-> $past(
+                    leave_wait_q[c]
+                ) == '0)
+  end
 
 endmodule

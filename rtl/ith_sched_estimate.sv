@@ -1,8 +1,8 @@
 // Group cost estimates. A context is charged its estimate at each dispatch
-// and corrected by the report's error. The estimate starts at the worst case
-// of the segment being coded, takes the first report whole, then moves an
-// eighth of the way towards each further report, kept between one quantum and
-// the worst case.
+// and corrected by the report's error. After reset, an enable or a job start
+// the estimate is the worst case of the segment being coded. It takes the
+// first report whole, then moves an eighth of the way towards each further
+// report, kept between one quantum and the worst case.
 
 module ith_sched_estimate
   import ith_pkg::*;
@@ -17,6 +17,7 @@ module ith_sched_estimate
     input logic rst_ni,
 
     input geom_t [NumCtx-1:0] geom_i,
+    input logic  [NumCtx-1:0] job_start_i,
 
     // coding heads
     // verilator lint_off UNUSEDSIGNAL
@@ -177,6 +178,9 @@ module ith_sched_estimate
           trial_wait_q[c] <= trial_wait_q[c] - 1'b1;
           if (trial_wait_q[c] == TrialW'(1)) trial_q[c] <= 1'b0;
         end
+        // a job, or an enable, starts again from the worst case of its own
+        // geometry
+        if (job_start_i[c]) seeded_q[c] <= 1'b0;
       end
     end
   end

@@ -15,6 +15,7 @@ module ith_sched_seg
     input logic rst_ni,
 
     input ctx_state_e [NumCtx-1:0]             state_i,
+    input logic       [NumCtx-1:0]             open_window_i,
     input logic       [NumCtx-1:0][EpochW-1:0] epoch_i,
     input geom_t      [NumCtx-1:0]             geom_i,
 
@@ -401,8 +402,11 @@ module ith_sched_seg
   // ---------------------------------------------------------------------------
 
   `ITH_ASSERT_HANDSHAKE(vdwt_job, vdwt_job_valid_o, vdwt_job_ready_i, vdwt_job_o)
-  `ITH_ASSERT(open_only_with_slot,
-              open_fire |-> slot_avail_o[open_ctx] && (seg_open_i.slot == slot_id_o[open_ctx]))
+  // An open may arrive a few clocks after the context left the running state,
+  // when the slot it was offered is still free.
+  `ITH_ASSERT(
+      open_only_with_slot,
+      open_fire |-> open_window_i[open_ctx] && (buf_busy_q[open_ctx] != 2'b11) && (rec_q[open_ctx][open_ptr_q[open_ctx]].stage == SEG_FREE) && (seg_open_i.slot == slot_id_o[open_ctx]))
   `ITH_ASSERT(close_matches_receiving,
               close_fire |-> (rec_q[close_ctx][close_ptr_q[close_ctx]].stage == SEG_RECV))
   `ITH_ASSERT(flush_matches_closed,

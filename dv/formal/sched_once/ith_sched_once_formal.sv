@@ -103,6 +103,7 @@ module ith_sched_once_formal
       .ctx_resume_i       ('0),
       .ctx_halt_req_i     ('0),
       .ctx_mem_idle_i     ('1),
+      .ctx_job_start_i    ('0),
       .ctx_state_o        (),
       .ctx_epoch_o        (),
       .ctx_drain_done_o   (),

@@ -716,6 +716,48 @@ def write_error(writer, seed):
     writer.phase['queues'][0][0]['good_bytes'] = good
 
 
+def halted_reset(writer, seed):
+    """A job buffer write answered with SLVERR halts the context with the job's ERROR
+    record, and a RESET, with no RESUME, drains it and lets the queue go on."""
+    g = base
+    writer.begin_phase(0)
+    target = Plan(3, entries=4)
+    make_entry(writer, target, job(8, 4, 130), seed)
+    make_entry(writer, target, job(16, 2, 40), seed)
+    other = Plan(5, entries=4)
+    for n in range(2):
+        make_entry(writer, other, job(16, 4, 50 + 20 * n, lossless=n == 1), seed)
+    plans = [target, other]
+    first = target.entries[0]
+    first['kind'] = 'write_error'
+    good = -(-len(first['results'][0].packet) // 256) * 256
+    first['good_bytes'] = good
+    for plan in plans:
+        store_first(writer, plan, len(plan.entries))
+    start(writer, plans)
+    writer.command('error', first['out'] + good, first['out'] + first['size'], g.SLVERR, 0, 1)
+    writer.write(g.queue_reg(5, g.Q_TAIL), 2)
+    other.submitted = 2
+    writer.write(g.queue_reg(3, g.Q_TAIL), 2)
+    target.submitted = 2
+    writer.poll(g.queue_reg(3, g.Q_JOBS), 1, what='queue 3 error record')
+    writer.read(g.queue_reg(3, g.Q_STATUS), ar.ERROR << 8, 0xFF00, 'queue 3 error status')
+    writer.poll(g.ctx_reg(3, g.CTX_STATUS), 3, 3, 'context 3 halted', 4000)
+    writer.command('wait', 20000)
+    writer.read(g.queue_reg(3, g.Q_JOBS), 1, what='queue 3 no job while halted')
+    writer.command('noerror')
+    writer.write(g.ctx_reg(3, g.CTX_CTRL), 3)
+    writer.poll(g.ctx_reg(3, g.CTX_CTRL), 1, 3, 'context 3 reset done', 20000)
+    writer.poll(g.ctx_reg(3, g.CTX_STATUS), 1, 3, 'context 3 running after the RESET', 4000)
+    for plan in plans:
+        finish_queue(writer, plan)
+    writer.phase['faults'] = dict(ctx=3)
+    # the halt and the RESET each move the epoch on from 0
+    writer.phase['log'] = [[ar.ERR_AXI_RESPONSE, 3, 0x12], [ar.ERR_RESET_DRAIN, 3, 2]]
+    close(writer, plans)
+    writer.phase['queues'][0][0]['good_bytes'] = good
+
+
 def abort_disabled(writer, seed):
     """ABORT of a disabled context's queue with two entries pending: both skipped,
     and the queue takes the next entry once the context is enabled."""
@@ -1005,4 +1047,5 @@ def register(module, tests):
         'write_error': write_error,
         'abort_disabled': abort_disabled,
         'reset_mid_job': reset_mid_job,
+        'halted_reset': halted_reset,
     })

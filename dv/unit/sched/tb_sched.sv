@@ -10,7 +10,7 @@ module tb_sched;
   import ith_pkg::*;
 
   localparam int unsigned NumCtx = 4;
-  localparam longint unsigned Watchdog = 6_000_000;
+  localparam longint unsigned Watchdog = 8_000_000;
   localparam int unsigned W8 = 16;
   localparam int unsigned Nb = 8;
   localparam int unsigned TreeprepCycles = 64;
@@ -28,6 +28,7 @@ module tb_sched;
   // ---------------------------------------------------------------------------
 
   logic [NumCtx-1:0] ctx_enable, ctx_cfg_ok, ctx_reset_req, ctx_resume, ctx_halt_req, ctx_mem_idle;
+  logic [NumCtx-1:0] ctx_job_start;
   geom_t [NumCtx-1:0] geom;
   logic [NumCtx-1:0][7:0] weight;
   logic share_lending;
@@ -99,6 +100,7 @@ module tb_sched;
       .ctx_resume_i(ctx_resume),
       .ctx_halt_req_i(ctx_halt_req),
       .ctx_mem_idle_i(ctx_mem_idle),
+      .ctx_job_start_i(ctx_job_start),
       .ctx_state_o(ctx_state),
       .ctx_epoch_o(ctx_epoch),
       .ctx_drain_done_o(ctx_drain_done),
@@ -155,6 +157,30 @@ module tb_sched;
   endtask
 
   assign err_ready = 1'b1;
+
+  // RESET_DRAIN entries and completed reset drains per context
+  int reset_entries[NumCtx];
+  int drains_done[NumCtx];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (err_valid && err_ready && err.code == ERR_RESET_DRAIN) reset_entries[err.ctx]++;
+      for (int c = 0; c < NumCtx; c++) if (ctx_drain_done[c]) drains_done[c]++;
+    end
+  end
+
+  // the estimate charged at each dispatch, taken at the treeprep handshake
+  longint charged_at[$];
+  int charged_ctx[$];
+  int charged[$];
+
+  always @(posedge clk) begin
+    if (rst_n && prep_job_valid && prep_job_ready) begin
+      charged_at.push_back(cycle);
+      charged_ctx.push_back(int'(prep_job.ctx));
+      charged.push_back(int'(dut.u_dispatch.prep_estimate_q));
+    end
+  end
   assign ctx_mem_idle = '1;
   assign ctx_cfg_ok = '1;
 
@@ -667,6 +693,7 @@ module tb_sched;
     int  first_window;
     int  packed_before;
     ctx_enable = '0;
+    ctx_job_start = '0;
     ctx_reset_req = '0;
     ctx_resume = '0;
     ctx_halt_req = '0;
@@ -821,6 +848,45 @@ module tb_sched;
     wait_state(1, CTX_RUNNING, 10);
     repeat (20000) @(posedge clk);
 
+    // RESET of a halted context drains it as it would a running one, and the
+    // context runs again without a RESUME
+    begin
+      logic [EpochW-1:0] epoch_before;
+      int entries_before, drains_before;
+      ctx_halt_req[1] <= 1'b1;
+      @(posedge clk);
+      ctx_halt_req[1] <= 1'b0;
+      wait_state(1, CTX_HALTED, 10);
+      repeat (50) @(posedge clk);
+      epoch_before = ctx_epoch[1];
+      entries_before = reset_entries[1];
+      drains_before = drains_done[1];
+      ctx_reset_req[1] <= 1'b1;
+      @(posedge clk);
+      ctx_reset_req[1] <= 1'b0;
+      for (int t = 0; t < 10 && ctx_state[1] != CTX_DRAINING; t++) @(posedge clk);
+      if (ctx_state[1] != CTX_DRAINING) begin
+        // the bench goes on after a RESUME
+        $display("MISSED: RESET of halted context 1 did not drain it");
+        missed.push_back("RESET of halted context 1 did not drain it");
+        for (int t = 0; t < 1500000 && dut.ctx_empty[1] !== 1'b1; t++) @(posedge clk);
+        ctx_resume[1] <= 1'b1;
+        @(posedge clk);
+        ctx_resume[1] <= 1'b0;
+        wait_state(1, CTX_RUNNING, 10);
+      end else begin
+        if (ctx_epoch[1] != epoch_before + 1'b1) fail("RESET of halted context 1 kept its epoch");
+        wait_state(1, CTX_RUNNING, 1500000);
+        repeat (5) @(posedge clk);
+        if (reset_entries[1] != entries_before + 1)
+          fail("RESET of halted context 1 logged no RESET_DRAIN entry");
+        if (drains_done[1] != drains_before + 1)
+          fail("RESET of halted context 1 did not report its drain done");
+        $display("halted reset: context 1 drained with epoch %0d and runs again", ctx_epoch[1]);
+      end
+    end
+    repeat (20000) @(posedge clk);
+
     // rst_ni in mid-traffic, then a job in the first cycles after
     resets++;
     rst_n <= 1'b0;
@@ -911,6 +977,76 @@ module tb_sched;
     $display("slot pair: %0d second opens taken in the other slot before the offer named it",
              pairs_taken);
     if (pairs_taken != 2) fail("the pair offer of context 2 was not taken twice");
+
+    // A job start gives context 2 a new NB, and its first group is charged
+    // the worst case of the new geometry: min(4096 NB, 8 C NB) in lossy mode
+    // with the bin cap register C = 0x040.
+    begin
+      int first, expected, found;
+      stop_ingest[2] = 1'b1;
+      stop_ingest[1] = 1'b1;
+      for (int t = 0; t < 1000000 && dut.ctx_empty[2] !== 1'b1; t++) @(posedge clk);
+      if (dut.ctx_empty[2] !== 1'b1) fail("context 2 did not run out of work");
+      if (!dut.u_estimate.seeded_q[2]) fail("context 2 had no report before the job start");
+      geom[2].nb_m1 = 8'd15;
+      ctx_job_start[2] <= 1'b1;
+      @(posedge clk);
+      ctx_job_start[2] <= 1'b0;
+      expected = (4096 * 16 < 8 * 'h040 * 16) ? 4096 * 16 : 8 * 'h040 * 16;
+      first = charged.size();
+      stop_ingest[2] = 1'b0;
+      found = -1;
+      for (int t = 0; t < 1000000 && found < 0; t++) begin
+        @(posedge clk);
+        for (int d = first; d < charged.size(); d++) begin
+          if (found < 0 && charged_ctx[d] == 2) found = charged[d];
+        end
+      end
+      $display("job start: first group of context 2 charged %0d, worst case %0d", found, expected);
+      if (found != expected) $display("MISSED: job start estimate %0d, not %0d", found, expected);
+      if (found != expected)
+        missed.push_back($sformatf(
+                         "first group after the job start charged %0d, not %0d", found, expected));
+    end
+
+    // An open that ingest made as context 1 left the running state reaches
+    // sched after the context is empty. It still gets its header-only packet.
+    begin
+      seg_open_t o;
+      seg_close_t cl;
+      seg_flushed_t f;
+      int first_seg;
+      stop_ingest[1] = 1'b1;
+      for (int t = 0; t < 2000000 && !(dut.ctx_empty[1] === 1'b1 && slot_avail[1]); t++)
+        @(posedge clk);
+      if (!(dut.ctx_empty[1] === 1'b1 && slot_avail[1])) fail("context 1 did not run out of work");
+      first_seg = next_pack_seg[1];
+      o = '0;
+      o.ctx = CtxW'(1);
+      o.slot = slot_id[1];
+      o.seg_num = SegNumW'(opened[1]);
+      o.cfg.bin_cap = 12'h040;
+      opened[1]++;
+      ctx_enable[1] <= 1'b0;
+      repeat (2) @(posedge clk);
+      open_q.push_back(o);
+      repeat (3) @(posedge clk);
+      cl = '0;
+      cl.ctx = CtxW'(1);
+      cl.slot = o.slot;
+      cl.flags.partial = 1'b1;
+      cl.flags.reset = 1'b1;
+      close_q.push_back(cl);
+      repeat (10) @(posedge clk);
+      f.ctx  = CtxW'(1);
+      f.slot = o.slot;
+      flushed_q.push_back(f);
+      wait_state(1, CTX_DISABLED, 100000);
+      repeat (5) @(posedge clk);
+      if (next_pack_seg[1] != first_seg + 1)
+        fail("the open in flight at the disable of context 1 got no packet");
+      $display("late open: context 1 packed segment %0d after its disable", first_seg);
+    end
 
     if (worst > 0.05) missed.push_back($sformatf("fair share error %0.3f above 0.05", worst));
     if (missed.size() > 0) begin
