@@ -3,8 +3,9 @@
 // exactly once, packets come out in segment order per context, drains and
 // halts complete, measures the fair share of lane cycles (target 2) in
 // strict-share mode, the idle share of a context without work, one context
-// alone in lending mode, the lane-enable mask, the wait bound and two opens
-// back to back on the pair offer.
+// alone in lending mode, the lane-enable mask, the wait bound, two opens
+// back to back on the pair offer, a RESET of a halted context, the estimate
+// after a job start and an open that arrives after its context was disabled.
 
 module tb_sched;
   import ith_pkg::*;

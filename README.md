@@ -102,7 +102,7 @@ and completion records equal to the model's.
 | ith_mqc | arithmetic coder, one bin a cycle, terminated lengths resolved after the cutoff |
 | ith_rda | hull pipelined at up to one cutoff a clock, slope histogram, threshold, fill in group order, quality layers |
 | ith_pack | header, group table, resolution and quality order, ROI tier, stub, ring writes; job-buffer output in the archive variant (no wrap, no wait, the stub for want of space) |
-| ith_sched | segment lifecycle, group dispatch by deficit-weighted round robin with strict-share token buckets (the default) or lending, each group to the open lane with the least estimated work ahead, an estimate that starts at the worst case until the context's first report and is corrected at completion, lane-enable mask, drains with epochs, a context's next allocation overlapped with its previous packet when the ring has room for both |
+| ith_sched | segment lifecycle, group dispatch by deficit-weighted round robin with strict-share token buckets (the default) or lending, each group to the open lane with the least estimated work ahead, an estimate that starts at the worst case until the context's first report after reset, enable or job start and is corrected at completion, lane-enable mask, drains with epochs, a context's next allocation overlapped with its previous packet when the ring has room for both |
 | ith_csr | register map, shadow set with commit, layout at enable, error log, interrupt; in the archive variant eight contexts, the queue registers, ABORT, and the latch of each job's geometry, settings and job buffer |
 | ith_jobq | archive variant only: descriptor fetch and checks, the cube read from memory into ingest, completion records once no error entry of the job is on its way to the log, abort with the skip of pending entries (a disabled queue included), and an ABORTED record for a job whose context is disabled or reset |
 
@@ -211,10 +211,7 @@ weakness found by reading or by a probe.
   two more clocks (`rda.1.back_to_back`).
 - A second start of segment within about three clocks of the first is still
   dropped when only one slot was free at the first open and the other frees
-  meanwhile, because the slot offer it sees is three clocks old. Found by
-  reading and not probed: an open made in the clock or two as a context leaves
-  the running state can reach sched after an empty context has gone to
-  disabled, where sched's `open_only_with_slot` assertion would fire.
+  meanwhile, because the slot offer it sees is three clocks old.
 - With one context vdwt reaches 1.967 coefficients a cycle at Lxy 3 with 9/7,
   because a context holds one job and the job's last group rows finish before
   the next starts. Four contexts reach 1.992 or more.
@@ -237,19 +234,19 @@ weakness found by reading or by a probe.
   2,316 ps at 8,220 endpoints before sizing (`make synth-top`), all where units
   meet or where the hierarchy cuts a path that the unit runs optimized whole.
   The treeprep node pair goes from a 32-to-1 selection of its output buffer to
-  the bank write data of all eight lanes (3,712 endpoints, -1,004 ps), and the
-  ring pointers of pack and csr reach sched's allocation room through the whole
-  ring arithmetic in one cycle (-1,014 ps); both need a register stage in the
-  RTL. The synchronized reset is one unbuffered net until placement. Sizing
-  leaves 7,136 failing endpoints. That run predates this version's changes to
+  the bank write data of all eight lanes (3,712 endpoints, -1,004 ps), which
+  needs a register stage in the RTL. The ring pointers of pack and csr reached
+  sched's allocation room through the whole ring arithmetic in one cycle
+  (-1,014 ps); this version registers them (ith_sched_ring), not yet
+  synthesized at the top. The synchronized reset is one unbuffered net until
+  placement. Sizing leaves 7,136 failing endpoints. That run predates this version's changes to
   the lanes, ingest and sched, and `ith_archive_top` has not been synthesized
   (its run was stopped to leave memory to a test run). ith_pack (+118.2 ps) passes
   inside the 10% margin that wires will take. Layout and the gate-level check
   have not been run.
 - Archive variant, found by reading and not tested: a context RESET that comes
   between a job's start request and csr's answer is not handled as a mid-job
-  reset; sched ignores RESET while a context is halted, so a job in a halted
-  context waits for RESUME; an ABORT that meets the disable of its context in
+  reset; an ABORT that meets the disable of its context in
   the same cycle is cancelled, and a disable while an abort runs drops the
   abort's skip; Q_SKIPPED of an abort while disabled uses the Q_ENTRIES of the
   last enable; the ith_mem window assertions compare against the queue
@@ -260,9 +257,7 @@ weakness found by reading or by a probe.
   job-buffer write answered with an error, the ERROR record counts the bytes
   of the refused bursts in word 9, which the specification leaves open. ABORT
   and a Q_TAIL write in the same cycle, and a Q_TAIL write meeting a Q_HEAD
-  move, are only made likely by `tail_race`, not forced. A context's estimate
-  is set once after reset and not per job, so a job of another NB starts from
-  the previous job's estimate.
+  move, are only made likely by `tail_race`, not forced.
 - The seeded random top runs accept either SHORT_LINES count for a line left
   incomplete by an early close (the specification does not settle it), do not
   check the detail of CODED_AREA_FULL entries, never reach a segment closed
