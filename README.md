@@ -133,8 +133,8 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | four streams, two of them BIL, 9/7 at 2.0 bpppb | 1.000 samples a clock taken, no beat dropped, every packet equal to the model's, 0.605 end to end; staging adds 2.0 B written and 2.0 B read per BIL sample | target 1; 4 B a sample by the specification (NB a multiple of 8) | `make test`, bench `top` (`streams_97_2bpppb_bil`) |
 | one BIL stream against BIP (5/3 and 9/7, NB 8 and 13, W 24 and 32, dropouts and short lines that stop inside a band row) | 8 of 8 packets equal to the model's BIP packets at one sample a clock | all | `make test`, bench `top` (`bil_*`) |
 | fair share of lane cycles at the top, strict share, weights 4:2:1:1, one lossless stream, every window of 256 dispatches | worst 1.0%, 1.9%, 2.7% and 2.2% from the weight shares | 5% (target 2) | `make test`, bench `top` (`streams_fair_share`) |
-| fair share of lane cycles, modelled lanes, strict share, the same weights | worst 4.1% and 5.0% (seeds 1 and 2, the second at the limit); a context without work leaves its share idle, lending gives one context 0.999 of the lanes | 5% (target 2) | `make test`, bench `sched` |
-| longest wait for a lane in strict share | 6,364 cycles at the top (weight 2, bound 106,934 from the largest dispatch-to-result time seen); 3,838 against a bound of 19,368 to 26,628 with modelled lanes | the bound of `doc/interface.rst` | `make test`, benches `top` (`streams_fair_share`) and `sched` |
+| fair share of lane cycles, modelled lanes, strict share, the same weights | worst 4.1% and 3.3% (seeds 1 and 2); a context without work leaves its share idle, lending gives one context 0.999 of the lanes | 5% (target 2) | `make test`, bench `sched` |
+| longest wait for a lane in strict share | 6,364 cycles at the top (weight 2, bound 106,934 from the largest dispatch-to-result time seen); 4,032 against a bound of 19,368 to 26,628 with modelled lanes (weight 2, bound 24,208, seed 2) | the bound of `doc/interface.rst` | `make test`, benches `top` (`streams_fair_share`) and `sched` |
 | share of vdwt cycles, weights 4:2:1:1, strict and lending, and with one context sending H = 1 segments | worst 0.7% from the weight shares; a lone context at a share of 0.5 draws 0.4995 (strict) and 0.966 (lending) | 5% | `make test`, bench `vdwt` |
 | other streams' segment latency under a fault, four streams | all-saturated 1.135, unread ring 1.029, noise 1.007, dropout 1.132, context reset 1.073 times the fault-free run; one stream closing a segment after every line 1.120 | at most 1.10 (use case 3) | `make test`, bench `top` (`streams_fault_*`) |
 | archive variant, use case 6: eight queues, 19 jobs (5/3 lossless, 9/7 at 1.0 and 2.0 bpppb, BIP and BIL, W 8 to 32, NB 1 to 16, quality order, ROI, 1 to 3 segments with partial last segments) | every job buffer and completion record equal to the model's; with queue 5 aborted mid-job the other 15 entries byte-identical, an ABORTED record, Q_HEAD at the old Q_TAIL, 2 entries skipped, and the next entry DONE | use case 6 | `make test`, bench `archive` (`use_case_6`) |
@@ -199,8 +199,9 @@ weakness found by reading or by a probe.
 - Target 2 in the archive variant passes with the weight-1 queues at up to
   4.0%, within one group of the limit: a weight-1 queue gets about 18 of 256
   dispatches, so one group is about 5.4% of its share and another seed or
-  cost mix can go over 5%. The sched bench's modelled lanes reach 5.0% with
-  seed 2, and the bench prints a miss above 5% without failing.
+  cost mix can go over 5%. The sched bench's modelled lanes reached 5.0% with
+  seed 2 before the ring room was registered (3.3% now, a change of timing
+  only), and the bench prints a miss above 5% without failing.
 - Target 4 on MAD is missed for seed 7, in the model and on the RTL's packets
   (1.627 at W 64, NB 32 and 1.150 at W 64, NB 8), while RRMSE stays within
   1%. The fill of the allocation, taken from the specification, moves one
