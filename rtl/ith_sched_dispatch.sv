@@ -26,26 +26,26 @@ module ith_sched_dispatch
 
     // coding heads
     // verilator lint_off UNUSEDSIGNAL
-    input  seg_rec_t [NumCtx-1:0][Records-1:0]           rec_i,
+    input  seg_rec_t [NumCtx-1:0][ Records-1:0] rec_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic     [NumCtx-1:0][   RecW-1:0]           code_ptr_i,
-    input  logic     [NumCtx-1:0]                        code_start_i,
-    input  logic     [NumCtx-1:0]                        older_unallocated_i,
-    input  logic     [NumCtx-1:0][CapBaseW-1:0]          cap_next_i,
-    output logic     [NumCtx-1:0]                        code_done_o,
-    output logic     [NumCtx-1:0][        1:0]           slot_coded_o,
+    input  logic     [NumCtx-1:0][    RecW-1:0] code_ptr_i,
+    input  logic     [NumCtx-1:0]               code_start_i,
+    input  logic     [NumCtx-1:0]               older_unallocated_i,
+    input  logic     [NumCtx-1:0][CapBaseW-1:0] cap_next_i,
+    output logic     [NumCtx-1:0]               code_done_o,
+    output logic     [NumCtx-1:0][         1:0] slot_coded_o,
 
     // estimates
-    input  logic        [NumCtx-1:0][EstimateW-1:0] estimate_i,
-    input  logic        [NumCtx-1:0]                trial_i,
-    input  logic                                    error_valid_i,
-    input  logic        [ CtxIdxW-1:0]              error_ctx_i,
-    input  logic signed [ EstimateW+1:0]            error_i,
-    output logic                                    dispatch_o,
-    output logic        [ CtxIdxW-1:0]              dispatch_ctx_o,
-    output logic                                    done_valid_o,
-    output logic        [ CtxIdxW-1:0]              done_ctx_o,
-    output logic        [  CycleW-1:0]              done_cycles_o,
+    input  logic        [   NumCtx-1:0][EstimateW-1:0] estimate_i,
+    input  logic        [   NumCtx-1:0]                trial_i,
+    input  logic                                       error_valid_i,
+    input  logic        [  CtxIdxW-1:0]                error_ctx_i,
+    input  logic signed [EstimateW+1:0]                error_i,
+    output logic                                       dispatch_o,
+    output logic        [  CtxIdxW-1:0]                dispatch_ctx_o,
+    output logic                                       done_valid_o,
+    output logic        [  CtxIdxW-1:0]                done_ctx_o,
+    output logic        [   CycleW-1:0]                done_cycles_o,
 
     // lanes
     output logic                      prep_job_valid_o,
@@ -204,23 +204,23 @@ module ith_sched_dispatch
       .EstimateW   (EstimateW),
       .DeficitW    (DeficitW)
   ) u_pick (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .strict_i      (strict),
-      .weight_i      (weight_q),
-      .want_i        (group_want),
-      .ok_i          (bucket_ok),
-      .estimate_i    (estimate_i),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .strict_i(strict),
+      .weight_i(weight_q),
+      .want_i(group_want),
+      .ok_i(bucket_ok),
+      .estimate_i(estimate_i),
       .ready_i       (!prep_job_valid_q && !prep_pending_q && prep_ready_q && prep_job_ready_i &&
                       lane_free_valid),
-      .error_valid_i (error_valid_i),
-      .error_ctx_i   (error_ctx_i),
-      .error_i       (error_i),
-      .dispatch_o    (can_dispatch),
-      .ctx_o         (lane_rr_q),
+      .error_valid_i(error_valid_i),
+      .error_ctx_i(error_ctx_i),
+      .error_i(error_i),
+      .dispatch_o(can_dispatch),
+      .ctx_o(lane_rr_q),
       .charge_valid_o(charge_valid),
-      .charge_ctx_o  (charge_ctx),
-      .weight_sum_i  (weight_sum),
+      .charge_ctx_o(charge_ctx),
+      .weight_sum_i(weight_sum),
       .active_count_i(active_count)
   );
 

@@ -171,7 +171,8 @@ module ith_sched_drain
     `ITH_ASSERT(leave_after_open_lag,
                 $past(
                     state_q[c]
-                ) inside {CTX_DRAINING, CTX_HALTED} && state_q[c] inside {CTX_DISABLED, CTX_RUNNING} |-> $past(
+                ) inside {CTX_DRAINING, CTX_HALTED} &&
+                    state_q[c] inside {CTX_DISABLED, CTX_RUNNING} |-> $past(
                     leave_wait_q[c]
                 ) == '0)
   end

@@ -187,7 +187,8 @@ module ith_sched_estimate
 
   `ITH_ASSERT(one_group_before_report, dispatch_i |-> !trial_q[dispatch_ctx_i])
   for (genvar c = 0; c < NumCtx; c++) begin : g_estimate_check
-    `ITH_ASSERT(estimate_within_worst, seeded_q[c] |-> estimate_q[c] <= worst_q[c] || $changed(worst_q[c]))
+    `ITH_ASSERT(estimate_within_worst,
+                seeded_q[c] |-> estimate_q[c] <= worst_q[c] || $changed(worst_q[c]))
   end
 
 endmodule

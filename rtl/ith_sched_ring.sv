@@ -9,8 +9,8 @@ module ith_sched_ring
     parameter int unsigned NumCtx  = 4,
     parameter bit          Archive = 1'b0
 ) (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
     input  logic [NumCtx-1:0][31:0] ring_write_i,
     input  logic [NumCtx-1:0][31:0] ring_read_i,
     input  logic [NumCtx-1:0][31:0] ring_size_i,
@@ -92,9 +92,14 @@ module ith_sched_ring
   // size have been still for the three clocks they take to reach the output.
   // RING_READ may move freely.
   for (genvar c = 0; c < NumCtx; c++) begin : g_check
-    `ITH_ASSERT(
-        room_never_above_true,
-        $stable({ring_write_i[c], ring_size_i[c]}) && $past({ring_write_i[c], ring_size_i[c]}, 2) == {ring_write_i[c], ring_size_i[c]} && $past({ring_write_i[c], ring_size_i[c]}, 3) == {ring_write_i[c], ring_size_i[c]} |-> ring_free_o[c] <= true_free[c])
+    `ITH_ASSERT(room_never_above_true,
+                $stable(
+                    {ring_write_i[c], ring_size_i[c]}
+                ) && $past(
+                    {ring_write_i[c], ring_size_i[c]}, 2
+                ) == {ring_write_i[c], ring_size_i[c]} && $past(
+                    {ring_write_i[c], ring_size_i[c]}, 3
+                ) == {ring_write_i[c], ring_size_i[c]} |-> ring_free_o[c] <= true_free[c])
   end
 `endif
 

@@ -46,14 +46,14 @@ module ith_sched_seg
     input  vdwt_done_t vdwt_done_i,
 
     // coding and allocation
-    input  logic [NumCtx-1:0]      code_ready_i,
-    input  logic [NumCtx-1:0]      code_done_i,
-    input  logic [NumCtx-1:0][1:0] slot_coded_i,
-    output logic [NumCtx-1:0]      code_start_o,
-    output logic [NumCtx-1:0]      older_unallocated_o,
-    input  logic                   rda_done_valid_i,
-    output logic                   rda_done_ready_o,
-    input  seg_flushed_t           rda_done_i,
+    input  logic         [NumCtx-1:0]      code_ready_i,
+    input  logic         [NumCtx-1:0]      code_done_i,
+    input  logic         [NumCtx-1:0][1:0] slot_coded_i,
+    output logic         [NumCtx-1:0]      code_start_o,
+    output logic         [NumCtx-1:0]      older_unallocated_o,
+    input  logic                           rda_done_valid_i,
+    output logic                           rda_done_ready_o,
+    input  seg_flushed_t                   rda_done_i,
 
     // packing
     input  logic       [NumCtx-1:0] pack_start_i,
@@ -65,11 +65,11 @@ module ith_sched_seg
     // verilator lint_on UNUSEDSIGNAL
 
     // records for the other stages
-    output seg_rec_t [NumCtx-1:0][Records-1:0]          rec_o,
-    output logic     [NumCtx-1:0][   RecW-1:0]          code_ptr_o,
-    output logic     [NumCtx-1:0][   RecW-1:0]          pack_ptr_o,
-    output logic     [NumCtx-1:0]                       ctx_empty_o,
-    output logic     [NumCtx-1:0][           23:0]      last_seg_num_o
+    output seg_rec_t [NumCtx-1:0][Records-1:0] rec_o,
+    output logic     [NumCtx-1:0][   RecW-1:0] code_ptr_o,
+    output logic     [NumCtx-1:0][   RecW-1:0] pack_ptr_o,
+    output logic     [NumCtx-1:0]              ctx_empty_o,
+    output logic     [NumCtx-1:0][       23:0] last_seg_num_o
 );
 
   `include "ith_assert.svh"
