@@ -102,7 +102,7 @@ and completion records equal to the model's.
 | ith_mqc | arithmetic coder, one bin a cycle, terminated lengths resolved after the cutoff |
 | ith_rda | hull pipelined at up to one cutoff a clock, slope histogram, threshold, fill in group order, quality layers |
 | ith_pack | header, group table, resolution and quality order, ROI tier, stub, ring writes; job-buffer output in the archive variant (no wrap, no wait, the stub for want of space) |
-| ith_sched | segment lifecycle, group dispatch by deficit-weighted round robin with strict-share token buckets (the default) or lending, each group to the open lane with the least estimated work ahead, an estimate that starts at the worst case until the context's first report and is corrected at completion, lane-enable mask, drains with epochs, a context's next allocation overlapped with its previous packet when the ring has room for both |
+| ith_sched | segment lifecycle, group dispatch by deficit-weighted round robin with strict-share token buckets (the default) or lending, each group to the open lane with the least estimated work ahead, an estimate that starts at the worst case until the context's first report after reset, enable or job start and is corrected at completion, lane-enable mask, drains with epochs, a context's next allocation overlapped with its previous packet when the ring has room for both |
 | ith_csr | register map, shadow set with commit, layout at enable, error log, interrupt; in the archive variant eight contexts, the queue registers, ABORT, and the latch of each job's geometry, settings and job buffer |
 | ith_jobq | archive variant only: descriptor fetch and checks, the cube read from memory into ingest, completion records once no error entry of the job is on its way to the log, abort with the skip of pending entries (a disabled queue included), and an ABORTED record for a job whose context is disabled or reset |
 
@@ -133,8 +133,8 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | four streams, two of them BIL, 9/7 at 2.0 bpppb | 1.000 samples a clock taken, no beat dropped, every packet equal to the model's, 0.605 end to end; staging adds 2.0 B written and 2.0 B read per BIL sample | target 1; 4 B a sample by the specification (NB a multiple of 8) | `make test`, bench `top` (`streams_97_2bpppb_bil`) |
 | one BIL stream against BIP (5/3 and 9/7, NB 8 and 13, W 24 and 32, dropouts and short lines that stop inside a band row) | 8 of 8 packets equal to the model's BIP packets at one sample a clock | all | `make test`, bench `top` (`bil_*`) |
 | fair share of lane cycles at the top, strict share, weights 4:2:1:1, one lossless stream, every window of 256 dispatches | worst 1.0%, 1.9%, 2.7% and 2.2% from the weight shares | 5% (target 2) | `make test`, bench `top` (`streams_fair_share`) |
-| fair share of lane cycles, modelled lanes, strict share, the same weights | worst 4.1% and 5.0% (seeds 1 and 2, the second at the limit); a context without work leaves its share idle, lending gives one context 0.999 of the lanes | 5% (target 2) | `make test`, bench `sched` |
-| longest wait for a lane in strict share | 6,364 cycles at the top (weight 2, bound 106,934 from the largest dispatch-to-result time seen); 3,838 against a bound of 19,368 to 26,628 with modelled lanes | the bound of `doc/interface.rst` | `make test`, benches `top` (`streams_fair_share`) and `sched` |
+| fair share of lane cycles, modelled lanes, strict share, the same weights | worst 4.1% and 3.3% (seeds 1 and 2); a context without work leaves its share idle, lending gives one context 0.999 of the lanes | 5% (target 2) | `make test`, bench `sched` |
+| longest wait for a lane in strict share | 6,364 cycles at the top (weight 2, bound 106,934 from the largest dispatch-to-result time seen); 4,032 against a bound of 19,368 to 26,628 with modelled lanes (weight 2, bound 24,208, seed 2) | the bound of `doc/interface.rst` | `make test`, benches `top` (`streams_fair_share`) and `sched` |
 | share of vdwt cycles, weights 4:2:1:1, strict and lending, and with one context sending H = 1 segments | worst 0.7% from the weight shares; a lone context at a share of 0.5 draws 0.4995 (strict) and 0.966 (lending) | 5% | `make test`, bench `vdwt` |
 | other streams' segment latency under a fault, four streams | all-saturated 1.135, unread ring 1.029, noise 1.007, dropout 1.132, context reset 1.073 times the fault-free run; one stream closing a segment after every line 1.120 | at most 1.10 (use case 3) | `make test`, bench `top` (`streams_fault_*`) |
 | archive variant, use case 6: eight queues, 19 jobs (5/3 lossless, 9/7 at 1.0 and 2.0 bpppb, BIP and BIL, W 8 to 32, NB 1 to 16, quality order, ROI, 1 to 3 segments with partial last segments) | every job buffer and completion record equal to the model's; with queue 5 aborted mid-job the other 15 entries byte-identical, an ABORTED record, Q_HEAD at the old Q_TAIL, 2 entries skipped, and the next entry DONE | use case 6 | `make test`, bench `archive` (`use_case_6`) |
@@ -155,7 +155,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | fixed-point 9/7 against float64, per coefficient | rounding alone: max 0.41, RMS 0.048; with the constants: max 406, RMS 7.0 on coefficients up to 1.1e6 | stated in the algorithm specification | `python3 -m ith_model error` in `dv/model` |
 | proofs | mem_quota (depth 24), mem_window (25), mem_io (25, the job queues' input window and descriptor ring) and sched_once (20) bounded; sched_wait (wait bound) and ring_forward (RING_WRITE only forward) unbounded; mutants M06, M12 and M14 proved equivalent, unbounded | proved invariants | `make formal` |
 | mutants | 25 killed, 3 proved equivalent (M06, M12, M14), 2 waived as equivalent (M03, M09) | all killed or waived | `make mutants` |
-| worst setup slack at the slow corner after synthesis, ideal clock, no wires | csr +471, ingest +287, mem +294, mqc +453, specdwt +535, treeprep +286, sched +240, rda +236, pack +118, hdwt +237, vdwt +194, bpc +194, jobq +347 ps | 0 at 1,739 ps | `make synth-UNIT` (`syn/README.md`) |
+| worst setup slack at the slow corner after synthesis, ideal clock, no wires | csr +471, ingest +287, mem +294, mqc +453, specdwt +535, treeprep +286, sched +175, rda +236, pack +118, hdwt +237, vdwt +194, bpc +194, jobq +347 ps | 0 at 1,739 ps | `make synth-UNIT` (`syn/README.md`) |
 | ith_payload_top synthesized whole, before sizing | 2,318,620 cells with 1,629 RAM macros, 1.151 mm2; worst setup slack -324.6 ns on the unbuffered reset net, -2,316 ps without it, 8,220 failing endpoints where units meet (treeprep into the lanes, the ring pointers into sched); after sizing -90.5 ns on the reset net and 7,136 failing endpoints | 0 at 1,739 ps | `make synth-top` (`syn/README.md`, whole top) |
 
 We read target 4 as "at most 2% worse than the float64 model": the fixed-point
@@ -199,8 +199,9 @@ weakness found by reading or by a probe.
 - Target 2 in the archive variant passes with the weight-1 queues at up to
   4.0%, within one group of the limit: a weight-1 queue gets about 18 of 256
   dispatches, so one group is about 5.4% of its share and another seed or
-  cost mix can go over 5%. The sched bench's modelled lanes reach 5.0% with
-  seed 2, and the bench prints a miss above 5% without failing.
+  cost mix can go over 5%. The sched bench's modelled lanes reached 5.0% with
+  seed 2 before the ring room was registered (3.3% now, a change of timing
+  only), and the bench prints a miss above 5% without failing.
 - Target 4 on MAD is missed for seed 7, in the model and on the RTL's packets
   (1.627 at W 64, NB 32 and 1.150 at W 64, NB 8), while RRMSE stays within
   1%. The fill of the allocation, taken from the specification, moves one
@@ -211,10 +212,7 @@ weakness found by reading or by a probe.
   two more clocks (`rda.1.back_to_back`).
 - A second start of segment within about three clocks of the first is still
   dropped when only one slot was free at the first open and the other frees
-  meanwhile, because the slot offer it sees is three clocks old. Found by
-  reading and not probed: an open made in the clock or two as a context leaves
-  the running state can reach sched after an empty context has gone to
-  disabled, where sched's `open_only_with_slot` assertion would fire.
+  meanwhile, because the slot offer it sees is three clocks old.
 - With one context vdwt reaches 1.967 coefficients a cycle at Lxy 3 with 9/7,
   because a context holds one job and the job's last group rows finish before
   the next starts. Four contexts reach 1.992 or more.
@@ -237,19 +235,19 @@ weakness found by reading or by a probe.
   2,316 ps at 8,220 endpoints before sizing (`make synth-top`), all where units
   meet or where the hierarchy cuts a path that the unit runs optimized whole.
   The treeprep node pair goes from a 32-to-1 selection of its output buffer to
-  the bank write data of all eight lanes (3,712 endpoints, -1,004 ps), and the
-  ring pointers of pack and csr reach sched's allocation room through the whole
-  ring arithmetic in one cycle (-1,014 ps); both need a register stage in the
-  RTL. The synchronized reset is one unbuffered net until placement. Sizing
-  leaves 7,136 failing endpoints. That run predates this version's changes to
+  the bank write data of all eight lanes (3,712 endpoints, -1,004 ps), which
+  needs a register stage in the RTL. The ring pointers of pack and csr reached
+  sched's allocation room through the whole ring arithmetic in one cycle
+  (-1,014 ps); this version registers them (ith_sched_ring), not yet
+  synthesized at the top. The synchronized reset is one unbuffered net until
+  placement. Sizing leaves 7,136 failing endpoints. That run predates this version's changes to
   the lanes, ingest and sched, and `ith_archive_top` has not been synthesized
   (its run was stopped to leave memory to a test run). ith_pack (+118.2 ps) passes
   inside the 10% margin that wires will take. Layout and the gate-level check
   have not been run.
 - Archive variant, found by reading and not tested: a context RESET that comes
   between a job's start request and csr's answer is not handled as a mid-job
-  reset; sched ignores RESET while a context is halted, so a job in a halted
-  context waits for RESUME; an ABORT that meets the disable of its context in
+  reset; an ABORT that meets the disable of its context in
   the same cycle is cancelled, and a disable while an abort runs drops the
   abort's skip; Q_SKIPPED of an abort while disabled uses the Q_ENTRIES of the
   last enable; the ith_mem window assertions compare against the queue
@@ -260,9 +258,7 @@ weakness found by reading or by a probe.
   job-buffer write answered with an error, the ERROR record counts the bytes
   of the refused bursts in word 9, which the specification leaves open. ABORT
   and a Q_TAIL write in the same cycle, and a Q_TAIL write meeting a Q_HEAD
-  move, are only made likely by `tail_race`, not forced. A context's estimate
-  is set once after reset and not per job, so a job of another NB starts from
-  the previous job's estimate.
+  move, are only made likely by `tail_race`, not forced.
 - The seeded random top runs now send one BIL segment above the port's rate in
   five of the eight seeds, so that an overrun closes it part-way, and check its
   packet and entries against the model, OVERRUN_BEATS and SHORT_LINES exactly
