@@ -328,13 +328,18 @@ module ith_mem
 
   // Job-queue bursts at the ports: input-window bursts (the cube reads) stay
   // inside the input window, and descriptor reads and record writes inside
-  // the descriptor ring, which itself lies inside the input window. The same properties are proved by
-  // the mem_io harness; the window tag comes from the address queues.
+  // the descriptor ring, which itself lies inside the input window. The same
+  // properties are proved by the mem_io harness. Each burst is checked
+  // against the queue registers it was built from, kept in a shadow queue
+  // from address stage 1, because a context may be enabled again with a
+  // smaller window while its bursts still wait in the address queue.
 `ifndef SYNTHESIS
   localparam int unsigned EndW = AxiAddrW + 2;
   localparam logic [1:0] TagInput = 2'd2;
   localparam logic [1:0] TagQueue = 2'd3;
   localparam int unsigned DescShift = $clog2(DescBytes);
+  localparam int unsigned ShadowDepth = 8;
+  localparam int unsigned ShadowW = $clog2(ShadowDepth);
 
   function automatic logic inside_io(input logic [AxiAddrW-1:0] addr, input logic [AxiLenW-1:0] len,
                                      input logic [AxiAddrW-1:0] base, input logic [EndW-1:0] size);
@@ -347,10 +352,43 @@ module ith_mem
   queue_cfg_t ar_queue, aw_queue;
   logic ar_in_input, ar_in_ring, aw_in_input, aw_in_ring;
 
+  // queue registers of each burst, read side [0] and write side [1]
+  logic [1:0] pushed, popped;
+  logic [1:0][CtxW-1:0] stage1_ctx;
+  queue_cfg_t [1:0][4:1] cfg_pipe_q;
+  queue_cfg_t [1:0][ShadowDepth-1:0] cfg_shadow_q;
+  logic [1:0][ShadowW-1:0] shadow_wr_q, shadow_rd_q;
+
+  assign pushed = {u_wr.u_addr.queue_push, u_rd.u_addr.queue_push};
+  assign stage1_ctx = {u_wr.u_addr.s1_req_q.ctx, u_rd.u_addr.s1_req_q.ctx};
+  assign popped = {u_wr.u_addr.queue_pop, u_rd.u_addr.queue_pop};
+
+  for (genvar d = 0; d < 2; d++) begin : g_shadow
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cfg_pipe_q[d]   <= '0;
+        cfg_shadow_q[d] <= '0;
+        shadow_wr_q[d]  <= '0;
+        shadow_rd_q[d]  <= '0;
+      end else begin
+        // stage 1 to the queue input is four more cycles
+        cfg_pipe_q[d][1] <= queue_cfg_i[stage1_ctx[d][$clog2(NumCtx)-1:0]];
+        cfg_pipe_q[d][2] <= cfg_pipe_q[d][1];
+        cfg_pipe_q[d][3] <= cfg_pipe_q[d][2];
+        cfg_pipe_q[d][4] <= cfg_pipe_q[d][3];
+        if (pushed[d]) begin
+          cfg_shadow_q[d][shadow_wr_q[d]] <= cfg_pipe_q[d][4];
+          shadow_wr_q[d] <= shadow_wr_q[d] + 1'b1;
+        end
+        if (popped[d]) shadow_rd_q[d] <= shadow_rd_q[d] + 1'b1;
+      end
+    end
+  end
+
   assign ar_window = u_rd.u_addr.queue_out.tag.window;
   assign aw_window = u_wr.u_addr.queue_out.tag.window;
-  assign ar_queue = queue_cfg_i[u_rd.u_addr.queue_out.tag.ctx[$clog2(NumCtx)-1:0]];
-  assign aw_queue = queue_cfg_i[u_wr.u_addr.queue_out.tag.ctx[$clog2(NumCtx)-1:0]];
+  assign ar_queue = cfg_shadow_q[0][shadow_rd_q[0]];
+  assign aw_queue = cfg_shadow_q[1][shadow_rd_q[1]];
   assign ar_in_input = inside_io(
       m_axi_araddr_o, m_axi_arlen_o, ar_queue.in_base, EndW'(ar_queue.in_size)
   );

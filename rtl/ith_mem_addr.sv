@@ -221,42 +221,70 @@ module ith_mem_addr
   `ITH_ASSERT(occupancy_bound, occupancy_q <= OccW'(Depth))
 
 `ifndef SYNTHESIS
-  // The burst at the channel head lies inside its context's work region,
-  // ring, input window or descriptor ring. This is the property the formal
-  // proof of the firewall reuses.
-  logic [AxiAddrW:0] window_low;
+  // The burst at the channel head lies inside the work region, ring, input
+  // window or descriptor ring it was built from. This is the property the
+  // formal proof of the firewall reuses. We keep the window of every burst
+  // from stage 1 in a shadow queue, because a context can be disabled and
+  // enabled again with smaller windows while its bursts still wait here.
+  typedef struct packed {
+    logic [AxiAddrW:0] low;
+    logic [AxiAddrW:0] size;
+  } window_t;
+
+  window_t s1_span;
+  window_t [5:2] span_q;
+  window_t [Depth-1:0] shadow_q;
+  logic [$clog2(Depth)-1:0] shadow_wr_q;
+  logic [$clog2(Depth)-1:0] shadow_rd_q;
+  region_t s1_region;
   logic [AxiAddrW:0] window_high;
   logic [AxiAddrW:0] burst_high;
-  logic [AxiAddrW:0] window_size;
-  logic [CtxIdxW-1:0] head_ctx;
-  region_t head_region;
 
-  assign head_ctx = queue_out.tag.ctx[CtxIdxW-1:0];
-  assign head_region = region_i[head_ctx];
+  assign s1_region = region_i[s1_ctx];
 
   always_comb begin
-    case (queue_out.tag.window)
+    case (s1_window)
       WINDOW_RING: begin
-        window_low  = {1'b0, head_region.ring_base};
-        window_size = (AxiAddrW + 1)'(head_region.ring_size);
+        s1_span.low  = {1'b0, s1_region.ring_base};
+        s1_span.size = (AxiAddrW + 1)'(s1_region.ring_size);
       end
       WINDOW_INPUT, WINDOW_QUEUE: begin
-        window_low  = {1'b0, io_base_i[head_ctx][0]};
-        window_size = (AxiAddrW + 1)'(io_limit_i[head_ctx][0]);
+        s1_span.low  = {1'b0, io_base_i[s1_ctx][0]};
+        s1_span.size = (AxiAddrW + 1)'(io_limit_i[s1_ctx][0]);
       end
       default: begin
-        window_low  = {1'b0, head_region.work_base};
-        window_size = (AxiAddrW + 1)'(head_region.work_size);
+        s1_span.low  = {1'b0, s1_region.work_base};
+        s1_span.size = (AxiAddrW + 1)'(s1_region.work_size);
       end
     endcase
   end
 
-  assign window_high = window_low + window_size;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      span_q <= '0;
+      shadow_q <= '0;
+      shadow_wr_q <= '0;
+      shadow_rd_q <= '0;
+    end else begin
+      span_q[2] <= s1_span;
+      span_q[3] <= span_q[2];
+      span_q[4] <= span_q[3];
+      span_q[5] <= span_q[4];
+      if (queue_push) begin
+        shadow_q[shadow_wr_q] <= span_q[5];
+        shadow_wr_q <= (32'(shadow_wr_q) == Depth - 1) ? '0 : shadow_wr_q + 1'b1;
+      end
+      if (queue_pop) shadow_rd_q <= (32'(shadow_rd_q) == Depth - 1) ? '0 : shadow_rd_q + 1'b1;
+    end
+  end
+
+  assign window_high = shadow_q[shadow_rd_q].low + shadow_q[shadow_rd_q].size;
   assign burst_high = {1'b0, queue_out.addr} +
       (AxiAddrW + 1)'({queue_out.tag.beats_m1, 5'd0}) + (AxiAddrW + 1)'(BeatBytes);
 
-  `ITH_ASSERT(burst_inside_window,
-              !out_valid_o || ({1'b0, queue_out.addr} >= window_low && burst_high <= window_high))
+  `ITH_ASSERT(
+      burst_inside_window,
+      !out_valid_o || ({1'b0, queue_out.addr} >= shadow_q[shadow_rd_q].low && burst_high <= window_high))
 `endif
 
 endmodule
