@@ -801,15 +801,25 @@ not 0 and is then flagged partial (only partial). The committed set of every
 segment of the job is taken from words 3 to 6.
 
 Completion record. When the job's last packet is written (its last B response
-in) and no unit holds an error entry of the context that the log has not yet
-taken, the block writes one 32-byte beat over bytes 32 to 63 of the entry,
-then moves ``Q_HEAD`` and sets the queue's IRQ_PENDING bit. Every unit raises
-the entries of a packet before it reports the packet written (pack holds its
-report until its PACKET_TOO_LARGE entry is taken, and rda raises BUDGET_STUB
-before it passes the allocation on), so word 8 names the job's first entry
-however long the log takes. A BUDGET_STUB or PACKET_TOO_LARGE entry of a
-context that reaches the log while its queue has no job running fails an
-assertion.
+in), the entries that its packets call for are in the log, and no unit holds
+an error entry of the context that the log has not yet taken, the block writes
+one 32-byte beat over bytes 32 to 63 of the entry, then moves ``Q_HEAD`` and
+sets the queue's IRQ_PENDING bit. The queue counts the entries it waits for
+from the flags of the job's packets: a packet with the truncated flag calls
+for one PACKET_TOO_LARGE entry, and one with the stub flag alone for one
+BUDGET_STUB entry. It counts the entries of both codes that the log takes for
+the context during the job, and the record waits until each count has reached
+its due. The record therefore does not depend on the order in which a unit
+raises an entry and reports its packet, and word 8 names the job's first entry
+however long the log takes.
+
+One case is left to the order of the units. A budget stub that does not fit
+into the job buffer is flagged like any packet too large, so its BUDGET_STUB
+entry is not counted, and for it the record relies on rda raising the entry
+before it passes the allocation on. This order has not been proved. A
+BUDGET_STUB or PACKET_TOO_LARGE entry of a context that reaches the log while
+its queue has no job running fails an assertion, so a break of the order shows
+in simulation.
 
 ==== ==========================================================================
 word fields
@@ -943,9 +953,25 @@ enable, so software may rewrite pending entries while the context is disabled.
 A record that was due or being written when the context was disabled is
 written all the same.
 
+A disable never cancels an abort. When an abort is in progress at the disable,
+or reaches the queue in the same cycle, the job gets its record with status
+ABORTED once the context is disabled, and the abort then skips the pending
+entries up to its Q_TAIL as above. An ABORT written while the context is
+disabled skips at once. Its skip is counted in the ring that the next enable
+will latch, so Q_SKIPPED grows by ``(Q_TAIL - Q_HEAD) mod Q_ENTRIES`` with the
+Q_ENTRIES value of the cycle in which ABORT was written. For example, with
+Q_HEAD 15, Q_ENTRIES rewritten from 16 to 20 after the disable and Q_TAIL 1,
+the abort skips entries 15 to 19 and 0, Q_SKIPPED grows by 6 and Q_HEAD
+becomes 1.
+
 A context RESET (CTRL[1]) during a job ends the job with status ABORTED and
 what it wrote so far, moves ``Q_HEAD`` past it, and the queue goes on with the
 next entry once the drain is complete, skipping none of the pending entries.
+For this rule a job runs from the cycle in which its queue hands the job start
+to csr. A RESET between that cycle and csr's answer thus ends the job as
+ABORTED with nothing read or written, even when the drain is over before the
+answer comes. A queue hands a start to csr only while its context is running,
+so a RESET before that point only delays the job.
 
 Meeting requests of the queues
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -958,11 +984,17 @@ cycle                                        two are equal after the cycle
 Q_TAIL write while the queue is working      the new entries are taken after the ones before
                                              them; an entry already fetched is never read again
                                              while the context stays enabled
-Q_TAIL write in the cycle ABORT is written   the abort skips up to the old Q_TAIL; the new
-                                             entries run after the abort
+Q_TAIL write next to the ABORT write         the register port takes one write a cycle, so the
+                                             two are ordered: the abort skips up to the Q_TAIL
+                                             written before it, and entries added by a Q_TAIL
+                                             written after it run after the abort
 ABORT while no job is in progress            the drain finds nothing; pending entries up to
                                              Q_TAIL are skipped
 ABORT while an abort is in progress          no further effect
+ABORT and the disable of its context, in     the abort is kept: the job ends ABORTED and the
+either order or in one cycle at the queue    skip follows once the context is disabled
+RESET between the job start handed to csr    the job ends ABORTED with nothing written, and the
+and csr's answer                             next entry runs without a skip
 two queues at the memory master or an engine as two payload contexts: weighted, and no packet
                                              depends on the order
 ============================================ ===================================================

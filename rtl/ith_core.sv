@@ -163,6 +163,7 @@ module ith_core
 
   queue_cfg_t    [   NumCtx-1:0]                queue_cfg;
   logic          [   NumCtx-1:0][QueueIdxW-1:0] queue_tail;
+  logic          [   NumCtx-1:0][QueueIdxW-1:0] queue_entries;
   logic          [   NumCtx-1:0]                queue_abort;
   queue_status_t [   NumCtx-1:0]                queue_status;
   logic          [   NumCtx-1:0]                queue_done;
@@ -339,6 +340,7 @@ module ith_core
       .err_i            (err),
       .queue_cfg_o      (queue_cfg),
       .queue_tail_o     (queue_tail),
+      .queue_entries_o  (queue_entries),
       .queue_abort_o    (queue_abort),
       .queue_status_i   (queue_status),
       .queue_done_i     (queue_done),
@@ -729,6 +731,7 @@ module ith_core
         .region_i         (region),
         .queue_cfg_i      (queue_cfg),
         .queue_tail_i     (queue_tail),
+        .queue_entries_i  (queue_entries),
         .queue_abort_i    (queue_abort),
         .queue_status_o   (queue_status),
         .queue_done_o     (queue_done),
@@ -772,6 +775,7 @@ module ith_core
     logic unused_jobs;
     assign unused_jobs = ^{
       queue_tail,
+      queue_entries,
       queue_abort,
       job_start_ready,
       job_ack_valid,

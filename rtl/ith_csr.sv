@@ -81,6 +81,7 @@ module ith_csr
     // archive job queues
     output queue_cfg_t    [NumCtx-1:0]                queue_cfg_o,
     output logic          [NumCtx-1:0][QueueIdxW-1:0] queue_tail_o,
+    output logic          [NumCtx-1:0][QueueIdxW-1:0] queue_entries_o,
     output logic          [NumCtx-1:0]                queue_abort_o,
     input  queue_status_t [NumCtx-1:0]                queue_status_i,
     input  logic          [NumCtx-1:0]                queue_done_i,
@@ -535,6 +536,7 @@ module ith_csr
         .abort_write_o  (abort_write),
         .queue_cfg_o    (queue_cfg_o),
         .queue_tail_o   (queue_tail_o),
+        .queue_entries_o(queue_entries_o),
         .queue_abort_o  (queue_abort_o),
         .queue_status_i (queue_status_i),
         .entries_short_o(entries_short)
@@ -542,12 +544,13 @@ module ith_csr
   end else begin : g_no_queues
     logic unused_queues;
     assign unused_queues = ^{queue_status_i, job_start_valid_i, job_start_i, ctx_on};
-    assign tail_refused  = 1'b0;
+    assign tail_refused = 1'b0;
     assign queue_rd_data = '0;
-    assign abort_write   = '0;
+    assign abort_write = '0;
     assign entries_short = '0;
-    assign queue_cfg_o   = '0;
-    assign queue_tail_o  = '0;
+    assign queue_cfg_o = '0;
+    assign queue_tail_o = '0;
+    assign queue_entries_o = '0;
     assign queue_abort_o = '0;
   end
 

@@ -28,6 +28,7 @@ module ith_csr_queue
     // job queues
     output queue_cfg_t    [NumCtx-1:0]                queue_cfg_o,
     output logic          [NumCtx-1:0][QueueIdxW-1:0] queue_tail_o,
+    output logic          [NumCtx-1:0][QueueIdxW-1:0] queue_entries_o,
     output logic          [NumCtx-1:0]                queue_abort_o,
     input  queue_status_t [NumCtx-1:0]                queue_status_i,
     output logic          [NumCtx-1:0]                entries_short_o
@@ -101,6 +102,7 @@ module ith_csr_queue
 
   for (genvar i = 0; i < NumCtx; i++) begin : g_out
     assign queue_tail_o[i] = words_q[i][QTail][QueueIdxW-1:0];
+    assign queue_entries_o[i] = words_q[i][QEntries][QueueIdxW-1:0];
     assign entries_short_o[i] = words_q[i][QEntries][QueueIdxW-1:0] < QueueEntriesMin;
   end
 

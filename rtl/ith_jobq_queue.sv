@@ -1,9 +1,9 @@
 // Bookkeeping of one job queue: head and fetch indices, the descriptor that
 // waits for its turn, the job in progress and its counts, the abort, and the
 // completion record the queue asks for. A job ends when its last packet is
-// in and no error entry of its context is still on its way to the log, when
-// the drain of an abort or a disable is over, or when a halt has drained the
-// context.
+// in and the stub entries its packets' flags call for are in the log, when
+// the drain of an abort, a disable or a RESET is over, or when a halt has
+// drained the context.
 
 module ith_jobq_queue
   import ith_pkg::*;
@@ -17,6 +17,7 @@ module ith_jobq_queue
     input  ctx_state_e                    state_i,
     input  logic                          mem_idle_i,
     input  logic          [QueueIdxW-1:0] entries_i,
+    input  logic          [QueueIdxW-1:0] entries_next_i,
     input  logic          [QueueIdxW-1:0] tail_i,
     input  logic                          abort_i,
     output queue_status_t                 status_o,
@@ -83,6 +84,7 @@ module ith_jobq_queue
   // abort
   logic aborting_q;
   logic [QueueIdxW-1:0] abort_tail_q;
+  logic [QueueIdxW-1:0] abort_entries_q;
   logic expect_drain_q;
   logic saw_drain_q;
 
@@ -92,11 +94,17 @@ module ith_jobq_queue
   logic job_disabled_q;
   logic job_off_q;
   logic job_reset_q;
+  logic start_reset_q;
   logic truncated_q;
   logic [JobSegW:0] opened_q;
   logic [JobSegW:0] packets_q;
   logic [31:0] written_q;
   logic [31:0] bytes_q;
+  // stub entries the job's packets call for, and those logged
+  logic [JobSegW:0] budget_due_q;
+  logic [JobSegW:0] budget_logged_q;
+  logic [JobSegW:0] large_due_q;
+  logic [JobSegW:0] large_logged_q;
   seg_flags_t flags_q;
   err_code_e first_err_q;
   logic [SettleW-1:0] settle_q;
@@ -117,6 +125,9 @@ module ith_jobq_queue
   logic job_next;
   logic job_complete;
   logic pending_zero;
+  logic entries_in;
+  logic reset_drain;
+  logic skip_now;
   logic [QueueIdxW-1:0] skip_count;
 
   // Q_ENTRIES is latched at enable and used from the fetch on, many clocks
@@ -137,24 +148,30 @@ module ith_jobq_queue
 
   assign running = enable_i && (state_i == CTX_RUNNING);
   assign pending_zero = (opened_q == packets_q);
+  assign entries_in = (budget_logged_q >= budget_due_q) && (large_logged_q >= large_due_q) &&
+      !log_pending_i;
+  // only a RESET drains a context that stays enabled
+  assign reset_drain = enable_i && (state_i == CTX_DRAINING) && !aborting_q && !abort_i;
   assign settled = (settle_q == SettleW'(HaltSettle));
   assign drained = (!expect_drain_q || (saw_drain_q && state_i != CTX_DRAINING)) &&
-      stream_idle_i && !fetch_busy_q && pending_zero && settled && !log_pending_i;
+      stream_idle_i && !fetch_busy_q && pending_zero && settled && entries_in;
   assign halt_drained = (state_i == CTX_HALTED) && pending_zero && mem_idle_i && stream_idle_i &&
-      settled && !log_pending_i;
+      settled && entries_in;
   // the context may be enabled again before the last entries are in
   assign disable_drained = (job_off_q || state_i == CTX_DISABLED) && pending_zero && mem_idle_i &&
-      stream_idle_i && settled && !log_pending_i;
+      stream_idle_i && settled && entries_in;
   assign reset_drained = job_reset_q && (state_i != CTX_DRAINING) && stream_idle_i &&
-      pending_zero && settled && !log_pending_i;
-  // every entry of a packet is raised before the packet is reported, so the
-  // record waits only for the entries already raised
+      pending_zero && settled && entries_in;
+  // A packet may be reported before its stub entry is raised, so the record
+  // waits for the entries that the packets' flags call for, not only for
+  // those already raised.
   assign job_complete = stream_done_i && (packets_q == (JobSegW + 1)'(job_q.segments)) &&
-      !log_pending_i;
+      entries_in;
   // the entry after the one in hand, where a disable resumes
   assign job_next = (phase_q == Q_JOB) || (phase_q == Q_RECORD) || (phase_q == Q_WRITING);
+  assign skip_now = (phase_q == Q_IDLE) && aborting_q && drained;
   assign skip_count = (abort_tail_q >= head_q) ? abort_tail_q - head_q :
-      abort_tail_q + entries_q - head_q;
+      abort_tail_q + abort_entries_q - head_q;
 
   // ---------------------------------------------------------------------------
   // Requests
@@ -164,7 +181,7 @@ module ith_jobq_queue
       (fetch_q != tail_i);
   assign fetch_index_o = fetch_q;
 
-  assign start_want_o = (phase_q == Q_START) && !aborting_q;
+  assign start_want_o = (phase_q == Q_START) && running && !aborting_q;
   assign desc_o = job_q;
 
   assign stream_run_o = running && (phase_q == Q_JOB) && !aborting_q && !job_error_q &&
@@ -223,6 +240,7 @@ module ith_jobq_queue
       job_q <= '0;
       aborting_q <= 1'b0;
       abort_tail_q <= '0;
+      abort_entries_q <= '0;
       expect_drain_q <= 1'b0;
       saw_drain_q <= 1'b0;
       job_error_q <= 1'b0;
@@ -230,11 +248,16 @@ module ith_jobq_queue
       job_disabled_q <= 1'b0;
       job_off_q <= 1'b0;
       job_reset_q <= 1'b0;
+      start_reset_q <= 1'b0;
       truncated_q <= 1'b0;
       opened_q <= '0;
       packets_q <= '0;
       written_q <= '0;
       bytes_q <= '0;
+      budget_due_q <= '0;
+      budget_logged_q <= '0;
+      large_due_q <= '0;
+      large_logged_q <= '0;
       flags_q <= '0;
       first_err_q <= ERR_NONE;
       settle_q <= '0;
@@ -278,19 +301,27 @@ module ith_jobq_queue
             bytes_q   <= bytes_q + padded_bytes;
           end
           if (!packet_info_i.written || packet_info_i.flags.truncated) truncated_q <= 1'b1;
+          if (packet_info_i.flags.truncated) large_due_q <= large_due_q + 1'b1;
+          else if (packet_info_i.flags.stub) budget_due_q <= budget_due_q + 1'b1;
         end
         if (log_i && first_err_q == ERR_NONE) first_err_q <= log_code_i;
+        if (log_i && log_code_i == ERR_BUDGET_STUB) budget_logged_q <= budget_logged_q + 1'b1;
+        if (log_i && log_code_i == ERR_PACKET_TOO_LARGE) large_logged_q <= large_logged_q + 1'b1;
         if (state_i == CTX_HALTED) job_error_q <= 1'b1;
         if (!enable_i) job_disabled_q <= 1'b1;
         if (job_disabled_q && state_i == CTX_DISABLED) job_off_q <= 1'b1;
-        // only a RESET drains a context that stays enabled
-        if (enable_i && state_i == CTX_DRAINING && !aborting_q && !abort_i) job_reset_q <= 1'b1;
+        if (reset_drain) job_reset_q <= 1'b1;
       end
+
+      // a RESET after the start went to csr ends the job once it is answered
+      if (phase_q == Q_ACK && reset_drain) start_reset_q <= 1'b1;
 
       // abort request, taken while disabled as well
       if (abort_i && !aborting_q) begin
         aborting_q <= 1'b1;
         abort_tail_q <= tail_i;
+        // a disabled queue counts the skip in the ring it will be enabled with
+        abort_entries_q <= enable_q ? entries_q : entries_next_i;
         expect_drain_q <= (state_i == CTX_RUNNING);
         saw_drain_q <= 1'b0;
         if (fetch_busy_q && !fetch_done_i) fetch_drop_q <= 1'b1;
@@ -301,7 +332,7 @@ module ith_jobq_queue
       unique case (phase_q)
         Q_IDLE: begin
           if (aborting_q) begin
-            if (drained) begin
+            if (skip_now) begin
               // skip up to the tail of the abort cycle
               skipped_q <= skipped_q + CountW'(skip_count);
               head_q <= abort_tail_q;
@@ -317,7 +348,8 @@ module ith_jobq_queue
               phase_q  <= Q_RECORD;
             end else begin
               refuse_q <= '0;
-              phase_q  <= Q_START;
+              start_reset_q <= 1'b0;
+              phase_q <= Q_START;
             end
           end
         end
@@ -339,12 +371,16 @@ module ith_jobq_queue
               job_aborted_q <= 1'b0;
               job_disabled_q <= 1'b0;
               job_off_q <= 1'b0;
-              job_reset_q <= 1'b0;
+              job_reset_q <= start_reset_q || reset_drain;
               truncated_q <= 1'b0;
               opened_q <= '0;
               packets_q <= '0;
               written_q <= '0;
               bytes_q <= '0;
+              budget_due_q <= '0;
+              budget_logged_q <= '0;
+              large_due_q <= '0;
+              large_logged_q <= '0;
               flags_q <= '0;
               first_err_q <= ERR_NONE;
             end else begin
@@ -354,11 +390,12 @@ module ith_jobq_queue
           end
         end
 
-        // a disable drains the context as an abort does, without the skip
+        // a disable drains the context as an abort does, and an abort that
+        // meets it still skips once the record is written
         Q_JOB: begin
           if (job_disabled_q || !enable_i) begin
             if (disable_drained) begin
-              job_aborted_q <= !job_complete;
+              job_aborted_q <= !job_complete || aborting_q;
               phase_q <= Q_RECORD;
             end
           end else if (aborting_q) begin
@@ -396,14 +433,12 @@ module ith_jobq_queue
         default: phase_q <= Q_IDLE;
       endcase
 
-      // A disabled queue forgets its work, except the job in hand and its record.
-      // An abort in progress ends with the disable, but an abort written while
-      // the context is off is kept and skips the pending entries.
+      // A disabled queue forgets its work, except the job in hand, its record
+      // and an abort, which still skips the pending entries.
       if (!enable_i) begin
         if (!job_next) phase_q <= Q_IDLE;
         desc_valid_q <= 1'b0;
-        if (enable_q) aborting_q <= 1'b0;
-        fetch_q <= job_next ? next_index(head_q, entries_i) : head_q;
+        if (!skip_now) fetch_q <= job_next ? next_index(head_q, entries_i) : head_q;
         if (fetch_busy_q && !fetch_done_i) fetch_drop_q <= 1'b1;
       end
     end

@@ -26,7 +26,7 @@
   logic [NumErrSrc-1:0] err_valid, err_ready;
   err_evt_t [NumErrSrc-1:0] err;
   queue_cfg_t [NumCtx-1:0] queue_cfg;
-  logic [NumCtx-1:0][QueueIdxW-1:0] queue_tail;
+  logic [NumCtx-1:0][QueueIdxW-1:0] queue_tail, queue_entries;
   logic [NumCtx-1:0] queue_abort, queue_done;
   queue_status_t [NumCtx-1:0] queue_status;
   logic job_start_valid, job_start_ready, job_ack_valid, job_ack_ok;
@@ -88,6 +88,7 @@
       .err_i            (err),
       .queue_cfg_o      (queue_cfg),
       .queue_tail_o     (queue_tail),
+      .queue_entries_o  (queue_entries),
       .queue_abort_o    (queue_abort),
       .queue_status_i   (queue_status),
       .queue_done_i     (queue_done),

@@ -41,6 +41,7 @@ module tb_jobq;
     bit cube_err;
     err_code_e inject;
     bit late_entry;
+    bit stub_late;
     int unwritten_seg;
     job_status_e status;
     logic [7:0] failed;
@@ -66,6 +67,7 @@ module tb_jobq;
   layout_t [NumCtx-1:0] layout;
   queue_cfg_t [NumCtx-1:0] queue_cfg;
   logic [NumCtx-1:0][QueueIdxW-1:0] queue_tail;
+  logic [NumCtx-1:0][QueueIdxW-1:0] queue_entries;
   logic [NumCtx-1:0] queue_abort;
   queue_status_t [NumCtx-1:0] queue_status;
   logic [NumCtx-1:0] queue_done;
@@ -107,6 +109,7 @@ module tb_jobq;
       .region_i         (region),
       .queue_cfg_i      (queue_cfg),
       .queue_tail_i     (queue_tail),
+      .queue_entries_i  (queue_entries),
       .queue_abort_i    (queue_abort),
       .queue_status_o   (queue_status),
       .queue_done_o     (queue_done),
@@ -228,9 +231,11 @@ module tb_jobq;
 
   job_t jobs[$];
 
+  // the latest job of an entry, as the ring wraps
   function automatic int find_job(int ctx, int index);
-    foreach (jobs[i]) if (jobs[i].ctx == ctx && jobs[i].index == index) return i;
-    return -1;
+    int found = -1;
+    foreach (jobs[i]) if (jobs[i].ctx == ctx && jobs[i].index == index) found = i;
+    return found;
   endfunction
 
   function automatic int find_by_buffer(int ctx, addr_t out_base);
@@ -263,6 +268,7 @@ module tb_jobq;
     j.cube_err = 1'b0;
     j.inject = ERR_NONE;
     j.late_entry = 1'b0;
+    j.stub_late = 1'b0;
     j.unwritten_seg = -1;
     j.status = JOB_DONE;
     j.failed = '0;
@@ -401,11 +407,14 @@ module tb_jobq;
     int bytes;
     bit written;
     bit late_entry;
+    bit stub_late;
   } packet_t;
 
-  // an entry that reaches the log long after the packet that raised it
+  // An entry that reaches the log long after its packet. A hidden one is not
+  // even raised before it is due.
   typedef struct {
     longint   due;
+    bit       hidden;
     err_evt_t entry;
   } late_t;
 
@@ -441,6 +450,9 @@ module tb_jobq;
     p.bytes = 32 + 40 * lines + seg_count[c] * 3 + (j.index % 5);
     p.written = 1'b1;
     p.late_entry = j.late_entry && exp_beats[c].size() == 0;
+    // a budget stub whose entry is raised only after the packet is reported
+    p.stub_late = j.stub_late && exp_beats[c].size() == 0;
+    if (p.stub_late) p.flags.stub = 1'b1;
     if (seg_count[c] - 1 == j.unwritten_seg) begin
       p.written = 1'b0;
       p.flags.stub = 1'b1;
@@ -607,9 +619,19 @@ module tb_jobq;
             rec_written[c]++;
             rec_bytes[c] += longint'((p.bytes + 31) / 32 * 32);
           end
-          if (p.late_entry) begin
+          // pack raises PACKET_TOO_LARGE with the packet it did not fit
+          if (p.flags.truncated) begin
+            err_evt_t e;
+            e.code = ERR_PACKET_TOO_LARGE;
+            e.ctx = CtxW'(c);
+            e.seg_num = '0;
+            e.detail = 32'(p.bytes);
+            inject_q.push_back(e);
+          end
+          if (p.late_entry || p.stub_late) begin
             late_t l;
             l.due = cycle + 100;
+            l.hidden = p.stub_late;
             l.entry.code = ERR_BUDGET_STUB;
             l.entry.ctx = CtxW'(c);
             l.entry.seg_num = '0;
@@ -675,7 +697,10 @@ module tb_jobq;
     if (jobq_err_valid) pending[jobq_err.ctx[CtxIdxW-1:0]] = 1'b1;
     if (mem_err_valid) pending[mem_err.ctx[CtxIdxW-1:0]] = 1'b1;
     foreach (inject_q[i]) pending[inject_q[i].ctx[CtxIdxW-1:0]] = 1'b1;
-    foreach (late_q[i]) pending[late_q[i].entry.ctx[CtxIdxW-1:0]] = 1'b1;
+    foreach (late_q[i]) begin
+      if (!late_q[i].hidden || late_q[i].due <= cycle)
+        pending[late_q[i].entry.ctx[CtxIdxW-1:0]] = 1'b1;
+    end
     log_pending <= pending;
   end
 
@@ -735,8 +760,11 @@ module tb_jobq;
       refused_records++;
     end else begin
       job_status_e status = jobs[k].status;
+      err_code_e   first = rec_first_err[c];
       if (status == JOB_DONE && rec_flags[c].truncated) status = JOB_TRUNCATED;
-      want[0] = 32'h8000_0000 | (32'(rec_first_err[c]) << 8) | 32'(status);
+      // an entry the bench has not raised yet still belongs to the job
+      if (jobs[k].error != ERR_NONE) first = jobs[k].error;
+      want[0] = 32'h8000_0000 | (32'(first) << 8) | 32'(status);
       want[1] = 32'(rec_bytes[c]);
       want[2] = 32'(rec_written[c]);
       want[3] = 32'(rec_flags[c]);
@@ -1106,8 +1134,286 @@ module tb_jobq;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Requests that meet on one queue, each forced in its exact cycle
+  // ---------------------------------------------------------------------------
+
+  task automatic wait_idle(int c, longint limit = 100_000);
+    longint start = cycle;
+    while (queue_status[c].busy || queue_status[c].aborting) begin
+      @(negedge clk);
+      if (cycle - start > limit) fail($sformatf("ctx %0d still busy or aborting", c));
+    end
+  endtask
+
+  task automatic enable_again(int c);
+    // csr latches RING_BASE and RING_SIZE again at the enable
+    region[c].ring_base = out_window(c);
+    region[c].ring_size = 32'(OutSize);
+    ctx_enable[c] = 1'b1;
+    ctx_state[c] <= CTX_RUNNING;
+    @(negedge clk);
+  endtask
+
+  // A RESET drains the context after csr has taken the job's start and
+  // before it answers: the job ends ABORTED with nothing written, and the
+  // next entry runs without a skip.
+  task automatic phase_reset_at_start();
+    job_t j;
+    int   c = 2;
+    int   head = int'(queue_status[c].head);
+    int   jobs_before = int'(queue_status[c].jobs);
+    int   skipped_before = int'(queue_status[c].skipped);
+    $display("phase reset before the start is answered");
+    ready_pct[c] = 100;
+    j = new_job(c, head, 20, 0, 3, 2);
+    j.status = JOB_ABORTED;
+    add_job(j);
+    j = new_job(c, (head + 1) % Entries, 20, 0, 3, 2);
+    add_job(j);
+    // the answer comes long after the drain, which ends once the read of
+    // the next descriptor is in
+    ack_delay = 400;
+    set_tail(c, (head + 2) % Entries);
+    while (pending_ack_ctx != c) @(negedge clk);
+    ack_delay = 3;
+    repeat (5) @(negedge clk);
+    ctx_state[c] <= CTX_DRAINING;
+    wait_queue(c, (head + 2) % Entries);
+    check_counts(c, jobs_before + 2, skipped_before);
+  endtask
+
+  // A 200-line job that will end ABORTED, followed by short entries that
+  // stay pending, and 1,000 of its beats sent
+  task automatic start_long_job(int c, int pending);
+    job_t j;
+    int   head = int'(queue_status[c].head);
+    ready_pct[c] = 30;
+    j = new_job(c, head, 200, 0, 3, 2);
+    j.status = JOB_ABORTED;
+    add_job(j);
+    for (int i = 1; i <= pending; i++) add_job(new_job(c, (head + i) % Entries, 20, 0, 3, 2));
+    beats_seen[c] = 0;
+    set_tail(c, (head + pending + 1) % Entries);
+    while (beats_seen[c] < 1000) @(negedge clk);
+  endtask
+
+  task automatic check_skip(int c, int head, int jobs_done, int skipped);
+    if (32'(queue_status[c].head) != 32'(head % Entries)) begin
+      fail($sformatf(
+           "ctx %0d Q_HEAD %0d after the abort, expected %0d",
+           c,
+           queue_status[c].head,
+           head % Entries
+           ));
+    end
+    check_counts(c, jobs_done, skipped);
+    exp_head[c] = head % Entries;
+  endtask
+
+  // ABORT reaches the queue in the cycle its context is disabled: the job
+  // ends ABORTED and the pending entries are skipped all the same.
+  task automatic phase_abort_at_disable();
+    int c = 1;
+    int head = int'(queue_status[c].head);
+    int jobs_before = int'(queue_status[c].jobs);
+    int skipped_before = int'(queue_status[c].skipped);
+    $display("phase abort in the cycle of the disable");
+    start_long_job(c, 2);
+    queue_abort[c] = 1'b1;
+    ctx_enable[c]  = 1'b0;
+    @(negedge clk);
+    queue_abort[c] = 1'b0;
+    ctx_state[c] <= CTX_DRAINING;
+    stop_context(c, 1'b0);
+    wait_idle(c);
+    check_skip(c, head + 3, jobs_before + 1, skipped_before + 2);
+    while (ctx_state[c] != CTX_DISABLED) @(negedge clk);
+    enable_again(c);
+    repeat (500) @(negedge clk);
+    check_counts(c, jobs_before + 1, skipped_before + 2);
+  endtask
+
+  // The context is disabled while the drain of an abort runs: the abort
+  // still skips the pending entries once the job's record is written.
+  task automatic phase_disable_in_abort();
+    int c = 1;
+    int head = int'(queue_status[c].head);
+    int jobs_before = int'(queue_status[c].jobs);
+    int skipped_before = int'(queue_status[c].skipped);
+    $display("phase disable while an abort runs");
+    start_long_job(c, 2);
+    queue_abort[c] = 1'b1;
+    @(negedge clk);
+    queue_abort[c] = 1'b0;
+    ctx_state[c] <= CTX_DRAINING;
+    stop_context(c, 1'b0);
+    // the packet of the open segment keeps the drain going for 150 cycles
+    repeat (20) @(negedge clk);
+    if (ctx_state[c] != CTX_DRAINING || !queue_status[c].aborting) fail("ctx 1 drain already over");
+    ctx_enable[c] = 1'b0;
+    wait_idle(c);
+    check_skip(c, head + 3, jobs_before + 1, skipped_before + 2);
+    while (ctx_state[c] != CTX_DISABLED) @(negedge clk);
+    enable_again(c);
+  endtask
+
+  // ABORT of a disabled queue whose Q_ENTRIES was rewritten after the disable:
+  // the skip is counted in the new ring, which the next enable latches.
+  task automatic phase_abort_new_ring();
+    int c = 1;
+    int head = int'(queue_status[c].head);
+    int jobs_before = int'(queue_status[c].jobs);
+    int skipped_before = int'(queue_status[c].skipped);
+    int ring = Entries + 4;
+    int tail = 1;
+    $display("phase abort while disabled, Q_ENTRIES rewritten");
+    if (head <= tail) fail("phase needs Q_HEAD above 1");
+    ctx_enable[c] = 1'b0;
+    ctx_state[c] <= CTX_DISABLED;
+    repeat (5) @(negedge clk);
+    queue_entries[c] = QueueIdxW'(ring);
+    queue_tail[c] = QueueIdxW'(tail);
+    @(negedge clk);
+    queue_abort[c] = 1'b1;
+    @(negedge clk);
+    queue_abort[c] = 1'b0;
+    wait_idle(c, 1000);
+    // entries head to ring - 1 and 0 of the new ring
+    check_skip(c, tail, jobs_before, skipped_before + (tail + ring - head));
+    // back to the bench's ring before the enable latches it
+    queue_entries[c] = QueueIdxW'(Entries);
+    enable_again(c);
+    add_job(new_job(c, tail, 20, 1, 1, 1));
+    set_tail(c, tail + 1);
+    wait_queue(c, tail + 1);
+    check_counts(c, jobs_before + 1, skipped_before + (tail + ring - head));
+  endtask
+
+  // Q_TAIL moves in the cycle the abort reaches the queue: that write came
+  // before the ABORT write, so its entry is skipped as well; the entry added
+  // a cycle later runs after the abort.
+  task automatic phase_tail_at_abort();
+    int c = 3;
+    int head = int'(queue_status[c].head);
+    int jobs_before = int'(queue_status[c].jobs);
+    int skipped_before = int'(queue_status[c].skipped);
+    $display("phase Q_TAIL in the abort cycle");
+    for (int i = 3; i < 5; i++) add_job(new_job(c, (head + i) % Entries, 20, 0, 3, 2));
+    start_long_job(c, 2);
+    queue_abort[c] = 1'b1;
+    queue_tail[c]  = QueueIdxW'((head + 4) % Entries);
+    @(negedge clk);
+    queue_abort[c] = 1'b0;
+    queue_tail[c]  = QueueIdxW'((head + 5) % Entries);
+    ctx_state[c] <= CTX_DRAINING;
+    stop_context(c, 1'b0);
+    while (queue_status[c].aborting) @(negedge clk);
+    check_skip(c, head + 4, jobs_before + 1, skipped_before + 3);
+    wait_queue(c, (head + 5) % Entries);
+    check_counts(c, jobs_before + 2, skipped_before + 3);
+  endtask
+
+  // Q_TAIL moves in the cycle Q_HEAD moves onto the old tail: the queue is
+  // not empty after that cycle and takes the new entry.
+  task automatic phase_tail_at_head_move();
+    int c = 3;
+    int head = int'(queue_status[c].head);
+    int jobs_before = int'(queue_status[c].jobs);
+    $display("phase Q_TAIL in the cycle Q_HEAD moves");
+    ready_pct[c] = 100;
+    add_job(new_job(c, head, 20, 0, 3, 2));
+    add_job(new_job(c, (head + 1) % Entries, 20, 0, 3, 2));
+    set_tail(c, (head + 1) % Entries);
+    while (!u_dut.rec_done[c]) @(negedge clk);
+    queue_tail[c] = QueueIdxW'((head + 2) % Entries);
+    @(negedge clk);
+    if (32'(queue_status[c].head) != 32'((head + 1) % Entries)) fail("Q_HEAD did not move");
+    wait_queue(c, (head + 2) % Entries, 100_000);
+    check_counts(c, jobs_before + 2, int'(queue_status[c].skipped));
+  endtask
+
+  // The last packet is a budget stub whose entry is raised 100 cycles after
+  // the packet is reported; the record still waits for it and names it.
+  task automatic phase_entry_after_packet();
+    job_t j;
+    int   c = 0;
+    int   head = int'(queue_status[c].head);
+    $display("phase stub entry after its packet");
+    ready_pct[c] = 100;
+    j = new_job(c, head, 70, 0, 3, 2);
+    j.stub_late = 1'b1;
+    j.error = ERR_BUDGET_STUB;
+    add_job(j);
+    set_tail(c, (head + 1) % Entries);
+    wait_queue(c, (head + 1) % Entries);
+    if (late_q.size() != 0) fail("stub entry still to come after the record");
+  endtask
+
+  // A descriptor read waits at the AR port while its context is disabled and
+  // the queue's ring and input window shrink under it, as a new enable would
+  // latch them. The burst keeps the window it was issued in.
+  task automatic phase_window_shrink();
+    int c = 3;
+    int head = int'(queue_status[c].head);
+    queue_cfg_t saved = queue_cfg[c];
+    longint start;
+    $display("phase smaller window under a read in flight");
+    ready_pct[c] = 100;
+    add_job(new_job(c, head, 20, 0, 3, 2));
+    u_model.set_backpressure(10, 10, 100, 10, 10);
+    set_tail(c, (head + 1) % Entries);
+    start = cycle;
+    while (!(arvalid && arid == 6'(9))) begin
+      @(negedge clk);
+      if (cycle - start > 1000) begin
+        fail("no descriptor read at the AR port");
+        break;
+      end
+    end
+    ctx_enable[c] = 1'b0;
+    ctx_state[c] <= CTX_DISABLED;
+    @(negedge clk);
+    queue_cfg[c].entries = QueueIdxW'(head);
+    queue_cfg[c].in_size = 32'(queue_base(c) - in_base(c)) + 32'(head * 64);
+    repeat (20) @(negedge clk);
+    u_model.set_backpressure(10, 10, 10, 10, 10);
+    while (arvalid || u_model.reads_open() != 0) @(negedge clk);
+    repeat (20) @(negedge clk);
+    queue_cfg[c] = saved;
+    repeat (5) @(negedge clk);
+    enable_again(c);
+    wait_queue(c, (head + 1) % Entries);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
+
+  localparam string MeetingPhases[8] = '{
+      "reset_at_start",
+      "abort_at_disable",
+      "disable_in_abort",
+      "abort_new_ring",
+      "tail_at_abort",
+      "tail_at_head_move",
+      "entry_after_packet",
+      "window_shrink"
+  };
+  string only;
+
+  task automatic run_phase(string name);
+    case (name)
+      "reset_at_start": phase_reset_at_start();
+      "abort_at_disable": phase_abort_at_disable();
+      "disable_in_abort": phase_disable_in_abort();
+      "abort_new_ring": phase_abort_new_ring();
+      "tail_at_abort": phase_tail_at_abort();
+      "tail_at_head_move": phase_tail_at_head_move();
+      "entry_after_packet": phase_entry_after_packet();
+      "window_shrink": phase_window_shrink();
+      default: fail($sformatf("unknown phase %s", name));
+    endcase
+  endtask
 
   initial begin
     longint unsigned seed = 1;
@@ -1127,6 +1433,7 @@ module tb_jobq;
       queue_cfg[c].in_base = in_base(c);
       queue_cfg[c].in_size = 32'(InSize);
       queue_tail[c] = '0;
+      queue_entries[c] = QueueIdxW'(Entries);
       queue_abort[c] = 1'b0;
       ctx_state[c] <= CTX_DISABLED;
       ready_pct[c] = 100;
@@ -1151,20 +1458,32 @@ module tb_jobq;
     for (int c = 0; c < NumCtx; c++) ctx_state[c] <= CTX_RUNNING;
     repeat (10) @(negedge clk);
 
-    fork
-      begin
-        phase_checks();
-        phase_read_error();
+    // +test= runs one phase of meeting requests on its own
+    if ($value$plusargs("test=%s", only)) begin
+      // two short jobs per queue first, so that every Q_HEAD is above 1
+      for (int c = 0; c < NumCtx; c++) begin
+        for (int i = 0; i < 2; i++) add_job(new_job(c, i, 8, 0, 3, 2));
+        queue_tail[c] = 2;
       end
-      phase_interleaved();
-      phase_abort();
-    join
-    phase_cube_error();
-    phase_full_rate();
-    phase_late_entry();
-    phase_disable();
-    phase_reset();
-    phase_abort_disabled();
+      for (int c = 0; c < NumCtx; c++) wait_queue(c, 2);
+      run_phase(only);
+    end else begin
+      fork
+        begin
+          phase_checks();
+          phase_read_error();
+        end
+        phase_interleaved();
+        phase_abort();
+      join
+      phase_cube_error();
+      phase_full_rate();
+      phase_late_entry();
+      phase_disable();
+      phase_reset();
+      phase_abort_disabled();
+      foreach (MeetingPhases[i]) run_phase(MeetingPhases[i]);
+    end
 
     if (u_model.protocol_errors != 0) fail("the memory model saw protocol errors");
     $display(

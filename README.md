@@ -104,7 +104,7 @@ and completion records equal to the model's.
 | ith_pack | header, group table, resolution and quality order, ROI tier, stub, ring writes; job-buffer output in the archive variant (no wrap, no wait, the stub for want of space) |
 | ith_sched | segment lifecycle, group dispatch by deficit-weighted round robin with strict-share token buckets (the default) or lending, each group to the open lane with the least estimated work ahead, an estimate that starts at the worst case until the context's first report and is corrected at completion, lane-enable mask, drains with epochs, a context's next allocation overlapped with its previous packet when the ring has room for both |
 | ith_csr | register map, shadow set with commit, layout at enable, error log, interrupt; in the archive variant eight contexts, the queue registers, ABORT, and the latch of each job's geometry, settings and job buffer |
-| ith_jobq | archive variant only: descriptor fetch and checks, the cube read from memory into ingest, completion records once no error entry of the job is on its way to the log, abort with the skip of pending entries (a disabled queue included), and an ABORTED record for a job whose context is disabled or reset |
+| ith_jobq | archive variant only: descriptor fetch and checks, the cube read from memory into ingest, completion records once the stub entries that the job's packets call for are in the log, abort with the skip of pending entries (a disabled queue included, and kept through a disable), and an ABORTED record for a job whose context is disabled or reset, also between its start and csr's answer |
 
 The reference model in `dv/model/` encodes and decodes segments (full decode,
 reduced resolution, quality layers, ROI tier) and computes MAD, MAE, RRMSE,
@@ -246,21 +246,15 @@ weakness found by reading or by a probe.
   (its run was stopped to leave memory to a test run). ith_pack (+118.2 ps) passes
   inside the 10% margin that wires will take. Layout and the gate-level check
   have not been run.
-- Archive variant, found by reading and not tested: a context RESET that comes
-  between a job's start request and csr's answer is not handled as a mid-job
-  reset; sched ignores RESET while a context is halted, so a job in a halted
-  context waits for RESUME; an ABORT that meets the disable of its context in
-  the same cycle is cancelled, and a disable while an abort runs drops the
-  abort's skip; Q_SKIPPED of an abort while disabled uses the Q_ENTRIES of the
-  last enable; the ith_mem window assertions compare against the queue
-  registers at the port, so a re-enable with a smaller window could trip them
-  falsely. A completion record waits until no error entry of its context is on
-  its way to the log, which relies on every unit raising a packet's entries
-  before it reports the packet (checked by an assertion, not proved). After a
+- Archive variant, found by reading and not tested: sched ignores RESET while
+  a context is halted, so a job in a halted context waits for RESUME. A
+  completion record counts the stub entries its packets' flags call for, but
+  the BUDGET_STUB entry of a budget stub that did not fit the job buffer is
+  flagged like any packet too large, and for it the record still relies on
+  rda raising the entry before it passes the allocation on (checked by an
+  assertion, not proved). After a
   job-buffer write answered with an error, the ERROR record counts the bytes
-  of the refused bursts in word 9, which the specification leaves open. ABORT
-  and a Q_TAIL write in the same cycle, and a Q_TAIL write meeting a Q_HEAD
-  move, are only made likely by `tail_race`, not forced. A context's estimate
+  of the refused bursts in word 9, which the specification leaves open. A context's estimate
   is set once after reset and not per job, so a job of another NB starts from
   the previous job's estimate.
 - The seeded random top runs accept either SHORT_LINES count for a line left
