@@ -50,18 +50,7 @@ module tb_csr;
   string test_name = "setup";
   longint unsigned cycle = 0;
 
-  task automatic fail(input string msg);
-    $display("TEST FAILED: [%s] %s (cycle %0d)", test_name, msg, cycle);
-    $finish;
-  endtask
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("TEST FAILED: [%s] watchdog after %0d cycles", test_name, WatchdogCycles);
-      $fatal(1, "watchdog");
-    end
-  end
+  `include "tb_csr_bench.svh"
 
   // ---------------------------------------------------------------------------
   // Handshake sampling; inputs change at the falling edge only
@@ -94,10 +83,6 @@ module tb_csr;
     rready <= !hold_ready_low && ($urandom_range(99) < ready_pct);
   end
 
-  task automatic cycles(input int n);
-    repeat (n) @(negedge clk);
-  endtask
-
   function automatic int unsigned pick_delay();
     return (max_delay == 0) ? 0 : $urandom_range(max_delay);
   endfunction
@@ -116,10 +101,6 @@ module tb_csr;
 
   function automatic logic [31:0] strb_bits(input logic [3:0] strb);
     for (int b = 0; b < 4; b++) strb_bits[8*b+:8] = {8{strb[b]}};
-  endfunction
-
-  function automatic logic [15:0] caddr(input int ctx, input logic [15:0] offset);
-    return 16'(32'h100 * (ctx + 1)) + offset;
   endfunction
 
   // expected response and model update of a write

@@ -42,18 +42,7 @@ module tb_csr_archive;
     if (run) forever #5 clk = ~clk;
   end
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("TEST FAILED: [%s] watchdog after %0d cycles", test_name, WatchdogCycles);
-      $fatal(1, "watchdog");
-    end
-  end
-
-  task automatic fail(input string msg);
-    $display("TEST FAILED: [%s] %s (cycle %0d)", test_name, msg, cycle);
-    $finish;
-  endtask
+  `include "tb_csr_bench.svh"
 
   // DUT
   `include "tb_csr_dut.svh"
@@ -61,10 +50,6 @@ module tb_csr_archive;
   // ---------------------------------------------------------------------------
   // AXI4-Lite driver, one access at a time, inputs at the falling edge
   // ---------------------------------------------------------------------------
-
-  task automatic cycles(input int n);
-    repeat (n) @(negedge clk);
-  endtask
 
   task automatic axil_write(input logic [15:0] addr, input logic [31:0] data,
                             input logic [3:0] strb, output logic [1:0] resp);
@@ -118,10 +103,6 @@ module tb_csr_archive;
       fail($sformatf("%s (%h): read %h, expected %h", what, addr, data, expected));
   endtask
 
-  function automatic logic [15:0] caddr(input int ctx, input logic [15:0] offset);
-    return 16'(32'h100 * (ctx + 1)) + offset;
-  endfunction
-
   function automatic logic [15:0] qaddr(input int queue, input logic [15:0] offset);
     return 16'h1000 + 16'(32'h40 * queue) + offset;
   endfunction
@@ -134,6 +115,9 @@ module tb_csr_archive;
   bit drain_by_reset[NumCtx];
   int reset_pulses[NumCtx], abort_pulses[NumCtx], start_pulses[NumCtx];
   int abort_with_reset;
+  // what the queue sees in the cycle of its abort pulse
+  logic [QueueIdxW-1:0] tail_at_abort[NumCtx];
+  logic [QueueIdxW-1:0] entries_at_abort[NumCtx];
 
   `include "tb_csr_sched.svh"
 
@@ -145,6 +129,8 @@ module tb_csr_archive;
       if (queue_abort[i]) begin
         abort_pulses[i]++;
         queue_status[i].aborting = 1'b1;
+        tail_at_abort[i] = queue_tail[i];
+        entries_at_abort[i] = queue_entries[i];
       end
       if (queue_abort[i] && ctx_reset_req[i]) abort_with_reset++;
       if (ctx_job_start[i]) start_pulses[i]++;
@@ -499,6 +485,32 @@ module tb_csr_archive;
     if (data !== 32'h0) fail("Q_CTRL of a disabled queue after the skip");
   endtask
 
+  // Q_TAIL written right before and right after ABORT, on a disabled queue
+  // whose Q_ENTRIES changed after its last enable: the pulse sees the tail of
+  // the write before it and the ring as written.
+  task automatic test_tail_abort();
+    int q = 7;
+    test_name = "tail_abort";
+    wr(qaddr(q, QEntries), 32'd16);
+    wr(qaddr(q, QTail), 32'd3);
+    wr(qaddr(q, QEntries), 32'd20);
+    if (queue_entries[q] !== 16'd20) fail("queue_entries_o does not follow Q_ENTRIES");
+    wr(qaddr(q, QTail), 32'd4);
+    wr(qaddr(q, QCtrl), 32'h1);
+    wr(qaddr(q, QTail), 32'd6);
+    cycles(3);
+    if (tail_at_abort[q] !== 16'd4 || entries_at_abort[q] !== 16'd20) begin
+      fail($sformatf(
+           "abort pulse with Q_TAIL %0d and Q_ENTRIES %0d, expected 4 and 20",
+           tail_at_abort[q],
+           entries_at_abort[q]
+           ));
+    end
+    if (queue_tail[q] !== 16'd6) fail("queue_tail_o after the abort");
+    queue_status[q].aborting = 1'b0;
+    cycles(2);
+  endtask
+
   // IRQ_PENDING: [7:0] completion records, [15:8] context errors
   task automatic test_irq();
     test_name = "irq";
@@ -596,6 +608,7 @@ module tb_csr_archive;
     test_enable();
     test_jobs();
     test_abort();
+    test_tail_abort();
     test_irq();
     test_unused();
 

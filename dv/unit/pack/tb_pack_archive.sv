@@ -35,19 +35,7 @@ module tb_pack_archive;
   // Vectors
   // ---------------------------------------------------------------------------
 
-  logic [255:0] coded_mem[MaxCoded];
-  logic [255:0] expect_mem[MaxExpect];
-  int unsigned jobs[][NumFields];
-  int unsigned allocs[][9];
-  int num_jobs, num_allocs;
-  string dir;
-  int seed;
-
-  task automatic fail(input string what);
-    $display("TEST FAILED at cycle %0d: %s", cycle, what);
-    $finish;
-  endtask
-
+  `include "tb_pack_bench.svh"
   `include "tb_pack_records.svh"
 
   task automatic load();
@@ -80,31 +68,6 @@ module tb_pack_archive;
   int alloc_next, alloc_end;
   int errors_seen, not_written, stubs_written, full_at_end;
   int waits_seen;
-
-  logic job_hs, rd_hs, wr_hs, wd_hs, done_hs, err_hs, alloc_hs;
-  mem_req_t rd_req_q, wr_req_q;
-  mem_wdata_t wr_data_q;
-  pack_done_t done_q;
-  err_evt_t   err_q;
-
-  always @(posedge clk) begin
-    job_hs <= rst_n && job_valid && job_ready;
-    rd_hs <= rst_n && rd_req_valid && rd_req_ready;
-    wr_hs <= rst_n && wr_req_valid && wr_req_ready;
-    wd_hs <= rst_n && wr_data_valid && wr_data_ready;
-    done_hs <= rst_n && done_valid && done_ready;
-    err_hs <= rst_n && err_valid && err_ready;
-    alloc_hs <= rst_n && alloc_valid && alloc_ready;
-    rd_req_q <= rd_req;
-    wr_req_q <= wr_req;
-    wr_data_q <= wr_data;
-    done_q <= done;
-    err_q <= err;
-  end
-
-  function automatic int unsigned urand(input int unsigned n);
-    return $urandom % n;
-  endfunction
 
   // one packet's bytes in its buffer, and nothing past it
   task automatic check_buffer(input int j);
