@@ -15,6 +15,7 @@ ith_jobq_pkg.sv
 ith_rda_pkg.sv
 ith_csr_axil.sv
 ith_csr_layout.sv
+ith_csr_ctx.sv
 ith_csr_errlog.sv
 ith_csr_queue.sv
 ith_csr_stats.sv

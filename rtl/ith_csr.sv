@@ -1,10 +1,7 @@
 // Register block: AXI4-Lite registers, per-context configuration, counters,
-// error log and interrupt. A context is enabled in steps: when ENABLE is set
-// and the scheduler reports the context disabled, we latch its geometry,
-// region, weight and shadow set, run the shared layout calculator, and only
-// then raise ctx_enable_o with the result of the configuration check. The
-// latched copies and the committed set never change while the context runs,
-// except for a COMMIT, which replaces the committed set in one cycle.
+// error log and interrupt. The register words live here; ith_csr_ctx latches
+// them at enable, ith_csr_queue holds the archive queue words, and the error
+// log and the counters have modules of their own.
 
 module ith_csr
   import ith_pkg::*;
@@ -102,23 +99,9 @@ module ith_csr
 
   localparam int unsigned NumLogSrc = NumErrSrc + 1;
   localparam int unsigned CfgSrc = NumErrSrc;
-  localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
   localparam logic [LiteDataW-1:0] CtxBits = LiteDataW'((64'd1 << NumCtx) - 1);
   localparam logic [LiteDataW-1:0] IrqMask = CtxBits << IrqPacketLsb | CtxBits << IrqCtxErrLsb |
       (32'd1 << IrqLogBit) | (32'd1 << IrqOverflowBit);
-  // the archive variant checks the geometry per descriptor, not at enable
-  localparam logic [NumCfgChecks-1:0] ArchiveEnableChecks = NumCfgChecks'(
-      (1 << CfgErrWeight) | (1 << CfgErrRingSize));
-
-  typedef logic [NumCtxWords-1:0][LiteDataW-1:0] ctx_words_t;
-
-  typedef enum logic [1:0] {
-    EnOff,
-    EnWait,
-    EnCalc,
-    EnOn
-  } en_state_e;
-
   // AXI4-Lite front end
   logic wr_valid;
   reg_wr_t wr;
@@ -174,40 +157,6 @@ module ith_csr
                                                  input logic [LiteDataW-1:0] data,
                                                  input logic [LiteDataW-1:0] bits);
     merge = (old & ~bits) | (data & bits);
-  endfunction
-
-  // verilator lint_off UNUSEDSIGNAL
-  // reserved GEOMETRY bits
-  function automatic geom_t geom_from(input logic [LiteDataW-1:0] word);
-    // verilator lint_on UNUSEDSIGNAL
-    geom_from.w8_m1 = word[7:0];
-    geom_from.nb_m1 = word[15:8];
-    geom_from.ls = word[18:16];
-    geom_from.lxy = word[21:20];
-    geom_from.order = order_e'(word[24]);
-    geom_from.prog = prog_e'(word[25]);
-  endfunction
-
-  function automatic region_t region_from(input ctx_words_t words);
-    region_from.work_base = {words[CtxWorkBaseHi][7:0], words[CtxWorkBaseLo][31:12], 12'h000};
-    region_from.work_size = words[CtxWorkSize];
-    region_from.ring_base = {words[CtxRingBaseHi][7:0], words[CtxRingBaseLo][31:8], 8'h00};
-    region_from.ring_size = words[CtxRingSize];
-  endfunction
-
-  function automatic segcfg_t segcfg_from(input ctx_words_t words);
-    segcfg_from.filter = filter_e'(words[CtxSegMode][0]);
-    segcfg_from.lossless = words[CtxSegMode][1];
-    segcfg_from.layers_m1 = words[CtxSegMode][3:2];
-    segcfg_from.roi_en = words[CtxSegMode][4];
-    segcfg_from.budget = words[CtxBudget];
-    segcfg_from.bin_cap = words[CtxBinCap][BinCapW-1:0];
-    segcfg_from.roi_gc0 = words[CtxRoiCols][7:0];
-    segcfg_from.roi_gc1 = words[CtxRoiCols][15:8];
-    segcfg_from.roi_gr0 = words[CtxRoiRows][2:0];
-    segcfg_from.roi_gr1 = words[CtxRoiRows][10:8];
-    segcfg_from.sat_level = words[CtxSatLevel][SampleW-1:0];
-    segcfg_from.stuck_band = words[CtxStuckBand][BandW-1:0];
   endfunction
 
   // Global registers
@@ -273,252 +222,61 @@ module ith_csr
     end
   end
 
-  // Enable sequence and layout
-  en_state_e [NumCtx-1:0] en_state_q;
-  logic [NumCtx-1:0] calc_request, calc_grant;
-  logic [CtxIdxW-1:0] grant_idx, calc_ctx_q;
-  logic calc_busy, calc_done, calc_ok;
-  layout_t calc_layout;
-  logic [NumCfgChecks-1:0] calc_err;
+  // Contexts: enable sequence, layout, job starts and control pulses
+  logic [NumCtx-1:0] commit, reset_write, resume_write, abort_write, entries_short;
+  logic [NumCtx-1:0] latch, reset_pending, cfg_invalid;
+  logic cfg_src_valid, cfg_src_ready;
+  err_evt_t cfg_src;
 
-  for (genvar i = 0; i < NumCtx; i++) begin : g_request
-    assign calc_request[i] = (en_state_q[i] == EnWait) && enable_bit[i] &&
-        (ctx_state_i[i] == CTX_DISABLED);
+  for (genvar i = 0; i < NumCtx; i++) begin : g_ctx_write
+    logic ctrl_write;
+    assign ctrl_write = ctx_wr[i] && (wr.sel.word == CtxCtrl);
+    assign commit[i] = !Archive && ctx_wr[i] && (wr.sel.word == CtxCommit) && wr_ones[0];
+    assign reset_write[i] = ctrl_write && wr_ones[CtrlResetBit];
+    assign resume_write[i] = ctrl_write && wr_ones[CtrlResumeBit];
   end
 
-  always_comb begin
-    calc_grant = '0;
-    grant_idx  = '0;
-    if (!calc_busy) begin
-      for (int i = NumCtx - 1; i >= 0; i--) begin
-        if (calc_request[i]) begin
-          calc_grant = '0;
-          calc_grant[i] = 1'b1;
-          grant_idx = CtxIdxW'(i);
-        end
-      end
-    end
-  end
-
-  // Job starts share the calculator and wait for enables. The job's own
-  // geometry is laid out against the work region latched at enable.
-  logic job_grant, job_busy_q, job_done, job_ok;
-  job_start_t job_q;
-  logic [CtxIdxW-1:0] job_idx;
-  region_t [NumCtx-1:0] region_q;
-
-  assign job_start_ready_o = Archive && !calc_busy && (calc_request == '0) && !job_busy_q;
-  assign job_grant = job_start_valid_i && job_start_ready_o;
-  assign job_idx = CtxIdxW'(job_start_i.ctx);
-  assign job_done = calc_done && job_busy_q;
-  assign job_ok = !calc_err[CfgErrWorkSize];
-
-  geom_t calc_geom;
-  logic [7:0] calc_weight;
-  logic [OffsetW-1:0] calc_work_size, calc_ring_size;
-
-  always_comb begin
-    if (job_grant) begin
-      calc_geom = job_start_i.geom;
-      calc_weight = 8'd1;
-      calc_work_size = region_q[job_idx].work_size;
-      calc_ring_size = RingSizeMin;
-    end else begin
-      calc_geom = geom_from(words_q[grant_idx][CtxGeometry]);
-      calc_weight = words_q[grant_idx][CtxWeight][7:0];
-      calc_work_size = words_q[grant_idx][CtxWorkSize];
-      calc_ring_size = words_q[grant_idx][CtxRingSize];
-    end
-  end
-
-  ith_csr_layout u_layout (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    ((|calc_grant) || job_grant),
-      .geom_i     (calc_geom),
-      .weight_i   (calc_weight),
-      .work_size_i(calc_work_size),
-      .ring_size_i(calc_ring_size),
-      .busy_o     (calc_busy),
-      .done_o     (calc_done),
-      .layout_o   (calc_layout),
-      .cfg_ok_o   (calc_ok),
-      .cfg_err_o  (calc_err)
+  ith_csr_ctx #(
+      .NumCtx (NumCtx),
+      .Archive(Archive)
+  ) u_ctx (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .words_i          (words_q),
+      .enable_bit_i     (enable_bit),
+      .commit_i         (commit),
+      .reset_write_i    (reset_write),
+      .resume_write_i   (resume_write),
+      .abort_write_i    (abort_write),
+      .entries_short_i  (entries_short),
+      .ctx_enable_o     (ctx_enable_o),
+      .latch_o          (latch),
+      .cfg_ok_o         (ctx_cfg_ok_o),
+      .cfg_invalid_o    (cfg_invalid),
+      .geom_o           (geom_o),
+      .weight_o         (weight_o),
+      .region_o         (region_o),
+      .layout_o         (layout_o),
+      .segcfg_o         (segcfg_o),
+      .ctx_reset_req_o  (ctx_reset_req_o),
+      .ctx_resume_o     (ctx_resume_o),
+      .reset_pending_o  (reset_pending),
+      .ctx_state_i      (ctx_state_i),
+      .ctx_drain_done_i (ctx_drain_done_i),
+      .job_start_valid_i(job_start_valid_i),
+      .job_start_ready_o(job_start_ready_o),
+      .job_start_i      (job_start_i),
+      .job_ack_valid_o  (job_ack_valid_o),
+      .job_ack_ok_o     (job_ack_ok_o),
+      .job_ack_ctx_o    (job_ack_ctx_o),
+      .ctx_job_start_o  (ctx_job_start_o),
+      .cfg_err_valid_o  (cfg_src_valid),
+      .cfg_err_ready_i  (cfg_src_ready),
+      .cfg_err_o        (cfg_src)
   );
 
-  // checks at enable, with Q_ENTRIES and without the geometry in the archive variant
-  logic [NumCtx-1:0] entries_short;
-  logic entries_short_q;
-  logic [NumCfgChecks-1:0] enable_err;
-  logic enable_ok;
-
-  always_comb begin
-    enable_err = calc_err;
-    if (Archive) begin
-      enable_err = calc_err & ArchiveEnableChecks;
-      enable_err[CfgErrEntries] = entries_short_q;
-    end
-  end
-
-  assign enable_ok = Archive ? (enable_err == '0) : calc_ok;
-
-  geom_t [NumCtx-1:0] geom_q;
-  logic [NumCtx-1:0][7:0] weight_q;
-  layout_t [NumCtx-1:0] layout_q;
-  segcfg_t [NumCtx-1:0] segcfg_q;
-  logic [NumCtx-1:0] cfg_ok_q, cfg_invalid_q;
-  logic [NumCtx-1:0] cfg_err_req_q;
-  logic [NumCtx-1:0][NumCfgChecks-1:0] cfg_err_detail_q;
-  logic [NumCtx-1:0] calc_finish, commit, job_latch;
-
-  for (genvar i = 0; i < NumCtx; i++) begin : g_finish
-    assign calc_finish[i] = calc_done && !job_busy_q && (calc_ctx_q == CtxIdxW'(i)) &&
-        (en_state_q[i] == EnCalc) && enable_bit[i];
-    assign commit[i] = !Archive && ctx_wr[i] && (wr.sel.word == CtxCommit) && wr_ones[0];
-    assign job_latch[i] = job_done && job_ok && (job_q.ctx == CtxW'(i));
-  end
-
-  logic cfg_src_valid_q, cfg_src_ready;
-  logic [CtxIdxW-1:0] cfg_src_ctx_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      en_state_q <= {NumCtx{EnOff}};
-      calc_ctx_q <= '0;
-      geom_q <= '0;
-      weight_q <= '0;
-      region_q <= '0;
-      layout_q <= '0;
-      segcfg_q <= '0;
-      cfg_ok_q <= '0;
-      cfg_invalid_q <= '0;
-      cfg_err_req_q <= '0;
-      cfg_err_detail_q <= '0;
-      entries_short_q <= 1'b0;
-    end else begin
-      if (|calc_grant) begin
-        calc_ctx_q <= grant_idx;
-        entries_short_q <= entries_short[grant_idx];
-      end
-
-      for (int unsigned i = 0; i < NumCtx; i++) begin
-        if (!enable_bit[i]) begin
-          en_state_q[i] <= EnOff;
-        end else begin
-          unique case (en_state_q[i])
-            EnOff:   en_state_q[i] <= EnWait;
-            EnWait:  if (calc_grant[i]) en_state_q[i] <= EnCalc;
-            EnCalc:  if (calc_finish[i]) en_state_q[i] <= EnOn;
-            default: ;
-          endcase
-        end
-
-        // Enabling latches the geometry group and commits the shadow set. An
-        // archive context gets its geometry, settings and job buffer from each
-        // job instead, and until its first job the ring is the output window.
-        if (calc_grant[i]) begin
-          geom_q[i]   <= Archive ? '0 : geom_from(words_q[i][CtxGeometry]);
-          weight_q[i] <= words_q[i][CtxWeight][7:0];
-          region_q[i] <= region_from(words_q[i]);
-          segcfg_q[i] <= Archive ? '0 : segcfg_from(words_q[i]);
-        end else if (job_latch[i]) begin
-          geom_q[i] <= job_q.geom;
-          segcfg_q[i] <= job_q.cfg;
-          region_q[i].ring_base <= job_q.out_base;
-          region_q[i].ring_size <= job_q.out_size;
-          layout_q[i] <= calc_layout;
-        end else if (commit[i]) begin
-          segcfg_q[i] <= segcfg_from(words_q[i]);
-        end
-
-        if (calc_finish[i]) begin
-          layout_q[i] <= Archive ? '0 : calc_layout;
-          cfg_ok_q[i] <= enable_ok;
-          cfg_invalid_q[i] <= !enable_ok;
-          cfg_err_detail_q[i] <= enable_err;
-        end
-
-        if (calc_finish[i] && !enable_ok) begin
-          cfg_err_req_q[i] <= 1'b1;
-        end else if (cfg_src_ready && (cfg_src_ctx_q == CtxIdxW'(i))) begin
-          cfg_err_req_q[i] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  for (genvar i = 0; i < NumCtx; i++) begin : g_enable_out
-    assign ctx_enable_o[i] = (en_state_q[i] == EnOn);
-  end
-
-  // job answers, one cycle after the latch so that the new fields are visible
-  logic job_ack_valid_q, job_ack_ok_q;
-  logic [  CtxW-1:0] job_ack_ctx_q;
-  logic [NumCtx-1:0] ctx_job_start_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      job_busy_q <= 1'b0;
-      job_q <= '0;
-      job_ack_valid_q <= 1'b0;
-      job_ack_ok_q <= 1'b0;
-      job_ack_ctx_q <= '0;
-      ctx_job_start_q <= '0;
-    end else begin
-      if (job_grant) begin
-        job_busy_q <= 1'b1;
-        job_q <= job_start_i;
-      end else if (job_done) begin
-        job_busy_q <= 1'b0;
-      end
-      job_ack_valid_q <= job_done;
-      job_ack_ok_q <= job_done && job_ok;
-      if (job_done) job_ack_ctx_q <= job_q.ctx;
-      ctx_job_start_q <= job_latch;
-    end
-  end
-
-  assign job_ack_valid_o = job_ack_valid_q;
-  assign job_ack_ok_o = job_ack_ok_q;
-  assign job_ack_ctx_o = job_ack_ctx_q;
-  assign ctx_job_start_o = ctx_job_start_q;
-
-  assign ctx_cfg_ok_o = cfg_ok_q;
-  assign geom_o = geom_q;
-  assign weight_o = weight_q;
-  assign region_o = region_q;
-  assign layout_o = layout_q;
-  assign segcfg_o = segcfg_q;
-
-  // CONFIG_INVALID entries, one context at a time
-  logic [CtxIdxW-1:0] cfg_pick;
-
-  always_comb begin
-    cfg_pick = '0;
-    for (int i = NumCtx - 1; i >= 0; i--) begin
-      if (cfg_err_req_q[i]) cfg_pick = CtxIdxW'(i);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cfg_src_valid_q <= 1'b0;
-      cfg_src_ctx_q   <= '0;
-    end else if (cfg_src_valid_q) begin
-      if (cfg_src_ready) cfg_src_valid_q <= 1'b0;
-    end else if (|cfg_err_req_q) begin
-      cfg_src_valid_q <= 1'b1;
-      cfg_src_ctx_q   <= cfg_pick;
-    end
-  end
-
   // Queue registers
-  logic [NumCtx-1:0] abort_write, ctx_on;
   logic [LiteDataW-1:0] queue_rd_data;
-
-  for (genvar i = 0; i < NumCtx; i++) begin : g_ctx_on
-    assign ctx_on[i] = (en_state_q[i] == EnOn);
-  end
 
   if (Archive) begin : g_queues
     ith_csr_queue #(
@@ -531,8 +289,8 @@ module ith_csr
         .tail_refused_o (tail_refused),
         .rd_sel_i       (rd_sel),
         .rd_data_o      (queue_rd_data),
-        .latch_i        (calc_grant),
-        .ctx_on_i       (ctx_on),
+        .latch_i        (latch),
+        .ctx_on_i       (ctx_enable_o),
         .abort_write_o  (abort_write),
         .queue_cfg_o    (queue_cfg_o),
         .queue_tail_o   (queue_tail_o),
@@ -543,7 +301,7 @@ module ith_csr
     );
   end else begin : g_no_queues
     logic unused_queues;
-    assign unused_queues = ^{queue_status_i, job_start_valid_i, job_start_i, ctx_on};
+    assign unused_queues = ^{queue_status_i, latch};
     assign tail_refused = 1'b0;
     assign queue_rd_data = '0;
     assign abort_write = '0;
@@ -553,36 +311,6 @@ module ith_csr
     assign queue_entries_o = '0;
     assign queue_abort_o = '0;
   end
-
-  // Context control pulses; an ABORT drains the context as a RESET does
-  logic [NumCtx-1:0] reset_req_q, resume_q, reset_pending_q;
-  logic [NumCtx-1:0] reset_write, resume_write, reset_over;
-
-  for (genvar i = 0; i < NumCtx; i++) begin : g_control
-    logic ctrl_write;
-    assign ctrl_write = ctx_wr[i] && (wr.sel.word == CtxCtrl);
-    assign reset_write[i] = (ctrl_write && wr_ones[CtrlResetBit] || abort_write[i]) &&
-        (en_state_q[i] == EnOn);
-    assign resume_write[i] = ctrl_write && wr_ones[CtrlResumeBit];
-    assign reset_over[i] = ctx_drain_done_i[i] ||
-        ((ctx_state_i[i] == CTX_DISABLED) && (en_state_q[i] != EnOn));
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_req_q <= '0;
-      resume_q <= '0;
-      reset_pending_q <= '0;
-    end else begin
-      reset_req_q <= reset_write;
-      resume_q <= resume_write;
-      // a new request wins over the end of an earlier drain
-      reset_pending_q <= reset_write | (reset_pending_q & ~reset_over);
-    end
-  end
-
-  assign ctx_reset_req_o = reset_req_q;
-  assign ctx_resume_o = resume_q;
 
   // Error log
   logic [NumLogSrc-1:0] log_valid, log_ready;
@@ -594,17 +322,14 @@ module ith_csr
   logic [ErrlogCountW-1:0] log_count;
   logic log_overflow, overflow_clr;
 
-  assign log_valid = {cfg_src_valid_q, err_valid_i};
+  assign log_valid = {cfg_src_valid, err_valid_i};
   assign err_ready_o = log_ready[NumErrSrc-1:0];
   assign cfg_src_ready = log_ready[CfgSrc];
 
   always_comb begin
     log_src = '0;
     log_src[NumErrSrc-1:0] = err_i;
-    log_src[CfgSrc].code = ERR_CONFIG_INVALID;
-    log_src[CfgSrc].ctx = CtxW'(cfg_src_ctx_q);
-    log_src[CfgSrc].seg_num = '0;
-    log_src[CfgSrc].detail = 32'(cfg_err_detail_q[cfg_src_ctx_q]);
+    log_src[CfgSrc] = cfg_src;
   end
 
   assign log_pop = rd_valid && rd_sel.glb && (rd_sel.word == GlbErrlogData1);
@@ -688,20 +413,20 @@ module ith_csr
   for (genvar i = 0; i < NumCtx; i++) begin : g_ctx_read
     always_comb begin
       unique case (rd_sel.word)
-        CtxCtrl: ctx_rd_word[i] = {30'b0, reset_pending_q[i], enable_bit[i]};
+        CtxCtrl: ctx_rd_word[i] = {30'b0, reset_pending[i], enable_bit[i]};
         CtxStatus:
         ctx_rd_word[i] = {
           23'b0,
           ctx_seg_pending_i[i],
           ctx_epoch_i[i],
           ring_wait_i[i],
-          cfg_invalid_q[i],
+          cfg_invalid[i],
           ctx_state_i[i]
         };
         CtxRingWrite, CtxSegments, CtxPackets, CtxOverrunBeats, CtxShortLines, CtxDropouts,
             CtxErrors, CtxLastBytes:
         ctx_rd_word[i] = stat_rd_word[i];
-        CtxWorkNeeded: ctx_rd_word[i] = layout_q[i].needed;
+        CtxWorkNeeded: ctx_rd_word[i] = layout_o[i].needed;
         default: begin
           ctx_rd_word[i] = (rd_sel.word < WordIdxW'(NumCtxWords)) ?
               words_q[i][rd_sel.word[4:0]] : '0;
@@ -720,44 +445,8 @@ module ith_csr
   // Checks
   `ITH_ASSERT_INIT(ctx_count_in_range, NumCtx >= 1 && NumCtx <= MaxCtx)
   `ITH_ASSERT_INIT(err_sources_present, NumErrSrc >= 1)
-  `ITH_ASSERT(single_calc_grant, $onehot0(calc_grant))
   `ITH_ASSERT(read_sel_onehot, $onehot0({rd_sel.glb, rd_sel.ctx, rd_sel.job_queue}))
-  `ITH_ASSERT_HANDSHAKE(job_start_handshake, job_start_valid_i, job_start_ready_o, job_start_i)
-  `ITH_ASSERT(job_ack_once, job_ack_valid_o |-> $past(job_busy_q) && !job_busy_q)
-  `ITH_ASSERT(job_start_with_ok_ack, (|ctx_job_start_o) |-> job_ack_valid_o && job_ack_ok_o)
-  `ITH_ASSERT(job_start_of_acked_ctx,
-              job_ack_ok_o |-> ctx_job_start_o == NumCtx'(1) << job_ack_ctx_o[CtxIdxW-1:0])
-  `ITH_ASSERT(job_and_enable_apart, !(job_grant && (|calc_grant)))
-  `ITH_ASSERT_HANDSHAKE(cfg_src_handshake, cfg_src_valid_q, cfg_src_ready, log_src[CfgSrc])
   `ITH_ASSERT_KNOWN(outputs_known, {ctx_enable_o, ctx_cfg_ok_o, ctx_reset_req_o, ctx_resume_o,
                                     err_ready_o, irq_o})
-
-  for (genvar i = 0; i < NumCtx; i++) begin : g_check
-    `ITH_ASSERT(enable_after_calc, $rose(ctx_enable_o[i]) |-> $past(calc_finish[i]))
-    `ITH_ASSERT(enable_from_disabled, calc_grant[i] |-> ctx_state_i[i] == CTX_DISABLED)
-    `ITH_ASSERT(latched_stable,
-                ctx_enable_o[i] && $past(
-                    ctx_enable_o[i]
-                ) |-> $stable(
-                    geom_o[i]
-                ) && $stable(
-                    weight_o[i]
-                ) && $stable(
-                    region_o[i]
-                ) && $stable(
-                    layout_o[i]
-                ) || $past(
-                    job_latch[i]
-                ))
-    `ITH_ASSERT(segcfg_changes_on_commit,
-                ctx_enable_o[i] && $past(
-                    ctx_enable_o[i]
-                ) && !$stable(
-                    segcfg_o[i]
-                ) |-> $past(
-                    commit[i] || job_latch[i]
-                ))
-    `ITH_ASSERT(pulses_single, ctx_reset_req_o[i] |=> !ctx_reset_req_o[i])
-  end
 
 endmodule

@@ -7,6 +7,9 @@ package ith_csr_pkg;
   localparam int unsigned WordIdxW = 6;
   localparam int unsigned NumCtxWords = 28;
 
+  // register words of one context
+  typedef logic [NumCtxWords-1:0][LiteDataW-1:0] ctx_words_t;
+
   localparam logic [LiteDataW-1:0] IdValue = 32'h4948_5343;
   localparam logic [LiteDataW-1:0] VersionValue = 32'h0001_0000;
   localparam logic [LiteDataW-1:0] LineTimeoutReset = 32'h0010_0000;
