@@ -1228,8 +1228,9 @@ module tb_jobq;
     wait_idle(c);
     check_skip(c, head + 3, jobs_before + 1, skipped_before + 2);
     while (ctx_state[c] != CTX_DISABLED) @(negedge clk);
+    // the skipped entries never run, even with the enable right after the skip
     enable_again(c);
-    repeat (500) @(negedge clk);
+    repeat (3000) @(negedge clk);
     check_counts(c, jobs_before + 1, skipped_before + 2);
   endtask
 
