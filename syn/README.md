@@ -153,7 +153,7 @@ memory limit (4,096 bits), and the flow accepts each of them.
 
 | unit | cells | RAM macros | worst setup slack (ps) | after sizing (ps) | worst path |
 | --- | ---: | ---: | ---: | ---: | --- |
-| ith_csr | 33,795 | 0 | 471.2 | 471.2 | `ingest_evt_i[13]` -> `u_stats.short_lines_q[127]` |
+| ith_csr | 34,024 | 0 | 632.2 | 632.2 | `ingest_evt_i[0]` -> `u_stats.dropouts_q[30]` |
 | ith_ingest | 73,088 | 184 | 286.5 | 434.1 | `u_stage_rd.arrived_q[3]` -> `u_stage_rd.g_bank[1]` macro `raddr_in` |
 | ith_mem | 108,808 | 0 | 293.5 | 293.5 | `queue_cfg_i[7]` -> `g_io[0].room_q[0]` |
 | ith_mqc | 50,122 | 9 | 453.3 | 453.3 | `op_i[21]` -> `u_interval.fwd_wb_q` |
@@ -165,7 +165,7 @@ memory limit (4,096 bits), and the flow accepts each of them.
 | ith_pack | 92,681 | 60 | 118.2 | 250.5 | `u_walk.item_o[40]` -> `u_walk.base_q[23]` |
 | ith_hdwt | 155,486 | 306 | 237.0 | 237.0 | `in_i[94]` -> `d_q[82]` |
 | ith_vdwt | 379,956 | 331 | 194.2 | 295.0 | `vop_valid_q[21]` -> `u_read.u_data_fifo.ram_count_q[4]` |
-| ith_jobq | 81,216 | 48 | 346.5 | 346.5 | `packet_q[17]` -> `g_queue[0].u_queue.bytes_q[31]` |
+| ith_jobq | 84,206 | 48 | 392.8 | 392.8 | `g_queue[5].u_queue.abort_tail_q[1]` -> `g_queue[5].u_queue.skipped_q[26]` |
 
 Each row was measured by `scripts/synth.sh UNIT` (`make synth-UNIT`) on the
 unit as it stood after its own last timing change. The ith_vdwt row is from
