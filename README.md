@@ -104,7 +104,7 @@ and completion records equal to the model's.
 | ith_pack | header, group table, resolution and quality order, ROI tier, stub, ring writes; job-buffer output in the archive variant (no wrap, no wait, the stub for want of space) |
 | ith_sched | segment lifecycle, group dispatch by deficit-weighted round robin with strict-share token buckets (the default) or lending, each group to the open lane with the least estimated work ahead, an estimate that starts at the worst case until the context's first report after reset, enable or job start and is corrected at completion, lane-enable mask, drains with epochs, a context's next allocation overlapped with its previous packet when the ring has room for both |
 | ith_csr | register map, shadow set with commit, layout at enable, error log, interrupt; in the archive variant eight contexts, the queue registers, ABORT, and the latch of each job's geometry, settings and job buffer |
-| ith_jobq | archive variant only: descriptor fetch and checks, the cube read from memory into ingest, completion records once no error entry of the job is on its way to the log, abort with the skip of pending entries (a disabled queue included), and an ABORTED record for a job whose context is disabled or reset |
+| ith_jobq | archive variant only: descriptor fetch and checks, the cube read from memory into ingest, completion records once the stub entries that the job's packets call for are in the log, abort with the skip of pending entries (a disabled queue included, and kept through a disable), and an ABORTED record for a job whose context is disabled or reset, also between its start and csr's answer |
 
 The reference model in `dv/model/` encodes and decodes segments (full decode,
 reduced resolution, quality layers, ROI tier) and computes MAD, MAE, RRMSE,
@@ -141,6 +141,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | archive variant, faults on one queue | job buffers too small (stubs, TRUNCATED), twelve refused descriptors (every check, with its entry and word 13) and a cube read answered with an error (ERROR record, context halted until RESUME): records equal to the model's, the other queues byte-identical | all | `make test`, bench `archive` (`truncated`, `refused`, `axi_error`) |
 | fair share of lane cycles, archive, eight queues weighted 1:1:1:1:2:2:3:3, 36 windows from the first dispatch after every queue had one | worst 4.0%, 2.8%, 3.0% and 2.9% (weight 1), 1.1% and 1.4% (weight 2), 1.5% and 1.1% (weight 3) | 5% (target 2) | `make test`, bench `archive` (`fair_share`) |
 | archive queue protocol: tails written while queues run on rings of 2 to 16, aborts of empty, idle, disabled and busy queues, across the wrap and twice, restart after an abort, a context disabled or reset in mid-job, a job-buffer write answered with an error, random mixes and random aborts under memory stalls | 13 of 13 runs pass, every job buffer, completion record, head pointer and error entry as the model and the specification give them | use case 6 | `make test`, bench `archive` (`queue_tail`, `abort_restart`, `abort_disabled`, `queue_enable`, `write_error`, `disable_mid_job`, `reset_mid_job`, `random_mix`, `random_abort`, `tail_race`) |
+| archive queues, requests forced in their exact cycle: RESET between a job start and csr's answer, ABORT in the cycle of the disable, a disable during an abort, ABORT of a disabled queue after Q_ENTRIES was rewritten, Q_TAIL in the abort cycle and in the cycle Q_HEAD moves, a stub entry raised 100 cycles after its packet, a ring and input window shrunk under a descriptor read in flight | the full jobq runs of seeds 1 and 2 and each case on its own pass; before the fixes six of the eight fail (the two Q_TAIL cases passed already); the top-level `archive` runs were not repeated after these changes | use case 6 | `make test`, bench `jobq` (`+test=` names each case) |
 | seeded random runs at the top (one to four ports, BIP and BIL, 5/3 and 9/7, resolution and quality order, ROI, budgets down to the stub, memory stalls, late and stalled ring readers, pauses, resets, commits, lanes and share mode switched mid-run) | 8 of 8 seeds passed before the overrun segments and the stricter checks were added; not run since | all | `make test`, bench `top` (`random`, seeds 3, 7, 10, 12, 16, 18, 22 and 26) |
 | archive cube source | one queue 0.656 beats a clock (1.31 samples), four queues 4.92 samples a clock | one sample a clock in aggregate | `make test`, bench `jobq` |
 | RTL coverage over the suite, lines and branches | 98.9% and 98.7% (8,427 of 8,521 lines, 10,066 of 10,198 branches; every unit above 92%, the shared modules at 64%); 29 of 29 cover points; 11 exclusions, each with its reason in `dv/coverage/exclusions.list` | 90% and every cover point | `make coverage` |
@@ -155,7 +156,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | fixed-point 9/7 against float64, per coefficient | rounding alone: max 0.41, RMS 0.048; with the constants: max 406, RMS 7.0 on coefficients up to 1.1e6 | stated in the algorithm specification | `python3 -m ith_model error` in `dv/model` |
 | proofs | mem_quota (depth 24), mem_window (25), mem_io (25, the job queues' input window and descriptor ring) and sched_once (20) bounded; sched_wait (wait bound) and ring_forward (RING_WRITE only forward) unbounded; mutants M06, M12 and M14 proved equivalent, unbounded | proved invariants | `make formal` |
 | mutants | 25 killed, 3 proved equivalent (M06, M12, M14), 2 waived as equivalent (M03, M09) | all killed or waived | `make mutants` |
-| worst setup slack at the slow corner after synthesis, ideal clock, no wires | csr +471, ingest +287, mem +294, mqc +453, specdwt +535, treeprep +286, sched +175, rda +236, pack +118, hdwt +237, vdwt +194, bpc +194, jobq +347 ps | 0 at 1,739 ps | `make synth-UNIT` (`syn/README.md`) |
+| worst setup slack at the slow corner after synthesis, ideal clock, no wires | csr +632, ingest +66, mem +294, mqc +453, specdwt +535, treeprep +286, sched +175, rda +236, pack +118, hdwt +237, vdwt +194, bpc +194, jobq +393 ps | 0 at 1,739 ps | `make synth-UNIT` (`syn/README.md`) |
 | ith_payload_top synthesized whole, before sizing | 2,318,620 cells with 1,629 RAM macros, 1.151 mm2; worst setup slack -324.6 ns on the unbuffered reset net, -2,316 ps without it, 8,220 failing endpoints where units meet (treeprep into the lanes, the ring pointers into sched); after sizing -90.5 ns on the reset net and 7,136 failing endpoints | 0 at 1,739 ps | `make synth-top` (`syn/README.md`, whole top) |
 
 We read target 4 as "at most 2% worse than the float64 model": the fixed-point
@@ -245,20 +246,14 @@ weakness found by reading or by a probe.
   (its run was stopped to leave memory to a test run). ith_pack (+118.2 ps) passes
   inside the 10% margin that wires will take. Layout and the gate-level check
   have not been run.
-- Archive variant, found by reading and not tested: a context RESET that comes
-  between a job's start request and csr's answer is not handled as a mid-job
-  reset; an ABORT that meets the disable of its context in
-  the same cycle is cancelled, and a disable while an abort runs drops the
-  abort's skip; Q_SKIPPED of an abort while disabled uses the Q_ENTRIES of the
-  last enable; the ith_mem window assertions compare against the queue
-  registers at the port, so a re-enable with a smaller window could trip them
-  falsely. A completion record waits until no error entry of its context is on
-  its way to the log, which relies on every unit raising a packet's entries
-  before it reports the packet (checked by an assertion, not proved). After a
+- Archive variant, found by reading and not tested: a
+  completion record counts the stub entries its packets' flags call for, but
+  the BUDGET_STUB entry of a budget stub that did not fit the job buffer is
+  flagged like any packet too large, and for it the record still relies on
+  rda raising the entry before it passes the allocation on (checked by an
+  assertion, not proved). After a
   job-buffer write answered with an error, the ERROR record counts the bytes
-  of the refused bursts in word 9, which the specification leaves open. ABORT
-  and a Q_TAIL write in the same cycle, and a Q_TAIL write meeting a Q_HEAD
-  move, are only made likely by `tail_race`, not forced.
+  of the refused bursts in word 9, which the specification leaves open.
 - The seeded random top runs now send one BIL segment above the port's rate in
   five of the eight seeds, so that an overrun closes it part-way, and check its
   packet and entries against the model, OVERRUN_BEATS and SHORT_LINES exactly
