@@ -556,7 +556,10 @@ Work is counted in lane cycles, the clocks a lane holds a group's bank, which
 the lane reports in the ``cycles`` field of its result.
 
 A lane holds two banks, so a group can wait behind the group being coded in its
-lane. Per lane the scheduler keeps the work ahead, which gains the estimate
+lane. A lane frees a bank once its walker has read the group's last word. The
+flush of the arithmetic coder, the last lengths and the write of the partial
+beats finish in the lane's close stage while the next group is walked, so they
+are not counted in the group's lane cycles. Per lane the scheduler keeps the work ahead, which gains the estimate
 ``e_c`` charged at each dispatch to the lane, loses one every clock down to 0,
 and returns to 0 once the lane has reported every group it was given. Lanes are
 ordered by work ahead, then by groups given and not reported, then by index,

@@ -12,5 +12,6 @@ ith_bpc_report.sv
 ith_bpc_store.sv
 ith_bpc_banks.sv
 ith_bpc_burst.sv
+ith_bpc_close.sv
 ith_bpc_lane.sv
 ith_bpc.sv

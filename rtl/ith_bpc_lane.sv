@@ -2,10 +2,10 @@
 // bank being coded, the control below loads the chunks into the walker in
 // quality order (bitplane from the top, then class), ahead of the coder, and
 // the emitter sends their bins to the mqc, closing every chunk with a cutoff
-// when its last node is through. Once the mqc has resolved every length and
-// the partial beats are written, the bank is free and the group moves to the
-// report stage, which sends the cutoffs to rda and the length table to the
-// coded store while the next group is coded.
+// when its last node is through. The bank is free once the walker has read
+// its last word. The group goes to the close stage with its flush op, and the
+// next group is walked while the flush, the lengths and the store drain of
+// this one finish there.
 
 module ith_bpc_lane
   import ith_pkg::*;
@@ -51,7 +51,6 @@ module ith_bpc_lane
   `include "ith_assert.svh"
 
   localparam int unsigned NumBanks = 2;
-  localparam int unsigned OutstandingW = 8;
 
   typedef enum logic [1:0] {
     BANK_FREE,
@@ -68,9 +67,7 @@ module ith_bpc_lane
     L_RUN,
     L_CUT,
     L_FLUSH,
-    L_WAIT,
-    L_CLOSE,
-    L_PASS
+    L_EMPTY
   } lane_state_e;
 
   // ---------------------------------------------------------------------------
@@ -148,18 +145,13 @@ module ith_bpc_lane
   band_tab_t sizes_q, offsets_q;
   logic [ClassW-1:0] num_classes_q;
   logic [ChunkW-1:0] chunk_q;
-  logic empty_q, flush_seen_q;
-  logic [ChunkW:0] lens_q;
+  logic empty_q, first_load_q;
   logic [CycleW-1:0] cycles_q, hold_cycles;
   chunk_cfg_t cfg_q;
-  logic group_init, chunk_load, kill;
+  logic group_init, chunk_load, kill, zero_cap;
   logic walk_busy, emit_busy, emit_cut, dist_busy, cap_hit, area_stop;
-  logic len_fire, len_over;
-  logic [ChunkW-1:0] report_last;
-  logic report_done, words_done, tables_ready, drained, byte_held, byte_room;
-  logic coded, hand_over, tail_free, tail_finish;
-  logic code_bank_q;
-  logic [OutstandingW-1:0] outstanding_q;
+  logic tables_ready, close_idle, close_take, back_init, walk_done;
+  logic back_cur_q, back_pending_q, byte_held;
   logic last_chunk;
 
   // band sizes by repeated halving
@@ -262,13 +254,16 @@ module ith_bpc_lane
   logic op_fire, cut_offer, cut_fire, cut_open, hold_ops;
   logic [ClassW-1:0] cw;
   assign op_fire   = mq_op_valid_o && mq_op_ready_i;
-  assign cut_offer = (state_q == L_RUN) && emit_cut && cut_open;
+  // Cutoffs wait for the close stage to pass the previous group on, because
+  // the report tables and the distortion of the chunk are written from then.
+  assign cut_offer = (state_q == L_RUN) && emit_cut && cut_open && back_cur_q;
 
   // Full codeword areas. Once a codeword is near its area, each of its bins
   // waits until the coder has been quiet for SettleCycles, and so does every
   // op after such a bin except the cut of its own chunk. The store's count
-  // then tells whether that bin was the one that filled the area.
-  logic [MaxClasses-1:0] near, reach;
+  // then tells whether that bin was the one that filled the area. The store
+  // counts for this group only once it has started on it.
+  logic [MaxClasses-1:0] near, reach, store_near, store_reach;
   logic [ClassW-1:0] careful_cw_q;
   logic [ChunkW-1:0] careful_chunk_q;
   logic careful_q, area_full_q, quiet;
@@ -276,6 +271,8 @@ module ith_bpc_lane
   logic bin_fire, bin_near, bin_open;
   logic [ChunkW:0] cuts_q;
 
+  assign near = back_cur_q ? store_near : '0;
+  assign reach = back_cur_q ? store_reach : '0;
   assign bin_fire = op_fire && (mq_op_o.op == MQ_BIN);
   assign bin_near = near[cw];
   assign bin_open = !hold_ops && !area_stop && (!bin_near || quiet);
@@ -325,10 +322,12 @@ module ith_bpc_lane
   assign walk_load = (state_q == L_RUN) && w_more_q && walk_load_free && !stopping &&
       (walk_inflight <= dep_limit);
 
-  logic lens_complete, wait_done;
-  assign lens_complete = (lens_q == cuts_q);
-  assign wait_done = (state_q == L_WAIT) && tables_ready &&
-      (empty_q || (flush_seen_q && lens_complete && !dist_busy && !mq_byte_valid_i && !byte_held));
+  assign zero_cap = !job_q.lossless && (job_q.bin_cap == '0);
+  // the last distortion of the previous group is out before the next starts
+  assign group_init = (state_q == L_INIT2) && !dist_busy;
+  // the class tables read the job until they are ready
+  assign close_take = ((state_q == L_FLUSH) && op_fire) ||
+      ((state_q == L_EMPTY) && back_cur_q && tables_ready);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -373,16 +372,8 @@ module ith_bpc_lane
           w_more_q  <= (w_t_q != '0) || (num_classes_q != ClassW'(1));
           state_q   <= L_INIT2;
         end
-        L_INIT2: state_q <= empty_q ? L_WAIT : L_START;
-        L_START: begin
-          if (op_fire) begin
-            if (!job_q.lossless && (job_q.bin_cap == '0)) begin
-              state_q <= L_CUT;
-            end else begin
-              state_q <= L_RUN;
-            end
-          end
-        end
+        L_INIT2: if (group_init) state_q <= empty_q ? L_EMPTY : L_START;
+        L_START: if (op_fire) state_q <= zero_cap ? L_CUT : L_RUN;
         L_RUN: begin
           if (cut_offer) begin
             if (cut_fire) begin
@@ -401,12 +392,8 @@ module ith_bpc_lane
           end
         end
         L_CUT:   if (op_fire) state_q <= L_FLUSH;
-        L_FLUSH: if (op_fire) state_q <= L_WAIT;
-        L_WAIT:  if (wait_done) state_q <= L_CLOSE;
-        L_CLOSE: begin
-          if (drained) state_q <= tail_free ? L_IDLE : L_PASS;
-        end
-        L_PASS:  if (tail_free) state_q <= L_IDLE;
+        L_FLUSH: if (op_fire) state_q <= L_IDLE;
+        L_EMPTY: if (close_take) state_q <= L_IDLE;
         default: state_q <= L_IDLE;
       endcase
       if (walk_load) begin
@@ -418,41 +405,48 @@ module ith_bpc_lane
     end
   end
 
-  assign group_init = (state_q == L_INIT2);
-  // the walker loads the first chunk in the clock that the start is taken
-  assign chunk_load = (op_fire && (state_q == L_START) && (job_q.lossless || (job_q.bin_cap != '0))) ||
-      walk_load;
+  // The walker takes the first chunk as soon as the group starts, ahead of
+  // the mqc's start, which waits for the previous group's flush to end.
+  assign chunk_load = ((state_q == L_START) && first_load_q) || walk_load;
   assign load_cfg = (state_q == L_START) ? cfg_q : cfg_next;
   // the walker may hold later chunks when a stop closes the group
   assign kill = ((state_q == L_RUN) && !cut_offer && stop_now) || (state_q == L_FLUSH);
-  // The bank is held until the group's coding is closed: every length is in
-  // and every partial beat has left for the burst builder. The report stage
-  // then takes the group as soon as it is free.
-  assign coded = (state_q == L_CLOSE) && drained;
-  assign bank_release = coded;
-  assign hand_over = (coded || (state_q == L_PASS)) && tail_free;
 
-  // Flush completion, lengths and the group's lane cycles. The count runs
+  // The bank is free once the walker is done with it: every chunk loaded and
+  // read, or the rest dropped by a stop.
+  assign walk_done = !walk_busy && !first_load_q &&
+      ((state_q inside {L_CUT, L_FLUSH}) || ((state_q == L_RUN) && !w_more_q));
+  assign bank_release = (bank_state_q[code_sel_q] == BANK_BUSY) && (state_q != L_IDLE) &&
+      (walk_done || close_take);
+
+  // The close stage starts the class tables and the store on a group once it
+  // has passed the previous one on.
+  assign back_init = (group_init || back_pending_q) && close_idle;
+
+  // First chunk, back of the group, and the bank-hold count. The count runs
   // from the clock after L_INIT0, so the bank-hold time is two more.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flush_seen_q <= 1'b0;
-      lens_q       <= '0;
-      cycles_q     <= '0;
-      code_bank_q  <= 1'b0;
+      first_load_q   <= 1'b0;
+      back_cur_q     <= 1'b0;
+      back_pending_q <= 1'b0;
+      cycles_q       <= '0;
     end else begin
-      if (state_q == L_INIT0) begin
-        flush_seen_q <= 1'b0;
-        lens_q       <= '0;
-        cycles_q     <= '0;
-      end else begin
-        if (mq_flush_done_i) flush_seen_q <= 1'b1;
-        if (len_fire) lens_q <= lens_q + 1'b1;
-        if (!(state_q inside {L_IDLE, L_PASS}) && (cycles_q != '1)) begin
-          cycles_q <= cycles_q + 1'b1;
-        end
+      if (group_init) first_load_q <= !empty_q && !zero_cap;
+      else if (state_q == L_START) first_load_q <= 1'b0;
+      if (back_init) begin
+        back_cur_q     <= 1'b1;
+        back_pending_q <= 1'b0;
+      end else if (group_init) begin
+        back_pending_q <= 1'b1;
       end
-      if (hand_over) code_bank_q <= !code_bank_q;
+      if (close_take) back_cur_q <= 1'b0;
+      if (state_q == L_INIT0) begin
+        cycles_q <= '0;
+      end else if ((state_q != L_IDLE) && (bank_state_q[code_sel_q] == BANK_BUSY) &&
+                   (cycles_q != '1)) begin
+        cycles_q <= cycles_q + 1'b1;
+      end
     end
   end
 
@@ -548,13 +542,13 @@ module ith_bpc_lane
         mq_op_o.op = MQ_START;
       end
       L_CUT: begin
-        mq_op_valid_o = 1'b1;
+        mq_op_valid_o = back_cur_q;
         mq_op_o.op = MQ_CUT;
         mq_op_o.cw = cw;
         mq_op_o.chunk = chunk_q;
       end
       L_FLUSH: begin
-        mq_op_valid_o = !hold_ops;
+        mq_op_valid_o = !hold_ops && tables_ready;
         mq_op_o.op = MQ_FLUSH;
         mq_op_o.chunk = chunk_q;
       end
@@ -577,308 +571,60 @@ module ith_bpc_lane
   end
 
   // ---------------------------------------------------------------------------
-  // Class tables, report stage and store writer
+  // Close stage
   // ---------------------------------------------------------------------------
 
-  logic [MaxClasses-1:0][4:0] widths;
-  logic [MaxClasses-1:0][AreaW-1:0] area_lo, area_size;
-  logic [AreaW-1:0] areas_end;
-  logic [4:0] width_quality;
-  logic [ChunkW:0] top_word;
-  logic [OffsetW-1:0] group_base;
+  close_rec_t close_rec;
+  always_comb begin
+    close_rec             = '0;
+    close_rec.job         = job_q;
+    close_rec.top         = top_q;
+    close_rec.empty       = empty_q;
+    close_rec.num_classes = num_classes_q;
+    close_rec.cuts        = cuts_q;
+    close_rec.area_full   = area_full_q;
+    close_rec.cycles      = hold_cycles;
+  end
 
-  ith_bpc_classes u_classes (
+  ith_bpc_close u_close (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .start_i        (group_init),
+      .live_i         (live_q),
+      .back_init_i    (back_init),
+      .job_i          (job_q),
       .sizes_i        (sizes_q),
-      .ls_i           (job_q.ls),
-      .lxy_i          (job_q.lxy),
-      .nb_m1_i        (job_q.nb_m1),
-      .group_i        (job_q.group),
-      .ready_o        (tables_ready),
-      .width_o        (widths),
-      .area_lo_o      (area_lo),
-      // verilator lint_off PINCONNECTEMPTY
-      // the store compares positions with the sizes
-      .area_hi_o      (),
-      // verilator lint_on PINCONNECTEMPTY
-      .area_size_o    (area_size),
-      .areas_end_o    (areas_end),
-      .width_quality_o(width_quality),
-      .top_word_o     (top_word),
-      .group_base_o   (group_base)
-  );
-
-  // Lengths wait for the class table, which sizes the areas. A stop on a full
-  // area keeps every resolved length inside its area.
-  assign mq_len_ready_o = tables_ready && live_q;
-  assign len_fire = mq_len_valid_i && mq_len_ready_o;
-  assign len_over = (job_q.prog == PROG_QUAL) ? (mq_len_i.len > CwLenW'(areas_end)) :
-      (mq_len_i.len > CwLenW'(area_size[mq_len_i.cw]));
-
-  // the last cutoff sent, none only for an empty group
-  assign report_last = ChunkW'(cuts_q - 1'b1);
-
-  // group held by the report stage
-  typedef struct packed {
-    logic [CtxW-1:0]            ctx;
-    logic [EpochW-1:0]          epoch;
-    logic [SlotW-1:0]           slot;
-    logic [GroupW-1:0]          group;
-    logic [LaneW-1:0]           lane;
-    prog_e                      prog;
-    logic [LayerW-1:0]          layers_m1;
-    logic [BitplaneW-1:0]       top;
-    logic                       empty;
-    logic [ChunkW-1:0]          last_chunk;
-    logic [ClassW-1:0]          num_classes;
-    logic [MaxClasses-1:0][4:0] widths;
-    logic [4:0]                 width_quality;
-    logic [ChunkW:0]            top_word;
-    logic [AreaW-1:0]           areas_end;
-    logic [OffsetW-1:0]         group_base;
-    logic [CycleW-1:0]          cycles;
-    logic                       area_full;
-    logic                       bank;
-  } tail_t;
-
-  tail_t tail_q;
-  logic [CycleW-1:0] hold_q;
-  logic tail_busy_q, tail_go_q, tail_sent_q, done_pend_q;
-  logic [OutstandingW-1:0] tail_resp_q;
-  logic burst_req_last, last_req_fire;
-  logic [CtxW+SlotW-1:0] burst_tag;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_q <= '0;
-    end else if (coded) begin
-      hold_q <= hold_cycles;
-    end
-  end
-
-  assign tail_free = !tail_busy_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tail_q <= '0;
-    end else if (hand_over) begin
-      tail_q.ctx           <= job_q.ctx;
-      tail_q.epoch         <= job_q.epoch;
-      tail_q.slot          <= job_q.slot;
-      tail_q.group         <= job_q.group;
-      tail_q.lane          <= job_q.lane;
-      tail_q.prog          <= job_q.prog;
-      tail_q.layers_m1     <= job_q.layers_m1;
-      tail_q.top           <= top_q;
-      tail_q.empty         <= empty_q;
-      tail_q.last_chunk    <= report_last;
-      tail_q.num_classes   <= num_classes_q;
-      tail_q.widths        <= widths;
-      tail_q.width_quality <= width_quality;
-      tail_q.top_word      <= top_word;
-      tail_q.areas_end     <= areas_end;
-      tail_q.group_base    <= group_base;
-      tail_q.cycles        <= coded ? hold_cycles : hold_q;
-      tail_q.area_full     <= area_full_q;
-      tail_q.bank          <= code_bank_q;
-    end
-  end
-
-  // The report starts in the clock after the hand-over, from the copy. The
-  // stage is done once its last cutoff has left and the burst with its last
-  // table beat is requested; from then on its responses are counted.
-  assign last_req_fire = wr_req_valid_o && wr_req_ready_i && burst_req_last;
-  assign tail_finish   = tail_busy_q && tail_sent_q && report_done && !done_pend_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tail_busy_q <= 1'b0;
-      tail_go_q   <= 1'b0;
-      tail_sent_q <= 1'b0;
-      tail_resp_q <= '0;
-    end else begin
-      tail_go_q <= hand_over;
-      if (hand_over) begin
-        tail_busy_q <= 1'b1;
-        tail_sent_q <= 1'b0;
-      end else if (tail_finish) begin
-        tail_busy_q <= 1'b0;
-      end
-      if (last_req_fire) begin
-        tail_sent_q <= 1'b1;
-        tail_resp_q <= outstanding_q + 1'b1 - OutstandingW'(wr_done_i);
-      end else if (wr_done_i && (tail_resp_q != '0)) begin
-        tail_resp_q <= tail_resp_q - 1'b1;
-      end
-    end
-  end
-
-  logic word_valid, word_ready;
-  logic [ChunkW:0] word_index;
-  logic [31:0] word;
-
-  ith_bpc_report u_report (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .write_bank_i   (code_bank_q),
-      .len_valid_i    (len_fire),
-      .len_chunk_i    (mq_len_i.chunk),
-      .len_i          (mq_len_i.len),
+      .tables_ready_o (tables_ready),
+      .idle_o         (close_idle),
+      .take_i         (close_take),
+      .take_rec_i     (close_rec),
+      .dist_busy_i    (dist_busy),
       .dist_valid_i   (dist_out_valid),
       .dist_chunk_i   (dist_out_chunk),
       .dist_i         (dist_out),
-      .read_bank_i    (tail_q.bank),
-      .start_i        (tail_go_q),
-      .empty_i        (tail_q.empty),
-      .last_chunk_i   (tail_q.last_chunk),
-      .num_classes_i  (tail_q.num_classes),
-      .prog_i         (tail_q.prog),
-      .width_i        (tail_q.widths),
-      .width_quality_i(tail_q.width_quality),
-      .layers_m1_i    (tail_q.layers_m1),
-      .top_word_i     (tail_q.top_word),
-      .top_i          (tail_q.top),
-      .ctx_i          (tail_q.ctx),
-      .epoch_i        (tail_q.epoch),
-      .slot_i         (tail_q.slot),
-      .group_i        (tail_q.group),
+      .mq_byte_valid_i(mq_byte_valid_i),
+      .mq_byte_ready_o(mq_byte_ready_o),
+      .mq_byte_i      (mq_byte_i),
+      .mq_len_valid_i (mq_len_valid_i),
+      .mq_len_ready_o (mq_len_ready_o),
+      .mq_len_i       (mq_len_i),
+      .mq_flush_done_i(mq_flush_done_i),
+      .byte_held_o    (byte_held),
+      .near_o         (store_near),
+      .reach_o        (store_reach),
+      .wr_req_valid_o (wr_req_valid_o),
+      .wr_req_ready_i (wr_req_ready_i),
+      .wr_req_o       (wr_req_o),
+      .wr_data_valid_o(wr_data_valid_o),
+      .wr_data_ready_i(wr_data_ready_i),
+      .wr_data_o      (wr_data_o),
+      .wr_done_i      (wr_done_i),
       .cut_valid_o    (cut_valid_o),
       .cut_ready_i    (cut_ready_i),
       .cut_o          (cut_o),
-      .word_valid_o   (word_valid),
-      .word_ready_i   (word_ready),
-      .word_index_o   (word_index),
-      .word_o         (word),
-      .words_done_o   (words_done),
-      .done_o         (report_done)
+      .done_valid_o   (done_valid_o),
+      .done_ready_i   (done_ready_i),
+      .done_o         (done_o)
   );
-
-  assign mq_byte_ready_o = byte_room && live_q;
-
-  logic beat_valid, beat_ready, beat_last;
-  logic [CtxW+SlotW-1:0] beat_tag;
-  logic [OffsetW-1:0] beat_offset;
-  logic [AxiDataW-1:0] beat_data;
-  logic [AxiStrbW-1:0] beat_strb;
-
-  ith_bpc_store u_store (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .group_init_i  (group_init),
-      .tables_ready_i(tables_ready && live_q),
-      .group_tag_i   ({job_q.ctx, job_q.slot}),
-      .prog_i        (job_q.prog),
-      .area_lo_i     (area_lo),
-      .area_size_i   (area_size),
-      .areas_end_i   (areas_end),
-      .group_base_i  (group_base),
-      .byte_valid_i  (mq_byte_valid_i && live_q),
-      .byte_ready_o  (byte_room),
-      .byte_i        (mq_byte_i),
-      .byte_held_o   (byte_held),
-      .near_o        (near),
-      .reach_o       (reach),
-      .table_start_i (tail_go_q),
-      .table_end_i   (tail_q.areas_end),
-      .table_base_i  (tail_q.group_base),
-      .table_tag_i   ({tail_q.ctx, tail_q.slot}),
-      .table_close_i (words_done),
-      // verilator lint_off PINCONNECTEMPTY
-      // the last table beat's burst request marks the end instead
-      .table_done_o  (),
-      // verilator lint_on PINCONNECTEMPTY
-      .word_valid_i  (word_valid),
-      .word_ready_o  (word_ready),
-      .word_index_i  (word_index),
-      .word_i        (word),
-      .drain_i       (wait_done),
-      .drained_o     (drained),
-      .beat_valid_o  (beat_valid),
-      .beat_ready_i  (beat_ready),
-      .beat_tag_o    (beat_tag),
-      .beat_last_o   (beat_last),
-      .beat_offset_o (beat_offset),
-      .beat_data_o   (beat_data),
-      .beat_strb_o   (beat_strb)
-  );
-
-  logic [ BeatsW-1:0] burst_beats_m1;
-  logic [OffsetW-1:0] burst_offset;
-
-  ith_bpc_burst u_burst (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .beat_valid_i  (beat_valid),
-      .beat_ready_o  (beat_ready),
-      .beat_tag_i    (beat_tag),
-      .beat_last_i   (beat_last),
-      .beat_offset_i (beat_offset),
-      .beat_data_i   (beat_data),
-      .beat_strb_i   (beat_strb),
-      .req_valid_o   (wr_req_valid_o),
-      .req_ready_i   (wr_req_ready_i),
-      .req_tag_o     (burst_tag),
-      .req_last_o    (burst_req_last),
-      .req_offset_o  (burst_offset),
-      .req_beats_m1_o(burst_beats_m1),
-      .data_valid_o  (wr_data_valid_o),
-      .data_ready_i  (wr_data_ready_i),
-      .data_o        (wr_data_o)
-  );
-
-  always_comb begin
-    wr_req_o                      = '0;
-    {wr_req_o.ctx, wr_req_o.slot} = burst_tag;
-    wr_req_o.store                = STORE_CODED;
-    wr_req_o.offset               = burst_offset;
-    wr_req_o.beats_m1             = burst_beats_m1;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      outstanding_q <= '0;
-    end else begin
-      outstanding_q <= outstanding_q + OutstandingW'(wr_req_valid_o && wr_req_ready_i) -
-          OutstandingW'(wr_done_i);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Done record
-  // ---------------------------------------------------------------------------
-
-  // The record waits here for the write responses counted from the group's
-  // last request, while the report stage takes the next group. Responses come
-  // back in order, so once they are in, every write of the group is done.
-  lane_done_t done_rec_q;
-  logic [OutstandingW-1:0] resp_left_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_pend_q <= 1'b0;
-      done_rec_q  <= '0;
-      resp_left_q <= '0;
-    end else if (tail_finish) begin
-      done_pend_q          <= 1'b1;
-      done_rec_q           <= '0;
-      done_rec_q.lane      <= tail_q.lane;
-      done_rec_q.ctx       <= tail_q.ctx;
-      done_rec_q.epoch     <= tail_q.epoch;
-      done_rec_q.slot      <= tail_q.slot;
-      done_rec_q.group     <= tail_q.group;
-      done_rec_q.cycles    <= tail_q.cycles;
-      done_rec_q.area_full <= tail_q.area_full;
-      resp_left_q          <= tail_resp_q - OutstandingW'(wr_done_i && (tail_resp_q != '0));
-    end else begin
-      if (wr_done_i && (resp_left_q != '0)) resp_left_q <= resp_left_q - 1'b1;
-      if (done_valid_o && done_ready_i) done_pend_q <= 1'b0;
-    end
-  end
-
-  assign done_valid_o = done_pend_q && (resp_left_q == '0);
-  assign done_o = done_rec_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -892,32 +638,22 @@ module ith_bpc_lane
       read_in_group,
       bank_req |-> bank_addr < GaddrW'({job_q.nb_m1, 6'd0}) + GaddrW'(64) || job_q.nb_m1 == 8'hff)
   `ITH_ASSERT(ops_only_coding, mq_op_valid_o |-> state_q inside {L_START, L_RUN, L_CUT, L_FLUSH})
-  `ITH_ASSERT(len_in_group, mq_len_valid_i |-> mq_len_i.chunk <= chunk_q)
-  `ITH_ASSERT(length_in_area, len_fire |-> !len_over)
-  `ITH_ASSERT(cut_before_full_area, state_q == L_WAIT && !empty_q |-> cuts_q != '0)
+  `ITH_ASSERT(cut_before_full_area, close_take && !empty_q |-> cuts_q != '0)
   // a codeword reaches its area only through a bin sent one at a time
   `ITH_ASSERT(
       area_reached_carefully,
       (state_q == L_RUN) && quiet |-> ((reach & ~(MaxClasses'(1) << careful_cw_q)) == '0) && (careful_q || (reach == '0)))
-  `ITH_ASSERT(bytes_in_group,
-              mq_byte_valid_i |-> state_q inside {L_START, L_RUN, L_CUT, L_FLUSH, L_WAIT})
-  `ITH_ASSERT(lengths_bounded, lens_q <= (ChunkW + 1)'(chunk_q) + 1'b1)
   `ITH_ASSERT(chunks_bounded, chunk_q < ChunkW'(MaxChunks))
   `ITH_ASSERT(bitplane_in_group, state_q inside {L_RUN, L_CUT} |-> e_t_q <= top_q)
   `ITH_ASSERT(class_in_range, state_q inside {L_RUN, L_CUT} |-> e_r_q < num_classes_q)
   `ITH_ASSERT(walker_ahead, walk_load |-> w_t_q <= e_t_q)
   `ITH_ASSERT(group_starts_idle, group_init |-> !walk_busy && !emit_busy)
-  `ITH_ASSERT(outstanding_bounded, outstanding_q <= OutstandingW'(MaxOutstanding))
-  `ITH_ASSERT(no_done_without_write, wr_done_i |-> outstanding_q != '0)
-  `ITH_ASSERT(last_request_of_stage, last_req_fire |-> tail_busy_q && !tail_sent_q)
-  `ITH_ASSERT(stage_responses_bounded, tail_resp_q <= outstanding_q)
+  `ITH_ASSERT(take_when_closed, close_take |-> close_idle && back_cur_q)
   `ITH_ASSERT(
-      bank_held_to_close,
-      state_q inside {L_INIT0, L_INIT1, L_INIT2, L_START, L_RUN, L_CUT, L_FLUSH, L_WAIT, L_CLOSE} |-> bank_state_q[code_sel_q] == BANK_BUSY)
-  `ITH_ASSERT(responses_of_record, resp_left_q <= outstanding_q)
+      bank_held_to_walk_end,
+      state_q inside {L_INIT0, L_INIT1, L_INIT2, L_START, L_EMPTY} |-> bank_state_q[code_sel_q] == BANK_BUSY)
+  `ITH_ASSERT(no_read_after_release, walk_done |-> !bank_req && !chunk_load)
   `ITH_ASSERT_HANDSHAKE(op_out, mq_op_valid_o, mq_op_ready_i, mq_op_o)
-  `ITH_ASSERT_HANDSHAKE(done_out, done_valid_o, done_ready_i, done_o)
   `ITH_ASSERT_KNOWN(op_valid_known, mq_op_valid_o)
-  `ITH_ASSERT_KNOWN(cut_valid_known, cut_valid_o)
 
 endmodule

@@ -75,6 +75,17 @@ package ith_bpc_pkg;
     logic [UW-1:0]     u;
   } node_bins_t;
 
+  // a group handed from the coder to the close stage after its flush op
+  typedef struct packed {
+    lane_job_t            job;
+    logic [BitplaneW-1:0] top;
+    logic                 empty;
+    logic [ClassW-1:0]    num_classes;
+    logic [ChunkW:0]      cuts;
+    logic                 area_full;
+    logic [CycleW-1:0]    cycles;
+  } close_rec_t;
+
   // spatial class of local position p: 0 for LL, lxy + 1 - l for level l
   function automatic logic [QW-1:0] pos_class(input logic [PosW-1:0] p, input logic [LxyW-1:0] lxy);
     logic [2:0] y, x;
