@@ -831,6 +831,7 @@ module tb_top;
     $display("  memory: %s", u_monitor.summary());
     $display("  bursts by ID (writes/reads):%s; most outstanding %0d reads, %0d writes",
              u_monitor.by_id(), u_monitor.max_reads, u_monitor.max_writes);
+    if (packet_cycle[0].size() != 0) u_occupancy.report(first, packet_cycle[0][$]);
   endfunction
 
   // one stream through every unit, all packets compared
@@ -939,6 +940,8 @@ module tb_top;
   bit dispatch_stop = 1'b0;
   longint latency[2][Ports][$];
   longint phase_start = 0;
+
+  tb_top_occupancy u_occupancy (.clk_i(clk));
 
   tb_top_lanes u_lanes (
       .clk_i       (clk),
@@ -1435,6 +1438,7 @@ module tb_top;
       $display("  first beat to last packet: %0d cycles, %.3f samples per clock end to end",
                written - first, real'(samples) / real'(written - first));
     $display("  memory: %s", u_monitor.summary());
+    u_occupancy.report(first, written);
   endfunction
 
   function automatic void compare_latency();

@@ -1,0 +1,212 @@
+// Occupancy of the main units, read through hierarchical probes of the design
+
+module tb_top_occupancy
+  import ith_pkg::*;
+(
+    input logic clk_i
+);
+
+  timeunit 1ns; timeprecision 1ps;
+
+  // Totals are kept every Step cycles, so that a window given at the end of a
+  // run is measured to within Step cycles at either edge.
+  localparam int Step = 64;
+
+  // counters, by index
+  localparam int VdwtFed = 0;
+  localparam int VdwtOpen = 1;
+  localparam int PrepSetup = 2;
+  localparam int PrepWaitBank = 3;
+  localparam int PrepWaitData = 4;
+  localparam int PrepSend = 5;
+  localparam int PrepHandOver = 6;
+  localparam int LaneBase = 7;
+  localparam int LaneCoding = 0;
+  localparam int LaneHolding = 1;
+  localparam int LaneClosing = 2;
+  localparam int LaneQueued = 3;
+  localparam int LaneCounts = 4;
+  localparam int RdaTake = LaneBase + LaneCounts * NumLanes;
+  localparam int RdaHeld = RdaTake + 1;
+  localparam int RdaAllocate = RdaTake + 2;
+  localparam int RdaMemory = RdaTake + 3;
+  localparam int PackWrite = RdaTake + 4;
+  localparam int PackRoom = PackWrite + 1;
+  localparam int PackOther = PackWrite + 2;
+  localparam int AxiRead = PackWrite + 3;
+  localparam int AxiReadHeld = AxiRead + 1;
+  localparam int AxiWrite = AxiRead + 2;
+  localparam int AxiWriteHeld = AxiRead + 3;
+  localparam int NumCounts = AxiRead + 4;
+
+  // vdwt
+  logic vdwt_fed, vdwt_open;
+  assign vdwt_fed  = tb_top.u_dut.u_core.u_vdwt.feed;
+  assign vdwt_open = tb_top.u_dut.u_core.u_vdwt.active_q != '0;
+
+  // Treeprep. Its job states are JOB_IDLE, JOB_SETUP, JOB_WAIT_BANK, JOB_RUN
+  // and JOB_READY in that order; a rebuilt treeprep only needs this block.
+  logic [2:0] prep_state;
+  logic [1:0] prep_nodes;
+  logic [LaneW-1:0] prep_lane;
+  logic prep_setup, prep_wait_bank, prep_wait_data, prep_send, prep_hand_over, prep_loading;
+  assign prep_state = tb_top.u_dut.u_core.u_treeprep.job_state_q;
+  assign prep_nodes = tb_top.u_dut.u_core.u_treeprep.node_valid_o;
+  assign prep_lane = tb_top.u_dut.u_core.u_treeprep.job_q.lane;
+  assign prep_setup = prep_state == 3'd1;
+  assign prep_wait_bank = prep_state == 3'd2;
+  assign prep_send = prep_state == 3'd3 && prep_nodes != '0;
+  assign prep_wait_data = prep_state == 3'd3 && prep_nodes == '0;
+  assign prep_hand_over = prep_state == 3'd4;
+  assign prep_loading = prep_state inside {3'd2, 3'd3, 3'd4};
+
+  // Lanes. The coder states run from L_INIT0 (1) to L_EMPTY (8), and a bank
+  // is BANK_READY (1) or BANK_BUSY (2). After the last bin a lane holds its
+  // bank only in L_CUT (6) and L_FLUSH (7), until the walker is seen done.
+  logic [NumLanes-1:0] lane_coding, lane_holding, lane_closing, lane_ready;
+  for (genvar l = 0; l < NumLanes; l++) begin : g_lane
+    logic [3:0] state;
+    logic [1:0][1:0] banks;
+    logic [1:0] close;
+    assign state = tb_top.u_dut.u_core.u_bpc.gen_lane[l].u_lane.state_q;
+    assign banks = tb_top.u_dut.u_core.u_bpc.gen_lane[l].u_lane.bank_state_q;
+    assign close = tb_top.u_dut.u_core.u_bpc.gen_lane[l].u_lane.u_close.state_q;
+    assign lane_holding[l] = state inside {4'd6, 4'd7} && (banks[0] == 2'd2 || banks[1] == 2'd2);
+    assign lane_coding[l] = state inside {[4'd1 : 4'd8]} && !lane_holding[l];
+    assign lane_closing[l] = close != '0;
+    assign lane_ready[l] = banks[0] == 2'd1 || banks[1] == 2'd1;
+  end
+
+  // rda and pack
+  logic rda_valid, rda_ready;
+  logic [3:0] rda_walk;
+  logic [2:0] pack_state;
+  assign rda_valid  = tb_top.u_dut.u_core.u_rda.cut_valid_i;
+  assign rda_ready  = tb_top.u_dut.u_core.u_rda.cut_ready_o;
+  assign rda_walk   = tb_top.u_dut.u_core.u_rda.walk_state_q;
+  assign pack_state = tb_top.u_dut.u_core.u_pack.state_q;
+
+  // AXI data channels at the top ports
+  logic rvalid, rready, wvalid, wready;
+  assign rvalid = tb_top.rvalid;
+  assign rready = tb_top.rready;
+  assign wvalid = tb_top.wvalid;
+  assign wready = tb_top.wready;
+
+  // ---------------------------------------------------------------------------
+  // Totals
+  // ---------------------------------------------------------------------------
+
+  longint cycle = 0;
+  int unsigned total[NumCounts];
+  // totals at cycles 0, Step, 2 Step and so on, NumCounts entries each
+  int unsigned history[$];
+
+  initial foreach (total[i]) total[i] = 0;
+
+  always @(posedge clk_i) cycle++;
+
+  // sampled at the falling edge, after the rising edge's updates have settled
+  always @(negedge clk_i) begin
+    if (cycle % Step == 0) foreach (total[i]) history.push_back(total[i]);
+    if (vdwt_fed) total[VdwtFed]++;
+    else if (vdwt_open) total[VdwtOpen]++;
+    if (prep_setup) total[PrepSetup]++;
+    if (prep_wait_bank) total[PrepWaitBank]++;
+    if (prep_wait_data) total[PrepWaitData]++;
+    if (prep_send) total[PrepSend]++;
+    if (prep_hand_over) total[PrepHandOver]++;
+    for (int l = 0; l < NumLanes; l++) begin
+      if (lane_coding[l]) total[LaneBase+LaneCounts*l+LaneCoding]++;
+      else if (lane_holding[l]) total[LaneBase+LaneCounts*l+LaneHolding]++;
+      else if (lane_closing[l]) total[LaneBase+LaneCounts*l+LaneClosing]++;
+      else if (lane_ready[l] || (prep_loading && int'(prep_lane) == l))
+        total[LaneBase+LaneCounts*l+LaneQueued]++;
+    end
+    if (rda_valid && rda_ready) total[RdaTake]++;
+    if (rda_valid && !rda_ready) total[RdaHeld]++;
+    if (rda_walk != '0) total[RdaAllocate]++;
+    // WALK_READ and WALK_WAIT
+    if (rda_walk inside {4'd8, 4'd9}) total[RdaMemory]++;
+    // S_WRITE, S_ROOM, and the other states but S_IDLE
+    if (pack_state == 3'd5) total[PackWrite]++;
+    else if (pack_state == 3'd4) total[PackRoom]++;
+    else if (pack_state != 3'd0) total[PackOther]++;
+    if (rvalid && rready) total[AxiRead]++;
+    if (rvalid && !rready) total[AxiReadHeld]++;
+    if (wvalid && wready) total[AxiWrite]++;
+    if (wvalid && !wready) total[AxiWriteHeld]++;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Table
+  // ---------------------------------------------------------------------------
+
+  longint low_at, high_at, span;
+  int unsigned low_index, high_index;
+
+  function automatic real percent(int index);
+    if (span <= 0) return 0.0;
+    return 100.0 * real'(history[high_index+index] - history[low_index+index]) / real'(span);
+  endfunction
+
+  function automatic string entry(string name, real value);
+    return $sformatf("  %s %5.1f", name, value);
+  endfunction
+
+  // prints the share of cycles in each state between two cycles of the run
+  function automatic void report(longint first, longint last);
+    longint snapshots = longint'(history.size() / NumCounts);
+    string  line;
+    real coding, holding, closing, queued;
+    if (first < 0 || last <= first || snapshots < 2) begin
+      $display("occupancy: no window (cycles %0d to %0d)", first, last);
+      return;
+    end
+    low_at  = (first + Step / 2) / Step;
+    high_at = (last + Step / 2) / Step;
+    if (high_at >= snapshots) high_at = snapshots - 1;
+    if (low_at >= high_at) low_at = high_at - 1;
+    low_index = int'(low_at) * NumCounts;
+    high_index = int'(high_at) * NumCounts;
+    span = (high_at - low_at) * Step;
+    $display("occupancy, %% of cycles %0d to %0d:", low_at * Step, high_at * Step);
+    $display("  vdwt      %s%s%s", entry("V1 fed", percent(VdwtFed)), entry("job open", percent(
+                                                                            VdwtOpen)), entry(
+             "idle", 100.0 - percent(VdwtFed) - percent(VdwtOpen)));
+    line = {
+      entry("setup", percent(PrepSetup)),
+      entry("wait bank", percent(PrepWaitBank)),
+      entry("wait data", percent(PrepWaitData)),
+      entry("send nodes", percent(PrepSend)),
+      entry("hand over", percent(PrepHandOver))
+    };
+    $display("  treeprep  %s%s", line, entry("idle", 100.0 - percent(PrepSetup) - percent(
+                                             PrepWaitBank) - percent(PrepWaitData) - percent(
+                                             PrepSend) - percent(PrepHandOver)));
+    for (int l = 0; l < NumLanes; l++) begin
+      coding = percent(LaneBase + LaneCounts * l + LaneCoding);
+      holding = percent(LaneBase + LaneCounts * l + LaneHolding);
+      closing = percent(LaneBase + LaneCounts * l + LaneClosing);
+      queued = percent(LaneBase + LaneCounts * l + LaneQueued);
+      line = {
+        entry("coding", coding),
+        entry("bank held after last bin", holding),
+        entry("closing only", closing),
+        entry("idle, work queued", queued)
+      };
+      $display("  lane %0d    %s%s", l, line, entry("idle",
+                                                    100.0 - coding - holding - closing - queued));
+    end
+    $display("  rda       %s%s%s%s", entry("cutoffs taken", percent(RdaTake)), entry(
+             "cutoffs held", percent(RdaHeld)), entry("allocating", percent(RdaAllocate)), entry(
+             "of which memory", percent(RdaMemory)));
+    $display("  pack      %s%s%s%s", entry("writing", percent(PackWrite)), entry(
+             "wait ring room", percent(PackRoom)), entry("other", percent(PackOther)), entry(
+             "idle", 100.0 - percent(PackWrite) - percent(PackRoom) - percent(PackOther)));
+    $display("  axi       %s%s%s%s", entry("R beats", percent(AxiRead)), entry("R held", percent(
+                                                                               AxiReadHeld)),
+             entry("W beats", percent(AxiWrite)), entry("W held", percent(AxiWriteHeld)));
+  endfunction
+
+endmodule
