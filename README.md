@@ -98,7 +98,7 @@ and completion records equal to the model's.
 | ith_vdwt | V1 to V3 over column strips, partial segments by row fold, group rows written as soon as they are complete, contexts interleaved strip by strip and served by weight from token buckets (strict share or lending) |
 | ith_mem | AXI4 master with IDs per unit, firewall, per-context quota, weighted arbitration, 32 bursts in flight per direction, BIL staging clients, and in the archive variant the job-queue clients with their input window and descriptor ring; one AXI_RESPONSE entry for the read errors of a context that meet |
 | ith_treeprep | group loading, rounding, descendant and grand-descendant maps at two nodes a cycle |
-| ith_bpc | eight list-free set-partitioning lanes with subtree skipping, a walker up to four chunks ahead of the coder, distortion, length tables, cutoff reports from a report stage that overlaps the next group, the coded-store area stop |
+| ith_bpc | eight list-free set-partitioning lanes with subtree skipping, a walker up to four chunks ahead of the coder, distortion, length tables, a bank freed once the walker has read the group's last word, a close stage that finishes the flush, the lengths and the store drain while the next group is walked, cutoff reports from a report stage that overlaps the next group, the coded-store area stop |
 | ith_mqc | arithmetic coder, one bin a cycle, terminated lengths resolved after the cutoff |
 | ith_rda | hull pipelined at up to one cutoff a clock, slope histogram, threshold, fill in group order, quality layers |
 | ith_pack | header, group table, resolution and quality order, ROI tier, stub, ring writes; job-buffer output in the archive variant (no wrap, no wait, the stub for want of space) |
@@ -148,7 +148,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | level-1 horizontal rate | 2.000 coefficients a cycle for even NB (NB 8 and 256), 1.998 with four contexts at NB 241 to 256 | 2 | `make test`, bench `hdwt` |
 | vertical transform rate, end to end | 1.996, 1.989 and 1.967 (9/7, Lxy 1, 2 and 3), 1.996, 1.993 and 1.988 (5/3) coefficients a cycle for one context at W 256; 1.992 to 1.999 with four contexts; reads at 2.006 | 2 | `make test`, bench `vdwt` |
 | arithmetic coder rate | 1.000 bins a cycle, back to back | 1 | `make test`, bench `mqc` |
-| lane cost | 1.014 cycles a bin; a group capped at 2.0 bpppb holds its bank for at most 183, 1,371 and 4,768 cycles at NB 1, 8 and 32, and one lane codes 5.53, 0.80 and 0.22 such groups per 1,000 clocks back to back | within the lane's share of one sample a clock (480, 3,840 and 15,360 cycles) | `make test`, benches `bpc` and `lane` |
+| lane cost | 1.010 cycles a bin; a group capped at 2.0 bpppb holds its bank for at most 132, 1,196 and 4,601 cycles at NB 1, 8 and 32, and one lane codes 6.39, 0.82 and 0.22 such groups per 1,000 clocks back to back (bench `lane`, rda taking a cutoff every clock) | within the lane's share of one sample a clock (480, 3,840 and 15,360 cycles) | `make test`, benches `bpc` and `lane` |
 | rda cutoff acceptance, the model's 9/7 cutoffs back to back | 0.995 and 0.987 a clock (seeds 1 and 2); 0.960 in `back_to_back` | one a clock | `make test`, bench `rda` |
 | memory channels at 115 cycles of latency | 1.0 read and 1.0 write beat a cycle, 32 bursts in flight | 32 bursts | `make test`, bench `mem` |
 | word growth, worst 3D gain | 21.3 (5/3), 100.4 (9/7) | fits the 32-bit word | `python3 -m ith_model bounds` in `dv/model` |
@@ -174,10 +174,15 @@ weakness found by reading or by a probe.
   lending mode, and 0.563 in the larger run (`make test-streams-large`, run
   once before the lane choice by estimated work ahead). The lanes are
   bin-bound: the NB 16 and NB 32 streams cost 8.3 to 8.8 lane cycles a sample,
-  the NB 1 stream 11.3, and an NB 1 group holds its bank for about 52 of its
-  182 clocks while the flush, the lengths and the store drain finish. Detail
-  chunks at Ls 1 and 2, and LL chunks past band 0, still wait for the chunk
-  before them to leave the walker's read stage.
+  the NB 1 stream 11.3 (figures of the lane cycles before the close stage,
+  which shortened them). One lane takes an NB 1 group every 156 clocks back
+  to back while holding its bank for about 130 (bench `lane`): the mqc takes
+  the next group's start only once the flush is resolved, and the next
+  group's first cutoff waits until the close stage has passed the previous
+  group to the report stage. With rda taking one cutoff in 8 clocks the report
+  stage sets the pace (a group every 170 clocks). Detail chunks at Ls 1 and 2,
+  and LL chunks past band 0, still wait for the chunk before them to leave the
+  walker's read stage.
 - In strict-share mode the four-stream mix at BIN_CAP 2.0 and six segments
   (`streams_97_2bpppb_rate_cap`) drops segment 3 of the NB 1 stream for want
   of a slot: its segment latency (152,243 cycles) is close to two segment
