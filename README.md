@@ -126,7 +126,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | RRMSE and MAD of the RTL's packets at 1.0 bpppb against the float64 model | RRMSE ratio 0.9999 (W 32, NB 8), 1.0024 and 1.0091 (W 64, NB 8, seeds 8 and 7), 1.0010 (W 64, NB 32, seed 7); MAD ratio 1.0017, 0.9625, 1.150 and 1.627 | within 2% (target 4) | `make test`, bench `top` (`lossy_97_1bpppb`, `accuracy_*`) |
 | prefixes of the RTL's packets | every class prefix decodes the coarser classes exactly; quality layers at 684, 1,115, 2,107 and 4,091 bytes give sample MSE 3,367,228, 550,160, 56,948 and 4,817; the ROI tier decodes whole from the first 1,001 of 2,044 bytes | use case 5 | `make test`, bench `top` (`resolution_prefix`, `quality_layers`, `roi_tier`, `roi_tier_quality`) |
 | one lane against eight (CTRL[15:8] = 0x01) | same packets; 215,799 against 65,182 cycles from the first beat to the packet | same packets | `make test`, bench `top` (`one_lane`) |
-| four streams, 9/7 at 2.0 bpppb, W/NB 64/1, 32/4, 16/32, 32/16, four segments each, lending mode | 311,296 samples in 311,374 cycles (1.000 a clock), no beat dropped, every packet equal to the model's; 0.599 samples a clock from the first beat to the last packet (0.615 with NB 3) | one sample a clock, no drop (target 1) | `make test`, bench `top` (`streams_97_2bpppb`, and `_nb3` with NB 3) |
+| four streams, 9/7 at 2.0 bpppb, W/NB 64/1, 32/4, 16/32, 32/16, four segments each, lending mode | 311,296 samples in 311,374 cycles (1.000 a clock), no beat dropped, every packet equal to the model's; 0.591 samples a clock from the first beat to the last packet (0.615 with NB 3, measured before the close stage and not run since) | one sample a clock, no drop (target 1) | `make test`, bench `top` (`streams_97_2bpppb`, and `_nb3` with NB 3) |
 | four streams, 9/7 at 2.0 bpppb, W up to 256 and NB up to 64, two segments each, lending mode | 2,752,512 samples in 2,753,130 cycles (1.000 a clock), no beat dropped, every packet equal to the model's; 0.563 end to end | one sample a clock, no drop (target 1) | the test of `make test-streams-large`, run once on the design before the lane choice by estimated work ahead |
 | four streams, 5/3 lossless, the same shapes with NB 3 | 0.500 samples a clock taken, no beat dropped; 0.389 end to end | half a sample a clock (target 1) | `make test`, bench `top` (`streams_53_lossless`) |
 | four streams, 9/7 at 2.0 bpppb, BIN_CAP 2.0 bins a coefficient, weights in proportion to the rates, six segments each, lending mode | 1.000 samples a clock taken, every packet equal to the model's; 0.777 samples a clock from the first beat to the last packet; in strict share one segment of the NB 1 stream is dropped for want of a slot | one sample a clock, no drop (target 1) | `make test`, bench `top` (`streams_97_2bpppb_rate_cap_lending`, `streams_97_2bpppb_rate_cap`) |
@@ -169,13 +169,13 @@ weakness found by reading or by a probe.
 
 - Target 1 holds only as long as the block's buffering lasts. Over four
   segments per stream no beat is dropped at one sample a clock, but the block
-  finishes at 0.599 samples a clock from the first beat to the last packet with
+  finishes at 0.591 samples a clock from the first beat to the last packet with
   a bin cap of 8.0 bins a coefficient (`streams_97_2bpppb`), 0.777 with 2.0 in
   lending mode, and 0.563 in the larger run (`make test-streams-large`, run
   once before the lane choice by estimated work ahead). The lanes are
-  bin-bound: the NB 16 and NB 32 streams cost 8.3 to 8.8 lane cycles a sample,
-  the NB 1 stream 11.3 (figures of the lane cycles before the close stage,
-  which shortened them). One lane takes an NB 1 group every 156 clocks back
+  bin-bound: the NB 16 and NB 32 streams cost 8.2 to 8.7 lane cycles a sample,
+  the NB 1 stream 12.6, and the lanes code 64% to 67% of the cycles
+  (`streams_97_2bpppb`, occupancy table). One lane takes an NB 1 group every 156 clocks back
   to back while holding its bank for about 130 (bench `lane`): the mqc takes
   the next group's start only once the flush is resolved, and the next
   group's first cutoff waits until the close stage has passed the previous
