@@ -6,7 +6,7 @@ JOBS ?= $(shell nproc)
 TOP_LIST := rtl/ith_payload_top.f
 LIST_FILES := $(sort $(wildcard rtl/ith_*.f))
 
-.PHONY: all lint test test-unit test-model test-regs test-streams-large coverage elab formal mutants synth synth-top clean
+.PHONY: all lint test test-unit test-model test-regs test-streams-large coverage elab formal mutants synth synth-top pnr gate clean
 
 all: lint test elab
 
@@ -60,6 +60,16 @@ synth-%:
 # the whole payload top, hierarchical, about two hours and 9 GB
 synth-top:
 	SYNTH_HIERARCHICAL=1 BUILD_DIR=$(abspath $(BUILD)) scripts/synth.sh ith_payload_top
+
+# layout of ith_csr whole and of reduced ith_mqc, ith_sched and ith_rda, two
+# at a time, outside CI (syn/README.md)
+pnr:
+	BUILD_DIR=$(abspath $(BUILD)) scripts/pnr.sh
+
+# reset X check of the synthesized units that drive the top's control outputs,
+# and the packet test of a reduced top (dv/gate/README.md)
+gate:
+	BUILD_DIR=$(abspath $(BUILD)) dv/gate/run.sh
 
 # one-line RTL faults of dv/mutants/table.tsv, each against its test
 mutants:
