@@ -83,14 +83,16 @@ was read from the elaborated design: `yosys` with `read_slang -DSYNTHESIS -F
 rtl/ith_payload_top.f`, then `memory_collect` and the `$mem_v2` cells, all of
 which come from `ith_ram_1p` and `ith_ram_1r1w`, directly or inside
 `ith_fifo_ram`. Instances are named from `u_core`, and the macros are those of
-one instance under the tiling rule above.
+one instance under the tiling rule above. The ith_ingest and ith_bpc rows were read
+the same way from each unit's own file list at its default parameters, which
+are the payload top's, and their macro counts agree with the unit runs.
 
 | unit | instance | depth x width | count | holds | macros each | size |
 | --- | --- | --- | ---: | --- | --- | --- |
-| ith_ingest | 73,088 | 184 | 286.5 | 434.1 | `u_stage_rd.arrived_q[3]` -> `u_stage_rd.g_bank[1]` macro `raddr_in` |
-| ith_ingest | 73,088 | 184 | 286.5 | 434.1 | `u_stage_rd.arrived_q[3]` -> `u_stage_rd.g_bank[1]` macro `raddr_in` |
-| ith_ingest | 73,088 | 184 | 286.5 | 434.1 | `u_stage_rd.arrived_q[3]` -> `u_stage_rd.g_bank[1]` macro `raddr_in` |
-| ith_ingest | 73,088 | 184 | 286.5 | 434.1 | `u_stage_rd.arrived_q[3]` -> `u_stage_rd.g_bank[1]` macro `raddr_in` |
+| ith_ingest | `u_ingest.g_port[*].u_port.u_in_fifo` | 2,112 x 35 | 4 | sensor words of a port with their framing bits, waiting for the merge | 17 `fakeregfile_128x64` | two blocks of eight columns at NB 256, two samples a word, plus 64 |
+| ith_ingest | `u_ingest.g_port[*].u_port.u_stats.g_bank[*]` | 1,024 x 22 | 8 | stuck-band record per column (line-0 value and last matching line), even and odd columns | 8 `fakeregfile_128x64` | half of W 2,048 per bank |
+| ith_ingest | `u_ingest.g_bil[*].u_bil_fifo` | 1,056 x 35 | 4 | BIL samples of a context in BIP order, two a word | 9 `fakeregfile_128x64` | one block of eight columns at NB 256 plus 32 |
+| ith_ingest | `u_ingest.u_stage_rd.g_bank[*]` | 256 x 256 | 2 | staging ring of read beats, even and odd bands | 8 `fakeregfile_128x64` | a ring of 512 beats |
 | ith_specdwt | `u_specdwt.g_store[0].u_store.g_bank[*]` | 512 x 32 | 2 | word ring of spectral level 0, even and odd words | 4 `fakeregfile_128x64` | larger than needed: three pixels of 256 words (768) rounded up to 1,024 |
 | ith_specdwt | `u_specdwt.g_store[1].u_store.g_bank[*]` | 256 x 32 | 2 | word ring of level 1 | 2 `fakeregfile_128x64` | larger than needed: three pixels of 128 words (384) rounded up to 512 |
 | ith_specdwt | `u_specdwt.u_desc_fifo` | 256 x 90 | 1 | one descriptor per pixel or marker in the stores | 4 `fakeregfile_128x64` | not derived in the RTL |
@@ -106,11 +108,11 @@ one instance under the tiling rule above.
 | ith_vdwt | `u_vdwt.u_write.g_bank[*].u_b` | 256 x 64 | 32 | group buffer B, the LL1 square of V2 and V3, two lane banks a word | 2 `fakeregfile_128x64` | four jobs of four group columns, on the slots of buffer A, because a column's square fills during the next three strips at Lxy 3 |
 | ith_treeprep | `u_treeprep.u_beat_fifo` | 64 x 258 | 1 | coefficient beats read from the coefficient store | 5 `fakeregfile_64x64` | 64 beats of read credit |
 | ith_treeprep | `u_treeprep.u_band_table` | 256 x 640 | 1 | per band, the map words of the 64 positions | 20 `fakeregfile_128x64` | one row per band at NB 256 |
-| ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
-| ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
-| ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
-| ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
-| ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
+| ith_bpc | `u_bpc.gen_lane[*].u_lane.u_banks.gen_bank[*].gen_half[*].u_ram` | 8,192 x 37 | 32 | tree nodes of a group, two banks per lane, each split into even and odd addresses | 4 `fakeram7_2048x39` | half of a group's 16,384 coefficients |
+| ith_bpc | `u_bpc.gen_lane[*].u_lane.u_walk.u_sig_ram` | 1,024 x 128 | 8 | significance words of the walker, two bits per position | 16 `fakeregfile_128x64` | set in the RTL |
+| ith_bpc | `u_bpc.gen_lane[*].u_lane.u_report.u_len_ram` | 2,048 x 20 | 8 | codeword length of each chunk | 16 `fakeregfile_128x64` | two chunk tables |
+| ith_bpc | `u_bpc.gen_lane[*].u_lane.u_report.u_dist_ram` | 2,048 x 64 | 8 | distortion reduction of each chunk | 16 `fakeregfile_128x64` | two chunk tables |
+| ith_bpc | `u_bpc.gen_lane[*].u_lane.u_store.u_partial_ram` | 24 x 300 | 8 | partial coded-store beat of each codeword | 7 `fakeregfile_32x46` | one per class (24) |
 | ith_mqc | `g_mqc[*].u_mqc.u_interval.u_ctx_ram` | 456 x 23 | 8 | coder contexts, 19 per codeword | 4 `fakeregfile_128x64` | 24 codewords of 19 contexts |
 | ith_mqc | `g_mqc[*].u_mqc.u_walk.u_links` | 624 x 10 | 8 | lists of pending cutoffs, linked by chunk number | 5 `fakeregfile_128x64` | one link per chunk (26 x 24) |
 | ith_rda | `u_rda.u_hull.g_bank[*].u_stack` | 1,024 x 128 | 2 | hull stacks with the name of each kept cutoff, one built while the other is finalized | 16 `fakeregfile_128x64` | larger than needed: at most 624 points (one per chunk) |
@@ -123,12 +125,12 @@ one instance under the tiling rule above.
 
 | unit | bits | macros |
 | --- | ---: | ---: |
-| ith_ingest | 73,088 | 184 | 286.5 | 434.1 | `u_stage_rd.arrived_q[3]` -> `u_stage_rd.g_bank[1]` macro `raddr_in` |
+| ith_ingest | 754,816 | 184 |
 | ith_specdwt | 72,192 | 16 |
 | ith_hdwt | 1,242,176 | 306 |
 | ith_vdwt | 2,653,024 | 331 |
 | ith_treeprep | 180,352 | 25 |
-| ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
+| ith_bpc | 12,181,760 | 568 |
 | ith_mqc (eight) | 133,824 | 72 |
 | ith_rda | 411,392 | 67 |
 | ith_pack | 311,296 | 60 |
