@@ -21,8 +21,9 @@ set_output_delay -min $output_min -clock $clk_name [all_outputs]
 
 # Reset recovery and removal
 # The reset net stays one unbuffered net until placement, so its recovery and
-# removal checks are meaningless before then and are cut here. Set
-# ITH_TIME_RESET=1 once the net is buffered to time them like any other path.
+# removal checks are meaningless before then and are cut here. The layout flow
+# lifts the cut before clock tree synthesis (pnr_reset.tcl), and ITH_TIME_RESET=1
+# leaves it out of any other run.
 if {![info exists ::env(ITH_TIME_RESET)] || !$::env(ITH_TIME_RESET)} {
   set_false_path -to [all_registers -async_pins]
 }
