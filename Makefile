@@ -61,8 +61,8 @@ synth-%:
 synth-top:
 	SYNTH_HIERARCHICAL=1 BUILD_DIR=$(abspath $(BUILD)) scripts/synth.sh ith_payload_top
 
-# layout of ith_csr whole and of reduced ith_mqc, ith_sched and ith_rda, two
-# at a time, outside CI (syn/README.md)
+# layout of ith_csr whole and of one coder of ith_mqc at 12 codewords, two at
+# a time, outside CI (syn/README.md)
 pnr:
 	BUILD_DIR=$(abspath $(BUILD)) scripts/pnr.sh
 

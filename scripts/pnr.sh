@@ -15,8 +15,7 @@ case ${TERM:-dumb} in dumb) export TERM=xterm ;; esac
 if [ $# -gt 0 ]; then
   runs=("$@")
 else
-  runs=(ith_csr:ith_csr ith_mqc_cw12:ith_mqc:NumCw=12 ith_sched_ctx2:ith_sched:NumCtx=2
-    ith_rda_ctx2:ith_rda:NumCtx=2)
+  runs=(ith_csr:ith_csr ith_mqc_cw12:ith_mqc:NumCw=12)
 fi
 
 layout() {

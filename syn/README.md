@@ -43,9 +43,10 @@ than 50 ps after the clock edge, and our outputs are held to the same.
 
 There is one timing exception. Recovery and removal checks on the asynchronous
 reset pins are cut, because the reset is a single unbuffered net until placement
-and its delay means nothing before then. Setting `ITH_TIME_RESET=1` removes the
-exception once the net has been buffered. Every data pin is timed, including
-the few that read `rst_ni` as data.
+and its delay means nothing before then. The layout flow removes the exception
+before clock tree synthesis (see Layout below), and `ITH_TIME_RESET=1` removes
+it from any other run. Every data pin is timed, including the few that read
+`rst_ni` as data.
 
 No wire is modelled. Delays come from cell pin loads alone, and nets are not
 buffered beyond what abc inserts, so a net that drives many macro pins shows a
@@ -244,4 +245,4 @@ the flat unit runs, where abc optimized across the submodules. Sizing took 78
 minutes. Hold timing is reported
 (`hold_paths.rpt`) but not judged, because before clock tree synthesis it means
 little. `ith_archive_top` has not been synthesized: its run was stopped in
-Yosys's coarse passes to leave memory to a test run. No layout has been run.
+Yosys's coarse passes to leave memory to a test run.
