@@ -246,3 +246,42 @@ minutes. Hold timing is reported
 (`hold_paths.rpt`) but not judged, because before clock tree synthesis it means
 little. `ith_archive_top` has not been synthesized: its run was stopped in
 Yosys's coarse passes to leave memory to a test run.
+
+## Layout
+
+`make pnr` runs `scripts/pnr.sh`, which takes each run through the whole flow
+(synth to finish) with `pnr.mk`, two runs at a time with `NUM_CORES=2` each,
+and then prints one line per run from `pnr_report.sh`. A unit under 40,000
+cells is laid out whole. A larger one is laid out at reduced sizes, given as
+parameters of its top (`scripts/pnr.sh NAME:UNIT:KEY=VALUE,...`).
+
+| run | unit and parameters | why |
+| --- | --- | --- |
+| `ith_csr` | ith_csr as it stands | 33,795 cells |
+| `ith_mqc_cw12` | ith_mqc, `NumCw=12` | one coder at 12 of its 24 codewords, 32,248 cells against 50,122 |
+
+`pnr.mk` includes `config.mk` and adds the floorplan and two hooks.
+
+| setting | value |
+| --- | --- |
+| core utilization | 40 % (`CORE_UTILIZATION`), square core, 2 um margin |
+| placement density | 0.60 |
+| macro halo | 2 um on every side (`MACRO_PLACE_HALO`), placed by the flow's macro placer |
+| corners | WC (SS) and BC (FF) in every step, so repair sees both |
+| `PRE_CTS_TCL` | `pnr_reset.tcl` removes the reset recovery and removal cut |
+| `POST_FINAL_REPORT_TCL` | `pnr_corners.tcl` writes `6_summary.rpt` |
+
+The reset cut of `constraint.sdc` holds through floorplan and placement, where
+`repair_design` buffers the reset net. From clock tree synthesis on, recovery
+and removal are timed like any other path, so the repair after CTS, global
+routing and the final report all see them. The hook prints the worst recovery
+endpoint into the CTS log.
+
+`6_summary.rpt` is written on the extracted layout of the final report. It
+holds the worst setup and hold slack of each corner, the cells without fillers
+and taps, and the signal nets of two or more pins that have no wire.
+`pnr_report.sh` adds the router's violation count from `5_route_drc.rpt`. A
+missing report or line fails the run, and so does an unrouted net, a DRC
+violation or a negative slack at either corner.
+
+No layout run has reached the final report yet, so there are no layout figures.
