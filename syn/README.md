@@ -284,4 +284,25 @@ and taps, and the signal nets of two or more pins that have no wire.
 missing report or line fails the run, and so does an unrouted net, a DRC
 violation or a negative slack at either corner.
 
-No layout run has reached the final report yet, so there are no layout figures.
+### Results
+
+No run reached routing. Both were started by `scripts/pnr.sh` (the commands of
+`make pnr`, `ith_csr` started on its own by the same `make` line) on a machine
+shared with other synthesis and simulation jobs, with a load average near 50
+on 8 cores and its memory full. Under that load the flow took about 30 minutes
+for each global placement and more than 40 for `repair_design`, so neither run
+got past placement before they were stopped. The figures below are the flow's
+own metrics (`logs/asap7/<run>/base/*.json`, worst over both corners, ideal
+clock, so the reset cut still applies), not the goal's figures.
+
+| run | stage reached | instances | utilization | setup WS (ps) | hold WS (ps) | time |
+| --- | --- | ---: | ---: | ---: | ---: | --- |
+| `ith_csr` | global placement done, `repair_design` of 3_4 running | 40,535 | 42.5 % | +351.5 | +3.3 | 1 h 55 min |
+| `ith_mqc_cw12` | floorplan done (7 `fakeregfile_128x64` placed), global placement running | 37,496 | 41.5 % | +543.1 | -11.5 | 1 h 55 min |
+
+The instance counts include the tap cells and, for ith_csr, the buffers added
+by placement. The hold figures before clock tree synthesis have no clock
+skew and no hold repair yet. Routed nets, DRC count and the corner slacks of
+the goal were not measured for any unit, and `syn/pnr_report.sh` reports both
+runs as failed for want of `5_route_drc.rpt` and `6_summary.rpt`. ith_sched and
+ith_rda at two contexts were not tried.
