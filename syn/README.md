@@ -306,3 +306,13 @@ skew and no hold repair yet. Routed nets, DRC count and the corner slacks of
 the goal were not measured for any unit, and `syn/pnr_report.sh` reports both
 runs as failed for want of `5_route_drc.rpt` and `6_summary.rpt`. ith_sched and
 ith_rda at two contexts were not tried.
+
+## Gate-level check
+
+`make gate` (`dv/gate/README.md`) simulates the synth step's netlists of
+ith_csr (33,795 cells), ith_ingest (73,088 cells, 184 macros) and ith_mem
+(106,649 cells) from X through reset in Icarus. Every control output that the
+payload top takes from them was known on each of the 32 clocks after reset.
+The run took 5 min 18 s and 1.1 GB. The packet test of a reduced top was not
+run, because no top small enough can be made by parameters, so `make gate`
+fails.
