@@ -313,6 +313,6 @@ ith_rda at two contexts were not tried.
 ith_csr (33,795 cells), ith_ingest (73,088 cells, 184 macros) and ith_mem
 (106,649 cells) from X through reset in Icarus. Every control output that the
 payload top takes from them was known on each of the 32 clocks after reset.
-The run took 5 min 18 s and 1.1 GB. The packet test of a reduced top was not
-run, because no top small enough can be made by parameters, so `make gate`
-fails.
+With the netlists already synthesized, the run took 5 min 18 s and 1.1 GB.
+The packet test of a reduced top was not run, because no top small enough can
+be made by parameters, so `make gate` fails.
