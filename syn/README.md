@@ -287,25 +287,34 @@ violation or a negative slack at either corner.
 ### Results
 
 No run reached routing. Both were started by `scripts/pnr.sh` (the commands of
-`make pnr`, `ith_csr` started on its own by the same `make` line) on a machine
-shared with other synthesis and simulation jobs, with a load average near 50
-on 8 cores and its memory full. Under that load the flow took about 30 minutes
-for each global placement and more than 40 for `repair_design`, so neither run
-got past placement before they were stopped. The figures below are the flow's
-own metrics (`logs/asap7/<run>/base/*.json`, worst over both corners, ideal
-clock, so the reset cut still applies), not the goal's figures.
+`make pnr`, with `ith_csr` started on its own by the same `make` line) on a
+machine shared with other synthesis and simulation jobs. Its load average was
+near 50 on 8 cores and its memory was full for part of the time. Under that
+load each global placement took about 30 minutes, and both runs were stopped
+in the hold repair of clock tree synthesis after 2 h 17 min. The figures below
+are the flow's own metrics and logs (`logs/asap7/<run>/base/`, worst over both
+corners, placement parasitics), not the goal's figures.
 
-| run | stage reached | instances | utilization | setup WS (ps) | hold WS (ps) | time |
-| --- | --- | ---: | ---: | ---: | ---: | --- |
-| `ith_csr` | global placement done, `repair_design` of 3_4 running | 40,535 | 42.5 % | +351.5 | +3.3 | 1 h 55 min |
-| `ith_mqc_cw12` | floorplan done (7 `fakeregfile_128x64` placed), global placement running | 37,496 | 41.5 % | +543.1 | -11.5 | 1 h 55 min |
+| run | instances after placement | utilization | setup WS at detailed placement (ps) | after CTS | hold after CTS, before repair |
+| --- | ---: | ---: | ---: | --- | --- |
+| `ith_csr` | 40,535 | 42.5 % | +348.0 | no setup violation | 1,229 endpoints, worst -271.5 ps (`u_stats.ring_write_q[114]` D), -215.3 ps when stopped |
+| `ith_mqc_cw12` | 37,496 (7 `fakeregfile_128x64`) | 41.5 % | not reached | no setup violation | 1,153 endpoints, worst -304.4 ps (`u_interval.ctx_valid_q[44]` RESETN), -199.9 ps when stopped |
 
 The instance counts include the tap cells and, for ith_csr, the buffers added
-by placement. The hold figures before clock tree synthesis have no clock
-skew and no hold repair yet. Routed nets, DRC count and the corner slacks of
-the goal were not measured for any unit, and `syn/pnr_report.sh` reports both
-runs as failed for want of `5_route_drc.rpt` and `6_summary.rpt`. ith_sched and
-ith_rda at two contexts were not tried.
+during placement. The reset hook worked as intended. At the start of CTS the
+worst recovery check of ith_csr was +138.1 ps (`segcfg_o[125]` RESETN, ideal
+clock), and the worst hold endpoint of ith_mqc is a removal check. Routed
+nets, DRC count and the per-corner slacks of the goal were not measured for
+any unit, and `syn/pnr_report.sh` reports both runs as failed for want of
+`5_route_drc.rpt` and `6_summary.rpt`. ith_sched and ith_rda at two contexts
+were not tried.
+
+The hold failures after CTS are large and many, and they have not been
+traced. A likely cause is that the port budgets are taken against the ideal
+clock edge while the flops see the tree's insertion delay, so an input with
+its 50 ps minimum delay arrives before the clock at the flop. If so, the SDC
+needs the insertion delay on the port budgets (for example
+`set_clock_latency -source`) rather than hundreds of hold buffers.
 
 ## Gate-level check
 
