@@ -312,9 +312,10 @@ were not tried.
 The hold failures after CTS are large and many, and they have not been
 traced. A likely cause is that the port budgets are taken against the ideal
 clock edge while the flops see the tree's insertion delay, so an input with
-its 50 ps minimum delay arrives before the clock at the flop. If so, the SDC
-needs the insertion delay on the port budgets (for example
-`set_clock_latency -source`) rather than hundreds of hold buffers.
+its 50 ps minimum delay arrives before the clock at the flop. In the top, a
+neighbour's outputs are launched by the same tree, so the port budgets would
+then need to carry the insertion delay rather than the unit taking hundreds of
+hold buffers.
 
 ## Gate-level check
 
