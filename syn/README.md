@@ -43,9 +43,10 @@ than 50 ps after the clock edge, and our outputs are held to the same.
 
 There is one timing exception. Recovery and removal checks on the asynchronous
 reset pins are cut, because the reset is a single unbuffered net until placement
-and its delay means nothing before then. Setting `ITH_TIME_RESET=1` removes the
-exception once the net has been buffered. Every data pin is timed, including
-the few that read `rst_ni` as data.
+and its delay means nothing before then. The layout flow removes the exception
+before clock tree synthesis (see Layout below), and `ITH_TIME_RESET=1` removes
+it from any other run. Every data pin is timed, including the few that read
+`rst_ni` as data.
 
 No wire is modelled. Delays come from cell pin loads alone, and nets are not
 buffered beyond what abc inserts, so a net that drives many macro pins shows a
@@ -83,14 +84,16 @@ was read from the elaborated design: `yosys` with `read_slang -DSYNTHESIS -F
 rtl/ith_payload_top.f`, then `memory_collect` and the `$mem_v2` cells, all of
 which come from `ith_ram_1p` and `ith_ram_1r1w`, directly or inside
 `ith_fifo_ram`. Instances are named from `u_core`, and the macros are those of
-one instance under the tiling rule above.
+one instance under the tiling rule above. The ith_ingest and ith_bpc rows were read
+the same way from each unit's own file list at its default parameters, which
+are the payload top's, and their macro counts agree with the unit runs.
 
 | unit | instance | depth x width | count | holds | macros each | size |
 | --- | --- | --- | ---: | --- | --- | --- |
-| ith_ingest | 73,088 | 184 | 286.5 | 434.1 | `u_stage_rd.arrived_q[3]` -> `u_stage_rd.g_bank[1]` macro `raddr_in` |
-| ith_ingest | 73,088 | 184 | 286.5 | 434.1 | `u_stage_rd.arrived_q[3]` -> `u_stage_rd.g_bank[1]` macro `raddr_in` |
-| ith_ingest | 73,088 | 184 | 286.5 | 434.1 | `u_stage_rd.arrived_q[3]` -> `u_stage_rd.g_bank[1]` macro `raddr_in` |
-| ith_ingest | 73,088 | 184 | 286.5 | 434.1 | `u_stage_rd.arrived_q[3]` -> `u_stage_rd.g_bank[1]` macro `raddr_in` |
+| ith_ingest | `u_ingest.g_port[*].u_port.u_in_fifo` | 2,112 x 35 | 4 | sensor words of a port with their framing bits, waiting for the merge | 17 `fakeregfile_128x64` | two blocks of eight columns at NB 256, two samples a word, plus 64 |
+| ith_ingest | `u_ingest.g_port[*].u_port.u_stats.g_bank[*]` | 1,024 x 22 | 8 | stuck-band record per column (line-0 value and last matching line), even and odd columns | 8 `fakeregfile_128x64` | half of W 2,048 per bank |
+| ith_ingest | `u_ingest.g_bil[*].u_bil_fifo` | 1,056 x 35 | 4 | BIL samples of a context in BIP order, two a word | 9 `fakeregfile_128x64` | one block of eight columns at NB 256 plus 32 |
+| ith_ingest | `u_ingest.u_stage_rd.g_bank[*]` | 256 x 256 | 2 | staging ring of read beats, even and odd bands | 8 `fakeregfile_128x64` | a ring of 512 beats |
 | ith_specdwt | `u_specdwt.g_store[0].u_store.g_bank[*]` | 512 x 32 | 2 | word ring of spectral level 0, even and odd words | 4 `fakeregfile_128x64` | larger than needed: three pixels of 256 words (768) rounded up to 1,024 |
 | ith_specdwt | `u_specdwt.g_store[1].u_store.g_bank[*]` | 256 x 32 | 2 | word ring of level 1 | 2 `fakeregfile_128x64` | larger than needed: three pixels of 128 words (384) rounded up to 512 |
 | ith_specdwt | `u_specdwt.u_desc_fifo` | 256 x 90 | 1 | one descriptor per pixel or marker in the stores | 4 `fakeregfile_128x64` | not derived in the RTL |
@@ -106,11 +109,11 @@ one instance under the tiling rule above.
 | ith_vdwt | `u_vdwt.u_write.g_bank[*].u_b` | 256 x 64 | 32 | group buffer B, the LL1 square of V2 and V3, two lane banks a word | 2 `fakeregfile_128x64` | four jobs of four group columns, on the slots of buffer A, because a column's square fills during the next three strips at Lxy 3 |
 | ith_treeprep | `u_treeprep.u_beat_fifo` | 64 x 258 | 1 | coefficient beats read from the coefficient store | 5 `fakeregfile_64x64` | 64 beats of read credit |
 | ith_treeprep | `u_treeprep.u_band_table` | 256 x 640 | 1 | per band, the map words of the 64 positions | 20 `fakeregfile_128x64` | one row per band at NB 256 |
-| ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
-| ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
-| ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
-| ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
-| ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
+| ith_bpc | `u_bpc.gen_lane[*].u_lane.u_banks.gen_bank[*].gen_half[*].u_ram` | 8,192 x 37 | 32 | tree nodes of a group, two banks per lane, each split into even and odd addresses | 4 `fakeram7_2048x39` | half of a group's 16,384 coefficients |
+| ith_bpc | `u_bpc.gen_lane[*].u_lane.u_walk.u_sig_ram` | 1,024 x 128 | 8 | significance words of the walker, two bits per position | 16 `fakeregfile_128x64` | set in the RTL |
+| ith_bpc | `u_bpc.gen_lane[*].u_lane.u_report.u_len_ram` | 2,048 x 20 | 8 | codeword length of each chunk | 16 `fakeregfile_128x64` | two chunk tables |
+| ith_bpc | `u_bpc.gen_lane[*].u_lane.u_report.u_dist_ram` | 2,048 x 64 | 8 | distortion reduction of each chunk | 16 `fakeregfile_128x64` | two chunk tables |
+| ith_bpc | `u_bpc.gen_lane[*].u_lane.u_store.u_partial_ram` | 24 x 300 | 8 | partial coded-store beat of each codeword | 7 `fakeregfile_32x46` | one per class (24) |
 | ith_mqc | `g_mqc[*].u_mqc.u_interval.u_ctx_ram` | 456 x 23 | 8 | coder contexts, 19 per codeword | 4 `fakeregfile_128x64` | 24 codewords of 19 contexts |
 | ith_mqc | `g_mqc[*].u_mqc.u_walk.u_links` | 624 x 10 | 8 | lists of pending cutoffs, linked by chunk number | 5 `fakeregfile_128x64` | one link per chunk (26 x 24) |
 | ith_rda | `u_rda.u_hull.g_bank[*].u_stack` | 1,024 x 128 | 2 | hull stacks with the name of each kept cutoff, one built while the other is finalized | 16 `fakeregfile_128x64` | larger than needed: at most 624 points (one per chunk) |
@@ -123,12 +126,12 @@ one instance under the tiling rule above.
 
 | unit | bits | macros |
 | --- | ---: | ---: |
-| ith_ingest | 73,088 | 184 | 286.5 | 434.1 | `u_stage_rd.arrived_q[3]` -> `u_stage_rd.g_bank[1]` macro `raddr_in` |
+| ith_ingest | 754,816 | 184 |
 | ith_specdwt | 72,192 | 16 |
 | ith_hdwt | 1,242,176 | 306 |
 | ith_vdwt | 2,653,024 | 331 |
 | ith_treeprep | 180,352 | 25 |
-| ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
+| ith_bpc | 12,181,760 | 568 |
 | ith_mqc (eight) | 133,824 | 72 |
 | ith_rda | 411,392 | 67 |
 | ith_pack | 311,296 | 60 |
@@ -242,4 +245,84 @@ the flat unit runs, where abc optimized across the submodules. Sizing took 78
 minutes. Hold timing is reported
 (`hold_paths.rpt`) but not judged, because before clock tree synthesis it means
 little. `ith_archive_top` has not been synthesized: its run was stopped in
-Yosys's coarse passes to leave memory to a test run. No layout has been run.
+Yosys's coarse passes to leave memory to a test run.
+
+## Layout
+
+`make pnr` runs `scripts/pnr.sh`, which takes each run through the whole flow
+(synth to finish) with `pnr.mk`, two runs at a time with `NUM_CORES=2` each,
+and then prints one line per run from `pnr_report.sh`. A unit under 40,000
+cells is laid out whole. A larger one is laid out at reduced sizes, given as
+parameters of its top (`scripts/pnr.sh NAME:UNIT:KEY=VALUE,...`).
+
+| run | unit and parameters | why |
+| --- | --- | --- |
+| `ith_csr` | ith_csr as it stands | 33,795 cells |
+| `ith_mqc_cw12` | ith_mqc, `NumCw=12` | one coder at 12 of its 24 codewords, 32,248 cells against 50,122 |
+
+`pnr.mk` includes `config.mk` and adds the floorplan and two hooks.
+
+| setting | value |
+| --- | --- |
+| core utilization | 40 % (`CORE_UTILIZATION`), square core, 2 um margin |
+| placement density | 0.60 |
+| macro halo | 2 um on every side (`MACRO_PLACE_HALO`), placed by the flow's macro placer |
+| corners | WC (SS) and BC (FF) in every step, so repair sees both |
+| `PRE_CTS_TCL` | `pnr_reset.tcl` removes the reset recovery and removal cut |
+| `POST_FINAL_REPORT_TCL` | `pnr_corners.tcl` writes `6_summary.rpt` |
+
+The reset cut of `constraint.sdc` holds through floorplan and placement, where
+`repair_design` buffers the reset net. From clock tree synthesis on, recovery
+and removal are timed like any other path, so the repair after CTS, global
+routing and the final report all see them. The hook prints the worst recovery
+endpoint into the CTS log.
+
+`6_summary.rpt` is written on the extracted layout of the final report. It
+holds the worst setup and hold slack of each corner, the cells without fillers
+and taps, and the signal nets of two or more pins that have no wire.
+`pnr_report.sh` adds the router's violation count from `5_route_drc.rpt`. A
+missing report or line fails the run, and so does an unrouted net, a DRC
+violation or a negative slack at either corner.
+
+### Results
+
+No run reached routing. Both were started by `scripts/pnr.sh` (the commands of
+`make pnr`, with `ith_csr` started on its own by the same `make` line) on a
+machine shared with other synthesis and simulation jobs. Its load average was
+near 50 on 8 cores and its memory was full for part of the time. Under that
+load each global placement took about 30 minutes, and both runs were stopped
+in the hold repair of clock tree synthesis after 2 h 17 min. The figures below
+are the flow's own metrics and logs (`logs/asap7/<run>/base/`, worst over both
+corners, placement parasitics), not the goal's figures.
+
+| run | instances after placement | utilization | setup WS at detailed placement (ps) | after CTS | hold after CTS, before repair |
+| --- | ---: | ---: | ---: | --- | --- |
+| `ith_csr` | 40,535 | 42.5 % | +348.0 | no setup violation | 1,229 endpoints, worst -271.5 ps (`u_stats.ring_write_q[114]` D), -215.3 ps when stopped |
+| `ith_mqc_cw12` | 37,496 (7 `fakeregfile_128x64`) | 41.5 % | not reached | no setup violation | 1,153 endpoints, worst -304.4 ps (`u_interval.ctx_valid_q[44]` RESETN), -199.9 ps when stopped |
+
+The instance counts include the tap cells and, for ith_csr, the buffers added
+during placement. The reset hook worked as intended. At the start of CTS the
+worst recovery check of ith_csr was +138.1 ps (`segcfg_o[125]` RESETN, ideal
+clock), and the worst hold endpoint of ith_mqc is a removal check. Routed
+nets, DRC count and the per-corner slacks of the goal were not measured for
+any unit, and `syn/pnr_report.sh` reports both runs as failed for want of
+`5_route_drc.rpt` and `6_summary.rpt`. ith_sched and ith_rda at two contexts
+were not tried.
+
+The hold failures after CTS are large and many, and they have not been
+traced. A likely cause is that the port budgets are taken against the ideal
+clock edge while the flops see the tree's insertion delay, so an input with
+its 50 ps minimum delay arrives before the clock at the flop. In the top, a
+neighbour's outputs are launched by the same tree, so the port budgets would
+then need to carry the insertion delay rather than the unit taking hundreds of
+hold buffers.
+
+## Gate-level check
+
+`make gate` (`dv/gate/README.md`) simulates the synth step's netlists of
+ith_csr (33,795 cells), ith_ingest (73,088 cells, 184 macros) and ith_mem
+(106,649 cells) from X through reset in Icarus. Every control output that the
+payload top takes from them was known on each of the 32 clocks after reset.
+With the netlists already synthesized, the run took 5 min 18 s and 1.1 GB.
+The packet test of a reduced top was not run, because no top small enough can
+be made by parameters, so `make gate` fails.
