@@ -58,16 +58,41 @@ module ith_bpc
   cutoff_t [NumLanes-1:0] cut;
   lane_done_t [NumLanes-1:0] done;
 
+  logic [NumLanes-1:0] fill_pending;
+
   for (genvar l = 0; l < NumLanes; l++) begin : gen_lane
-    logic [1:0] fill;
-    assign fill = node_valid_i & {2{node_lane_i == LaneW'(l)}};
-    assign ready_valid[l] = bank_ready_valid_i && (bank_ready_i.job.lane == LaneW'(l));
+    logic [1:0] fill_d, fill_q;
+    node_t [1:0] fill_node_q;
+
+    // Each lane registers its own copy of the node pair, so the treeprep
+    // output register drives eight loads and not every bank RAM of the block.
+    assign fill_d = node_valid_i & {2{node_lane_i == LaneW'(l)}};
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fill_q <= '0;
+      end else begin
+        fill_q <= fill_d;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (fill_d != '0) begin
+        fill_node_q <= node_i;
+      end
+    end
+
+    // The ready record waits for the last pair still in the register, because
+    // it switches the lane to its other bank.
+    assign fill_pending[l] = (fill_q != '0);
+    assign ready_valid[l] = bank_ready_valid_i && (bank_ready_i.job.lane == LaneW'(l)) &&
+        !fill_pending[l];
 
     ith_bpc_lane u_lane (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
-        .node_valid_i   (fill),
-        .node_i         (node_i),
+        .node_valid_i   (fill_q),
+        .node_i         (fill_node_q),
         .ready_valid_i  (ready_valid[l]),
         .ready_ready_o  (ready_ready[l]),
         .ready_i        (bank_ready_i),
@@ -98,7 +123,8 @@ module ith_bpc
     );
   end
 
-  assign bank_ready_ready_o = ready_ready[bank_ready_i.job.lane];
+  assign bank_ready_ready_o = ready_ready[bank_ready_i.job.lane] &&
+      !fill_pending[bank_ready_i.job.lane];
 
   // ---------------------------------------------------------------------------
   // Cutoffs and done records

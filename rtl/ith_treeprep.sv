@@ -573,20 +573,15 @@ module ith_treeprep
   logic [4:0] drain_index_q;
   logic [BandsW-1:0] bands_written_q;
   logic drain_active;
+  logic node_valid_q;
+  node_t [1:0] node_q;
   nb_t pair_bits;
 
-  assign pair_bits = (nbits(
-      node_o[0].mag
-  ) > nbits(
-      node_o[1].mag
-  )) ? nbits(
-      node_o[0].mag
-  ) : nbits(
-      node_o[1].mag
-  );
+  assign pair_bits = bits_max(nbits(node_q[0].mag), nbits(node_q[1].mag));
 
   assign drain_active = out_full_q[out_drain_sel_q];
-  assign all_written = (bands_written_q == nb_q) && (job_state_q == JOB_RUN) && (out_full_q == '0);
+  assign all_written = (bands_written_q == nb_q) && (job_state_q == JOB_RUN) &&
+      (out_full_q == '0) && !node_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -617,7 +612,7 @@ module ith_treeprep
         end
       end
 
-      if (drain_active && pair_bits > max_bits_q) begin
+      if (node_valid_q && pair_bits > max_bits_q) begin
         max_bits_q <= pair_bits;
       end
 
@@ -647,9 +642,24 @@ module ith_treeprep
     assign out_node[half] = buffer_q;
   end
 
-  assign node_valid_o = {2{drain_active}};
-  assign node_o[0] = out_node[out_drain_sel_q][{drain_index_q, 1'b0}];
-  assign node_o[1] = out_node[out_drain_sel_q][{drain_index_q, 1'b1}];
+  // output pair register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      node_valid_q <= 1'b0;
+    end else begin
+      node_valid_q <= drain_active;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (drain_active) begin
+      node_q[0] <= out_node[out_drain_sel_q][{drain_index_q, 1'b0}];
+      node_q[1] <= out_node[out_drain_sel_q][{drain_index_q, 1'b1}];
+    end
+  end
+
+  assign node_valid_o = {2{node_valid_q}};
+  assign node_o = node_q;
   assign node_lane_o = job_q.lane;
 
   // ---------------------------------------------------------------------------
