@@ -548,12 +548,25 @@ no new one. With every bit cleared no group is dispatched and coding waits.
 Lanes
 ~~~~~
 
-Groups go to the lanes one at a time through treeprep, the one loader shared by
-every lane, which reads a group at two coefficients a clock (``32 NB`` clocks for
-a full group). The scheduler picks the context, and gives the group to the
-enabled lane with a free bank that has the least estimated work ahead of it.
-Work is counted in lane cycles, the clocks a lane holds a group's bank, which
-the lane reports in the ``cycles`` field of its result.
+Groups go to the lanes through treeprep, the one loader shared by every lane.
+It writes the nodes of one group after another into the lanes' idle banks at
+two coefficients a clock (``32 NB`` clocks for a full group), and holds up to
+eight groups in flight, so the band reads of the next groups are made while
+the current group drains and the memory latency is paid once per run of
+groups, not once per group. A group claims its lane from the clock treeprep
+takes it until the lane takes its ready record, and the scheduler sees a lane
+as free only while its idle bank is free and no group is claimed for it. Every
+group in treeprep therefore has a bank to drain into, and a lane whose bank is
+busy never holds up a group for another lane. The scheduler picks the context,
+and gives the group to the enabled lane with a free bank that has the least
+estimated work ahead of it. Work is counted in lane cycles, the clocks a lane
+holds a group's bank, which the lane reports in the ``cycles`` field of its
+result.
+
+A group's nodes reach its lane's bank two clocks after treeprep selects them,
+through a register in treeprep and one in every lane. The ready record of a
+group follows its last node pair, and a lane takes it only once that pair has
+been written.
 
 A lane holds two banks, so a group can wait behind the group being coded in its
 lane. Per lane the scheduler keeps the work ahead, which gains the estimate
@@ -589,7 +602,7 @@ Dispatch order
 
 A pointer visits the contexts in index order. The context at the pointer
 dispatches a group when it has one ready, ``d_c >= 0``, ``b_c >= 0`` in
-strict-share mode, treeprep is idle and an enabled lane has a free bank. The
+strict-share mode, treeprep has a free job slot and an enabled lane is free. The
 dispatch charges ``e_c`` to the deficit. The pointer stays while the context
 may dispatch or waits only for treeprep or a lane, and otherwise moves to the
 next context after one clock. A context reached by the pointer with a group

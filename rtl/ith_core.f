@@ -13,6 +13,7 @@ ith_mqc_pkg.sv
 ith_pack_pkg.sv
 ith_jobq_pkg.sv
 ith_rda_pkg.sv
+ith_treeprep_pkg.sv
 ith_csr_axil.sv
 ith_csr_layout.sv
 ith_csr_errlog.sv
@@ -55,6 +56,8 @@ ith_mem_addr.sv
 ith_mem_rd.sv
 ith_mem_wr.sv
 ith_mem.sv
+ith_treeprep_issue.sv
+ith_treeprep_map.sv
 ith_treeprep.sv
 ith_bpc_arb.sv
 ith_bpc_walk.sv

@@ -235,6 +235,7 @@ module ith_core
   logic bank_ready_valid, bank_ready_ready;
   bank_ready_t                bank_ready;
   logic        [NumLanes-1:0] bank_free;
+  logic        [NumLanes-1:0] lane_open;
   logic        [NumLanes-1:0] lane_enable;
 
   logic [NumLanes-1:0] mq_op_valid, mq_op_ready;
@@ -392,7 +393,7 @@ module ith_core
       .prep_job_valid_o   (prep_job_valid),
       .prep_job_ready_i   (prep_job_ready),
       .prep_job_o         (prep_job),
-      .bank_free_i        (bank_free),
+      .bank_free_i        (lane_open),
       .lane_done_valid_i  (lane_done_valid),
       .lane_done_ready_o  (lane_done_ready),
       .lane_done_i        (lane_done),
@@ -579,7 +580,8 @@ module ith_core
       .bank_ready_valid_o(bank_ready_valid),
       .bank_ready_ready_i(bank_ready_ready),
       .bank_ready_o      (bank_ready),
-      .bank_free_i       (bank_free)
+      .bank_free_i       (bank_free),
+      .lane_open_o       (lane_open)
   );
 
   ith_bpc #(

@@ -99,6 +99,15 @@ def main():
         ls = int(rng.integers(0, min(5, nb.bit_length() - 1) + 1))
         cases.append((nb, ls, int(rng.integers(0, 4))))
 
+    # back-to-back sets for the sustained rate, each job to the next lane
+    stream_sets = [(1, 24), (4, 16), (32, 8)]
+    sets = [0] * len(cases)
+    for number, (nb, count) in enumerate(stream_sets, start=1):
+        for _ in range(count):
+            ls = int(rng.integers(0, min(5, nb.bit_length() - 1) + 1))
+            cases.append((nb, ls, int(rng.integers(0, 4))))
+            sets.append(number)
+
     jobs, memory, nodes = [], [], []
     base = 0
     for index, (nb, ls, lxy) in enumerate(cases):
@@ -116,13 +125,14 @@ def main():
         else:
             words = (rng.laplace(0, 50, 64 * nb) * (1 + (np.arange(64 * nb) % 64 < 4) * 100)).astype(np.int64)
         group = int(rng.integers(0, 20))
-        lane = int(rng.integers(0, 8))
+        lane = int(rng.integers(0, 8)) if sets[index] == 0 else index % 8
         ctx = int(rng.integers(0, 4))
         slot = int(rng.integers(0, 2))
         mag, sign, dmax, gmax, top = expected_nodes(words, nb, ls, lxy, filt)
         # The group sits in its slot at g * 256 * NB; the bench keeps one image per job.
         offset = group * 256 * nb
-        jobs.append(f"{ctx} {slot} {group} {nb - 1} {ls} {lxy} {filt} {lane} {top} {base} {offset}")
+        jobs.append(f"{ctx} {slot} {group} {nb - 1} {ls} {lxy} {filt} {lane} {top} {base} {offset} "
+                    f"{sets[index]}")
         for beat in range(8 * nb):
             value = 0
             for w in range(8):

@@ -97,7 +97,7 @@ and completion records equal to the model's.
 | ith_hdwt | level-1 line engine with per-band state, write combining into 256-byte bursts, strip engine for H2 and H3 |
 | ith_vdwt | V1 to V3 over column strips, partial segments by row fold, group rows written as soon as they are complete, contexts interleaved strip by strip and served by weight from token buckets (strict share or lending) |
 | ith_mem | AXI4 master with IDs per unit, firewall, per-context quota, weighted arbitration, 32 bursts in flight per direction, BIL staging clients, and in the archive variant the job-queue clients with their input window and descriptor ring; one AXI_RESPONSE entry for the read errors of a context that meet |
-| ith_treeprep | group loading, rounding, descendant and grand-descendant maps at two nodes a cycle |
+| ith_treeprep | group loading with up to eight groups in flight and their reads issued ahead, rounding, descendant and grand-descendant maps at two nodes a cycle, a lane claimed by its group until the bank is handed over |
 | ith_bpc | eight list-free set-partitioning lanes with subtree skipping, a walker up to four chunks ahead of the coder, distortion, length tables, cutoff reports from a report stage that overlaps the next group, the coded-store area stop |
 | ith_mqc | arithmetic coder, one bin a cycle, terminated lengths resolved after the cutoff |
 | ith_rda | hull pipelined at up to one cutoff a clock, slope histogram, threshold, fill in group order, quality layers |
