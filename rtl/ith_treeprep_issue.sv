@@ -41,8 +41,8 @@ module ith_treeprep_issue
 
   typedef logic [MaxLs:0][BandCntW-1:0] class_table_t;
 
-  function automatic band_count_t class_entry(input class_table_t table, input int unsigned b);
-    return (b <= MaxLs) ? table[b] : '0;
+  function automatic band_count_t class_entry(input class_table_t entries, input int unsigned b);
+    return (b <= MaxLs) ? entries[b] : '0;
   endfunction
 
   // the walk needs the job's geometry, slot and lane only
