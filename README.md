@@ -147,7 +147,6 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | spectral transform rate | 2.0 samples a cycle for even NB, one beat a cycle always | 2 | `make test`, bench `specdwt` |
 | level-1 horizontal rate | 2.000 coefficients a cycle for even NB (NB 8 and 256), 1.998 with four contexts at NB 241 to 256 | 2 | `make test`, bench `hdwt` |
 | vertical transform rate, end to end | 1.996, 1.989 and 1.967 (9/7, Lxy 1, 2 and 3), 1.996, 1.993 and 1.988 (5/3) coefficients a cycle for one context at W 256; 1.992 to 1.999 with four contexts; reads at 2.006 | 2 | `make test`, bench `vdwt` |
-| treeprep rate, back-to-back groups to different lanes at 115 cycles of memory latency | 2.000 coefficients a clock at NB 1, 4 and 32 from a set's first node to its last, every node equal to the bench's tree model | two a clock, the lanes' fill rate | `make test`, bench `treeprep` |
 | arithmetic coder rate | 1.000 bins a cycle, back to back | 1 | `make test`, bench `mqc` |
 | lane cost | 1.014 cycles a bin; a group capped at 2.0 bpppb holds its bank for at most 183, 1,371 and 4,768 cycles at NB 1, 8 and 32, and one lane codes 5.53, 0.80 and 0.22 such groups per 1,000 clocks back to back | within the lane's share of one sample a clock (480, 3,840 and 15,360 cycles) | `make test`, benches `bpc` and `lane` |
 | rda cutoff acceptance, the model's 9/7 cutoffs back to back | 0.995 and 0.987 a clock (seeds 1 and 2); 0.960 in `back_to_back` | one a clock | `make test`, bench `rda` |
@@ -156,7 +155,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | fixed-point 9/7 against float64, per coefficient | rounding alone: max 0.41, RMS 0.048; with the constants: max 406, RMS 7.0 on coefficients up to 1.1e6 | stated in the algorithm specification | `python3 -m ith_model error` in `dv/model` |
 | proofs | mem_quota (depth 24), mem_window (25), mem_io (25, the job queues' input window and descriptor ring) and sched_once (20) bounded; sched_wait (wait bound) and ring_forward (RING_WRITE only forward) unbounded; mutants M06, M12 and M14 proved equivalent, unbounded | proved invariants | `make formal` |
 | mutants | 25 killed, 3 proved equivalent (M06, M12, M14), 2 waived as equivalent (M03, M09) | all killed or waived | `make mutants` |
-| worst setup slack at the slow corner after synthesis, ideal clock, no wires | csr +471, ingest +287, mem +294, mqc +453, specdwt +535, treeprep +286 (before the group pipeline, not rerun since), sched +240, rda +236, pack +118, hdwt +237, vdwt +194, bpc +194, jobq +347 ps | 0 at 1,739 ps | `make synth-UNIT` (`syn/README.md`) |
+| worst setup slack at the slow corner after synthesis, ideal clock, no wires | csr +471, ingest +287, mem +294, mqc +453, specdwt +535, treeprep +286, sched +240, rda +236, pack +118, hdwt +237, vdwt +194, bpc +194, jobq +347 ps | 0 at 1,739 ps | `make synth-UNIT` (`syn/README.md`) |
 | ith_payload_top synthesized whole, before sizing | 2,318,620 cells with 1,629 RAM macros, 1.151 mm2; worst setup slack -324.6 ns on the unbuffered reset net, -2,316 ps without it, 8,220 failing endpoints where units meet (treeprep into the lanes, the ring pointers into sched); after sizing -90.5 ns on the reset net and 7,136 failing endpoints | 0 at 1,739 ps | `make synth-top` (`syn/README.md`, whole top) |
 
 We read target 4 as "at most 2% worse than the float64 model": the fixed-point
@@ -191,10 +190,8 @@ weakness found by reading or by a probe.
   the other streams is byte-identical to the fault-free run. The noise,
   unread-ring and context-reset cases pass (0.7%, 2.9% and 7.3%). What is left
   is in shared units that serve one request at a time and are not metered by
-  weight: treeprep loaded one group at a time with its memory latency (a
-  one-row group of the faulty stream held it about 667 clocks; it now keeps up
-  to eight groups in flight, and the fault tests have not been rerun since),
-  pack takes
+  weight: treeprep loads one group at a time with its memory latency (a
+  one-row group of the faulty stream holds it about 667 clocks), pack takes
   packets one at a time in the order rda finishes them (a healthy packet can
   wait a whole 4 KB packet of the faulty stream), and rda reads each group's
   entries with one memory round trip. The ratios move by several points with
@@ -239,12 +236,11 @@ weakness found by reading or by a probe.
 - Timing at the top: `ith_payload_top` synthesized whole fails setup by
   2,316 ps at 8,220 endpoints before sizing (`make synth-top`), all where units
   meet or where the hierarchy cuts a path that the unit runs optimized whole.
-  The treeprep node pair went from a 32-to-1 selection of its output buffer to
-  the bank write data of all eight lanes (3,712 endpoints, -1,004 ps). It is
-  now registered in treeprep and again in every lane, which has not been
-  synthesized yet. The ring pointers of pack and csr reach sched's allocation
-  room through the whole ring arithmetic in one cycle (-1,014 ps) and need a
-  register stage in the RTL. The synchronized reset is one unbuffered net until placement. Sizing
+  The treeprep node pair goes from a 32-to-1 selection of its output buffer to
+  the bank write data of all eight lanes (3,712 endpoints, -1,004 ps), and the
+  ring pointers of pack and csr reach sched's allocation room through the whole
+  ring arithmetic in one cycle (-1,014 ps); both need a register stage in the
+  RTL. The synchronized reset is one unbuffered net until placement. Sizing
   leaves 7,136 failing endpoints. That run predates this version's changes to
   the lanes, ingest and sched, and `ith_archive_top` has not been synthesized
   (its run was stopped to leave memory to a test run). ith_pack (+118.2 ps) passes
