@@ -4,9 +4,11 @@
 line, whether the line is control or data logic, the bench and seed that must
 kill it, the old and the new text, and a waiver reason where a survivor was shown
 to be equivalent. The lines were drawn with `shuf` by `scripts/mutants.py draw`
-(seeds 20261220 to 20261226), which also picked each fault
+(seeds 20261220 to 20261227), which also picked each fault
 from its fixed operator list. Rows are only added by later draws; a row leaves
-the table only when it no longer builds or its line is gone.
+the table only when it no longer builds or its line is gone. M13 and M14 left
+it when ith_treeprep was rebuilt as a pipeline, and M32 and M33 were drawn in
+its new files (seed 20261227) to keep 30 rows.
 
 A survivor needs a new test or a proof that it changes nothing. The waiver
 column marks the rows accepted otherwise: `proved equivalent:` for a fault whose
