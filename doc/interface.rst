@@ -732,9 +732,10 @@ dispatched within
 
 as long as its bucket stays non-negative (a report of its own group that cost
 more than its estimate can make it negative). A context waiting for its first
-report counts as having no group ready. ``T`` is the longest treeprep job,
-from taking a job to being ready for the next (at least ``32 NB`` clocks of
-reads, plus memory latency and the hand-over to the lane), and ``J`` is the
+report counts as having no group ready. ``T`` is the longest time a treeprep
+job slot stays taken, from taking a job to the lane taking its ready record
+(at least ``32 NB`` clocks of reads, plus memory latency and the hand-over to
+the lane), and ``J`` is the
 longest lane job, from taking the bank to the free bank being seen by the
 scheduler. Before it, at most ``S - w_c + K - 1`` groups of other contexts are
 dispatched, at most ``w_j + 1`` per context ``j``. The bound needs at least one
