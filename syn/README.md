@@ -157,11 +157,11 @@ memory limit (4,096 bits), and the flow accepts each of them.
 | unit | cells | RAM macros | worst setup slack (ps) | after sizing (ps) | worst path |
 | --- | ---: | ---: | ---: | ---: | --- |
 | ith_csr | 34,024 | 0 | 632.2 | 632.2 | `ingest_evt_i[0]` -> `u_stats.dropouts_q[30]` |
-| ith_ingest | 73,088 | 184 | 286.5 | 434.1 | `u_stage_rd.arrived_q[3]` -> `u_stage_rd.g_bank[1]` macro `raddr_in` |
+| ith_ingest | 72,908 | 184 | 66.1 | 440.9 | `u_stage_rd.arrived_q[5]` -> `u_stage_rd.g_bank[1]` macro `raddr_in` |
 | ith_mem | 108,808 | 0 | 293.5 | 293.5 | `queue_cfg_i[7]` -> `g_io[0].room_q[0]` |
 | ith_mqc | 50,122 | 9 | 453.3 | 453.3 | `op_i[21]` -> `u_interval.fwd_wb_q` |
 | ith_specdwt | 164,654 | 16 | 534.7 | 534.7 | `u_in_fifo.rd_ptr_q` -> `u_desc_fifo.wr_ptr_q[7]` |
-| ith_treeprep | 67,629 | 25 | 285.6 | 285.6 | `read_bands_left_q[0]` -> `rd_req_o[33]` |
+| ith_treeprep | 79,828 | 25 | 377.2 | 377.2 | `u_beat_fifo.u_stage.rd_ptr_q` -> `u_map.band_buf_q[1153]` |
 | ith_sched | 65,910 | 0 | 174.6 | 174.6 | `u_dispatch.prep_pending_q` -> `u_dispatch.u_pick.deficit_q[81]` |
 | ith_rda | 59,810 | 67 | 235.8 | 235.8 | `u_hull.step_dist_q[3]` -> `u_hull.bin_q[7]` |
 | ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
@@ -184,10 +184,12 @@ was measured.
 The ith_bpc row is the run after the walker loads a detail chunk at Ls 0 while
 the chunk before it is in flight, with the coded store's area offsets and beat
 offsets registered off the byte queue's read paths and tree encoders in the
-walker's scan (30,769 cells more than the run before, which had +41.8 ps). The
-ith_ingest row is the run after the BIL staging slot is released at a line's
-last read beat, and the ith_jobq row the run with Q_ENTRIES and the packet
-reports registered on the way in.
+walker's scan (30,769 cells more than the run before, which had +41.8 ps). It
+predates the close stage that frees a lane's bank once the walker is done,
+which has not been synthesized. The ith_ingest row is the run after the port
+split and the tready register, the ith_treeprep row the pipelined loader with
+eight job slots, and the ith_csr and ith_jobq rows the runs after the job-queue
+fixes and the split of ith_csr_ctx.
 
 ## Failing paths
 
@@ -196,8 +198,10 @@ address in the same cycle from the word FIFO's head and the chunk tables. The
 scan stage now computes it and queues it with the word, so the RAM address
 comes from the FIFO head through one multiplexer.
 
-One unit passes with less than the 10% of the period (174 ps) that wires will
-take in layout: ith_pack (+118.2 ps before sizing, the walk's advance).
+Three units pass with less than the 10% of the period (174 ps) that wires
+will take in layout before sizing: ith_pack (+118.2 ps, the walk's advance),
+ith_ingest (+66.1 ps, the BIL staging read address from `arrived_q`, +440.9 ps
+after sizing) and ith_sched (+174.6 ps, at the margin).
 
 ## Whole top
 
