@@ -16,11 +16,9 @@ module tb_top_occupancy
   localparam int VdwtFed = 0;
   localparam int VdwtOpen = 1;
   localparam int PrepSetup = 2;
-  localparam int PrepWaitBank = 3;
-  localparam int PrepWaitData = 4;
-  localparam int PrepSend = 5;
-  localparam int PrepHandOver = 6;
-  localparam int LaneBase = 7;
+  localparam int PrepWaitData = 3;
+  localparam int PrepSend = 4;
+  localparam int LaneBase = 5;
   localparam int LaneCoding = 0;
   localparam int LaneHolding = 1;
   localparam int LaneClosing = 2;
@@ -44,21 +42,22 @@ module tb_top_occupancy
   assign vdwt_fed  = tb_top.u_dut.u_core.u_vdwt.feed;
   assign vdwt_open = tb_top.u_dut.u_core.u_vdwt.active_q != '0;
 
-  // Treeprep. Its job states are JOB_IDLE, JOB_SETUP, JOB_WAIT_BANK, JOB_RUN
-  // and JOB_READY in that order; a rebuilt treeprep only needs this block.
-  logic [2:0] prep_state;
+  // Treeprep holds up to eight jobs in its slots. A clock counts as sending
+  // when a node pair leaves, else as setup while a job's setup runs, else as
+  // waiting for data while any slot is taken; a lane claimed by a job counts
+  // as having work queued.
   logic [1:0] prep_nodes;
-  logic [LaneW-1:0] prep_lane;
-  logic prep_setup, prep_wait_bank, prep_wait_data, prep_send, prep_hand_over, prep_loading;
-  assign prep_state = tb_top.u_dut.u_core.u_treeprep.job_state_q;
+  logic [1:0] prep_setups;
+  logic prep_live;
+  logic [NumLanes-1:0] prep_claimed;
+  logic prep_setup, prep_wait_data, prep_send;
   assign prep_nodes = tb_top.u_dut.u_core.u_treeprep.node_valid_o;
-  assign prep_lane = tb_top.u_dut.u_core.u_treeprep.job_q.lane;
-  assign prep_setup = prep_state == 3'd1;
-  assign prep_wait_bank = prep_state == 3'd2;
-  assign prep_send = prep_state == 3'd3 && prep_nodes != '0;
-  assign prep_wait_data = prep_state == 3'd3 && prep_nodes == '0;
-  assign prep_hand_over = prep_state == 3'd4;
-  assign prep_loading = prep_state inside {3'd2, 3'd3, 3'd4};
+  assign prep_setups = tb_top.u_dut.u_core.u_treeprep.setup_valid_q;
+  assign prep_live = tb_top.u_dut.u_core.u_treeprep.live_count_q != '0;
+  assign prep_claimed = tb_top.u_dut.u_core.u_treeprep.claimed_q;
+  assign prep_send = prep_nodes != '0;
+  assign prep_setup = !prep_send && prep_setups != '0;
+  assign prep_wait_data = !prep_send && !prep_setup && prep_live;
 
   // Lanes. The coder states run from L_INIT0 (1) to L_EMPTY (8), and a bank
   // is BANK_READY (1) or BANK_BUSY (2). After the last bin a lane holds its
@@ -112,15 +111,13 @@ module tb_top_occupancy
     if (vdwt_fed) total[VdwtFed]++;
     else if (vdwt_open) total[VdwtOpen]++;
     if (prep_setup) total[PrepSetup]++;
-    if (prep_wait_bank) total[PrepWaitBank]++;
     if (prep_wait_data) total[PrepWaitData]++;
     if (prep_send) total[PrepSend]++;
-    if (prep_hand_over) total[PrepHandOver]++;
     for (int l = 0; l < NumLanes; l++) begin
       if (lane_coding[l]) total[LaneBase+LaneCounts*l+LaneCoding]++;
       else if (lane_holding[l]) total[LaneBase+LaneCounts*l+LaneHolding]++;
       else if (lane_closing[l]) total[LaneBase+LaneCounts*l+LaneClosing]++;
-      else if (lane_ready[l] || (prep_loading && int'(prep_lane) == l))
+      else if (lane_ready[l] || prep_claimed[l])
         total[LaneBase+LaneCounts*l+LaneQueued]++;
     end
     if (rda_valid && rda_ready) total[RdaTake]++;
@@ -176,14 +173,11 @@ module tb_top_occupancy
              "idle", 100.0 - percent(VdwtFed) - percent(VdwtOpen)));
     line = {
       entry("setup", percent(PrepSetup)),
-      entry("wait bank", percent(PrepWaitBank)),
       entry("wait data", percent(PrepWaitData)),
-      entry("send nodes", percent(PrepSend)),
-      entry("hand over", percent(PrepHandOver))
+      entry("send nodes", percent(PrepSend))
     };
     $display("  treeprep  %s%s", line, entry("idle", 100.0 - percent(PrepSetup) - percent(
-                                             PrepWaitBank) - percent(PrepWaitData) - percent(
-                                             PrepSend) - percent(PrepHandOver)));
+                                             PrepWaitData) - percent(PrepSend)));
     for (int l = 0; l < NumLanes; l++) begin
       coding = percent(LaneBase + LaneCounts * l + LaneCoding);
       holding = percent(LaneBase + LaneCounts * l + LaneHolding);
