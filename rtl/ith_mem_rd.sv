@@ -510,6 +510,22 @@ module ith_mem_rd
     end
   end
 
+`ifndef SYNTHESIS
+  // bursts open at the ports, never more than the unit counts
+  logic [CntW:0] port_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_open_q <= '0;
+    end else begin
+      port_open_q <= port_open_q + (CntW + 1)'(m_axi_arvalid_o && m_axi_arready_i) -
+          (CntW + 1)'(m_axi_rvalid_i && m_axi_rready_o && m_axi_rlast_i);
+    end
+  end
+
+  `ITH_ASSERT(port_within_total, port_open_q <= (CntW + 1)'(total_q))
+`endif
+
   // protocol checks
   `ITH_ASSERT(total_bound, total_q <= CntW'(MaxOutstanding))
   `ITH_ASSERT(total_no_underflow, !(r_done && !grant_valid && total_q == '0))

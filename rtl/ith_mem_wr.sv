@@ -580,6 +580,20 @@ module ith_mem_wr
 
   `ITH_ASSERT(w_count_matches_awlen,
               len_check |-> w_len_q[check_ptr_q[LenPtrW-1:0]] == aw_len_q[check_ptr_q[LenPtrW-1:0]])
+
+  // bursts open at the ports, never more than the unit counts
+  logic [CntW:0] port_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_open_q <= '0;
+    end else begin
+      port_open_q <= port_open_q + (CntW + 1)'(m_axi_awvalid_o && m_axi_awready_i) -
+          (CntW + 1)'(m_axi_bvalid_i && m_axi_bready_o);
+    end
+  end
+
+  `ITH_ASSERT(port_within_total, port_open_q <= (CntW + 1)'(total_q))
 `endif
 
   `ITH_ASSERT(total_bound, total_q <= CntW'(MaxOutstanding))
