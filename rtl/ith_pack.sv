@@ -767,6 +767,7 @@ module ith_pack
   `ITH_ASSERT(
       ring_write_forward,
       ring_finished && !Archive |-> write_bytes_q[4:0] == '0 && write_bytes_q <= ring_limit_q && ring_in_use + write_bytes_q <= ring_limit_q)
+  `ITH_ASSERT(ring_write_inside, ring_finished && !Archive |-> ring_end < ring_size_q)
   // a job buffer is filled from 0 and never past its end
   `ITH_ASSERT(buffer_not_passed,
               ring_finished && Archive |-> write_bytes_q <= ring_limit_q && ring_end <= ring_size_q)
