@@ -51,6 +51,40 @@ took several minutes more. mem_quota stays at depth 24, five steps past its
 quota but only one step with bursts at the ports. The times of mem_window and
 mem_io are from `make formal`, with every proof running side by side.
 
+## The same properties in simulation
+
+Every proved property also stands as a concurrent assertion in the RTL, so the
+Verilator benches that hold the unit check it on every run. The table gives the
+assertion and the module that carries it. A property checked in simulation
+through two assertions lists both.
+
+| proof | property | assertion in simulation | module |
+|-------|----------|-------------------------|--------|
+| mem_quota | `rd_quota_bound`, `wr_quota_bound` | `quota_bound` | ith_mem_rd, ith_mem_wr |
+| mem_quota | `rd_total_bound`, `wr_total_bound` | `total_bound` | ith_mem_rd, ith_mem_wr |
+| mem_quota | `rd_port_bound`, `wr_port_bound` | `port_within_total` | ith_mem_rd, ith_mem_wr |
+| mem_window, mem_io | `ar_inside_window`, `aw_inside_window` | `burst_inside_window` (context range: `ok_in_ctx`) | ith_mem_addr (ith_mem_front) |
+| mem_window, mem_io | `ar_input_inside`, `ar_ring_inside`, `aw_input_inside`, `aw_ring_inside` | the same names | ith_mem |
+| mem_window, mem_io | `ar_inside_page`, `aw_inside_page` | `ar_no_4k_cross`, `aw_no_4k_cross` | ith_mem_rd, ith_mem_wr |
+| sched_once | `group_in_range` | `group_dispatched_once` with `groups_never_exceed_total` | ith_sched_dispatch |
+| sched_once | `group_not_repeated` | `group_dispatched_once` | ith_sched_dispatch |
+| sched_once | `segment_complete` | none | |
+| sched_wait | `wait_within_bound` | `wait_within_bound`, counted in dispatches of the other contexts | ith_sched_pick |
+| ring_forward | `write_in_ring` | `ring_write_aligned`, `ring_write_inside` | ith_pack |
+| ring_forward | `write_moves_by_packet` | `ring_write_moves_by_packet`, `ring_write_of_own_packet` | ith_pack |
+| ring_forward | `write_step_bounded`, `write_behind_read` | `ring_write_forward` | ith_pack |
+| mutant_m06_port | line count of a close | none | |
+| mutant_m06, mutant_m12, mutant_m14 | outputs and flops of the two copies equal | none, a miter has no faulty copy in simulation | |
+
+Two of them were added for the proofs. `port_within_total` counts AR (AW)
+handshakes less R last beats (B handshakes) in a small counter that is compiled
+for simulation only. `ring_write_inside` checks that a finished packet leaves
+RING_WRITE below RING_SIZE. The invariants that the harnesses add for k-induction (queue
+contents, stage counts, pack's room check) read the unit's internals and have
+no twins. The FIFO level, the arbiter pointer and the address queue occupancy
+among them are also asserted in the RTL (`count_in_range`, `pointer_range`,
+`occupancy_bound`).
+
 ## Sizes and assumptions
 
 | proof      | size                                                    | environment                                                      |
