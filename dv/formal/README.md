@@ -169,9 +169,17 @@ step after 5 and 6 minutes on the loaded host.
   last induction step in 15 minutes on the loaded host, so the proof runs on
   bitwuzla. A cover run reaches the first packet in the ring in step 16.
 * The other proofs are bounded. `abc pdr` on mem_quota did not converge in
-  five minutes. k-induction needs invariants over the unit's tracking FIFOs,
-  address queue and segment records; with the read side of ith_mem
-  strengthened this way, the induction step did not solve in six minutes.
+  15 minutes. For k-induction we wrote the invariants of both directions:
+  issued_q of each context equals the live entries of that context in the
+  track queues, total_q equals their sum, each client's track count equals
+  its bursts in the address stages and queue plus those open at the port and
+  those in the R or B capture, and the FIFO pointers, address queue
+  occupancy, arbiter pointer and stage clients are in range. With these the
+  base case passes and the induction step over one cycle found no
+  counterexample, but yices did not decide it within the 15 minute limit,
+  nor with the read side alone. `abc pdr` on the strengthened harness proved
+  three of its outputs and timed out on the others. The invariants were
+  therefore not kept in the harness, which stays bounded at depth 24.
 * mem_quota never reaches the total cap of 32, because two contexts with a
   quota of 2 cannot open more than 4 bursts per direction. The run with a
   quota above 16 that would exercise it is too deep for bounded checking.
@@ -189,6 +197,11 @@ step after 5 and 6 minutes on the loaded host.
   fails the induction step on `aw_ring_inside`, from a state no reset
   reaches; closing it needs invariants over the address stages and queue
   of both directions, which were not written.
+* sched_once reads the files of `rtl/ith_sched.f`. The ring room
+  (ith_sched_ring) is placed in ith_core, outside ith_sched. The harness
+  leaves the ring room inputs of ith_sched (`ring_free_i`, `ring_size_i`)
+  unconnected, so SymbiYosys gives them a free value every clock and the
+  room check may pass or hold a pack job at any clock.
 * sched_once covers one coded segment per context, so the reuse of a coding
   slot by a third segment is not reached. Drains, context resets and epochs
   are not driven. It runs in lending mode. In strict-share mode a context's
