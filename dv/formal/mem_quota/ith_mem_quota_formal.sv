@@ -4,7 +4,9 @@ module ith_mem_quota_formal
   import ith_pkg::*;
 #(
     parameter int unsigned NumCtx = 2,
-    parameter int unsigned QuotaPerCtx = 2
+    parameter int unsigned QuotaPerCtx = 2,
+    parameter bit CheckRd = 1'b1,
+    parameter bit CheckWr = 1'b1
 ) (
     input logic                                clk_i,
     input logic                                rst_ni,
@@ -208,20 +210,284 @@ module ith_mem_quota_formal
   // quota per context and direction
   for (genvar c = 0; c < NumCtx; c++) begin : g_quota
     rd_quota_bound :
-    assert property (@(posedge clk_i) !rst_ni || u_dut.u_rd.issued_q[c] <= CntW'(QuotaPerCtx));
+    assert property (@(posedge clk_i) !rst_ni || !CheckRd || u_dut.u_rd.issued_q[c] <= CntW'(QuotaPerCtx));
     wr_quota_bound :
-    assert property (@(posedge clk_i) !rst_ni || u_dut.u_wr.issued_q[c] <= CntW'(QuotaPerCtx));
+    assert property (@(posedge clk_i) !rst_ni || !CheckWr || u_dut.u_wr.issued_q[c] <= CntW'(QuotaPerCtx));
   end
 
   // total per direction, counted inside and at the ports
   rd_total_bound :
-  assert property (@(posedge clk_i) !rst_ni || u_dut.u_rd.total_q <= CntW'(MaxOutstanding));
+  assert property (@(posedge clk_i) !rst_ni || !CheckRd || u_dut.u_rd.total_q <= CntW'(MaxOutstanding));
   wr_total_bound :
-  assert property (@(posedge clk_i) !rst_ni || u_dut.u_wr.total_q <= CntW'(MaxOutstanding));
+  assert property (@(posedge clk_i) !rst_ni || !CheckWr || u_dut.u_wr.total_q <= CntW'(MaxOutstanding));
   rd_port_bound :
-  assert property (@(posedge clk_i) !rst_ni || rd_open <= (CntW + 1)'(u_dut.u_rd.total_q));
+  assert property (@(posedge clk_i) !rst_ni || !CheckRd || rd_open <= (CntW + 1)'(u_dut.u_rd.total_q));
   wr_port_bound :
-  assert property (@(posedge clk_i) !rst_ni || wr_open <= (CntW + 1)'(u_dut.u_wr.total_q));
+  assert property (@(posedge clk_i) !rst_ni || !CheckWr || wr_open <= (CntW + 1)'(u_dut.u_wr.total_q));
+
+  // Invariants that make the bounds inductive. Every burst counted in
+  // issued_q waits in the track queue of its client, and a tracked burst is
+  // in the address stages or queue, open at the port, or in the R or B
+  // capture. Queue slots are read by constant index, live when they lie
+  // between the read pointer and the count.
+  localparam int unsigned TrackPtrW = $clog2(MaxOutstanding);
+  localparam int unsigned AddrDepth = 8;
+  localparam int unsigned AddrPtrW = $clog2(AddrDepth);
+  localparam int unsigned RdClientW = $clog2(NumRdClients);
+  localparam int unsigned WrClientW = $clog2(NumWrClients);
+  localparam int unsigned ClientLow = 8;
+  localparam int unsigned SumW = 9;
+
+  // distance from the read pointer, modulo the queue depth
+  function automatic logic [TrackPtrW-1:0] track_dist(input int unsigned slot,
+                                                      input logic [TrackPtrW-1:0] rd_ptr);
+    return TrackPtrW'(slot) - rd_ptr;
+  endfunction
+
+  function automatic logic [AddrPtrW-1:0] addr_dist(input int unsigned slot,
+                                                    input logic [AddrPtrW-1:0] rd_ptr);
+    return AddrPtrW'(slot) - rd_ptr;
+  endfunction
+
+  // read side
+  logic [NumRdClients:0][NumCtx-1:0][SumW-1:0] rd_ctx_sum;
+  logic [NumRdClients:0][SumW-1:0] rd_track_sum;
+  logic [NumRdClients-1:0] rd_slots_legal;
+  logic [NumRdClients-1:0] rd_flight_match;
+  logic [NumRdClients-1:0] rd_ptr_match;
+
+  assign rd_ctx_sum[0] = '0;
+  assign rd_track_sum[0] = '0;
+
+  for (genvar i = 0; i < NumRdClients; i++) begin : g_rd_inv
+    logic [CntW-1:0] count;
+    logic [TrackPtrW-1:0] rd_ptr;
+    logic [MaxOutstanding-1:0] live;
+    logic [MaxOutstanding-1:0][CtxW-1:0] ctx;
+    logic [NumCtx-1:0][CntW-1:0] per_ctx;
+    logic [AddrDepth-1:0] queued;
+    logic [SumW-1:0] flight;
+
+    assign count  = u_dut.u_rd.g_track[i].u_track.count_q;
+    assign rd_ptr = u_dut.u_rd.g_track[i].u_track.rd_ptr_q;
+
+    for (genvar k = 0; k < MaxOutstanding; k++) begin : g_slot
+      assign live[k] = CntW'(track_dist(k, rd_ptr)) < count;
+      assign ctx[k]  = u_dut.u_rd.g_track[i].u_track.mem_q[k][6:4];
+    end
+
+    always_comb begin
+      per_ctx = '0;
+      rd_slots_legal[i] = 1'b1;
+      for (int unsigned k = 0; k < MaxOutstanding; k++) begin
+        if (live[k]) begin
+          rd_slots_legal[i] &= (ctx[k] < CtxW'(NumCtx));
+          for (int unsigned c = 0; c < NumCtx; c++) per_ctx[c] += CntW'(ctx[k] == CtxW'(c));
+        end
+      end
+    end
+
+    for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
+      assign rd_ctx_sum[i+1][c] = rd_ctx_sum[i][c] + SumW'(per_ctx[c]);
+    end
+    assign rd_track_sum[i+1] = rd_track_sum[i] + SumW'(count);
+    assign rd_ptr_match[i] = (u_dut.u_rd.g_track[i].u_track.wr_ptr_q == TrackPtrW'(rd_ptr + count)) &&
+        (count <= CntW'(MaxOutstanding));
+
+    for (genvar k = 0; k < AddrDepth; k++) begin : g_queued
+      assign queued[k] = 4'(addr_dist(k, u_dut.u_rd.u_addr.u_queue.rd_ptr_q)) <
+              u_dut.u_rd.u_addr.u_queue.count_q &&
+          u_dut.u_rd.u_addr.u_queue.mem_q[k][ClientLow+RdClientW-1:ClientLow] == RdClientW'(i);
+    end
+
+    assign flight = SumW'($countones(queued)) + SumW'(ar_open_q[RdClientId[i][3:0]]) +
+        SumW'(u_dut.u_rd.u_addr.s1_valid_q && u_dut.u_rd.u_addr.s1_client_q == RdClientW'(i)) +
+        SumW'(u_dut.u_rd.u_addr.s2_valid_q && u_dut.u_rd.u_addr.s2_tag_q.client == RdClientW'(i)) +
+        SumW'(u_dut.u_rd.u_addr.s3_valid_q && u_dut.u_rd.u_addr.s3_tag_q.client == RdClientW'(i)) +
+        SumW'(u_dut.u_rd.u_addr.s4_valid_q && u_dut.u_rd.u_addr.s4_tag_q.client == RdClientW'(i)) +
+        SumW'(u_dut.u_rd.u_addr.s5_valid_q && u_dut.u_rd.u_addr.s5_tag_q.client == RdClientW'(i)) +
+        SumW'(u_dut.u_rd.r_valid_q && u_dut.u_rd.r_last_q && u_dut.u_rd.r_id_q == RdClientId[i]);
+    assign rd_flight_match[i] = (flight == SumW'(count));
+  end
+
+  // ids of no read client are never open, and a captured beat has a client
+  logic rd_ids_known;
+
+  always_comb begin
+    rd_ids_known = !u_dut.u_rd.r_valid_q || u_dut.u_rd.r_known;
+    for (int unsigned id = 0; id < NumIds; id++) begin
+      logic used;
+      used = 1'b0;
+      for (int unsigned i = 0; i < NumRdClients; i++) used |= (RdClientId[i] == AxiIdW'(id));
+      if (!used) rd_ids_known &= (ar_open_q[id] == '0);
+    end
+  end
+
+  logic [3:0] rd_stages;
+  assign rd_stages = 4'(u_dut.u_rd.u_addr.s1_valid_q) + 4'(u_dut.u_rd.u_addr.s2_valid_q) +
+      4'(u_dut.u_rd.u_addr.s3_valid_q) + 4'(u_dut.u_rd.u_addr.s4_valid_q) +
+      4'(u_dut.u_rd.u_addr.s5_valid_q);
+
+  // write side
+  logic [NumWrClients:0][NumCtx-1:0][SumW-1:0] wr_ctx_sum;
+  logic [NumWrClients:0][SumW-1:0] wr_track_sum;
+  logic [NumWrClients-1:0] wr_slots_legal;
+  logic [NumWrClients-1:0] wr_flight_match;
+  logic [NumWrClients-1:0] wr_ptr_match;
+
+  assign wr_ctx_sum[0] = '0;
+  assign wr_track_sum[0] = '0;
+
+  for (genvar i = 0; i < NumWrClients; i++) begin : g_wr_inv
+    logic [CntW-1:0] count;
+    logic [TrackPtrW-1:0] rd_ptr;
+    logic [MaxOutstanding-1:0] live;
+    logic [MaxOutstanding-1:0][CtxW-1:0] ctx;
+    logic [NumCtx-1:0][CntW-1:0] per_ctx;
+    logic [AddrDepth-1:0] queued;
+    logic [1:0] answered;
+    logic [SumW-1:0] flight;
+
+    assign count  = u_dut.u_wr.g_track[i].u_track.count_q;
+    assign rd_ptr = u_dut.u_wr.g_track[i].u_track.rd_ptr_q;
+
+    for (genvar k = 0; k < MaxOutstanding; k++) begin : g_slot
+      assign live[k] = CntW'(track_dist(k, rd_ptr)) < count;
+      assign ctx[k]  = u_dut.u_wr.g_track[i].u_track.mem_q[k];
+    end
+
+    always_comb begin
+      per_ctx = '0;
+      wr_slots_legal[i] = 1'b1;
+      for (int unsigned k = 0; k < MaxOutstanding; k++) begin
+        if (live[k]) begin
+          wr_slots_legal[i] &= (ctx[k] < CtxW'(NumCtx));
+          for (int unsigned c = 0; c < NumCtx; c++) per_ctx[c] += CntW'(ctx[k] == CtxW'(c));
+        end
+      end
+    end
+
+    for (genvar c = 0; c < NumCtx; c++) begin : g_ctx
+      assign wr_ctx_sum[i+1][c] = wr_ctx_sum[i][c] + SumW'(per_ctx[c]);
+    end
+    assign wr_track_sum[i+1] = wr_track_sum[i] + SumW'(count);
+    assign wr_ptr_match[i] = (u_dut.u_wr.g_track[i].u_track.wr_ptr_q == TrackPtrW'(rd_ptr + count)) &&
+        (count <= CntW'(MaxOutstanding));
+
+    for (genvar k = 0; k < AddrDepth; k++) begin : g_queued
+      assign queued[k] = 4'(addr_dist(k, u_dut.u_wr.u_addr.u_queue.rd_ptr_q)) <
+              u_dut.u_wr.u_addr.u_queue.count_q &&
+          u_dut.u_wr.u_addr.u_queue.mem_q[k][ClientLow+WrClientW-1:ClientLow] == WrClientW'(i);
+    end
+
+    for (genvar k = 0; k < 2; k++) begin : g_answered
+      assign answered[k] = 2'(1'(1'(k) ^ u_dut.u_wr.u_bresp.rd_ptr_q)) < u_dut.u_wr.u_bresp.count_q &&
+          u_dut.u_wr.u_bresp.mem_q[k][AxiIdW+1:2] == WrClientId[i];
+    end
+
+    assign flight = SumW'($countones(queued)) + SumW'($countones(answered)) +
+        SumW'(aw_open_q[WrClientId[i][3:0]]) +
+        SumW'(u_dut.u_wr.u_addr.s1_valid_q && u_dut.u_wr.u_addr.s1_client_q == WrClientW'(i)) +
+        SumW'(u_dut.u_wr.u_addr.s2_valid_q && u_dut.u_wr.u_addr.s2_tag_q.client == WrClientW'(i)) +
+        SumW'(u_dut.u_wr.u_addr.s3_valid_q && u_dut.u_wr.u_addr.s3_tag_q.client == WrClientW'(i)) +
+        SumW'(u_dut.u_wr.u_addr.s4_valid_q && u_dut.u_wr.u_addr.s4_tag_q.client == WrClientW'(i)) +
+        SumW'(u_dut.u_wr.u_addr.s5_valid_q && u_dut.u_wr.u_addr.s5_tag_q.client == WrClientW'(i));
+    assign wr_flight_match[i] = (flight == SumW'(count));
+  end
+
+  // ids of no write client are never open or answered
+  logic wr_ids_known;
+
+  always_comb begin
+    wr_ids_known = 1'b1;
+    for (int unsigned id = 0; id < NumIds; id++) begin
+      logic used;
+      used = 1'b0;
+      for (int unsigned i = 0; i < NumWrClients; i++) used |= (WrClientId[i] == AxiIdW'(id));
+      if (!used) wr_ids_known &= (aw_open_q[id] == '0);
+    end
+    for (int unsigned k = 0; k < 2; k++) begin
+      logic used;
+      used = 1'b0;
+      for (int unsigned i = 0; i < NumWrClients; i++) used |= (u_dut.u_wr.u_bresp.mem_q[k][AxiIdW+1:2] == WrClientId[i]);
+      if (2'(1'(1'(k) ^ u_dut.u_wr.u_bresp.rd_ptr_q)) < u_dut.u_wr.u_bresp.count_q) wr_ids_known &= used;
+    end
+  end
+
+  logic [3:0] wr_stages;
+  assign wr_stages = 4'(u_dut.u_wr.u_addr.s1_valid_q) + 4'(u_dut.u_wr.u_addr.s2_valid_q) +
+      4'(u_dut.u_wr.u_addr.s3_valid_q) + 4'(u_dut.u_wr.u_addr.s4_valid_q) +
+      4'(u_dut.u_wr.u_addr.s5_valid_q);
+
+  // address stages and queue hold only real clients
+  logic rd_clients_legal;
+  logic wr_clients_legal;
+
+  always_comb begin
+    rd_clients_legal =
+        (!u_dut.u_rd.u_addr.s1_valid_q || u_dut.u_rd.u_addr.s1_client_q < RdClientW'(NumRdClients)) &&
+        (!u_dut.u_rd.u_addr.s2_valid_q || u_dut.u_rd.u_addr.s2_tag_q.client < RdClientW'(NumRdClients)) &&
+        (!u_dut.u_rd.u_addr.s3_valid_q || u_dut.u_rd.u_addr.s3_tag_q.client < RdClientW'(NumRdClients)) &&
+        (!u_dut.u_rd.u_addr.s4_valid_q || u_dut.u_rd.u_addr.s4_tag_q.client < RdClientW'(NumRdClients)) &&
+        (!u_dut.u_rd.u_addr.s5_valid_q || u_dut.u_rd.u_addr.s5_tag_q.client < RdClientW'(NumRdClients));
+    wr_clients_legal =
+        (!u_dut.u_wr.u_addr.s1_valid_q || u_dut.u_wr.u_addr.s1_client_q < WrClientW'(NumWrClients)) &&
+        (!u_dut.u_wr.u_addr.s2_valid_q || u_dut.u_wr.u_addr.s2_tag_q.client < WrClientW'(NumWrClients)) &&
+        (!u_dut.u_wr.u_addr.s3_valid_q || u_dut.u_wr.u_addr.s3_tag_q.client < WrClientW'(NumWrClients)) &&
+        (!u_dut.u_wr.u_addr.s4_valid_q || u_dut.u_wr.u_addr.s4_tag_q.client < WrClientW'(NumWrClients)) &&
+        (!u_dut.u_wr.u_addr.s5_valid_q || u_dut.u_wr.u_addr.s5_tag_q.client < WrClientW'(NumWrClients));
+    for (int unsigned k = 0; k < AddrDepth; k++) begin
+      if (4'(addr_dist(k, u_dut.u_rd.u_addr.u_queue.rd_ptr_q)) < u_dut.u_rd.u_addr.u_queue.count_q)
+        rd_clients_legal &= u_dut.u_rd.u_addr.u_queue.mem_q[k][ClientLow+RdClientW-1:ClientLow] <
+            RdClientW'(NumRdClients);
+      if (4'(addr_dist(k, u_dut.u_wr.u_addr.u_queue.rd_ptr_q)) < u_dut.u_wr.u_addr.u_queue.count_q)
+        wr_clients_legal &= u_dut.u_wr.u_addr.u_queue.mem_q[k][ClientLow+WrClientW-1:ClientLow] <
+            WrClientW'(NumWrClients);
+    end
+  end
+
+  rd_pointer_range :
+  assert property (@(posedge clk_i) !rst_ni || !CheckRd || u_dut.u_rd.u_arb.pointer_q < RdClientW'(NumRdClients));
+  wr_pointer_range :
+  assert property (@(posedge clk_i) !rst_ni || !CheckWr || u_dut.u_wr.u_arb.pointer_q < WrClientW'(NumWrClients));
+  rd_clients_real :
+  assert property (@(posedge clk_i) !rst_ni || !CheckRd || rd_clients_legal);
+  wr_clients_real :
+  assert property (@(posedge clk_i) !rst_ni || !CheckWr || wr_clients_legal);
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_issued_inv
+    rd_issued_tracked :
+    assert property (@(posedge clk_i) !rst_ni || !CheckRd || SumW'(u_dut.u_rd.issued_q[c]) == rd_ctx_sum[NumRdClients][c]);
+    wr_issued_tracked :
+    assert property (@(posedge clk_i) !rst_ni || !CheckWr || SumW'(u_dut.u_wr.issued_q[c]) == wr_ctx_sum[NumWrClients][c]);
+  end
+
+  rd_total_tracked :
+  assert property (@(posedge clk_i) !rst_ni || !CheckRd || SumW'(u_dut.u_rd.total_q) == rd_track_sum[NumRdClients]);
+  wr_total_tracked :
+  assert property (@(posedge clk_i) !rst_ni || !CheckWr || SumW'(u_dut.u_wr.total_q) == wr_track_sum[NumWrClients]);
+  rd_track_legal :
+  assert property (@(posedge clk_i) !rst_ni || !CheckRd || (&rd_slots_legal && &rd_ptr_match && &rd_flight_match && rd_ids_known));
+  wr_track_legal :
+  assert property (@(posedge clk_i) !rst_ni || !CheckWr || (&wr_slots_legal && &wr_ptr_match && &wr_flight_match && wr_ids_known));
+  rd_addr_occupancy :
+  assert property (@(posedge clk_i) !rst_ni || !CheckRd ||
+                   (u_dut.u_rd.u_addr.occupancy_q == 4'(rd_stages) + 4'(u_dut.u_rd.u_addr.u_queue.count_q) &&
+                    u_dut.u_rd.u_addr.occupancy_q <= 4'(AddrDepth) &&
+                    u_dut.u_rd.u_addr.u_queue.count_q <= 4'(AddrDepth) &&
+                    u_dut.u_rd.u_addr.u_queue.wr_ptr_q == AddrPtrW'(u_dut.u_rd.u_addr.u_queue.rd_ptr_q +
+                                                                  u_dut.u_rd.u_addr.u_queue.count_q)));
+  wr_addr_occupancy :
+  assert property (@(posedge clk_i) !rst_ni || !CheckWr ||
+                   (u_dut.u_wr.u_addr.occupancy_q == 4'(wr_stages) + 4'(u_dut.u_wr.u_addr.u_queue.count_q) &&
+                    u_dut.u_wr.u_addr.occupancy_q <= 4'(AddrDepth) &&
+                    u_dut.u_wr.u_addr.u_queue.count_q <= 4'(AddrDepth) &&
+                    u_dut.u_wr.u_addr.u_queue.wr_ptr_q == AddrPtrW'(u_dut.u_wr.u_addr.u_queue.rd_ptr_q +
+                                                                  u_dut.u_wr.u_addr.u_queue.count_q)));
+  wr_bresp_level :
+  assert property (@(posedge clk_i) !rst_ni || !CheckWr ||
+                   (u_dut.u_wr.u_bresp.count_q <= 2'd2 &&
+                    u_dut.u_wr.u_bresp.wr_ptr_q == 1'(u_dut.u_wr.u_bresp.rd_ptr_q + u_dut.u_wr.u_bresp.count_q)));
 
   // reachability of the bounds within the proof depth
   rd_quota_reached :

@@ -1,12 +1,12 @@
 [options]
-mode bmc
-depth 24
+mode prove
+depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL ith_pkg.sv ith_fifo.sv ith_mem_window.sv ith_mem_front.sv ith_mem_arb.sv ith_mem_addr.sv ith_mem_rd.sv ith_mem_wr.sv ith_mem.sv ith_mem_quota_formal.sv --top ith_mem_quota_formal
+read_slang -DSYNTHESIS -DFORMAL ith_pkg.sv ith_fifo.sv ith_mem_window.sv ith_mem_front.sv ith_mem_arb.sv ith_mem_addr.sv ith_mem_rd.sv ith_mem_wr.sv ith_mem.sv ith_mem_quota_formal.sv --top ith_mem_quota_formal -G CheckWr=0
 prep -top ith_mem_quota_formal
 
 [files]

@@ -1,0 +1,23 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DSYNTHESIS -DFORMAL ith_pkg.sv ith_fifo.sv ith_mem_window.sv ith_mem_front.sv ith_mem_arb.sv ith_mem_addr.sv ith_mem_rd.sv ith_mem_wr.sv ith_mem.sv ith_mem_quota_formal.sv --top ith_mem_quota_formal -G CheckRd=0
+prep -top ith_mem_quota_formal
+
+[files]
+../../../rtl/ith_assert.svh
+../../../rtl/ith_pkg.sv
+../../../rtl/ith_fifo.sv
+../../../rtl/ith_mem_window.sv
+../../../rtl/ith_mem_front.sv
+../../../rtl/ith_mem_arb.sv
+../../../rtl/ith_mem_addr.sv
+../../../rtl/ith_mem_rd.sv
+../../../rtl/ith_mem_wr.sv
+../../../rtl/ith_mem.sv
+ith_mem_quota_formal.sv

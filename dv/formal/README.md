@@ -17,15 +17,15 @@ unit has one.
 
 ## Results
 
-sched_wait, ring_forward and the mutant proofs are proved for every depth
-(sched_wait by abc pdr, ring_forward by k-induction over 3 cycles, the mutant
-proofs by k-induction over 1 cycle). The others are bounded: the depth is the
+sched_wait, ring_forward, mem_quota, mem_quota_wr and the mutant proofs are
+proved for every depth (sched_wait by abc pdr, ring_forward by k-induction
+over 3 cycles, the quota and mutant proofs by k-induction over 1 cycle). The others are bounded: the depth is the
 number of cycles from reset that the solver covers. Run times are wall clock on
 a shared, loaded host.
 
 | proof      | unit      | property                                                        | engine       | depth | result | time |
 |------------|-----------|-----------------------------------------------------------------|--------------|-------|--------|------|
-| mem_quota  | ith_mem   | per context and direction, bursts issued and not retired stay at or below `QuotaPerCtx`; the total stays at or below 32; bursts open at the AXI ports never exceed the unit's total count | smtbmc yices | 24 | pass | 39 s |
+| mem_quota, mem_quota_wr | ith_mem | per context and direction, bursts issued and not retired stay at or below `QuotaPerCtx`; the total stays at or below 32; bursts open at the AXI ports never exceed the unit's total count (mem_quota the read side, mem_quota_wr the write side) | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 217 s, 273 s |
 | mem_window | ith_mem   | every AR and AW burst lies inside the work region or ring of the context it was issued for, has 1 to 8 beats, and stays inside one 4 KiB page | smtbmc yices | 25 | pass | 328 s |
 | mem_io     | ith_mem   | as mem_window with the job-queue windows open: an input-window burst lies inside the input window of its context, and a descriptor read or record write inside the descriptor ring (`Q_BASE`, `64 Q_ENTRIES` bytes) and inside the input window | smtbmc yices | 25 | pass | 389 s |
 | sched_once | ith_sched | no group of a context's coding slot is dispatched twice before its packet, group indices stay inside the geometry, and a segment goes to pack only with all of its groups dispatched | abc bmc3 | 20 | pass | 17 min 25 s |
@@ -47,8 +47,7 @@ from depth 19 to 20). In sched_wait a context is chosen after waiting more than
 job-queue windows were added to ith_mem, and the quota was reached in step 17.
 Since then mem_window at depth 23 checked no burst at the ports, so it now
 runs to depth 25 (two steps with bursts), as mem_io does. Each step past 24
-took several minutes more. mem_quota stays at depth 24, five steps past its
-quota but only one step with bursts at the ports. The times of mem_window and
+took several minutes more. The times of mem_window and
 mem_io are from `make formal`, with every proof running side by side.
 
 ## The same properties in simulation
@@ -89,7 +88,7 @@ among them are also asserted in the RTL (`count_in_range`, `pointer_range`,
 
 | proof      | size                                                    | environment                                                      |
 |------------|---------------------------------------------------------|------------------------------------------------------------------|
-| mem_quota  | `NumCtx = 2`, `QuotaPerCtx = 2`                         | reset in the first cycle only; clients hold a request until taken; R and B only for an accepted burst of their ID, B only after a finished W burst, B held until taken; the slave may end an R burst at any beat; one fixed region and layout per context (64 KiB work region, 4 and 8 KiB slots, 8 KiB ring) |
+| mem_quota, mem_quota_wr | `NumCtx = 2`, `QuotaPerCtx = 2`            | reset in the first cycle only; clients hold a request until taken; R and B only for an accepted burst of their ID, B only after a finished W burst, B held until taken; the slave may end an R burst at any beat; one fixed region and layout per context (64 KiB work region, 4 and 8 KiB slots, 8 KiB ring) |
 | mem_window | `NumCtx = 2`, `QuotaPerCtx = 2`                         | as mem_quota, but region and layout are free and held: fields free in bits 12 to 14, window bases also in bits 36 to 39 |
 | mem_io     | `NumCtx = 2`, `QuotaPerCtx = 2`, `Io = 1`               | as mem_window, and the queue configuration is free and held: input window base and size as the work region, ring base free in bits 10 to 14 with the window's bits 36 to 39 (so a ring may start below the window or run past its end), 0 to 15 entries |
 | sched_once | `NumCtx = 2`, W8 of 1 or 2, 0, 5, 8 or 16 lines        | reset in the first cycle only; contexts enabled and never reset or halted; lending mode, all lanes enabled; segments open on a free slot and close and flush in order; one vdwt block per context in flight; two lane jobs in flight that finish in any order; rda answers once every group of the slot has reported; one packet per context at a time; weights 2 and 1; lane costs of 128, 256, 512 or 1024 cycles |
@@ -168,21 +167,21 @@ step after 5 and 6 minutes on the loaded host.
   3-inductive; they are proved along with them. yices did not finish the
   last induction step in 15 minutes on the loaded host, so the proof runs on
   bitwuzla. A cover run reaches the first packet in the ring in step 16.
-* The other proofs are bounded. `abc pdr` on mem_quota did not converge in
-  15 minutes. For k-induction we wrote the invariants of both directions:
-  issued_q of each context equals the live entries of that context in the
-  track queues, total_q equals their sum, each client's track count equals
-  its bursts in the address stages and queue plus those open at the port and
-  those in the R or B capture, and the FIFO pointers, address queue
-  occupancy, arbiter pointer and stage clients are in range. With these the
-  base case passes and the induction step over one cycle found no
-  counterexample, but yices did not decide it within the 15 minute limit,
-  nor with the read side alone. `abc pdr` on the strengthened harness proved
-  three of its outputs and timed out on the others. The invariants were
-  therefore not kept in the harness, which stays bounded at depth 24.
+* mem_quota and mem_quota_wr run one harness, each with the checks of one
+  direction (`CheckRd`, `CheckWr`). The harness adds invariants so that the
+  bounds are inductive: issued_q of each context equals the live entries of
+  that context in the track queues, total_q equals their sum, each client's
+  track count equals its bursts in the address stages and queue plus those
+  open at the port and those in the R or B capture, and the FIFO pointers,
+  address queue occupancy, arbiter pointer and stage clients are in range.
+  They are proved along with the bounds. With both directions in one run
+  yices did not finish the induction step in 15 minutes, and `abc pdr` did
+  not converge in 15 minutes without the invariants. The times in the table
+  are of one proof running beside one other on the loaded host.
+* mem_window, mem_io and sched_once are bounded.
 * mem_quota never reaches the total cap of 32, because two contexts with a
-  quota of 2 cannot open more than 4 bursts per direction. The run with a
-  quota above 16 that would exercise it is too deep for bounded checking.
+  quota of 2 cannot open more than 4 bursts per direction. A run with a
+  quota above 16 would exercise it and has not been done.
 * mem_window leaves region and layout values past bit 14, so the address
   pipeline's carry across bit 20 is not exercised. With wider fields the
   solver did not finish step 21, then the first step with a burst at the ports.
