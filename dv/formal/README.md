@@ -34,7 +34,6 @@ a shared, loaded host.
 | mutant_m06 | ith_ingest_port | with fault M06 in the statistics of a second copy, every output of both copies is equal every clock, the close record included | smtbmc yices, k-induction | 1 (unbounded) | pass | 683 s |
 | mutant_m06_port | ith_ingest_port | the ops to the statistics close a segment with a line count above zero only after a line end or a filled line since its start | smtbmc yices, k-induction | 1 (unbounded) | pass | 1 s |
 | mutant_m12 | ith_mqc_cut | with fault M12 in a second copy, every output of both copies is equal every clock | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 22 s |
-| mutant_m14 | ith_treeprep | with fault M14 in a second copy, every output of both copies is equal every clock | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 263 s |
 
 Cover runs (mode `cover`, same harnesses) show how much of each depth is past
 the first interesting event: a context first reaches its quota in step 19,
@@ -73,7 +72,7 @@ through two assertions lists both.
 | ring_forward | `write_moves_by_packet` | `ring_write_moves_by_packet`, `ring_write_of_own_packet` | ith_pack |
 | ring_forward | `write_step_bounded`, `write_behind_read` | `ring_write_forward` | ith_pack |
 | mutant_m06_port | line count of a close | none | |
-| mutant_m06, mutant_m12, mutant_m14 | outputs and flops of the two copies equal | none, a miter has no faulty copy in simulation | |
+| mutant_m06, mutant_m12 | outputs and flops of the two copies equal | none, a miter has no faulty copy in simulation | |
 
 Two of them were added for the proofs. `port_within_total` counts AR (AW)
 handshakes less R last beats (B handshakes) in a small counter that is compiled
@@ -97,7 +96,6 @@ among them are also asserted in the RTL (`count_in_range`, `pointer_range`,
 | mutant_m06 | `CtxIndex = 0`, `ReadyHold = 2`, `Archive = 0` | reset in the first cycle only; every input free; flops without reset power up alike in both copies; the input FIFO RAM and both stuck banks each read a free word, the same in both copies |
 | mutant_m06_port | `CtxIndex = 0`, `ReadyHold = 2` | reset in the first cycle only; every input free; the RAMs are the wrapper itself; `CtxIndex` enters only the records, not the ops |
 | mutant_m12 | `NumCw = 24`, `RunDepth = 8` | reset in the first cycle only; events free, with a codeword below 24; the run queue powers up alike in both copies |
-| mutant_m14 | `NumCtx = 4`, `FifoBeats = 64` | reset in the first cycle only; every input free; both RAMs read a free word, the same in both copies; flops without reset power up alike in both copies |
 
 ## Mutant proofs
 
@@ -120,10 +118,8 @@ close at depth 1:
   its start, which the invariant on the saturated line count needs.
 * M12 (`bound_new` after an immediate cutoff): the bounds of a codeword may
   differ only while none of its cutoffs is pending.
-* M14 (default child bands of all ones): the child bands may differ only at
-  indices at or past the child count, where the band table is not read.
 
-In mutant_m06 and mutant_m14 the RAM wrapper is replaced by the model in
+In mutant_m06 the RAM wrapper is replaced by the model in
 `ram_model/`. Its read port returns a free word taken from the harness, and the
 harness asserts that both copies issue the same reads and writes to it. This
 stands for a real RAM because two RAMs with the same writes return the same word
@@ -134,22 +130,19 @@ The copy of ith_ingest_port that holds the faulty statistics is made by the job
 with `sed` from the port's file, and the job stops if the copy does not name
 `ith_ingest_stats_mutant`.
 
-Flops without reset (the run queue of ith_mqc_cut, the maps and output buffers
-of ith_treeprep, the input registers and queue entries of ith_ingest_port) are
+Flops without reset (the run queue of ith_mqc_cut, the input registers and queue entries of ith_ingest_port) are
 assumed to power up alike in both copies. Reads past the
 end of an array are undefined in the RTL and would give each copy its own free
 value, so the two jobs deal with them. mutant_m12 assumes every event's
 codeword is below 24, because a larger one reads an entry of the codeword state
-that the unit does not have. mutant_m14 runs `setundef -zero`, which makes such
-reads return zero in both copies. With free inputs ith_treeprep makes them,
-for instance with a job whose `Ls` is above 5.
+that the unit does not have.
 
 As a check of the harnesses, mutant_m06 and mutant_m12 were run once with a
 fault that is not equivalent in place of their row (`rec_sat = '1` for a close
 without lines, `resolved_new = total` after an immediate cutoff), and both
-failed in the induction step. mutant_m14 was not run this way. mutant_m12
-and mutant_m14 run on bitwuzla because yices had not finished their induction
-step after 5 and 6 minutes on the loaded host.
+failed in the induction step. mutant_m12 runs on bitwuzla because yices had
+not finished its induction step after 5 minutes on the loaded host. The M14
+proof of the old ith_treeprep left with its row when the loader was rebuilt.
 
 ## What the cut-down proofs leave out
 
