@@ -129,23 +129,27 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | RRMSE and MAD of the RTL's packets at 1.0 bpppb against the float64 model | RRMSE ratio 0.9999 (W 32, NB 8), 1.0024 and 1.0091 (W 64, NB 8, seeds 8 and 7), 1.0010 (W 64, NB 32, seed 7); MAD ratio 1.0017, 0.9625, 1.150 and 1.627 | within 2% (target 4) | `make test`, bench `top` (`lossy_97_1bpppb`, `accuracy_*`) |
 | prefixes of the RTL's packets | every class prefix decodes the coarser classes exactly; quality layers at 684, 1,115, 2,107 and 4,091 bytes give sample MSE 3,367,228, 550,160, 56,948 and 4,817; the ROI tier decodes whole from the first 1,001 of 2,044 bytes | use case 5 | `make test`, bench `top` (`resolution_prefix`, `quality_layers`, `roi_tier`, `roi_tier_quality`) |
 | one lane against eight (CTRL[15:8] = 0x01) | same packets; 215,799 against 65,182 cycles from the first beat to the packet | same packets | `make test`, bench `top` (`one_lane`) |
-| four streams, 9/7 at 2.0 bpppb, W/NB 64/1, 32/4, 16/32, 32/16, four segments each, lending mode | 311,296 samples in 311,374 cycles (1.000 a clock), no beat dropped, every packet equal to the model's; 0.591 samples a clock from the first beat to the last packet (0.615 with NB 3, measured before the close stage and not run since) | one sample a clock, no drop (target 1) | `make test`, bench `top` (`streams_97_2bpppb`, and `_nb3` with NB 3) |
+| four streams, 9/7 at 2.0 bpppb, W/NB 64/1, 32/4, 16/32, 32/16, four segments each, lending mode | 311,296 samples in 311,374 cycles (1.000 a clock), no beat dropped, every packet equal to the model's; 0.603 samples a clock from the first beat to the last packet | one sample a clock, no drop (target 1) | `make test`, bench `top` (`streams_97_2bpppb`, and `_nb3` with NB 3) |
+| four streams sent without end, 9/7 at 2.0 bpppb at the bin cap rule (BIN_CAP 0x01F), W/NB 32/1, 16/4, 8/16, 8/32, 12 segments each, strict share with the rule's weights 12:18:33:64 | 1.010 samples a clock coded at the packets' pace with 1.000 offered, no beat dropped, every packet equal to the model's, each stream's packets at its input's segment rate (0.982 to 0.996 of the input's period), latency of the last four segments within 2% of segments 3 to 6; lending mode 1.006 a clock with one stream at 0.949 | one sample a clock sustained (target 1) | `make test`, bench `top` (`streams_sustained`, `streams_sustained_lending`) |
+| the same four shapes, 5/3 lossless, half a sample a clock | 0.497 samples a clock coded with 0.500 offered, every packet equal to the model's; latency of the last four segments 0.926 to 1.131 of segments 3 to 6 | half a sample a clock sustained (target 1) | `make test`, bench `top` (`streams_sustained_lossless`) |
+| bin cap for a lossy budget, model | smallest cap with every segment at least 98% of its budget over seeds 1 to 3 and NB 1, 4, 16 and 32: 0x008 at 0.5, 0x00F at 1.0, 0x01F at 2.0 and 0x03F at 4.0 bpppb (fill 98.4% to 100%) | target 3 with margin | `make test-model` (`test_rate_cap`) |
+| treeprep, groups back to back to different lanes at 115 cycles of memory latency | 2.000 coefficients a clock at NB 1, 4 and 32 from a set's first node (1.69 to 1.97 from its first job, which includes the first memory round trip) | 1.9 | `make test`, bench `treeprep` |
 | four streams, 9/7 at 2.0 bpppb, W up to 256 and NB up to 64, two segments each, lending mode | 2,752,512 samples in 2,753,130 cycles (1.000 a clock), no beat dropped, every packet equal to the model's; 0.563 end to end | one sample a clock, no drop (target 1) | the test of `make test-streams-large`, run once on the design before the lane choice by estimated work ahead |
-| four streams, 5/3 lossless, the same shapes with NB 3 | 0.500 samples a clock taken, no beat dropped; 0.389 end to end | half a sample a clock (target 1) | `make test`, bench `top` (`streams_53_lossless`) |
-| four streams, 9/7 at 2.0 bpppb, BIN_CAP 2.0 bins a coefficient, weights in proportion to the rates, six segments each, lending mode | 1.000 samples a clock taken, every packet equal to the model's; 0.777 samples a clock from the first beat to the last packet; in strict share one segment of the NB 1 stream is dropped for want of a slot | one sample a clock, no drop (target 1) | `make test`, bench `top` (`streams_97_2bpppb_rate_cap_lending`, `streams_97_2bpppb_rate_cap`) |
+| four streams, 5/3 lossless, the same shapes with NB 3 | 0.500 samples a clock taken, no beat dropped; 0.390 end to end | half a sample a clock (target 1) | `make test`, bench `top` (`streams_53_lossless`) |
+| four streams, 9/7 at 2.0 bpppb, BIN_CAP 2.0 bins a coefficient, weights in proportion to the rates, six segments each, lending mode | 1.000 samples a clock taken, every packet equal to the model's; 0.796 samples a clock from the first beat to the last packet; in strict share one segment of the NB 1 stream is dropped for want of a slot | one sample a clock, no drop (target 1) | `make test`, bench `top` (`streams_97_2bpppb_rate_cap_lending`, `streams_97_2bpppb_rate_cap`) |
 | four streams, two of them BIL, 9/7 at 2.0 bpppb | 1.000 samples a clock taken, no beat dropped, every packet equal to the model's, 0.605 end to end; staging adds 2.0 B written and 2.0 B read per BIL sample | target 1; 4 B a sample by the specification (NB a multiple of 8) | `make test`, bench `top` (`streams_97_2bpppb_bil`) |
 | one BIL stream against BIP (5/3 and 9/7, NB 8 and 13, W 24 and 32, dropouts and short lines that stop inside a band row) | 8 of 8 packets equal to the model's BIP packets at one sample a clock | all | `make test`, bench `top` (`bil_*`) |
-| fair share of lane cycles at the top, strict share, weights 4:2:1:1, one lossless stream, every window of 256 dispatches | worst 1.0%, 1.9%, 2.7% and 2.2% from the weight shares | 5% (target 2) | `make test`, bench `top` (`streams_fair_share`) |
+| fair share of lane cycles at the top, strict share, weights 4:2:1:1, one lossless stream, every window of 256 dispatches | worst 1.6%, 1.7%, 2.6% and 2.5% from the weight shares | 5% (target 2) | `make test`, bench `top` (`streams_fair_share`) |
 | fair share of lane cycles, modelled lanes, strict share, the same weights | worst 4.1% and 3.3% (seeds 1 and 2); a context without work leaves its share idle, lending gives one context 0.999 of the lanes | 5% (target 2) | `make test`, bench `sched` |
-| longest wait for a lane in strict share | 6,364 cycles at the top (weight 2, bound 106,934 from the largest dispatch-to-result time seen); 4,032 against a bound of 19,368 to 26,628 with modelled lanes (weight 2, bound 24,208, seed 2) | the bound of `doc/interface.rst` | `make test`, benches `top` (`streams_fair_share`) and `sched` |
+| longest wait for a lane in strict share | 6,509 cycles at the top (weight 1, bound 148,716 from the largest dispatch-to-result time seen); 4,032 against a bound of 19,368 to 26,628 with modelled lanes (weight 2, bound 24,208, seed 2) | the bound of `doc/interface.rst` | `make test`, benches `top` (`streams_fair_share`) and `sched` |
 | share of vdwt cycles, weights 4:2:1:1, strict and lending, and with one context sending H = 1 segments | worst 0.7% from the weight shares; a lone context at a share of 0.5 draws 0.4995 (strict) and 0.966 (lending) | 5% | `make test`, bench `vdwt` |
-| other streams' segment latency under a fault, four streams | all-saturated 1.135, unread ring 1.029, noise 1.007, dropout 1.132, context reset 1.073 times the fault-free run; one stream closing a segment after every line 1.120 | at most 1.10 (use case 3) | `make test`, bench `top` (`streams_fault_*`) |
+| other streams' segment latency under a fault, four streams, every segment of the three other streams against the fault-free run (24 segments) | worst all-saturated 1.341, dropout 1.311, context reset 1.251, one-line segments 1.206, noise 1.014, unread ring 1.015; mean 0.974 to 1.026; every packet of the other streams byte-identical | at most 1.10 (use case 3) | `make test`, bench `top` (`streams_fault_*`) |
 | archive variant, use case 6: eight queues, 19 jobs (5/3 lossless, 9/7 at 1.0 and 2.0 bpppb, BIP and BIL, W 8 to 32, NB 1 to 16, quality order, ROI, 1 to 3 segments with partial last segments) | every job buffer and completion record equal to the model's; with queue 5 aborted mid-job the other 15 entries byte-identical, an ABORTED record, Q_HEAD at the old Q_TAIL, 2 entries skipped, and the next entry DONE | use case 6 | `make test`, bench `archive` (`use_case_6`) |
 | archive variant, faults on one queue | job buffers too small (stubs, TRUNCATED), twelve refused descriptors (every check, with its entry and word 13) and a cube read answered with an error (ERROR record, context halted until RESUME): records equal to the model's, the other queues byte-identical | all | `make test`, bench `archive` (`truncated`, `refused`, `axi_error`) |
 | fair share of lane cycles, archive, eight queues weighted 1:1:1:1:2:2:3:3, 36 windows from the first dispatch after every queue had one | worst 4.0%, 2.8%, 3.0% and 2.9% (weight 1), 1.1% and 1.4% (weight 2), 1.5% and 1.1% (weight 3) | 5% (target 2) | `make test`, bench `archive` (`fair_share`) |
 | archive queue protocol: tails written while queues run on rings of 2 to 16, aborts of empty, idle, disabled and busy queues, across the wrap and twice, restart after an abort, a context disabled or reset in mid-job, a job-buffer write answered with an error, random mixes and random aborts under memory stalls | 13 of 13 runs pass, every job buffer, completion record, head pointer and error entry as the model and the specification give them | use case 6 | `make test`, bench `archive` (`queue_tail`, `abort_restart`, `abort_disabled`, `queue_enable`, `write_error`, `disable_mid_job`, `reset_mid_job`, `random_mix`, `random_abort`, `tail_race`) |
 | archive queues, requests forced in their exact cycle: RESET between a job start and csr's answer, ABORT in the cycle of the disable, a disable during an abort, ABORT of a disabled queue after Q_ENTRIES was rewritten, Q_TAIL in the abort cycle and in the cycle Q_HEAD moves, a stub entry raised 100 cycles after its packet, a ring and input window shrunk under a descriptor read in flight | the full jobq runs of seeds 1 and 2 and each case on its own pass; before the fixes six of the eight fail (the two Q_TAIL cases passed already); the top-level `archive` runs were not repeated after these changes | use case 6 | `make test`, bench `jobq` (`+test=` names each case) |
-| seeded random runs at the top (one to four ports, BIP and BIL, 5/3 and 9/7, resolution and quality order, ROI, budgets down to the stub, memory stalls, late and stalled ring readers, pauses, resets, commits, lanes and share mode switched mid-run) | 8 of 8 seeds passed before the overrun segments and the stricter checks were added; not run since | all | `make test`, bench `top` (`random`, seeds 3, 7, 10, 12, 16, 18, 22 and 26) |
+| seeded random runs at the top (one to four ports, BIP and BIL, 5/3 and 9/7, resolution and quality order, ROI, budgets down to the stub, memory stalls, late and stalled ring readers, pauses, resets, commits, lanes and share mode switched mid-run) | 5 of 8 seeds pass with the overrun segments and the stricter checks; seeds 10, 12 and 16 fail on a BIL segment sent above the port's rate (known issues) | all | `make test`, bench `top` (`random`, seeds 3, 7, 10, 12, 16, 18, 22 and 26) |
 | archive cube source | one queue 0.656 beats a clock (1.31 samples), four queues 4.92 samples a clock | one sample a clock in aggregate | `make test`, bench `jobq` |
 | RTL coverage over the suite, lines and branches | 98.9% and 98.7% (8,427 of 8,521 lines, 10,066 of 10,198 branches; every unit above 92%, the shared modules at 64%); 29 of 29 cover points; 11 exclusions, each with its reason in `dv/coverage/exclusions.list` | 90% and every cover point | `make coverage` |
 | spectral transform rate | 2.0 samples a cycle for even NB, one beat a cycle always | 2 | `make test`, bench `specdwt` |
@@ -157,10 +161,10 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | memory channels at 115 cycles of latency | 1.0 read and 1.0 write beat a cycle, 32 bursts in flight | 32 bursts | `make test`, bench `mem` |
 | word growth, worst 3D gain | 21.3 (5/3), 100.4 (9/7) | fits the 32-bit word | `python3 -m ith_model bounds` in `dv/model` |
 | fixed-point 9/7 against float64, per coefficient | rounding alone: max 0.41, RMS 0.048; with the constants: max 406, RMS 7.0 on coefficients up to 1.1e6 | stated in the algorithm specification | `python3 -m ith_model error` in `dv/model` |
-| proofs | mem_quota (depth 24), mem_window (25), mem_io (25, the job queues' input window and descriptor ring) and sched_once (20) bounded; sched_wait (wait bound) and ring_forward (RING_WRITE only forward) unbounded; mutants M06, M12 and M14 proved equivalent, unbounded | proved invariants | `make formal` |
+| proofs | mem_quota unbounded (k-induction, read and write sides); mem_window (depth 25), mem_io (25, the job queues' input window and descriptor ring) and sched_once (20) bounded; sched_wait (wait bound) and ring_forward (RING_WRITE only forward) unbounded; mutants M06 and M12 proved equivalent, unbounded | proved invariants | `make formal` |
 | mutants | 25 killed, 3 proved equivalent (M06, M12, M14), 2 waived as equivalent (M03, M09) | all killed or waived | `make mutants` |
-| worst setup slack at the slow corner after synthesis, ideal clock, no wires | csr +632, ingest +66, mem +294, mqc +453, specdwt +535, treeprep +286, sched +175, rda +236, pack +118, hdwt +237, vdwt +194, bpc +194, jobq +393 ps | 0 at 1,739 ps | `make synth-UNIT` (`syn/README.md`) |
-| ith_payload_top synthesized whole, before sizing | 2,318,620 cells with 1,629 RAM macros, 1.151 mm2; worst setup slack -324.6 ns on the unbuffered reset net, -2,316 ps without it, 8,220 failing endpoints where units meet (treeprep into the lanes, the ring pointers into sched); after sizing -90.5 ns on the reset net and 7,136 failing endpoints | 0 at 1,739 ps | `make synth-top` (`syn/README.md`, whole top) |
+| worst setup slack at the slow corner after synthesis, ideal clock, no wires | csr +632, ingest +66, mem +294, mqc +453, specdwt +535, treeprep +377, sched +175, rda +236, pack +118, hdwt +237, vdwt +194, bpc +194, jobq +393 ps | 0 at 1,739 ps | `make synth-UNIT` (`syn/README.md`) |
+| ith_payload_top synthesized whole, before sizing, on an earlier version | 2,318,620 cells with 1,629 RAM macros, 1.151 mm2; worst setup slack -324.6 ns on the unbuffered reset net, -2,316 ps without it, 8,220 failing endpoints where units meet (treeprep into the lanes, the ring pointers into sched); after sizing -90.5 ns on the reset net and 7,136 failing endpoints | 0 at 1,739 ps | `make synth-top` (`syn/README.md`, whole top) |
 
 We read target 4 as "at most 2% worse than the float64 model": the fixed-point
 path lands below the float64 MAD in most seeds, which a two-sided reading would
@@ -169,117 +173,120 @@ count as misses.
 ## Known issues
 
 Each line is a missed target, a feature not built yet, a test that fails, or a
-weakness found by reading or by a probe.
+weakness found by reading or by a probe. The first one rules out a release.
 
-- Target 1 holds only as long as the block's buffering lasts. Over four
-  segments per stream no beat is dropped at one sample a clock, but the block
-  finishes at 0.591 samples a clock from the first beat to the last packet with
-  a bin cap of 8.0 bins a coefficient (`streams_97_2bpppb`), 0.777 with 2.0 in
-  lending mode, and 0.563 in the larger run (`make test-streams-large`, run
-  once before the lane choice by estimated work ahead). The lanes are
-  bin-bound: the NB 16 and NB 32 streams cost 8.2 to 8.7 lane cycles a sample,
-  the NB 1 stream 12.6, and the lanes code 64% to 67% of the cycles
-  (`streams_97_2bpppb`, occupancy table). One lane takes an NB 1 group every 156 clocks back
-  to back while holding its bank for about 130 (bench `lane`): the mqc takes
-  the next group's start only once the flush is resolved, and the next
-  group's first cutoff waits until the close stage has passed the previous
-  group to the report stage. With rda taking one cutoff in 8 clocks the report
-  stage sets the pace (a group every 170 clocks). Detail chunks at Ls 1 and 2,
-  and LL chunks past band 0, still wait for the chunk before them to leave the
-  walker's read stage.
+- The seeded random top runs fail for seeds 10, 12 and 16, where one BIL port
+  sends a segment at one beat a clock, above the port's rate. The RTL logs an
+  OVERRUN entry with a line count above zero (15, 22 and 27), so the segment
+  was closed part-way, yet no packet of that segment reaches the ring, and
+  OVERRUN_BEATS and the context's other counters differ from the checker's
+  (`dv/known_failures.list` gives each case). This has not been traced to the
+  RTL or the checker yet. Until it is, a flagged partial segment can go
+  missing, which is data loss. Seeds 3, 7, 18, 22 and 26 pass with the new
+  checks.
+- Target 1 at the top is met in steady state at the bin cap rule of the
+  interface specification: with 1.94 bins a coefficient (BIN_CAP 0x01F) and
+  the rule's weights, four streams of NB 1, 4, 16 and 32 sending one sample a
+  clock for 12 segments each are coded at 1.010 samples a clock at the
+  packets' pace, with no beat dropped and every packet equal to the model's
+  (`streams_sustained`). The lending twin codes 1.006 a clock but misses the
+  test's 5% steady-state band on one stream (latency 0.949 of segments 3 to
+  6), and 5/3 lossless at half a sample a clock codes 0.497 a clock and misses
+  the band on three streams (1.131, 0.926 and 1.066), because single segment
+  latencies vary by up to 40%. At BIN_CAP 8.0 the lanes stay bin-bound, as the
+  specification says, and `streams_97_2bpppb` finishes at 0.603 samples a clock
+  end to end.
 - In strict-share mode the four-stream mix at BIN_CAP 2.0 and six segments
-  (`streams_97_2bpppb_rate_cap`) drops segment 3 of the NB 1 stream for want
-  of a slot: its segment latency (152,243 cycles) is close to two segment
-  periods of about 78,000. The drop is numbered, logged and counted as the specification
-  requires, and every packet written equals the model's. The lending twin
-  passes.
-- Use case 3 misses its latency limit for three faults: another stream's
-  segment latency rises 13.5% (all-saturated), 13.2% (dropout) and 12.0%
-  (one-line segments) against 10% (`streams_fault_*`), while every packet of
-  the other streams is byte-identical to the fault-free run. The noise,
-  unread-ring and context-reset cases pass (0.7%, 2.9% and 7.3%). What is left
-  is in shared units that serve one request at a time and are not metered by
-  weight: treeprep loads one group at a time with its memory latency (a
-  one-row group of the faulty stream holds it about 667 clocks), pack takes
-  packets one at a time in the order rda finishes them (a healthy packet can
-  wait a whole 4 KB packet of the faulty stream), and rda reads each group's
-  entries with one memory round trip. The ratios move by several points with
-  any change of timing, so one run per fault is a sample, not a bound.
+  (`streams_97_2bpppb_rate_cap`) still drops a segment of the NB 1 stream for
+  want of a slot. The drop is numbered, logged and counted as the
+  specification requires, and every packet written equals the model's. The
+  lending twin passes (0.796 end to end).
+- Use case 3 misses its latency limit for four faults now that every segment
+  of the other streams is compared with the fault-free run (eight segments a
+  stream): the worst ratio is 1.341 (all-saturated), 1.311 (dropout), 1.251
+  (context reset) and 1.206 (one-line segments), with mean ratios of 0.97 to
+  1.03. Noise (1.014) and the unread ring (1.015) pass. Every packet of the
+  other streams is byte-identical to the fault-free run. The worst segments
+  come from single segments whose latency swings between about 0.8 and 1.2
+  times the fault-free run. pack still takes packets one at a time in the
+  order rda finishes them, and rda reads each group's entries with one memory
+  round trip, and neither is metered by weight.
 - Target 2 in the archive variant passes with the weight-1 queues at up to
   4.0%, within one group of the limit: a weight-1 queue gets about 18 of 256
   dispatches, so one group is about 5.4% of its share and another seed or
-  cost mix can go over 5%. The sched bench's modelled lanes reached 5.0% with
-  seed 2 before the ring room was registered (3.3% now, a change of timing
-  only), and the bench prints a miss above 5% without failing.
+  cost mix can go over 5%. The sched bench prints a miss above 5% without
+  failing.
 - Target 4 on MAD is missed for seed 7, in the model and on the RTL's packets
   (1.627 at W 64, NB 32 and 1.150 at W 64, NB 8), while RRMSE stays within
   1%. The fill of the allocation, taken from the specification, moves one
   bitplane of one group when a slope bin differs by one, and MAD follows that
-  group (`dv/model/README.md`, accuracy).
+  group (`dv/model/README.md`, accuracy). At the bin cap rule's 1.0 bpppb cap
+  the model meets target 4 on the same cubes (MAD ratios 0.992 and 0.993) but
+  MAD itself is about three times larger.
 - rda takes the model's cutoffs at 0.960 to 0.995 a clock back to back, not one
   a clock: a pop whose next point is not among the bins worked out ahead costs
   two more clocks (`rda.1.back_to_back`).
-- A second start of segment within about three clocks of the first is still
-  dropped when only one slot was free at the first open and the other frees
-  meanwhile, because the slot offer it sees is three clocks old.
+- A lane's next group still waits for the previous one in two places: the mqc
+  takes the next start only once the flush is resolved, and the first cutoff
+  of the next group waits until the close stage has handed the previous group
+  to the report stage. Detail chunks at Ls 1 and 2, and LL chunks past band 0,
+  still wait for the chunk before them to leave the walker's read stage. The
+  byte hand-off between groups relies on no byte of the next group arriving in
+  the flush-done cycle, which an assertion checks and no proof covers.
 - With one context vdwt reaches 1.967 coefficients a cycle at Lxy 3 with 9/7,
   because a context holds one job and the job's last group rows finish before
-  the next starts. Four contexts reach 1.992 or more.
+  the next starts. Four contexts reach 1.992 or more. The vdwt bench prints its
+  rates and checks none of them.
 - One BIL port is drained at about 1.2 samples a clock (W 32, NB 8, memory
   latency 115 cycles): every 16 samples of a band row is a single-beat write
   burst and the context's 12 write bursts in flight are full, so a port sent
   at 2.0 samples a clock overruns at line 39 (`bil_53_nb8_full_rate`). The
-  specification gives one sample a clock as the BIL rate per port, and W/(W+8)
-  for W an odd multiple of 8, which is worked out from the bursts and not
-  measured. A change of input order at re-enable is kept safe by the drain and
-  checked by an assertion.
-- RAM is above the plan: 1.24 Mbit in ith_hdwt (four contexts by two fronts by
-  32 open units need 512 kbit alone), 2.65 Mbit in ith_vdwt (four group
-  columns per context, of which 9/7 at Lxy 3 fills 28 of 32 group rows), 1.52
-  Mbit per lane in ith_bpc (the chunk memories hold two groups for the report
-  stage), 0.41 Mbit in ith_rda (two hull banks), and about 0.28 Mbit of BIL
-  staging in ith_ingest (`syn/README.md`, RAM inventory). The job queues' word
-  FIFOs are 257 bits wide and take 48 macros in the archive variant.
-- Timing at the top: `ith_payload_top` synthesized whole fails setup by
-  2,316 ps at 8,220 endpoints before sizing (`make synth-top`), all where units
-  meet or where the hierarchy cuts a path that the unit runs optimized whole.
-  The treeprep node pair goes from a 32-to-1 selection of its output buffer to
-  the bank write data of all eight lanes (3,712 endpoints, -1,004 ps), which
-  needs a register stage in the RTL. The ring pointers of pack and csr reached
-  sched's allocation room through the whole ring arithmetic in one cycle
-  (-1,014 ps); this version registers them (ith_sched_ring), not yet
-  synthesized at the top. The synchronized reset is one unbuffered net until
-  placement. Sizing leaves 7,136 failing endpoints. That run predates this version's changes to
-  the lanes, ingest and sched, and `ith_archive_top` has not been synthesized
-  (its run was stopped to leave memory to a test run). ith_pack (+118.2 ps) passes
-  inside the 10% margin that wires will take. Layout and the gate-level check
-  have not been run.
-- Archive variant, found by reading and not tested: a
-  completion record counts the stub entries its packets' flags call for, but
-  the BUDGET_STUB entry of a budget stub that did not fit the job buffer is
-  flagged like any packet too large, and for it the record still relies on
-  rda raising the entry before it passes the allocation on (checked by an
-  assertion, not proved). After a
-  job-buffer write answered with an error, the ERROR record counts the bytes
-  of the refused bursts in word 9, which the specification leaves open.
-- The seeded random top runs now send one BIL segment above the port's rate in
-  five of the eight seeds, so that an overrun closes it part-way, and check its
-  packet and entries against the model, OVERRUN_BEATS and SHORT_LINES exactly
-  (a line left incomplete by an early close is not counted), the fields of
-  CODED_AREA_FULL entries, and a register access and a sensor beat in the cycle
-  after each context reset is seen complete. They print the longest segment
-  latency. These checks and `context_reset_mid_traffic` have not been run yet,
-  so the eight seeds are not known to pass with them. No drawn cube reaches a
-  full coded area in the model (16-bit samples code well below the area's 4
-  bytes a coefficient), so the CODED_AREA_FULL check is not exercised at the top.
-  The archive variant has no test of rst_ni in mid-job, nor of a register
-  access in the first cycle after rst_ni or after a context reset.
-- Coverage makes the suite slow: CI's test step, built with coverage, took
-  1,836 s on a machine shared with other work, and most of it is the top
-  bench. Lines of `ith_lift_step` (71 points) and the flush of `ith_fifo_ram`
-  are never reached, which leaves the shared modules at 64%.
-- sched_once, mem_quota, mem_window and mem_io are bounded proofs (mem_quota
-  has one step with bursts at the ports within its depth of 24); sched_wait proves
-  the dispatch choice of ith_sched_pick with the buckets as free inputs;
-  ring_forward proves ith_pack with its other stages free; the M06 proof
-  covers the payload port only (`Archive = 0`).
+  specification gives one sample a clock as the BIL rate per port.
+- RAM is above the plan: 1.24 Mbit in ith_hdwt, 2.65 Mbit in ith_vdwt, 1.52
+  Mbit per lane in ith_bpc, 0.41 Mbit in ith_rda and about 0.28 Mbit of BIL
+  staging in ith_ingest (`syn/README.md`, RAM inventory, with the reasons).
+- Timing at the top has not been measured on this version. The last whole-top
+  run (`make synth-top`, on an earlier version) failed setup by 2,316 ps at
+  8,220 endpoints, where units meet. This version registers the treeprep node
+  pair and gives every lane its own copy, registers the ring pointers before
+  the allocation room (`ith_sched_ring`), gives every unit and every
+  arithmetic coder its own last reset synchronizer stage, and drives the
+  sensor `tready` outputs from flops. `ith_archive_top` has never been
+  synthesized. Three units pass inside the 10% margin that wires will take:
+  ith_pack (+118.2 ps), ith_ingest (+66.1 ps, +440.9 ps after sizing) and
+  ith_sched (+174.6 ps). ith_bpc was not synthesized after its close stage.
+- Layout (`make pnr`) has not finished on any unit. ith_csr (33,795 cells)
+  and one ith_mqc coder at 12 codewords (32,248 cells) met setup after clock
+  tree synthesis but had 1,229 and 1,153 failing hold endpoints (worst -271.5
+  and -304.4 ps) when the runs were stopped during hold repair. No other unit
+  has been laid out.
+- The gate-level packet test has not been built, so `make gate` fails: the
+  lane count, the maximum width and the band count are package constants, not
+  parameters of `ith_core`, so no reduced top can be synthesized. The reset X
+  check passes on the netlists of ith_csr, ith_ingest and ith_mem, the units
+  that drive the top's control outputs, one unit at a time.
+- Archive variant, found by reading and not tested: the BUDGET_STUB entry of a
+  budget stub that did not fit the job buffer is flagged like any packet too
+  large, and for it the completion record still relies on rda raising the
+  entry before it passes the allocation on (checked by an assertion, not
+  proved); if pack's and rda's stub decisions ever disagreed, the record would
+  wait forever. Q_HEAD is not checked against a smaller Q_ENTRIES at a
+  re-enable, so the skip count can wrap. After a job-buffer write answered with
+  an error, the ERROR record counts the bytes of the refused bursts in word 9,
+  which the specification leaves open.
+- ith_sched, found by reading: the room assertion holds only while RING_WRITE
+  is still, and the argument in between relies on pack moving RING_WRITE a
+  clock before its report, which no assertion checks across the units. The
+  `2 K_max + 4` clocks a context waits before it leaves the draining state
+  assume ingest's two-deep open queue, which is not checked across the units
+  either. A halted context whose configuration check fails goes back to halted
+  after a RESET.
+- No cube the random runs draw fills a coded area in the model, so their
+  CODED_AREA_FULL check is never exercised at the top.
+- sched_once (depth 20), mem_window (25) and mem_io (25) are bounded proofs;
+  mem_quota is now unbounded. The sched_once harness leaves the ring room
+  inputs free, and two proved properties have no simulation twin
+  (`dv/formal/README.md`).
+- Coverage makes the suite slow, and the four-stream fault runs now run eight
+  segments twice each. Lines of `ith_lift_step` (71 points) and the flush of
+  `ith_fifo_ram` are never reached, which leaves the shared modules at 64%.
