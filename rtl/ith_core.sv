@@ -665,7 +665,7 @@ module ith_core
         .NumCw(MaxClasses)
     ) u_mqc (
         .clk_i       (clk_i),
-        .rst_ni      (unit_rst_n[RST_MQC + lane]),
+        .rst_ni      (unit_rst_n[RST_MQC+lane]),
         .op_valid_i  (mq_op_valid[lane]),
         .op_ready_o  (mq_op_ready[lane]),
         .op_i        (mq_op[lane]),

@@ -73,6 +73,7 @@ module ith_payload_top
 
   `include "ith_assert.svh"
 
+  // core with four sensor contexts
   ith_core #(
       .NumCtx(NumPorts)
   ) u_core (
@@ -136,5 +137,13 @@ module ith_payload_top
       .s_axil_rready_i  (s_axil_rready_i),
       .irq_o            (irq_o)
   );
+
+  // control outputs are never unknown once out of reset
+  `ITH_ASSERT_KNOWN(tready_known, s_sensor_tready_o)
+  `ITH_ASSERT_KNOWN(axi_valid_known, {m_axi_awvalid_o, m_axi_wvalid_o, m_axi_arvalid_o,
+                                      m_axi_bready_o, m_axi_rready_o})
+  `ITH_ASSERT_KNOWN(lite_known, {s_axil_awready_o, s_axil_wready_o, s_axil_bvalid_o,
+                                 s_axil_arready_o, s_axil_rvalid_o})
+  `ITH_ASSERT_KNOWN(irq_known, irq_o)
 
 endmodule

@@ -117,8 +117,7 @@ module tb_top_occupancy
       if (lane_coding[l]) total[LaneBase+LaneCounts*l+LaneCoding]++;
       else if (lane_holding[l]) total[LaneBase+LaneCounts*l+LaneHolding]++;
       else if (lane_closing[l]) total[LaneBase+LaneCounts*l+LaneClosing]++;
-      else if (lane_ready[l] || prep_claimed[l])
-        total[LaneBase+LaneCounts*l+LaneQueued]++;
+      else if (lane_ready[l] || prep_claimed[l]) total[LaneBase+LaneCounts*l+LaneQueued]++;
     end
     if (rda_valid && rda_ready) total[RdaTake]++;
     if (rda_valid && !rda_ready) total[RdaHeld]++;
