@@ -38,6 +38,14 @@ while read -r line; do
 done <"$out/list" | awk '{s = $1; $1 = ""; printf "%d %06d%s\n", s, NR, $0}' |
   sort -k1,1nr -k2,2n | cut -d' ' -f3- >"$out/order"
 
+# the model's tests run beside the benches, on one of the jobs
+model_pid=
+if [ -d dv/model/tests ]; then
+  (cd dv/model && python3 -m pytest -q -p no:cacheprovider tests) >"$out/model.log" 2>&1 &
+  model_pid=$!
+  jobs=$((jobs > 1 ? jobs - 1 : 1))
+fi
+
 xargs -P "$jobs" -d '\n' -n 1 bash -c '
   set -- $0
   name=$1 seed=$2
@@ -74,8 +82,8 @@ while read -r name seed args; do
 done <"$out/list"
 
 # model tests
-if [ -d dv/model/tests ]; then
-  (cd dv/model && python3 -m pytest -q -p no:cacheprovider tests) >"$out/model.log" 2>&1
+if [ -n "$model_pid" ]; then
+  wait "$model_pid"
   summary=$(tail -1 "$out/model.log")
   mp=$(grep -o '[0-9]* passed' <<<"$summary" | awk '{print $1}')
   mf=$(grep -o '[0-9]* failed\|[0-9]* error' <<<"$summary" | awk '{s += $1} END {print s + 0}')
