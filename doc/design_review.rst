@@ -86,15 +86,14 @@ First review
      - Strict-share mode with token buckets on lanes and vdwt, and each group
        given to the lane with the least estimated work ahead, so that it does
        not wait behind another context's long group while other lanes are free.
-     - ``top`` bench: ``streams_fault_unread_ring`` (2.9% on one stream),
-       ``streams_fault_noise`` (0.7%) and ``streams_fault_reset`` (7.3%)
-       pass; ``streams_fault_saturated`` (13.5%), ``streams_fault_dropout``
-       (13.2%) and ``streams_fault_line_segments`` (12.0%) fail, known issue:
-       every packet of the other streams equals the model's, but their latency
-       rises above 10%. A packet can wait in pack behind the faulty stream's,
-       and the faulty stream's groups hold the shared treeprep. The ratios move
-       by several points with any change of timing, so one run per fault is a
-       sample, not a bound
+     - ``top`` bench, every segment of the three other streams against the
+       fault-free run over eight segments: ``streams_fault_unread_ring``
+       (worst 1.015) and ``streams_fault_noise`` (1.014) pass;
+       ``streams_fault_saturated`` (1.341), ``streams_fault_dropout``
+       (1.311), ``streams_fault_reset`` (1.251) and
+       ``streams_fault_line_segments`` (1.206) fail, known issue: every packet
+       of the other streams equals the model's and the mean ratios stay
+       between 0.97 and 1.03, but single segments rise above 10%
    * - L4
      - A segment with no complete line had no groups and never freed its slot; at
        H = 3 a single reflection read row -1.
@@ -120,8 +119,9 @@ First review
        (one context sending H = 1 segments leaves the others within 0.7% of
        their weight share); ``top`` bench ``streams_fault_line_segments``
        runs to the end, and each one-line segment dropped for want of a slot
-       (189 of 256) has its own number and OVERRUN entry, but the test fails,
-       known issue: another stream's segment latency rises by 12.0%
+       has its own number and OVERRUN entry, but the test fails, known issue:
+       another stream's segment latency rises by up to 20.6% in single
+       segments
    * - B2
      - A two-stage interval loop in the arithmetic coder halves lane throughput.
      - medium
