@@ -869,7 +869,8 @@ module tb_top;
       end
     join
 
-    // every port in the first cycle after the two the specification keeps idle
+    // every port in the first cycle after the cycles the specification keeps
+    // idle: two for the register port, three for the sensor ports
     fork
       u_axil.read_and_write(RegIrqEnable, value, RegIrqEnable, 32'h0000_0101, read_waited,
                             write_waited);
@@ -879,7 +880,7 @@ module tb_top;
       u_sensor3.offer(2'b11, 32'h8001_8002, waited[3]);
     join
     for (int p = 0; p < Ports; p++)
-      if (waited[p] != 2) fail($sformatf("sensor %0d beat taken %0d cycles after reset", p,
+      if (waited[p] != 3) fail($sformatf("sensor %0d beat taken %0d cycles after reset", p,
                                          waited[p] + 1));
     $display("after reset: register read taken in cycle %0d, write in cycle %0d", read_waited + 1,
              write_waited + 1);
