@@ -131,7 +131,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | one lane against eight (CTRL[15:8] = 0x01) | same packets; 215,799 against 65,182 cycles from the first beat to the packet | same packets | `make test`, bench `top` (`one_lane`) |
 | four streams, 9/7 at 2.0 bpppb, W/NB 64/1, 32/4, 16/32, 32/16, four segments each, lending mode | 311,296 samples in 311,374 cycles (1.000 a clock), no beat dropped, every packet equal to the model's; 0.603 samples a clock from the first beat to the last packet | one sample a clock, no drop (target 1) | `make test`, bench `top` (`streams_97_2bpppb`, and `_nb3` with NB 3) |
 | four streams sent without end, 9/7 at 2.0 bpppb at the bin cap rule (BIN_CAP 0x01F), W/NB 32/1, 16/4, 8/16, 8/32, 12 segments each, strict share with the rule's weights 12:18:33:64 | 1.010 samples a clock coded at the packets' pace with 1.000 offered, no beat dropped, every packet equal to the model's, each stream's packets at its input's segment rate (0.982 to 0.996 of the input's period), latency of the last four segments within 2% of segments 3 to 6; lending mode 1.006 a clock with one stream at 0.949 | one sample a clock sustained (target 1) | `make test`, bench `top` (`streams_sustained`, `streams_sustained_lending`) |
-| the same four shapes, 5/3 lossless, half a sample a clock | 0.497 samples a clock coded with 0.500 offered, every packet equal to the model's; latency of the last four segments 0.926 to 1.131 of segments 3 to 6 | half a sample a clock sustained (target 1) | `make test`, bench `top` (`streams_sustained_lossless`) |
+| the same four shapes, 5/3 lossless, half a sample a clock | 0.494 samples a clock coded with 0.500 offered, every packet equal to the model's; latency of the last four segments 1.095 to 1.190 of segments 3 to 6 | half a sample a clock sustained (target 1) | `make test`, bench `top` (`streams_sustained_lossless`) |
 | bin cap for a lossy budget, model | smallest cap with every segment at least 98% of its budget over seeds 1 to 3 and NB 1, 4, 16 and 32: 0x008 at 0.5, 0x00F at 1.0, 0x01F at 2.0 and 0x03F at 4.0 bpppb (fill 98.4% to 100%) | target 3 with margin | `make test-model` (`test_rate_cap`) |
 | treeprep, groups back to back to different lanes at 115 cycles of memory latency | 2.000 coefficients a clock at NB 1, 4 and 32 from a set's first node (1.69 to 1.97 from its first job, which includes the first memory round trip) | 1.9 | `make test`, bench `treeprep` |
 | four streams, 9/7 at 2.0 bpppb, W up to 256 and NB up to 64, two segments each, lending mode | 2,752,512 samples in 2,753,130 cycles (1.000 a clock), no beat dropped, every packet equal to the model's; 0.563 end to end | one sample a clock, no drop (target 1) | the test of `make test-streams-large`, run once on the design before the lane choice by estimated work ahead |
@@ -191,9 +191,9 @@ weakness found by reading or by a probe. The first one rules out a release.
   packets' pace, with no beat dropped and every packet equal to the model's
   (`streams_sustained`). The lending twin codes 1.006 a clock but misses the
   test's 5% steady-state band on one stream (latency 0.949 of segments 3 to
-  6), and 5/3 lossless at half a sample a clock codes 0.497 a clock and misses
-  the band on three streams (1.131, 0.926 and 1.066), because single segment
-  latencies vary by up to 40%. At BIN_CAP 8.0 the lanes stay bin-bound, as the
+  6). In 5/3 lossless at half a sample a clock the block codes 0.494 a clock,
+  and the latency of three streams grows by 9.5% to 19.0% from segments 3 to
+  6 to the last four, so the lossless mix does not quite keep up. At BIN_CAP 8.0 the lanes stay bin-bound, as the
   specification says, and `streams_97_2bpppb` finishes at 0.603 samples a clock
   end to end.
 - In strict-share mode the four-stream mix at BIN_CAP 2.0 and six segments
