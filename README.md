@@ -134,7 +134,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | the same four shapes, 5/3 lossless, half a sample a clock | 0.494 samples a clock coded with 0.500 offered, every packet equal to the model's; latency of the last four segments 1.095 to 1.190 of segments 3 to 6 | half a sample a clock sustained (target 1) | `make test`, bench `top` (`streams_sustained_lossless`) |
 | bin cap for a lossy budget, model | smallest cap with every segment at least 98% of its budget over seeds 1 to 3 and NB 1, 4, 16 and 32: 0x008 at 0.5, 0x00F at 1.0, 0x01F at 2.0 and 0x03F at 4.0 bpppb (fill 98.4% to 100%) | target 3 with margin | `make test-model` (`test_rate_cap`) |
 | treeprep, groups back to back to different lanes at 115 cycles of memory latency | 2.000 coefficients a clock at NB 1, 4 and 32 from a set's first node (1.69 to 1.97 from its first job, which includes the first memory round trip) | 1.9 | `make test`, bench `treeprep` |
-| four streams, 9/7 at 2.0 bpppb, W up to 256 and NB up to 64, two segments each, lending mode | 2,752,512 samples in 2,753,130 cycles (1.000 a clock), no beat dropped, every packet equal to the model's; 0.563 end to end | one sample a clock, no drop (target 1) | the test of `make test-streams-large`, run once on the design before the lane choice by estimated work ahead |
+| four streams sent without end, 9/7 at 2.0 bpppb at the bin cap rule, W/NB 256/1, 128/4, 32/16, 16/64, 12 segments each, strict share with the rule's weights 24:36:33:64 | 1,769,472 samples at one sample a clock, no beat dropped, every packet equal to the model's; 1.015 samples a clock coded at the packets' pace, each stream's packets at 0.982 to 0.987 of its input's segment period, latency of the last four segments 0.966 to 0.974 of segments 3 to 6; 0.862 samples a clock from the first beat to the last packet | one sample a clock sustained (target 1) | the test of `make test-streams-large` |
 | four streams, 5/3 lossless, the same shapes with NB 3 | 0.500 samples a clock taken, no beat dropped; 0.390 end to end | half a sample a clock (target 1) | `make test`, bench `top` (`streams_53_lossless`) |
 | four streams, 9/7 at 2.0 bpppb, BIN_CAP 2.0 bins a coefficient, weights in proportion to the rates, six segments each, lending mode | 1.000 samples a clock taken, every packet equal to the model's; 0.796 samples a clock from the first beat to the last packet; in strict share one segment of the NB 1 stream is dropped for want of a slot | one sample a clock, no drop (target 1) | `make test`, bench `top` (`streams_97_2bpppb_rate_cap_lending`, `streams_97_2bpppb_rate_cap`) |
 | four streams, two of them BIL, 9/7 at 2.0 bpppb | 1.000 samples a clock taken, no beat dropped, every packet equal to the model's, 0.605 end to end; staging adds 2.0 B written and 2.0 B read per BIL sample | target 1; 4 B a sample by the specification (NB a multiple of 8) | `make test`, bench `top` (`streams_97_2bpppb_bil`) |
@@ -189,7 +189,8 @@ weakness found by reading or by a probe. The first one rules out a release.
   the rule's weights, four streams of NB 1, 4, 16 and 32 sending one sample a
   clock for 12 segments each are coded at 1.010 samples a clock at the
   packets' pace, with no beat dropped and every packet equal to the model's
-  (`streams_sustained`). The lending twin codes 1.006 a clock but misses the
+  (`streams_sustained`), and the larger run of `make test-streams-large` (W up
+  to 256, NB up to 64) codes 1.015 a clock. The lending twin codes 1.006 a clock but misses the
   test's 5% steady-state band on one stream (latency 0.949 of segments 3 to
   6). In 5/3 lossless at half a sample a clock the block codes 0.494 a clock,
   and the latency of three streams grows by 9.5% to 19.0% from segments 3 to
