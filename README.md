@@ -256,11 +256,15 @@ weakness found by reading or by a probe. The first one rules out a release.
   synthesized. Three units pass inside the 10% margin that wires will take:
   ith_pack (+118.2 ps), ith_ingest (+66.1 ps, +440.9 ps after sizing) and
   ith_sched (+174.6 ps). ith_bpc was not synthesized after its close stage.
-- Layout (`make pnr`) has not finished on any unit. ith_csr (33,795 cells)
-  and one ith_mqc coder at 12 codewords (32,248 cells) met setup after clock
-  tree synthesis but had 1,229 and 1,153 failing hold endpoints (worst -271.5
-  and -304.4 ps) when the runs were stopped during hold repair. No other unit
-  has been laid out.
+- Layout (`make pnr`) has not finished on any unit. In a first attempt,
+  ith_csr (33,795 cells) and one ith_mqc coder at 12 codewords (32,248 cells)
+  met setup after clock tree synthesis but had 1,229 and 1,153 failing hold
+  endpoints (worst -271.5 and -304.4 ps) when they were stopped during hold
+  repair. In the second, hold repair finished: after clock tree synthesis the
+  worst setup slack at WC was +27.8 ps (ith_csr) and +1.4 ps (ith_mqc), and
+  the worst hold slack at BC +0.7 and +1.0 ps (`4_cts_final.rpt`). Both runs
+  were still in global routing when they were stopped, so there are no routed,
+  DRC or post-route slack figures. No other unit has been laid out.
 - The gate-level packet test has not been built, so `make gate` fails: the
   lane count, the maximum width and the band count are package constants, not
   parameters of `ith_core`, so no reduced top can be synthesized. The reset X
