@@ -262,7 +262,7 @@ weakness found by reading or by a probe. The first one rules out a release.
   endpoints (worst -271.5 and -304.4 ps) when they were stopped during hold
   repair. In the second, hold repair finished: after clock tree synthesis the
   worst setup slack at WC was +27.8 ps (ith_csr) and +1.4 ps (ith_mqc), and
-  the worst hold slack at BC +0.7 and +1.0 ps (`4_cts_final.rpt`). Both runs
+  the worst hold slack at BC +0.01 and +1.0 ps (`4_cts_final.rpt`). Both runs
   were still in global routing when they were stopped, so there are no routed,
   DRC or post-route slack figures. No other unit has been laid out.
 - The gate-level packet test has not been built, so `make gate` fails: the
