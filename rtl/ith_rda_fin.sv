@@ -68,14 +68,18 @@ module ith_rda_fin
   assign grp_ready_o = (state_q == FIN_IDLE);
   assign busy_o = (state_q != FIN_IDLE);
 
-  // the point in use: from the bank, or the two the hull kept in registers
+  // the point in use: from the bank, or from the hull's window
   point_t point;
   logic   use_last;
+  logic [StackW-1:0] banked, from_top;
   // verilator lint_on UNUSEDSIGNAL
   always_comb begin
+    banked = grp_q.depth - StackW'(grp_q.held);
+    from_top = grp_q.depth - use_index_q;
     point = stack_rdata_i;
-    if (use_index_q == grp_q.depth) point = grp_q.top;
-    else if (use_index_q + 1'b1 == grp_q.depth) point = grp_q.below;
+    for (int w = 0; w < int'(HullWindow); w++) begin
+      if (use_index_q > banked && from_top == StackW'(w)) point = grp_q.window[w];
+    end
     use_last = (use_index_q == grp_q.depth);
   end
 
@@ -92,7 +96,7 @@ module ith_rda_fin
       (state_q == FIN_FLUSH);
   assign stall = beat_push && !beat_in_ready;
 
-  assign stack_re_o = (state_q == FIN_RUN) && !stall && (next_q + StackW'(2) <= grp_q.depth);
+  assign stack_re_o = (state_q == FIN_RUN) && !stall && (next_q <= banked);
   assign stack_raddr_o = next_q;
 
   assign add_valid_o = (state_q == FIN_RUN) && use_valid_q && !stall;

@@ -1,13 +1,14 @@
 // Hull of each group's cutoffs at one record a clock. A record is dropped when
 // its distortion does not pass the last kept record's, which is always the top
-// of the hull, so drops never reach the decision. Each kept record has its
-// slope bin worked out ahead against the last three kept records, the point
-// under the top as it stood two clocks before, and the origin. The decision
-// then pushes, or pops the top and pushes against the point below it, in one
-// clock whenever that point is one of those. Any other pop takes two more
-// clocks while the bin against the new top is worked out again. A finished
-// group goes to the finalize stage in one of two stack banks, so the next
-// group is built while the last one is written out.
+// of the hull, so drops never reach the decision. The top six points of the
+// stack sit in a register window, and each kept record has its slope bins
+// worked out ahead against the window as it stood two clocks before, the two
+// kept records in between, and the origin, so the decision pops any run of
+// window points and pushes in one clock. When the pops reach a point without a
+// bin, the bins against the window are worked out again in three clocks. The
+// window spills its bottom point to the bank RAM and is refilled from it. A
+// finished group goes to the finalize stage in one of two stack banks, so the
+// next group is built while the last one is written out.
 
 module ith_rda_hull
   import ith_pkg::*;
@@ -36,13 +37,12 @@ module ith_rda_hull
   `include "ith_assert.svh"
 
   localparam int unsigned InCountW = $clog2(InDepth + 3);
-  // bins against the top, the two kept records before it, the point under
-  // the top and the origin
-  localparam int unsigned Kept = 3;
-  localparam int unsigned CandBelow = Kept;
-  localparam int unsigned Cands = Kept + 2;
-  localparam int unsigned CandTop = 0;
-  localparam int unsigned CandOrigin = Kept + 1;
+  // bins against the two kept records ahead, the window and the origin
+  localparam int unsigned Kept = 2;
+  localparam int unsigned Window = HullWindow;
+  localparam int unsigned CandWindow = Kept;
+  localparam int unsigned Cands = Kept + Window + 1;
+  localparam int unsigned CandOrigin = Kept + Window;
 
   typedef struct packed {
     logic [KeptIdW-1:0] id;
@@ -163,10 +163,12 @@ module ith_rda_hull
   // Steps to the candidates, then their bins
   // ---------------------------------------------------------------------------
 
-  point_t top_q, below_q;
-  logic [KeptIdW-1:0] below_id_q;
-  logic deciding, pop_top, fast_pop, slow_pop, push, finish, hand_over;
-  logic [StackW-1:0] depth_q;
+  entry_t [Window-1:0] win_q;
+  logic   [ HeldW-1:0] held_q;
+  logic [StackW-1:0] depth_q, base_q;
+  logic read_valid_q;
+  logic [StackW-1:0] read_index_q;
+  logic deciding, resolved, slow, push, finish, hand_over, spill, refill_take;
 
   logic pass_valid_q, step_valid_q, bin_valid_q;
   item_t pass_item_q, step_item_q, bin_item_q;
@@ -178,13 +180,17 @@ module ith_rda_hull
   logic [Cands-1:0][KeptIdW-1:0] step_id_q, bin_id_q;
   logic [Cands-1:0][SlopeW-1:0] bin_q;
 
-  // The point under the top is taken from the decision stage as it stands;
-  // its name tells the decision whether it is still there.
+  // The window is taken as it stands when the record enters the step stage.
+  // Only the two records ahead of it can change the hull before its decision,
+  // and they are the kept candidates.
   always_comb begin
-    cand[Kept-1:0]   = pass_kept_q;
-    cand[CandBelow]  = {depth_q >= StackW'(2), below_id_q, below_q.rate, below_q.distortion};
+    cand[Kept-1:0] = pass_kept_q;
+    for (int w = 0; w < int'(Window); w++) begin
+      cand[CandWindow+w] = {
+        HeldW'(w) < held_q, win_q[w].id, win_q[w].point.rate, win_q[w].point.distortion
+      };
+    end
     cand[CandOrigin] = {1'b1, KeptIdW'(0), RateW'(0), DistW'(0)};
-    if (!pass_kept_q[0].valid) cand[CandTop] = cand[CandOrigin];
   end
 
   // Each stage moves when the next one is empty or moving, so a dropped record
@@ -223,7 +229,7 @@ module ith_rda_hull
     end else if (pass_take) begin
       pass_valid_q <= queue_valid;
       if (queue_valid) begin
-        // the last three kept records of the group, ahead of this one
+        // the last two kept records of the group, ahead of this one
         pass_item_q <= queue_out;
         pass_kept_q <= queue_out.first ? '0 : kept_q;
         if (queue_out.keep) begin
@@ -249,11 +255,43 @@ module ith_rda_hull
     end else if (step_take) begin
       step_valid_q <= pass_valid_q;
       step_item_q  <= pass_item_q;
-      for (int c = 0; c < Cands; c++) begin
+      for (int c = 0; c < int'(Cands); c++) begin
         step_dist_q[c] <= pass_item_q.distortion - cand[c].distortion;
         step_rate_q[c] <= pass_item_q.rate - cand[c].rate;
         step_valid_cand_q[c] <= cand[c].valid;
         step_id_q[c] <= cand[c].id;
+      end
+    end
+  end
+
+  // Redo of the window bins: when the decision cannot finish, the steps to the
+  // window as it then stands are taken in the redo stage and their bins
+  // replace the window candidates of the record in the bin stage, which is
+  // held meanwhile.
+  typedef enum logic [1:0] {
+    DECIDE_RUN,
+    DECIDE_STEP,
+    DECIDE_BIN
+  } decide_state_e;
+
+  decide_state_e state_q;
+  logic [Window-1:0][DistW-1:0] redo_dist_q;
+  logic [Window-1:0][RateW-1:0] redo_rate_q;
+  logic [Window-1:0][KeptIdW-1:0] redo_id_q;
+  logic [Window-1:0] redo_valid_q;
+  logic redo_load;
+  logic [Cands-1:0][DistW-1:0] bin_dist;
+  logic [Cands-1:0][RateW-1:0] bin_rate;
+
+  assign redo_load = (state_q == DECIDE_BIN);
+
+  always_comb begin
+    bin_dist = step_dist_q;
+    bin_rate = step_rate_q;
+    if (redo_load) begin
+      for (int w = 0; w < int'(Window); w++) begin
+        bin_dist[CandWindow+w] = redo_dist_q[w];
+        bin_rate[CandWindow+w] = redo_rate_q[w];
       end
     end
   end
@@ -270,8 +308,30 @@ module ith_rda_hull
       bin_item_q <= step_item_q;
       bin_valid_cand_q <= step_valid_cand_q;
       bin_id_q <= step_id_q;
-      for (int c = 0; c < Cands; c++) begin
-        bin_q[c] <= slope_bin(step_dist_q[c], step_rate_q[c]);
+      for (int c = 0; c < int'(Cands); c++) begin
+        bin_q[c] <= slope_bin(bin_dist[c], bin_rate[c]);
+      end
+    end else if (redo_load) begin
+      for (int w = 0; w < int'(Window); w++) begin
+        bin_valid_cand_q[CandWindow+w] <= redo_valid_q[w];
+        bin_id_q[CandWindow+w] <= redo_id_q[w];
+        bin_q[CandWindow+w] <= slope_bin(bin_dist[CandWindow+w], bin_rate[CandWindow+w]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      redo_dist_q  <= '0;
+      redo_rate_q  <= '0;
+      redo_id_q    <= '0;
+      redo_valid_q <= '0;
+    end else if (state_q == DECIDE_STEP) begin
+      for (int w = 0; w < int'(Window); w++) begin
+        redo_dist_q[w]  <= bin_item_q.distortion - win_q[w].point.distortion;
+        redo_rate_q[w]  <= bin_item_q.rate - win_q[w].point.rate;
+        redo_id_q[w]    <= win_q[w].id;
+        redo_valid_q[w] <= HeldW'(w) < held_q;
       end
     end
   end
@@ -280,85 +340,132 @@ module ith_rda_hull
   // Decision
   // ---------------------------------------------------------------------------
 
-  // The stack keeps its top and the point below it in registers and the rest in
-  // the bank RAM, entry k holding point k.
-  typedef enum logic [1:0] {
-    DECIDE_RUN,
-    DECIDE_STEP,
-    DECIDE_BIN
-  } decide_state_e;
-
-  decide_state_e state_q;
-  logic [KeptIdW-1:0] top_id_q;
+  // The top points of the stack are held in the window, win_q[0] the top, and
+  // the rest in the bank RAM, entry k holding point k. Points 1 to base_q are
+  // in the bank, so depth_q = base_q + held_q.
   logic bank_q;
   logic [SegIdxW-1:0] seg_q;
   logic [GroupW-1:0] group_q;
   logic [BitplaneW-1:0] group_top_q;
   logic group_empty_q;
 
-  // bin against the new top after a slow pop
-  logic [DistW-1:0] redo_dist_q;
-  logic [RateW-1:0] redo_rate_q;
-  logic [SlopeW-1:0] redo_bin_q;
-
   logic opening;
-  logic [StackW-1:0] cur_depth;
-  point_t cur_top, cur_below, new_point;
-  logic [SlopeW-1:0] below_bin;
-  logic below_known;
-  logic [StackW-1:0] next_depth;
+  logic [Window-1:0] present, known, pops;
+  logic [Window-1:0][SlopeW-1:0] window_bin;
+  logic [HeldW-1:0] pop_count, popped, held_mid, held_next;
+  logic [SlopeW-1:0] new_bin;
+  logic [StackW-1:0] depth_next, base_next, read_next;
+  logic read_want;
+  entry_t new_entry, refill_entry;
+  entry_t [Window-1:0] win_mid, win_next;
+  logic closing;
+
+  logic refill_valid_q;
+  logic [StackW-1:0] refill_index_q;
 
   always_comb begin
-    opening = bin_item_q.first && (state_q == DECIDE_RUN);
-    cur_depth = opening ? '0 : depth_q;
-    cur_top = (cur_depth == '0) ? '0 : top_q;
-    cur_below = (cur_depth < StackW'(2)) ? '0 : below_q;
+    opening  = bin_item_q.first && (state_q == DECIDE_RUN);
+    deciding = bin_valid_q && (state_q == DECIDE_RUN);
 
-    // the bin against the point under the top, when it was worked out ahead
-    below_known = 1'b0;
-    below_bin = bin_q[CandOrigin];
-    if (cur_depth == StackW'(1)) begin
-      below_known = 1'b1;
+    // the bin of the new point against every window point it can reach
+    for (int w = 0; w < int'(Window); w++) begin
+      present[w] = HeldW'(w) < held_q;
+      known[w] = 1'b0;
+      window_bin[w] = '0;
+      for (int c = 0; c < int'(CandOrigin); c++) begin
+        if (bin_valid_cand_q[c] && bin_id_q[c] == win_q[w].id) begin
+          known[w] = 1'b1;
+          window_bin[w] = bin_q[c];
+        end
+      end
+      // a step without rate has bin BinMax, so the compare alone pops it
+      pops[w] = present[w] && known[w] && (window_bin[w] >= win_q[w].point.bin);
+    end
+
+    pop_count = '0;
+    for (int w = int'(Window) - 1; w >= 0; w--) begin
+      if (!pops[w]) pop_count = HeldW'(w);
+    end
+    if (pops == '1) pop_count = HeldW'(Window);
+
+    // The pops stop at the origin or at a point with a known bin that stays.
+    // Otherwise the point where they stop is not known yet.
+    resolved = 1'b0;
+    new_bin  = bin_q[CandOrigin];
+    if (StackW'(pop_count) == depth_q) begin
+      resolved = 1'b1;
     end else begin
-      for (int c = 1; c < CandOrigin; c++) begin
-        if (bin_valid_cand_q[c] && bin_id_q[c] == below_id_q) begin
-          below_known = 1'b1;
-          below_bin   = bin_q[c];
+      for (int w = 0; w < int'(Window); w++) begin
+        if (HeldW'(w) == pop_count && present[w] && known[w]) begin
+          resolved = 1'b1;
+          new_bin  = window_bin[w];
         end
       end
     end
+    if (!bin_item_q.keep) resolved = 1'b1;
 
-    deciding = bin_valid_q && (state_q == DECIDE_RUN || state_q == DECIDE_BIN);
-    new_point.rate = bin_item_q.rate;
-    new_point.distortion = bin_item_q.distortion;
-    new_point.chunk = bin_item_q.chunk;
-    new_point.bin = (state_q == DECIDE_BIN) ? redo_bin_q : bin_q[CandTop];
-
-    // a step without rate has bin BinMax, so the compare alone pops it
-    pop_top = deciding && bin_item_q.keep && (cur_depth != '0) && (new_point.bin >= cur_top.bin);
-    fast_pop = pop_top && below_known && (cur_depth == StackW'(1) || below_bin < cur_below.bin);
-    slow_pop = pop_top && !fast_pop;
-    if (fast_pop) new_point.bin = below_bin;
-
+    slow = deciding && !resolved;
     hand_over = !grp_valid_o && !fin_busy_i;
-    finish = deciding && !slow_pop && (!bin_item_q.last || hand_over);
+    finish = deciding && resolved && (!bin_item_q.last || hand_over);
     push = finish && bin_item_q.keep;
-    next_depth = cur_depth;
-    if (push && !fast_pop) next_depth = cur_depth + 1'b1;
-  end
+    closing = finish && bin_item_q.last;
+    popped = ((push || slow) && bin_item_q.keep) ? pop_count : '0;
 
+    new_entry.id = bin_item_q.id;
+    new_entry.point.rate = bin_item_q.rate;
+    new_entry.point.distortion = bin_item_q.distortion;
+    new_entry.point.chunk = bin_item_q.chunk;
+    new_entry.point.bin = new_bin;
+
+    // pops, then the push, which sends the bottom point to the bank when the
+    // window is full
+    win_mid = '0;
+    for (int w = 0; w < int'(Window); w++) begin
+      if (w + int'(popped) < int'(Window)) win_mid[w] = win_q[w+int'(popped)];
+    end
+    held_mid = held_q - popped;
+    spill = 1'b0;
+    if (push) begin
+      for (int w = int'(Window) - 1; w > 0; w--) win_mid[w] = win_mid[w-1];
+      win_mid[0] = new_entry;
+      if (held_mid == HeldW'(Window)) spill = 1'b1;
+      else held_mid = held_mid + 1'b1;
+    end
+    depth_next = depth_q - StackW'(popped) + StackW'(push);
+
+    // a point read back from the bank joins under the window if it is still
+    // the one just below it
+    refill_take = refill_valid_q && !closing && (held_mid < HeldW'(Window)) &&
+        (refill_index_q == base_q);
+    win_next = win_mid;
+    held_next = held_mid;
+    if (refill_take) begin
+      win_next[held_mid] = refill_entry;
+      held_next = held_mid + 1'b1;
+    end
+    base_next = base_q + StackW'(spill) - StackW'(refill_take);
+
+    // the next read: the point below the window, or the one below that when
+    // the read now in flight brings the first
+    if (read_valid_q && read_index_q == base_next) begin
+      read_next = base_next - 1'b1;
+      read_want = (held_next + 1'b1 < HeldW'(Window)) && (base_next >= StackW'(2));
+    end else begin
+      read_next = base_next;
+      read_want = (held_next < HeldW'(Window)) && (base_next != '0);
+    end
+    if (closing) read_want = 1'b0;
+  end
 
   // stack banks
   logic stack_we_q, stack_wbank_q;
-  logic [StackW-1:0] stack_waddr_q, stack_raddr;
+  logic [StackW-1:0] stack_waddr_q;
   entry_t stack_wdata_q;
   entry_t [1:0] bank_rdata;
   logic bypass_q;
   entry_t bypass_data_q;
-  entry_t below_load;
 
-  assign stack_raddr = depth_q - StackW'(2);
-  assign below_load  = bypass_q ? bypass_data_q : bank_rdata[bank_q];
+  assign refill_entry = bypass_q ? bypass_data_q : bank_rdata[bank_q];
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     logic own;
@@ -371,8 +478,8 @@ module ith_rda_hull
         .we_i   (stack_we_q && stack_wbank_q == 1'(b)),
         .waddr_i(stack_waddr_q),
         .wdata_i(stack_wdata_q),
-        .re_i   (own ? 1'b1 : fin_re_i),
-        .raddr_i(own ? stack_raddr : fin_raddr_i),
+        .re_i   (own ? read_valid_q : fin_re_i),
+        .raddr_i(own ? read_index_q : fin_raddr_i),
         .rdata_o(bank_rdata[b])
     );
   end
@@ -389,47 +496,49 @@ module ith_rda_hull
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= DECIDE_RUN;
-      top_q <= '0;
-      top_id_q <= '0;
-      below_q <= '0;
-      below_id_q <= '0;
+      win_q <= '0;
+      held_q <= '0;
       depth_q <= '0;
+      base_q <= '0;
       bank_q <= 1'b0;
       seg_q <= '0;
       group_q <= '0;
       group_top_q <= '0;
       group_empty_q <= 1'b0;
-      redo_dist_q <= '0;
-      redo_rate_q <= '0;
-      redo_bin_q <= '0;
       stack_we_q <= 1'b0;
       stack_wbank_q <= 1'b0;
       stack_waddr_q <= '0;
       stack_wdata_q <= '0;
+      read_valid_q <= 1'b0;
+      read_index_q <= '0;
+      refill_valid_q <= 1'b0;
+      refill_index_q <= '0;
       bypass_q <= 1'b0;
       bypass_data_q <= '0;
       grp_valid_q <= 1'b0;
       grp_q <= '0;
       grp_seg_q <= '0;
     end else begin
-      stack_we_q <= push && !fast_pop && (cur_depth >= StackW'(2));
+      stack_we_q <= spill;
       stack_wbank_q <= bank_q;
-      stack_waddr_q <= cur_depth - 1'b1;
-      stack_wdata_q <= {below_id_q, cur_below};
-      // A pending write is always the push of the clock before, which left
-      // the depth two above its address, so it is the entry read now.
-      bypass_q <= stack_we_q && (stack_wbank_q == bank_q);
+      stack_waddr_q <= depth_q - StackW'(Window - 1);
+      stack_wdata_q <= win_q[Window-1];
+
+      // A read of the entry written in the same clock takes the write data.
+      read_valid_q <= read_want;
+      read_index_q <= read_next;
+      refill_valid_q <= read_valid_q && !closing;
+      refill_index_q <= read_index_q;
+      bypass_q <= stack_we_q && (stack_wbank_q == bank_q) && (stack_waddr_q == read_index_q);
       bypass_data_q <= stack_wdata_q;
 
       if (grp_valid_q && grp_ready_i) grp_valid_q <= 1'b0;
 
-      // slow pop: the point under the new top arrives from the bank
-      if (state_q == DECIDE_STEP) begin
-        below_q <= (depth_q < StackW'(2)) ? '0 : below_load.point;
-        below_id_q <= below_load.id;
-        redo_bin_q <= slope_bin(redo_dist_q, redo_rate_q);
-        state_q <= DECIDE_BIN;
-      end
+      unique case (state_q)
+        DECIDE_RUN:  if (slow) state_q <= DECIDE_STEP;
+        DECIDE_STEP: state_q <= DECIDE_BIN;
+        default:     state_q <= DECIDE_RUN;
+      endcase
 
       if (deciding && opening) begin
         seg_q <= bin_item_q.seg;
@@ -438,36 +547,25 @@ module ith_rda_hull
         group_empty_q <= bin_item_q.empty;
       end
 
-      if (slow_pop) begin
-        top_q <= cur_below;
-        top_id_q <= below_id_q;
-        depth_q <= cur_depth - 1'b1;
-        redo_dist_q <= bin_item_q.distortion - cur_below.distortion;
-        redo_rate_q <= bin_item_q.rate - cur_below.rate;
-        state_q <= DECIDE_STEP;
-      end else if (finish) begin
-        state_q <= DECIDE_RUN;
-        depth_q <= next_depth;
-        if (push) begin
-          top_q <= new_point;
-          top_id_q <= bin_item_q.id;
-          if (!fast_pop) begin
-            below_q <= cur_top;
-            below_id_q <= top_id_q;
-          end
-        end
-        if (bin_item_q.last) begin
-          grp_valid_q <= 1'b1;
-          grp_q.bank <= bank_q;
-          grp_q.group <= opening ? bin_item_q.group : group_q;
-          grp_q.top_bitplane <= opening ? bin_item_q.top : group_top_q;
-          grp_q.empty <= opening ? bin_item_q.empty : group_empty_q;
-          grp_q.depth <= next_depth;
-          grp_q.top <= push ? new_point : cur_top;
-          grp_q.below <= (push && !fast_pop) ? cur_top : cur_below;
-          grp_seg_q <= opening ? bin_item_q.seg : seg_q;
-          bank_q <= !bank_q;
-        end
+      // a closed group leaves an empty stack in the other bank
+      win_q   <= win_next;
+      held_q  <= held_next;
+      depth_q <= depth_next;
+      base_q  <= base_next;
+      if (closing) begin
+        held_q <= '0;
+        depth_q <= '0;
+        base_q <= '0;
+        grp_valid_q <= 1'b1;
+        grp_q.bank <= bank_q;
+        grp_q.group <= opening ? bin_item_q.group : group_q;
+        grp_q.top_bitplane <= opening ? bin_item_q.top : group_top_q;
+        grp_q.empty <= opening ? bin_item_q.empty : group_empty_q;
+        grp_q.depth <= depth_next;
+        grp_q.held <= held_mid;
+        for (int w = 0; w < int'(Window); w++) grp_q.window[w] <= win_mid[w].point;
+        grp_seg_q <= opening ? bin_item_q.seg : seg_q;
+        bank_q <= !bank_q;
       end
     end
   end
@@ -480,16 +578,20 @@ module ith_rda_hull
   `ITH_ASSERT(records_of_one_group_together,
               in_valid && open_q |-> in_rec.group == open_group_q && filter_item.seg == open_seg_q)
   `ITH_ASSERT(stack_in_range, depth_q < StackW'(StackDepth - 1))
-  `ITH_ASSERT(push_only_above_top, push |-> bin_item_q.distortion > cur_top.distortion)
-  `ITH_ASSERT(bins_fall_along_hull,
-              push && !fast_pop && cur_depth != '0 |-> new_point.bin < cur_top.bin)
-  `ITH_ASSERT(bins_fall_after_fast_pop,
-              push && fast_pop && cur_depth > StackW'(1) |-> new_point.bin < cur_below.bin)
+  `ITH_ASSERT(window_in_stack, StackW'(held_q) <= depth_q && held_q <= HeldW'(Window))
+  `ITH_ASSERT(bank_under_window, base_q + StackW'(held_q) == depth_q)
+  `ITH_ASSERT(group_opens_empty, deciding && bin_item_q.first |-> depth_q == '0)
+  `ITH_ASSERT(push_only_above_top,
+              push && held_q != '0 |-> bin_item_q.distortion > win_q[0].point.distortion)
   `ITH_ASSERT(
-      top_is_last_kept,
-      deciding && state_q == DECIDE_RUN && !opening && cur_depth != '0 && bin_item_q.keep |-> bin_id_q[CandTop] == top_id_q)
-  `ITH_ASSERT(pending_write_is_read, stack_we_q |-> stack_waddr_q == stack_raddr)
+      bins_fall_along_hull,
+      push && StackW'(pop_count) != depth_q && pop_count < HeldW'(Window) |-> new_bin < win_q[pop_count].point.bin)
+  `ITH_ASSERT(spill_only_when_full, spill |-> held_q == HeldW'(Window))
+  `ITH_ASSERT(redo_only_on_kept, slow |-> bin_item_q.keep)
   `ITH_ASSERT(hand_over_to_idle_finalize, grp_valid_o |-> !fin_busy_i)
   `ITH_ASSERT(queue_never_refuses, filter_pass |-> queue_in_ready)
+  `ITH_COVER(redo_of_window_bins, slow)
+  `ITH_COVER(pops_through_window, push && popped >= HeldW'(3))
+  `ITH_COVER(refill_under_pops, refill_take && push && popped != '0)
 
 endmodule

@@ -11,6 +11,10 @@ package ith_rda_pkg;
   localparam int unsigned TagW = 3;
   localparam int unsigned KeptIdW = TagW + ChunkW;
 
+  // top points of the hull held in registers
+  localparam int unsigned HullWindow = 6;
+  localparam int unsigned HeldW = $clog2(HullWindow + 1);
+
   typedef struct packed {
     logic [RateW-1:0]  rate;
     logic [DistW-1:0]  distortion;
@@ -18,15 +22,16 @@ package ith_rda_pkg;
     logic [SlopeW-1:0] bin;
   } point_t;
 
-  // A finished hull: points 1 to depth - 2 in the bank, the last two here.
+  // A finished hull: points 1 to depth - held in the bank, the top held ones
+  // here, window[0] the top.
   typedef struct packed {
-    logic                 bank;
-    logic [GroupW-1:0]    group;
-    logic [BitplaneW-1:0] top_bitplane;
-    logic                 empty;
-    logic [StackW-1:0]    depth;
-    point_t               top;
-    point_t               below;
+    logic                    bank;
+    logic [GroupW-1:0]       group;
+    logic [BitplaneW-1:0]    top_bitplane;
+    logic                    empty;
+    logic [StackW-1:0]       depth;
+    logic [HeldW-1:0]        held;
+    point_t [HullWindow-1:0] window;
   } hull_grp_t;
 
   // log-domain size: eight times the leading-one position plus three bits

@@ -367,7 +367,17 @@ module tb_rda;
     @(posedge clk);
 
     if ($test$plusargs("test=back_to_back")) begin
-      // the model's cutoffs back to back, which must be taken one a clock
+      // The model's cutoffs back to back, which must be taken one a clock once
+      // the histogram sweep after reset is over. The sweep is timed apart and
+      // may take no more than a clock a bin.
+      int sweep;
+      sweep = 1;
+      while (!cut_ready) begin
+        @(posedge clk);
+        sweep++;
+        if (sweep > 512 + 8) fail($sformatf("cut_ready still low %0d clocks after reset", sweep));
+      end
+      $display("histogram sweep after reset: cut_ready high after %0d clocks", sweep);
       load("_model");
       back_to_back("model cutoffs");
       if (waited_clocks != 0)
