@@ -126,9 +126,15 @@ def model_groups(seed, width, bands, ls):
     return groups, config.budget
 
 
+def hull_lines(index, groups):
+    """One line per group: segment, group, point count, then chunk, bin and rate of each point."""
+    return [f"{index} {gi} {len(g['hull'])} " + " ".join(f"{c} {b} {r}" for r, _, c, b in g["hull"])
+            for gi, g in enumerate(groups)]
+
+
 def write_set(out, suffix, segments, rng):
     """segments: (ctx, slot, ls, lxy, prog, layers_m1, groups, budget)"""
-    lines_seg, lines_cut, lines_alloc = [], [], []
+    lines_seg, lines_cut, lines_alloc, lines_hull = [], [], [], []
     for index, (ctx, slot, ls, lxy, prog, layers_m1, groups, budget) in enumerate(segments):
         classes = (ls + 1) * (lxy + 1)
         for g in groups:
@@ -144,6 +150,9 @@ def write_set(out, suffix, segments, rng):
                 lines_cut.append(f"{index} {gi} {g['top']} 0 {chunk} {rate} {dist} {last}")
         for gi, g in enumerate(groups):
             lines_alloc.append(f"{index} {gi} {g['top']} " + " ".join(str(c) for c in cuts[gi]))
+        lines_hull += hull_lines(index, groups)
+    with open(f"{out}/hull{suffix}.txt", "w") as f:
+        f.write("\n".join(lines_hull) + "\n")
     with open(f"{out}/segments{suffix}.txt", "w") as f:
         f.write(f"{len(lines_seg)}\n" + "\n".join(lines_seg) + "\n")
     with open(f"{out}/cuts{suffix}.txt", "w") as f:
@@ -159,7 +168,7 @@ def main():
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
 
-    lines_seg, lines_cut, lines_alloc = [], [], []
+    lines_seg, lines_cut, lines_alloc, lines_hull = [], [], [], []
     segments = [(0, 0, 12, 2, 1, 1, 3, 60), (1, 1, 30, 1, 2, 0, 0, 200), (2, 0, 7, 3, 3, 1, 1, 700),
                 (3, 1, 25, 0, 0, 1, 2, 40), (0, 1, 40, 2, 3, 0, 0, 30), (1, 0, 9, 1, 1, 1, 3, 90)]
     for index, (ctx, slot, ngroups, ls, lxy, prog, layers_m1, k_max) in enumerate(segments):
@@ -182,6 +191,7 @@ def main():
                 lines_cut.append(f"{index} {gi} {g['top']} 0 {chunk} {rate} {dist} {last}")
         for gi, g in enumerate(groups):
             lines_alloc.append(f"{index} {gi} {g['top']} " + " ".join(str(c) for c in cuts[gi]))
+        lines_hull += hull_lines(index, groups)
 
     # coded cutoffs of the model for the back-to-back pass: a camera-like band
     # and an eight-band block
@@ -196,6 +206,8 @@ def main():
         f.write("\n".join(lines_cut) + "\n")
     with open(f"{args.out}/alloc.txt", "w") as f:
         f.write("\n".join(lines_alloc) + "\n")
+    with open(f"{args.out}/hull.txt", "w") as f:
+        f.write("\n".join(lines_hull) + "\n")
 
 
 if __name__ == "__main__":

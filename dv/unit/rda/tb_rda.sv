@@ -85,6 +85,14 @@ module tb_rda;
   cut_line_t cut_lines[$];
   int exp_top[16][$];
   int exp_cut[16][$][4];
+  // hull points of each group in order: chunk, bin and rate
+  typedef struct {
+    int seg, group, points;
+    int chunk[$];
+    int bin[$];
+    longint rate[$];
+  } hull_line_t;
+  hull_line_t hull_lines[$];
 
   task automatic load(input string suffix);
     int fd, s, g, t, e, c, l, c0, c1, c2, c3;
@@ -125,6 +133,25 @@ module tb_rda;
       x.distortion = d;
       x.last = l;
       cut_lines.push_back(x);
+    end
+    $fclose(fd);
+    hull_lines.delete();
+    fd = $fopen({dir, "/hull", suffix, ".txt"}, "r");
+    if (fd == 0) fail({"no hull", suffix, ".txt"});
+    while ($fscanf(
+        fd, "%d %d %d", s, g, c
+    ) == 3) begin
+      hull_line_t h;
+      h.seg = s;
+      h.group = g;
+      h.points = c;
+      for (int k = 0; k < c; k++) begin
+        void'($fscanf(fd, "%d %d %d", c0, c1, r));
+        h.chunk.push_back(c0);
+        h.bin.push_back(c1);
+        h.rate.push_back(r);
+      end
+      hull_lines.push_back(h);
     end
     $fclose(fd);
     fd = $fopen({dir, "/alloc", suffix, ".txt"}, "r");
@@ -333,6 +360,59 @@ module tb_rda;
       @(posedge clk);
       if (cycle > Watchdog)
         fail($sformatf("only %0d of %0d allocation records", allocs_seen, total));
+    end
+    check_rd_table();
+  endtask
+
+  // Every group's RD table in memory against gen.py's hull: entry 0 holds the
+  // point count and the top bitplane, entry k the chunk, bin and rate of
+  // point k.
+  function automatic logic [63:0] rd_entry(input int s, input int g, input int k);
+    mem_req_t req;
+    int classes, stride;
+    logic [AxiDataW-1:0] beat;
+    longint key;
+    classes = (seg_ls[s] + 1) * (seg_lxy[s] + 1);
+    stride = ((classes * 208 + 8 + 255) / 256) * 256;
+    req = '0;
+    req.ctx = CtxW'(seg_ctx[s]);
+    req.slot = SlotW'(seg_slot[s]);
+    req.offset = OffsetW'(g * stride + (k / 4) * 32);
+    key = mem_key(req, 0);
+    beat = memory.exists(key) ? memory[key] : 'x;
+    return beat[64*(k%4)+:64];
+  endfunction
+
+  task automatic check_rd_table();
+    foreach (hull_lines[i]) begin
+      hull_line_t h;
+      logic [63:0] e;
+      h = hull_lines[i];
+      e = rd_entry(h.seg, h.group, 0);
+      if (e[9:0] !== 10'(h.points) || e[14:10] !== 5'(exp_top[h.seg][h.group]))
+        fail($sformatf(
+             "segment %0d group %0d: RD table header %h, expected %0d points, top %0d",
+             h.seg,
+             h.group,
+             e,
+             h.points,
+             exp_top[h.seg][h.group]
+             ));
+      for (int k = 1; k <= h.points; k++) begin
+        e = rd_entry(h.seg, h.group, k);
+        if (e[9:0] !== 10'(h.chunk[k-1]) || e[18:10] !== 9'(h.bin[k-1]) ||
+            e[63:32] !== 32'(h.rate[k-1]))
+          fail($sformatf(
+               "segment %0d group %0d point %0d: RD table entry %h, expected chunk %0d bin %0d rate %0d",
+               h.seg,
+               h.group,
+               k,
+               e,
+               h.chunk[k-1],
+               h.bin[k-1],
+               h.rate[k-1]
+               ));
+      end
     end
   endtask
 

@@ -83,7 +83,8 @@ def main():
 
     # Bench checks of a run: 0 results only, 1 rate, 2 small contexts ahead of a
     # wide block, 3 shares of backlogged contexts, 4 a lone context held to its
-    # share, 5 a lone context given the idle cycles. Every context with work is
+    # share, 5 a lone context given the idle cycles, 6 the rate of one context's
+    # jobs back to back (appended below). Every context with work is
     # enabled at weight 1 unless the run names weights. The two-context rate run
     # lends, so that it measures the engine and not the strict shares.
     kinds = [0] * 5 + [1, 1, 1, 2]
@@ -109,6 +110,14 @@ def main():
             kinds += [1, 1]
             lending += [0, 1]
             weights += [None, None]
+
+    # 6: one context with two segments offered back to back, run only by the
+    # bench's jobs_back_to_back test
+    for lxy in (1, 2, 3):
+        runs.append([(256, 8, lxy, 2, 64, 1), None, None, None])
+        kinds.append(6)
+        lending.append(0)
+        weights.append(None)
 
     with open(os.path.join(args.out, "runs.txt"), "w") as f:
         f.write(f"{len(runs)}\n")

@@ -9,6 +9,8 @@ module tb_vdwt;
   localparam int unsigned NumCtx = 4;
   localparam longint Watchdog = 3_000_000;
   localparam logic [31:0] Poison = 32'hDEAD_BEEF;
+  // V1 rate of the specification, coefficients a clock
+  localparam real V1Rate = 2.0;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -269,6 +271,18 @@ module tb_vdwt;
   // read request to the last
   longint coefs_read, first_read, last_read;
 
+  // Clocks from the first V1 operation of a run to its last. V1 takes one band
+  // pair of one column a clock, so at two coefficients a clock it never idles
+  // in between. This looks inside the design.
+  longint clocks, v1_first, v1_last;
+  always @(posedge clk) begin
+    clocks = clocks + 1;
+    if (rst_n && dut.feed) begin
+      if (v1_first < 0) v1_first = clocks;
+      v1_last = clocks;
+    end
+  end
+
   // Group rows of the group buffers that hold words, per context: a row holds
   // words from its first counted word until it has left for the store. This
   // looks inside the design and only feeds the printed figure.
@@ -410,8 +424,12 @@ module tb_vdwt;
     if (!job_valid || job_ready) begin
       int cand[$];
       job_valid <= 1'b0;
+      // jobs of a context wait for the done of the one before, as sched sends
+      // them, except in the back-to-back runs
       for (int i = 0; i < int'(NumCtx); i++) begin
-        if (next_job[i] < jobs[i].size() && next_job[i] == done_cnt[i]) cand.push_back(i);
+        if (next_job[i] < jobs[i].size() && (next_job[i] == done_cnt[i] || kind == 6)) begin
+          cand.push_back(i);
+        end
       end
       if (cand.size() > 0 && !(gaps && $urandom_range(0, 99) < 30)) begin
         cur = cand[$urandom_range(0, cand.size()-1)];
@@ -533,7 +551,8 @@ module tb_vdwt;
     if (done_valid && done_ready) begin
       int c;
       c = int'(done.ctx);
-      if (done_cnt[c] >= jobs[c].size() || next_job[c] != done_cnt[c] + 1) begin
+      if (done_cnt[c] >= jobs[c].size() || done_cnt[c] >= next_job[c] ||
+          (kind != 6 && next_job[c] != done_cnt[c] + 1)) begin
         fail($sformatf("unexpected done of ctx %0d", c));
       end else begin
         check_job(c);
@@ -561,6 +580,8 @@ module tb_vdwt;
     end
     window_start = -1;
     window_end = -1;
+    v1_first = -1;
+    v1_last = -1;
     last_done = -1;
     coefs_done = 0;
     coefs_read = 0;
@@ -644,8 +665,29 @@ module tb_vdwt;
     end
   endtask
 
+  // The V1 rate over a run must reach the specification's two coefficients a
+  // clock. A miss is counted, and the bench goes on to print the other runs.
+  int rate_misses;
+
+  task automatic check_v1_rate(input int r);
+    longint span;
+    real rate;
+    span = v1_last - v1_first + 1;
+    rate = real'(coefs_done) / real'(span);
+    $display(
+        "run %0d: V1 %0d coefficients from its first operation to its last, %0d clocks, %0.4f coefficients per clock",
+        r, coefs_done, span, rate);
+    if (rate < V1Rate) begin
+      $display(
+          "RATE MISS: run %0d: V1 at %0.4f coefficients per clock, below %0.1f (%0d idle clocks)",
+          r, rate, V1Rate, span - coefs_done / 2);
+      rate_misses++;
+    end
+  endtask
+
   initial begin
     int nruns, fd, code;
+    bit jobs_test;
     rst_n = 1'b0;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -669,6 +711,33 @@ module tb_vdwt;
     fd = $fopen($sformatf("%s/runs.txt", dir), "r");
     code = $fscanf(fd, "%d", nruns);
     $fclose(fd);
+    rate_misses = 0;
+    jobs_test = $test$plusargs("test=jobs_back_to_back");
+    clocks = 0;
+
+    // one context's jobs back to back
+    if (jobs_test) begin
+      int played;
+      played = 0;
+      repeat (3) @(posedge clk);
+      for (int r = 1; r < nruns; r++) begin
+        peek_kind(r);
+        if (kind != 6) continue;
+        apply_reset(2);
+        play(r, 1'b0, 0);
+        $display(
+            "run %0d: 1 context, W %0d NB %0d Lxy %0d, %0d jobs back to back, %0d coefficients in %0d clocks, %0.3f coefficients per clock",
+            r, (geom[0].w8_m1 + 1) * 8, geom[0].nb_m1 + 1, geom[0].lxy, jobs[0].size(), coefs_done,
+            last_done - first_job + 1, real'(coefs_done) / real'(last_done - first_job + 1));
+        check_v1_rate(r);
+        played++;
+      end
+      if (played == 0) fail("no back-to-back run in runs.txt");
+      if (rate_misses != 0)
+        fail($sformatf("%0d of %0d runs below the V1 rate", rate_misses, played));
+      if (!failed) $display("TEST PASSED");
+      $finish;
+    end
 
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -680,8 +749,9 @@ module tb_vdwt;
 
     for (int r = 1; r < nruns; r++) begin
       bit timed;
-      apply_reset(2);
       peek_kind(r);
+      if (kind == 6) continue;
+      apply_reset(2);
       timed = (kind != 0);
       play(r, !timed, 0);
       if (kind >= 3) begin
@@ -697,6 +767,7 @@ module tb_vdwt;
             last_done - first_job + 1, real'(coefs_done) / real'(last_done - first_job + 1),
             real'(coefs_read) / real'(last_read - first_read + 1), last_read - first_read + 1,
             rows_held_max[0]);
+        check_v1_rate(r);
       end else if (kind == 2) begin
         // the small contexts must not wait for the wide band block
         $display("run %0d: W 256 job done at %0d, small contexts done at %0d and %0d", r,
@@ -708,6 +779,7 @@ module tb_vdwt;
         $display("run %0d passed", r);
       end
     end
+    if (rate_misses != 0) fail($sformatf("%0d rate runs below the V1 rate", rate_misses));
     if (!failed) $display("TEST PASSED");
     $finish;
   end
