@@ -108,6 +108,26 @@ def random_group(rng, k_max):
     return {"empty": False, "top": int(rng.integers(0, 26)), "cuts": cuts}
 
 
+def deep_group(rng, k_max):
+    """Runs of points whose slopes fall, each ended by a jump that pops most of
+    the run at once, so the hull pops more points than it holds in registers."""
+    rate, dist, chunk = 0, 0, 0
+    cuts = []
+    while chunk < k_max:
+        gain = 1 << int(rng.integers(20, 30))
+        for _ in range(int(rng.integers(8, 30))):
+            rate += 16
+            dist += gain
+            gain = max(1, gain * 3 // 5)
+            cuts.append((rate, dist, chunk))
+            chunk += 1
+        rate += 16
+        dist += 1 << int(rng.integers(32, 40))
+        cuts.append((rate, dist, chunk))
+        chunk += 1
+    return {"empty": False, "top": int(rng.integers(0, 26)), "cuts": cuts[:k_max]}
+
+
 def model_groups(seed, width, bands, ls):
     """Cutoffs of one 9/7 segment at 2.0 bpppb as the reference model codes them."""
     from ith_model import cube, segment, packet as pk
@@ -170,10 +190,12 @@ def main():
 
     lines_seg, lines_cut, lines_alloc, lines_hull = [], [], [], []
     segments = [(0, 0, 12, 2, 1, 1, 3, 60), (1, 1, 30, 1, 2, 0, 0, 200), (2, 0, 7, 3, 3, 1, 1, 700),
-                (3, 1, 25, 0, 0, 1, 2, 40), (0, 1, 40, 2, 3, 0, 0, 30), (1, 0, 9, 1, 1, 1, 3, 90)]
+                (3, 1, 25, 0, 0, 1, 2, 40), (0, 1, 40, 2, 3, 0, 0, 30), (1, 0, 9, 1, 1, 1, 3, 90),
+                (2, 1, 8, 3, 3, 0, 0, 300)]
     for index, (ctx, slot, ngroups, ls, lxy, prog, layers_m1, k_max) in enumerate(segments):
         classes = (ls + 1) * (lxy + 1)
-        groups = [random_group(rng, min(k_max, 26 * classes)) for _ in range(ngroups)]
+        make = deep_group if index == 6 else random_group
+        groups = [make(rng, min(k_max, 26 * classes)) for _ in range(ngroups)]
         for g in groups:
             g["hull"] = hull(g["cuts"])
         total = sum(g["hull"][-1][0] if g["hull"] else 0 for g in groups) // 8
