@@ -103,7 +103,7 @@ and completion records equal to the model's.
 | ith_treeprep | group loading with up to eight groups in flight and their reads issued ahead, rounding, descendant and grand-descendant maps at two nodes a cycle, a lane claimed by its group until the bank is handed over |
 | ith_bpc | eight list-free set-partitioning lanes with subtree skipping, a walker up to four chunks ahead of the coder, distortion, length tables, a bank freed once the walker has read the group's last word, a close stage that finishes the flush, the lengths and the store drain while the next group is walked, cutoff reports from a report stage that overlaps the next group, the coded-store area stop |
 | ith_mqc | arithmetic coder, one bin a cycle, terminated lengths resolved after the cutoff |
-| ith_rda | hull pipelined at up to one cutoff a clock, slope histogram, threshold, fill in group order, quality layers |
+| ith_rda | hull at one cutoff a clock with its top six points in registers, so a run of pops costs no clock, slope histogram, threshold, fill in group order, quality layers |
 | ith_pack | header, group table, resolution and quality order, ROI tier, stub, ring writes; job-buffer output in the archive variant (no wrap, no wait, the stub for want of space) |
 | ith_sched | segment lifecycle, group dispatch by deficit-weighted round robin with strict-share token buckets (the default) or lending, each group to the open lane with the least estimated work ahead, an estimate that starts at the worst case until the context's first report after reset, enable or job start and is corrected at completion, lane-enable mask, drains with epochs, a context's next allocation overlapped with its previous packet when the ring has room for both |
 | ith_csr | register map, shadow set with commit, layout at enable, error log, interrupt; in the archive variant eight contexts, the queue registers, ABORT, and the latch of each job's geometry, settings and job buffer |
@@ -154,10 +154,10 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | RTL coverage over the suite, lines and branches, last full run on the version before this one | 98.9% and 98.7% (8,427 of 8,521 lines, 10,066 of 10,198 branches; every unit above 92%, the shared modules at 64%); 29 of 29 cover points; 11 exclusions, each with its reason in `dv/coverage/exclusions.list` | 90% and every cover point | `make coverage` |
 | spectral transform rate | 2.0 samples a cycle for even NB, one beat a cycle always | 2 | `make test`, bench `specdwt` |
 | level-1 horizontal rate | 2.000 coefficients a cycle for even NB (NB 8 and 256), 1.998 with four contexts at NB 241 to 256 | 2 | `make test`, bench `hdwt` |
-| vertical transform rate, end to end | 1.996, 1.989 and 1.967 (9/7, Lxy 1, 2 and 3), 1.996, 1.993 and 1.988 (5/3) coefficients a cycle for one context at W 256; 1.992 to 1.999 with four contexts; reads at 2.006 | 2 | `make test`, bench `vdwt` |
+| vertical transform rate | V1 at 2.000 coefficients a cycle from its first operation to its last in all 12 rate runs, seeds 1 and 2 (one context with one job at W 256, four contexts with two jobs each at W 128, 5/3 and 9/7, Lxy 1 to 3); one context with two jobs back to back 1.998, 1.994 and 1.983 (9/7, Lxy 1, 2 and 3); end to end 1.996, 1.989 and 1.967 (9/7) and 1.996, 1.993 and 1.988 (5/3) for one context, 1.992 to 1.999 with four contexts; reads at 2.006 | 2 (V1) | `make test`, bench `vdwt` (`jobs_back_to_back` for two jobs) |
 | arithmetic coder rate | 1.000 bins a cycle, back to back | 1 | `make test`, bench `mqc` |
 | lane cost | 1.010 cycles a bin; a group capped at 2.0 bpppb holds its bank for at most 132, 1,196 and 4,601 cycles at NB 1, 8 and 32, and one lane codes 6.39, 0.82 and 0.22 such groups per 1,000 clocks back to back (bench `lane`, rda taking a cutoff every clock) | within the lane's share of one sample a clock (480, 3,840 and 15,360 cycles) | `make test`, benches `bpc` and `lane` |
-| rda cutoff acceptance, the model's 9/7 cutoffs back to back | 0.995 and 0.987 a clock (seeds 1 and 2); 0.960 in `back_to_back` | one a clock | `make test`, bench `rda` |
+| rda cutoff acceptance, cutoffs back to back | the model's 9/7 cutoffs at 1.000 a clock with no clock waited (13,387 to 13,812 records, seeds 1 to 3, and `back_to_back`, timed from the end of the histogram sweep after reset, 513 clocks); the random cutoffs at 0.749 to 0.786 a clock (seeds 1 to 3), because one segment is built to pop up to 32 hull points at once and the window is refilled one point a clock (1.000 for the random cutoffs without that segment, seeds 1 to 5) | one a clock | `make test`, bench `rda` |
 | memory channels at 115 cycles of latency | 1.0 read and 1.0 write beat a cycle, 32 bursts in flight | 32 bursts | `make test`, bench `mem` |
 | word growth, worst 3D gain | 21.3 (5/3), 100.4 (9/7) | fits the 32-bit word | `python3 -m ith_model bounds` in `dv/model` |
 | fixed-point 9/7 against float64, per coefficient | rounding alone: max 0.41, RMS 0.048; with the constants: max 406, RMS 7.0 on coefficients up to 1.1e6 | stated in the algorithm specification | `python3 -m ith_model error` in `dv/model` |
@@ -224,9 +224,9 @@ weakness found by reading or by a probe. The first one rules out a release.
   group (`dv/model/README.md`, accuracy). At the bin cap rule's 1.0 bpppb cap
   the model meets target 4 on the same cubes (MAD ratios 0.992 and 0.993) but
   MAD itself is about three times larger.
-- rda takes the model's cutoffs at 0.960 to 0.995 a clock back to back, not one
-  a clock: a pop whose next point is not among the bins worked out ahead costs
-  two more clocks (`rda.1.back_to_back`).
+- rda takes no cutoff for 512 clocks after reset, while it clears its slope
+  histograms, and bpc is held by the handshake meanwhile. Whether a cutoff can
+  reach rda that early at the top was not measured.
 - A lane's next group still waits for the previous one in two places: the mqc
   takes the next start only once the flush is resolved, and the first cutoff
   of the next group waits until the close stage has handed the previous group
@@ -234,10 +234,14 @@ weakness found by reading or by a probe. The first one rules out a release.
   still wait for the chunk before them to leave the walker's read stage. The
   byte hand-off between groups relies on no byte of the next group arriving in
   the flush-done cycle, which an assertion checks and no proof covers.
-- With one context vdwt reaches 1.967 coefficients a cycle at Lxy 3 with 9/7,
-  because a context holds one job and the job's last group rows finish before
-  the next starts. Four contexts reach 1.992 or more. The vdwt bench prints its
-  rates and checks none of them.
+- With one context, V1 idles between two band block jobs of the context: 119,
+  377 and 1,095 clocks at Lxy 1, 2 and 3 (9/7, W 256, NB 8), which keeps V1 at
+  1.998, 1.994 and 1.983 coefficients a cycle over two jobs
+  (`vdwt.1.jobs_back_to_back`). A context holds one job, sched sends the next
+  one after the done of the last, and that done waits for the B response of
+  the job's last burst. Letting the next job start while the last one's rows
+  finish also needs the strip engine of ith_hdwt, which keeps its lifting state
+  per context, to hold two jobs of a context. Four contexts keep V1 at 2.000.
 - One BIL port is drained at about 1.2 samples a clock (W 32, NB 8, memory
   latency 115 cycles): every 16 samples of a band row is a single-beat write
   burst and the context's 12 write bursts in flight are full, so a port sent
