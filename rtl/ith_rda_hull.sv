@@ -1,14 +1,11 @@
-// Hull of each group's cutoffs at one record a clock. A record is dropped when
-// its distortion does not pass the last kept record's, which is always the top
-// of the hull, so drops never reach the decision. The top six points of the
-// stack sit in a register window, and each kept record has its slope bins
-// worked out ahead against the window as it stood two clocks before, the two
-// kept records in between, and the origin, so the decision pops any run of
-// window points and pushes in one clock. When the pops reach a point without a
-// bin, the bins against the window are worked out again in three clocks. The
-// window spills its bottom point to the bank RAM and is refilled from it. A
-// finished group goes to the finalize stage in one of two stack banks, so the
-// next group is built while the last one is written out.
+// Upper convex hull of each group's cutoffs at one record a clock. Records that
+// do not raise the distortion are dropped on arrival, and every kept record
+// has its slope bins worked out two clocks ahead against the top six stack
+// points, which sit in registers, so the decision pops any run of them and
+// pushes in one clock. Pops that reach a point without a known bin wait three
+// clocks while the bins are worked out again. The points below the window live
+// in one of two bank RAMs, and finalize reads out one group while the next is
+// built in the other.
 
 module ith_rda_hull
   import ith_pkg::*;
