@@ -173,8 +173,8 @@ module ith_rda_hull
   cand_t [Cands-1:0] cand;
   logic [Cands-1:0][DistW-1:0] step_dist_q;
   logic [Cands-1:0][RateW-1:0] step_rate_q;
-  logic [Cands-1:0] step_valid_cand_q, bin_valid_cand_q;
-  logic [Cands-1:0][KeptIdW-1:0] step_id_q, bin_id_q;
+  logic [Cands-1:0] step_valid_cand_q;
+  logic [Cands-1:0][KeptIdW-1:0] step_id_q;
   logic [Cands-1:0][SlopeW-1:0] bin_q;
 
   // The window is taken as it stands when the record enters the step stage.
@@ -274,7 +274,6 @@ module ith_rda_hull
   decide_state_e state_q;
   logic [Window-1:0][DistW-1:0] redo_dist_q;
   logic [Window-1:0][RateW-1:0] redo_rate_q;
-  logic [Window-1:0][KeptIdW-1:0] redo_id_q;
   logic [Window-1:0] redo_valid_q;
   logic redo_load;
   logic [Cands-1:0][DistW-1:0] bin_dist;
@@ -297,21 +296,15 @@ module ith_rda_hull
     if (!rst_ni) begin
       bin_valid_q <= 1'b0;
       bin_item_q <= '0;
-      bin_valid_cand_q <= '0;
-      bin_id_q <= '0;
       bin_q <= '0;
     end else if (bin_take) begin
       bin_valid_q <= step_valid_q;
-      bin_item_q <= step_item_q;
-      bin_valid_cand_q <= step_valid_cand_q;
-      bin_id_q <= step_id_q;
+      bin_item_q  <= step_item_q;
       for (int c = 0; c < int'(Cands); c++) begin
         bin_q[c] <= slope_bin(bin_dist[c], bin_rate[c]);
       end
     end else if (redo_load) begin
       for (int w = 0; w < int'(Window); w++) begin
-        bin_valid_cand_q[CandWindow+w] <= redo_valid_q[w];
-        bin_id_q[CandWindow+w] <= redo_id_q[w];
         bin_q[CandWindow+w] <= slope_bin(bin_dist[CandWindow+w], bin_rate[CandWindow+w]);
       end
     end
@@ -321,13 +314,11 @@ module ith_rda_hull
     if (!rst_ni) begin
       redo_dist_q  <= '0;
       redo_rate_q  <= '0;
-      redo_id_q    <= '0;
       redo_valid_q <= '0;
     end else if (state_q == DECIDE_STEP) begin
       for (int w = 0; w < int'(Window); w++) begin
         redo_dist_q[w]  <= bin_item_q.distortion - win_q[w].point.distortion;
         redo_rate_q[w]  <= bin_item_q.rate - win_q[w].point.rate;
-        redo_id_q[w]    <= win_q[w].id;
         redo_valid_q[w] <= HeldW'(w) < held_q;
       end
     end
@@ -349,6 +340,13 @@ module ith_rda_hull
   logic opening;
   logic [Window-1:0] present, known, pops;
   logic [Window-1:0][SlopeW-1:0] window_bin;
+
+  // For the record in the bin stage, the candidate that each window point is,
+  // one-hot, or none when its bin is not known. The names are matched as the
+  // record enters the bin stage and then move with the window, so the
+  // decision starts from registers.
+  logic [Window-1:0][CandOrigin-1:0] sel_q, sel_source, sel_mid, sel_next;
+  logic [CandOrigin-1:0] sel_top;
   logic [HeldW-1:0] pop_count, popped, held_mid, held_next;
   logic [SlopeW-1:0] new_bin;
   logic [StackW-1:0] depth_next, base_next, read_next;
@@ -367,13 +365,10 @@ module ith_rda_hull
     // the bin of the new point against every window point it can reach
     for (int w = 0; w < int'(Window); w++) begin
       present[w] = HeldW'(w) < held_q;
-      known[w] = 1'b0;
+      known[w] = (sel_q[w] != '0);
       window_bin[w] = '0;
       for (int c = 0; c < int'(CandOrigin); c++) begin
-        if (bin_valid_cand_q[c] && bin_id_q[c] == win_q[w].id) begin
-          known[w] = 1'b1;
-          window_bin[w] = bin_q[c];
-        end
+        window_bin[w] = window_bin[w] | (bin_q[c] & {SlopeW{sel_q[w][c]}});
       end
       // a step without rate has bin BinMax, so the compare alone pops it
       pops[w] = present[w] && known[w] && (window_bin[w] >= win_q[w].point.bin);
@@ -442,6 +437,7 @@ module ith_rda_hull
     end
     base_next = base_q + StackW'(spill) - StackW'(refill_take);
 
+
     // the next read: the point below the window, or the one below that when
     // the read now in flight brings the first
     if (read_valid_q && read_index_q == base_next) begin
@@ -452,6 +448,33 @@ module ith_rda_hull
       read_want = (held_next < HeldW'(Window)) && (base_next != '0);
     end
     if (closing) read_want = 1'b0;
+  end
+
+  // candidate names of the next window for the record then in the bin stage
+  always_comb begin
+    for (int c = 0; c < int'(CandOrigin); c++) begin
+      sel_top[c] = step_valid_cand_q[c] && (step_id_q[c] == bin_item_q.id);
+    end
+    for (int w = 0; w < int'(Window); w++) begin
+      for (int c = 0; c < int'(CandOrigin); c++) begin
+        sel_source[w][c] = bin_take ? step_valid_cand_q[c] && (step_id_q[c] == win_q[w].id) :
+            sel_q[w][c];
+      end
+    end
+    sel_mid = '0;
+    for (int w = 0; w < int'(Window); w++) begin
+      if (w + int'(popped) < int'(Window)) sel_mid[w] = sel_source[w+int'(popped)];
+    end
+    if (push) begin
+      for (int w = int'(Window) - 1; w > 0; w--) sel_mid[w] = sel_mid[w-1];
+      sel_mid[0] = sel_top;
+    end
+    sel_next = sel_mid;
+    if (refill_take) sel_next[held_mid] = '0;
+    if (redo_load) begin
+      sel_next = '0;
+      for (int w = 0; w < int'(Window); w++) sel_next[w][CandWindow+w] = redo_valid_q[w];
+    end
   end
 
   // stack banks
@@ -494,6 +517,7 @@ module ith_rda_hull
     if (!rst_ni) begin
       state_q <= DECIDE_RUN;
       win_q <= '0;
+      sel_q <= '0;
       held_q <= '0;
       depth_q <= '0;
       base_q <= '0;
@@ -546,6 +570,7 @@ module ith_rda_hull
 
       // a closed group leaves an empty stack in the other bank
       win_q   <= win_next;
+      sel_q   <= sel_next;
       held_q  <= held_next;
       depth_q <= depth_next;
       base_q  <= base_next;
@@ -587,6 +612,9 @@ module ith_rda_hull
   `ITH_ASSERT(redo_only_on_kept, slow |-> bin_item_q.keep)
   `ITH_ASSERT(hand_over_to_idle_finalize, grp_valid_o |-> !fin_busy_i)
   `ITH_ASSERT(queue_never_refuses, filter_pass |-> queue_in_ready)
+  for (genvar w = 0; w < int'(Window); w++) begin : g_window_check
+    `ITH_ASSERT(one_name_per_point, $onehot0(sel_q[w]))
+  end
   `ITH_COVER(redo_of_window_bins, slow)
   `ITH_COVER(pops_through_window, push && popped >= HeldW'(3))
   `ITH_COVER(refill_under_pops, refill_take && push && popped != '0)
