@@ -612,8 +612,12 @@ module ith_rda_hull
   `ITH_ASSERT(redo_only_on_kept, slow |-> bin_item_q.keep)
   `ITH_ASSERT(hand_over_to_idle_finalize, grp_valid_o |-> !fin_busy_i)
   `ITH_ASSERT(queue_never_refuses, filter_pass |-> queue_in_ready)
+  // A kept record can be named twice, as a kept candidate and in the window,
+  // when the next record waited in the pass stage; both names give one bin.
   for (genvar w = 0; w < int'(Window); w++) begin : g_window_check
-    `ITH_ASSERT(one_name_per_point, $onehot0(sel_q[w]))
+    for (genvar c = 0; c < int'(CandOrigin); c++) begin : g_cand
+      `ITH_ASSERT(names_agree, bin_valid_q && sel_q[w][c] |-> bin_q[c] == window_bin[w])
+    end
   end
   `ITH_COVER(redo_of_window_bins, slow)
   `ITH_COVER(pops_through_window, push && popped >= HeldW'(3))
