@@ -351,6 +351,9 @@ module ith_rda_hull
   logic [SlopeW-1:0] new_bin;
   logic [StackW-1:0] depth_next, base_next, read_next;
   logic read_want;
+  logic [2:0] base_hit, base_room;
+  logic [2:0][StackW-1:0] base_low;
+  logic [1:0] base_pick;
   entry_t new_entry, refill_entry;
   entry_t [Window-1:0] win_mid, win_next;
   logic closing;
@@ -438,16 +441,20 @@ module ith_rda_hull
     base_next = base_q + StackW'(spill) - StackW'(refill_take);
 
 
-    // the next read: the point below the window, or the one below that when
-    // the read now in flight brings the first
-    if (read_valid_q && read_index_q == base_next) begin
-      read_next = base_next - 1'b1;
-      read_want = (held_next + 1'b1 < HeldW'(Window)) && (base_next >= StackW'(2));
-    end else begin
-      read_next = base_next;
-      read_want = (held_next < HeldW'(Window)) && (base_next != '0);
+    // The next read is the point below the window, or the one below that when
+    // the read now in flight brings the first. The three bases the clock can
+    // leave are compared early, and the decision only picks one.
+    for (int k = 0; k < 3; k++) begin
+      logic [StackW-1:0] base;
+      base = base_q + StackW'(k) - 1'b1;
+      base_hit[k] = read_valid_q && (read_index_q == base);
+      base_low[k] = base_hit[k] ? base - 1'b1 : base;
+      base_room[k] = base_hit[k] ? (base >= StackW'(2)) : (base != '0);
     end
-    if (closing) read_want = 1'b0;
+    base_pick = spill ? 2'd2 : (refill_take ? 2'd0 : 2'd1);
+    read_next = base_low[base_pick];
+    read_want = base_room[base_pick] && !closing &&
+        ((held_next + HeldW'(base_hit[base_pick])) < HeldW'(Window));
   end
 
   // candidate names of the next window for the record then in the bin stage
