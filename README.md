@@ -163,7 +163,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | fixed-point 9/7 against float64, per coefficient | rounding alone: max 0.41, RMS 0.048; with the constants: max 406, RMS 7.0 on coefficients up to 1.1e6 | stated in the algorithm specification | `python3 -m ith_model error` in `dv/model` |
 | proofs | mem_quota unbounded (k-induction, read and write sides); mem_window (depth 25), mem_io (25, the job queues' input window and descriptor ring) and sched_once (20) bounded; sched_wait (wait bound) and ring_forward (RING_WRITE only forward) unbounded; mutants M06 and M12 proved equivalent, unbounded | proved invariants | `make formal` |
 | mutants | 26 killed, 2 proved equivalent (M06, M12), 2 waived as equivalent (M03, M09); M13 and M14 left the table with the old treeprep lines, and M32 and M33 were drawn in the new treeprep files | all killed or waived | `make mutants` |
-| worst setup slack at the slow corner after synthesis, ideal clock, no wires | csr +632, ingest +66, mem +294, mqc +453, specdwt +535, treeprep +377, sched +175, rda +236, pack +118, hdwt +237, vdwt +194, bpc +194, jobq +393 ps | 0 at 1,739 ps | `make synth-UNIT` (`syn/README.md`) |
+| worst setup slack at the slow corner after synthesis, ideal clock, no wires | csr +632, ingest +66, mem +294, mqc +453, specdwt +535, treeprep +377, sched +175, rda +71, pack +118, hdwt +237, vdwt +194, bpc +194, jobq +393 ps | 0 at 1,739 ps | `make synth-UNIT` (`syn/README.md`) |
 | ith_payload_top synthesized whole, before sizing, on an earlier version | 2,318,620 cells with 1,629 RAM macros, 1.151 mm2; worst setup slack -324.6 ns on the unbuffered reset net, -2,316 ps without it, 8,220 failing endpoints where units meet (treeprep into the lanes, the ring pointers into sched); after sizing -90.5 ns on the reset net and 7,136 failing endpoints | 0 at 1,739 ps | `make synth-top` (`syn/README.md`, whole top) |
 
 We read target 4 as "at most 2% worse than the float64 model": the fixed-point
@@ -257,9 +257,10 @@ weakness found by reading or by a probe. The first one rules out a release.
   the allocation room (`ith_sched_ring`), gives every unit and every
   arithmetic coder its own last reset synchronizer stage, and drives the
   sensor `tready` outputs from flops. `ith_archive_top` has never been
-  synthesized. Three units pass inside the 10% margin that wires will take:
-  ith_pack (+118.2 ps), ith_ingest (+66.1 ps, +440.9 ps after sizing) and
-  ith_sched (+174.6 ps). ith_bpc was not synthesized after its close stage.
+  synthesized. Four units pass inside the 10% margin that wires will take:
+  ith_pack (+118.2 ps), ith_ingest (+66.1 ps, +440.9 ps after sizing),
+  ith_sched (+174.6 ps) and ith_rda (+71.1 ps, from the hull decision into
+  the bin stage). ith_bpc was not synthesized after its close stage.
 - Layout (`make pnr`) has not finished on any unit. In a first attempt,
   ith_csr (33,795 cells) and one ith_mqc coder at 12 codewords (32,248 cells)
   met setup after clock tree synthesis but had 1,229 and 1,153 failing hold

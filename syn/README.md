@@ -163,7 +163,7 @@ memory limit (4,096 bits), and the flow accepts each of them.
 | ith_specdwt | 164,654 | 16 | 534.7 | 534.7 | `u_in_fifo.rd_ptr_q` -> `u_desc_fifo.wr_ptr_q[7]` |
 | ith_treeprep | 79,828 | 25 | 377.2 | 377.2 | `u_beat_fifo.u_stage.rd_ptr_q` -> `u_map.band_buf_q[1153]` |
 | ith_sched | 65,910 | 0 | 174.6 | 174.6 | `u_dispatch.prep_pending_q` -> `u_dispatch.u_pick.deficit_q[81]` |
-| ith_rda | 59,810 | 67 | 235.8 | 235.8 | `u_hull.step_dist_q[3]` -> `u_hull.bin_q[7]` |
+| ith_rda | 82,605 | 67 | 71.1 | 71.1 | `u_hull.sel_q[38]` -> `u_hull.bin_q[64]` |
 | ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
 | ith_pack | 92,681 | 60 | 118.2 | 250.5 | `u_walk.item_o[40]` -> `u_walk.base_q[23]` |
 | ith_hdwt | 155,486 | 306 | 237.0 | 237.0 | `in_i[94]` -> `d_q[82]` |
@@ -173,8 +173,9 @@ memory limit (4,096 bits), and the flow accepts each of them.
 Each row was measured by `scripts/synth.sh UNIT` (`make synth-UNIT`) on the
 unit as it stood after its own last timing change. The ith_vdwt row is from
 the run after the change to group rows, and its path after sizing is
-`weight_i[1]` -> `bucket_q[95]`. The ith_rda row comes from the hull at one cutoff a
-clock, and the ith_sched row from the scheduler split into its stages. The ith_csr,
+`weight_i[1]` -> `bucket_q[95]`. The ith_rda row comes from the hull with its six-point window (a first
+version that matched candidate names in the decision failed by 256.4 ps at 226
+endpoints), and the ith_sched row from the scheduler split into its stages. The ith_csr,
 ith_ingest, ith_mem, ith_mqc, ith_pack and ith_jobq rows were measured on the
 design with the archive variant in (each unit with its own defaults, which are
 the payload's), and the ith_jobq row is the archive variant's job queue unit
