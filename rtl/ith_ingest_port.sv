@@ -422,4 +422,31 @@ module ith_ingest_port
   `ITH_ASSERT_KNOWN(head_valid_known, head_valid_o)
   `ITH_ASSERT_KNOWN(close_valid_known, close_valid_o)
 
+`ifndef SYNTHESIS
+  // A close record with lines only after a line end or a filled line since the
+  // segment start. The saturated line count of the statistics relies on it.
+  stat_ctl_t stat_ctl;
+  logic stat_fresh;
+  logic stat_fresh_q;
+  logic close_before_ok;
+  logic close_after_ok;
+
+  assign stat_ctl = stat.ctl;
+  assign stat_fresh = (stat_ctl.seg_start || (stat_fresh_q && !stat_ctl.pre_commit)) &&
+      !stat_ctl.line_end;
+  assign close_before_ok = !(stat_ctl.pre_close && stat_ctl.lines != '0) || !stat_fresh_q ||
+      stat_ctl.pre_commit;
+  assign close_after_ok = !(stat_ctl.post_close && stat_ctl.lines != '0) || !stat_fresh;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_fresh_q <= 1'b0;
+    end else begin
+      stat_fresh_q <= stat_fresh;
+    end
+  end
+
+  `ITH_ASSERT(close_lines_after_line, close_before_ok && close_after_ok)
+`endif
+
 endmodule

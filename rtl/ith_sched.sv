@@ -302,6 +302,47 @@ module ith_sched
   // Checks
   // ---------------------------------------------------------------------------
 
+`ifndef SYNTHESIS
+  // A coded segment goes to pack only with every group of its coding slot sent
+  // to treeprep. The count is kept per coding slot and cleared at the pack
+  // start; with group_dispatched_once it means every group exactly once.
+  logic [NumCtx-1:0][1:0][GroupW:0] groups_sent_q;
+  logic prep_fire;
+
+  assign prep_fire = prep_job_valid_o && prep_job_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      groups_sent_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        for (int s = 0; s < 2; s++) begin
+          if (pack_start[c] && rec[c][pack_ptr[c]].has_code_slot &&
+              rec[c][pack_ptr[c]].code_slot == SlotW'(s)) begin
+            groups_sent_q[c][s] <= '0;
+          end else if (prep_fire && prep_job_o.ctx == CtxW'(c) && prep_job_o.slot == SlotW'(s)) begin
+            groups_sent_q[c][s] <= groups_sent_q[c][s] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_segment_check
+    seg_rec_t pack_rec;
+    logic [LineCntW-1:0] pack_rows;
+    logic [GroupW:0] pack_groups;
+
+    assign pack_rec = rec[c][pack_ptr[c]];
+    assign pack_rows = (pack_rec.lines + LineCntW'(7)) >> 3;
+    assign pack_groups = (GroupW + 1)'(pack_rows) * ((GroupW + 1)'(geom_i[c].w8_m1) + 1'b1);
+
+    `ITH_ASSERT(segment_complete,
+                pack_start[c] && pack_rec.lines != '0 |->
+                    groups_sent_q[c][pack_rec.code_slot] == pack_groups)
+  end
+`endif
+
   `ITH_ASSERT(
       contexts_in_range,
       (!seg_open_valid_i || 32'(seg_open_i.ctx) < NumCtx) && (!seg_close_valid_i || 32'(seg_close_i.ctx) < NumCtx) && (!seg_flushed_valid_i || 32'(seg_flushed_i.ctx) < NumCtx) && (!vdwt_done_valid_i || 32'(vdwt_done_i.ctx) < NumCtx) && (!lane_done_valid_i || 32'(lane_done_i.ctx) < NumCtx) && (!rda_done_valid_i || 32'(rda_done_i.ctx) < NumCtx) && (!pack_done_valid_i || 32'(pack_done_i.ctx) < NumCtx))
