@@ -2,11 +2,13 @@
 
 module ith_sched_once_formal
   import ith_pkg::*;
+  import ith_sched_pkg::*;
 #(
     parameter int unsigned NumCtx = 2
 ) (
     input logic                          clk_i,
     input logic                          rst_ni,
+    input logic                          share_lending_i,
     input logic       [NumCtx-1:0]       w8_m1_i,
     input logic       [NumCtx-1:0][ 2:0] nb_m1_i,
     input logic                          open_valid_i,
@@ -86,8 +88,8 @@ module ith_sched_once_formal
         };
   end
 
-  // Lending mode: strict-share buckets would hold the second group of a
-  // context past the depth this proof reaches.
+  // The mode may change at any clock. The buckets and deficits are cut in
+  // the proof script, so either mode lets any wanting context dispatch.
   ith_sched #(
       .NumCtx(NumCtx)
   ) u_dut (
@@ -97,7 +99,7 @@ module ith_sched_once_formal
       .ctx_cfg_ok_i       ('1),
       .geom_i             (geom),
       .weight_i           (weight),
-      .share_lending_i    (1'b1),
+      .share_lending_i    (share_lending_i),
       .lane_enable_i      ('1),
       .ctx_reset_req_i    ('0),
       .ctx_resume_i       ('0),
@@ -368,6 +370,250 @@ module ith_sched_once_formal
   segment_complete :
   assert property (@(posedge clk_i) !rst_ni || !pack_fire || pack_job.lines == '0 ||
                    seen_q[pack_ctx][pack_job.slot] == expected);
+
+  // ---------------------------------------------------------------------------
+  // Invariants that make the properties inductive, proved with them. The
+  // records of each context keep their ring order, a coding slot is held by
+  // one record at most, and the dispatch record of a held slot is the set of
+  // groups sent to treeprep so far, less the job still on its way there.
+  // Every group sent and not yet counted by dispatch is in the lane pool, in
+  // dispatch's report register or on its way to treeprep.
+  // ---------------------------------------------------------------------------
+
+  seg_rec_t [NumCtx-1:0][Records-1:0] rec;
+  logic [NumCtx-1:0][RecW-1:0] open_ptr, close_ptr, flush_ptr, xform_ptr, code_ptr, pack_ptr;
+  logic [NumCtx-1:0][1:0] code_busy;
+  logic [NumCtx-1:0][GroupW:0] group_next, group_total;
+  logic [NumCtx-1:0][1:0][GroupW:0] slot_total, slot_done;
+  logic prep_pending;
+  logic prep_valid;
+  lane_job_t prep_held;
+  logic done_valid;
+  lane_done_t done_held;
+  logic pack_valid;
+  pack_job_t pack_held;
+
+  assign rec = u_dut.u_seg.rec_q;
+  assign open_ptr = u_dut.u_seg.open_ptr_q;
+  assign close_ptr = u_dut.u_seg.close_ptr_q;
+  assign flush_ptr = u_dut.u_seg.flush_ptr_q;
+  assign xform_ptr = u_dut.u_seg.xform_ptr_q;
+  assign code_ptr = u_dut.u_seg.code_ptr_q;
+  assign pack_ptr = u_dut.u_seg.pack_ptr_q;
+  assign code_busy = u_dut.u_seg.code_busy_q;
+  assign group_next = u_dut.u_dispatch.group_next_q;
+  assign group_total = u_dut.u_dispatch.group_total_q;
+  assign slot_total = u_dut.u_dispatch.slot_total_q;
+  assign slot_done = u_dut.u_dispatch.slot_done_q;
+  assign prep_pending = u_dut.u_dispatch.prep_pending_q;
+  assign prep_valid = u_dut.u_dispatch.prep_job_valid_q;
+  assign prep_held = u_dut.u_dispatch.prep_job_q;
+  assign done_valid = u_dut.u_dispatch.done_valid_q;
+  assign done_held = u_dut.u_dispatch.done_q;
+  assign pack_valid = u_dut.u_room.pack_job_valid_q;
+  assign pack_held = u_dut.u_room.pack_job_q;
+
+  // groups of a segment and the record of all of them
+  function automatic logic [GroupW:0] groups_of(input logic [LineCntW-1:0] lines,
+                                                input logic w8_m1);
+    logic [LineCntW-1:0] rows;
+    rows = (lines + LineCntW'(7)) >> 3;
+    return (GroupW + 1)'(rows) * ((GroupW + 1)'(w8_m1) + 1'b1);
+  endfunction
+
+  function automatic logic [MaxGroups-1:0] first_groups(input logic [GroupW:0] count);
+    logic [MaxGroups-1:0] mask;
+    for (int g = 0; g < MaxGroups; g++) mask[g] = (GroupW + 1)'(g) < count;
+    return mask;
+  endfunction
+
+  // ring regions, from the pack head: back end, transformed, waiting for or in
+  // vdwt, closed, receiving, free
+  function automatic logic [2:0] region_of(input seg_stage_e stage);
+    case (stage)
+      SEG_CODE_WAIT, SEG_ALLOC, SEG_PACK_READY, SEG_PACKING: return 3'd0;
+      SEG_XFORMED, SEG_CODE: return 3'd1;
+      SEG_FLUSHED, SEG_XFORM: return 3'd2;
+      SEG_CLOSED: return 3'd3;
+      SEG_RECV: return 3'd4;
+      SEG_FREE: return 3'd5;
+      default: return 3'd6;
+    endcase
+  endfunction
+
+  logic pack_held_ctx;
+  logic prep_held_ctx;
+  logic pending_job;
+
+  assign pack_held_ctx = pack_held.ctx[0];
+  assign prep_held_ctx = prep_held.ctx[0];
+  assign pending_job = prep_pending || prep_valid;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_inv
+    logic [5:0][2:0] count;
+    logic [6:0][2:0] bound;
+    logic [Records-1:0] holds;
+
+    always_comb begin
+      count = '0;
+      for (int r = 0; r < Records; r++) begin
+        for (int k = 0; k < 6; k++) count[k] += 3'(region_of(rec[c][r].stage) == 3'(k));
+      end
+      bound[0] = '0;
+      for (int k = 0; k < 6; k++) bound[k+1] = bound[k] + count[k];
+      for (int r = 0; r < Records; r++) begin
+        holds[r] = rec[c][r].has_code_slot && rec[c][r].stage != SEG_FREE;
+      end
+    end
+
+    // pointers at the region bounds, the ingest model's counts
+    always_comb begin
+      if (rst_ni) begin
+        ring_pointers :
+        assert (code_ptr[c] == pack_ptr[c] + RecW'(bound[1]) &&
+                xform_ptr[c] == pack_ptr[c] + RecW'(bound[2]) &&
+                flush_ptr[c] == pack_ptr[c] + RecW'(bound[3]) &&
+                close_ptr[c] == pack_ptr[c] + RecW'(bound[4]) &&
+                open_ptr[c] == pack_ptr[c] + RecW'(bound[5]) &&
+                receiving_q[c] == count[4] && closed_q[c] == count[3]);
+      end
+    end
+
+    for (genvar r = 0; r < Records; r++) begin : g_rec
+      logic [RecW-1:0] age;
+      logic [2:0] region;
+      seg_stage_e stage;
+
+      assign age = RecW'(r) - pack_ptr[c];
+      assign region = region_of(rec[c][r].stage);
+      assign stage = rec[c][r].stage;
+
+      always_comb begin
+        if (rst_ni) begin
+          record_in_region :
+          assert (region < 3'd6 && 3'(age) >= bound[region] && 3'(age) < bound[region+1]);
+          record_heads :
+          assert ((stage != SEG_PACKING || RecW'(r) == pack_ptr[c]) &&
+                  (stage != SEG_CODE || RecW'(r) == code_ptr[c]) &&
+                  (stage != SEG_XFORM || RecW'(r) == xform_ptr[c]));
+          record_lines :
+          assert (stage inside {SEG_FREE, SEG_RECV} || rec[c][r].lines == 7'd0 ||
+                  rec[c][r].lines == 7'd5 || rec[c][r].lines == 7'd8 ||
+                  rec[c][r].lines == 7'd16);
+          record_slot :
+          assert ((!(stage inside {SEG_RECV, SEG_CLOSED, SEG_FLUSHED}) ||
+                   !rec[c][r].has_code_slot) &&
+                  (!(stage inside {SEG_XFORM, SEG_CODE, SEG_CODE_WAIT, SEG_ALLOC}) ||
+                   (rec[c][r].has_code_slot && rec[c][r].lines != '0)) &&
+                  (!(stage inside {SEG_XFORMED, SEG_PACK_READY, SEG_PACKING}) ||
+                   rec[c][r].has_code_slot == (rec[c][r].lines != '0)));
+        end
+      end
+
+      for (genvar q = r + 1; q < Records; q++) begin : g_other
+        always_comb begin
+          if (rst_ni) begin
+            slot_held_once :
+            assert (!(holds[r] && holds[q]) || rec[c][r].code_slot != rec[c][q].code_slot);
+          end
+        end
+      end
+    end
+
+    // the coding head
+    always_comb begin
+      if (rst_ni) begin
+        code_head_totals :
+        assert (rec[c][code_ptr[c]].stage != SEG_CODE ||
+                (group_total[c] == groups_of(rec[c][code_ptr[c]].lines, w8_m1_i[c]) &&
+                 group_next[c] <= group_total[c]));
+      end
+    end
+
+    for (genvar s = 0; s < 2; s++) begin : g_slot
+      logic held;
+      seg_rec_t holder;
+      logic [GroupW:0] total;
+      logic [MaxGroups-1:0] dispatched;
+      logic [MaxGroups-1:0] on_way;
+      logic cleared;
+      logic [GroupW:0] in_flight;
+      logic counted;
+
+      always_comb begin
+        held = 1'b0;
+        holder = '0;
+        for (int r = 0; r < Records; r++) begin
+          if (holds[r] && rec[c][r].code_slot == 1'(s)) begin
+            held = 1'b1;
+            holder = rec[c][r];
+          end
+        end
+        total = groups_of(holder.lines, w8_m1_i[c]);
+        dispatched = '0;
+        if (held && holder.stage == SEG_CODE) dispatched = first_groups(group_next[c]);
+        if (held && holder.stage inside {SEG_CODE_WAIT, SEG_ALLOC, SEG_PACK_READY, SEG_PACKING}) begin
+          dispatched = first_groups(total);
+        end
+        on_way = '0;
+        if (pending_job && prep_held_ctx == 1'(c) && prep_held.slot == 1'(s)) begin
+          on_way[prep_held.group[1:0]] = 1'b1;
+        end
+        cleared = held && holder.stage == SEG_PACKING && !(pack_valid && pack_held_ctx == 1'(c));
+        in_flight = (GroupW + 1)'(on_way != '0) +
+            (GroupW + 1)'(done_valid && done_held.ctx[0] == 1'(c) && done_held.slot == 1'(s));
+        for (int p = 0; p < PoolSize; p++) begin
+          in_flight += (GroupW + 1)'(pool_valid_q[p] && pool_ctx_q[p][0] == 1'(c) &&
+                                     pool_slot_q[p] == 1'(s));
+        end
+        counted = held && holder.stage inside
+            {SEG_CODE, SEG_CODE_WAIT, SEG_ALLOC, SEG_PACK_READY, SEG_PACKING};
+      end
+
+      always_comb begin
+        if (rst_ni) begin
+          slot_busy_held :
+          assert (code_busy[c][s] == held);
+          dispatch_record :
+          assert (seen_q[c][s] == (cleared ? '0 : (dispatched & ~on_way)) &&
+                  (on_way & ~dispatched) == '0);
+          groups_counted :
+          assert (counted ? (slot_total[c][s] == total &&
+                             slot_done[c][s] + in_flight == (GroupW + 1)'($countones(dispatched))) :
+                  in_flight == '0);
+          coded_before_alloc :
+          assert (!(held && holder.stage inside {SEG_ALLOC, SEG_PACK_READY, SEG_PACKING}) ||
+                  in_flight == '0);
+        end
+      end
+    end
+
+    // a packet in pack or its job, at the pack head
+    always_comb begin
+      if (rst_ni) begin
+        packing_head :
+        assert ((rec[c][pack_ptr[c]].stage == SEG_PACKING) ==
+                (pack_busy_q[c] || (pack_valid && pack_held_ctx == 1'(c))) &&
+                !(pack_busy_q[c] && pack_valid && pack_held_ctx == 1'(c)));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      pack_job_of_head :
+      assert (!pack_valid || (pack_held.ctx < CtxW'(NumCtx) &&
+                              pack_held.slot == rec[pack_held_ctx][pack_ptr[pack_held_ctx]].code_slot &&
+                              pack_held.lines == rec[pack_held_ctx][pack_ptr[pack_held_ctx]].lines));
+      prep_job_legal :
+      assert (!pending_job || (prep_held.ctx < CtxW'(NumCtx) &&
+                               prep_held.group < GroupW'(MaxGroups)));
+      lane_jobs_legal :
+      assert ((!done_valid || done_held.ctx < CtxW'(NumCtx)) &&
+              (!pool_valid_q[0] || pool_ctx_q[0] < CtxW'(NumCtx)) &&
+              (!pool_valid_q[1] || pool_ctx_q[1] < CtxW'(NumCtx)));
+    end
+  end
 
   // dispatch and a packed coded segment within the proof depth
   dispatched :
