@@ -318,6 +318,457 @@ module ith_mem_window_formal
   aw_inside_page :
   assert property (@(posedge clk_i) !rst_ni || !awvalid || inside_page(awaddr, awlen));
 
+  // ---------------------------------------------------------------------------
+  // Invariants that make the window properties inductive, proved with them.
+  // Every request that can still pass the firewall check, and every burst
+  // behind it in the address stages and queue, already meets the properties
+  // at the port; the firewall limits never exceed the room they stand for.
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned SplitW = 20;
+  localparam int unsigned RelW = OffsetW + 2;
+  localparam int unsigned NumStores = 5;
+  localparam int unsigned NumEntries = NumCtx * NumStores;
+  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned QueuePtrW = 3;
+  localparam int unsigned QueueEntryW = AxiAddrW + 11;
+
+  // the unit's store bases and slots, and its job-queue windows
+  logic [NumCtx-1:0][NumStores-1:0][OffsetW-1:0] store_base;
+  logic [NumCtx-1:0][NumStores-1:0][OffsetW-1:0] store_slot;
+
+  assign store_base = u_dut.store_base;
+  assign store_slot = u_dut.store_slot;
+
+  // every checked property of one burst at the port
+  function automatic logic burst_ok(input logic [AxiAddrW-1:0] addr,
+                                    input logic [BeatsW-1:0] beats_m1, input logic [CtxW-1:0] ctx,
+                                    input logic [1:0] window);
+    logic [AxiLenW-1:0] len;
+    queue_cfg_t queue;
+    len = AxiLenW'(beats_m1);
+    queue = queue_cfg[ctx[0]];
+    return ctx < CtxW'(NumCtx) && (Io || window[1] == 1'b0) &&
+        (window[1] || inside_window(addr, len, region_i[ctx[0]], window == 2'd1)) &&
+        (window != 2'd2 || inside_io(addr, len, queue.in_base, (AxiAddrW + 2)'(queue.in_size))) &&
+        (window != 2'd3 ||
+         (inside_io(addr, len, queue.queue_base, (AxiAddrW + 2)'(queue.entries) << 6) &&
+          inside_io(addr, len, queue.in_base, (AxiAddrW + 2)'(queue.in_size)))) &&
+        inside_page(addr, len);
+  endfunction
+
+  // the address stages' arithmetic from stage 2 on
+  function automatic logic [AxiAddrW-1:0] addr_from_rel(input logic [RelW-1:0] rel,
+                                                        input logic [AxiAddrW-1:0] window);
+    logic [SplitW:0] low;
+    logic [AxiAddrW-SplitW-1:0] high;
+    low = {1'b0, window[SplitW-1:0]} + {1'b0, rel[SplitW-1:0]};
+    high = window[AxiAddrW-1:SplitW] + (AxiAddrW - SplitW)'(rel[RelW-1:SplitW]) +
+        (AxiAddrW - SplitW)'(low[SplitW]);
+    return {high, low[SplitW-1:0]};
+  endfunction
+
+  function automatic logic [AxiAddrW-1:0] addr_from_part(input logic [OffsetW:0] part,
+                                                         input logic [OffsetW-1:0] offset,
+                                                         input logic [AxiAddrW-1:0] window);
+    return addr_from_rel({1'b0, part} + RelW'(offset), window);
+  endfunction
+
+  // place of a queue entry behind the read pointer
+  function automatic logic [QueuePtrW-1:0] queue_dist(input int unsigned slot,
+                                                      input logic [QueuePtrW-1:0] rd_ptr);
+    return QueuePtrW'(slot) - rd_ptr;
+  endfunction
+
+  // the window tag and address a request gets in stage 1
+  function automatic logic [1:0] req_window(input mem_req_t req);
+    case (req.store)
+      STORE_RING: return 2'd1;
+      STORE_INPUT: return 2'd2;
+      STORE_QUEUE: return 2'd3;
+      default: return 2'd0;
+    endcase
+  endfunction
+
+  function automatic logic [AxiAddrW-1:0] req_addr(input mem_req_t req);
+    logic work;
+    logic [2:0] store;
+    logic [OffsetW-1:0] base;
+    logic [OffsetW-1:0] slot;
+    logic [AxiAddrW-1:0] window;
+    work = (req.store <= STORE_RDTAB) || (req.store == STORE_STAGE);
+    store = (req.store == STORE_STAGE) ? 3'd4 : {1'b0, req.store[1:0]};
+    base = work ? store_base[req.ctx[0]][store] : '0;
+    slot = (work && req.slot[0]) ? store_slot[req.ctx[0]][store] : '0;
+    case (req.store)
+      STORE_RING: window = region_i[req.ctx[0]].ring_base;
+      STORE_INPUT: window = queue_cfg[req.ctx[0]].in_base;
+      STORE_QUEUE: window = queue_cfg[req.ctx[0]].queue_base;
+      default: window = region_i[req.ctx[0]].work_base;
+    endcase
+    return addr_from_part({1'b0, base} + {1'b0, slot}, req.offset, window);
+  endfunction
+
+  // A request that passed the check never names the staging store, whose
+  // limit is always zero here (no WORK_NEEDED).
+  function automatic logic req_ok(input mem_req_t req);
+    return req.store != STORE_STAGE &&
+        burst_ok(req_addr(req), req.beats_m1, req.ctx, req_window(req));
+  endfunction
+
+  // room left in the work region past a slot start, as the firewall sweep
+  function automatic logic [OffsetW-1:0] room(input logic [OffsetW-1:0] size,
+                                              input logic [OffsetW:0] start);
+    logic [OffsetW+1:0] diff;
+    diff = {2'b00, size} - {1'b0, start};
+    return diff[OffsetW+1] ? '0 : diff[OffsetW-1:0];
+  endfunction
+
+  // cycles since reset, to three: the queue limits settle in three
+  logic [1:0] settle_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) settle_q <= '0;
+    else if (settle_q != 2'd3) settle_q <= settle_q + 1'b1;
+  end
+
+  // job-queue limits and the staging slot
+  for (genvar c = 0; c < NumCtx; c++) begin : g_io_inv
+    logic [AxiAddrW:0] ring_rel;
+    logic [AxiAddrW:0] ring_room;
+    logic [OffsetW-1:0] room_bytes;
+    logic [OffsetW-1:0] ring_bytes;
+
+    assign ring_rel = {1'b0, queue_cfg[c].queue_base} - {1'b0, queue_cfg[c].in_base};
+    assign ring_room = (AxiAddrW + 1)'(queue_cfg[c].in_size) - ring_rel;
+    assign room_bytes = (ring_rel[AxiAddrW] || ring_room[AxiAddrW]) ? '0 : OffsetW'(ring_room);
+    assign ring_bytes = OffsetW'(queue_cfg[c].entries) << 6;
+
+    always_comb begin
+      if (rst_ni) begin
+        io_limits_settled :
+        assert (((settle_q == 2'd0 || (u_dut.g_io[c].ring_rel_q == ring_rel &&
+                                       u_dut.g_io[c].ring_bytes_q == ring_bytes)) &&
+                 (settle_q < 2'd2 || u_dut.g_io[c].room_q == room_bytes) &&
+                 (settle_q != 2'd3 || u_dut.g_io[c].queue_limit_q ==
+                      ((room_bytes < ring_bytes) ? room_bytes : ring_bytes))));
+      end
+    end
+    always_comb begin
+      if (rst_ni) begin
+        stage_slot_empty :
+        assert (u_dut.stage_slot_q[c] == '0);
+      end
+    end
+  end
+
+  // firewall sweep: stages carry the terms of their entry, and the table
+  // holds at most the limit of each entry
+  logic [NumEntries-1:0][OffsetW-1:0] entry_base;
+  logic [NumEntries-1:0][OffsetW-1:0] entry_slot;
+  logic [NumEntries-1:0][OffsetW-1:0] entry_work;
+  logic [NumEntries-1:0] entry_stage;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_entry_ctx
+    for (genvar s = 0; s < NumStores; s++) begin : g_entry_store
+      assign entry_base[c*NumStores+s]  = store_base[c][s];
+      assign entry_slot[c*NumStores+s]  = store_slot[c][s];
+      assign entry_work[c*NumStores+s]  = region_i[c].work_size;
+      assign entry_stage[c*NumStores+s] = (s == NumStores - 1);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      sweep_in_range :
+      assert ((u_dut.u_window.index_q < 4'(NumEntries) &&
+               u_dut.u_window.sel_store_q < 3'(NumStores) &&
+               32'(u_dut.u_window.index_q) ==
+                   32'(u_dut.u_window.sel_ctx_q) * NumStores + 32'(u_dut.u_window.sel_store_q)));
+    end
+  end
+  always_comb begin
+    if (rst_ni) begin
+      sweep_stages_settle :
+      assert (((!u_dut.u_window.s1_valid_q || settle_q >= 2'd1) &&
+               (!u_dut.u_window.s2_valid_q || settle_q >= 2'd2) &&
+               (!u_dut.u_window.s3_valid_q || settle_q == 2'd3) &&
+               (!u_dut.u_window.valid_q || settle_q == 2'd3)));
+    end
+  end
+
+  for (genvar e = 0; e < NumEntries; e++) begin : g_sweep_inv
+    logic [OffsetW:0] start0;
+    logic [OffsetW:0] start1;
+    logic [OffsetW-1:0] room0;
+    logic [OffsetW-1:0] room1;
+
+    assign start0 = {1'b0, entry_base[e]};
+    assign start1 = {1'b0, entry_base[e]} + {1'b0, entry_slot[e]};
+    assign room0 = room(entry_work[e], start0);
+    assign room1 = room(entry_work[e], start1);
+
+    always_comb begin
+      if (rst_ni) begin
+        sweep_stage1 :
+        assert (!u_dut.u_window.s1_valid_q ||
+                 u_dut.u_window.s1_index_q != 4'(e) ||
+                 (entry_stage[e] ? u_dut.u_window.s1_slot_q == '0 :
+                  (u_dut.u_window.s1_base_q == entry_base[e] &&
+                   u_dut.u_window.s1_slot_q == entry_slot[e] &&
+                   u_dut.u_window.s1_work_q == entry_work[e])));
+      end
+    end
+    always_comb begin
+      if (rst_ni) begin
+        sweep_stage2 :
+        assert (!u_dut.u_window.s2_valid_q ||
+                 u_dut.u_window.s2_index_q != 4'(e) ||
+                 (entry_stage[e] ? u_dut.u_window.s2_slot_q == '0 :
+                  (u_dut.u_window.s2_start0_q == start0 &&
+                   u_dut.u_window.s2_start1_q == start1 &&
+                   u_dut.u_window.s2_slot_q == entry_slot[e] &&
+                   u_dut.u_window.s2_work_q == entry_work[e])));
+      end
+    end
+    always_comb begin
+      if (rst_ni) begin
+        sweep_stage3 :
+        assert (!u_dut.u_window.s3_valid_q ||
+                 u_dut.u_window.s3_index_q != 4'(e) ||
+                 (entry_stage[e] ? u_dut.u_window.s3_slot_q == '0 :
+                  (u_dut.u_window.s3_room0_q == room0 &&
+                   u_dut.u_window.s3_room1_q == room1 &&
+                   u_dut.u_window.s3_slot_q == entry_slot[e])));
+      end
+    end
+    always_comb begin
+      if (rst_ni) begin
+        sweep_table :
+        assert ((entry_stage[e] ? u_dut.u_window.table_q[e] == '0 :
+                 (u_dut.u_window.table_q[e][0] <= room0 &&
+                  u_dut.u_window.table_q[e][0] <= entry_slot[e] &&
+                  u_dut.u_window.table_q[e][1] <= room1 &&
+                  u_dut.u_window.table_q[e][1] <= entry_slot[e])));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      sweep_index_stages :
+      assert (((!u_dut.u_window.s1_valid_q || u_dut.u_window.s1_index_q < 4'(NumEntries)) &&
+               (!u_dut.u_window.s2_valid_q || u_dut.u_window.s2_index_q < 4'(NumEntries)) &&
+               (!u_dut.u_window.s3_valid_q || u_dut.u_window.s3_index_q < 4'(NumEntries))));
+    end
+  end
+
+  // read side
+  for (genvar i = 0; i < NumRdClients; i++) begin : g_rd_front
+    always_comb begin
+      if (rst_ni) begin
+        rd_check_sound :
+        assert (!(u_dut.u_rd.g_front[i].u_front.check_valid_q &&
+                   u_dut.u_rd.g_front[i].u_front.check_aligned_q &&
+                   u_dut.u_rd.g_front[i].u_front.check_end_q <=
+                       {1'b0, u_dut.u_rd.g_front[i].u_front.check_limit_q}) ||
+                 req_ok(u_dut.u_rd.g_front[i].u_front.check_req_q));
+      end
+    end
+    always_comb begin
+      if (rst_ni) begin
+        rd_head_sound :
+        assert (!(u_dut.u_rd.g_front[i].u_front.head_valid_q &&
+                   u_dut.u_rd.g_front[i].u_front.head_ok_q) ||
+                 req_ok(u_dut.u_rd.g_front[i].u_front.head_req_q));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      rd_pointer_range :
+      assert (u_dut.u_rd.u_arb.pointer_q < 3'(NumRdClients));
+    end
+  end
+  always_comb begin
+    if (rst_ni) begin
+      rd_stage1_sound :
+      assert (!u_dut.u_rd.u_addr.s1_valid_q ||
+               req_ok(u_dut.u_rd.u_addr.s1_req_q));
+    end
+  end
+  always_comb begin
+    if (rst_ni) begin
+      rd_stage2_sound :
+      assert (!u_dut.u_rd.u_addr.s2_valid_q ||
+               burst_ok(addr_from_part({1'b0, u_dut.u_rd.u_addr.s2_base_q} +
+                                       {1'b0, u_dut.u_rd.u_addr.s2_slot_q},
+                                       u_dut.u_rd.u_addr.s2_offset_q,
+                                       u_dut.u_rd.u_addr.s2_window_q),
+                        u_dut.u_rd.u_addr.s2_tag_q.beats_m1, u_dut.u_rd.u_addr.s2_tag_q.ctx,
+                        u_dut.u_rd.u_addr.s2_tag_q.window));
+    end
+  end
+  always_comb begin
+    if (rst_ni) begin
+      rd_stage3_sound :
+      assert (!u_dut.u_rd.u_addr.s3_valid_q ||
+               burst_ok(addr_from_part(u_dut.u_rd.u_addr.s3_part_q,
+                                       u_dut.u_rd.u_addr.s3_offset_q,
+                                       u_dut.u_rd.u_addr.s3_window_q),
+                        u_dut.u_rd.u_addr.s3_tag_q.beats_m1, u_dut.u_rd.u_addr.s3_tag_q.ctx,
+                        u_dut.u_rd.u_addr.s3_tag_q.window));
+    end
+  end
+  always_comb begin
+    if (rst_ni) begin
+      rd_stage4_sound :
+      assert (!u_dut.u_rd.u_addr.s4_valid_q ||
+               burst_ok(addr_from_rel(u_dut.u_rd.u_addr.s4_rel_q, u_dut.u_rd.u_addr.s4_window_q),
+                        u_dut.u_rd.u_addr.s4_tag_q.beats_m1, u_dut.u_rd.u_addr.s4_tag_q.ctx,
+                        u_dut.u_rd.u_addr.s4_tag_q.window));
+    end
+  end
+  always_comb begin
+    if (rst_ni) begin
+      rd_stage5_sound :
+      assert (!u_dut.u_rd.u_addr.s5_valid_q ||
+               burst_ok({u_dut.u_rd.u_addr.s5_window_high_q +
+                         (AxiAddrW - SplitW)'(u_dut.u_rd.u_addr.s5_rel_high_q) +
+                         (AxiAddrW - SplitW)'(u_dut.u_rd.u_addr.s5_low_q[SplitW]),
+                         u_dut.u_rd.u_addr.s5_low_q[SplitW-1:0]},
+                        u_dut.u_rd.u_addr.s5_tag_q.beats_m1, u_dut.u_rd.u_addr.s5_tag_q.ctx,
+                        u_dut.u_rd.u_addr.s5_tag_q.window));
+    end
+  end
+  always_comb begin
+    if (rst_ni) begin
+      rd_queue_level :
+      assert ((u_dut.u_rd.u_addr.u_queue.count_q <= 4'(QueueDepth) &&
+               u_dut.u_rd.u_addr.u_queue.wr_ptr_q ==
+                   QueuePtrW'(u_dut.u_rd.u_addr.u_queue.rd_ptr_q +
+                              u_dut.u_rd.u_addr.u_queue.count_q)));
+    end
+  end
+  for (genvar k = 0; k < QueueDepth; k++) begin : g_rd_queued
+    logic [QueueEntryW-1:0] entry;
+
+    assign entry = u_dut.u_rd.u_addr.u_queue.mem_q[k];
+
+    always_comb begin
+      if (rst_ni) begin
+        rd_queued_sound :
+        assert (!({1'b0, queue_dist(k, u_dut.u_rd.u_addr.u_queue.rd_ptr_q)} <
+                   u_dut.u_rd.u_addr.u_queue.count_q) ||
+                 burst_ok(entry[QueueEntryW-1-:AxiAddrW], entry[2:0], entry[7:5], entry[4:3]));
+      end
+    end
+  end
+
+  // write side
+  for (genvar i = 0; i < NumWrClients; i++) begin : g_wr_front
+    always_comb begin
+      if (rst_ni) begin
+        wr_check_sound :
+        assert (!(u_dut.u_wr.g_front[i].u_front.check_valid_q &&
+                   u_dut.u_wr.g_front[i].u_front.check_aligned_q &&
+                   u_dut.u_wr.g_front[i].u_front.check_end_q <=
+                       {1'b0, u_dut.u_wr.g_front[i].u_front.check_limit_q}) ||
+                 req_ok(u_dut.u_wr.g_front[i].u_front.check_req_q));
+      end
+    end
+    always_comb begin
+      if (rst_ni) begin
+        wr_head_sound :
+        assert (!(u_dut.u_wr.g_front[i].u_front.head_valid_q &&
+                   u_dut.u_wr.g_front[i].u_front.head_ok_q) ||
+                 req_ok(u_dut.u_wr.g_front[i].u_front.head_req_q));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      wr_pointer_range :
+      assert (u_dut.u_wr.u_arb.pointer_q < 3'(NumWrClients));
+    end
+  end
+  always_comb begin
+    if (rst_ni) begin
+      wr_stage1_sound :
+      assert (!u_dut.u_wr.u_addr.s1_valid_q ||
+               req_ok(u_dut.u_wr.u_addr.s1_req_q));
+    end
+  end
+  always_comb begin
+    if (rst_ni) begin
+      wr_stage2_sound :
+      assert (!u_dut.u_wr.u_addr.s2_valid_q ||
+               burst_ok(addr_from_part({1'b0, u_dut.u_wr.u_addr.s2_base_q} +
+                                       {1'b0, u_dut.u_wr.u_addr.s2_slot_q},
+                                       u_dut.u_wr.u_addr.s2_offset_q,
+                                       u_dut.u_wr.u_addr.s2_window_q),
+                        u_dut.u_wr.u_addr.s2_tag_q.beats_m1, u_dut.u_wr.u_addr.s2_tag_q.ctx,
+                        u_dut.u_wr.u_addr.s2_tag_q.window));
+    end
+  end
+  always_comb begin
+    if (rst_ni) begin
+      wr_stage3_sound :
+      assert (!u_dut.u_wr.u_addr.s3_valid_q ||
+               burst_ok(addr_from_part(u_dut.u_wr.u_addr.s3_part_q,
+                                       u_dut.u_wr.u_addr.s3_offset_q,
+                                       u_dut.u_wr.u_addr.s3_window_q),
+                        u_dut.u_wr.u_addr.s3_tag_q.beats_m1, u_dut.u_wr.u_addr.s3_tag_q.ctx,
+                        u_dut.u_wr.u_addr.s3_tag_q.window));
+    end
+  end
+  always_comb begin
+    if (rst_ni) begin
+      wr_stage4_sound :
+      assert (!u_dut.u_wr.u_addr.s4_valid_q ||
+               burst_ok(addr_from_rel(u_dut.u_wr.u_addr.s4_rel_q, u_dut.u_wr.u_addr.s4_window_q),
+                        u_dut.u_wr.u_addr.s4_tag_q.beats_m1, u_dut.u_wr.u_addr.s4_tag_q.ctx,
+                        u_dut.u_wr.u_addr.s4_tag_q.window));
+    end
+  end
+  always_comb begin
+    if (rst_ni) begin
+      wr_stage5_sound :
+      assert (!u_dut.u_wr.u_addr.s5_valid_q ||
+               burst_ok({u_dut.u_wr.u_addr.s5_window_high_q +
+                         (AxiAddrW - SplitW)'(u_dut.u_wr.u_addr.s5_rel_high_q) +
+                         (AxiAddrW - SplitW)'(u_dut.u_wr.u_addr.s5_low_q[SplitW]),
+                         u_dut.u_wr.u_addr.s5_low_q[SplitW-1:0]},
+                        u_dut.u_wr.u_addr.s5_tag_q.beats_m1, u_dut.u_wr.u_addr.s5_tag_q.ctx,
+                        u_dut.u_wr.u_addr.s5_tag_q.window));
+    end
+  end
+  always_comb begin
+    if (rst_ni) begin
+      wr_queue_level :
+      assert ((u_dut.u_wr.u_addr.u_queue.count_q <= 4'(QueueDepth) &&
+               u_dut.u_wr.u_addr.u_queue.wr_ptr_q ==
+                   QueuePtrW'(u_dut.u_wr.u_addr.u_queue.rd_ptr_q +
+                              u_dut.u_wr.u_addr.u_queue.count_q)));
+    end
+  end
+  for (genvar k = 0; k < QueueDepth; k++) begin : g_wr_queued
+    logic [QueueEntryW-1:0] entry;
+
+    assign entry = u_dut.u_wr.u_addr.u_queue.mem_q[k];
+
+    always_comb begin
+      if (rst_ni) begin
+        wr_queued_sound :
+        assert (!({1'b0, queue_dist(k, u_dut.u_wr.u_addr.u_queue.rd_ptr_q)} <
+                   u_dut.u_wr.u_addr.u_queue.count_q) ||
+                 burst_ok(entry[QueueEntryW-1-:AxiAddrW], entry[2:0], entry[7:5], entry[4:3]));
+      end
+    end
+  end
+
   // bursts reach the ports within the proof depth
   ar_issued :
   cover property (@(posedge clk_i) rst_ni && arvalid && m_axi_arready_i);
