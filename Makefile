@@ -47,7 +47,7 @@ elab:
 	scripts/elab.sh $(TOP_LIST) ith_payload_top
 	scripts/elab.sh rtl/ith_archive_top.f ith_archive_top
 
-# SymbiYosys proofs under dv/formal (bounded, depths in dv/formal/README.md)
+# SymbiYosys proofs under dv/formal (engines and times in dv/formal/README.md)
 formal:
 	scripts/formal.sh
 

@@ -161,7 +161,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | memory channels at 115 cycles of latency | 1.0 read and 1.0 write beat a cycle, 32 bursts in flight | 32 bursts | `make test`, bench `mem` |
 | word growth, worst 3D gain | 21.3 (5/3), 100.4 (9/7) | fits the 32-bit word | `python3 -m ith_model bounds` in `dv/model` |
 | fixed-point 9/7 against float64, per coefficient | rounding alone: max 0.41, RMS 0.048; with the constants: max 406, RMS 7.0 on coefficients up to 1.1e6 | stated in the algorithm specification | `python3 -m ith_model error` in `dv/model` |
-| proofs | mem_quota unbounded (k-induction, read and write sides); mem_window (depth 25), mem_io (25, the job queues' input window and descriptor ring) and sched_once (20) bounded; sched_wait (wait bound) and ring_forward (RING_WRITE only forward) unbounded; mutants M06 and M12 proved equivalent, unbounded | proved invariants | `make formal` |
+| proofs | every proof unbounded: mem_quota (k-induction, read and write sides), mem_window and mem_io (the job queues' input window and descriptor ring), sched_once, sched_wait (wait bound), ring_forward (RING_WRITE only forward); mutants M06 and M12 proved equivalent | proved invariants | `make formal` |
 | mutants | 26 killed, 2 proved equivalent (M06, M12), 2 waived as equivalent (M03, M09); M13 and M14 left the table with the old treeprep lines, and M32 and M33 were drawn in the new treeprep files | all killed or waived | `make mutants` |
 | worst setup slack at the slow corner after synthesis, ideal clock, no wires | csr +632, ingest +66, mem +294, mqc +453, specdwt +535, treeprep +377, sched +175, rda +236, pack +118, hdwt +237, vdwt +194, bpc +194, jobq +393 ps | 0 at 1,739 ps | `make synth-UNIT` (`syn/README.md`) |
 | ith_payload_top synthesized whole, before sizing, on an earlier version | 2,318,620 cells with 1,629 RAM macros, 1.151 mm2; worst setup slack -324.6 ns on the unbuffered reset net, -2,316 ps without it, 8,220 failing endpoints where units meet (treeprep into the lanes, the ring pointers into sched); after sizing -90.5 ns on the reset net and 7,136 failing endpoints | 0 at 1,739 ps | `make synth-top` (`syn/README.md`, whole top) |

@@ -17,37 +17,41 @@ unit has one.
 
 ## Results
 
-sched_wait, ring_forward, mem_quota, mem_quota_wr and the mutant proofs are
-proved for every depth (sched_wait by abc pdr, ring_forward by k-induction
-over 3 cycles, the quota and mutant proofs by k-induction over 1 cycle). The others are bounded: the depth is the
-number of cycles from reset that the solver covers. Run times are wall clock on
-a shared, loaded host.
+Every proof holds for every depth: sched_wait by abc pdr, ring_forward by
+k-induction over 3 cycles, and the others by k-induction over 1 cycle. The
+depth in the table is the induction length. Run times are wall clock on a
+shared, loaded host, from one `make formal` with every proof running side by
+side. That run took 6 min 31 s in all, set by mem_io.
 
 | proof      | unit      | property                                                        | engine       | depth | result | time |
 |------------|-----------|-----------------------------------------------------------------|--------------|-------|--------|------|
-| mem_quota, mem_quota_wr | ith_mem | per context and direction, bursts issued and not retired stay at or below `QuotaPerCtx`; the total stays at or below 32; bursts open at the AXI ports never exceed the unit's total count (mem_quota the read side, mem_quota_wr the write side) | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 217 s, 273 s |
-| mem_window | ith_mem   | every AR and AW burst lies inside the work region or ring of the context it was issued for, has 1 to 8 beats, and stays inside one 4 KiB page | smtbmc yices | 25 | pass | 328 s |
-| mem_io     | ith_mem   | as mem_window with the job-queue windows open: an input-window burst lies inside the input window of its context, and a descriptor read or record write inside the descriptor ring (`Q_BASE`, `64 Q_ENTRIES` bytes) and inside the input window | smtbmc yices | 25 | pass | 389 s |
-| sched_once | ith_sched | no group of a context's coding slot is dispatched twice before its packet, group indices stay inside the geometry, and a segment goes to pack only with all of its groups dispatched | abc bmc3 | 20 | pass | 17 min 25 s |
-| sched_wait | ith_sched_pick | in strict-share mode a context with a group ready and a non-negative bucket is chosen within the bound of the interface specification, `(S - w + K) D + 8` clocks with `D = max(T, J) + 4`: 29 clocks for the weight-2 context and 36 for the weight-1 context | abc pdr | unbounded | pass | 5 s |
-| ring_forward | ith_pack | per context, RING_WRITE stays 32-byte aligned inside the ring and changes only by the padded packet length (a multiple of 32, at most `RING_SIZE - 32`) modulo `RING_SIZE`, and the bytes in use from RING_READ plus the packet stay at most `RING_SIZE - 32` | smtbmc bitwuzla, k-induction | 3 (unbounded) | pass | 315 s |
-| mutant_m06 | ith_ingest_port | with fault M06 in the statistics of a second copy, every output of both copies is equal every clock, the close record included | smtbmc yices, k-induction | 1 (unbounded) | pass | 683 s |
-| mutant_m06_port | ith_ingest_port | the ops to the statistics close a segment with a line count above zero only after a line end or a filled line since its start | smtbmc yices, k-induction | 1 (unbounded) | pass | 1 s |
-| mutant_m12 | ith_mqc_cut | with fault M12 in a second copy, every output of both copies is equal every clock | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 22 s |
+| mem_quota, mem_quota_wr | ith_mem | per context and direction, bursts issued and not retired stay at or below `QuotaPerCtx`; the total stays at or below 32; bursts open at the AXI ports never exceed the unit's total count (mem_quota the read side, mem_quota_wr the write side) | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 236 s, 317 s |
+| mem_window | ith_mem   | every AR and AW burst lies inside the work region or ring of the context it was issued for, has 1 to 8 beats, and stays inside one 4 KiB page | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 201 s |
+| mem_io     | ith_mem   | as mem_window with the job-queue windows open: an input-window burst lies inside the input window of its context, and a descriptor read or record write inside the descriptor ring (`Q_BASE`, `64 Q_ENTRIES` bytes) and inside the input window | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 390 s |
+| sched_once | ith_sched | no group of a context's coding slot is dispatched twice before its packet, group indices stay inside the geometry, and a segment goes to pack only with all of its groups dispatched | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 91 s |
+| sched_wait | ith_sched_pick | in strict-share mode a context with a group ready and a non-negative bucket is chosen within the bound of the interface specification, `(S - w + K) D + 8` clocks with `D = max(T, J) + 4`: 29 clocks for the weight-2 context and 36 for the weight-1 context | abc pdr | unbounded | pass | 13 s |
+| ring_forward | ith_pack | per context, RING_WRITE stays 32-byte aligned inside the ring and changes only by the padded packet length (a multiple of 32, at most `RING_SIZE - 32`) modulo `RING_SIZE`, and the bytes in use from RING_READ plus the packet stay at most `RING_SIZE - 32` | smtbmc bitwuzla, k-induction | 3 (unbounded) | pass | 55 s |
+| mutant_m06 | ith_ingest_port | with fault M06 in the statistics of a second copy, every output of both copies is equal every clock, the close record included | smtbmc yices, k-induction | 1 (unbounded) | pass | 184 s |
+| mutant_m06_port | ith_ingest_port | the ops to the statistics close a segment with a line count above zero only after a line end or a filled line since its start | smtbmc yices, k-induction | 1 (unbounded) | pass | 3 s |
+| mutant_m12 | ith_mqc_cut | with fault M12 in a second copy, every output of both copies is equal every clock | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 98 s |
 
-Cover runs (mode `cover`, same harnesses) show how much of each depth is past
-the first interesting event: a context first reaches its quota in step 19,
+Cover runs (mode `cover`, same environments) show that the events the
+properties speak of are reached: a context first reaches its quota in step 19,
 the first AR and AW bursts (and in mem_io the first descriptor-ring read)
-reach the ports in step 23, and the first group is
-dispatched in step 13 and the first coded segment goes to pack in step 19
-(step 18 before pack jobs read the ring room a clock late, so sched_once went
-from depth 19 to 20). In sched_wait a context is chosen after waiting more than
-14 clocks in step 19. The first bursts reached the ports in step 21 before the
-job-queue windows were added to ith_mem, and the quota was reached in step 17.
-Since then mem_window at depth 23 checked no burst at the ports, so it now
-runs to depth 25 (two steps with bursts), as mem_io does. Each step past 24
-took several minutes more. The times of mem_window and
-mem_io are from `make formal`, with every proof running side by side.
+reach the ports in step 23, the first group is dispatched in step 13 and the
+first coded segment goes to pack in step 19. In sched_wait a context is chosen
+after waiting more than 14 clocks in step 19. These cover runs were made when
+mem_window, mem_io and sched_once were still bounded proofs; the environments
+have not changed since, except that sched_once now leaves the share mode free,
+which only adds behaviours.
+
+The scripts of mem_window, mem_io and sched_once end with
+`memory_map -rom-only`. Yosys turns a `case` that only selects constants into
+a ROM, and the SMT model keeps a ROM's contents as memory state, which is
+fixed at reset in a bounded run but free in the induction step. Without the
+map, the induction step of sched_once failed from a state in which the
+harness's own stage-to-region table held other values. The other proofs do
+not map their ROMs; a free ROM only adds behaviours, so their results stand.
 
 ## The same properties in simulation
 
@@ -66,18 +70,34 @@ through two assertions lists both.
 | mem_window, mem_io | `ar_inside_page`, `aw_inside_page` | `ar_no_4k_cross`, `aw_no_4k_cross` | ith_mem_rd, ith_mem_wr |
 | sched_once | `group_in_range` | `group_dispatched_once` with `groups_never_exceed_total` | ith_sched_dispatch |
 | sched_once | `group_not_repeated` | `group_dispatched_once` | ith_sched_dispatch |
-| sched_once | `segment_complete` | none | |
+| sched_once | `segment_complete` | `segment_complete`, counted in groups sent per coding slot | ith_sched |
 | sched_wait | `wait_within_bound` | `wait_within_bound`, counted in dispatches of the other contexts | ith_sched_pick |
 | ring_forward | `write_in_ring` | `ring_write_aligned`, `ring_write_inside` | ith_pack |
 | ring_forward | `write_moves_by_packet` | `ring_write_moves_by_packet`, `ring_write_of_own_packet` | ith_pack |
 | ring_forward | `write_step_bounded`, `write_behind_read` | `ring_write_forward` | ith_pack |
-| mutant_m06_port | line count of a close | none | |
+| mutant_m06_port | line count of a close | `close_lines_after_line` | ith_ingest_port |
 | mutant_m06, mutant_m12 | outputs and flops of the two copies equal | none, a miter has no faulty copy in simulation | |
 
-Two of them were added for the proofs. `port_within_total` counts AR (AW)
+Four of them were added for the proofs. `port_within_total` counts AR (AW)
 handshakes less R last beats (B handshakes) in a small counter that is compiled
 for simulation only. `ring_write_inside` checks that a finished packet leaves
-RING_WRITE below RING_SIZE. The invariants that the harnesses add for k-induction (queue
+RING_WRITE below RING_SIZE. `segment_complete` counts the group jobs that
+treeprep takes for each context and coding slot, clears the count when the
+segment's pack job is issued, and checks at that point that it equals the
+segment's groups (rows times column blocks); with `group_dispatched_once` this
+is every group exactly once. `close_lines_after_line` keeps the harness's
+segment-without-a-line flag of mutant_m06_port in a flop and checks the ops of
+every close against it. Both counters are compiled for simulation only. The
+sched bench (`sched`) and every top bench hold ith_sched, and the ingest,
+ingest_archive, archive and top benches hold ith_ingest_port, all built with
+`--assert`. Each row's module is in a bench of `dv/tests.list` built that way,
+and none of the assertions sits under a define that the benches leave out.
+As a check of the two new ones, the sched bench was run once on a copy of the
+RTL whose dispatch coded one group more than the segment holds, and
+`segment_complete` failed; the ingest bench (seeds 1 and 2) was run once on a
+copy whose drain close of a segment reported one line, and
+`close_lines_after_line` failed. ingest_archive seed 1 passed on that copy,
+so no drain close in that run came before a complete line. The invariants that the harnesses add for k-induction (queue
 contents, stage counts, pack's room check) read the unit's internals and have
 no twins. The FIFO level, the arbiter pointer and the address queue occupancy
 among them are also asserted in the RTL (`count_in_range`, `pointer_range`,
@@ -90,7 +110,7 @@ among them are also asserted in the RTL (`count_in_range`, `pointer_range`,
 | mem_quota, mem_quota_wr | `NumCtx = 2`, `QuotaPerCtx = 2`            | reset in the first cycle only; clients hold a request until taken; R and B only for an accepted burst of their ID, B only after a finished W burst, B held until taken; the slave may end an R burst at any beat; one fixed region and layout per context (64 KiB work region, 4 and 8 KiB slots, 8 KiB ring) |
 | mem_window | `NumCtx = 2`, `QuotaPerCtx = 2`                         | as mem_quota, but region and layout are free and held: fields free in bits 12 to 14, window bases also in bits 36 to 39 |
 | mem_io     | `NumCtx = 2`, `QuotaPerCtx = 2`, `Io = 1`               | as mem_window, and the queue configuration is free and held: input window base and size as the work region, ring base free in bits 10 to 14 with the window's bits 36 to 39 (so a ring may start below the window or run past its end), 0 to 15 entries |
-| sched_once | `NumCtx = 2`, W8 of 1 or 2, 0, 5, 8 or 16 lines        | reset in the first cycle only; contexts enabled and never reset or halted; lending mode, all lanes enabled; segments open on a free slot and close and flush in order; one vdwt block per context in flight; two lane jobs in flight that finish in any order; rda answers once every group of the slot has reported; one packet per context at a time; weights 2 and 1; lane costs of 128, 256, 512 or 1024 cycles |
+| sched_once | `NumCtx = 2`, W8 of 1 or 2, 0, 5, 8 or 16 lines        | reset in the first cycle only; contexts enabled and never reset or halted; share mode free every clock, all lanes enabled; segments open on a free slot and close and flush in order; one vdwt block per context in flight; two lane jobs in flight that finish in any order; rda answers once every group of the slot has reported; one packet per context at a time; weights 2 and 1; lane costs of 128, 256, 512 or 1024 cycles |
 | sched_wait | `NumCtx = 2`, weights 2 and 1, quantum 4, 2 lanes, `T = J = 3` | reset in the first cycle only; strict-share mode throughout; group-ready and bucket flags free every clock; estimates free but at least one quantum, as ith_sched keeps them; treeprep loads a group in 1 to 3 clocks; a lane holds two groups from their dispatch, codes a loaded group and finishes it within 3 clocks; the treeprep handshake and the lowest-free-lane choice are copied from ith_sched into the harness |
 | ring_forward | `NumCtx = 2`, rings of 512 bytes to 4 KiB in steps of 256 | reset in the first cycle only; ring sizes fixed; software moves RING_READ forward in 32-byte steps and never past RING_WRITE; B responses only for accepted bursts; jobs, allocation records and read data free; the stage outputs that reach the job sequence and the ring writer are free (cut points), except that the table bits and portion bytes stay below 2^30 |
 | mutant_m06 | `CtxIndex = 0`, `ReadyHold = 2`, `Archive = 0` | reset in the first cycle only; every input free; flops without reset power up alike in both copies; the input FIFO RAM and both stuck banks each read a free word, the same in both copies |
@@ -169,15 +189,27 @@ proof of the old ith_treeprep left with its row when the loader was rebuilt.
   address queue occupancy, arbiter pointer and stage clients are in range.
   They are proved along with the bounds. With both directions in one run
   yices did not finish the induction step in 15 minutes, and `abc pdr` did
-  not converge in 15 minutes without the invariants. The times in the table
-  are of one proof running beside one other on the loaded host.
-* mem_window, mem_io and sched_once are bounded.
+  not converge in 15 minutes without the invariants.
 * mem_quota never reaches the total cap of 32, because two contexts with a
   quota of 2 cannot open more than 4 bursts per direction. A run with a
   quota above 16 would exercise it and has not been done.
 * mem_window leaves region and layout values past bit 14, so the address
-  pipeline's carry across bit 20 is not exercised. With wider fields the
-  solver did not finish step 21, then the first step with a burst at the ports.
+  pipeline's carry across bit 20 is not exercised. The bounded run did not
+  finish step 21 with wider fields; the induction has not been tried with
+  them.
+* mem_window and mem_io close by invariants in the harness, proved along with
+  the properties. Every request that the firewall check has passed (in a
+  client's head register or address stage 1) lies inside its window, and so
+  does the address that each later stage and each live entry of the address
+  queue will give at the port. A request in a client's check stage passes
+  only if it lies inside: the stage holds a limit no larger than the one its
+  store and slot have, because the firewall table holds at most the room of
+  each entry and the sweep stages carry the terms of their entry. The queue
+  limits of the job queues settle three clocks after reset, before the table
+  is valid, and with WORK_NEEDED at zero, as the harness sets it, the staging slot
+  is empty, so every staging burst is refused. The arbiter pointer and the address queue pointers are in
+  range. The harness counts clocks since reset up to three to state when the
+  queue limits have settled.
 * mem_io is the mem_window harness with its `Io` parameter set, so it shares
   those limits, and its rings hold at most 15 entries. The same properties
   are concurrent assertions in ith_mem (`ar_input_inside`, `ar_ring_inside`,
@@ -185,20 +217,37 @@ proof of the old ith_treeprep left with its row when the loader was rebuilt.
   unit. As a check of the harness, mem_io was run once on a copy of ith_mem
   whose ring limit ignored the window end, and once on a copy whose input
   limit was 32 bytes too large. Both failed in step 23 (`aw_ring_inside`,
-  `aw_input_inside`). k-induction over 4 cycles passes the base case and
-  fails the induction step on `aw_ring_inside`, from a state no reset
-  reaches; closing it needs invariants over the address stages and queue
-  of both directions, which were not written.
+  `aw_input_inside`) when the proof was bounded.
 * sched_once reads the files of `rtl/ith_sched.f`. The ring room
   (ith_sched_ring) is placed in ith_core, outside ith_sched. The harness
   leaves the ring room inputs of ith_sched (`ring_free_i`, `ring_size_i`)
   unconnected, so SymbiYosys gives them a free value every clock and the
   room check may pass or hold a pack job at any clock.
-* sched_once covers one coded segment per context, so the reuse of a coding
-  slot by a third segment is not reached. Drains, context resets and epochs
-  are not driven. It runs in lending mode. In strict-share mode a context's
-  second group waits for its bucket to refill, at least 48 clocks at these
-  weights and far past depth 20, so that mode was not run.
+* sched_once closes by invariants over the segment records and dispatch,
+  proved along with the properties. The records of a context keep their ring
+  order from the pack head (packing and allocation, transformed and coding,
+  waiting for or in vdwt, closed, receiving, free), each head pointer sits at
+  the start of its region, and the ingest model's counts equal the receiving
+  and closed records. A coding slot is held by one record at most, exactly
+  when its busy flag is set. The harness's record of dispatched groups for a
+  held slot equals the groups below `group_next` while the segment codes, and
+  all of its groups after that, less the job on its way to treeprep, and it
+  is empty once the pack job has been taken. The groups coded (`slot_done`)
+  plus those in the lane pool, in dispatch's report register or on their way
+  to treeprep equal the groups dispatched, and none is in flight once the
+  segment allocates. The pack job names the record at the pack head.
+* The sched_once script cuts the estimate outputs, the bucket flags, the
+  weight sum, the deficits of ith_sched_pick and the lanes' work estimate
+  with `cutpoint`, and the share mode is a free input. These only choose
+  which context and lane a group goes to, or hold a group or a segment back,
+  so the properties hold for every behaviour of them, strict-share mode
+  included. The proof therefore covers any number of segments per context,
+  the reuse of every coding slot included. Drains, context resets and epochs
+  are not driven. With the same invariants and without the cuts, yices did
+  not finish the induction step in 100 s; bitwuzla with the cuts takes about
+  a minute on its own. As a check of the harness, the proof was run once on a copy of
+  ith_sched_dispatch whose group counter did not step past group 1; the
+  induction step failed (`dispatch_record`).
 * sched_wait proves the dispatch choice alone. The buckets, the estimate and
   the group bookkeeping of ith_sched are replaced by free inputs, and the
   treeprep handshake and lane choice around ith_sched_pick are a copy in the
