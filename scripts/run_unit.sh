@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Build and run one testbench: run_unit.sh NAME [SEED]
+# Build and run one testbench: run_unit.sh NAME [SEED]; BUILD_ONLY=1 builds and stops.
 # Sources: rtl/ith_NAME.f (or the lists named in dv/unit/NAME/rtl.lists) and dv/unit/NAME/tb.f, top tb_NAME.
 # An optional dv/unit/NAME/gen.py writes its vectors into the build folder first, and an
 # optional dv/unit/NAME/check_packets.py checks the run's output files after it.
@@ -12,7 +12,7 @@ build=${BUILD_DIR:-$root/build}/unit/$name
 out=$(realpath -m "${RUN_DIR:-$build}")
 mkdir -p "$build" "$out"
 
-if [ -f "$dir/gen.py" ]; then
+if [ -f "$dir/gen.py" ] && [ -z "${BUILD_ONLY:-}" ]; then
   python3 "$dir/gen.py" --out "$out" --seed "$seed"
 fi
 
@@ -24,8 +24,11 @@ if [ -f "$dir/rtl.lists" ]; then
     [ -n "$list" ] && rtl_args+=(-F "$rtl_dir/$list")
   done < <(grep -v '^#' "$dir/rtl.lists")
 fi
+# dv/unit/NAME/verilator.args: extra Verilator options of the bench, # starts a comment line
 extra=()
-[ -f "$dir/verilator.args" ] && read -r -a extra < "$dir/verilator.args"
+if [ -f "$dir/verilator.args" ]; then
+  read -r -a extra < <(sed '/^\s*#/d' "$dir/verilator.args" | tr '\n' ' '; echo)
+fi
 
 # COVERAGE=1 builds with line and cover-point coverage into a model of its own,
 # and the run writes coverage.dat into its folder
@@ -51,6 +54,7 @@ fi
   echo "BUILD FAILED: $name"
   exit 1
 }
+[ -z "${BUILD_ONLY:-}" ] || exit 0
 
 cd "$out"
 set +e
