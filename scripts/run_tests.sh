@@ -46,19 +46,67 @@ if [ -d dv/model/tests ]; then
   jobs=$((jobs > 1 ? jobs - 1 : 1))
 fi
 
-xargs -P "$jobs" -d '\n' -n 1 bash -c '
-  set -- $0
-  name=$1 seed=$2
+# One job a run. A bench is built once, as a job of its own, before its first
+# run, and its runs wait for the build while the jobs go to runs of benches
+# that are built. So the top model's build starts first and the unit benches
+# run beside it instead of the other jobs waiting on its lock.
+run_one() {
+  local name=$1 seed=$2
   shift 2
-  args="$*"
+  local args="$*"
+  local tag
   tag=$(label "$name" "$seed" "$args")
-  start=$SECONDS
-  if RUN_DIR="$out/runs/$tag" SIM_ARGS="$args" scripts/run_unit.sh "$name" "$seed" >"$out/$tag.log" 2>&1; then
+  local start=$SECONDS
+  if [ "$(cat "$out/build.$name.rc")" != 0 ]; then
+    cat "$out/build.$name.log" >"$out/$tag.log"
+    echo fail >"$out/$tag.result"
+  elif RUN_DIR="$out/runs/$tag" SIM_ARGS="$args" scripts/run_unit.sh "$name" "$seed" >"$out/$tag.log" 2>&1; then
     echo pass >"$out/$tag.result"
   else
     echo fail >"$out/$tag.result"
   fi
-  echo "$tag $((SECONDS - start))" >"$out/$tag.time"' <"$out/order"
+  echo "$tag $((SECONDS - start))" >"$out/$tag.time"
+}
+build_one() {
+  local name=$1
+  BUILD_ONLY=1 scripts/run_unit.sh "$name" >"$out/build.$name.log" 2>&1
+  echo $? >"$out/build.$name.rc"
+}
+
+mapfile -t pending <"$out/order"
+declare -A built=()
+pids=()
+while [ ${#pending[@]} -gt 0 ] || [ ${#pids[@]} -gt 0 ]; do
+  # the first run in order whose bench is built, or else the build of the
+  # first bench not yet started
+  pick=
+  if [ ${#pids[@]} -lt "$jobs" ]; then
+    for i in "${!pending[@]}"; do
+      name=${pending[$i]%% *}
+      if [ -z "${built[$name]:-}" ]; then
+        built[$name]=building
+        build_one "$name" &
+        pids+=($!)
+        pick=build
+        break
+      elif [ -f "$out/build.$name.rc" ]; then
+        run_one ${pending[$i]} &
+        pids+=($!)
+        unset "pending[$i]"
+        pick=run
+        break
+      fi
+    done
+  fi
+  if [ -z "$pick" ]; then
+    wait -n "${pids[@]}" 2>/dev/null
+    alive=()
+    for pid in "${pids[@]}"; do
+      kill -0 "$pid" 2>/dev/null && alive+=("$pid")
+    done
+    pids=("${alive[@]}")
+  fi
+done
 cat "$out"/*.time >"$durations" 2>/dev/null
 
 passed=0
