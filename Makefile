@@ -6,13 +6,13 @@ JOBS ?= $(shell nproc)
 TOP_LIST := rtl/ith_payload_top.f
 LIST_FILES := $(sort $(wildcard rtl/ith_*.f))
 
-.PHONY: all lint test test-unit test-model test-regs test-streams-large coverage elab formal mutants synth synth-top pnr gate clean
+.PHONY: all lint test test-unit test-model test-regs test-streams-large coverage elab elab-payload elab-archive formal mutants synth synth-top pnr gate clean
 
 all: lint test elab
 
-# Verilator -Wall and slang on every shipped file list
+# Verilator -Wall and slang on every shipped file list, one list a job
 lint:
-	scripts/lint.sh $(LIST_FILES)
+	printf '%s\n' $(LIST_FILES) | xargs -P $(JOBS) -n 1 scripts/lint.sh
 
 # unit and top-level benches from dv/tests.list, the model's own tests, the
 # register header check; COVERAGE=1 runs the same suite as make coverage
@@ -42,14 +42,20 @@ test-model:
 test-regs:
 	python3 dv/regs/check_regs.py
 
-# Yosys with read_slang on the whole design, both variants
+# Yosys with read_slang on the whole design, both variants side by side
+# (about 3 GB each)
 elab:
+	$(MAKE) -j 2 elab-payload elab-archive
+
+elab-payload:
 	scripts/elab.sh $(TOP_LIST) ith_payload_top
+
+elab-archive:
 	scripts/elab.sh rtl/ith_archive_top.f ith_archive_top
 
 # SymbiYosys proofs under dv/formal (bounded, depths in dv/formal/README.md)
 formal:
-	scripts/formal.sh
+	scripts/formal.sh $(if $(FORMAL_JOBS),-j $(FORMAL_JOBS))
 
 # synthesis and slow-corner timing of every unit, outside CI (syn/README.md)
 synth:
