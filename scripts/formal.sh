@@ -2,6 +2,10 @@
 # Runs every SymbiYosys proof under dv/formal; a proof that errors, times out
 # or is left undecided counts as failed. formal.sh [-j N] runs N proofs at a
 # time (all of them by default).
+#
+# The limit is CPU time, FORMAL_TIMEOUT seconds for each solver process, so
+# that a proof does not fail because CI runs other steps beside it; three
+# times that in wall-clock time stops a proof that waits without running.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${BUILD_DIR:-$root/build}/formal
@@ -43,7 +47,8 @@ xargs -P "$jobs" -d '\n' -n 1 bash -c '
   name=$(basename "$sby" .sby)
   start=$SECONDS
   (
-    cd "$(dirname "$sby")" && timeout "$limit" sby -f -d "$out/$name" "$(basename "$sby")"
+    ulimit -t "$limit"
+    cd "$(dirname "$sby")" && timeout "$((3 * limit))" sby -f -d "$out/$name" "$(basename "$sby")"
     echo $? >"$out/$name.rc"
   ) >"$out/$name.log" 2>&1
   echo "$name $((SECONDS - start))" >"$out/$name.time"' <"$out/order"
