@@ -171,11 +171,24 @@ def proof_in_formal(row):
     return match.group(1)
 
 
+def bench_order():
+    """Position of each plain "bench seed" run in dv/tests.list, which lists the longest first."""
+    order = {}
+    lines = (ROOT / "dv/tests.list").read_text().splitlines()
+    for fields in (x.split() for x in lines if x.strip() and not x.lstrip().startswith("#")):
+        if len(fields) == 2:
+            order.setdefault(tuple(fields), len(order))
+    return order
+
+
 def run(args):
     enabled = set()
     if UNITS.exists():
         enabled = {x.split()[0] for x in UNITS.read_text().splitlines() if x.strip() and not x.startswith("#")}
     rows = [r for r in read_table() if r["unit"] in enabled]
+    # the rows of the longest benches start first
+    order = bench_order()
+    rows.sort(key=lambda r: order.get((r["test"], r["seed"]), len(order)))
     counts = {"killed": 0, "survived": 0, "proved": 0, "waived": 0, "known issue": 0,
               "no build": 0, "line gone": 0}
     with concurrent.futures.ThreadPoolExecutor(args.j) as pool:
