@@ -6,7 +6,7 @@ JOBS ?= $(shell nproc)
 TOP_LIST := rtl/ith_payload_top.f
 LIST_FILES := $(sort $(wildcard rtl/ith_*.f))
 
-.PHONY: all lint test test-unit test-model test-regs test-streams-large coverage elab elab-payload elab-archive formal mutants synth synth-top pnr gate clean
+.PHONY: all lint test test-unit test-model test-regs test-streams-large coverage elab formal mutants synth synth-top pnr gate clean
 
 all: lint test elab
 
@@ -42,15 +42,10 @@ test-model:
 test-regs:
 	python3 dv/regs/check_regs.py
 
-# Yosys with read_slang on the whole design, both variants side by side
-# (about 3 GB each)
+# Yosys with read_slang on the whole design, both variants one after the
+# other (about 3 GB each, and CI runs the step beside the test builds)
 elab:
-	$(MAKE) -j 2 elab-payload elab-archive
-
-elab-payload:
 	scripts/elab.sh $(TOP_LIST) ith_payload_top
-
-elab-archive:
 	scripts/elab.sh rtl/ith_archive_top.f ith_archive_top
 
 # SymbiYosys proofs under dv/formal (bounded, depths in dv/formal/README.md)

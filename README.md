@@ -66,7 +66,12 @@ The machine needs Verilator 5, slang, Yosys with read_slang, SymbiYosys with
 yices and bitwuzla, Python 3.11 with NumPy and pytest. `.ci/run` installs the
 Python packages, checks that the tools are present, and runs lint, `make test
 COVERAGE=1` (the test suite built with coverage, which gives the test results
-and the coverage figures from one run), elab, formal and mutants.
+and the coverage figures from one run), elab, formal and mutants. The steps run
+side by side and are reported one by one, the mutants at a lower priority. In
+the test step every bench is built once, as a job of its own, and the runs go
+longest first in the order of `dv/tests.list` (or by the times recorded in the
+build folder). Benches with short runs are compiled without C++ optimisation
+and the others at `-O1` (`dv/unit/*/verilator.args`).
 
 | target | what it does |
 | --- | --- |
