@@ -70,7 +70,9 @@ run_one() {
 build_one() {
   local name=$1
   BUILD_ONLY=1 scripts/run_unit.sh "$name" >"$out/build.$name.log" 2>&1
-  echo $? >"$out/build.$name.rc"
+  # the file appears whole, as the loop below takes its presence for the end
+  echo $? >"$out/build.$name.rc.part"
+  mv "$out/build.$name.rc.part" "$out/build.$name.rc"
 }
 
 mapfile -t pending <"$out/order"
