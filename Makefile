@@ -10,9 +10,9 @@ LIST_FILES := $(sort $(wildcard rtl/ith_*.f))
 
 all: lint test elab
 
-# Verilator -Wall and slang on every shipped file list
+# Verilator -Wall and slang on every shipped file list, one list a job
 lint:
-	scripts/lint.sh $(LIST_FILES)
+	printf '%s\n' $(LIST_FILES) | xargs -P $(JOBS) -n 1 scripts/lint.sh
 
 # unit and top-level benches from dv/tests.list, the model's own tests, the
 # register header check; COVERAGE=1 runs the same suite as make coverage
@@ -42,14 +42,15 @@ test-model:
 test-regs:
 	python3 dv/regs/check_regs.py
 
-# Yosys with read_slang on the whole design, both variants
+# Yosys with read_slang on the whole design, both variants one after the
+# other (about 3 GB each, and CI runs the step beside the test builds)
 elab:
 	scripts/elab.sh $(TOP_LIST) ith_payload_top
 	scripts/elab.sh rtl/ith_archive_top.f ith_archive_top
 
 # SymbiYosys proofs under dv/formal (engines and times in dv/formal/README.md)
 formal:
-	scripts/formal.sh
+	scripts/formal.sh $(if $(FORMAL_JOBS),-j $(FORMAL_JOBS))
 
 # synthesis and slow-corner timing of every unit, outside CI (syn/README.md)
 synth:
