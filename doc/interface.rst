@@ -230,7 +230,8 @@ offset name            type fields
 ====== =============== ==== =====================================================
 0x00   CTRL            RW   [0] ENABLE, [1] RESET (write 1 to drain the context;
                             reads 1 until the drain completes), [2] RESUME (write
-                            1 to leave the halted state; reads 0)
+                            1 to leave the halted state, no effect while the
+                            configuration is invalid; reads 0)
 0x04   STATUS          RO   [1:0] state (0 disabled, 1 running, 2 draining,
                             3 halted), [2] configuration invalid, [3] waiting for
                             ring space, [7:4] epoch, [8] committed set not yet
@@ -358,7 +359,8 @@ AXI_RESPONSE       [1:0] response, [4] set for a write; after a read error,
                    the read errors of the same context share its entry until
                    none of the context's read bursts is in flight
 CONFIG_INVALID     failed checks: [2] Ls, [4] input order, [5] weight, [6] work
-                   size, [7] ring size, [8] Q_ENTRIES below 2 (archive variant;
+                   size, [7] ring size, [8] Q_ENTRIES below 2, [9] Q_HEAD or
+                   Q_TAIL not below Q_ENTRIES ([8] and [9] archive variant only;
                    [0], [1] and [3] are not used)
 BUDGET_STUB        the budget in bytes
 PACKET_TOO_LARGE   the packet length in bytes
@@ -591,6 +593,14 @@ the running state when its drain completes (to the halted state if its
 configuration check fails), and CTRL[1] reads 0 from then on. A
 register access in the first cycle after the drain completes is served
 normally.
+
+The configuration check is the one made at enable, on the fields latched
+then, and a RESET latches nothing, so it cannot clear a failed check. A
+context halted by its check therefore goes back to the halted state when the
+drain of a RESET completes, with STATUS[2] still set and no second
+CONFIG_INVALID entry, and RESUME leaves it halted as well. Running would mean
+running on the very fields that failed. Software disables the context,
+corrects the registers and enables it again, which repeats the check.
 
 Ingest decides each open from the context state of the clock before, and the
 open then waits in the event channel behind at most two opens of every context.
@@ -898,29 +908,28 @@ in), the entries that its packets call for are in the log, and no unit holds
 an error entry of the context that the log has not yet taken, the block writes
 one 32-byte beat over bytes 32 to 63 of the entry, then moves ``Q_HEAD`` and
 sets the queue's IRQ_PENDING bit. The queue counts the entries it waits for
-from the flags of the job's packets: a packet with the truncated flag calls
-for one PACKET_TOO_LARGE entry, and one with the stub flag alone for one
-BUDGET_STUB entry. It counts the entries of both codes that the log takes for
-the context during the job, and the record waits until each count has reached
-its due. The record therefore does not depend on the order in which a unit
-raises an entry and reports its packet, and word 8 names the job's first entry
-however long the log takes.
+from the reports of the job's packets: a packet with the truncated flag calls
+for one PACKET_TOO_LARGE entry, and a budget stub for one BUDGET_STUB entry,
+also when it did not fit the job buffer (see Output). It counts the entries of
+both codes that the log takes for the context during the job, and the record
+waits until each count has reached its due. The record therefore does not
+depend on the order in which a unit raises an entry and reports its packet,
+and word 8 names the job's first entry however long the log takes.
 
-One case is left to the order of the units. A budget stub that does not fit
-into the job buffer is flagged like any packet too large, so its BUDGET_STUB
-entry is not counted, and for it the record relies on rda raising the entry
-before it passes the allocation on. This order has not been proved. A
-BUDGET_STUB or PACKET_TOO_LARGE entry of a context that reaches the log while
-its queue has no job running fails an assertion, so a break of the order shows
-in simulation.
+The BUDGET_STUB entry and the stub flag of a budget stub come from one
+decision. rda decides that the available rate is negative, raises the entry
+and marks every allocation record of the segment, and pack makes the stub
+from that mark instead of from its own sizing, so the two cannot disagree and
+no record waits for an entry that is never raised. An assertion checks in
+simulation that pack's own sizing gives the same answer.
 
 ==== ==========================================================================
 word fields
 ==== ==========================================================================
 8    [7:0] status (below), [11:8] error code of the job's first error entry, 0
      if none, [31] 1 (record written)
-9    bytes written to the job buffer
-10   packets written
+9    bytes written to the job buffer, up to the first packet with a refused write
+10   packets written, up to the first packet with a refused write
 11   [7:0] OR of the flags bytes of the job's packets
 12   tag (word 7)
 13   [15:0] failed checks of a refused descriptor (below), 0 otherwise
@@ -964,8 +973,21 @@ offset 0, each padded to 32 bytes, with no wrap and no waiting for space.
 A packet whose padded length does not fit the space left becomes the stub with
 the stub and truncated flags and a PACKET_TOO_LARGE entry, written if 32 bytes
 are left, and otherwise not written at all (the status is then TRUNCATED and
-the packet counts as not written). RING_WRITE reads the bytes written to the
-current job's buffer, and RING_READ has no effect.
+the packet counts as not written). A budget stub that does not fit is handled
+the same way and keeps its BUDGET_STUB entry, so it raises BUDGET_STUB (from
+rda) and then PACKET_TOO_LARGE (from pack), and its flags are stub and
+truncated. RING_WRITE reads the bytes written to the current job's buffer, and
+RING_READ has no effect.
+
+A job-buffer write answered with an error halts the context like any AXI
+error. Words 9 and 10 of the record then count only the packets ahead of the
+first packet that had a burst refused, so the first word 9 bytes of the buffer
+always hold whole packets that memory accepted. The packets after it are still
+written (the drain finishes the segments already read), and they count in
+word 11, but not in words 9 and 10. RING_WRITE moves past every packet pack
+writes, so it can be ahead of word 9. For example, with packets of 2,624 and
+2,688 bytes and writes refused from offset 2,816, word 9 is 2,624 and word 10
+is 1.
 
 Input. The context reads the cube through the memory master (ID 9) in bursts
 that follow the rules of "Memory master", and feeds its ingest in line order.
@@ -1013,7 +1035,19 @@ In the archive variant, RING_BASE and RING_SIZE of a context give its output
 window, inside which every job buffer must lie; the descriptor ring must lie
 inside the input window. GEOMETRY, COMMIT and the shadow registers are not
 used and read as written. The configuration check at enable leaves out the
-geometry (checked per descriptor) and requires Q_ENTRIES of 2 or more.
+geometry (checked per descriptor) and requires Q_ENTRIES of 2 or more, and
+Q_HEAD and Q_TAIL below Q_ENTRIES.
+
+Q_HEAD is kept across a disable, so that pending entries run after the next
+enable, and Q_TAIL is checked only against the Q_ENTRIES of its write. A
+Q_ENTRIES rewritten smaller while the context is disabled can therefore leave
+Q_HEAD or Q_TAIL outside the ring, and the enable is then refused with
+CONFIG_INVALID bit 9 (the context halts with STATUS[2] set). To use the smaller
+ring, software disables the context, writes a Q_TAIL inside it, writes ABORT
+and enables the context once Q_CTRL[0] reads 0: the abort moves Q_HEAD to
+Q_TAIL (see Abort). An ENABLE written while the disabled queue is still
+skipping for an abort or writing a record takes effect when it is done, so the
+check sees the Q_HEAD the queue starts from.
 IRQ_PENDING[7:0] is set per completion record of queue ``i`` and [15:8] when
 context ``i`` logs an error entry or halts; bits 16 and 17 are as in the
 payload variant.
@@ -1057,7 +1091,10 @@ will latch, so Q_SKIPPED grows by ``(Q_TAIL - Q_HEAD) mod Q_ENTRIES`` with the
 Q_ENTRIES value of the cycle in which ABORT was written. For example, with
 Q_HEAD 15, Q_ENTRIES rewritten from 16 to 20 after the disable and Q_TAIL 1,
 the abort skips entries 15 to 19 and 0, Q_SKIPPED grows by 6 and Q_HEAD
-becomes 1.
+becomes 1. When that Q_ENTRIES is not above Q_HEAD, the entries from Q_HEAD on
+are outside the ring and only entries 0 to ``Q_TAIL - 1`` count, so Q_SKIPPED
+grows by Q_TAIL. For example, with Q_HEAD 6, Q_ENTRIES rewritten from 8 to 4
+and Q_TAIL 2, Q_SKIPPED grows by 2 and Q_HEAD becomes 2.
 
 A context RESET (CTRL[1]) during a job ends the job with status ABORTED and
 what it wrote so far, moves ``Q_HEAD`` past it, and the queue goes on with the

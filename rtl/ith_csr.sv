@@ -224,6 +224,7 @@ module ith_csr
 
   // Contexts: enable sequence, layout, job starts and control pulses
   logic [NumCtx-1:0] commit, reset_write, resume_write, abort_write, entries_short;
+  logic [NumCtx-1:0] index_outside, queue_busy;
   logic [NumCtx-1:0] latch, reset_pending, cfg_invalid;
   logic cfg_src_valid, cfg_src_ready;
   err_evt_t cfg_src;
@@ -249,6 +250,8 @@ module ith_csr
       .resume_write_i   (resume_write),
       .abort_write_i    (abort_write),
       .entries_short_i  (entries_short),
+      .index_outside_i  (index_outside),
+      .queue_busy_i     (queue_busy),
       .ctx_enable_o     (ctx_enable_o),
       .latch_o          (latch),
       .cfg_ok_o         (ctx_cfg_ok_o),
@@ -297,7 +300,9 @@ module ith_csr
         .queue_entries_o(queue_entries_o),
         .queue_abort_o  (queue_abort_o),
         .queue_status_i (queue_status_i),
-        .entries_short_o(entries_short)
+        .entries_short_o(entries_short),
+        .index_outside_o(index_outside),
+        .busy_o         (queue_busy)
     );
   end else begin : g_no_queues
     logic unused_queues;
@@ -306,6 +311,8 @@ module ith_csr
     assign queue_rd_data = '0;
     assign abort_write = '0;
     assign entries_short = '0;
+    assign index_outside = '0;
+    assign queue_busy = '0;
     assign queue_cfg_o = '0;
     assign queue_tail_o = '0;
     assign queue_entries_o = '0;

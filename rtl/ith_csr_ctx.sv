@@ -25,6 +25,8 @@ module ith_csr_ctx
     input logic       [NumCtx-1:0] resume_write_i,
     input logic       [NumCtx-1:0] abort_write_i,
     input logic       [NumCtx-1:0] entries_short_i,
+    input logic       [NumCtx-1:0] index_outside_i,
+    input logic       [NumCtx-1:0] queue_busy_i,
 
     // latched configuration
     output logic    [NumCtx-1:0]      ctx_enable_o,
@@ -115,9 +117,12 @@ module ith_csr_ctx
   layout_t calc_layout;
   logic [NumCfgChecks-1:0] calc_err;
 
+  // An archive enable waits while the disabled queue still skips for an abort
+  // or writes a record, so that the ring check sees the Q_HEAD the queue will
+  // start from.
   for (genvar i = 0; i < NumCtx; i++) begin : g_request
     assign calc_request[i] = (en_state_q[i] == EnWait) && enable_bit_i[i] &&
-        (ctx_state_i[i] == CTX_DISABLED);
+        (ctx_state_i[i] == CTX_DISABLED) && !(Archive && queue_busy_i[i]);
   end
 
   always_comb begin
@@ -182,6 +187,7 @@ module ith_csr_ctx
 
   // checks at enable, with Q_ENTRIES and without the geometry in the archive variant
   logic entries_short_q;
+  logic index_outside_q;
   logic [NumCfgChecks-1:0] enable_err;
   logic enable_ok;
 
@@ -190,6 +196,7 @@ module ith_csr_ctx
     if (Archive) begin
       enable_err = calc_err & ArchiveEnableChecks;
       enable_err[CfgErrEntries] = entries_short_q;
+      enable_err[CfgErrQueueIndex] = index_outside_q;
     end
   end
 
@@ -227,10 +234,12 @@ module ith_csr_ctx
       cfg_err_req_q <= '0;
       cfg_err_detail_q <= '0;
       entries_short_q <= 1'b0;
+      index_outside_q <= 1'b0;
     end else begin
       if (|calc_grant) begin
         calc_ctx_q <= grant_idx;
         entries_short_q <= entries_short_i[grant_idx];
+        index_outside_q <= index_outside_i[grant_idx];
       end
 
       for (int unsigned i = 0; i < NumCtx; i++) begin

@@ -142,7 +142,7 @@ package ith_csr_pkg;
   localparam logic [OffsetW-1:0] RingSizeMin = 32'd512;
 
   // detail word of a CONFIG_INVALID entry, one bit per failed check
-  localparam int unsigned NumCfgChecks = 9;
+  localparam int unsigned NumCfgChecks = 10;
   localparam int unsigned CfgErrWidth = 0;
   localparam int unsigned CfgErrBands = 1;
   localparam int unsigned CfgErrLs = 2;
@@ -152,6 +152,7 @@ package ith_csr_pkg;
   localparam int unsigned CfgErrWorkSize = 6;
   localparam int unsigned CfgErrRingSize = 7;
   localparam int unsigned CfgErrEntries = 8;
+  localparam int unsigned CfgErrQueueIndex = 9;
 
   localparam int unsigned ErrlogDepth = 32;
   localparam int unsigned ErrlogCountW = 6;

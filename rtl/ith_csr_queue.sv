@@ -31,7 +31,9 @@ module ith_csr_queue
     output logic          [NumCtx-1:0][QueueIdxW-1:0] queue_entries_o,
     output logic          [NumCtx-1:0]                queue_abort_o,
     input  queue_status_t [NumCtx-1:0]                queue_status_i,
-    output logic          [NumCtx-1:0]                entries_short_o
+    output logic          [NumCtx-1:0]                entries_short_o,
+    output logic          [NumCtx-1:0]                index_outside_o,
+    output logic          [NumCtx-1:0]                busy_o
 );
 
   `include "ith_assert.svh"
@@ -56,13 +58,12 @@ module ith_csr_queue
 
   queue_words_t [NumCtx-1:0] words_q;
   queue_cfg_t   [NumCtx-1:0] cfg_q;
-  logic [NumCtx-1:0] queue_wr, tail_refused, abort_write;
+  logic [NumCtx-1:0] queue_wr, tail_refused, abort_write, aborting;
   logic [NumCtx-1:0] abort_q, abort_hold_q;
 
   // Q_TAIL check, against the register and, while enabled, the latched ring
   for (genvar i = 0; i < NumCtx; i++) begin : g_write
     logic [QueueIdxW-1:0] tail_next;
-    logic aborting;
 
     assign queue_wr[i] = wr_valid_i && wr_i.sel.job_queue[i];
     assign tail_next = QueueIdxW'(merge(words_q[i][QTail], wr_i.data, wr_i.mask));
@@ -71,13 +72,17 @@ module ith_csr_queue
          (ctx_on_i[i] && (tail_next >= cfg_q[i].entries)));
 
     // a second ABORT while one runs has no effect
-    assign aborting = queue_status_i[i].aborting || abort_q[i] || abort_hold_q[i];
+    assign aborting[i] = queue_status_i[i].aborting || abort_q[i] || abort_hold_q[i];
     assign abort_write[i] = queue_wr[i] && (wr_i.sel.word == QCtrl) && wr_i.mask[0] &&
-        wr_i.data[0] && !aborting;
+        wr_i.data[0] && !aborting[i];
   end
 
   assign tail_refused_o = |tail_refused;
   assign abort_write_o  = abort_write;
+  // a disabled queue still skipping for an abort or writing a record
+  for (genvar i = 0; i < NumCtx; i++) begin : g_busy
+    assign busy_o[i] = aborting[i] || queue_status_i[i].busy;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -104,6 +109,9 @@ module ith_csr_queue
     assign queue_tail_o[i] = words_q[i][QTail][QueueIdxW-1:0];
     assign queue_entries_o[i] = words_q[i][QEntries][QueueIdxW-1:0];
     assign entries_short_o[i] = words_q[i][QEntries][QueueIdxW-1:0] < QueueEntriesMin;
+    // Q_ENTRIES rewritten below Q_HEAD or Q_TAIL while the context was disabled
+    assign index_outside_o[i] = (queue_status_i[i].head >= words_q[i][QEntries][QueueIdxW-1:0]) ||
+        (words_q[i][QTail][QueueIdxW-1:0] >= words_q[i][QEntries][QueueIdxW-1:0]);
   end
 
   assign queue_cfg_o   = cfg_q;

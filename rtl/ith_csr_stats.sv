@@ -126,8 +126,9 @@ module ith_csr_stats
   end
 
   logic unused_fields;
-  assign unused_fields = ^{packet_i.slot, packet_i.stub, packet_i.flags, log_evt_i.code,
-                           log_evt_i.seg_num, log_evt_i.detail, queue_done_i};
+  assign unused_fields = ^{packet_i.slot, packet_i.stub, packet_i.budget_stub, packet_i.flags,
+                           packet_i.refused, log_evt_i.code, log_evt_i.seg_num, log_evt_i.detail,
+                           queue_done_i};
 
   `ITH_ASSERT(packet_ctx_in_range, packet_valid_i |-> 32'(packet_i.ctx) < NumCtx)
   `ITH_ASSERT(irq_follows_pending, irq_o == $past(|(irq_pending & irq_enable_i)))

@@ -1,7 +1,7 @@
 // Bookkeeping of one job queue: head and fetch indices, the descriptor that
 // waits for its turn, the job in progress and its counts, the abort, and the
 // completion record the queue asks for. A job ends when its last packet is
-// in and the stub entries its packets' flags call for are in the log, when
+// in and the stub entries its packets' reports call for are in the log, when
 // the drain of an abort, a disable or a RESET is over, or when a halt has
 // drained the context.
 
@@ -96,6 +96,8 @@ module ith_jobq_queue
   logic job_reset_q;
   logic start_reset_q;
   logic truncated_q;
+  // a packet of the job had a write burst refused
+  logic refused_q;
   logic [JobSegW:0] opened_q;
   logic [JobSegW:0] packets_q;
   logic [31:0] written_q;
@@ -163,15 +165,18 @@ module ith_jobq_queue
   assign reset_drained = job_reset_q && (state_i != CTX_DRAINING) && stream_idle_i &&
       pending_zero && settled && entries_in;
   // A packet may be reported before its stub entry is raised, so the record
-  // waits for the entries that the packets' flags call for, not only for
-  // those already raised.
+  // waits for the entries that the packet reports call for, not only for
+  // those already raised, and for the settle time, in which a halt caused by
+  // the last packet's write reaches the state input.
   assign job_complete = stream_done_i && (packets_q == (JobSegW + 1)'(job_q.segments)) &&
-      entries_in;
+      settled && entries_in;
   // the entry after the one in hand, where a disable resumes
   assign job_next = (phase_q == Q_JOB) || (phase_q == Q_RECORD) || (phase_q == Q_WRITING);
   assign skip_now = (phase_q == Q_IDLE) && aborting_q && drained;
-  assign skip_count = (abort_tail_q >= head_q) ? abort_tail_q - head_q :
-      abort_tail_q + abort_entries_q - head_q;
+  // Q_ENTRIES rewritten below Q_HEAD while disabled leaves the entries from
+  // Q_HEAD on outside the ring, so only those below Q_TAIL are counted.
+  assign skip_count = (head_q >= abort_entries_q) ? abort_tail_q :
+      (abort_tail_q >= head_q) ? abort_tail_q - head_q : abort_tail_q + abort_entries_q - head_q;
 
   // ---------------------------------------------------------------------------
   // Requests
@@ -250,6 +255,7 @@ module ith_jobq_queue
       job_reset_q <= 1'b0;
       start_reset_q <= 1'b0;
       truncated_q <= 1'b0;
+      refused_q <= 1'b0;
       opened_q <= '0;
       packets_q <= '0;
       written_q <= '0;
@@ -296,13 +302,16 @@ module ith_jobq_queue
         if (packet_counted) begin
           packets_q <= packets_q + 1'b1;
           flags_q   <= flags_q | packet_info_i.flags;
-          if (packet_info_i.written) begin
+          // words 9 and 10 end before the first packet with a refused burst
+          if (packet_info_i.refused) refused_q <= 1'b1;
+          if (packet_info_i.written && !packet_info_i.refused && !refused_q) begin
             written_q <= written_q + 32'd1;
             bytes_q   <= bytes_q + padded_bytes;
           end
           if (!packet_info_i.written || packet_info_i.flags.truncated) truncated_q <= 1'b1;
+          // a budget stub that did not fit calls for both entries
           if (packet_info_i.flags.truncated) large_due_q <= large_due_q + 1'b1;
-          else if (packet_info_i.flags.stub) budget_due_q <= budget_due_q + 1'b1;
+          if (packet_info_i.budget_stub) budget_due_q <= budget_due_q + 1'b1;
         end
         if (log_i && first_err_q == ERR_NONE) first_err_q <= log_code_i;
         if (log_i && log_code_i == ERR_BUDGET_STUB) budget_logged_q <= budget_logged_q + 1'b1;
@@ -375,6 +384,7 @@ module ith_jobq_queue
               job_off_q <= 1'b0;
               job_reset_q <= start_reset_q || reset_drain;
               truncated_q <= 1'b0;
+              refused_q <= 1'b0;
               opened_q <= '0;
               packets_q <= '0;
               written_q <= '0;
@@ -467,6 +477,8 @@ module ith_jobq_queue
   `ITH_ASSERT(packets_within_opened, packets_q <= opened_q || phase_q != Q_JOB)
   `ITH_ASSERT(stream_start_idle, stream_start_o |-> stream_idle_i)
   `ITH_ASSERT(entries_steady, running |-> entries_q == entries_i)
+  // csr refuses an enable with Q_HEAD or Q_TAIL outside the ring
+  `ITH_ASSERT(head_inside_ring, running && enable_q |-> head_q < entries_q && fetch_q < entries_q)
   // the record is decided only once the entries of the job's packets are in
   `ITH_ASSERT(
       packet_entries_in_job,

@@ -51,10 +51,9 @@ module ith_pack
     input  logic       wr_data_ready_i,
     output mem_wdata_t wr_data_o,
     input  logic       wr_done_i,
-    // The memory unit logs a write error and halts the context.
-    // verilator lint_off UNUSEDSIGNAL
+    // The memory unit logs a write error and halts the context, and the
+    // packet's report says that a burst was refused.
     input  logic       wr_err_i,
-    // verilator lint_on UNUSEDSIGNAL
 
     output logic     err_valid_o,
     input  logic     err_ready_i,
@@ -97,6 +96,10 @@ module ith_pack
   logic [31:0] table_bytes_q, body_bytes_q, packet_bytes_q, padded_q, write_bytes_q, need_q;
   logic [32:0] fixed_limit_q;
   logic stub_budget_q, too_large_q;
+  // rda's stub decision, from the segment's allocation records
+  logic stub_alloc_q;
+  // a write burst of the packet answered with an error
+  logic refused_q;
   packet_kind_e kind_q;
   // archive variant: fewer than 32 bytes left in the job buffer
   logic buffer_full;
@@ -173,6 +176,8 @@ module ith_pack
       padded_q <= '0;
       write_bytes_q <= '0;
       stub_budget_q <= 1'b0;
+      stub_alloc_q <= 1'b0;
+      refused_q <= 1'b0;
       too_large_q <= 1'b0;
       kind_q <= KIND_FULL;
       ring_write_q <= '0;
@@ -188,6 +193,8 @@ module ith_pack
       if (err_valid_q && err_ready_i) err_valid_q <= 1'b0;
       if (head_valid_q && head_ready) head_valid_q <= 1'b0;
       if (rd_data_valid_i && rd_data_i.err && state_q == S_SIZE) read_error_q <= 1'b1;
+      if (alloc_valid_i && alloc_ready_o) stub_alloc_q <= alloc_i.stub;
+      if (wr_done_i && wr_err_i) refused_q <= 1'b1;
 
       unique case (state_q)
         S_IDLE: begin
@@ -196,6 +203,9 @@ module ith_pack
             job_q <= job_i;
             ctx_q <= CtxIdxW'(job_i.ctx);
             read_error_q <= 1'b0;
+            stub_budget_q <= 1'b0;
+            stub_alloc_q <= 1'b0;
+            refused_q <= 1'b0;
             ring_size_q <= region_i[CtxIdxW'(job_i.ctx)].ring_size;
             // the space left in a job buffer, or the most a ring can hold
             ring_limit_q <= Archive ?
@@ -230,8 +240,10 @@ module ith_pack
               table_bytes_q <= (table_bits + 32'd7) >> 3;
               fixed_limit_q <= {1'b0, fixed_bits} + {1'b0, FixedSlack};
             end
+            // We take the stub decision of rda, which raises the BUDGET_STUB
+            // entry, so that the flag and the entry never disagree.
             3'd1: begin
-              stub_budget_q <= budget_bits < {2'b0, fixed_limit_q};
+              stub_budget_q <= stub_alloc_q;
               body_bytes_q  <= 32'(HeaderBytes) + table_bytes_q;
             end
             3'd2: packet_bytes_q <= body_bytes_q + portion_bytes;
@@ -712,9 +724,11 @@ module ith_pack
     done_o.ctx = job_q.ctx;
     done_o.slot = job_q.slot;
     done_o.stub = (kind_q == KIND_STUB) || (kind_q == KIND_LARGE);
+    done_o.budget_stub = stub_budget_q;
     done_o.bytes = done_o.stub ? 32'(StubBytes) : packet_bytes_q;
     done_o.flags = flags;
     done_o.written = (write_bytes_q != '0);
+    done_o.refused = refused_q;
   end
 
   assign err_valid_o = err_valid_q;
@@ -758,6 +772,11 @@ module ith_pack
       alloc_valid_i && alloc_ready_o |-> alloc_i.ctx == job_q.ctx && alloc_i.slot == job_q.slot)
   `ITH_ASSERT(ring_write_aligned, ring_write_q[ctx_q][4:0] == '0)
   `ITH_ASSERT(packet_fits_ring, ring_start |-> fits_q)
+  // pack's own sizing agrees with rda's stub decision
+  `ITH_ASSERT(
+      stub_as_sized,
+      state_q == S_DECIDE && step_q == 3'd2 |-> stub_budget_q == (budget_bits < {2'b0, fixed_limit_q}))
+  `ITH_ASSERT(refused_while_writing, wr_done_i && wr_err_i |-> state_q == S_WRITE)
   `ITH_ASSERT(ring_write_after_finish, $changed(ring_write_q) |-> $past
                                        (ring_finished || (|ctx_job_start_i)))
   `ITH_ASSERT(ring_write_moves_by_packet, ring_finished |-> ring_end == expected_end)

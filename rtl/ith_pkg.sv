@@ -419,6 +419,8 @@ package ith_pkg;
     logic [GroupW-1:0]                group;
     logic [BitplaneW-1:0]             top;
     logic [MaxLayers-1:0][ChunkW-1:0] layer_cut;
+    // budget below the fixed bits, the same in every record of a segment
+    logic                             stub;
     logic                             last;
   } alloc_t;
 
@@ -452,8 +454,12 @@ package ith_pkg;
     logic [SlotW-1:0] slot;
     logic [31:0]      bytes;
     logic             stub;
+    // rda's budget stub, also when it did not fit the job buffer
+    logic             budget_stub;
     seg_flags_t       flags;
     logic             written;
+    // a write burst of the packet was answered with an error
+    logic             refused;
   } pack_done_t;
 
   // ---------------------------------------------------------------------------

@@ -517,6 +517,8 @@ module ith_rda
   assign alloc_o.group = GroupW'(walk_group_q);
   assign alloc_o.top = walk_top_q;
   assign alloc_o.layer_cut = cut_q;
+  // the same decision raises the BUDGET_STUB entry below
+  assign alloc_o.stub = (avail_q < 0);
   assign alloc_o.last = (walk_group_q + 1'b1 == seg_q[walk_seg_q].groups);
 
   // The RD entry in use and its rate step are registered a clock ahead, so

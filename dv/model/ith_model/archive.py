@@ -187,16 +187,23 @@ class Output:
     error: int
 
 
-def job_output(results, size):
+def job_output(results, size, refused_from=None):
     """Packets written back to back from offset 0, each padded to 32 bytes. A packet
     that does not fit becomes the stub with the stub and truncated flags, written
     when 32 bytes are left. flags is the OR over every packet of the job, also
-    over one that was not written."""
+    over one that was not written.
+
+    refused_from is the buffer offset from which memory answers writes with an
+    error. The first packet that reaches it halts the context, so the job ends
+    with ERROR, and written and packets count only the packets before it. The
+    packets after it depend on where the drain found the job, so flags and the
+    image past that packet are not the hardware's then."""
     image = bytearray()
     packets = 0
     flags = 0
     status = DONE
     errors = []
+    counted = None
     for result in results:
         data = result.packet
         errors += packet_errors(result)
@@ -208,10 +215,16 @@ def job_output(results, size):
             if size - len(image) < PAD:
                 flags |= data[2]
                 continue
+        if (refused_from is not None and counted is None and
+                len(image) + padded(len(data)) > refused_from):
+            counted = (len(image), packets)
+            status = ERROR
+            errors.append(ERR_AXI_RESPONSE)
         flags |= data[2]
         image += data + bytes(padded(len(data)) - len(data))
         packets += 1
-    return Output(bytes(image), len(image), packets, flags, status, errors[0] if errors else 0)
+    written, packets = counted if counted else (len(image), packets)
+    return Output(bytes(image), written, packets, flags, status, errors[0] if errors else 0)
 
 
 def record_words(status, error=0, written=0, packets=0, flags=0, tag=0, failed=0):

@@ -108,6 +108,24 @@ def test_job_output_fits_and_truncates():
     assert cut.flags == pk.FLAG_STUB | pk.FLAG_TRUNCATED
 
 
+def test_job_output_refused_write():
+    config = small_config()
+    data = cube.generate(5, 192, 8, 4)
+    results = ar.encode_job(data, config)
+    sizes = [ar.padded(len(r.packet)) for r in results]
+
+    # memory refuses writes from the middle of the second packet on: the
+    # record counts the first packet only
+    refused = ar.job_output(results, sum(sizes), refused_from=sizes[0] + sizes[1] // 2)
+    assert refused.status == ar.ERROR and refused.error == ar.ERR_AXI_RESPONSE
+    assert refused.written == sizes[0] and refused.packets == 1
+
+    # a packet that ends exactly where the refused range starts is counted
+    edge = ar.job_output(results, sum(sizes), refused_from=sizes[0] + sizes[1])
+    assert edge.written == sizes[0] + sizes[1] and edge.packets == 2
+    assert edge.status == ar.ERROR
+
+
 def test_records():
     output = ar.Output(b'', 96, 2, 0x01, ar.DONE, 0)
     assert ar.done_record(output, 7) == [1 << 31, 96, 2, 1, 7, 0, 0, 0]

@@ -107,6 +107,10 @@ class Checker:
                 where, record[0], ar.ERR_AXI_RESPONSE))
         if record[4:] != [entry['tag'], 0, 0, 0]:
             self.fail('%s: record words 12 to 15 %s' % (where, hexwords(record[4:])))
+        # words 9 and 10 count the packets ahead of the first refused burst
+        if record[1:3] != entry['record'][1:3]:
+            self.fail('%s: record words 9 and 10 %s, expected %s' % (
+                where, hexwords(record[1:3]), hexwords(entry['record'][1:3])))
         image = self.expected_image(name)
         if buffer[:good] != image[:good]:
             self.compare_buffer(where, name, buffer[:good], image[:good])

@@ -690,6 +690,7 @@ def write_error(writer, seed):
     first['kind'] = 'write_error'
     good = -(-len(first['results'][0].packet) // 256) * 256
     first['good_bytes'] = good
+    first['output'] = ar.job_output(first['results'], first['size'], refused_from=good)
     for plan in plans:
         store_first(writer, plan, len(plan.entries))
     start(writer, plans)
@@ -732,6 +733,7 @@ def halted_reset(writer, seed):
     first['kind'] = 'write_error'
     good = -(-len(first['results'][0].packet) // 256) * 256
     first['good_bytes'] = good
+    first['output'] = ar.job_output(first['results'], first['size'], refused_from=good)
     for plan in plans:
         store_first(writer, plan, len(plan.entries))
     start(writer, plans)
@@ -1033,6 +1035,66 @@ def describe(entry):
         entry['job'].order, ' truncated' if entry['output'].status == ar.TRUNCATED else '')
 
 
+def queue_shrink(writer, seed):
+    """Q_ENTRIES rewritten below Q_HEAD and Q_TAIL while the context is disabled: the
+    enable is refused with CONFIG_INVALID bit 9, a RESET drains the halted context
+    back to halted, RESUME leaves it halted, and after a disable an ABORT with Q_TAIL
+    inside the smaller ring moves Q_HEAD there, so the next enable runs."""
+    g = base
+    writer.begin_phase(0)
+    target = Plan(0, entries=8)
+    for n in range(6):
+        make_entry(writer, target, small(10 + n), seed)
+    other = Plan(1, entries=4)
+    for n in range(2):
+        make_entry(writer, other, job(16, 4, 50 + 20 * n), seed)
+    plans = [target, other]
+    store_first(writer, target, 6)
+    store_first(writer, other, 2)
+    start(writer, plans)
+    writer.write(g.queue_reg(1, g.Q_TAIL), 2)
+    other.submitted = 2
+    submit(writer, target, 6)
+    wait_records(writer, target, 6, 'queue 0 six records')
+    writer.poll(g.queue_reg(0, g.Q_HEAD), 6, 0xFFFF, 'queue 0 head at 6', 4000)
+    dump_done(writer, target, 6)
+
+    writer.write(g.ctx_reg(0, g.CTX_CTRL), 0)
+    writer.poll(g.ctx_reg(0, g.CTX_STATUS), 0, 3, 'context 0 disabled', 20000)
+    writer.write(g.queue_reg(0, g.Q_ENTRIES), 4)
+    writer.write(g.ctx_reg(0, g.CTX_CTRL), 1)
+    writer.poll(g.ctx_reg(0, g.CTX_STATUS), 7, 7, 'context 0 halted, Q_HEAD outside the ring',
+                2000)
+    writer.write(g.ctx_reg(0, g.CTX_CTRL), 3)
+    writer.poll(g.ctx_reg(0, g.CTX_CTRL), 1, 3, 'context 0 reset done', 20000)
+    writer.read(g.ctx_reg(0, g.CTX_STATUS), 7, 7, 'context 0 halted again after the RESET')
+    writer.write(g.ctx_reg(0, g.CTX_CTRL), 5)
+    writer.command('wait', 2000)
+    writer.read(g.ctx_reg(0, g.CTX_STATUS), 7, 7, 'context 0 still halted after RESUME')
+    writer.read(g.queue_reg(0, g.Q_JOBS), 6, what='queue 0 no job while halted')
+
+    # Q_HEAD 6 is outside a ring of 4, so the abort counts entries 0 and 1
+    writer.write(g.ctx_reg(0, g.CTX_CTRL), 0)
+    writer.poll(g.ctx_reg(0, g.CTX_STATUS), 0, 3, 'context 0 disabled again', 20000)
+    writer.write(g.queue_reg(0, g.Q_TAIL), 2)
+    writer.write(g.queue_reg(0, g.Q_CTRL), 1)
+    writer.poll(g.queue_reg(0, g.Q_CTRL), 0, 1, 'queue 0 abort while disabled done', 20000)
+    writer.read(g.queue_reg(0, g.Q_SKIPPED), 2, what='queue 0 skip in the smaller ring')
+    writer.read(g.queue_reg(0, g.Q_HEAD), 2, 0xFFFF, 'queue 0 head at the new tail')
+    target.ring = 4
+    make_entry(writer, target, small(30), seed)
+    writer.command('fill', target.entries[6]['out'], target.entries[6]['size'] + g.SLACK,
+                   g.PATTERN)
+    configure(writer, target)
+    writer.poll(g.ctx_reg(0, g.CTX_STATUS), 1, 7, 'context 0 running in the smaller ring', 2000)
+    submit(writer, target, 1)
+    finish_queue(writer, target, skipped=2)
+    finish_queue(writer, other)
+    writer.phase['faults'] = dict(contexts=[0])
+    writer.phase['log'] = [[5, 0, 0x200], [ar.ERR_RESET_DRAIN, 0, 2]]
+    close(writer, plans)
+
+
 def register(module, tests):
     global base
     base = module
@@ -1048,4 +1110,5 @@ def register(module, tests):
         'abort_disabled': abort_disabled,
         'reset_mid_job': reset_mid_job,
         'halted_reset': halted_reset,
+        'queue_shrink': queue_shrink,
     })

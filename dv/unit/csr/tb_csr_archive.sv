@@ -577,6 +577,57 @@ module tb_csr_archive;
     if (segcfg[0] !== segcfg_seen) fail("COMMIT changed the settings of an archive context");
   endtask
 
+  // An enable with Q_HEAD or Q_TAIL not below Q_ENTRIES is refused with
+  // CONFIG_INVALID bit 9, and an enable written while an abort of the disabled
+  // queue skips waits for the skip.
+  task automatic expect_config_invalid(input int q, input logic [31:0] detail);
+    logic [31:0] data;
+    wait_state(q, CTX_HALTED);
+    if (ctx_cfg_ok[q]) fail($sformatf("context %0d halted with its check passed", q));
+    axil_read(RegErrlogData0, data);
+    if (data !== {4'(ERR_CONFIG_INVALID), 1'b0, 3'(q), 24'h0})
+      fail($sformatf("CONFIG_INVALID entry %h for context %0d", data, q));
+    expect_rd(RegErrlogData1, detail, $sformatf("failed checks of context %0d", q));
+  endtask
+
+  task automatic test_queue_index();
+    queue_cfg_t expected;
+    int q = 6;
+    int n;
+    test_name = "queue_index";
+    // Q_HEAD of the queue above the new Q_ENTRIES
+    setup_queue(q, 32'd8, 8'd1, 32'h0001_0000, 32'hFFFF_F000, expected);
+    wr(qaddr(q, QTail), 32'd2);
+    queue_status[q].head = 16'd9;
+    wr(caddr(q, CtxCtrl), 32'h1);
+    expect_config_invalid(q, 32'h200);
+    wr(caddr(q, CtxCtrl), 32'h0);
+    wait_state(q, CTX_DISABLED);
+    // Q_TAIL written before Q_ENTRIES was made smaller
+    queue_status[q].head = 16'd1;
+    wr(qaddr(q, QTail), 32'd7);
+    wr(qaddr(q, QEntries), 32'd4);
+    wr(caddr(q, CtxCtrl), 32'h1);
+    expect_config_invalid(q, 32'h200);
+    wr(caddr(q, CtxCtrl), 32'h0);
+    wait_state(q, CTX_DISABLED);
+    // the enable waits while the queue skips, then finds Q_HEAD inside the ring
+    wr(qaddr(q, QTail), 32'd3);
+    queue_status[q].head = 16'd9;
+    queue_status[q].aborting = 1'b1;
+    wr(caddr(q, CtxCtrl), 32'h1);
+    cycles(60);
+    if (ctx_state[q] != CTX_DISABLED) fail("enable taken while the queue still skips");
+    queue_status[q].head = 16'd3;
+    queue_status[q].aborting = 1'b0;
+    wait_state(q, CTX_RUNNING);
+    if (queue_cfg[q].entries !== 16'd4) fail("Q_ENTRIES not latched at the enable");
+    wr(caddr(q, CtxCtrl), 32'h0);
+    wait_state(q, CTX_DISABLED);
+    queue_status[q] = '0;
+    expect_rd(RegErrlogStatus, 32'h0, "error log after the pops");
+  endtask
+
   string dir;
   int seed;
 
@@ -611,6 +662,7 @@ module tb_csr_archive;
     test_tail_abort();
     test_irq();
     test_unused();
+    test_queue_index();
 
     $display("TEST PASSED: csr archive seed %0d, %0d cycles", seed, cycle);
     $finish;

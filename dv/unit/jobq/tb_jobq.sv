@@ -43,6 +43,8 @@ module tb_jobq;
     bit late_entry;
     bit stub_late;
     int unwritten_seg;
+    int unfit_stub_seg;
+    int refused_seg;
     job_status_e status;
     logic [7:0] failed;
     err_code_e error;
@@ -270,6 +272,8 @@ module tb_jobq;
     j.late_entry = 1'b0;
     j.stub_late = 1'b0;
     j.unwritten_seg = -1;
+    j.unfit_stub_seg = -1;
+    j.refused_seg = -1;
     j.status = JOB_DONE;
     j.failed = '0;
     j.error = ERR_NONE;
@@ -408,6 +412,8 @@ module tb_jobq;
     bit written;
     bit late_entry;
     bit stub_late;
+    bit budget_stub;
+    bit refused;
   } packet_t;
 
   // An entry that reaches the log long after its packet. A hidden one is not
@@ -436,6 +442,7 @@ module tb_jobq;
   longint rec_bytes[NumCtx];
   seg_flags_t rec_flags[NumCtx];
   err_code_e rec_first_err[NumCtx];
+  bit rec_refused[NumCtx];
   bit sent;
   err_evt_t inject_q[$];
   late_t late_q[$];
@@ -452,11 +459,22 @@ module tb_jobq;
     p.late_entry = j.late_entry && exp_beats[c].size() == 0;
     // a budget stub whose entry is raised only after the packet is reported
     p.stub_late = j.stub_late && exp_beats[c].size() == 0;
+    p.budget_stub = p.stub_late;
+    p.refused = (seg_count[c] - 1 == j.refused_seg);
     if (p.stub_late) p.flags.stub = 1'b1;
     if (seg_count[c] - 1 == j.unwritten_seg) begin
       p.written = 1'b0;
       p.flags.stub = 1'b1;
       p.flags.truncated = 1'b1;
+    end
+    // a budget stub with no room left in the job buffer, whose BUDGET_STUB
+    // entry reaches the log only after the packet and its PACKET_TOO_LARGE
+    if (seg_count[c] - 1 == j.unfit_stub_seg) begin
+      p.written = 1'b0;
+      p.flags.stub = 1'b1;
+      p.flags.truncated = 1'b1;
+      p.budget_stub = 1'b1;
+      p.stub_late = 1'b1;
     end
     packets[c].push_back(p);
     seg_open[c] = 1'b0;
@@ -484,6 +502,7 @@ module tb_jobq;
     rec_bytes[c] = 0;
     rec_flags[c] = '0;
     rec_first_err[c] = ERR_NONE;
+    rec_refused[c] = 1'b0;
   endfunction
 
   // a drain or halt: the segment being received ends with no lines
@@ -611,13 +630,29 @@ module tb_jobq;
           packet.slot <= '0;
           packet.bytes <= 32'(p.bytes);
           packet.stub <= p.flags.stub;
+          packet.budget_stub <= p.budget_stub;
           packet.flags <= p.flags;
           packet.written <= p.written;
+          packet.refused <= p.refused;
           slots_used[c]--;
           rec_flags[c] = rec_flags[c] | p.flags;
-          if (p.written) begin
+          // words 9 and 10 stop before the first packet with a refused burst
+          if (p.refused) rec_refused[c] = 1'b1;
+          if (p.written && !rec_refused[c]) begin
             rec_written[c]++;
             rec_bytes[c] += longint'((p.bytes + 31) / 32 * 32);
+          end
+          // the memory logs the refused burst and halts the context, which
+          // ends the segment being read
+          if (p.refused) begin
+            err_evt_t e;
+            e.code = ERR_AXI_RESPONSE;
+            e.ctx = CtxW'(c);
+            e.seg_num = '0;
+            e.detail = 32'h12;
+            inject_q.push_back(e);
+            ctx_state[c] <= CTX_HALTED;
+            stop_context(c, 1'b1);
           end
           // pack raises PACKET_TOO_LARGE with the packet it did not fit
           if (p.flags.truncated) begin
@@ -1350,6 +1385,92 @@ module tb_jobq;
     if (late_q.size() != 0) fail("stub entry still to come after the record");
   endtask
 
+  // The last packet is a budget stub that found no room in the job buffer:
+  // flagged stub and truncated, not written, with PACKET_TOO_LARGE at once and
+  // BUDGET_STUB raised 100 cycles later. The record waits for both entries.
+  task automatic phase_unfit_stub();
+    job_t j;
+    int   c = 0;
+    int   head = int'(queue_status[c].head);
+    int   jobs_before = int'(queue_status[c].jobs);
+    $display("phase budget stub with no room, its entry after the packet");
+    ready_pct[c] = 100;
+    j = new_job(c, head, 70, 0, 3, 2);
+    j.unfit_stub_seg = 1;
+    j.status = JOB_TRUNCATED;
+    add_job(j);
+    set_tail(c, (head + 1) % Entries);
+    wait_queue(c, (head + 1) % Entries);
+    if (late_q.size() != 0) fail("stub entry still to come after the record");
+    check_counts(c, jobs_before + 1, int'(queue_status[c].skipped));
+  endtask
+
+  // The second packet of a three-segment job has a write burst refused: the
+  // context halts, and the ERROR record counts the first packet only. The
+  // queue takes its next job after RESUME.
+  task automatic phase_write_refused();
+    job_t j;
+    int   c = 1;
+    int   head = int'(queue_status[c].head);
+    $display("phase job buffer write refused");
+    ready_pct[c] = 100;
+    j = new_job(c, head, 150, 0, 3, 2);
+    j.refused_seg = 1;
+    j.status = JOB_ERROR;
+    add_job(j);
+    add_job(new_job(c, (head + 1) % Entries, 20, 0, 3, 2));
+    set_tail(c, (head + 2) % Entries);
+    wait_queue(c, (head + 1) % Entries);
+    if (ctx_state[c] != CTX_HALTED) fail("ctx 1 not halted by the refused write");
+    repeat (500) @(negedge clk);
+    if (32'(queue_status[c].head) != 32'((head + 1) % Entries)) fail("a job ran while halted");
+    resume[c] = 1'b1;
+    @(negedge clk);
+    resume[c] = 1'b0;
+    wait_queue(c, (head + 2) % Entries);
+  endtask
+
+  // ABORT of a disabled queue whose Q_ENTRIES was rewritten below Q_HEAD:
+  // the entries from Q_HEAD on are outside the ring, so the skip counts the
+  // Q_TAIL entries below the tail and Q_HEAD becomes Q_TAIL.
+  task automatic phase_abort_shrunk_ring();
+    int c = 2;
+    int head;
+    int jobs_before;
+    int skipped_before;
+    int ring = 3;
+    int tail = 1;
+    $display("phase abort while disabled, Q_ENTRIES below Q_HEAD");
+    ready_pct[c] = 100;
+    head = int'(queue_status[c].head);
+    while (head <= ring + tail) begin
+      add_job(new_job(c, head, 8, 0, 3, 2));
+      set_tail(c, (head + 1) % Entries);
+      wait_queue(c, (head + 1) % Entries);
+      head = int'(queue_status[c].head);
+    end
+    jobs_before = int'(queue_status[c].jobs);
+    skipped_before = int'(queue_status[c].skipped);
+    if (head <= ring + tail) fail("phase needs Q_HEAD above Q_ENTRIES + Q_TAIL");
+    ctx_enable[c] = 1'b0;
+    ctx_state[c] <= CTX_DISABLED;
+    repeat (5) @(negedge clk);
+    queue_entries[c] = QueueIdxW'(ring);
+    queue_tail[c] = QueueIdxW'(tail);
+    @(negedge clk);
+    queue_abort[c] = 1'b1;
+    @(negedge clk);
+    queue_abort[c] = 1'b0;
+    wait_idle(c, 1000);
+    check_skip(c, tail, jobs_before, skipped_before + tail);
+    queue_entries[c] = QueueIdxW'(Entries);
+    enable_again(c);
+    add_job(new_job(c, tail, 20, 1, 1, 1));
+    set_tail(c, tail + 1);
+    wait_queue(c, tail + 1);
+    check_counts(c, jobs_before + 1, skipped_before + tail);
+  endtask
+
   // A descriptor read waits at the AR port while its context is disabled and
   // the queue's ring and input window shrink under it, as a new enable would
   // latch them. The burst keeps the window it was issued in.
@@ -1390,7 +1511,7 @@ module tb_jobq;
   // Run
   // ---------------------------------------------------------------------------
 
-  localparam string MeetingPhases[8] = '{
+  localparam string MeetingPhases[11] = '{
       "reset_at_start",
       "abort_at_disable",
       "disable_in_abort",
@@ -1398,7 +1519,10 @@ module tb_jobq;
       "tail_at_abort",
       "tail_at_head_move",
       "entry_after_packet",
-      "window_shrink"
+      "window_shrink",
+      "unfit_stub",
+      "write_refused",
+      "abort_shrunk_ring"
   };
   string only;
 
@@ -1412,6 +1536,9 @@ module tb_jobq;
       "tail_at_head_move": phase_tail_at_head_move();
       "entry_after_packet": phase_entry_after_packet();
       "window_shrink": phase_window_shrink();
+      "unfit_stub": phase_unfit_stub();
+      "write_refused": phase_write_refused();
+      "abort_shrunk_ring": phase_abort_shrunk_ring();
       default: fail($sformatf("unknown phase %s", name));
     endcase
   endtask
@@ -1468,6 +1595,8 @@ module tb_jobq;
       end
       for (int c = 0; c < NumCtx; c++) wait_queue(c, 2);
       run_phase(only);
+      // the last record is checked at the clock after Q_HEAD moves
+      repeat (4) @(negedge clk);
     end else begin
       fork
         begin

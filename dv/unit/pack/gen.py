@@ -373,8 +373,10 @@ def main():
                 coded_beats.append(bytes(image[i:i + 32]))
         for i in range(0, len(padded), 32):
             expect_beats.append(padded[i:i + 32])
+        # rda's stub decision travels with every allocation record
         for g, (top, cuts) in enumerate(groups):
-            allocs.append((ctx, job['slot'], g, top, cuts, int(g == group_count - 1)))
+            allocs.append((ctx, job['slot'], g, top, cuts, int(g == group_count - 1),
+                           int(kind == 'stub')))
         jobs.append(job)
 
     def beat_hex(b):
@@ -399,8 +401,8 @@ def main():
                         ' %x %x %x\n' % (kinds[job['kind']], job['stride'], job['table_offset']))
     with open(os.path.join(args.out, 'alloc.txt'), 'w') as f:
         f.write('%d\n' % len(allocs))
-        for ctx, slot, g, top, cuts, last in allocs:
-            f.write('%x %x %x %x %x %x %x %x %x\n' % (ctx, slot, g, top, *cuts, last))
+        for ctx, slot, g, top, cuts, last, stub in allocs:
+            f.write('%x %x %x %x %x %x %x %x %x %x\n' % (ctx, slot, g, top, *cuts, last, stub))
     summary = {k: sum(1 for j in jobs[:args.jobs] if j['kind'] == k) for k in kinds}
     print('gen: %d jobs %s, %d coded beats, %d packet beats' %
           (args.jobs, summary, len(coded_beats), len(expect_beats)))

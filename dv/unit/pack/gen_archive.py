@@ -115,6 +115,7 @@ def write(out, seed):
         for k, (job, lay, image, groups, group_count, packet, kind, packet_bytes) in \
                 enumerate(segs):
             flags = packet[2]
+            budget_stub = int(kind == 'stub')
             space = size - offset
             padded = padded_length(packet)
             written = True
@@ -142,7 +143,8 @@ def write(out, seed):
             for i in range(0, len(data), BEAT):
                 expect_beats.append(data[i:i + BEAT])
             for g, (top, cuts) in enumerate(groups):
-                allocs.append((job['ctx'], job['slot'], g, top, cuts, int(g == group_count - 1)))
+                allocs.append((job['ctx'], job['slot'], g, top, cuts, int(g == group_count - 1),
+                               budget_stub))
             records.append(job)
     gen.RING_SIZES = saved
 
@@ -167,8 +169,8 @@ def write(out, seed):
                                           job['written'], job['done_flags']))
     with open(os.path.join(out, 'alloc_archive.txt'), 'w') as f:
         f.write('%d\n' % len(allocs))
-        for ctx, slot, g, top, cuts, last in allocs:
-            f.write('%x %x %x %x %x %x %x %x %x\n' % (ctx, slot, g, top, *cuts, last))
+        for ctx, slot, g, top, cuts, last, stub in allocs:
+            f.write('%x %x %x %x %x %x %x %x %x %x\n' % (ctx, slot, g, top, *cuts, last, stub))
     summary = {k: sum(1 for j in records if j['kind'] == k) for k in kinds}
     print('gen: archive run, %d jobs in %d buffers %s, %d not written' %
           (len(records), len(plan), summary, sum(1 for j in records if not j['written'])))

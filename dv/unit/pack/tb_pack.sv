@@ -445,6 +445,9 @@ module tb_pack;
         if (!published) fail($sformatf("job %0d: done before RING_WRITE moved", j));
         want_stub  = (jobs[j][FKind] == KindStub || jobs[j][FKind] == KindLarge);
         want_bytes = want_stub ? 8 : (jobs[j][FKind] == KindHead ? 32 : jobs[j][FBytes]);
+        if (done_q.budget_stub != (jobs[j][FKind] == KindStub) || done_q.refused)
+          fail($sformatf("job %0d: done budget stub %0d refused %0d", j, done_q.budget_stub,
+                         done_q.refused));
         if (int'(done_q.ctx) != int'(jobs[j][FCtx]) || int'(done_q.slot) != int'(jobs[j][FSlot]) ||
             done_q.bytes != want_bytes || done_q.stub != want_stub) begin
           fail($sformatf(

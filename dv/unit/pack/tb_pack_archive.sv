@@ -250,11 +250,16 @@ module tb_pack_archive;
           err_seen = 1;
         end
         if (done_hs) begin
-          logic want_stub;
+          logic want_stub, want_budget;
           int unsigned want_bytes, want_end;
           want_stub  = (jobs[j][FKind] == KindStub || jobs[j][FKind] == KindLarge);
           want_bytes = want_stub ? 8 : (jobs[j][FKind] == KindHead ? 32 : jobs[j][FBytes]);
           want_end   = jobs[j][FOffset] + (jobs[j][FWritten] != 0 ? 32 * jobs[j][FExpectBeats] : 0);
+          // a budget stub stays one when the buffer has no room for it
+          want_budget = jobs[j][FLines] != 0 && allocs[jobs[j][FAlloc]][9] != 0;
+          if (done_q.budget_stub != want_budget || done_q.refused)
+            fail($sformatf("job %0d: done budget stub %0d refused %0d, expected %0d 0", j,
+                           done_q.budget_stub, done_q.refused, want_budget));
           if (int'(done_q.ctx) != c || done_q.bytes != want_bytes || done_q.stub != want_stub ||
               done_q.written != jobs[j][FWritten][0] || done_q.flags != 8'(jobs[j][FDoneFlags]))
               begin

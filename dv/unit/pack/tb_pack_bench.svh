@@ -5,7 +5,7 @@
   logic [255:0] coded_mem[MaxCoded];
   logic [255:0] expect_mem[MaxExpect];
   int unsigned jobs[][NumFields];
-  int unsigned allocs[][9];
+  int unsigned allocs[][10];
   int num_jobs, num_allocs;
   string dir;
   int seed;

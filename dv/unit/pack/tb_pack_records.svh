@@ -13,7 +13,7 @@
     r = $fscanf(fd, "%d", num_allocs);
     allocs = new[num_allocs];
     for (int i = 0; i < num_allocs; i++) begin
-      for (int f = 0; f < 9; f++) r = $fscanf(fd, "%h", allocs[i][f]);
+      for (int f = 0; f < 10; f++) r = $fscanf(fd, "%h", allocs[i][f]);
     end
     $fclose(fd);
     if (n_coded > 0) $readmemh({dir, "/coded", suffix, ".hex"}, coded_mem, 0, n_coded - 1);
@@ -60,5 +60,6 @@
     a.top   = BitplaneW'(allocs[i][3]);
     for (int l = 0; l < 4; l++) a.layer_cut[l] = ChunkW'(allocs[i][4+l]);
     a.last = allocs[i][8][0];
+    a.stub = allocs[i][9][0];
     return a;
   endfunction
