@@ -96,8 +96,9 @@
 #define ITH_CFGERR_WEIGHT    (1u << 5)
 #define ITH_CFGERR_WORK_SIZE (1u << 6)
 #define ITH_CFGERR_RING_SIZE (1u << 7)
-/* archive variant: Q_ENTRIES below 2 (no bit is given for it in the interface text) */
+/* archive variant: Q_ENTRIES below 2, and Q_HEAD or Q_TAIL not below Q_ENTRIES */
 #define ITH_CFGERR_ENTRIES   (1u << 8)
+#define ITH_CFGERR_QUEUE_INDEX (1u << 9)
 
 /* Context registers */
 #define ITH_CTX_BASE(i)         (0x100u * ((i) + 1u))
