@@ -908,9 +908,9 @@ in), the entries that its packets call for are in the log, and no unit holds
 an error entry of the context that the log has not yet taken, the block writes
 one 32-byte beat over bytes 32 to 63 of the entry, then moves ``Q_HEAD`` and
 sets the queue's IRQ_PENDING bit. The queue counts the entries it waits for
-from the reports of the job's packets: a packet with the truncated flag calls
-for one PACKET_TOO_LARGE entry, and a budget stub for one BUDGET_STUB entry,
-also when it did not fit the job buffer (see Output). It counts the entries of
+from the reports of the job's packets: a stub that pack made for want of room
+calls for one PACKET_TOO_LARGE entry, and a budget stub for one BUDGET_STUB
+entry, also when it did not fit the job buffer (see Output). It counts the entries of
 both codes that the log takes for the context during the job, and the record
 waits until each count has reached its due. The record therefore does not
 depend on the order in which a unit raises an entry and reports its packet,
@@ -1037,6 +1037,9 @@ inside the input window. GEOMETRY, COMMIT and the shadow registers are not
 used and read as written. The configuration check at enable leaves out the
 geometry (checked per descriptor) and requires Q_ENTRIES of 2 or more, and
 Q_HEAD and Q_TAIL below Q_ENTRIES.
+IRQ_PENDING[7:0] is set per completion record of queue ``i`` and [15:8] when
+context ``i`` logs an error entry or halts; bits 16 and 17 are as in the
+payload variant.
 
 Q_HEAD is kept across a disable, so that pending entries run after the next
 enable, and Q_TAIL is checked only against the Q_ENTRIES of its write. A
@@ -1048,9 +1051,6 @@ and enables the context once Q_CTRL[0] reads 0: the abort moves Q_HEAD to
 Q_TAIL (see Abort). An ENABLE written while the disabled queue is still
 skipping for an abort or writing a record takes effect when it is done, so the
 check sees the Q_HEAD the queue starts from.
-IRQ_PENDING[7:0] is set per completion record of queue ``i`` and [15:8] when
-context ``i`` logs an error entry or halts; bits 16 and 17 are as in the
-payload variant.
 
 Abort
 ~~~~~

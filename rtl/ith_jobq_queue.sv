@@ -225,7 +225,7 @@ module ith_jobq_queue
   // ---------------------------------------------------------------------------
 
   logic unused_packet;
-  assign unused_packet = ^{packet_info_i.ctx, packet_info_i.slot, packet_info_i.stub};
+  assign unused_packet = ^{packet_info_i.ctx, packet_info_i.slot};
 
   logic packet_counted;
   logic [31:0] padded_bytes;
@@ -309,8 +309,11 @@ module ith_jobq_queue
             bytes_q   <= bytes_q + padded_bytes;
           end
           if (!packet_info_i.written || packet_info_i.flags.truncated) truncated_q <= 1'b1;
-          // a budget stub that did not fit calls for both entries
-          if (packet_info_i.flags.truncated) large_due_q <= large_due_q + 1'b1;
+          // Pack raises PACKET_TOO_LARGE for every stub it makes for want of
+          // room, which is a stub that is not a written budget stub. We do not
+          // go by the truncated flag, which a coded-area stop may also set.
+          if (packet_info_i.stub && (!packet_info_i.budget_stub || !packet_info_i.written))
+            large_due_q <= large_due_q + 1'b1;
           if (packet_info_i.budget_stub) budget_due_q <= budget_due_q + 1'b1;
         end
         if (log_i && first_err_q == ERR_NONE) first_err_q <= log_code_i;
