@@ -104,10 +104,10 @@ and completion records equal to the model's.
 | ith_bpc | eight list-free set-partitioning lanes with subtree skipping, a walker up to four chunks ahead of the coder, distortion, length tables, a bank freed once the walker has read the group's last word, a close stage that finishes the flush, the lengths and the store drain while the next group is walked, cutoff reports from a report stage that overlaps the next group, the coded-store area stop |
 | ith_mqc | arithmetic coder, one bin a cycle, terminated lengths resolved after the cutoff |
 | ith_rda | hull pipelined at up to one cutoff a clock, slope histogram, threshold, fill in group order, quality layers |
-| ith_pack | header, group table, resolution and quality order, ROI tier, stub, ring writes; job-buffer output in the archive variant (no wrap, no wait, the stub for want of space) |
+| ith_pack | header, group table, resolution and quality order, ROI tier, stub, ring writes; job-buffer output in the archive variant (no wrap, no wait, the stub for want of space); the budget stub taken from rda's allocation records; a refused ring write reported with its packet |
 | ith_sched | segment lifecycle, group dispatch by deficit-weighted round robin with strict-share token buckets (the default) or lending, each group to the open lane with the least estimated work ahead, an estimate that starts at the worst case until the context's first report after reset, enable or job start and is corrected at completion, lane-enable mask, drains with epochs, a context's next allocation overlapped with its previous packet when the ring has room for both |
-| ith_csr | register map, shadow set with commit, layout at enable, error log, interrupt; in the archive variant eight contexts, the queue registers, ABORT, and the latch of each job's geometry, settings and job buffer |
-| ith_jobq | archive variant only: descriptor fetch and checks, the cube read from memory into ingest, completion records once the stub entries that the job's packets call for are in the log, abort with the skip of pending entries (a disabled queue included, and kept through a disable), and an ABORTED record for a job whose context is disabled or reset, also between its start and csr's answer |
+| ith_csr | register map, shadow set with commit, layout at enable, error log, interrupt; in the archive variant eight contexts, the queue registers, ABORT, the latch of each job's geometry, settings and job buffer, and an enable refused while Q_HEAD or Q_TAIL is outside Q_ENTRIES |
+| ith_jobq | archive variant only: descriptor fetch and checks, the cube read from memory into ingest, completion records once the stub entries that the job's packets call for are in the log (both entries for a budget stub that did not fit), bytes and packets counted up to the first packet with a refused write, abort with the skip of pending entries (a disabled queue included, kept through a disable, and counted in a ring made smaller than Q_HEAD), and an ABORTED record for a job whose context is disabled or reset, also between its start and csr's answer |
 
 The reference model in `dv/model/` encodes and decodes segments (full decode,
 reduced resolution, quality layers, ROI tier) and computes MAD, MAE, RRMSE,
@@ -149,6 +149,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | fair share of lane cycles, archive, eight queues weighted 1:1:1:1:2:2:3:3, 36 windows from the first dispatch after every queue had one | worst 4.0%, 2.8%, 3.0% and 2.9% (weight 1), 1.1% and 1.4% (weight 2), 1.5% and 1.1% (weight 3) | 5% (target 2) | `make test`, bench `archive` (`fair_share`) |
 | archive queue protocol: tails written while queues run on rings of 2 to 16, aborts of empty, idle, disabled and busy queues, across the wrap and twice, restart after an abort, a context disabled or reset in mid-job, a job-buffer write answered with an error, random mixes and random aborts under memory stalls | 13 of 13 runs pass, every job buffer, completion record, head pointer and error entry as the model and the specification give them | use case 6 | `make test`, bench `archive` (`queue_tail`, `abort_restart`, `abort_disabled`, `queue_enable`, `write_error`, `disable_mid_job`, `reset_mid_job`, `random_mix`, `random_abort`, `tail_race`) |
 | archive queues, requests forced in their exact cycle: RESET between a job start and csr's answer, ABORT in the cycle of the disable, a disable during an abort, ABORT of a disabled queue after Q_ENTRIES was rewritten, Q_TAIL in the abort cycle and in the cycle Q_HEAD moves, a stub entry raised 100 cycles after its packet, a ring and input window shrunk under a descriptor read in flight | the full jobq runs of seeds 1 and 2 and each case on its own pass; before the fixes six of the eight fail (the two Q_TAIL cases passed already); the top-level `archive` runs were not repeated after these changes | use case 6 | `make test`, bench `jobq` (`+test=` names each case) |
+| archive faults found by reading: a budget stub with no room left in the job buffer whose BUDGET_STUB entry comes 100 cycles after its packet, a job-buffer write refused in the second of three packets, an ABORT of a disabled queue after Q_ENTRIES was made smaller than Q_HEAD, and an enable with Q_HEAD or Q_TAIL outside Q_ENTRIES | before the fixes each failed: the stub record was written before its entry (assertion `packet_entries_in_job` at 8.5 us), the ERROR record counted 5,312 bytes and 3 packets for 2,624 and 1, Q_SKIPPED grew by 65,535 for 1, and the context ran instead of halting; after them all pass, with the full jobq runs of seeds 1 and 2, the csr runs and the pack runs; the top-level `archive` runs, the new `queue_shrink` (the same enable and ABORT through the registers, with a RESET and a RESUME of the halted context) among them, have not been run on this version | use case 6 | `make test`, benches `jobq` (`unfit_stub`, `write_refused`, `abort_shrunk_ring`) and `csr` (`+test=archive`, `queue_index`) |
 | seeded random runs at the top (one to four ports, BIP and BIL, 5/3 and 9/7, resolution and quality order, ROI, budgets down to the stub, memory stalls, late and stalled ring readers, pauses, resets, commits, lanes and share mode switched mid-run) | 4 of 8 seeds pass with the overrun segments and the stricter checks; seeds 10, 12, 16 and 22 fail on a BIL segment sent above the port's rate (known issues) | all | `make test`, bench `top` (`random`, seeds 3, 7, 10, 12, 16, 18, 22 and 26) |
 | archive cube source | one queue 0.656 beats a clock (1.31 samples), four queues 4.92 samples a clock | one sample a clock in aggregate | `make test`, bench `jobq` |
 | RTL coverage over the suite, lines and branches, last full run on the version before this one | 98.9% and 98.7% (8,427 of 8,521 lines, 10,066 of 10,198 branches; every unit above 92%, the shared modules at 64%); 29 of 29 cover points; 11 exclusions, each with its reason in `dv/coverage/exclusions.list` | 90% and every cover point | `make coverage` |
@@ -284,8 +285,13 @@ weakness found by reading or by a probe. The first one rules out a release.
   clock before its report, which no assertion checks across the units. The
   `2 K_max + 4` clocks a context waits before it leaves the draining state
   assume ingest's two-deep open queue, which is not checked across the units
-  either. A halted context whose configuration check fails goes back to halted
-  after a RESET.
+  either.
+- Found by reading: no unit raises CODED_AREA_FULL or sets the truncated
+  flag for a codeword stopped at its coded-store area, as the interface
+  specification asks. The lanes report `area_full` with every group, and
+  nothing reads it. The archive queues count PACKET_TOO_LARGE entries from
+  pack's stub reports, not from the truncated flag, so their records would not
+  wait on such a flag once it is set.
 - No cube the random runs draw fills a coded area in the model, so their
   CODED_AREA_FULL check is never exercised at the top.
 - sched_once (depth 20), mem_window (25) and mem_io (25) are bounded proofs;
