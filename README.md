@@ -146,10 +146,10 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | other streams' segment latency under a fault, four streams, every segment of the three other streams against the fault-free run (24 segments) | worst all-saturated 1.341, dropout 1.311, context reset 1.251, one-line segments 1.206, noise 1.014, unread ring 1.015; mean 0.974 to 1.026; every packet of the other streams byte-identical | at most 1.10 (use case 3) | `make test`, bench `top` (`streams_fault_*`) |
 | archive variant, use case 6: eight queues, 19 jobs (5/3 lossless, 9/7 at 1.0 and 2.0 bpppb, BIP and BIL, W 8 to 32, NB 1 to 16, quality order, ROI, 1 to 3 segments with partial last segments) | every job buffer and completion record equal to the model's; with queue 5 aborted mid-job the other 15 entries byte-identical, an ABORTED record, Q_HEAD at the old Q_TAIL, 2 entries skipped, and the next entry DONE | use case 6 | `make test`, bench `archive` (`use_case_6`) |
 | archive variant, faults on one queue | job buffers too small (stubs, TRUNCATED), twelve refused descriptors (every check, with its entry and word 13) and a cube read answered with an error (ERROR record, context halted until RESUME): records equal to the model's, the other queues byte-identical | all | `make test`, bench `archive` (`truncated`, `refused`, `axi_error`) |
-| fair share of lane cycles, archive, eight queues weighted 1:1:1:1:2:2:3:3, 36 windows from the first dispatch after every queue had one | worst 4.0%, 2.8%, 3.0% and 2.9% (weight 1), 1.1% and 1.4% (weight 2), 1.5% and 1.1% (weight 3) | 5% (target 2) | `make test`, bench `archive` (`fair_share`) |
+| fair share of lane cycles, archive, eight queues weighted 1:1:1:1:2:2:3:3, 36 windows from the first dispatch after every queue had one | worst 3.2%, 1.7%, 3.1% and 2.5% (weight 1), 1.6% and 0.9% (weight 2), 0.6% and 1.4% (weight 3) | 5% (target 2) | `make test`, bench `archive` (`fair_share`) |
 | archive queue protocol: tails written while queues run on rings of 2 to 16, aborts of empty, idle, disabled and busy queues, across the wrap and twice, restart after an abort, a context disabled or reset in mid-job, a job-buffer write answered with an error, random mixes and random aborts under memory stalls | 13 of 13 runs pass, every job buffer, completion record, head pointer and error entry as the model and the specification give them | use case 6 | `make test`, bench `archive` (`queue_tail`, `abort_restart`, `abort_disabled`, `queue_enable`, `write_error`, `disable_mid_job`, `reset_mid_job`, `random_mix`, `random_abort`, `tail_race`) |
-| archive queues, requests forced in their exact cycle: RESET between a job start and csr's answer, ABORT in the cycle of the disable, a disable during an abort, ABORT of a disabled queue after Q_ENTRIES was rewritten, Q_TAIL in the abort cycle and in the cycle Q_HEAD moves, a stub entry raised 100 cycles after its packet, a ring and input window shrunk under a descriptor read in flight | the full jobq runs of seeds 1 and 2 and each case on its own pass; before the fixes six of the eight fail (the two Q_TAIL cases passed already); the top-level `archive` runs were not repeated after these changes | use case 6 | `make test`, bench `jobq` (`+test=` names each case) |
-| archive faults found by reading: a budget stub with no room left in the job buffer whose BUDGET_STUB entry comes 100 cycles after its packet, a job-buffer write refused in the second of three packets, an ABORT of a disabled queue after Q_ENTRIES was made smaller than Q_HEAD, and an enable with Q_HEAD or Q_TAIL outside Q_ENTRIES | before the fixes each failed: the stub record was written before its entry (assertion `packet_entries_in_job` at 8.5 us), the ERROR record counted 5,312 bytes and 3 packets for 2,624 and 1, Q_SKIPPED grew by 65,535 for 1, and the context ran instead of halting; after them all pass, with the full jobq runs of seeds 1 and 2, the csr runs and the pack runs; the top-level `archive` runs, the new `queue_shrink` (the same enable and ABORT through the registers, with a RESET and a RESUME of the halted context) among them, have not been run on this version | use case 6 | `make test`, benches `jobq` (`unfit_stub`, `write_refused`, `abort_shrunk_ring`) and `csr` (`+test=archive`, `queue_index`) |
+| archive queues, requests forced in their exact cycle: RESET between a job start and csr's answer, ABORT in the cycle of the disable, a disable during an abort, ABORT of a disabled queue after Q_ENTRIES was rewritten, Q_TAIL in the abort cycle and in the cycle Q_HEAD moves, a stub entry raised 100 cycles after its packet, a ring and input window shrunk under a descriptor read in flight | the full jobq runs of seeds 1 and 2 and each case on its own pass; before the fixes six of the eight fail (the two Q_TAIL cases passed already); the top-level `archive` runs pass on this version | use case 6 | `make test`, bench `jobq` (`+test=` names each case) |
+| archive faults found by reading: a budget stub with no room left in the job buffer whose BUDGET_STUB entry comes 100 cycles after its packet, a job-buffer write refused in the second of three packets, an ABORT of a disabled queue after Q_ENTRIES was made smaller than Q_HEAD, and an enable with Q_HEAD or Q_TAIL outside Q_ENTRIES | before the fixes each failed: the stub record was written before its entry (assertion `packet_entries_in_job` at 8.5 us), the ERROR record counted 5,312 bytes and 3 packets for 2,624 and 1, Q_SKIPPED grew by 65,535 for 1, and the context ran instead of halting; after them all pass, with the full jobq runs of seeds 1 and 2, the csr runs and the pack runs; all 21 top-level `archive` runs of `dv/tests.list` pass on this version, the new `queue_shrink` among them (the same enable and ABORT through the registers, with a RESET and a RESUME of the halted context, one CONFIG_INVALID entry with detail 0x200 and the RESET_DRAIN entry of epoch 2), and `write_error` now compares words 9 and 10 with the model (3,488 bytes, 1 packet) | use case 6 | `make test`, benches `jobq` (`unfit_stub`, `write_refused`, `abort_shrunk_ring`) and `csr` (`+test=archive`, `queue_index`) |
 | seeded random runs at the top (one to four ports, BIP and BIL, 5/3 and 9/7, resolution and quality order, ROI, budgets down to the stub, memory stalls, late and stalled ring readers, pauses, resets, commits, lanes and share mode switched mid-run) | 4 of 8 seeds pass with the overrun segments and the stricter checks; seeds 10, 12, 16 and 22 fail on a BIL segment sent above the port's rate (known issues) | all | `make test`, bench `top` (`random`, seeds 3, 7, 10, 12, 16, 18, 22 and 26) |
 | archive cube source | one queue 0.656 beats a clock (1.31 samples), four queues 4.92 samples a clock | one sample a clock in aggregate | `make test`, bench `jobq` |
 | RTL coverage over the suite, lines and branches, last full run on the version before this one | 98.9% and 98.7% (8,427 of 8,521 lines, 10,066 of 10,198 branches; every unit above 92%, the shared modules at 64%); 29 of 29 cover points; 11 exclusions, each with its reason in `dv/coverage/exclusions.list` | 90% and every cover point | `make coverage` |
@@ -214,7 +214,7 @@ weakness found by reading or by a probe. The first one rules out a release.
   order rda finishes them, and rda reads each group's entries with one memory
   round trip, and neither is metered by weight.
 - Target 2 in the archive variant passes with the weight-1 queues at up to
-  4.0%, within one group of the limit: a weight-1 queue gets about 18 of 256
+  3.2% (4.0% on the version before), within one group of the limit: a weight-1 queue gets about 18 of 256
   dispatches, so one group is about 5.4% of its share and another seed or
   cost mix can go over 5%. The sched bench prints a miss above 5% without
   failing.
