@@ -1,5 +1,20 @@
 // Shared parameters, types and unit interface records of Ithaca-HSIC.
 
+// Sizes of the product. A reduced build for gate-level simulation overrides
+// them with -D defines, and every width below is derived from them.
+`ifndef ITH_NUM_PORTS
+`define ITH_NUM_PORTS 4
+`endif
+`ifndef ITH_NUM_LANES
+`define ITH_NUM_LANES 8
+`endif
+`ifndef ITH_MAX_WIDTH
+`define ITH_MAX_WIDTH 2048
+`endif
+`ifndef ITH_MAX_BANDS
+`define ITH_MAX_BANDS 256
+`endif
+
 package ith_pkg;
 
   // ---------------------------------------------------------------------------
@@ -8,22 +23,22 @@ package ith_pkg;
 
   localparam int unsigned MaxCtx = 8;
   localparam int unsigned CtxW = 3;
-  localparam int unsigned NumLanes = 8;
-  localparam int unsigned LaneW = 3;
-  localparam int unsigned NumPorts = 4;
+  localparam int unsigned NumLanes = `ITH_NUM_LANES;
+  localparam int unsigned LaneW = $clog2(NumLanes);
+  localparam int unsigned NumPorts = `ITH_NUM_PORTS;
 
   localparam int unsigned SampleW = 16;
   localparam int unsigned WordW = 32;
   localparam int unsigned FracW = 5;
   localparam int unsigned SampleOffset = 32768;
 
-  localparam int unsigned MaxWidth = 2048;
-  localparam int unsigned ColW = 11;
-  localparam int unsigned ColBlkW = 8;
-  localparam int unsigned MaxBands = 256;
-  localparam int unsigned BandW = 8;
-  localparam int unsigned BandCntW = 9;
-  localparam int unsigned BandBlkW = 5;
+  localparam int unsigned MaxWidth = `ITH_MAX_WIDTH;
+  localparam int unsigned ColW = $clog2(MaxWidth);
+  localparam int unsigned ColBlkW = ColW - 3;
+  localparam int unsigned MaxBands = `ITH_MAX_BANDS;
+  localparam int unsigned BandW = $clog2(MaxBands);
+  localparam int unsigned BandCntW = $clog2(MaxBands + 1);
+  localparam int unsigned BandBlkW = BandW - 3;
   localparam int unsigned SegLines = 64;
   localparam int unsigned LineW = 6;
   localparam int unsigned LineCntW = 7;
@@ -32,10 +47,10 @@ package ith_pkg;
   localparam int unsigned MaxLxy = 3;
   localparam int unsigned LxyW = 2;
 
-  localparam int unsigned MaxGroups = 2048;
-  localparam int unsigned GroupW = 11;
-  localparam int unsigned GroupCoefs = 16384;
-  localparam int unsigned GaddrW = 14;
+  localparam int unsigned MaxGroups = MaxWidth / 8 * (SegLines / 8);
+  localparam int unsigned GroupW = $clog2(MaxGroups);
+  localparam int unsigned GroupCoefs = 64 * MaxBands;
+  localparam int unsigned GaddrW = $clog2(GroupCoefs);
   localparam int unsigned MagW = 26;
   localparam int unsigned NbitsW = 5;
   localparam int unsigned MaxClasses = 24;

@@ -52,9 +52,78 @@ for unit in ith_csr ith_ingest ith_mem; do
   fi
 done
 
-# The packet test needs a top small enough for the flow and Icarus, which
-# ith_payload_top and ith_core cannot give by parameters.
-echo "packet test: FAILED, not run (no reduced top by parameters, see dv/gate/README.md)"
-fail=1
+# Packet test of a reduced payload top. The sizes below are read by ith_pkg
+# in place of the product's, in the RTL run, the synthesis and the netlist run.
+sizes="-DITH_NUM_PORTS=2 -DITH_NUM_LANES=2 -DITH_MAX_WIDTH=32 -DITH_MAX_BANDS=16"
+top=ith_payload_top
+work=$out/$top
+netlist=$work/results/asap7/$top/base/1_2_yosys.v
+mkdir -p "$work"
+
+packet_run() {
+  local label=$1 dir=$2
+  shift 2
+  "$@" +dir="$dir" >"$dir/run.log" 2>&1
+  python3 "$root/dv/gate/compare_ring.py" --dir "$dir" >>"$dir/run.log" 2>&1
+  if grep -q "^TEST PASSED" "$dir/run.log" && grep -q "^PACKETS PASSED" "$dir/run.log" &&
+    ! grep -q "FAILED" "$dir/run.log"; then
+    echo "$label: passed ($(grep -m1 "packets after" "$dir/run.log"))"
+  else
+    echo "$label: FAILED, see $dir/run.log"
+    grep -m5 "FAILED\|^X on\|first difference" "$dir/run.log"
+    fail=1
+  fi
+}
+
+cases=(gate_w16_nb8_h8_53 gate_w16_nb4_h8_97)
+for case in "${cases[@]}"; do
+  mkdir -p "$work/$case"
+  if ! python3 "$root/dv/gate/packet_case.py" --out "$work/$case" --case "$case" \
+    >"$work/$case/gen.log" 2>&1; then
+    echo "$case: stimulus FAILED, see $work/$case/gen.log"
+    fail=1
+  fi
+done
+
+# the same bench on the RTL first, so that a netlist failure is the netlist's
+if verilator --binary --timing --assert -j "${VERILATOR_JOBS:-2}" -O1 -Wno-fatal -Wno-lint \
+  -Wno-style --x-assign unique --x-initial unique $sizes -I"$root/rtl" \
+  -F "$root/rtl/$top.f" "$root/dv/gate/tb_gate_top.sv" --top-module tb_gate_top \
+  -Mdir "$work/rtl_obj" >"$work/rtl_build.log" 2>&1; then
+  for case in "${cases[@]}"; do
+    mkdir -p "$work/rtl/$case"
+    cp "$work/$case"/{bench.txt,regs_0.txt,sensor_0.hex,packets_0.hex} "$work/rtl/$case/"
+    packet_run "$case on the RTL" "$work/rtl/$case" "$work/rtl_obj/Vtb_gate_top" \
+      +verilator+rand+reset+2
+  done
+else
+  echo "packet test: RTL build FAILED, see $work/rtl_build.log"
+  fail=1
+fi
+
+# synthesis of the reduced top, hierarchical as for the whole top
+if ! make -C "$flow" DESIGN_CONFIG="$root/syn/config.mk" DESIGN_NAME="$top" \
+  WORK_HOME="$work" SYNTH_HIERARCHICAL=1 VERILOG_DEFINES="$sizes" synth \
+  >>"$work/flow.log" 2>&1 || [ ! -s "$netlist" ]; then
+  echo "$top (reduced): synthesis FAILED, see $work/flow.log"
+  exit 1
+fi
+stat=$work/reports/asap7/$top/base/synth_stat.txt
+echo "$top (reduced): $(grep -m1 -E "^ +[0-9]+ +[0-9.]+ +cells$|cells$" "$stat" | xargs)"
+
+# the netlist in Icarus, every flop and macro word starting at X
+if ! iverilog -g2012 $sizes -o "$work/packet.vvp" "$root/dv/gate/tb_gate_top.sv" "$netlist" \
+  "$root/dv/gate/fakeram.v" "$stdcells"/*RVT*.v "$stdcells/empty.v" \
+  >"$work/iverilog.log" 2>&1; then
+  echo "packet test: netlist build FAILED, see $work/iverilog.log"
+  exit 1
+fi
+for case in "${cases[@]}"; do
+  mkdir -p "$work/gate/$case"
+  cp "$work/$case"/{bench.txt,regs_0.txt,sensor_0.hex,packets_0.hex} "$work/gate/$case/"
+  start=$SECONDS
+  packet_run "$case on the netlist" "$work/gate/$case" vvp -n "$work/packet.vvp"
+  echo "  $((SECONDS - start)) s in Icarus"
+done
 
 exit $fail

@@ -28,14 +28,74 @@ fed an X by a neighbour. The check on the whole top netlist has not been run.
 
 ## Packet test
 
-The packet test of a reduced top is not run, and `make gate` fails on it. The
-only parameters of `ith_core` are `NumCtx` and `Archive`, and `ith_payload_top`
-has none. The lane count, maximum width and band count are constants of
-`ith_pkg`. Most of the whole top's 2,318,620 cells (`make synth-top`) are in
-units sized by those constants, so a top with fewer contexts is still far
-beyond what the synth step (two hours and 9 GB for the whole top) and Icarus
-can take here.
-A reduced top needs those sizes as parameters of `ith_core`.
+The packet test runs one stream through a reduced payload top, first on the
+RTL in Verilator and then on its synthesized netlist in Icarus, and compares
+the packet left in the ring with the reference model's.
+
+### Reduced top
+
+The sizes of the product are constants of `ith_pkg`, and each of them takes its
+value from a define with the product's value as default. Every width and depth
+that follows from them is derived in the package (`ColW`, `ColBlkW`, `BandW`,
+`BandCntW`, `BandBlkW`, `MaxGroups`, `GroupW`, `GroupCoefs`, `GaddrW`,
+`LaneW`), so the reduced top is the same RTL read with other defines.
+`run.sh` passes them to Verilator, to the flow's synth step (as
+`VERILOG_DEFINES`, which the flow hands to `read_slang`) and to Icarus.
+
+| define | product | reduced top |
+| --- | ---: | ---: |
+| `ITH_NUM_PORTS` (sensor ports and contexts) | 4 | 2 |
+| `ITH_NUM_LANES` (coder lanes and arithmetic coders) | 8 | 2 |
+| `ITH_MAX_WIDTH` (pixels a line) | 2,048 | 32 |
+| `ITH_MAX_BANDS` | 256 | 16 |
+
+The number of bands must stay at 16 or more, because `BandBlkW` (band blocks
+of eight) would otherwise have no bits. The lane count must be a power of
+two, because the lane pickers wrap their index. `MaxCtx` stays at 8. It sets
+the width of every context field and of the register masks, and the payload
+top uses `NumPorts` of them.
+
+At the reduced sizes Verilator `-Wall` gives 20 width warnings that the product
+does not have, and we read every one of them. Most are an 8-bit register field
+(`w8_m1`, `nb_m1`) or a value built from one, compared with or cut to a
+narrower column or band index. The others are the walker's 8-bit spectral
+index in a bank address, a 4-bit bit counter that selects a group bit, and the
+CTRL readback, whose fields keep their places when the two lane bits are
+zero-extended. Each is exact for every geometry the reduced top accepts,
+because the configuration check refuses W above `MaxWidth` and NB above
+`MaxBands`.
+
+The reduced top leaves out the archive variant, the third and fourth ports,
+six lanes, and every geometry beyond W 32 and NB 16. Everything else of the
+payload top is in it, with the same RAM wrappers and macros at smaller sizes.
+
+### Bench and cases
+
+`tb_gate_top.sv` is plain Verilog with no probes inside the design, so the RTL
+and the netlist get exactly the same stimulus. It drives every input at the
+falling clock edge and samples the outputs 100 ps later. The memory answers
+one burst at a time each way, reads after eight clocks, and fails on an
+access outside the work region and the ring. Context 0 is set up from the
+register list of the case, the stream is played at one beat a clock, and
+PACKETS is polled until it reaches the expected count. The ring is then
+written to `ring.hex`, and `compare_ring.py` splits it into packets and
+compares them byte for byte with the model's.
+
+From the release of `rst_ni` to the end of the run, every falling edge checks
+that no control output is unknown (`s_sensor_tready_o`, every AXI4 valid and
+ready, every AXI4-Lite valid and ready, `irq_o`). One X fails the run. The bench
+also fails if `irq_o` never rises.
+
+`packet_case.py` writes the cases with the top bench's generator
+(`dv/unit/top/gen.py`), so the registers and expected packets are the ones the
+top bench uses. Each case is one segment of eight lines, closed by the line
+timeout (1,000 clocks here), so it ends with the dropout flag and one error
+log entry.
+
+| case | W | NB | mode | packet |
+| --- | ---: | ---: | --- | ---: |
+| `gate_w16_nb8_h8_53` | 16 | 8 | 5/3 lossless | 1,691 bytes |
+| `gate_w16_nb4_h8_97` | 16 | 4 | 9/7 at 2 bits a sample (1,024-byte budget) | 596 bytes |
 
 ## Macro models
 
