@@ -10,47 +10,7 @@ stdcells=$flow/platforms/asap7/verilog/stdcell
 export TMPDIR=/tmp
 case ${TERM:-dumb} in dumb) export TERM=xterm ;; esac
 
-# units that drive the payload top's control outputs, and those outputs
-declare -A controls=(
-  [ith_csr]="s_axil_awready_o s_axil_wready_o s_axil_bvalid_o s_axil_arready_o s_axil_rvalid_o irq_o"
-  [ith_ingest]="s_tready_o"
-  [ith_mem]="m_axi_awvalid_o m_axi_wvalid_o m_axi_bready_o m_axi_arvalid_o m_axi_rready_o"
-)
-
 fail=0
-for unit in ith_csr ith_ingest ith_mem; do
-  work=$out/$unit
-  netlist=$work/results/asap7/$unit/base/1_2_yosys.v
-  mkdir -p "$work"
-
-  # synthesis, skipped by the flow when the netlist is up to date
-  if ! make -C "$flow" DESIGN_CONFIG="$root/syn/config.mk" DESIGN_NAME="$unit" \
-    WORK_HOME="$work" synth >>"$work/flow.log" 2>&1 || [ ! -s "$netlist" ]; then
-    echo "$unit: synthesis FAILED, see $work/flow.log"
-    fail=1
-    continue
-  fi
-
-  # reset from X with idle inputs
-  # shellcheck disable=SC2086
-  if ! python3 "$root/dv/gate/xcheck.py" "$netlist" "$unit" ${controls[$unit]} \
-    -o "$work/tb_xcheck.v" ||
-    ! iverilog -g2005 -o "$work/xcheck.vvp" "$work/tb_xcheck.v" "$netlist" \
-      "$root/dv/gate/fakeram.v" "$stdcells"/*RVT*.v "$stdcells/empty.v" \
-      >"$work/iverilog.log" 2>&1; then
-    echo "$unit: X check build FAILED, see $work/iverilog.log"
-    fail=1
-    continue
-  fi
-  vvp -n "$work/xcheck.vvp" >"$work/xcheck.log" 2>&1
-  if grep -q "^PASS" "$work/xcheck.log"; then
-    echo "$unit: X check passed (${controls[$unit]// /, } known after reset)"
-  else
-    echo "$unit: X check FAILED, see $work/xcheck.log"
-    grep -m5 "^X on\|^FAIL" "$work/xcheck.log"
-    fail=1
-  fi
-done
 
 # Packet test of a reduced payload top. The sizes below are read by ith_pkg
 # in place of the product's, in the RTL run, the synthesis and the netlist run.
@@ -102,28 +62,72 @@ else
 fi
 
 # synthesis of the reduced top, hierarchical as for the whole top
+start=$SECONDS
 if ! make -C "$flow" DESIGN_CONFIG="$root/syn/config.mk" DESIGN_NAME="$top" \
   WORK_HOME="$work" SYNTH_HIERARCHICAL=1 VERILOG_DEFINES="$sizes" synth \
   >>"$work/flow.log" 2>&1 || [ ! -s "$netlist" ]; then
   echo "$top (reduced): synthesis FAILED, see $work/flow.log"
-  exit 1
-fi
-stat=$work/reports/asap7/$top/base/synth_stat.txt
-echo "$top (reduced): $(grep -m1 -E "^ +[0-9]+ +[0-9.]+ +cells$|cells$" "$stat" | xargs)"
+  fail=1
+else
+  cells=$(grep -E "cells$" "$work/reports/asap7/$top/base/synth_stat.txt" | tail -1 | xargs)
+  echo "$top (reduced): $cells, synthesized in $((SECONDS - start)) s"
 
-# the netlist in Icarus, every flop and macro word starting at X
-if ! iverilog -g2012 $sizes -o "$work/packet.vvp" "$root/dv/gate/tb_gate_top.sv" "$netlist" \
-  "$root/dv/gate/fakeram.v" "$stdcells"/*RVT*.v "$stdcells/empty.v" \
-  >"$work/iverilog.log" 2>&1; then
-  echo "packet test: netlist build FAILED, see $work/iverilog.log"
-  exit 1
+  # the netlist in Icarus, every flop and macro word starting at X
+  if iverilog -g2012 $sizes -o "$work/packet.vvp" "$root/dv/gate/tb_gate_top.sv" "$netlist" \
+    "$root/dv/gate/fakeram.v" "$stdcells"/*RVT*.v "$stdcells/empty.v" \
+    >"$work/iverilog.log" 2>&1; then
+    for case in "${cases[@]}"; do
+      mkdir -p "$work/gate/$case"
+      cp "$work/$case"/{bench.txt,regs_0.txt,sensor_0.hex,packets_0.hex} "$work/gate/$case/"
+      start=$SECONDS
+      packet_run "$case on the netlist" "$work/gate/$case" vvp -n "$work/packet.vvp"
+      echo "  $((SECONDS - start)) s in Icarus"
+    done
+  else
+    echo "packet test: netlist build FAILED, see $work/iverilog.log"
+    fail=1
+  fi
 fi
-for case in "${cases[@]}"; do
-  mkdir -p "$work/gate/$case"
-  cp "$work/$case"/{bench.txt,regs_0.txt,sensor_0.hex,packets_0.hex} "$work/gate/$case/"
-  start=$SECONDS
-  packet_run "$case on the netlist" "$work/gate/$case" vvp -n "$work/packet.vvp"
-  echo "  $((SECONDS - start)) s in Icarus"
+
+# units that drive the payload top's control outputs, and those outputs
+declare -A controls=(
+  [ith_csr]="s_axil_awready_o s_axil_wready_o s_axil_bvalid_o s_axil_arready_o s_axil_rvalid_o irq_o"
+  [ith_ingest]="s_tready_o"
+  [ith_mem]="m_axi_awvalid_o m_axi_wvalid_o m_axi_bready_o m_axi_arvalid_o m_axi_rready_o"
+)
+
+for unit in ith_csr ith_ingest ith_mem; do
+  work=$out/$unit
+  netlist=$work/results/asap7/$unit/base/1_2_yosys.v
+  mkdir -p "$work"
+
+  # synthesis, skipped by the flow when the netlist is up to date
+  if ! make -C "$flow" DESIGN_CONFIG="$root/syn/config.mk" DESIGN_NAME="$unit" \
+    WORK_HOME="$work" synth >>"$work/flow.log" 2>&1 || [ ! -s "$netlist" ]; then
+    echo "$unit: synthesis FAILED, see $work/flow.log"
+    fail=1
+    continue
+  fi
+
+  # reset from X with idle inputs
+  # shellcheck disable=SC2086
+  if ! python3 "$root/dv/gate/xcheck.py" "$netlist" "$unit" ${controls[$unit]} \
+    -o "$work/tb_xcheck.v" ||
+    ! iverilog -g2005 -o "$work/xcheck.vvp" "$work/tb_xcheck.v" "$netlist" \
+      "$root/dv/gate/fakeram.v" "$stdcells"/*RVT*.v "$stdcells/empty.v" \
+      >"$work/iverilog.log" 2>&1; then
+    echo "$unit: X check build FAILED, see $work/iverilog.log"
+    fail=1
+    continue
+  fi
+  vvp -n "$work/xcheck.vvp" >"$work/xcheck.log" 2>&1
+  if grep -q "^PASS" "$work/xcheck.log"; then
+    echo "$unit: X check passed (${controls[$unit]// /, } known after reset)"
+  else
+    echo "$unit: X check FAILED, see $work/xcheck.log"
+    grep -m5 "^X on\|^FAIL" "$work/xcheck.log"
+    fail=1
+  fi
 done
 
 exit $fail
