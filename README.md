@@ -265,11 +265,15 @@ weakness found by reading or by a probe. The first one rules out a release.
   the worst hold slack at BC +0.01 and +1.0 ps (`4_cts_final.rpt`). Both runs
   were still in global routing when they were stopped, so there are no routed,
   DRC or post-route slack figures. No other unit has been laid out.
-- The gate-level packet test has not been built, so `make gate` fails: the
-  lane count, the maximum width and the band count are package constants, not
-  parameters of `ith_core`, so no reduced top can be synthesized. The reset X
-  check passes on the netlists of ith_csr, ith_ingest and ith_mem, the units
-  that drive the top's control outputs, one unit at a time.
+- The gate-level packet test does not pass yet, because it has not run on a
+  netlist. The sizes of `ith_pkg` come from defines with the product's values
+  as defaults, and a reduced payload top (two ports, two lanes, W up to 32, NB
+  up to 16) is built from the same RTL. Its packet bench passes on the RTL in
+  Verilator, with the packet of both cases equal to the model's, but the
+  flow's synthesis of it was stopped in ABC after 1 h 33 min
+  (`dv/gate/README.md`). The reset X check passes on the netlists of ith_csr,
+  ith_ingest and ith_mem, the units that drive the top's control outputs, one
+  unit at a time.
 - Archive variant, found by reading and not tested: the BUDGET_STUB entry of a
   budget stub that did not fit the job buffer is flagged like any packet too
   large, and for it the completion record still relies on rda raising the

@@ -328,5 +328,8 @@ ith_csr (33,795 cells), ith_ingest (73,088 cells, 184 macros) and ith_mem
 (106,649 cells) from X through reset in Icarus. Every control output that the
 payload top takes from them was known on each of the 32 clocks after reset.
 With the netlists already synthesized, the run took 5 min 18 s and 1.1 GB.
-The packet test of a reduced top was not run, because no top small enough can
-be made by parameters, so `make gate` fails.
+The packet test runs on a reduced payload top, the same RTL with the sizes of
+`ith_pkg` set by defines (`VERILOG_DEFINES` in the synth step). Its synthesis
+(`SYNTH_HIERARCHICAL=1`, as for the whole top) was stopped in ABC after 1 h
+33 min and 3.9 GB, so the netlist has not been simulated and `make gate` fails
+(`dv/gate/README.md`).

@@ -24,7 +24,8 @@ fails the unit.
 
 Note that this is a per-unit check. The units' other inputs come from the rest
 of the core in the top, and a unit whose own outputs are known could still be
-fed an X by a neighbour. The check on the whole top netlist has not been run.
+fed an X by a neighbour. The packet test below checks the same outputs on the
+whole netlist of the reduced top, from reset to the end of its run.
 
 ## Packet test
 
@@ -41,6 +42,9 @@ that follows from them is derived in the package (`ColW`, `ColBlkW`, `BandW`,
 `LaneW`), so the reduced top is the same RTL read with other defines.
 `run.sh` passes them to Verilator, to the flow's synth step (as
 `VERILOG_DEFINES`, which the flow hands to `read_slang`) and to Icarus.
+Without defines, every constant of the package has the product's value, and
+Yosys elaborates each of the thirteen units and both tops to the same RTLIL
+as with the sizes written as numbers (source attributes aside).
 
 | define | product | reduced top |
 | --- | ---: | ---: |
@@ -96,6 +100,31 @@ log entry.
 | --- | ---: | ---: | --- | ---: |
 | `gate_w16_nb8_h8_53` | 16 | 8 | 5/3 lossless | 1,691 bytes |
 | `gate_w16_nb4_h8_97` | 16 | 4 | 9/7 at 2 bits a sample (1,024-byte budget) | 596 bytes |
+
+### Results
+
+`make gate` runs the packet test first and the unit X checks after it.
+
+| step | `gate_w16_nb8_h8_53` | `gate_w16_nb4_h8_97` |
+| --- | --- | --- |
+| RTL in Verilator | passed, packet equal to the model's | passed, packet equal to the model's |
+| clocks from the stream's start to the PACKETS read that saw the packet | 19,195 | 9,600 |
+| netlist in Icarus | not run | not run |
+
+The clock counts include the 1,000-clock line timeout that closes the segment,
+and PACKETS is read every 500 clocks.
+
+The netlist has not been simulated, because its synthesis has not finished.
+The one run so far (`make gate` in a shared slot) took 33 s and 0.43 GB to
+read and canonicalize the design. Yosys's coarse and fine passes then took 72
+minutes, most of them in two opt loops (in the coarse pass and after techmap)
+that ran 31 times each, because every run removed more registers. The run was
+stopped after 1 h 33 min in all, when ABC had mapped 97 of the kept modules
+(the total was not counted) and Yosys held 3.9 GB. So the cell count of the
+reduced top, the gate-level packet comparison and the X check of its control
+outputs are not measured, and `make gate` does not pass as it stands. The unit
+X checks, which run after the packet test, were not reached in that run, and
+their results above are from before it.
 
 ## Macro models
 
