@@ -1498,6 +1498,16 @@ module tb_top;
              u_lanes.largest_cost(), u_lanes.longest_job);
   endfunction
 
+  // milestones of every segment of the run, in cycles after its last beat
+  function automatic void report_milestones();
+    for (int c = 0; c < Ports; c++) begin
+      if (!port_active(c)) continue;
+      foreach (latency[phase][c][k])
+        $display("  milestones phase %0d port %0d segment %0d latency %0d: %s", phase, c, k,
+                 latency[phase][c][k], u_occupancy.milestones(phase, c, k, segment_end(c, k)));
+    end
+  endfunction
+
   `include "tb_top_random.svh"
   `include "tb_top_sustained.svh"
 
@@ -1505,6 +1515,7 @@ module tb_top;
     phase = 0;
     run_phase();
     report_streams();
+    report_milestones();
     if (settings.exists("sustained")) check_sustained();
     if (setting("backlog") != 0) report_share();
     if (setting("fault") == FaultNone) return;
@@ -1513,6 +1524,7 @@ module tb_top;
     phase = 1;
     run_phase();
     report_streams();
+    report_milestones();
     compare_every_segment();
   endtask
 

@@ -135,6 +135,120 @@ module tb_top_occupancy
   end
 
   // ---------------------------------------------------------------------------
+  // Segment milestones
+  // ---------------------------------------------------------------------------
+
+  // Each change of a scheduler record's stage is stamped with its cycle, by run,
+  // context and segment number, together with the first and last group handed
+  // to treeprep and the rda job. The stamps are read by the bench only.
+  localparam int Contexts = 4;
+  localparam int Stages = 11;
+  localparam int MarkFirstGroup = Stages;
+  localparam int MarkLastGroup = Stages + 1;
+  localparam int MarkRdaJob = Stages + 2;
+  localparam int MarkPackJob = Stages + 3;
+  localparam int Marks = Stages + 4;
+
+  ith_sched_pkg::seg_rec_t [Contexts-1:0][ith_sched_pkg::Records-1:0] records, records_last;
+  logic [Contexts-1:0][ith_sched_pkg::RecW-1:0] code_head;
+  logic prep_fire, rda_job_fire, pack_job_fire;
+  lane_job_t prep_job;
+  rda_job_t  rda_job;
+  pack_job_t pack_job;
+  assign records = tb_top.u_dut.u_core.u_sched.rec;
+  assign code_head = tb_top.u_dut.u_core.u_sched.code_ptr;
+  assign prep_fire = tb_top.u_dut.u_core.prep_job_valid && tb_top.u_dut.u_core.prep_job_ready;
+  assign prep_job = tb_top.u_dut.u_core.prep_job;
+  assign rda_job_fire = tb_top.u_dut.u_core.rda_job_valid && tb_top.u_dut.u_core.rda_job_ready;
+  assign rda_job = tb_top.u_dut.u_core.rda_job;
+  assign pack_job_fire = tb_top.u_dut.u_core.pack_job_valid && tb_top.u_dut.u_core.pack_job_ready;
+  assign pack_job = tb_top.u_dut.u_core.pack_job;
+
+  longint stamp[longint];
+
+  function automatic longint mark_key(int run, int ctx, int number, int mark);
+    return ((longint'(run) * Contexts + ctx) * 65536 + number) * Marks + mark;
+  endfunction
+
+  function automatic void mark(int ctx, int number, int which, bit first_only);
+    longint key;
+    key = mark_key(tb_top.phase, ctx, number, which);
+    if (first_only && stamp.exists(key)) return;
+    stamp[key] = cycle;
+  endfunction
+
+  always @(negedge clk_i) begin
+    for (int c = 0; c < Contexts; c++)
+    for (int r = 0; r < ith_sched_pkg::Records; r++)
+    if (records[c][r].stage != records_last[c][r].stage) begin
+      if (records[c][r].stage == ith_sched_pkg::SEG_FREE)
+        mark(c, int'(records_last[c][r].seg_num), 0, 1'b0);
+      else mark(c, int'(records[c][r].seg_num), int'(records[c][r].stage), 1'b0);
+    end
+    if (prep_fire) begin
+      int c, number;
+      c = int'(prep_job.ctx);
+      number = int'(records[c][code_head[c]].seg_num);
+      mark(c, number, MarkFirstGroup, 1'b1);
+      mark(c, number, MarkLastGroup, 1'b0);
+    end
+    if (rda_job_fire) mark(int'(rda_job.ctx), int'(rda_job.seg_num), MarkRdaJob, 1'b0);
+    if (pack_job_fire) mark(int'(pack_job.ctx), int'(pack_job.seg_num), MarkPackJob, 1'b0);
+    records_last <= records;
+  end
+
+  // cycles from origin to each milestone of one segment, -1 where there is none
+  function automatic longint milestone(int run, int ctx, int number, int which, longint origin);
+    longint key = mark_key(run, ctx, number, which);
+    return stamp.exists(key) ? stamp[key] - origin : -1;
+  endfunction
+
+  // One line per segment: open, closed, flushed, transform start and end,
+  // first group, last group, every group coded, rda job, rda done, pack job
+  // and packet written, each in cycles after the segment's last beat.
+  function automatic string milestones(int run, int ctx, int number, longint origin);
+    return $sformatf(
+        "open %0d closed %0d flushed %0d xform %0d xformed %0d first group %0d last group %0d coded %0d rda job %0d rda done %0d pack job %0d written %0d",
+        milestone(
+            run, ctx, number, 1, origin
+        ),
+        milestone(
+            run, ctx, number, 2, origin
+        ),
+        milestone(
+            run, ctx, number, 3, origin
+        ),
+        milestone(
+            run, ctx, number, 4, origin
+        ),
+        milestone(
+            run, ctx, number, 5, origin
+        ),
+        milestone(
+            run, ctx, number, MarkFirstGroup, origin
+        ),
+        milestone(
+            run, ctx, number, MarkLastGroup, origin
+        ),
+        milestone(
+            run, ctx, number, 8, origin
+        ),
+        milestone(
+            run, ctx, number, MarkRdaJob, origin
+        ),
+        milestone(
+            run, ctx, number, 9, origin
+        ),
+        milestone(
+            run, ctx, number, MarkPackJob, origin
+        ),
+        milestone(
+            run, ctx, number, 0, origin
+        )
+    );
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Table
   // ---------------------------------------------------------------------------
 
