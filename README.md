@@ -209,9 +209,30 @@ weakness found by reading or by a probe. The first one rules out a release.
   1.03. Noise (1.014) and the unread ring (1.015) pass. Every packet of the
   other streams is byte-identical to the fault-free run. The worst segments
   come from single segments whose latency swings between about 0.8 and 1.2
-  times the fault-free run. pack still takes packets one at a time in the
-  order rda finishes them, and rda reads each group's entries with one memory
-  round trip, and neither is metered by weight.
+  times the fault-free run. The top bench prints the milestones of every
+  segment in both runs (`milestones` lines). Under the all-saturated fault the
+  transform of the other streams ends within 254 cycles of the fault-free run
+  and the rise is in coding: in seven of its eight segments port 1's last group
+  is coded 4.1k to 8.7k cycles later (segment 4: 41,929 against 33,277 cycles
+  after its last beat), for the same lane cycles (222,737 against 222,836). The
+  saturated stream's groups cost about a seventh of their usual lane cycles.
+  We read the cause from the code and the occupancy table, not from a probe of
+  treeprep: within its lane share that stream gives treeprep groups faster
+  than treeprep loads them (32 NB clocks a group, one group after another for
+  every lane), so it fills the job slots and claims the lanes, and the other
+  streams' groups wait behind its loads (lanes idle with work queued rise from
+  3.7% to 6.5% of the cycles to 5.7% to 11.5%). Under the dropout the
+  transform of the other streams moves by up to 2.0k cycles either way, and
+  the worst segment's rise is in the waits for rda and pack (port 1 segment 3:
+  2.9k and 7.0k cycles longer, its last group coded 203 cycles later). rda and
+  pack take one segment at a time, and rda starts a segment while pack still
+  writes the one before, so a segment that completes then can wait for two
+  packets of other streams. A bucket charge of at least N loads a group, which
+  would share treeprep by weight, makes the `sched` bench's fair share fail
+  (0.770), because that bench models treeprep at 64 clocks a group, a quarter
+  of 32 NB; it was not run at the top. Starting rda only while pack is idle
+  passes the `sched` bench (seeds 1 and 2) and has not been run at the top
+  either, so neither change is in the RTL.
 - Target 2 in the archive variant passes with the weight-1 queues at up to
   4.0%, within one group of the limit: a weight-1 queue gets about 18 of 256
   dispatches, so one group is about 5.4% of its share and another seed or
