@@ -648,11 +648,11 @@ module tb_top;
     ring_read[ctx] = (at + ((length + 31) / 32) * 32) % ring_size[ctx];
   endtask
 
-  // every segment of the stimulus has its packet or, in four-stream runs, its OVERRUN entry
+  // every segment of the stimulus has its packet or, in four-stream runs, was dropped whole
   function automatic bit accounted(int ctx);
     if (!by_number) return received[ctx] >= expected_length[ctx].size();
     for (int k = 0; k < expected_length[ctx].size(); k++)
-      if (!read_cycle[ctx].exists(k) && !overrun_entries[ctx].exists(k)) return 1'b0;
+      if (!read_cycle[ctx].exists(k) && !dropped_whole(ctx, k)) return 1'b0;
     return 1'b1;
   endfunction
 

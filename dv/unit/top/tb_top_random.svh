@@ -16,6 +16,9 @@ int area_full_entries[Ports] = '{default: 0};
 string area_full_text[Ports][$];
 int burst_until[Ports] = '{default: 0};
 
+// line count of each OVERRUN entry, by phase, port and segment number
+longint overrun_lines[2][Ports][int];
+
 // RING_WRITE as the interrupt handler read it: bytes written since enable, and
 // the cycle the packet interrupt was seen
 longint ring_total[Ports] = '{default: 0};
@@ -41,6 +44,16 @@ endfunction
 function automatic bit port_active(int ctx);
   string key = $sformatf("active_%0d", ctx);
   return !settings.exists(key) || settings[key] != 0;
+endfunction
+
+// An OVERRUN entry with a line count above zero closes its segment as partial, and
+// the packet of those lines is still to come, so only a count of zero lets the ring
+// reader stop without a packet. A FIFO overrun inside the first line also logs zero
+// and writes a header-only packet; the PACKETS and RING_WRITE checks catch one the
+// reader left behind.
+function automatic bit dropped_whole(int ctx, int number);
+  if (!overrun_entries[ctx].exists(number)) return 1'b0;
+  return !overrun_lines[phase][ctx].exists(number) || overrun_lines[phase][ctx][number] == 0;
 endfunction
 
 function automatic string entry_key(int code, int number, longint detail);
@@ -88,6 +101,7 @@ function automatic void log_entry(int ctx, logic [31:0] data0, logic [31:0] data
   if (random_run() && data0[27])
     fail($sformatf("error log entry %h %h: reserved bit 27 of word 0 set", data0, data1));
   if (ctx >= Ports) return;
+  if (data0[31:28] == ErrOverrun) overrun_lines[phase][ctx][int'(data0[23:0])] = longint'(data1);
   // DATA1 of CODED_AREA_FULL is not specified, so only code, context and segment count
   if (data0[31:28] == ErrCodedAreaFull) begin
     area_full_entries[ctx]++;
@@ -404,6 +418,9 @@ task automatic check_random_port(int ctx);
   if (value[8+ctx] != (total != 0))
     fail($sformatf("context %0d: IRQ_PENDING %h after %0d error log entries of the context", ctx,
                    value, total));
+  // LAST_BYTES after an overrun packet, whose length only check_packets.py knows
+  if (may_overrun[ctx] && last_number[ctx] >= 0 && overrun_flag[ctx][last_number[ctx]])
+    u_axil.expect_value(ctx_reg(ctx, CtxLastBytes), 32'(packet_bytes[ctx][$]));
   segment_latency(ctx);
   $display("  port %0d: %0d error log entries (%0d from the model), SHORT_LINES %0d, DROPOUTS as expected",
            ctx, total, entries + area_full_entries[ctx], short_seen);
