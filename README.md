@@ -287,7 +287,14 @@ weakness found by reading or by a probe. The first one rules out a release.
   either. A halted context whose configuration check fails goes back to halted
   after a RESET.
 - No cube the random runs draw fills a coded area in the model, so their
-  CODED_AREA_FULL check is never exercised at the top.
+  CODED_AREA_FULL check is never exercised at the top, and we found no legal
+  stimulus that does. An area holds 32 bits a coefficient plus 64 bytes. In the
+  model, uniform random 16-bit samples (the costliest data we tried, 5/3 and
+  9/7 lossless, W 8 or 16, NB 1 to 16, Ls 0 to 4, Lxy 0 to 3) take 17.6 to
+  18.5 bits a coefficient, and the worst codeword reaches 0.53 of its area.
+  The arithmetic coder spent at most 1.25 bits a bin on the adversarial bin
+  patterns we tried on one context, so about twice the bins a coefficient
+  would be needed. The model's tests reach the area only with shrunken areas.
 - sched_once (depth 20), mem_window (25) and mem_io (25) are bounded proofs;
   mem_quota is now unbounded. The sched_once harness leaves the ring room
   inputs free, and two proved properties have no simulation twin
