@@ -155,7 +155,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | archive queue protocol: tails written while queues run on rings of 2 to 16, aborts of empty, idle, disabled and busy queues, across the wrap and twice, restart after an abort, a context disabled or reset in mid-job, a job-buffer write answered with an error, random mixes and random aborts under memory stalls | 13 of 13 runs pass, every job buffer, completion record, head pointer and error entry as the model and the specification give them | use case 6 | `make test`, bench `archive` (`queue_tail`, `abort_restart`, `abort_disabled`, `queue_enable`, `write_error`, `disable_mid_job`, `reset_mid_job`, `random_mix`, `random_abort`, `tail_race`) |
 | archive queues, requests forced in their exact cycle: RESET between a job start and csr's answer, ABORT in the cycle of the disable, a disable during an abort, ABORT of a disabled queue after Q_ENTRIES was rewritten, Q_TAIL in the abort cycle and in the cycle Q_HEAD moves, a stub entry raised 100 cycles after its packet, a ring and input window shrunk under a descriptor read in flight | the full jobq runs of seeds 1 and 2 and each case on its own pass; before the fixes six of the eight fail (the two Q_TAIL cases passed already); the top-level `archive` runs pass on this version | use case 6 | `make test`, bench `jobq` (`+test=` names each case) |
 | archive faults found by reading: a budget stub with no room left in the job buffer whose BUDGET_STUB entry comes 100 cycles after its packet, a job-buffer write refused in the second of three packets, an ABORT of a disabled queue after Q_ENTRIES was made smaller than Q_HEAD, and an enable with Q_HEAD or Q_TAIL outside Q_ENTRIES | before the fixes each failed: the stub record was written before its entry (assertion `packet_entries_in_job` at 8.5 us), the ERROR record counted 5,312 bytes and 3 packets for 2,624 and 1, Q_SKIPPED grew by 65,535 for 1, and the context ran instead of halting; after them all pass, with the full jobq runs of seeds 1 and 2, the csr runs and the pack runs; all 21 top-level `archive` runs of `dv/tests.list` pass on this version, the new `queue_shrink` among them (the same enable and ABORT through the registers, with a RESET and a RESUME of the halted context, one CONFIG_INVALID entry with detail 0x200 and the RESET_DRAIN entry of epoch 2), and `write_error` now compares words 9 and 10 with the model (3,488 bytes, 1 packet) | use case 6 | `make test`, benches `jobq` (`unfit_stub`, `write_refused`, `abort_shrunk_ring`) and `csr` (`+test=archive`, `queue_index`) |
-| seeded random runs at the top (one to four ports, BIP and BIL, 5/3 and 9/7, resolution and quality order, ROI, budgets down to the stub, memory stalls, late and stalled ring readers, pauses, resets, commits, lanes and share mode switched mid-run) | 4 of 8 seeds pass with the overrun segments and the stricter checks; seeds 10, 12, 16 and 22 fail on a BIL segment sent above the port's rate (known issues) | all | `make test`, bench `top` (`random`, seeds 3, 7, 10, 12, 16, 18, 22 and 26) |
+| seeded random runs at the top (one to four ports, BIP and BIL, 5/3 and 9/7, resolution and quality order, ROI, budgets down to the stub, memory stalls, late and stalled ring readers, pauses, resets, commits, lanes and share mode switched mid-run) | 10 of 10 seeds pass, each BIL segment sent above the port's rate closed part-way with its packet of H lines equal to the model's and OVERRUN_BEATS within the beats of the line begun | all | `make test`, bench `top` (`random`, seeds 3, 7, 10, 12, 16, 18, 22, 26, 27 and 38) |
 | archive cube source | one queue 0.656 beats a clock (1.31 samples), four queues 4.92 samples a clock | one sample a clock in aggregate | `make test`, bench `jobq` |
 | RTL coverage over the suite, lines and branches, last full run on the version before this one | 98.9% and 98.7% (8,427 of 8,521 lines, 10,066 of 10,198 branches; every unit above 92%, the shared modules at 64%); 29 of 29 cover points; 11 exclusions, each with its reason in `dv/coverage/exclusions.list` | 90% and every cover point | `make coverage` |
 | spectral transform rate | 2.0 samples a cycle for even NB, one beat a cycle always | 2 | `make test`, bench `specdwt` |
@@ -179,17 +179,8 @@ count as misses.
 ## Known issues
 
 Each line is a missed target, a feature not built yet, a test that fails, or a
-weakness found by reading or by a probe. The first one rules out a release.
+weakness found by reading or by a probe.
 
-- The seeded random top runs fail for seeds 10, 12, 16 and 22, where one BIL port
-  sends a segment at one beat a clock, above the port's rate. The RTL logs an
-  OVERRUN entry with a line count above zero (15, 22, 27 and 24), so the segment
-  was closed part-way, yet no packet of that segment reaches the ring, and
-  OVERRUN_BEATS and the context's other counters differ from the checker's
-  (`dv/known_failures.list` gives each case). This has not been traced to the
-  RTL or the checker yet. Until it is, a flagged partial segment can go
-  missing, which is data loss. Seeds 3, 7, 18 and 26 pass with the new
-  checks.
 - Target 1 at the top is met in steady state at the bin cap rule of the
   interface specification: with 1.94 bins a coefficient (BIN_CAP 0x01F) and
   the rule's weights, four streams of NB 1, 4, 16 and 32 sending one sample a
@@ -328,7 +319,14 @@ weakness found by reading or by a probe. The first one rules out a release.
   pack's stub reports, not from the truncated flag, so their records would not
   wait on such a flag once it is set.
 - No cube the random runs draw fills a coded area in the model, so their
-  CODED_AREA_FULL check is never exercised at the top.
+  CODED_AREA_FULL check is never exercised at the top, and we found no legal
+  stimulus that does. An area holds 32 bits a coefficient plus 64 bytes. In the
+  model, uniform random 16-bit samples (the costliest data we tried, 5/3 and
+  9/7 lossless, W 8 or 16, NB 1 to 16, Ls 0 to 4, Lxy 0 to 3) take 17.6 to
+  18.5 bits a coefficient, and the worst codeword reaches 0.53 of its area.
+  The arithmetic coder spent at most 1.25 bits a bin on the adversarial bin
+  patterns we tried on one context, so about twice the bins a coefficient
+  would be needed. The model's tests reach the area only with shrunken areas.
 - sched_once (depth 20), mem_window (25) and mem_io (25) are bounded proofs;
   mem_quota is now unbounded. The sched_once harness leaves the ring room
   inputs free, and two proved properties have no simulation twin
