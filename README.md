@@ -297,15 +297,6 @@ weakness found by reading or by a probe.
   (`dv/gate/README.md`). The reset X check passes on the netlists of ith_csr,
   ith_ingest and ith_mem, the units that drive the top's control outputs, one
   unit at a time.
-- Archive variant, found by reading and not tested: the BUDGET_STUB entry of a
-  budget stub that did not fit the job buffer is flagged like any packet too
-  large, and for it the completion record still relies on rda raising the
-  entry before it passes the allocation on (checked by an assertion, not
-  proved); if pack's and rda's stub decisions ever disagreed, the record would
-  wait forever. Q_HEAD is not checked against a smaller Q_ENTRIES at a
-  re-enable, so the skip count can wrap. After a job-buffer write answered with
-  an error, the ERROR record counts the bytes of the refused bursts in word 9,
-  which the specification leaves open.
 - ith_sched, found by reading: the room assertion holds only while RING_WRITE
   is still, and the argument in between relies on pack moving RING_WRITE a
   clock before its report, which no assertion checks across the units. The
@@ -327,10 +318,11 @@ weakness found by reading or by a probe.
   The arithmetic coder spent at most 1.25 bits a bin on the adversarial bin
   patterns we tried on one context, so about twice the bins a coefficient
   would be needed. The model's tests reach the area only with shrunken areas.
-- sched_once (depth 20), mem_window (25) and mem_io (25) are bounded proofs;
-  mem_quota is now unbounded. The sched_once harness leaves the ring room
-  inputs free, and two proved properties have no simulation twin
-  (`dv/formal/README.md`).
+- Every proof is now unbounded, but the harnesses leave parts out
+  (`dv/formal/README.md`). sched_once drives no drain, context reset or epoch,
+  and it cuts the outputs that only choose a context or a lane. mem_window and
+  mem_io fix the region and layout fields above bit 14, so an address carry
+  past bit 20 is never exercised.
 - Coverage makes the suite slow, and the four-stream fault runs now run eight
   segments twice each. Lines of `ith_lift_step` (71 points) and the flush of
   `ith_fifo_ram` are never reached, which leaves the shared modules at 64%.
