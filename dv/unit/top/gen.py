@@ -630,6 +630,26 @@ def write_stream_test(out, name, test, seed):
         '\n'.join(text))
 
 
+# Runs built like the random ones, with every setting fixed. In the first, a BIL
+# port of W 32 and NB 8 sends its last segment at one beat a clock, so the
+# segment closes part-way by an overrun, and its flagged packet is written to
+# the ring after its OVERRUN entry is logged.
+def draw_overrun_last_segment(seed):
+    config = pk.Config(width=32, bands=8, ls=3, lxy=3, filter='53', lossless=True,
+                       budget=4 * 64 * 32 * 8, progression='resolution', layers=1,
+                       bin_cap=0x100, sat_level=65535, stuck_band=0, context=1)
+    port = dict(config=config, order='bil', segments=2, tail_lines=0, tail_beats=0,
+                budget_kind='large', event=None, short=[], paced=True, reader_delay=0,
+                skew=1.0, ring='large', weight_factor=1.0, burst=1)
+    port['sets'], port['changes'] = [config] * 2, []
+    return dict(active=[1], lending=False, load=0.4,
+                memory=dict(aw=0, w=0, ar=0, r=0, b=0), line_timeout=4000,
+                ports={1: port}, controls=0)
+
+
+gen_random.DIRECTED['bil_overrun_last_segment'] = draw_overrun_last_segment
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--out', required=True)

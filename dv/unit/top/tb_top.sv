@@ -310,11 +310,14 @@ module tb_top;
 
   // Four-stream runs match each packet by the segment number in its header, and
   // a segment dropped for want of a slot is accounted for by its OVERRUN entry.
+  // An entry with a line count above zero closed its segment as partial, and
+  // that segment still has its packet to come.
   bit by_number = 1'b0;
   longint read_cycle[Ports][int];
   bit overrun_flag[Ports][int];
   int last_number[Ports] = '{default: -1};
   int overrun_entries[Ports][int];
+  longint overrun_lines[Ports][int];
   bit numbers_read[Ports][int];
 
   // the interrupt dispatcher hands each reader its pending bit and when it was seen
@@ -648,11 +651,14 @@ module tb_top;
     ring_read[ctx] = (at + ((length + 31) / 32) * 32) % ring_size[ctx];
   endtask
 
-  // every segment of the stimulus has its packet or, in four-stream runs, its OVERRUN entry
+  // every segment of the stimulus has its packet or, in four-stream runs, the
+  // OVERRUN entry of a segment dropped whole
   function automatic bit accounted(int ctx);
     if (!by_number) return received[ctx] >= expected_length[ctx].size();
     for (int k = 0; k < expected_length[ctx].size(); k++)
-      if (!read_cycle[ctx].exists(k) && !overrun_entries[ctx].exists(k)) return 1'b0;
+      if (!read_cycle[ctx].exists(k) &&
+          !(overrun_entries[ctx].exists(k) && overrun_lines[ctx][k] == 0))
+        return 1'b0;
     return 1'b1;
   endfunction
 
@@ -1087,6 +1093,7 @@ module tb_top;
         int number = int'(data0[23:0]);
         if (overrun_entries[ctx].exists(number)) overrun_entries[ctx][number]++;
         else overrun_entries[ctx][number] = 1;
+        overrun_lines[ctx][number] = longint'(data1);
       end
     end
   endtask
@@ -1121,6 +1128,7 @@ module tb_top;
     numbers_read[ctx].delete();
     last_number[ctx] = -1;
     overrun_entries[ctx].delete();
+    overrun_lines[ctx].delete();
     kick[ctx] = 1'b0;
     reader_stop[ctx] = 1'b0;
     packet_cycle[ctx].delete();
