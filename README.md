@@ -149,7 +149,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | fair share of lane cycles, archive, eight queues weighted 1:1:1:1:2:2:3:3, 36 windows from the first dispatch after every queue had one | worst 4.0%, 2.8%, 3.0% and 2.9% (weight 1), 1.1% and 1.4% (weight 2), 1.5% and 1.1% (weight 3) | 5% (target 2) | `make test`, bench `archive` (`fair_share`) |
 | archive queue protocol: tails written while queues run on rings of 2 to 16, aborts of empty, idle, disabled and busy queues, across the wrap and twice, restart after an abort, a context disabled or reset in mid-job, a job-buffer write answered with an error, random mixes and random aborts under memory stalls | 13 of 13 runs pass, every job buffer, completion record, head pointer and error entry as the model and the specification give them | use case 6 | `make test`, bench `archive` (`queue_tail`, `abort_restart`, `abort_disabled`, `queue_enable`, `write_error`, `disable_mid_job`, `reset_mid_job`, `random_mix`, `random_abort`, `tail_race`) |
 | archive queues, requests forced in their exact cycle: RESET between a job start and csr's answer, ABORT in the cycle of the disable, a disable during an abort, ABORT of a disabled queue after Q_ENTRIES was rewritten, Q_TAIL in the abort cycle and in the cycle Q_HEAD moves, a stub entry raised 100 cycles after its packet, a ring and input window shrunk under a descriptor read in flight | the full jobq runs of seeds 1 and 2 and each case on its own pass; before the fixes six of the eight fail (the two Q_TAIL cases passed already); the top-level `archive` runs were not repeated after these changes | use case 6 | `make test`, bench `jobq` (`+test=` names each case) |
-| seeded random runs at the top (one to four ports, BIP and BIL, 5/3 and 9/7, resolution and quality order, ROI, budgets down to the stub, memory stalls, late and stalled ring readers, pauses, resets, commits, lanes and share mode switched mid-run) | seeds 10, 12 and 16 pass after the ring reader fix, each with its segment closed by an overrun (H = 15, 22 and 27) equal to the model's packet of those lines; seed 22 and seeds 3, 7, 18 and 26 not rerun on this version; the directed `bil_overrun_last_segment` passes (H = 35) and fails on the bench before the fix | all | `make test`, bench `top` (`random`, seeds 3, 7, 10, 12, 16, 18, 22 and 26; `bil_overrun_last_segment`) |
+| seeded random runs at the top (one to four ports, BIP and BIL, 5/3 and 9/7, resolution and quality order, ROI, budgets down to the stub, memory stalls, late and stalled ring readers, pauses, resets, commits, lanes and share mode switched mid-run) | 8 of 8 seeds pass; in seeds 7, 10, 12, 16 and 22 a BIL segment sent above the port's rate is closed by an overrun (H = 28, 15, 22, 27 and 24) and its packet equals the model's packet of those lines; the directed `bil_overrun_last_segment` passes (H = 35) | all | `make test`, bench `top` (`random`, seeds 3, 7, 10, 12, 16, 18, 22 and 26; `bil_overrun_last_segment`) |
 | archive cube source | one queue 0.656 beats a clock (1.31 samples), four queues 4.92 samples a clock | one sample a clock in aggregate | `make test`, bench `jobq` |
 | RTL coverage over the suite, lines and branches, last full run on the version before this one | 98.9% and 98.7% (8,427 of 8,521 lines, 10,066 of 10,198 branches; every unit above 92%, the shared modules at 64%); 29 of 29 cover points; 11 exclusions, each with its reason in `dv/coverage/exclusions.list` | 90% and every cover point | `make coverage` |
 | spectral transform rate | 2.0 samples a cycle for even NB, one beat a cycle always | 2 | `make test`, bench `specdwt` |
@@ -173,22 +173,8 @@ count as misses.
 ## Known issues
 
 Each line is a missed target, a feature not built yet, a test that fails, or a
-weakness found by reading or by a probe. The first one rules out a release.
+weakness found by reading or by a probe.
 
-- Seed 22 of the random top runs has not been rerun since the bench fix below
-  and stays in `dv/known_failures.list`.
-- The random runs of seeds 10, 12, 16 and 22 lost no data. In each, the segment
-  sent above the BIL rate was closed part-way and its flagged packet was
-  written to the ring, but only after the top bench's ring reader had stopped.
-  The reader counted a segment as accounted for once it had an OVERRUN entry,
-  and that entry is logged at the overrun, long before the packet (seed 10:
-  entry at cycle 151,083, packet of H = 15 written at cycle 258,536). The
-  checker then took the segment for one dropped whole. The reader now waits for
-  the packet of every segment whose OVERRUN entry has a line count above zero.
-- The top bench cannot tell a segment dropped whole from one closed by an
-  overrun with H = 0, because both log an OVERRUN entry with line count 0. It
-  takes such a segment as dropped, so a header-only packet written after its
-  reader stops would fail the PACKETS check. No run has produced that case.
 - Target 1 at the top is met in steady state at the bin cap rule of the
   interface specification: with 1.94 bins a coefficient (BIN_CAP 0x01F) and
   the rule's weights, four streams of NB 1, 4, 16 and 32 sending one sample a
@@ -291,6 +277,10 @@ weakness found by reading or by a probe. The first one rules out a release.
   assume ingest's two-deep open queue, which is not checked across the units
   either. A halted context whose configuration check fails goes back to halted
   after a RESET.
+- The top bench cannot tell a segment dropped whole from one closed by an
+  overrun with H = 0, because both log an OVERRUN entry with line count 0. It
+  takes such a segment as dropped, so a header-only packet written after its
+  reader stops would fail the PACKETS check. No run has produced that case.
 - No cube the random runs draw fills a coded area in the model, so their
   CODED_AREA_FULL check is never exercised at the top.
 - sched_once (depth 20), mem_window (25) and mem_io (25) are bounded proofs;
