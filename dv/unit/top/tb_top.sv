@@ -310,6 +310,8 @@ module tb_top;
 
   // Four-stream runs match each packet by the segment number in its header, and
   // a segment dropped for want of a slot is accounted for by its OVERRUN entry.
+  // An entry with a line count above zero closed its segment as partial, and
+  // that segment still has its packet to come.
   bit by_number = 1'b0;
   longint read_cycle[Ports][int];
   bit overrun_flag[Ports][int];
