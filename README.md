@@ -110,7 +110,7 @@ and completion records equal to the model's.
 | ith_mqc | arithmetic coder, one bin a cycle, terminated lengths resolved after the cutoff |
 | ith_rda | hull at one cutoff a clock with its top six points in registers, so a run of pops costs no clock, slope histogram, threshold, fill in group order, quality layers |
 | ith_pack | header, group table, resolution and quality order, ROI tier, stub, ring writes; job-buffer output in the archive variant (no wrap, no wait, the stub for want of space); the budget stub taken from rda's allocation records; a refused ring write reported with its packet |
-| ith_sched | segment lifecycle, group dispatch by deficit-weighted round robin with strict-share token buckets (the default) or lending, each group to the open lane with the least estimated work ahead, an estimate that starts at the worst case until the context's first report after reset, enable or job start and is corrected at completion, lane-enable mask, drains with epochs, a context's next allocation overlapped with its previous packet when the ring has room for both |
+| ith_sched | segment lifecycle, group dispatch by deficit-weighted round robin with strict-share token buckets (the default) or lending, each group to the open lane with the least estimated work ahead, an estimate that starts at the worst case until the context's first report after reset, enable or job start and is corrected at completion, lane-enable mask, drains with epochs, a context's next allocation overlapped with its previous packet when the ring has room for both, the coded-area stop (truncated flag and one CODED_AREA_FULL entry per segment, logged before the allocation) |
 | ith_csr | register map, shadow set with commit, layout at enable, error log, interrupt; in the archive variant eight contexts, the queue registers, ABORT, the latch of each job's geometry, settings and job buffer, and an enable refused while Q_HEAD or Q_TAIL is outside Q_ENTRIES |
 | ith_jobq | archive variant only: descriptor fetch and checks, the cube read from memory into ingest, completion records once the stub entries that the job's packets call for are in the log (both entries for a budget stub that did not fit), bytes and packets counted up to the first packet with a refused write, abort with the skip of pending entries (a disabled queue included, kept through a disable, and counted in a ring made smaller than Q_HEAD), and an ABORTED record for a job whose context is disabled or reset, also between its start and csr's answer |
 
@@ -296,14 +296,16 @@ weakness found by reading or by a probe. The first one rules out a release.
   `2 K_max + 4` clocks a context waits before it leaves the draining state
   assume ingest's two-deep open queue, which is not checked across the units
   either.
-- Found by reading: no unit raises CODED_AREA_FULL or sets the truncated
-  flag for a codeword stopped at its coded-store area, as the interface
-  specification asks. The lanes report `area_full` with every group, and
-  nothing reads it. The archive queues count PACKET_TOO_LARGE entries from
-  pack's stub reports, not from the truncated flag, so their records would not
-  wait on such a flag once it is set.
-- No cube the random runs draw fills a coded area in the model, so their
-  CODED_AREA_FULL check is never exercised at the top.
+- The coded-area stop (truncated flag and one CODED_AREA_FULL entry per
+  segment, raised by ith_sched) is tested only in the sched and pack unit
+  benches, where the modelled lanes report `area_full` for some groups. No
+  cube that a top-level or archive test draws fills a coded area in the
+  model, so the path from a real lane to the log and the header, and the
+  random runs' CODED_AREA_FULL check, are never exercised at the top.
+- An allocation now also waits until every group of its segment has reported
+  to ith_sched, so that the CODED_AREA_FULL entry is in the log ahead of the
+  BUDGET_STUB entry. Before, rda could start once it had the cutoffs. The
+  effect on the throughput figures above was not measured again.
 - sched_once (depth 20), mem_window (25) and mem_io (25) are bounded proofs;
   mem_quota is now unbounded. The sched_once harness leaves the ring room
   inputs free, and two proved properties have no simulation twin
