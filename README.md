@@ -304,6 +304,12 @@ weakness found by reading or by a probe. The first one rules out a release.
   cube that a top-level or archive test draws fills a coded area in the
   model, so the path from a real lane to the log and the header, and the
   random runs' CODED_AREA_FULL check, are never exercised at the top.
+- Found by reading, not tested: in an archive job the CODED_AREA_FULL entry
+  of a segment can reach the log before the PACKET_TOO_LARGE entry of the
+  packet ahead of it, which pack raises only when it writes that packet. Word
+  8 then names CODED_AREA_FULL where the model, which orders the entries by
+  packet, names PACKET_TOO_LARGE. The BUDGET_STUB entry of the later segment
+  has the same race today.
 - An allocation now also waits until every group of its segment has reported
   to ith_sched, so that the CODED_AREA_FULL entry is in the log ahead of the
   BUDGET_STUB entry. Before, rda could start once it had the cutoffs. The
