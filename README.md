@@ -309,7 +309,7 @@ weakness found by reading or by a probe. The first one rules out a release.
   packet ahead of it, which pack raises only when it writes that packet. Word
   8 then names CODED_AREA_FULL where the model, which orders the entries by
   packet, names PACKET_TOO_LARGE. The BUDGET_STUB entry of the later segment
-  has the same race today.
+  can race the same way when its allocation overlaps the earlier packet.
 - An allocation now also waits until every group of its segment has reported
   to ith_sched, so that the CODED_AREA_FULL entry is in the log ahead of the
   BUDGET_STUB entry. Before, rda could start once it had the cutoffs. The
