@@ -425,18 +425,26 @@ module ith_ingest_port
 `ifndef SYNTHESIS
   // A close record with lines only after a line end or a filled line since the
   // segment start. The saturated line count of the statistics relies on it.
-  stat_ctl_t stat_ctl;
+  logic stat_seg_start;
+  logic stat_pre_commit;
+  logic stat_pre_close;
+  logic stat_post_close;
+  logic stat_line_end;
+  logic stat_lines_any;
   logic stat_fresh;
   logic stat_fresh_q;
   logic close_before_ok;
   logic close_after_ok;
 
-  assign stat_ctl = stat.ctl;
-  assign stat_fresh = (stat_ctl.seg_start || (stat_fresh_q && !stat_ctl.pre_commit)) &&
-      !stat_ctl.line_end;
-  assign close_before_ok = !(stat_ctl.pre_close && stat_ctl.lines != '0) || !stat_fresh_q ||
-      stat_ctl.pre_commit;
-  assign close_after_ok = !(stat_ctl.post_close && stat_ctl.lines != '0) || !stat_fresh;
+  assign stat_seg_start = stat.ctl.seg_start;
+  assign stat_pre_commit = stat.ctl.pre_commit;
+  assign stat_pre_close = stat.ctl.pre_close;
+  assign stat_post_close = stat.ctl.post_close;
+  assign stat_line_end = stat.ctl.line_end;
+  assign stat_lines_any = stat.ctl.lines != '0;
+  assign stat_fresh = (stat_seg_start || (stat_fresh_q && !stat_pre_commit)) && !stat_line_end;
+  assign close_before_ok = !(stat_pre_close && stat_lines_any) || !stat_fresh_q || stat_pre_commit;
+  assign close_after_ok = !(stat_post_close && stat_lines_any) || !stat_fresh;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

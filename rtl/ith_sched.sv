@@ -359,17 +359,18 @@ module ith_sched
   end
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_segment_check
-    seg_rec_t pack_rec;
+    logic [LineCntW-1:0] pack_lines;
+    logic [SlotW-1:0] pack_slot;
     logic [LineCntW-1:0] pack_rows;
     logic [GroupW:0] pack_groups;
 
-    assign pack_rec = rec[c][pack_ptr[c]];
-    assign pack_rows = (pack_rec.lines + LineCntW'(7)) >> 3;
+    assign pack_lines  = rec[c][pack_ptr[c]].lines;
+    assign pack_slot   = rec[c][pack_ptr[c]].code_slot;
+    assign pack_rows   = (pack_lines + LineCntW'(7)) >> 3;
     assign pack_groups = (GroupW + 1)'(pack_rows) * ((GroupW + 1)'(geom_i[c].w8_m1) + 1'b1);
 
     `ITH_ASSERT(segment_complete,
-                pack_start[c] && pack_rec.lines != '0 |->
-                    groups_sent_q[c][pack_rec.code_slot] == pack_groups)
+                pack_start[c] && pack_lines != '0 |-> groups_sent_q[c][pack_slot] == pack_groups)
   end
 `endif
 
