@@ -288,8 +288,12 @@ weakness found by reading or by a probe.
   repair. In the second, hold repair finished: after clock tree synthesis the
   worst setup slack at WC was +27.8 ps (ith_csr) and +1.4 ps (ith_mqc), and
   the worst hold slack at BC +0.01 and +1.0 ps (`4_cts_final.rpt`). Both runs
-  were still in global routing when they were stopped, so there are no routed,
-  DRC or post-route slack figures. No other unit has been laid out.
+  were still in global routing when they were stopped. In a third attempt
+  both finished global routing with setup met at WC (+14.1 and +1.75 ps,
+  `5_global_route.rpt`), but detailed routing took about 9 GB a run beside
+  the whole-top synthesis, the machine ran out of memory, and both routers
+  were stopped. So there are no routed, DRC or post-route slack figures, and
+  `make pnr` fails. No other unit has been laid out.
 - The gate-level packet test does not pass yet, because it has not run on a
   netlist. The sizes of `ith_pkg` come from defines with the product's values
   as defaults, and a reduced payload top (two ports, two lanes, W up to 32, NB

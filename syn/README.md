@@ -322,6 +322,28 @@ neighbour's outputs are launched by the same tree, so the port budgets would
 then need to carry the insertion delay rather than the unit taking hundreds of
 hold buffers.
 
+A second attempt finished clock tree synthesis with hold repair: the worst
+setup slack at WC was +27.8 ps (`ith_csr`) and +1.4 ps (`ith_mqc_cw12`) and
+the worst hold slack at BC +0.01 and +1.0 ps (`4_cts_final.rpt`), and both
+runs were stopped in global routing.
+
+A third attempt ran `make pnr` from a copy of the repository beside the
+whole-top synthesis. Both runs finished global routing, with the setup slack
+still met at WC (`5_global_route.rpt`).
+
+| run | setup WS at WC after global routing (ps) | hold WS at WC (ps) | min period (ps) | time to the end of global routing |
+| --- | ---: | ---: | ---: | --- |
+| `ith_csr` | +14.1 | +46.2 | 1,724.9 | about 2 h |
+| `ith_mqc_cw12` | +1.75 | +52.2 | 1,737.3 | about 1 h 40 min |
+
+Detailed routing then took 8.6 GB (`ith_mqc_cw12`) and 9.4 GB (`ith_csr`)
+each. Beside the 8.3 GB synthesis the machine ran out of memory, and the kernel
+stopped the `ith_mqc_cw12` router. The `ith_csr` router was stopped by hand so
+that the synthesis could finish. So there are still no routed, DRC or
+post-route figures, and `make pnr` fails. Each detailed routing run needs
+about 9.5 GB, so the two should run one after the other on a machine that has
+no other large job.
+
 ## Gate-level check
 
 `make gate` (`dv/gate/README.md`) simulates the synth step's netlists of
