@@ -364,8 +364,6 @@ CONFIG_INVALID     failed checks: [2] Ls, [4] input order, [5] weight, [6] work
                    [0], [1] and [3] are not used)
 BUDGET_STUB        the budget in bytes
 PACKET_TOO_LARGE   the packet length in bytes
-CODED_AREA_FULL    the number of groups of the segment whose codeword stopped
-                   at its coded-store area
 RESET_DRAIN        the new epoch
 BAD_DESCRIPTOR     failed checks, as word 13 of the completion record
 ================== =============================================================
@@ -384,17 +382,6 @@ code name                action
 9    RESET_DRAIN         context drained on software request
 10   BAD_DESCRIPTOR      descriptor refused, completion record written
 ==== =================== ==============================================
-
-A codeword that reaches its coded-store area (``algorithm.rst``, Bin cap)
-sets the truncated flag in the header of its segment's packet, also when the
-packet is a stub, and the segment raises exactly one CODED_AREA_FULL entry,
-however many of its groups stopped. The scheduler raises the entry once every
-group of the segment has been coded, and the segment's allocation starts only
-after the log has taken it. The entry therefore comes before the BUDGET_STUB
-entry of the same segment and before its packet is written, and so before a
-PACKET_TOO_LARGE entry of that packet. A segment whose groups all fit their
-areas raises none, and a header-only packet never has the flag for this
-reason.
 
 Interrupt
 ~~~~~~~~~
@@ -927,11 +914,7 @@ entry, also when it did not fit the job buffer (see Output). It counts the entri
 both codes that the log takes for the context during the job, and the record
 waits until each count has reached its due. The record therefore does not
 depend on the order in which a unit raises an entry and reports its packet,
-and word 8 names the job's first entry however long the log takes. A
-CODED_AREA_FULL entry is not counted, because it is in the log before its
-segment is allocated (see Error log), so it is always in before the packet
-is reported. The truncated flag it sets shows in word 11 and leaves the
-status DONE.
+and word 8 names the job's first entry however long the log takes.
 
 The BUDGET_STUB entry and the stub flag of a budget stub come from one
 decision. rda decides that the available rate is negative, raises the entry

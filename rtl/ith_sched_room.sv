@@ -23,7 +23,6 @@ module ith_sched_room
     input logic                                   rda_done_valid_i,
     input seg_flushed_t                           rda_done_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic         [NumCtx-1:0]              area_hold_i,
 
     input  logic      [NumCtx-1:0][31:0] ring_free_i,
     input  logic      [NumCtx-1:0][31:0] ring_size_i,
@@ -124,7 +123,6 @@ module ith_sched_room
   localparam int unsigned SettleW = 3;
   localparam logic [SettleW-1:0] Settled = SettleW'(4);
   logic [NumCtx-1:0] alloc_found, alloc_found_q;
-  logic [NumCtx-1:0] alloc_coded, alloc_coded_q;
   logic [NumCtx-1:0][RecW-1:0] alloc_pos, alloc_pos_q, sum_pos_q;
   logic [NumCtx-1:0][Records-1:0][32:0] rec_need_q;
   logic [NumCtx-1:0][NeedW-1:0] need_first_q, need_pair_q, need_third_q, need_last_pair_q;
@@ -137,7 +135,6 @@ module ith_sched_room
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       alloc_found[c] = 1'b0;
-      alloc_coded[c] = 1'b0;
       alloc_pos[c]   = '0;
       for (int j = Records - 1; j >= 0; j--) begin
         seg_rec_t rec;
@@ -145,7 +142,6 @@ module ith_sched_room
         if (rec.stage inside {SEG_CODE, SEG_CODE_WAIT, SEG_ALLOC} && !rec.allocated &&
             (rec.lines != '0)) begin
           alloc_found[c] = 1'b1;
-          alloc_coded[c] = (rec.stage == SEG_ALLOC);
           alloc_pos[c]   = RecW'(j);
         end
       end
@@ -155,7 +151,6 @@ module ith_sched_room
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_found_q <= '0;
-      alloc_coded_q <= '0;
       alloc_pos_q <= '0;
       sum_pos_q <= '0;
       rec_need_q <= '0;
@@ -175,7 +170,6 @@ module ith_sched_room
 
         // needs and the candidate
         alloc_found_q[c] <= alloc_found[c];
-        alloc_coded_q[c] <= alloc_coded[c];
         alloc_pos_q[c]   <= alloc_pos[c];
         for (int j = 0; j < Records; j++) begin
           rec_need_q[c][j] <= packet_need(rec_i[c][pack_ptr_i[c]+RecW'(j)].cfg.budget);
@@ -213,12 +207,9 @@ module ith_sched_room
     end
   end
 
-  // An allocation also waits until every group of its segment has reported and
-  // the segment's CODED_AREA_FULL entry, if any, is in the log.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      pack_room_o[c] = alloc_found[c] && alloc_room_q[c] && (settle_q[c] == Settled) &&
-          alloc_coded_q[c] && !area_hold_i[c];
+      pack_room_o[c] = alloc_found[c] && alloc_room_q[c] && (settle_q[c] == Settled);
     end
   end
 

@@ -54,8 +54,6 @@ module ith_sched_seg
     input  logic                           rda_done_valid_i,
     output logic                           rda_done_ready_o,
     input  seg_flushed_t                   rda_done_i,
-    input  logic                           lane_done_valid_i,
-    input  lane_done_t                     lane_done_i,
 
     // packing
     input  logic       [NumCtx-1:0] pack_start_i,
@@ -71,13 +69,7 @@ module ith_sched_seg
     output logic     [NumCtx-1:0][   RecW-1:0] code_ptr_o,
     output logic     [NumCtx-1:0][   RecW-1:0] pack_ptr_o,
     output logic     [NumCtx-1:0]              ctx_empty_o,
-    output logic     [NumCtx-1:0][       23:0] last_seg_num_o,
-
-    // coded-area stops
-    output logic     [NumCtx-1:0] area_hold_o,
-    output logic                  area_valid_o,
-    input  logic                  area_ready_i,
-    output err_evt_t              area_o
+    output logic     [NumCtx-1:0][       23:0] last_seg_num_o
 );
 
   `include "ith_assert.svh"
@@ -217,16 +209,6 @@ module ith_sched_seg
   // Records
   // ---------------------------------------------------------------------------
 
-  // groups of each coding slot whose codeword stopped at its area
-  logic [NumCtx-1:0][1:0][GroupW:0] area_count_q;
-  logic [NumCtx-1:0] area_wait_q;
-  logic [NumCtx-1:0][23:0] area_seg_q;
-  logic [NumCtx-1:0][GroupW:0] area_groups_q;
-  logic [CtxIdxW-1:0] lane_ctx;
-  logic area_take;
-  logic [CtxIdxW-1:0] area_ctx;
-  assign lane_ctx = lane_done_i.ctx[CtxIdxW-1:0];
-
   logic [NumCtx-1:0] coding_slot_next;
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
@@ -245,16 +227,7 @@ module ith_sched_seg
       pack_ptr_q <= '0;
       buf_busy_q <= '0;
       code_busy_q <= '0;
-      area_count_q <= '0;
-      area_wait_q <= '0;
-      area_seg_q <= '0;
-      area_groups_q <= '0;
     end else begin
-      if (lane_done_valid_i && lane_done_i.area_full) begin
-        area_count_q[lane_ctx][lane_done_i.slot] <= area_count_q[lane_ctx][lane_done_i.slot] + 1'b1;
-      end
-      if (area_take) area_wait_q[area_ctx] <= 1'b0;
-
       for (int c = 0; c < NumCtx; c++) begin
         // opened by ingest
         if (open_fire && seg_open_i.ctx == CtxW'(c)) begin
@@ -290,7 +263,6 @@ module ith_sched_seg
           rec_q[c][xform_ptr_q[c]].code_slot <= coding_slot_next[c];
           rec_q[c][xform_ptr_q[c]].has_code_slot <= 1'b1;
           code_busy_q[c][coding_slot_next[c]] <= 1'b1;
-          area_count_q[c][coding_slot_next[c]] <= '0;
         end
         // a segment without lines skips vdwt, the lanes and rda
         if (empty_skip[c]) begin
@@ -316,20 +288,9 @@ module ith_sched_seg
           rec_q[c][code_ptr_q[c]].stage <= SEG_CODE_WAIT;
           code_ptr_q[c] <= code_ptr_q[c] + 1'b1;
         end
-        // Every group is in, so the area stops are known. The entry goes to
-        // the log before the allocation may start, which keeps it ahead of a
-        // BUDGET_STUB entry of the same segment.
         for (int r = 0; r < Records; r++) begin
           if (rec_q[c][r].stage == SEG_CODE_WAIT && slot_coded_i[c][rec_q[c][r].code_slot]) begin
-            logic [GroupW:0] stopped;
-            stopped = area_count_q[c][rec_q[c][r].code_slot];
             rec_q[c][r].stage <= SEG_ALLOC;
-            rec_q[c][r].flags.truncated <= (stopped != '0);
-            if (stopped != '0) begin
-              area_wait_q[c] <= 1'b1;
-              area_seg_q[c] <= rec_q[c][r].seg_num[23:0];
-              area_groups_q[c] <= stopped;
-            end
           end
         end
         // rda may finish in the cycle the last lane result is counted
@@ -355,42 +316,6 @@ module ith_sched_seg
           pack_ptr_q[c] <= pack_ptr_q[c] + 1'b1;
         end
       end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // CODED_AREA_FULL entries
-  // ---------------------------------------------------------------------------
-
-  // The context offered is kept until the log takes it, so the entry stays
-  // stable while a lower context raises one.
-  logic area_lock_q;
-  logic [CtxIdxW-1:0] area_ctx_q;
-  logic [CtxIdxW-1:0] area_first;
-
-  always_comb begin
-    area_first = '0;
-    for (int c = NumCtx - 1; c >= 0; c--) begin
-      if (area_wait_q[c]) area_first = CtxIdxW'(c);
-    end
-  end
-
-  assign area_ctx = area_lock_q ? area_ctx_q : area_first;
-  assign area_valid_o = (area_wait_q != '0);
-  assign area_take = area_valid_o && area_ready_i;
-  assign area_hold_o = area_wait_q;
-  assign area_o.code = ERR_CODED_AREA_FULL;
-  assign area_o.ctx = CtxW'(area_ctx);
-  assign area_o.seg_num = area_seg_q[area_ctx];
-  assign area_o.detail = 32'(area_groups_q[area_ctx]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      area_lock_q <= 1'b0;
-      area_ctx_q  <= '0;
-    end else begin
-      area_lock_q <= area_valid_o && !area_ready_i;
-      area_ctx_q  <= area_ctx;
     end
   end
 
@@ -477,27 +402,6 @@ module ith_sched_seg
   // ---------------------------------------------------------------------------
 
   `ITH_ASSERT_HANDSHAKE(vdwt_job, vdwt_job_valid_o, vdwt_job_ready_i, vdwt_job_o)
-  `ITH_ASSERT_HANDSHAKE(area, area_valid_o, area_ready_i, area_o)
-  `ITH_ASSERT(area_offer_waits, area_valid_o |-> area_wait_q[area_ctx])
-`ifndef SYNTHESIS
-  // The allocation of a context waits for its entry, so no second one can come
-  // meanwhile.
-  logic [NumCtx-1:0] area_raise;
-  always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
-      area_raise[c] = 1'b0;
-      for (int r = 0; r < Records; r++) begin
-        if (rec_q[c][r].stage == SEG_CODE_WAIT && slot_coded_i[c][rec_q[c][r].code_slot] &&
-            area_count_q[c][rec_q[c][r].code_slot] != '0) begin
-          area_raise[c] = 1'b1;
-        end
-      end
-    end
-  end
-  for (genvar c = 0; c < NumCtx; c++) begin : g_area_check
-    `ITH_ASSERT(area_once_per_context, area_raise[c] |-> !area_wait_q[c])
-  end
-`endif
   // An open may arrive a few clocks after the context left the running state,
   // when the slot it was offered is still free.
   `ITH_ASSERT(

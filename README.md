@@ -110,7 +110,7 @@ and completion records equal to the model's.
 | ith_mqc | arithmetic coder, one bin a cycle, terminated lengths resolved after the cutoff |
 | ith_rda | hull at one cutoff a clock with its top six points in registers, so a run of pops costs no clock, slope histogram, threshold, fill in group order, quality layers |
 | ith_pack | header, group table, resolution and quality order, ROI tier, stub, ring writes; job-buffer output in the archive variant (no wrap, no wait, the stub for want of space); the budget stub taken from rda's allocation records; a refused ring write reported with its packet |
-| ith_sched | segment lifecycle, group dispatch by deficit-weighted round robin with strict-share token buckets (the default) or lending, each group to the open lane with the least estimated work ahead, an estimate that starts at the worst case until the context's first report after reset, enable or job start and is corrected at completion, lane-enable mask, drains with epochs, a context's next allocation overlapped with its previous packet when the ring has room for both, the coded-area stop (truncated flag and one CODED_AREA_FULL entry per segment, logged before the allocation) |
+| ith_sched | segment lifecycle, group dispatch by deficit-weighted round robin with strict-share token buckets (the default) or lending, each group to the open lane with the least estimated work ahead, an estimate that starts at the worst case until the context's first report after reset, enable or job start and is corrected at completion, lane-enable mask, drains with epochs, a context's next allocation overlapped with its previous packet when the ring has room for both |
 | ith_csr | register map, shadow set with commit, layout at enable, error log, interrupt; in the archive variant eight contexts, the queue registers, ABORT, the latch of each job's geometry, settings and job buffer, and an enable refused while Q_HEAD or Q_TAIL is outside Q_ENTRIES |
 | ith_jobq | archive variant only: descriptor fetch and checks, the cube read from memory into ingest, completion records once the stub entries that the job's packets call for are in the log (both entries for a budget stub that did not fit), bytes and packets counted up to the first packet with a refused write, abort with the skip of pending entries (a disabled queue included, kept through a disable, and counted in a ring made smaller than Q_HEAD), and an ABORTED record for a job whose context is disabled or reset, also between its start and csr's answer |
 
@@ -145,8 +145,8 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | four streams, two of them BIL, 9/7 at 2.0 bpppb | 1.000 samples a clock taken, no beat dropped, every packet equal to the model's, 0.605 end to end; staging adds 2.0 B written and 2.0 B read per BIL sample | target 1; 4 B a sample by the specification (NB a multiple of 8) | `make test`, bench `top` (`streams_97_2bpppb_bil`) |
 | one BIL stream against BIP (5/3 and 9/7, NB 8 and 13, W 24 and 32, dropouts and short lines that stop inside a band row) | 8 of 8 packets equal to the model's BIP packets at one sample a clock | all | `make test`, bench `top` (`bil_*`) |
 | fair share of lane cycles at the top, strict share, weights 4:2:1:1, one lossless stream, every window of 256 dispatches | worst 1.6%, 1.7%, 2.6% and 2.5% from the weight shares | 5% (target 2) | `make test`, bench `top` (`streams_fair_share`) |
-| fair share of lane cycles, modelled lanes, strict share, the same weights | worst 3.7% and 3.6% (seeds 1 and 2); a context without work leaves its share idle, lending gives one context 0.999 of the lanes | 5% (target 2) | `make test`, bench `sched` |
-| longest wait for a lane in strict share | 6,509 cycles at the top (weight 1, bound 148,716 from the largest dispatch-to-result time seen); 4,089 against a bound of 19,368 to 26,628 with modelled lanes (weight 2, bound 24,208, seed 1) | the bound of `doc/interface.rst` | `make test`, benches `top` (`streams_fair_share`) and `sched` |
+| fair share of lane cycles, modelled lanes, strict share, the same weights | worst 4.1% and 3.3% (seeds 1 and 2); a context without work leaves its share idle, lending gives one context 0.999 of the lanes | 5% (target 2) | `make test`, bench `sched` |
+| longest wait for a lane in strict share | 6,509 cycles at the top (weight 1, bound 148,716 from the largest dispatch-to-result time seen); 4,032 against a bound of 19,368 to 26,628 with modelled lanes (weight 2, bound 24,208, seed 2) | the bound of `doc/interface.rst` | `make test`, benches `top` (`streams_fair_share`) and `sched` |
 | share of vdwt cycles, weights 4:2:1:1, strict and lending, and with one context sending H = 1 segments | worst 0.7% from the weight shares; a lone context at a share of 0.5 draws 0.4995 (strict) and 0.966 (lending) | 5% | `make test`, bench `vdwt` |
 | other streams' segment latency under a fault, four streams, every segment of the three other streams against the fault-free run (24 segments) | worst all-saturated 1.341, dropout 1.311, context reset 1.251, one-line segments 1.206, noise 1.014, unread ring 1.015; mean 0.974 to 1.026; every packet of the other streams byte-identical | at most 1.10 (use case 3) | `make test`, bench `top` (`streams_fault_*`) |
 | archive variant, use case 6: eight queues, 19 jobs (5/3 lossless, 9/7 at 1.0 and 2.0 bpppb, BIP and BIL, W 8 to 32, NB 1 to 16, quality order, ROI, 1 to 3 segments with partial last segments) | every job buffer and completion record equal to the model's; with queue 5 aborted mid-job the other 15 entries byte-identical, an ABORTED record, Q_HEAD at the old Q_TAIL, 2 entries skipped, and the next entry DONE | use case 6 | `make test`, bench `archive` (`use_case_6`) |
@@ -157,8 +157,6 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | archive faults found by reading: a budget stub with no room left in the job buffer whose BUDGET_STUB entry comes 100 cycles after its packet, a job-buffer write refused in the second of three packets, an ABORT of a disabled queue after Q_ENTRIES was made smaller than Q_HEAD, and an enable with Q_HEAD or Q_TAIL outside Q_ENTRIES | before the fixes each failed: the stub record was written before its entry (assertion `packet_entries_in_job` at 8.5 us), the ERROR record counted 5,312 bytes and 3 packets for 2,624 and 1, Q_SKIPPED grew by 65,535 for 1, and the context ran instead of halting; after them all pass, with the full jobq runs of seeds 1 and 2, the csr runs and the pack runs; all 21 top-level `archive` runs of `dv/tests.list` pass on this version, the new `queue_shrink` among them (the same enable and ABORT through the registers, with a RESET and a RESUME of the halted context, one CONFIG_INVALID entry with detail 0x200 and the RESET_DRAIN entry of epoch 2), and `write_error` now compares words 9 and 10 with the model (3,488 bytes, 1 packet) | use case 6 | `make test`, benches `jobq` (`unfit_stub`, `write_refused`, `abort_shrunk_ring`) and `csr` (`+test=archive`, `queue_index`) |
 | seeded random runs at the top (one to four ports, BIP and BIL, 5/3 and 9/7, resolution and quality order, ROI, budgets down to the stub, memory stalls, late and stalled ring readers, pauses, resets, commits, lanes and share mode switched mid-run) | 10 of 10 seeds pass, each BIL segment sent above the port's rate closed part-way with its packet of H lines equal to the model's and OVERRUN_BEATS within the beats of the line begun | all | `make test`, bench `top` (`random`, seeds 3, 7, 10, 12, 16, 18, 22, 26, 27 and 38; `bil_overrun_last_segment`, the last segment of a BIL port closed by an overrun at H = 35) |
 | archive cube source | one queue 0.656 beats a clock (1.31 samples), four queues 4.92 samples a clock | one sample a clock in aggregate | `make test`, bench `jobq` |
-| coded-area stop, modelled lanes reporting `area_full` for about one group in 97 of two contexts | 91 and 89 segments with a stop (seeds 1 and 2), each with the truncated flag and exactly one CODED_AREA_FULL entry, DATA1 the groups stopped, logged before its allocation; 167 and 166 segments without, with neither; with the allocation no longer held for the entry (a planted fault on a copy) the bench fails at the first such segment | the interface specification (Error log) | `make test`, bench `sched` |
-| coded-area stop in pack and the archive records | jobs flagged truncated keep the flag in the packet and the report with no entry from pack (6 and 7 full packets, 3 budget stubs each, seeds 1 and 2); an archive job with a stopped segment gets a DONE record with CODED_AREA_FULL in word 8 and the flag in word 11 (it failed with status TRUNCATED before the fix) | the interface specification | `make test`, benches `pack` and `jobq` (`area_stop`) |
 | RTL coverage over the suite, lines and branches, last full run on the version before this one | 98.9% and 98.7% (8,427 of 8,521 lines, 10,066 of 10,198 branches; every unit above 92%, the shared modules at 64%); 29 of 29 cover points; 11 exclusions, each with its reason in `dv/coverage/exclusions.list` | 90% and every cover point | `make coverage` |
 | spectral transform rate | 2.0 samples a cycle for even NB, one beat a cycle always | 2 | `make test`, bench `specdwt` |
 | level-1 horizontal rate | 2.000 coefficients a cycle for even NB (NB 8 and 256), 1.998 with four contexts at NB 241 to 256 | 2 | `make test`, bench `hdwt` |
@@ -309,42 +307,30 @@ weakness found by reading or by a probe.
   `2 K_max + 4` clocks a context waits before it leaves the draining state
   assume ingest's two-deep open queue, which is not checked across the units
   either.
+- Found by reading: no unit raises CODED_AREA_FULL or sets the truncated
+  flag for a codeword stopped at its coded-store area, as the interface
+  specification asks. The lanes report `area_full` with every group, and
+  nothing reads it. The archive queues count PACKET_TOO_LARGE entries from
+  pack's stub reports, not from the truncated flag, so their records would not
+  wait on such a flag once it is set.
 - The top bench cannot tell a segment dropped whole from one closed by an
   overrun with H = 0, because both log an OVERRUN entry with line count 0. It
   takes such a segment as dropped, so a header-only packet written after its
   reader stops would fail the PACKETS check. No run has produced that case.
-- Every proof is now unbounded, but the harnesses leave parts out
-  (`dv/formal/README.md`). sched_once drives no drain, context reset or epoch,
-  and it cuts the outputs that only choose a context or a lane. mem_window and
-  mem_io fix the region and layout fields above bit 14, so an address carry
-  past bit 20 is never exercised.
-- The coded-area stop (truncated flag and one CODED_AREA_FULL entry per
-  segment, raised by ith_sched) is tested only in the sched and pack unit
-  benches, where the modelled lanes report `area_full` for some groups. No
-  cube that a top-level or archive test draws fills a coded area in the
-  model, so the path from a real lane to the log and the header, and the
-  random runs' CODED_AREA_FULL check, are never exercised at the top.
-  An area holds 32 bits a coefficient plus 64 bytes. In the
+- No cube the random runs draw fills a coded area in the model, so their
+  CODED_AREA_FULL check is never exercised at the top, and we found no legal
+  stimulus that does. An area holds 32 bits a coefficient plus 64 bytes. In the
   model, uniform random 16-bit samples (the costliest data we tried, 5/3 and
   9/7 lossless, W 8 or 16, NB 1 to 16, Ls 0 to 4, Lxy 0 to 3) take 17.6 to
   18.5 bits a coefficient, and the worst codeword reaches 0.53 of its area.
   The arithmetic coder spent at most 1.25 bits a bin on the adversarial bin
   patterns we tried on one context, so about twice the bins a coefficient
   would be needed. The model's tests reach the area only with shrunken areas.
-- Found by reading, not tested: in an archive job the CODED_AREA_FULL entry
-  of a segment can reach the log before the PACKET_TOO_LARGE entry of the
-  packet ahead of it, which pack raises only when it writes that packet. Word
-  8 then names CODED_AREA_FULL where the model, which orders the entries by
-  packet, names PACKET_TOO_LARGE. The BUDGET_STUB entry of the later segment
-  can race the same way when its allocation overlaps the earlier packet.
-- An allocation now also waits until every group of its segment has reported
-  to ith_sched, so that the CODED_AREA_FULL entry is in the log ahead of the
-  BUDGET_STUB entry. Before, rda could start once it had the cutoffs. The
-  effect on the throughput figures above was not measured again.
-- sched_once (depth 20), mem_window (25) and mem_io (25) are bounded proofs;
-  mem_quota is now unbounded. The sched_once harness leaves the ring room
-  inputs free, and two proved properties have no simulation twin
-  (`dv/formal/README.md`).
+- Every proof is now unbounded, but the harnesses leave parts out
+  (`dv/formal/README.md`). sched_once drives no drain, context reset or epoch,
+  and it cuts the outputs that only choose a context or a lane. mem_window and
+  mem_io fix the region and layout fields above bit 14, so an address carry
+  past bit 20 is never exercised.
 - Coverage makes the suite slow, and the four-stream fault runs now run eight
   segments twice each. Lines of `ith_lift_step` (71 points) and the flush of
   `ith_fifo_ram` are never reached, which leaves the shared modules at 64%.
