@@ -312,7 +312,14 @@ weakness found by reading or by a probe.
   specification asks. The lanes report `area_full` with every group, and
   nothing reads it. The archive queues count PACKET_TOO_LARGE entries from
   pack's stub reports, not from the truncated flag, so their records would not
-  wait on such a flag once it is set.
+  wait on such a flag once it is set. A version in which ith_sched counted the
+  stopped groups of each segment, set the flag and raised one entry per packet
+  passed the sched, pack and jobq benches, but it held every allocation until
+  all of the segment's groups had reported, and that moved the segment
+  latencies of `streams_sustained` out of its 5% band (port 1 at 0.892, port 2
+  at 1.065 of segments 3 to 6), so it was taken out again. Holding the pack job
+  instead of the allocation would keep the flag and the entry order without
+  that delay, and has not been tried.
 - The top bench cannot tell a segment dropped whole from one closed by an
   overrun with H = 0, because both log an OVERRUN entry with line count 0. It
   takes such a segment as dropped, so a header-only packet written after its
