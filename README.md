@@ -189,7 +189,10 @@ weakness found by reading or by a probe.
   (`streams_sustained`), and the larger run of `make test-streams-large` (W up
   to 256, NB up to 64) codes 1.015 a clock. The lending twin codes 1.006 a clock but misses the
   test's 5% steady-state band on one stream (latency 0.949 of segments 3 to
-  6). In 5/3 lossless at half a sample a clock the block codes 0.494 a clock,
+  6). The band passes with little margin: in `streams_sustained` the latency
+  of port 1 swings between about 24,000 and 36,000 cycles from segment to
+  segment, so a small change of timing anywhere can move a four-segment mean
+  by more than 5%. In 5/3 lossless at half a sample a clock the block codes 0.494 a clock,
   and the latency of three streams grows by 9.5% to 19.0% from segments 3 to
   6 to the last four, so the lossless mix does not quite keep up. At BIN_CAP 8.0 the lanes stay bin-bound, as the
   specification says, and `streams_97_2bpppb` finishes at 0.603 samples a clock
@@ -314,10 +317,10 @@ weakness found by reading or by a probe.
   pack's stub reports, not from the truncated flag, so their records would not
   wait on such a flag once it is set. A version in which ith_sched counted the
   stopped groups of each segment, set the flag and raised one entry per packet
-  passed the sched, pack and jobq benches, but it held every allocation until
-  all of the segment's groups had reported, and that moved the segment
-  latencies of `streams_sustained` out of its 5% band (port 1 at 0.892, port 2
-  at 1.065 of segments 3 to 6), so it was taken out again. Holding the pack job
+  passed the sched, pack and jobq benches. It held every allocation until all
+  of the segment's groups had reported, and with it the segment latencies of
+  `streams_sustained` left the test's 5% band (port 1 at 0.892, port 2 at
+  1.065 of segments 3 to 6), so it was taken out again. Holding the pack job
   instead of the allocation would keep the flag and the entry order without
   that delay, and has not been tried.
 - The top bench cannot tell a segment dropped whole from one closed by an
