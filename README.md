@@ -157,7 +157,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | archive faults found by reading: a budget stub with no room left in the job buffer whose BUDGET_STUB entry comes 100 cycles after its packet, a job-buffer write refused in the second of three packets, an ABORT of a disabled queue after Q_ENTRIES was made smaller than Q_HEAD, and an enable with Q_HEAD or Q_TAIL outside Q_ENTRIES | before the fixes each failed: the stub record was written before its entry (assertion `packet_entries_in_job` at 8.5 us), the ERROR record counted 5,312 bytes and 3 packets for 2,624 and 1, Q_SKIPPED grew by 65,535 for 1, and the context ran instead of halting; after them all pass, with the full jobq runs of seeds 1 and 2, the csr runs and the pack runs; all 21 top-level `archive` runs of `dv/tests.list` pass on this version, the new `queue_shrink` among them (the same enable and ABORT through the registers, with a RESET and a RESUME of the halted context, one CONFIG_INVALID entry with detail 0x200 and the RESET_DRAIN entry of epoch 2), and `write_error` now compares words 9 and 10 with the model (3,488 bytes, 1 packet) | use case 6 | `make test`, benches `jobq` (`unfit_stub`, `write_refused`, `abort_shrunk_ring`) and `csr` (`+test=archive`, `queue_index`) |
 | seeded random runs at the top (one to four ports, BIP and BIL, 5/3 and 9/7, resolution and quality order, ROI, budgets down to the stub, memory stalls, late and stalled ring readers, pauses, resets, commits, lanes and share mode switched mid-run) | 10 of 10 seeds pass, each BIL segment sent above the port's rate closed part-way with its packet of H lines equal to the model's and OVERRUN_BEATS within the beats of the line begun | all | `make test`, bench `top` (`random`, seeds 3, 7, 10, 12, 16, 18, 22, 26, 27 and 38; `bil_overrun_last_segment`, the last segment of a BIL port closed by an overrun at H = 35) |
 | archive cube source | one queue 0.656 beats a clock (1.31 samples), four queues 4.92 samples a clock | one sample a clock in aggregate | `make test`, bench `jobq` |
-| RTL coverage over the suite, lines and branches, last full run on the version before this one | 98.9% and 98.7% (8,427 of 8,521 lines, 10,066 of 10,198 branches; every unit above 92%, the shared modules at 64%); 29 of 29 cover points; 11 exclusions, each with its reason in `dv/coverage/exclusions.list` | 90% and every cover point | `make coverage` |
+| RTL coverage over the suite, lines and branches, from the last full run, on an earlier version (not measured on this one) | 98.9% and 98.7% (8,427 of 8,521 lines, 10,066 of 10,198 branches; every unit above 92%, the shared modules at 64%); 29 of 29 cover points; 11 exclusions, each with its reason in `dv/coverage/exclusions.list` | 90% and every cover point | `make coverage` |
 | spectral transform rate | 2.0 samples a cycle for even NB, one beat a cycle always | 2 | `make test`, bench `specdwt` |
 | level-1 horizontal rate | 2.000 coefficients a cycle for even NB (NB 8 and 256), 1.998 with four contexts at NB 241 to 256 | 2 | `make test`, bench `hdwt` |
 | vertical transform rate | V1 at 2.000 coefficients a cycle from its first operation to its last in all 12 rate runs, seeds 1 and 2 (one context with one job at W 256, four contexts with two jobs each at W 128, 5/3 and 9/7, Lxy 1 to 3); one context with two jobs back to back 1.998, 1.994 and 1.983 (9/7, Lxy 1, 2 and 3); end to end 1.996, 1.989 and 1.967 (9/7) and 1.996, 1.993 and 1.988 (5/3) for one context, 1.992 to 1.999 with four contexts; reads at 2.006 | 2 (V1) | `make test`, bench `vdwt` (`jobs_back_to_back` for two jobs) |
@@ -341,6 +341,13 @@ weakness found by reading or by a probe.
   and it cuts the outputs that only choose a context or a lane. mem_window and
   mem_io fix the region and layout fields above bit 14, so an address carry
   past bit 20 is never exercised.
+- CI aims at half an hour and has not been timed whole on this version. The
+  steps now run side by side and every bench is built once, but a local run of
+  `.ci/run` at five jobs, beside a whole-top synthesis, had taken 42 minutes
+  for 22 of the test step's 156 runs (the long ones first), while lint, elab,
+  formal (10 proofs, all unbounded) and mutants (26 killed, 2 proved, 2
+  waived) had finished. The estimate from single runs is 45 to 55 minutes on
+  an idle machine with eight jobs.
 - Coverage makes the suite slow, and the four-stream fault runs now run eight
   segments twice each. Lines of `ith_lift_step` (71 points) and the flush of
   `ith_fifo_ram` are never reached, which leaves the shared modules at 64%.
