@@ -148,7 +148,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | fair share of lane cycles, modelled lanes, strict share, the same weights | worst 4.1% and 3.3% (seeds 1 and 2); a context without work leaves its share idle, lending gives one context 0.999 of the lanes | 5% (target 2) | `make test`, bench `sched` |
 | longest wait for a lane in strict share | 6,509 cycles at the top (weight 1, bound 148,716 from the largest dispatch-to-result time seen); 4,032 against a bound of 19,368 to 26,628 with modelled lanes (weight 2, bound 24,208, seed 2) | the bound of `doc/interface.rst` | `make test`, benches `top` (`streams_fair_share`) and `sched` |
 | share of vdwt cycles, weights 4:2:1:1, strict and lending, and with one context sending H = 1 segments | worst 0.7% from the weight shares; a lone context at a share of 0.5 draws 0.4995 (strict) and 0.966 (lending) | 5% | `make test`, bench `vdwt` |
-| other streams' segment latency under a fault, four streams, every segment of the three other streams against the fault-free run (24 segments) | worst all-saturated 1.341, dropout 1.311, context reset 1.251, one-line segments 1.206, noise 1.014, unread ring 1.015; mean 0.974 to 1.026; every packet of the other streams byte-identical | at most 1.10 (use case 3) | `make test`, bench `top` (`streams_fault_*`) |
+| other streams' segment latency under a fault, four streams, every segment of the three other streams against the fault-free run (24 segments) | worst all-saturated 1.341, dropout 1.306, context reset 1.251, one-line segments 1.206, noise 1.014, unread ring 1.015; mean 0.974 to 1.026; every packet of the other streams byte-identical | at most 1.10 (use case 3) | `make test`, bench `top` (`streams_fault_*`) |
 | archive variant, use case 6: eight queues, 19 jobs (5/3 lossless, 9/7 at 1.0 and 2.0 bpppb, BIP and BIL, W 8 to 32, NB 1 to 16, quality order, ROI, 1 to 3 segments with partial last segments) | every job buffer and completion record equal to the model's; with queue 5 aborted mid-job the other 15 entries byte-identical, an ABORTED record, Q_HEAD at the old Q_TAIL, 2 entries skipped, and the next entry DONE | use case 6 | `make test`, bench `archive` (`use_case_6`) |
 | archive variant, faults on one queue | job buffers too small (stubs, TRUNCATED), twelve refused descriptors (every check, with its entry and word 13) and a cube read answered with an error (ERROR record, context halted until RESUME): records equal to the model's, the other queues byte-identical | all | `make test`, bench `archive` (`truncated`, `refused`, `axi_error`) |
 | fair share of lane cycles, archive, eight queues weighted 1:1:1:1:2:2:3:3, 36 windows from the first dispatch after every queue had one | worst 3.2%, 1.7%, 3.1% and 2.5% (weight 1), 1.6% and 0.9% (weight 2), 0.6% and 1.4% (weight 3) | 5% (target 2) | `make test`, bench `archive` (`fair_share`) |
@@ -204,7 +204,7 @@ weakness found by reading or by a probe.
   lending twin passes (0.796 end to end).
 - Use case 3 misses its latency limit for four faults now that every segment
   of the other streams is compared with the fault-free run (eight segments a
-  stream): the worst ratio is 1.341 (all-saturated), 1.311 (dropout), 1.251
+  stream): the worst ratio is 1.341 (all-saturated), 1.306 (dropout), 1.251
   (context reset) and 1.206 (one-line segments), with mean ratios of 0.97 to
   1.03. Noise (1.014) and the unread ring (1.015) pass. Every packet of the
   other streams is byte-identical to the fault-free run. The worst segments
