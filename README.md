@@ -135,7 +135,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | prefixes of the RTL's packets | every class prefix decodes the coarser classes exactly; quality layers at 684, 1,115, 2,107 and 4,091 bytes give sample MSE 3,367,228, 550,160, 56,948 and 4,817; the ROI tier decodes whole from the first 1,001 of 2,044 bytes | use case 5 | `make test`, bench `top` (`resolution_prefix`, `quality_layers`, `roi_tier`, `roi_tier_quality`) |
 | one lane against eight (CTRL[15:8] = 0x01) | same packets; 215,799 against 65,182 cycles from the first beat to the packet | same packets | `make test`, bench `top` (`one_lane`) |
 | four streams, 9/7 at 2.0 bpppb, W/NB 64/1, 32/4, 16/32, 32/16, four segments each, lending mode | 311,296 samples in 311,374 cycles (1.000 a clock), no beat dropped, every packet equal to the model's; 0.603 samples a clock from the first beat to the last packet | one sample a clock, no drop (target 1) | `make test`, bench `top` (`streams_97_2bpppb`, and `_nb3` with NB 3) |
-| four streams sent without end, 9/7 at 2.0 bpppb at the bin cap rule (BIN_CAP 0x01F), W/NB 32/1, 16/4, 8/16, 8/32, 12 segments each, strict share with the rule's weights 12:18:33:64 | 1.010 samples a clock coded at the packets' pace with 1.000 offered, no beat dropped, every packet equal to the model's, each stream's packets at its input's segment rate (0.982 to 0.996 of the input's period), latency of the last four segments within 2% of segments 3 to 6; lending mode 1.009 a clock with every stream within 0.977 to 0.994 | one sample a clock sustained (target 1) | `make test`, bench `top` (`streams_sustained`, `streams_sustained_lending`) |
+| four streams sent without end, 9/7 at 2.0 bpppb at the bin cap rule (BIN_CAP 0x01F), W/NB 32/1, 16/4, 8/16, 8/32, 12 segments each, strict share with the rule's weights 12:18:33:64 | 1.002 samples a clock coded at the packets' pace with 1.000 offered, no beat dropped, every packet equal to the model's, each stream's packets at its input's segment rate (0.990 to 1.005 of the input's period), latency of the last four segments 0.974 to 1.023 of segments 3 to 6; lending mode 1.009 a clock with every stream within 0.977 to 0.994 | one sample a clock sustained (target 1) | `make test`, bench `top` (`streams_sustained`, `streams_sustained_lending`) |
 | the same four shapes, 5/3 lossless, half a sample a clock | 0.496 samples a clock coded with 0.500 offered, every packet equal to the model's; latency of the last four segments up to 1.151 (port 1) and 1.246 (port 2) of segments 3 to 6 | half a sample a clock sustained (target 1) | `make test`, bench `top` (`streams_sustained_lossless`) |
 | bin cap for a lossy budget, model | smallest cap with every segment at least 98% of its budget over seeds 1 to 3 and NB 1, 4, 16 and 32: 0x008 at 0.5, 0x00F at 1.0, 0x01F at 2.0 and 0x03F at 4.0 bpppb (fill 98.4% to 100%) | target 3 with margin | `make test-model` (`test_rate_cap`) |
 | treeprep, groups back to back to different lanes at 115 cycles of memory latency | 2.000 coefficients a clock at NB 1, 4 and 32 from a set's first node (1.69 to 1.97 from its first job, which includes the first memory round trip) | 1.9 | `make test`, bench `treeprep` |
@@ -184,7 +184,7 @@ weakness found by reading or by a probe.
 - Target 1 at the top is met in steady state at the bin cap rule of the
   interface specification: with 1.94 bins a coefficient (BIN_CAP 0x01F) and
   the rule's weights, four streams of NB 1, 4, 16 and 32 sending one sample a
-  clock for 12 segments each are coded at 1.010 samples a clock at the
+  clock for 12 segments each are coded at 1.002 samples a clock at the
   packets' pace, with no beat dropped and every packet equal to the model's
   (`streams_sustained`), and the larger run of `make test-streams-large` (W up
   to 256, NB up to 64) codes 1.015 a clock. The lending twin
