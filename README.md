@@ -344,12 +344,12 @@ weakness found by reading or by a probe.
   mem_io fix the region and layout fields above bit 14, so an address carry
   past bit 20 is never exercised.
 - CI aims at half an hour and has not been timed whole on this version. The
-  steps now run side by side and every bench is built once, but a local run of
-  `.ci/run` at five jobs, beside a whole-top synthesis, had taken 42 minutes
-  for 22 of the test step's 156 runs (the long ones first), while lint, elab,
-  formal (10 proofs, all unbounded) and mutants (26 killed, 2 proved, 2
-  waived) had finished. The estimate from single runs is 45 to 55 minutes on
-  an idle machine with eight jobs.
+  steps now run side by side and every bench is built once. A local run of
+  `.ci/run` at five jobs, beside a whole-top synthesis and on the version that
+  still held the coded-area change, finished lint, elab, formal (10 proofs, all
+  unbounded) and mutants (26 killed, 2 proved, 2 waived), and 108 of the test
+  step's 156 runs, in 81 minutes. The estimate from single runs is 45 to 55
+  minutes on an idle machine with eight jobs.
 - Coverage makes the suite slow, and the four-stream fault runs now run eight
   segments twice each. Lines of `ith_lift_step` (71 points) and the flush of
   `ith_fifo_ram` are never reached, which leaves the shared modules at 64%.
