@@ -59,9 +59,10 @@ synth:
 synth-%:
 	BUILD_DIR=$(abspath $(BUILD)) scripts/synth.sh $*
 
-# the whole payload top, hierarchical, about two hours and 9 GB
+# both tops whole, hierarchical, one after the other, about two hours and
+# 9 GB each
 synth-top:
-	SYNTH_HIERARCHICAL=1 BUILD_DIR=$(abspath $(BUILD)) scripts/synth.sh ith_payload_top
+	SYNTH_HIERARCHICAL=1 BUILD_DIR=$(abspath $(BUILD)) scripts/synth.sh ith_payload_top ith_archive_top
 
 # layout of ith_csr whole and of one coder of ith_mqc at 12 codewords, two at
 # a time, outside CI (syn/README.md)

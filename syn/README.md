@@ -9,7 +9,7 @@ unless `ITH_LIST` names another.
 ```
 make synth                    # every unit's file list in rtl/
 make synth-ith_mem            # one unit
-make synth-top                # ith_payload_top whole, hierarchical
+make synth-top                # ith_payload_top and ith_archive_top whole, hierarchical
 ```
 
 Each unit gets a summary line, for example
