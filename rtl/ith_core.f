@@ -53,6 +53,7 @@ ith_hdwt_lift.sv
 ith_hdwt_drain.sv
 ith_hdwt_strip.sv
 ith_hdwt.sv
+ith_vdwt_v1.sv
 ith_vdwt_v23.sv
 ith_vdwt_write.sv
 ith_vdwt_read.sv

@@ -3,11 +3,11 @@
 // (4 low and 4 high columns of the segment buffer, or 8 columns at Lxy 0) over
 // all coded rows, and a token bucket per context holds each to its weight's
 // share. The reader folds rows past the true line count, V1 runs in two lanes
-// (even and odd bands), LL1 rows go to the strip engine in ith_hdwt and come
-// back through V2 and V3 (ith_vdwt_v23), and ith_vdwt_write writes each group
-// row of a group column to the coefficient store as soon as all its words are
-// in. A slot's drained group rows take the next column of the slot while V2
-// and V3 still finish the last rows of the previous one.
+// (even and odd bands) in ith_vdwt_v1, LL1 rows go to the strip engine in
+// ith_hdwt and come back through V2 and V3 (ith_vdwt_v23), and ith_vdwt_write
+// writes each group row of a group column to the coefficient store as soon as
+// all its words are in. A slot's drained group rows take the next column of
+// the slot while V2 and V3 still finish the last rows of the previous one.
 
 module ith_vdwt
   import ith_pkg::*;
@@ -60,24 +60,7 @@ module ith_vdwt
   localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
   localparam int unsigned AddrAW = CtxIdxW + 2 + 3 + 2 + 1;
   localparam int unsigned AddrBW = CtxIdxW + 2 + 2 + 2;
-  localparam int unsigned Latency = LiftLatency;
   localparam int unsigned RowCntW = 10;
-
-  // V1 operation, as it travels beside the lanes
-  typedef struct packed {
-    logic [CtxIdxW-1:0] job;
-    logic [7:0]         gc;
-    logic [2:0]         col;
-    logic [1:0]         pair;
-    logic [LineW-1:0]   row;
-    logic               raw;
-    logic               to_ll1;
-    logic               main_out;
-    logic               tail_out;
-    logic [4:0]         row_main;
-    logic [4:0]         row_tail;
-    logic [3:0]         words;     // words this op writes to buffer A
-  } vop_t;
 
   logic alive_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -242,53 +225,23 @@ module ith_vdwt
   // V1
   // ---------------------------------------------------------------------------
 
-  logic [1:0] pair_q;
-  logic [2:0] beat_q;
-  logic feed, pair_last, ll1_credit;
-  vop_t vop;
-  lift_in_t lane_in[2];
-  logic [1:0][WordW-1:0] lane_lo, lane_hi, lane_lo_tail, lane_hi_tail;
-  logic [4:0] lane_addr;
+  logic feed, v1_credit;
+  filter_e [NumCtx-1:0] filter;
+  logic [NumCtx-1:0][LxyW-1:0] lxy;
+  logic [63:0] a_we;
+  logic [63:0][AddrAW-1:0] a_addr;
+  logic [63:0][WordW-1:0] a_data;
+  logic vo_valid;
+  logic [CtxIdxW-1:0] vo_job;
+  logic [1:0] vo_ring;
+  logic [2:0] vo_row;
+  logic [3:0] vo_words;
 
-  always_comb begin
-    logic [CtxIdxW-1:0] jb;
-    logic [LineW-1:0] r, j, half;
-    logic f97;
-    jb = tag_head.job[CtxIdxW-1:0];
-    r = tag_head.row;
-    half = LineW'(hc_q[jb] >> 1);
-    f97 = (job_q[jb].filter == FILTER_97);
-    vop = '0;
-    vop.job = jb;
-    vop.gc = tag_head.gc;
-    vop.col = tag_head.col + beat_q;
-    vop.pair = pair_q;
-    vop.row = r;
-    vop.raw = (job_q[jb].geom.lxy == '0);
-    vop.to_ll1 = (job_q[jb].geom.lxy >= 2'd2) && !vop.col[2];
-    lane_in[0] = '0;
-    if (vop.raw) lane_in[0].op = LIFT_RAW;
-    else if (r == '0) lane_in[0].op = LIFT_FIRST;
-    else if ({1'b0, r} == hc_q[jb] - 7'd1) lane_in[0].op = LIFT_LAST;
-    else if (r[0]) lane_in[0].op = LIFT_ODD;
-    else lane_in[0].op = LIFT_EVEN;
-    j = (lane_in[0].op == LIFT_LAST) ? half : (r >> 1);
-    lane_in[0].filter = job_q[jb].filter;
-    lane_in[0].first = (lane_in[0].op inside {LIFT_EVEN, LIFT_LAST}) && (j == LineW'(1));
-    lane_in[0].second = (lane_in[0].op inside {LIFT_EVEN, LIFT_LAST}) && (j == LineW'(2));
-    vop.main_out = vop.raw || (lane_in[0].op == LIFT_LAST) ||
-        ((lane_in[0].op == LIFT_EVEN) && (!f97 || j >= LineW'(2)));
-    vop.tail_out = (lane_in[0].op == LIFT_LAST) && f97;
-    vop.row_main = 5'(j - (f97 ? LineW'(2) : LineW'(1)));
-    vop.row_tail = 5'(half - 1'b1);
-    if (vop.raw) vop.words = 4'd2;
-    else vop.words = (vop.to_ll1 ? 4'd2 : 4'd4) * (4'(vop.main_out) + 4'(vop.tail_out));
-    lane_in[1]   = lane_in[0];
-    lane_in[0].x = data_head.data[{pair_q, 1'b0}*WordW+:WordW];
-    lane_in[1].x = data_head.data[{pair_q, 1'b1}*WordW+:WordW];
+  for (genvar c = 0; c < int'(NumCtx); c++) begin : g_job_fields
+    assign filter[c] = job_q[c].filter;
+    assign lxy[c] = job_q[c].geom.lxy;
   end
 
-  assign pair_last = ({2'b00, pair_q} == pairs_q[tag_head.job[CtxIdxW-1:0]] - 1'b1);
   // the newer column of a slot takes only group rows its older one has drained
   logic gate_ok;
   logic [CtxIdxW-1:0] gate_job;
@@ -298,181 +251,36 @@ module ith_vdwt
   assign gate_ok = (slot_gc_q[gate_job][gate_ring] == tag_head.gc) ||
       (newer_q[gate_job][gate_ring] &&
        (4'(tag_head.row >> 3) < drained_q[gate_job][gate_ring]));
-  assign feed = data_valid && tag_valid && ll1_credit && gate_ok;
-  assign data_pop = feed && pair_last;
-  assign tag_pop = data_pop && (beat_q == tag_head.beats_m1);
-  assign lane_addr = {vop.col, pair_q};
+  assign feed = data_valid && tag_valid && v1_credit && gate_ok;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pair_q <= '0;
-      beat_q <= '0;
-    end else if (feed) begin
-      pair_q <= pair_last ? '0 : pair_q + 1'b1;
-      if (pair_last) beat_q <= (beat_q == tag_head.beats_m1) ? '0 : beat_q + 1'b1;
-    end
-  end
-
-  for (genvar l = 0; l < 2; l++) begin : g_lane
-    ith_hdwt_lift #(
-        .Depth(32)
-    ) u_lift (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .valid_i  (feed),
-        .addr_i   (lane_addr),
-        .in_i     (lane_in[l]),
-        .lo_o     (lane_lo[l]),
-        .hi_o     (lane_hi[l]),
-        .lo_tail_o(lane_lo_tail[l]),
-        .hi_tail_o(lane_hi_tail[l])
-    );
-  end
-
-  vop_t vop_q[Latency];
-  logic [Latency-1:0] vop_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) vop_valid_q <= '0;
-    else vop_valid_q <= {vop_valid_q[Latency-2:0], feed};
-  end
-
-  always_ff @(posedge clk_i) begin
-    vop_q[0] <= vop;
-    for (int i = 1; i < int'(Latency); i++) vop_q[i] <= vop_q[i-1];
-  end
-
-  // V1 results: buffer A, or the LL1 channel
-  vop_t vo;
-  logic vo_valid;
-  logic [63:0] a_we;
-  logic [63:0][AddrAW-1:0] a_addr;
-  logic [63:0][WordW-1:0] a_data;
-  logic [3:0] a_words;
-
-  assign vo = vop_q[Latency-1];
-  assign vo_valid = vop_valid_q[Latency-1];
-
-  always_comb begin
-    a_words = '0;
-    for (int b = 0; b < 64; b++) begin
-      logic [5:0] bi;
-      logic y1;
-      logic [2:0] gr;
-      logic lane;
-      bi = 6'(b);
-      lane = bi[2];
-      a_we[b] = 1'b0;
-      a_data[b] = '0;
-      y1 = 1'b0;
-      gr = '0;
-      if (vo_valid && bi[5:3] == vo.col) begin
-        if (vo.raw) begin
-          if (bi[1] == vo.row[2] && bi[0] == vo.row[0]) begin
-            a_we[b] = 1'b1;
-            a_data[b] = lane_lo[lane];
-            y1 = vo.row[1];
-            gr = vo.row[5:3];
-          end
-        end else begin
-          // low rows at y 0 to 3, high rows at 4 to 7
-          if (vo.main_out && bi[0] == vo.row_main[0] && !(bi[1] == 1'b0 && vo.to_ll1)) begin
-            a_we[b] = 1'b1;
-            a_data[b] = bi[1] ? lane_hi[lane] : lane_lo[lane];
-            y1 = vo.row_main[1];
-            gr = vo.row_main[4:2];
-          end else if (vo.tail_out && bi[0] == vo.row_tail[0] &&
-                       !(bi[1] == 1'b0 && vo.to_ll1)) begin
-            a_we[b] = 1'b1;
-            a_data[b] = bi[1] ? lane_hi_tail[lane] : lane_lo_tail[lane];
-            y1 = vo.row_tail[1];
-            gr = vo.row_tail[4:2];
-          end
-        end
-      end
-      a_addr[b] = {vo.job, vo.gc[1:0], gr, vo.pair, y1};
-      a_words   = a_words + 4'(a_we[b]);
-    end
-  end
-
-  // LL1 rows to the strip engine, main and tail records
-  typedef struct packed {
-    logic                  main;
-    logic                  tail;
-    logic [CtxW-1:0]       ctx;
-    filter_e               filter;
-    logic [4:0]            row_main;
-    logic [4:0]            row_tail;
-    logic [ColW-1:0]       col;
-    logic [2:0]            band;
-    logic [3:0][WordW-1:0] coef;      // main 0, main 1, tail 0, tail 1
-  } ll_rec_t;
-
-  ll_rec_t ll_in, ll_head;
-  logic ll_push, ll_valid, ll_pop, ll_in_ready, ll_second_q;
-  localparam int unsigned LlDepth = 48;
-  localparam int unsigned LlCntW = $clog2(LlDepth + 1);
-  logic [LlCntW-1:0] ll_count;
-  logic [  LlCntW:0] ll_inflight;
-
-  assign ll_push = vo_valid && !vo.raw && vo.to_ll1 && (vo.main_out || vo.tail_out);
-  always_comb begin
-    ll_in.main = vo.main_out;
-    ll_in.tail = vo.tail_out;
-    ll_in.ctx = ctx_q[vo.job];
-    ll_in.filter = job_q[vo.job].filter;
-    ll_in.row_main = vo.row_main;
-    ll_in.row_tail = vo.row_tail;
-    ll_in.col = ColW'({vo.gc, vo.col[1:0]});
-    ll_in.band = {vo.pair, 1'b0};
-    ll_in.coef[0] = lane_lo[0];
-    ll_in.coef[1] = lane_lo[1];
-    ll_in.coef[2] = lane_lo_tail[0];
-    ll_in.coef[3] = lane_lo_tail[1];
-  end
-
-  // count every V1 op in flight against the record queue
-  always_comb begin
-    ll_inflight = '0;
-    for (int i = 0; i < int'(Latency); i++) begin
-      ll_inflight = ll_inflight + (LlCntW + 1)'(vop_valid_q[i]);
-    end
-  end
-  assign ll1_credit = ((LlCntW + 1)'(ll_count) + ll_inflight) < (LlCntW + 1)'(LlDepth - 1);
-
-  ith_fifo_ram #(
-      .Width($bits(ll_rec_t)),
-      .Depth(LlDepth)
-  ) u_ll1_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (ll_push),
-      .in_ready_o (ll_in_ready),
-      .in_data_i  (ll_in),
-      .out_valid_o(ll_valid),
-      .out_ready_i(ll_pop),
-      .out_data_o (ll_head),
-      .count_o    (ll_count)
+  ith_vdwt_v1 #(
+      .NumCtx(NumCtx)
+  ) u_v1 (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .hc_i         (hc_q),
+      .pairs_i      (pairs_q),
+      .filter_i     (filter),
+      .lxy_i        (lxy),
+      .ctx_i        (ctx_q),
+      .feed_i       (feed),
+      .tag_i        (tag_head),
+      .data_i       (data_head.data),
+      .credit_o     (v1_credit),
+      .data_pop_o   (data_pop),
+      .tag_pop_o    (tag_pop),
+      .a_we_o       (a_we),
+      .a_addr_o     (a_addr),
+      .a_data_o     (a_data),
+      .words_valid_o(vo_valid),
+      .words_job_o  (vo_job),
+      .words_ring_o (vo_ring),
+      .words_row_o  (vo_row),
+      .words_o      (vo_words),
+      .ll1_valid_o  (ll1_valid_o),
+      .ll1_ready_i  (ll1_ready_i),
+      .ll1_o        (ll1_o)
   );
-
-  // a record gives one beat, or two when it has a tail
-  logic ll_use_tail;
-  assign ll_use_tail = ll_second_q || !ll_head.main;
-  assign ll1_valid_o = ll_valid;
-  assign ll1_o.ctx = ll_head.ctx;
-  assign ll1_o.filter = ll_head.filter;
-  assign ll1_o.row = LineW'(ll_use_tail ? ll_head.row_tail : ll_head.row_main);
-  assign ll1_o.col = ll_head.col;
-  assign ll1_o.band = ll_head.band;
-  assign ll1_o.coef0 = ll_use_tail ? ll_head.coef[2] : ll_head.coef[0];
-  assign ll1_o.coef1 = ll_use_tail ? ll_head.coef[3] : ll_head.coef[1];
-  assign ll_pop = ll1_valid_o && ll1_ready_i && (ll_use_tail || !ll_head.tail);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) ll_second_q <= 1'b0;
-    else if (ll1_valid_o && ll1_ready_i) ll_second_q <= !ll_pop;
-  end
 
   // ---------------------------------------------------------------------------
   // V2 and V3
@@ -562,14 +370,6 @@ module ith_vdwt
   logic [1:0] count_a_ring_q, count_b_ring_q;
   logic [2:0] count_a_row_q, count_b_main_row_q, count_b_tail_row_q;
   logic [3:0] count_a_words_q, count_b_main_words_q, count_b_tail_words_q;
-  logic [2:0] vo_row;
-
-  // main and tail rows of a V1 result share their group row
-  always_comb begin
-    if (vo.raw) vo_row = vo.row[5:3];
-    else if (vo.main_out) vo_row = vo.row_main[4:2];
-    else vo_row = vo.row_tail[4:2];
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -588,14 +388,14 @@ module ith_vdwt
     end else begin
       count_a_q <= vo_valid;
       count_b_q <= v23_valid;
-      count_a_job_q <= vo.job;
+      count_a_job_q <= vo_job;
       count_b_job_q <= v23_job;
-      count_a_ring_q <= vo.gc[1:0];
+      count_a_ring_q <= vo_ring;
       count_b_ring_q <= v23_ring;
       count_a_row_q <= vo_row;
       count_b_main_row_q <= v23_row_main;
       count_b_tail_row_q <= v23_row_tail;
-      count_a_words_q <= vo.words;
+      count_a_words_q <= vo_words;
       count_b_main_words_q <= v23_words_main;
       count_b_tail_words_q <= v23_words_tail;
     end
@@ -781,11 +581,8 @@ module ith_vdwt
   // verilator lint_on UNUSEDSIGNAL
 
   `ITH_ASSERT_HANDSHAKE(job_hs, job_valid_i, job_ready_o, job_i)
-  `ITH_ASSERT_HANDSHAKE(ll1_hs, ll1_valid_o, ll1_ready_i, ll1_o)
   `ITH_ASSERT(job_lines_legal, job_valid_i |-> job_i.lines != '0 && job_i.lines <= 7'd64)
   `ITH_ASSERT(job_ctx_legal, job_valid_i |-> int'(job_i.ctx) < int'(NumCtx))
-  `ITH_ASSERT(ll1_room, ll_push |-> ll_in_ready)
-  `ITH_ASSERT(a_words_match, vo_valid |-> a_words == vo.words)
   `ITH_ASSERT(
       drain_in_order,
       drain_valid |-> busy_q[drain_job][drain_ring] && {1'b0, drain_row} == drained_q[drain_job][drain_ring] && drained_q[drain_job][drain_ring] < queued_q[drain_job][drain_ring])

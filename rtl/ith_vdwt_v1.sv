@@ -1,0 +1,310 @@
+// V1 of ith_vdwt. Each read beat is lifted down its columns one band pair a
+// clock in two lanes (even and odd bands), and a decoded operation travels
+// beside the lanes to say where the results go: buffer A, or at Lxy 2 and 3
+// the LL1 record queue towards the strip engine for the low columns. The
+// feeder may only go on while the queue has room for every operation in flight.
+
+module ith_vdwt_v1
+  import ith_pkg::*;
+  import ith_dwt_pkg::*;
+#(
+    parameter  int unsigned NumCtx  = 4,
+    localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1,
+    localparam int unsigned AddrAW  = CtxIdxW + 2 + 3 + 2 + 1
+) (
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic        [ NumCtx-1:0][        6:0] hc_i,
+    input  logic        [ NumCtx-1:0][        3:0] pairs_i,
+    input  filter_e     [ NumCtx-1:0]              filter_i,
+    input  logic        [ NumCtx-1:0][ LxyW-1:0]   lxy_i,
+    input  logic        [ NumCtx-1:0][ CtxW-1:0]   ctx_i,
+    input  logic                                   feed_i,
+    input  vdwt_tag_t                              tag_i,
+    input  logic        [AxiDataW-1:0]             data_i,
+    output logic                                   credit_o,
+    output logic                                   data_pop_o,
+    output logic                                   tag_pop_o,
+    output logic        [        63:0]             a_we_o,
+    output logic        [        63:0][AddrAW-1:0] a_addr_o,
+    output logic        [        63:0][ WordW-1:0] a_data_o,
+    output logic                                   words_valid_o,
+    output logic        [ CtxIdxW-1:0]             words_job_o,
+    output logic        [         1:0]             words_ring_o,
+    output logic        [         2:0]             words_row_o,
+    output logic        [         3:0]             words_o,
+    output logic                                   ll1_valid_o,
+    input  logic                                   ll1_ready_i,
+    output strip_beat_t                            ll1_o
+);
+
+  `include "ith_assert.svh"
+
+  localparam int unsigned Latency = LiftLatency;
+
+  // V1 operation, as it travels beside the lanes
+  typedef struct packed {
+    logic [CtxIdxW-1:0] job;
+    logic [7:0]         gc;
+    logic [2:0]         col;
+    logic [1:0]         pair;
+    logic [LineW-1:0]   row;
+    logic               raw;
+    logic               to_ll1;
+    logic               main_out;
+    logic               tail_out;
+    logic [4:0]         row_main;
+    logic [4:0]         row_tail;
+    logic [3:0]         words;     // words this op writes to buffer A
+  } vop_t;
+
+  // ---------------------------------------------------------------------------
+  // Feed
+  // ---------------------------------------------------------------------------
+
+  logic [1:0] pair_q;
+  logic [2:0] beat_q;
+  logic pair_last;
+  vop_t vop;
+  lift_in_t lane_in[2];
+  logic [1:0][WordW-1:0] lane_lo, lane_hi, lane_lo_tail, lane_hi_tail;
+  logic [4:0] lane_addr;
+
+  always_comb begin
+    logic [CtxIdxW-1:0] jb;
+    logic [LineW-1:0] r, j, half;
+    logic f97;
+    jb = tag_i.job[CtxIdxW-1:0];
+    r = tag_i.row;
+    half = LineW'(hc_i[jb] >> 1);
+    f97 = (filter_i[jb] == FILTER_97);
+    vop = '0;
+    vop.job = jb;
+    vop.gc = tag_i.gc;
+    vop.col = tag_i.col + beat_q;
+    vop.pair = pair_q;
+    vop.row = r;
+    vop.raw = (lxy_i[jb] == '0);
+    vop.to_ll1 = (lxy_i[jb] >= 2'd2) && !vop.col[2];
+    lane_in[0] = '0;
+    if (vop.raw) lane_in[0].op = LIFT_RAW;
+    else if (r == '0) lane_in[0].op = LIFT_FIRST;
+    else if ({1'b0, r} == hc_i[jb] - 7'd1) lane_in[0].op = LIFT_LAST;
+    else if (r[0]) lane_in[0].op = LIFT_ODD;
+    else lane_in[0].op = LIFT_EVEN;
+    j = (lane_in[0].op == LIFT_LAST) ? half : (r >> 1);
+    lane_in[0].filter = filter_i[jb];
+    lane_in[0].first = (lane_in[0].op inside {LIFT_EVEN, LIFT_LAST}) && (j == LineW'(1));
+    lane_in[0].second = (lane_in[0].op inside {LIFT_EVEN, LIFT_LAST}) && (j == LineW'(2));
+    vop.main_out = vop.raw || (lane_in[0].op == LIFT_LAST) ||
+        ((lane_in[0].op == LIFT_EVEN) && (!f97 || j >= LineW'(2)));
+    vop.tail_out = (lane_in[0].op == LIFT_LAST) && f97;
+    vop.row_main = 5'(j - (f97 ? LineW'(2) : LineW'(1)));
+    vop.row_tail = 5'(half - 1'b1);
+    if (vop.raw) vop.words = 4'd2;
+    else vop.words = (vop.to_ll1 ? 4'd2 : 4'd4) * (4'(vop.main_out) + 4'(vop.tail_out));
+    lane_in[1]   = lane_in[0];
+    lane_in[0].x = data_i[{pair_q, 1'b0}*WordW+:WordW];
+    lane_in[1].x = data_i[{pair_q, 1'b1}*WordW+:WordW];
+  end
+
+  assign pair_last = ({2'b00, pair_q} == pairs_i[tag_i.job[CtxIdxW-1:0]] - 1'b1);
+  assign data_pop_o = feed_i && pair_last;
+  assign tag_pop_o = data_pop_o && (beat_q == tag_i.beats_m1);
+  assign lane_addr = {vop.col, pair_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_q <= '0;
+      beat_q <= '0;
+    end else if (feed_i) begin
+      pair_q <= pair_last ? '0 : pair_q + 1'b1;
+      if (pair_last) beat_q <= (beat_q == tag_i.beats_m1) ? '0 : beat_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lanes
+  // ---------------------------------------------------------------------------
+
+  for (genvar l = 0; l < 2; l++) begin : g_lane
+    ith_hdwt_lift #(
+        .Depth(32)
+    ) u_lift (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .valid_i  (feed_i),
+        .addr_i   (lane_addr),
+        .in_i     (lane_in[l]),
+        .lo_o     (lane_lo[l]),
+        .hi_o     (lane_hi[l]),
+        .lo_tail_o(lane_lo_tail[l]),
+        .hi_tail_o(lane_hi_tail[l])
+    );
+  end
+
+  vop_t vop_q[Latency];
+  logic [Latency-1:0] vop_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) vop_valid_q <= '0;
+    else vop_valid_q <= {vop_valid_q[Latency-2:0], feed_i};
+  end
+
+  always_ff @(posedge clk_i) begin
+    vop_q[0] <= vop;
+    for (int i = 1; i < int'(Latency); i++) vop_q[i] <= vop_q[i-1];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Buffer A
+  // ---------------------------------------------------------------------------
+
+  vop_t vo;
+  logic vo_valid;
+  logic [3:0] a_words;
+
+  assign vo = vop_q[Latency-1];
+  assign vo_valid = vop_valid_q[Latency-1];
+
+  always_comb begin
+    a_words = '0;
+    for (int b = 0; b < 64; b++) begin
+      logic [5:0] bi;
+      logic y1;
+      logic [2:0] gr;
+      logic lane;
+      bi = 6'(b);
+      lane = bi[2];
+      a_we_o[b] = 1'b0;
+      a_data_o[b] = '0;
+      y1 = 1'b0;
+      gr = '0;
+      if (vo_valid && bi[5:3] == vo.col) begin
+        if (vo.raw) begin
+          if (bi[1] == vo.row[2] && bi[0] == vo.row[0]) begin
+            a_we_o[b] = 1'b1;
+            a_data_o[b] = lane_lo[lane];
+            y1 = vo.row[1];
+            gr = vo.row[5:3];
+          end
+        end else begin
+          // low rows at y 0 to 3, high rows at 4 to 7
+          if (vo.main_out && bi[0] == vo.row_main[0] && !(bi[1] == 1'b0 && vo.to_ll1)) begin
+            a_we_o[b] = 1'b1;
+            a_data_o[b] = bi[1] ? lane_hi[lane] : lane_lo[lane];
+            y1 = vo.row_main[1];
+            gr = vo.row_main[4:2];
+          end else if (vo.tail_out && bi[0] == vo.row_tail[0] &&
+                       !(bi[1] == 1'b0 && vo.to_ll1)) begin
+            a_we_o[b] = 1'b1;
+            a_data_o[b] = bi[1] ? lane_hi_tail[lane] : lane_lo_tail[lane];
+            y1 = vo.row_tail[1];
+            gr = vo.row_tail[4:2];
+          end
+        end
+      end
+      a_addr_o[b] = {vo.job, vo.gc[1:0], gr, vo.pair, y1};
+      a_words     = a_words + 4'(a_we_o[b]);
+    end
+  end
+
+  // main and tail rows of a result share their group row
+  assign words_valid_o = vo_valid;
+  assign words_job_o = vo.job;
+  assign words_ring_o = vo.gc[1:0];
+  assign words_o = vo.words;
+
+  always_comb begin
+    if (vo.raw) words_row_o = vo.row[5:3];
+    else if (vo.main_out) words_row_o = vo.row_main[4:2];
+    else words_row_o = vo.row_tail[4:2];
+  end
+
+  // ---------------------------------------------------------------------------
+  // LL1 records
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic                  main;
+    logic                  tail;
+    logic [CtxW-1:0]       ctx;
+    filter_e               filter;
+    logic [4:0]            row_main;
+    logic [4:0]            row_tail;
+    logic [ColW-1:0]       col;
+    logic [2:0]            band;
+    logic [3:0][WordW-1:0] coef;      // main 0, main 1, tail 0, tail 1
+  } ll_rec_t;
+
+  ll_rec_t ll_in, ll_head;
+  logic ll_push, ll_valid, ll_pop, ll_in_ready, ll_second_q;
+  localparam int unsigned LlDepth = 48;
+  localparam int unsigned LlCntW = $clog2(LlDepth + 1);
+  logic [LlCntW-1:0] ll_count;
+  logic [  LlCntW:0] ll_inflight;
+
+  assign ll_push = vo_valid && !vo.raw && vo.to_ll1 && (vo.main_out || vo.tail_out);
+  always_comb begin
+    ll_in.main = vo.main_out;
+    ll_in.tail = vo.tail_out;
+    ll_in.ctx = ctx_i[vo.job];
+    ll_in.filter = filter_i[vo.job];
+    ll_in.row_main = vo.row_main;
+    ll_in.row_tail = vo.row_tail;
+    ll_in.col = ColW'({vo.gc, vo.col[1:0]});
+    ll_in.band = {vo.pair, 1'b0};
+    ll_in.coef[0] = lane_lo[0];
+    ll_in.coef[1] = lane_lo[1];
+    ll_in.coef[2] = lane_lo_tail[0];
+    ll_in.coef[3] = lane_lo_tail[1];
+  end
+
+  // count every V1 op in flight against the record queue
+  always_comb begin
+    ll_inflight = '0;
+    for (int i = 0; i < int'(Latency); i++) begin
+      ll_inflight = ll_inflight + (LlCntW + 1)'(vop_valid_q[i]);
+    end
+  end
+  assign credit_o = ((LlCntW + 1)'(ll_count) + ll_inflight) < (LlCntW + 1)'(LlDepth - 1);
+
+  ith_fifo_ram #(
+      .Width($bits(ll_rec_t)),
+      .Depth(LlDepth)
+  ) u_ll1_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ll_push),
+      .in_ready_o (ll_in_ready),
+      .in_data_i  (ll_in),
+      .out_valid_o(ll_valid),
+      .out_ready_i(ll_pop),
+      .out_data_o (ll_head),
+      .count_o    (ll_count)
+  );
+
+  // a record gives one beat, or two when it has a tail
+  logic ll_use_tail;
+  assign ll_use_tail = ll_second_q || !ll_head.main;
+  assign ll1_valid_o = ll_valid;
+  assign ll1_o.ctx = ll_head.ctx;
+  assign ll1_o.filter = ll_head.filter;
+  assign ll1_o.row = LineW'(ll_use_tail ? ll_head.row_tail : ll_head.row_main);
+  assign ll1_o.col = ll_head.col;
+  assign ll1_o.band = ll_head.band;
+  assign ll1_o.coef0 = ll_use_tail ? ll_head.coef[2] : ll_head.coef[0];
+  assign ll1_o.coef1 = ll_use_tail ? ll_head.coef[3] : ll_head.coef[1];
+  assign ll_pop = ll1_valid_o && ll1_ready_i && (ll_use_tail || !ll_head.tail);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ll_second_q <= 1'b0;
+    else if (ll1_valid_o && ll1_ready_i) ll_second_q <= !ll_pop;
+  end
+
+  `ITH_ASSERT_HANDSHAKE(ll1_hs, ll1_valid_o, ll1_ready_i, ll1_o)
+  `ITH_ASSERT(ll1_room, ll_push |-> ll_in_ready)
+  `ITH_ASSERT(a_words_match, vo_valid |-> a_words == vo.words)
+
+endmodule

@@ -103,7 +103,7 @@ are the payload top's, and their macro counts agree with the unit runs.
 | ith_hdwt | `u_hdwt.u_strip.g_lane[*].u_lift.g_state[*]` | 768 x 32 | 10 | lifting state of the strip engine (H2, H3) per context, level, row and band, two lanes | 6 `fakeregfile_128x64` | 192 words per context, the LL1 rows then the LL2 rows |
 | ith_hdwt | `u_hdwt.u_strip.g_level[*].u_rec_fifo` | 48 x 294 | 2 | H2 and H3 output records towards vdwt | 5 `fakeregfile_64x64` | records in flight in the lifting pipeline, 48 set in the RTL |
 | ith_vdwt | `u_vdwt.u_read.u_data_fifo` | 64 x 258 | 1 | read beats of the strip reader with their tags | 5 `fakeregfile_64x64` | eight 8-beat bursts in flight |
-| ith_vdwt | `u_vdwt.u_ll1_fifo` | 48 x 158 | 1 | LL1 records towards H2 | 3 `fakeregfile_64x64` | 48 set in the RTL |
+| ith_vdwt | `u_vdwt.u_v1.u_ll1_fifo` | 48 x 158 | 1 | LL1 records towards H2 | 3 `fakeregfile_64x64` | 48 set in the RTL |
 | ith_vdwt | `u_vdwt.u_v23.u_ll2_fifo` | 48 x 156 | 1 | LL2 records towards H3 | 3 `fakeregfile_64x64` | 48 set in the RTL |
 | ith_vdwt | `u_vdwt.u_write.g_bank[*].u_a` | 1,024 x 64 | 32 | group buffer A (V1 output), a ring of four group columns per job whose group rows leave as they complete, two lane banks a word | 8 `fakeregfile_128x64` | four jobs of four group columns, because at Lxy 3 with 9/7 a context holds up to 28 of its 32 group rows (`vdwt` bench) while a column's last rows wait for V3 of the strip three columns later |
 | ith_vdwt | `u_vdwt.u_write.g_bank[*].u_b` | 256 x 64 | 32 | group buffer B, the LL1 square of V2 and V3, two lane banks a word | 2 `fakeregfile_128x64` | four jobs of four group columns, on the slots of buffer A, because a column's square fills during the next three strips at Lxy 3 |
