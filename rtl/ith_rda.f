@@ -5,4 +5,6 @@ ith_fifo.sv
 ith_fifo_ram.sv
 ith_rda_hull.sv
 ith_rda_fin.sv
+ith_rda_hist.sv
+ith_rda_write.sv
 ith_rda.sv

@@ -1,11 +1,11 @@
 // Rate allocation. The hull stage takes each group's cutoffs (the records of a
 // group arrive together) one a clock and keeps the upper convex hull on a
 // stack, and the finalize stage adds its steps to the segment's slope
-// histogram and writes the hull to the RD table. Once every group of a segment
-// is in, the walk stage scans the histogram for the threshold and the layer
-// thresholds, reports the segment to sched, and walks the groups in index
-// order through the RD table to emit one allocation record per group, filling
-// the leftover rate from the bin below the threshold.
+// histogram (ith_rda_hist) and writes the hull to the RD table (ith_rda_write).
+// Once every group of a segment is in, the walk stage scans the histogram for
+// the threshold and the layer thresholds, reports the segment to sched, and
+// walks the groups in index order through the RD table to emit one allocation
+// record per group, filling the leftover rate from the bin below the threshold.
 
 module ith_rda
   import ith_pkg::*;
@@ -117,21 +117,7 @@ module ith_rda
   // Hull and finalize
   // ---------------------------------------------------------------------------
 
-  // After reset every histogram bank is swept to zero; later the scan clears
-  // each bin as it reads it.
-  logic init_q;
-  logic [SlopeW-1:0] init_bin_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_q <= 1'b1;
-      init_bin_q <= '0;
-    end else if (init_q) begin
-      init_bin_q <= init_bin_q + 1'b1;
-      if (init_bin_q == BinMax) init_q <= 1'b0;
-    end
-  end
-
+  logic hist_init;
   logic hull_ready;
   logic grp_valid, grp_ready;
   hull_grp_t grp;
@@ -140,14 +126,14 @@ module ith_rda
   logic [StackW-1:0] fin_raddr;
   point_t fin_rdata;
 
-  assign cut_ready_o = hull_ready && !init_q;
+  assign cut_ready_o = hull_ready && !hist_init;
 
   ith_rda_hull #(
       .SegIdxW(SegIdxW)
   ) u_hull (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .cut_valid_i(cut_valid_i && !init_q),
+      .cut_valid_i(cut_valid_i && !hist_init),
       .cut_ready_o(hull_ready),
       .cut_i      (cut_i),
       .grp_valid_o(grp_valid),
@@ -205,76 +191,9 @@ module ith_rda
       .done_top_o   (fin_done_top)
   );
 
-  // histogram banks, one per segment
-  logic [Segs-1:0] hist_re, hist_we;
-  logic [Segs-1:0][SlopeW-1:0] hist_raddr, hist_waddr;
-  logic [Segs-1:0][RateW-1:0] hist_wdata, hist_rdata;
-
-  for (genvar s = 0; s < Segs; s++) begin : g_hist
-    ith_ram_1r1w #(
-        .Depth(SlopeBins),
-        .Width(RateW)
-    ) u_bank (
-        .clk_i  (clk_i),
-        .we_i   (hist_we[s]),
-        .waddr_i(hist_waddr[s]),
-        .wdata_i(hist_wdata[s]),
-        .re_i   (hist_re[s]),
-        .raddr_i(hist_raddr[s]),
-        .rdata_o(hist_rdata[s])
-    );
-  end
-
-  // RD table writer: single-beat bursts
-  logic wr_req_pending_q, wr_data_pending_q;
-  mem_req_t wr_req_q;
-  logic [AxiDataW-1:0] wr_beat_q;
-  logic writer_free;
-
-  // Each segment counts its RD table beats from finalize to their B response,
-  // so that a segment completes while other segments' writes are in flight.
-  // Responses of the one write ID come back in order.
-  localparam int unsigned WritesInFlight = 32;
-  logic [Segs-1:0][7:0] seg_writes_q;
-  logic written_valid, written_ready;
-  logic [SegIdxW-1:0] written_seg;
-  logic [$clog2(WritesInFlight+1)-1:0] written_count;
-
-  ith_fifo #(
-      .Width(SegIdxW),
-      .Depth(WritesInFlight)
-  ) u_written (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (wr_req_valid_o && wr_req_ready_i),
-      .in_ready_o (written_ready),
-      .in_data_i  (seg_index(wr_req_q.ctx, wr_req_q.slot)),
-      .out_valid_o(written_valid),
-      .out_ready_i(wr_done_i),
-      .out_data_o (written_seg),
-      .count_o    (written_count)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seg_writes_q <= '0;
-    end else begin
-      for (int s = 0; s < Segs; s++) begin
-        seg_writes_q[s] <= seg_writes_q[s] + 8'(beat_push && beat_push_seg == SegIdxW'(s)) -
-            8'(wr_done_i && written_seg == SegIdxW'(s));
-      end
-    end
-  end
-
-  assign wr_req_valid_o = wr_req_pending_q;
-  assign wr_req_o = wr_req_q;
-  assign wr_data_valid_o = wr_data_pending_q && !wr_req_pending_q;
-  assign wr_data_o.data = wr_beat_q;
-  assign wr_data_o.strb = '1;
-  assign wr_data_o.last = 1'b1;
-  assign writer_free = !wr_req_pending_q && !wr_data_pending_q;
-  assign beat_ready = writer_free && written_ready;
+  // ---------------------------------------------------------------------------
+  // Segment progress
+  // ---------------------------------------------------------------------------
 
   // Fixed table bits of a non-empty group: the cut fields, clog2(R (T + 1) + 1)
   // bits each (one per layer in quality order), and the presence bits.
@@ -313,10 +232,6 @@ module ith_rda
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seg_q <= '0;
-      wr_req_pending_q <= 1'b0;
-      wr_data_pending_q <= 1'b0;
-      wr_req_q <= '0;
-      wr_beat_q <= '0;
     end else begin
       // segment registration
       if (job_valid_i) begin
@@ -334,20 +249,6 @@ module ith_rda
         seg_q[s].group_stride <= rd_stride(job_classes);
       end
 
-      // memory writer
-      if (wr_req_valid_o && wr_req_ready_i) wr_req_pending_q <= 1'b0;
-      if (wr_data_valid_o && wr_data_ready_i) wr_data_pending_q <= 1'b0;
-      if (beat_valid && beat_ready) begin
-        wr_req_pending_q <= 1'b1;
-        wr_data_pending_q <= 1'b1;
-        wr_req_q.ctx <= CtxW'(beat_seg[SegIdxW-1:1]);
-        wr_req_q.store <= STORE_RDTAB;
-        wr_req_q.slot <= beat_seg[0];
-        wr_req_q.offset <= beat_offset;
-        wr_req_q.beats_m1 <= '0;
-        wr_beat_q <= beat_data;
-      end
-
       if (fin_done) begin
         seg_q[fin_done_seg].groups_done <= seg_q[fin_done_seg].groups_done + 1'b1;
         seg_q[fin_done_seg].fixed_bits <= seg_q[fin_done_seg].fixed_bits + AvailW'(BitplaneW) +
@@ -357,41 +258,6 @@ module ith_rda
       if (seg_complete) begin
         seg_q[seg_complete_index].valid <= 1'b0;
       end
-    end
-  end
-
-  // Histogram add of a finalized step: read, register the old count, then
-  // write the sum. The count is registered because the macro read data and a
-  // 32-bit add do not fit in one cycle. Points of a group have falling bins,
-  // and groups are at least three clocks apart, so a bin is never read before
-  // its write.
-  logic hist_add_q, hist_write_q;
-  logic [SlopeW-1:0] hist_bin_q, hist_write_bin_q;
-  logic [RateW-1:0] hist_step_q, hist_write_step_q, hist_old_q;
-  logic [SegIdxW-1:0] hist_seg_q, hist_write_seg_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hist_add_q <= 1'b0;
-      hist_bin_q <= '0;
-      hist_step_q <= '0;
-      hist_seg_q <= '0;
-      hist_write_q <= 1'b0;
-      hist_write_bin_q <= '0;
-      hist_write_step_q <= '0;
-      hist_write_seg_q <= '0;
-      hist_old_q <= '0;
-    end else begin
-      hist_add_q <= add_valid;
-      hist_bin_q <= add_bin;
-      hist_step_q <= add_step;
-      hist_seg_q <= add_seg;
-
-      hist_write_q <= hist_add_q;
-      hist_write_bin_q <= hist_bin_q;
-      hist_write_step_q <= hist_step_q;
-      hist_write_seg_q <= hist_seg_q;
-      hist_old_q <= hist_rdata[hist_seg_q];
     end
   end
 
@@ -419,6 +285,9 @@ module ith_rda
   logic [SlopeW:0] scan_bin_q;
   logic scan_read_q;
   logic [SlopeW:0] scan_data_bin;
+  logic [RateW-1:0] scan_count;
+  logic [Segs-1:0] writes_idle;
+
   // The count of a bin is registered before it is summed, because the macro
   // read data and the 41-bit sum and compares do not fit in one cycle.
   logic scan_take_q;
@@ -455,43 +324,9 @@ module ith_rda
     for (int s = Segs - 1; s >= 0; s--) begin
       if (seg_q[s].valid && seg_q[s].groups_done == seg_q[s].groups && seg_q[s].groups != '0 &&
           pack_room_i[s/2] &&
-          seg_writes_q[s] == '0 && walk_state_q == WALK_IDLE) begin
+          writes_idle[s] && walk_state_q == WALK_IDLE) begin
         seg_complete = 1'b1;
         seg_complete_index = SegIdxW'(s);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < Segs; s++) begin
-      hist_re[s] = 1'b0;
-      hist_raddr[s] = hist_bin_q;
-      hist_we[s] = 1'b0;
-      hist_waddr[s] = hist_bin_q;
-      hist_wdata[s] = '0;
-    end
-    // finalize owns the segment it adds to, the walk the one it scans
-    hist_re[add_seg] = add_valid;
-    hist_raddr[add_seg] = add_bin;
-    if (hist_write_q) begin
-      hist_we[hist_write_seg_q] = 1'b1;
-      hist_waddr[hist_write_seg_q] = hist_write_bin_q;
-      hist_wdata[hist_write_seg_q] = hist_old_q + hist_write_step_q;
-    end
-    if (walk_state_q == WALK_SCAN) begin
-      hist_re[walk_seg_q] = 1'b1;
-      hist_raddr[walk_seg_q] = scan_bin_q[SlopeW-1:0];
-    end
-    if (scan_read_q) begin
-      hist_we[walk_seg_q] = 1'b1;
-      hist_waddr[walk_seg_q] = scan_data_bin[SlopeW-1:0];
-      hist_wdata[walk_seg_q] = '0;
-    end
-    if (init_q) begin
-      for (int s = 0; s < Segs; s++) begin
-        hist_we[s] = 1'b1;
-        hist_waddr[s] = init_bin_q;
-        hist_wdata[s] = '0;
       end
     end
   end
@@ -580,7 +415,7 @@ module ith_rda
       rd_offset_q <= walk_base_q + burst_offset_q;
       scan_read_q <= 1'b0;
       scan_take_q <= scan_read_q;
-      scan_count_q <= hist_rdata[walk_seg_q];
+      scan_count_q <= scan_count;
       scan_take_bin_q <= scan_data_bin;
       unique case (walk_state_q)
         // The segment is taken in one cycle, its budget and fixed bits read in
@@ -759,6 +594,52 @@ module ith_rda
   end
 
   // ---------------------------------------------------------------------------
+  // Histograms and RD table writes
+  // ---------------------------------------------------------------------------
+
+  ith_rda_hist #(
+      .Segs   (Segs),
+      .SegIdxW(SegIdxW)
+  ) u_hist (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_o          (hist_init),
+      .add_valid_i     (add_valid),
+      .add_seg_i       (add_seg),
+      .add_bin_i       (add_bin),
+      .add_step_i      (add_step),
+      .scan_seg_i      (walk_seg_q),
+      .scan_re_i       (walk_state_q == WALK_SCAN),
+      .scan_bin_i      (scan_bin_q[SlopeW-1:0]),
+      .scan_clear_i    (scan_read_q),
+      .scan_clear_bin_i(scan_data_bin[SlopeW-1:0]),
+      .scan_count_o    (scan_count)
+  );
+
+  ith_rda_write #(
+      .Segs   (Segs),
+      .SegIdxW(SegIdxW)
+  ) u_write (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .beat_valid_i   (beat_valid),
+      .beat_ready_o   (beat_ready),
+      .beat_seg_i     (beat_seg),
+      .beat_offset_i  (beat_offset),
+      .beat_data_i    (beat_data),
+      .push_i         (beat_push),
+      .push_seg_i     (beat_push_seg),
+      .idle_o         (writes_idle),
+      .wr_req_valid_o (wr_req_valid_o),
+      .wr_req_ready_i (wr_req_ready_i),
+      .wr_req_o       (wr_req_o),
+      .wr_data_valid_o(wr_data_valid_o),
+      .wr_data_ready_i(wr_data_ready_i),
+      .wr_data_o      (wr_data_o),
+      .wr_done_i      (wr_done_i)
+  );
+
+  // ---------------------------------------------------------------------------
   // Budget below the headers
   // ---------------------------------------------------------------------------
 
@@ -786,14 +667,8 @@ module ith_rda
   `ITH_ASSERT_HANDSHAKE(done, done_valid_o, done_ready_i, done_o)
   `ITH_ASSERT_HANDSHAKE(alloc, alloc_valid_o, alloc_ready_i, alloc_o)
   `ITH_ASSERT_HANDSHAKE(rd_req, rd_req_valid_o, rd_req_ready_i, rd_req_o)
-  `ITH_ASSERT_HANDSHAKE(wr_req, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `ITH_ASSERT(cut_for_known_segment, cut_valid_i |-> seg_q[cut_seg].valid)
-  `ITH_ASSERT(no_segment_before_init, init_q |-> !seg_complete)
-  `ITH_ASSERT(
-      hist_no_read_of_pending_bin,
-      hist_write_q && hist_re[hist_write_seg_q] |-> hist_raddr[hist_write_seg_q] != hist_write_bin_q)
-  `ITH_ASSERT(hist_no_read_of_bin_in_add,
-              hist_add_q && hist_re[hist_seg_q] |-> hist_raddr[hist_seg_q] != hist_bin_q)
+  `ITH_ASSERT(no_segment_before_init, hist_init |-> !seg_complete)
   `ITH_ASSERT(
       groups_done_in_range,
       fin_done |-> seg_q[fin_done_seg].valid && seg_q[fin_done_seg].groups_done < seg_q[fin_done_seg].groups)
@@ -801,9 +676,6 @@ module ith_rda
       burst_ends_on_eighth_beat,
       rd_data_valid_i |-> (rd_data_i.last == (burst_beats_q == (BeatsW + 1)'(BurstBeats - 1))))
   `ITH_ASSERT(read_only_when_waiting, rd_data_valid_i |-> (walk_state_q == WALK_WAIT))
-  `ITH_ASSERT(writes_never_underflow,
-              wr_done_i |-> written_valid && seg_writes_q[written_seg] != '0)
-  `ITH_ASSERT(writes_in_flight_bounded, 32'(written_count) <= WritesInFlight)
 
   // verilator lint_on UNUSEDSIGNAL
 
