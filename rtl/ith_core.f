@@ -102,6 +102,7 @@ ith_pack_plan.sv
 ith_pack_align.sv
 ith_pack_ring.sv
 ith_pack_read.sv
+ith_pack_stream.sv
 ith_pack.sv
 ith_jobq_fetch.sv
 ith_jobq_source.sv

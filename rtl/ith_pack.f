@@ -12,4 +12,5 @@ ith_pack_plan.sv
 ith_pack_align.sv
 ith_pack_ring.sv
 ith_pack_read.sv
+ith_pack_stream.sv
 ith_pack.sv

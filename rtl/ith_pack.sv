@@ -63,8 +63,6 @@ module ith_pack
   `include "ith_assert.svh"
 
   localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
-  localparam int unsigned ItemDepth = 32;
-  localparam int unsigned PortionDepth = DataBeats + 1;
   localparam logic [31:0] FixedSlack = 32'(8 * HeaderBytes + 7);
   localparam logic [2:0] RoomSteps = 3'd5;
 
@@ -115,7 +113,7 @@ module ith_pack
 
   // stage controls
   logic setup_start, setup_done;
-  logic walk_size_start, walk_write_start, walk_busy;
+  logic walk_size_start, walk_write_start;
   logic table_start, table_writing, table_done;
   logic ring_start, ring_finished;
   logic [OffsetW-1:0] ring_end;
@@ -400,277 +398,43 @@ module ith_pack
       .param_o(param)
   );
 
-  logic len_we;
-  logic [GroupW-1:0] len_waddr;
-  logic [CachedLens-1:0][CwLenW-1:0] len_wdata;
-  logic walk_item_valid, walk_item_ready;
-  item_t walk_item;
-  logic fetch_req_valid, fetch_req_ready;
-  fetch_req_t fetch_req;
-
-  ith_pack_walk u_walk (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_size_i (walk_size_start),
-      .start_write_i(walk_write_start),
-      .param_i      (param),
-      .alloc_valid_i(alloc_valid_i),
-      .alloc_ready_o(alloc_ready_o),
-      .alloc_i      (alloc_i),
-      .len_we_i     (len_we),
-      .len_waddr_i  (len_waddr),
-      .len_wdata_i  (len_wdata),
-      .item_valid_o (walk_item_valid),
-      .item_ready_i (walk_item_ready),
-      .item_o       (walk_item),
-      .req_valid_o  (fetch_req_valid),
-      .req_ready_i  (fetch_req_ready),
-      .req_o        (fetch_req),
-      .busy_o       (walk_busy)
-  );
-
-  // items wait here while their length words are read
-  logic item_valid, item_pop;
-  item_t item;
-  logic [$clog2(ItemDepth+1)-1:0] item_count;
-
-  ith_fifo #(
-      .Width($bits(item_t)),
-      .Depth(ItemDepth)
-  ) u_items (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (walk_item_valid),
-      .in_ready_o (walk_item_ready),
-      .in_data_i  (walk_item),
-      .out_valid_o(item_valid),
-      .out_ready_i(item_pop),
-      .out_data_o (item),
-      .count_o    (item_count)
-  );
-
-  logic len_rd_valid, len_rd_ready;
-  logic [OffsetW-1:0] len_rd_offset;
-  logic [BeatsW-1:0] len_rd_beats_m1;
-  logic len_beat_valid;
-  logic fetch_word_valid, fetch_word_ready;
-  logic [CwLenW-1:0] fetch_word;
-  logic word_valid, word_ready;
-  logic [CwLenW-1:0] word;
-
-  ith_pack_fetch u_fetch (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_valid_i  (fetch_req_valid),
-      .req_ready_o  (fetch_req_ready),
-      .req_i        (fetch_req),
-      .rd_valid_o   (len_rd_valid),
-      .rd_ready_i   (len_rd_ready),
-      .rd_offset_o  (len_rd_offset),
-      .rd_beats_m1_o(len_rd_beats_m1),
-      .beat_valid_i (len_beat_valid),
-      .beat_i       (rd_data_i.data),
-      .word_valid_o (fetch_word_valid),
-      .word_ready_i (fetch_word_ready),
-      .word_o       (fetch_word)
-  );
-
-  // register slice: the fetch stage's word select and the table's length
-  // sums would not fit in one cycle
-  logic [1:0] word_count;
-
-  ith_fifo #(
-      .Width(CwLenW),
-      .Depth(2)
-  ) u_word_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (fetch_word_valid),
-      .in_ready_o (fetch_word_ready),
-      .in_data_i  (fetch_word),
-      .out_valid_o(word_valid),
-      .out_ready_i(word_ready),
-      .out_data_o (word),
-      .count_o    (word_count)
-  );
-
-  logic table_item_ready, table_word_ready;
-  logic field_valid, field_ready;
-  field_t field;
-
-  ith_pack_table u_table (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .start_i        (table_start),
-      .writing_i      (table_writing),
-      .param_i        (param),
-      .item_valid_i   (item_valid),
-      .item_ready_o   (table_item_ready),
-      .item_i         (item),
-      .word_valid_i   (word_valid),
-      .word_ready_o   (table_word_ready),
-      .word_i         (word),
-      .field_valid_o  (field_valid),
-      .field_ready_i  (field_ready),
-      .field_o        (field),
-      .len_we_o       (len_we),
-      .len_waddr_o    (len_waddr),
-      .len_wdata_o    (len_wdata),
-      .done_o         (table_done),
-      .table_bits_o   (table_bits),
-      .fixed_bits_o   (fixed_bits),
-      .portion_bytes_o(portion_bytes)
-  );
-
-  logic table_beat_valid, table_beat_ready;
-  span_t table_beat;
-
-  // register slice: the field mux and the bit packer shifts would not fit
-  // in one cycle
-  logic slice_valid, slice_ready;
-  field_t slice;
-  logic [1:0] slice_count;
-
-  ith_fifo #(
-      .Width($bits(field_t)),
-      .Depth(2)
-  ) u_field_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (field_valid),
-      .in_ready_o (field_ready),
-      .in_data_i  (field),
-      .out_valid_o(slice_valid),
-      .out_ready_i(slice_ready),
-      .out_data_o (slice),
-      .count_o    (slice_count)
-  );
-
-  ith_pack_bits u_bits (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .field_valid_i(slice_valid),
-      .field_ready_o(slice_ready),
-      .field_i      (slice),
-      .beat_valid_o (table_beat_valid),
-      .beat_ready_i (table_beat_ready),
-      .beat_o       (table_beat)
-  );
-
-  logic plan_item_ready, plan_word_ready;
-  logic plan_portion_valid, plan_portion_ready;
-  portion_t plan_portion;
-  logic portion_valid, portion_ready;
-  portion_t portion;
-  logic data_rd_valid, data_rd_ready;
-  logic [OffsetW-1:0] data_rd_offset;
-  logic [BeatsW-1:0] data_rd_beats_m1;
-  logic data_pop;
-
-  ith_pack_plan u_plan (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .param_i        (param),
-      .item_valid_i   (item_valid),
-      .item_ready_o   (plan_item_ready),
-      .item_i         (item),
-      .word_valid_i   (word_valid),
-      .word_ready_o   (plan_word_ready),
-      .word_i         (word),
-      .portion_valid_o(plan_portion_valid),
-      .portion_ready_i(plan_portion_ready),
-      .portion_o      (plan_portion),
-      .rd_valid_o     (data_rd_valid),
-      .rd_ready_i     (data_rd_ready),
-      .rd_offset_o    (data_rd_offset),
-      .rd_beats_m1_o  (data_rd_beats_m1),
-      .data_pop_i     (data_pop)
-  );
-
-  // portions wait here until the aligner has taken their bytes
-  logic [$clog2(PortionDepth+1)-1:0] portion_count;
-
-  ith_fifo #(
-      .Width($bits(portion_t)),
-      .Depth(PortionDepth)
-  ) u_portions (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (plan_portion_valid),
-      .in_ready_o (plan_portion_ready),
-      .in_data_i  (plan_portion),
-      .out_valid_o(portion_valid),
-      .out_ready_i(portion_ready),
-      .out_data_o (portion),
-      .count_o    (portion_count)
-  );
-
-  assign item_pop   = table_item_ready || plan_item_ready;
-  assign word_ready = table_word_ready || plan_word_ready;
-
-  // ---------------------------------------------------------------------------
-  // Read port
-  // ---------------------------------------------------------------------------
-
-  logic data_valid;
-  logic [AxiDataW-1:0] data;
-
-  ith_pack_read u_read (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .ctx_i             (job_q.ctx),
-      .slot_i            (job_q.slot),
-      .data_rd_valid_i   (data_rd_valid),
-      .data_rd_ready_o   (data_rd_ready),
-      .data_rd_offset_i  (data_rd_offset),
-      .data_rd_beats_m1_i(data_rd_beats_m1),
-      .len_rd_valid_i    (len_rd_valid),
-      .len_rd_ready_o    (len_rd_ready),
-      .len_rd_offset_i   (len_rd_offset),
-      .len_rd_beats_m1_i (len_rd_beats_m1),
-      .rd_req_valid_o    (rd_req_valid_o),
-      .rd_req_ready_i    (rd_req_ready_i),
-      .rd_req_o          (rd_req_o),
-      .rd_data_valid_i   (rd_data_valid_i),
-      .rd_data_i         (rd_data_i),
-      .len_beat_valid_o  (len_beat_valid),
-      .data_valid_o      (data_valid),
-      .data_ready_i      (data_pop),
-      .data_o            (data)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Alignment and ring writes
-  // ---------------------------------------------------------------------------
-
-  logic beat_valid, beat_ready, beat_last, align_idle;
+  logic beat_valid, beat_ready, align_idle;
   logic [AxiDataW-1:0] beat;
 
-  ith_pack_align u_align (
+  ith_pack_stream u_stream (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .start_size_i   (walk_size_start),
+      .start_write_i  (walk_write_start),
+      .table_start_i  (table_start),
+      .table_writing_i(table_writing),
+      .param_i        (param),
+      .alloc_valid_i  (alloc_valid_i),
+      .alloc_ready_o  (alloc_ready_o),
+      .alloc_i        (alloc_i),
+      .table_done_o   (table_done),
+      .table_bits_o   (table_bits),
+      .fixed_bits_o   (fixed_bits),
+      .portion_bytes_o(portion_bytes),
+      .ctx_i          (job_q.ctx),
+      .slot_i         (job_q.slot),
+      .rd_req_valid_o (rd_req_valid_o),
+      .rd_req_ready_i (rd_req_ready_i),
+      .rd_req_o       (rd_req_o),
+      .rd_data_valid_i(rd_data_valid_i),
+      .rd_data_i      (rd_data_i),
       .head_valid_i   (head_valid_q),
       .head_ready_o   (head_ready),
       .head_i         (head),
-      .table_valid_i  (table_beat_valid),
-      .table_ready_o  (table_beat_ready),
-      .table_i        (table_beat),
-      .portion_valid_i(portion_valid),
-      .portion_ready_o(portion_ready),
-      .portion_i      (portion),
-      .data_valid_i   (data_valid),
-      .data_ready_o   (data_pop),
-      .data_i         (data),
-      .out_valid_o    (beat_valid),
-      .out_ready_i    (beat_ready),
-      .out_data_o     (beat),
-      .out_last_o     (beat_last),
+      .beat_valid_o   (beat_valid),
+      .beat_ready_i   (beat_ready),
+      .beat_o         (beat),
       .idle_o         (align_idle)
   );
+
+  // ---------------------------------------------------------------------------
+  // Ring writes
+  // ---------------------------------------------------------------------------
 
   logic wr_valid;
   logic [OffsetW-1:0] wr_offset;
@@ -742,7 +506,6 @@ module ith_pack
 
   logic unused;
   assign unused = ^{job_q.epoch, job_q.geom.order, job_q.cfg.sat_level, job_q.cfg.stuck_band,
-                    beat_last, walk_busy, item_count, portion_count, slice_count, word_count,
                     region_i, ctx_job_start_i};
 
   // the offset past the packet and the bytes in use, for the checks only

@@ -119,10 +119,10 @@ are the payload top's, and their macro counts agree with the unit runs.
 | ith_rda | `u_rda.u_hull.g_bank[*].u_stack` | 1,024 x 128 | 2 | hull stacks with the name of each kept cutoff, one built while the other is finalized | 16 `fakeregfile_128x64` | larger than needed: at most 624 points (one per chunk) |
 | ith_rda | `u_rda.u_hull.u_queue` | 128 x 142 | 1 | kept cutoffs between the drop and the hull decision | 3 `fakeregfile_128x64` | 128 set in the RTL |
 | ith_rda | `u_rda.u_hist.g_hist[*].u_bank` | 512 x 32 | 8 | slope histogram of a segment, one bank per context and slot | 4 `fakeregfile_128x64` | 512 slope bins |
-| ith_pack | `u_pack.u_walk.u_records` | 2,048 x 64 | 1 | group record kept from the sizing to the writing pass | 16 `fakeregfile_128x64` | one per group at W 2,048 (256 columns of 8 rows) |
-| ith_pack | `u_pack.u_walk.u_lengths` | 2,048 x 80 | 1 | up to four codeword lengths per group kept from the sizing pass | 32 `fakeregfile_128x64` | one per group |
-| ith_pack | `u_pack.u_fetch.u_beats` | 32 x 256 | 1 | length-table beats on their way to the fetch stage | 6 `fakeregfile_32x46` | four 8-beat bursts in flight |
-| ith_pack | `u_pack.u_read.u_data` | 32 x 256 | 1 | coded-store beats on their way to the aligner | 6 `fakeregfile_32x46` | four 8-beat bursts in flight |
+| ith_pack | `u_pack.u_stream.u_walk.u_records` | 2,048 x 64 | 1 | group record kept from the sizing to the writing pass | 16 `fakeregfile_128x64` | one per group at W 2,048 (256 columns of 8 rows) |
+| ith_pack | `u_pack.u_stream.u_walk.u_lengths` | 2,048 x 80 | 1 | up to four codeword lengths per group kept from the sizing pass | 32 `fakeregfile_128x64` | one per group |
+| ith_pack | `u_pack.u_stream.u_fetch.u_beats` | 32 x 256 | 1 | length-table beats on their way to the fetch stage | 6 `fakeregfile_32x46` | four 8-beat bursts in flight |
+| ith_pack | `u_pack.u_stream.u_read.u_data` | 32 x 256 | 1 | coded-store beats on their way to the aligner | 6 `fakeregfile_32x46` | four 8-beat bursts in flight |
 
 | unit | bits | macros |
 | --- | ---: | ---: |
