@@ -53,6 +53,7 @@ ith_hdwt_lift.sv
 ith_hdwt_drain.sv
 ith_hdwt_strip.sv
 ith_hdwt.sv
+ith_vdwt_v1.sv
 ith_vdwt_v23.sv
 ith_vdwt_write.sv
 ith_vdwt_read.sv
@@ -89,6 +90,8 @@ ith_mqc_walk.sv
 ith_mqc.sv
 ith_rda_hull.sv
 ith_rda_fin.sv
+ith_rda_hist.sv
+ith_rda_write.sv
 ith_rda.sv
 ith_pack_setup.sv
 ith_pack_walk.sv
@@ -99,6 +102,7 @@ ith_pack_plan.sv
 ith_pack_align.sv
 ith_pack_ring.sv
 ith_pack_read.sv
+ith_pack_stream.sv
 ith_pack.sv
 ith_jobq_fetch.sv
 ith_jobq_source.sv
