@@ -150,13 +150,11 @@ module tb_top_occupancy
   localparam int Marks = Stages + 4;
 
   ith_sched_pkg::seg_rec_t [Contexts-1:0][ith_sched_pkg::Records-1:0] records, records_last;
-  logic [Contexts-1:0][ith_sched_pkg::RecW-1:0] code_head;
   logic prep_fire, rda_job_fire, pack_job_fire;
   lane_job_t prep_job;
   rda_job_t  rda_job;
   pack_job_t pack_job;
   assign records = tb_top.u_dut.u_core.u_sched.rec;
-  assign code_head = tb_top.u_dut.u_core.u_sched.code_ptr;
   assign prep_fire = tb_top.u_dut.u_core.prep_job_valid && tb_top.u_dut.u_core.prep_job_ready;
   assign prep_job = tb_top.u_dut.u_core.prep_job;
   assign rda_job_fire = tb_top.u_dut.u_core.rda_job_valid && tb_top.u_dut.u_core.rda_job_ready;
@@ -177,6 +175,17 @@ module tb_top_occupancy
     stamp[key] = cycle;
   endfunction
 
+  // The job reaches treeprep a clock after the dispatch, when the coding head may
+  // already have moved to the next segment, so a group's segment is looked up
+  // by its coding slot.
+  function automatic int segment_of(int ctx, int slot);
+    for (int r = 0; r < ith_sched_pkg::Records; r++)
+    if (records[ctx][r].has_code_slot && int'(records[ctx][r].code_slot) == slot &&
+        records[ctx][r].stage inside {ith_sched_pkg::SEG_CODE, ith_sched_pkg::SEG_CODE_WAIT})
+      return int'(records[ctx][r].seg_num);
+    return -1;
+  endfunction
+
   always @(negedge clk_i) begin
     for (int c = 0; c < Contexts; c++)
     for (int r = 0; r < ith_sched_pkg::Records; r++)
@@ -188,7 +197,7 @@ module tb_top_occupancy
     if (prep_fire) begin
       int c, number;
       c = int'(prep_job.ctx);
-      number = int'(records[c][code_head[c]].seg_num);
+      number = segment_of(c, int'(prep_job.slot));
       mark(c, number, MarkFirstGroup, 1'b1);
       mark(c, number, MarkLastGroup, 1'b0);
     end
@@ -247,6 +256,123 @@ module tb_top_occupancy
         )
     );
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Group trace
+  // ---------------------------------------------------------------------------
+
+  // With +group_trace every group of the run is printed at the end, with the
+  // cycles of its dispatch, the first node treeprep sends for it, the hand-over
+  // of its bank, the start of its coding and its report. A lane takes groups in
+  // order, so the first node sent to a lane after a dispatch belongs to the
+  // oldest group of that lane not yet sent.
+  typedef struct {
+    int ctx;
+    int seg;
+    int group;
+    int lane;
+    longint dispatched;
+    longint loading;
+    longint handed;
+    longint started;
+    longint reported;
+    longint cycles;
+  } group_event_t;
+
+  bit trace_on;
+  group_event_t trace[$];
+  int unsigned trace_index[longint];
+  int unsigned lane_loads[NumLanes][$];
+  int unsigned lane_starts[NumLanes][$];
+
+  logic hand_fire, done_fire;
+  bank_ready_t hand;
+  lane_done_t done;
+  logic [1:0] node_sent;
+  logic [LaneW-1:0] node_lane;
+  logic [NumLanes-1:0] lane_start;
+
+  assign hand_fire = tb_top.u_dut.u_core.bank_ready_valid && tb_top.u_dut.u_core.bank_ready_ready;
+  assign hand = tb_top.u_dut.u_core.bank_ready;
+  assign done_fire = tb_top.u_dut.u_core.lane_done_valid && tb_top.u_dut.u_core.lane_done_ready;
+  assign done = tb_top.u_dut.u_core.lane_done;
+  assign node_sent = tb_top.u_dut.u_core.node_valid;
+  assign node_lane = tb_top.u_dut.u_core.node_lane;
+  for (genvar l = 0; l < NumLanes; l++) begin : g_start
+    assign lane_start[l] = tb_top.u_dut.u_core.u_bpc.gen_lane[l].u_lane.state_q == 4'd0 &&
+        tb_top.u_dut.u_core.u_bpc.gen_lane[l].u_lane.bank_state_q[
+        tb_top.u_dut.u_core.u_bpc.gen_lane[l].u_lane.code_sel_q] == 2'd1;
+  end
+
+  initial trace_on = $test$plusargs("group_trace");
+
+  function automatic longint group_key(int run, int ctx, int slot, int group);
+    return ((longint'(run) * Contexts + ctx) * 16 + slot) * 65536 + group;
+  endfunction
+
+  always @(negedge clk_i) begin
+    if (trace_on) begin
+      if (prep_fire) begin
+        group_event_t entry;
+        entry.ctx = int'(prep_job.ctx);
+        entry.seg = segment_of(entry.ctx, int'(prep_job.slot));
+        entry.group = int'(prep_job.group);
+        entry.lane = int'(prep_job.lane);
+        entry.dispatched = cycle;
+        entry.loading = -1;
+        entry.handed = -1;
+        entry.started = -1;
+        entry.reported = -1;
+        entry.cycles = -1;
+        trace_index[group_key(tb_top.phase, entry.ctx, int'(prep_job.slot), entry.group)] =
+            trace.size();
+        lane_loads[entry.lane].push_back(trace.size());
+        trace.push_back(entry);
+      end
+      if (node_sent != '0) begin
+        int l;
+        l = int'(node_lane);
+        if (lane_loads[l].size() != 0 && trace[lane_loads[l][0]].loading < 0)
+          trace[lane_loads[l][0]].loading = cycle;
+      end
+      if (hand_fire) begin
+        longint key;
+        int l;
+        key = group_key(tb_top.phase, int'(hand.job.ctx), int'(hand.job.slot),
+                        int'(hand.job.group));
+        l = int'(hand.job.lane);
+        if (trace_index.exists(key)) begin
+          trace[trace_index[key]].handed = cycle;
+          lane_starts[l].push_back(trace_index[key]);
+        end
+        if (lane_loads[l].size() != 0) void'(lane_loads[l].pop_front());
+      end
+      for (int l = 0; l < NumLanes; l++) begin
+        if (lane_start[l] && lane_starts[l].size() != 0) begin
+          trace[lane_starts[l][0]].started = cycle;
+          void'(lane_starts[l].pop_front());
+        end
+      end
+      if (done_fire) begin
+        longint key;
+        key = group_key(tb_top.phase, int'(done.ctx), int'(done.slot), int'(done.group));
+        if (trace_index.exists(key)) begin
+          trace[trace_index[key]].reported = cycle;
+          trace[trace_index[key]].cycles = longint'(done.cycles);
+          trace_index.delete(key);
+        end
+      end
+    end
+  end
+
+  final begin
+    if (trace_on)
+    foreach (trace[i])
+      $display("  group ctx %0d segment %0d group %0d lane %0d dispatched %0d loading %0d handed %0d started %0d reported %0d cycles %0d",
+               trace[i].ctx, trace[i].seg, trace[i].group, trace[i].lane, trace[i].dispatched,
+               trace[i].loading, trace[i].handed, trace[i].started, trace[i].reported,
+               trace[i].cycles);
+  end
 
   // ---------------------------------------------------------------------------
   // Table

@@ -45,3 +45,11 @@ sends the second and last of its segments at one beat a clock. That segment
 closes part-way by an overrun, and its OVERRUN entry reaches the log well before
 its packet reaches the ring, so the reader must keep reading until the packet of
 every segment whose entry has a line count above zero has been read.
+
+Every four-stream run of the top bench prints an occupancy table of the main
+units and one `milestones` line per segment (`unit/top/tb_top_occupancy.sv`). With
+`+group_trace` in `SIM_ARGS` it also prints one `group` line per lane group at the
+end of the run, with its context, segment, group number and lane, and the cycles
+of its dispatch, of the first node treeprep sends for it, of the hand-over of its
+bank, of the start of its coding and of its report. A group that waits in a lane's
+second bank shows as a gap between the hand-over and the start.
