@@ -195,10 +195,25 @@ weakness found by reading or by a probe.
   24,000 and 36,000 cycles from segment to segment, so a small change of
   timing anywhere can move a four-segment mean by more than 5%. In 5/3
   lossless at half a sample a clock (`streams_sustained_lossless`) the latency
-  of port 1 grows to 1.151 and of port 2 to 1.246 of segments 3 to 6 over the
-  last four, so the lossless mix does not quite keep up. At BIN_CAP 8.0 the lanes stay bin-bound, as the
-  specification says, and `streams_97_2bpppb` finishes at 0.603 samples a clock
-  end to end.
+  of port 1 over the last four segments is 1.151 and of port 2 1.246 of
+  segments 3 to 6. The mix is not short of lane cycles. It needs 9.8 lane
+  cycles a sample (the model's bins plus 1.3 to 1.5 cycles a chunk), so eight
+  lanes at one bin a clock could take about 0.8 samples a clock, and over the
+  run each lane codes 50% to 60% of the cycles, rda allocates 27% and pack is
+  busy 40%. The latency swings instead, between about 44,000 and 89,000
+  cycles, because the four streams close their segments together and a group
+  goes to a lane whose second bank is free, however much that lane still has
+  queued, rather than wait for a lane that will finish sooner. In 24 of the 48
+  segments the group coded last waited more than 10,000 cycles in a bank. The
+  last group of port 2's segment 8 goes to lane 6 just as that lane starts a
+  port 3 group of 17,251 cycles, while six of the other seven lanes finish
+  everything they hold within 4,600 to 10,100 cycles. It waits 16,599 cycles
+  in the bank and is reported 28,559 cycles after its dispatch, for 10,556
+  cycles of its own. The segment then waits for rda and pack as well, which
+  take the four segments one at a time at 5,200 to 9,500 cycles a packet. The
+  group trace of the top bench (`+group_trace`, `dv/README.md`) shows each
+  wait. At BIN_CAP 8.0 the lanes stay bin-bound, as the specification says,
+  and `streams_97_2bpppb` finishes at 0.603 samples a clock end to end.
 - In strict-share mode the four-stream mix at BIN_CAP 2.0 and six segments
   (`streams_97_2bpppb_rate_cap`) still drops a segment of the NB 1 stream for
   want of a slot. The drop is numbered, logged and counted as the
