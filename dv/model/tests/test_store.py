@@ -1,3 +1,5 @@
+import os
+
 import numpy as np
 import pytest
 
@@ -115,3 +117,33 @@ def test_fixed_table_bits(progression, layers):
         elif lengths[g][-1]:
             variable += layers * tree.quality_width
     assert header.table_bytes == (expected + variable + 7) // 8
+
+
+def test_bench_area_full_entries(monkeypatch):
+    # the top bench's generator and packet checker, as the random runs use them
+    top = os.path.join(os.path.dirname(__file__), '..', '..', 'unit', 'top')
+    monkeypatch.syspath_prepend(top)
+    import check_packets
+    import gen_random
+
+    data = cube.generate(6, 16, 16, 4, noise=200.0)
+    config = pk.Config(width=16, bands=4, ls=2, lxy=2)
+    shrunk_areas(monkeypatch, 0.25)
+    result = S.encode_segment(data, config, 3)
+    full = sum(1 for code in result.codes if code.area_full)
+    assert full > 1
+    entries = gen_random.coded_entries(3, result, config)
+    assert entries == [(gen_random.CODED_AREA_FULL, 3, full)]
+
+    # one entry up to one a stopped group is accepted, none or more is not
+    want = [(gen_random.OVERRUN, 3, 16)] + entries
+    for count in (1, full):
+        seen = [(gen_random.OVERRUN, 3, 16)] + [(gen_random.CODED_AREA_FULL, 3, 0)] * count
+        check_packets.check_overrun_entries(0, 3, seen, want)
+    for count in (0, full + 1):
+        seen = [(gen_random.OVERRUN, 3, 16)] + [(gen_random.CODED_AREA_FULL, 3, 0)] * count
+        with pytest.raises(check_packets.Failed):
+            check_packets.check_overrun_entries(0, 3, seen, want)
+    # nor is an entry for a segment whose groups all fit
+    with pytest.raises(check_packets.Failed):
+        check_packets.check_overrun_entries(0, 3, seen, want[:1])
