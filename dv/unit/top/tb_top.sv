@@ -584,7 +584,7 @@ module tb_top;
     last_number[ctx] = number;
     read_cycle[ctx][number] = cycle;
     overrun_flag[ctx][number] = seen[2][1];
-    if (may_overrun[ctx] && seen[2][1]) return;
+    if (may_overrun[ctx] && seen[2][1] && !expected_overrun(ctx, number)) return;
     compare_packet(ctx, number, seen);
     if (errors == errors_before) return;
     other = same_but_number(ctx, seen);
@@ -1255,6 +1255,7 @@ module tb_top;
   // Each segment of the stimulus has exactly one packet, compared with the model's
   // packet of that number, or was dropped whole with exactly one OVERRUN entry.
   task automatic check_accounts(int ctx, logic [31:0] overrun);
+    logic [31:0] value;
     int count = expected_length[ctx].size();
     int dropped = 0;
     int flagged = 0;
@@ -1299,7 +1300,11 @@ module tb_top;
       fail($sformatf("context %0d: %0d segments dropped, %0d closed by overrun, %0d beats dropped; no drop is allowed on this port",
                      ctx, dropped, flagged, overrun));
     if (received[ctx] != 0 && irq_cycles == 0) fail("packets written but irq_o never asserted");
-    u_axil.expect_value(ctx_reg(ctx, CtxPackets), 32'(received[ctx]));
+    u_axil.read(ctx_reg(ctx, CtxPackets), value);
+    if (value != 32'(received[ctx]))
+      fail($sformatf("context %0d: PACKETS %0d, %0d packets read%s", ctx, value, received[ctx],
+                     value > 32'(received[ctx]) && dropped != 0 ?
+                     "; a segment taken as dropped whole may have had its header-only packet written after the reader stopped" : ""));
     u_axil.expect_value(ctx_reg(ctx, CtxSegments), 32'(count));
     u_axil.expect_value(ctx_reg(ctx, CtxRingWrite), 32'(ring_read[ctx]));
     // the length of an overrun packet is checked by check_packets.py

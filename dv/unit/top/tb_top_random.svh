@@ -46,14 +46,50 @@ function automatic bit port_active(int ctx);
   return !settings.exists(key) || settings[key] != 0;
 endfunction
 
-// An OVERRUN entry with a line count above zero closes its segment as partial, and
-// the packet of those lines is still to come, so only a count of zero lets the ring
-// reader stop without a packet. A FIFO overrun inside the first line also logs zero
-// and writes a header-only packet; the PACKETS and RING_WRITE checks catch one the
-// reader left behind.
+// Beats the input FIFO holds; a segment that starts with it empty has at least
+// these taken before the first drop.
+localparam longint InputFifoBeats = 2108;
+
+// Cycles the reader goes on polling, after its port's last beat and last
+// packet, before it takes a trailing segment with a line count of zero as
+// dropped whole.
+localparam longint TrailingSettle = 50_000;
+
+longint player_done_cycle[Ports] = '{default: -1};
+
+always @(posedge clk)
+  for (int c = 0; c < Ports; c++)
+    if (!player_done[c]) player_done_cycle[c] = -1;
+    else if (player_done_cycle[c] < 0) player_done_cycle[c] = cycle;
+
+// The model closes this segment by an overrun, so its packet must come.
+function automatic bit expected_overrun(int ctx, int number);
+  if (number < 0 || number >= expected_length[ctx].size()) return 1'b0;
+  return expected_length[ctx][number] >= 8 &&
+      expected_data[ctx][expected_start[ctx][number] + 2][1];
+endfunction
+
+// An OVERRUN entry with a line count above zero closes its segment as partial,
+// and its packet is still to come. A count of zero is logged both for a segment
+// dropped whole, which has no packet, and for one whose FIFO overran inside its
+// first line after its first beat was taken, which has the header-only packet.
+// The entry cannot tell them apart. Packets come in segment order, so once a
+// later segment's packet is read the segment was dropped. A trailing one is
+// taken as dropped only after TrailingSettle quiet cycles, and the PACKETS
+// check fails if its packet comes later still.
 function automatic bit dropped_whole(int ctx, int number);
+  longint quiet_from;
   if (!overrun_entries[ctx].exists(number)) return 1'b0;
-  return !overrun_lines[phase][ctx].exists(number) || overrun_lines[phase][ctx][number] == 0;
+  if (overrun_lines[phase][ctx].exists(number) && overrun_lines[phase][ctx][number] != 0)
+    return 1'b0;
+  if (expected_overrun(ctx, number)) return 1'b0;
+  if (last_number[ctx] > number) return 1'b1;
+  if (player_done_cycle[ctx] < 0) return 1'b0;
+  quiet_from = player_done_cycle[ctx];
+  if (last_number[ctx] >= 0 && read_cycle[ctx].exists(last_number[ctx]) &&
+      read_cycle[ctx][last_number[ctx]] > quiet_from)
+    quiet_from = read_cycle[ctx][last_number[ctx]];
+  return cycle - quiet_from >= TrailingSettle;
 endfunction
 
 function automatic string entry_key(int code, int number, longint detail);
@@ -261,8 +297,9 @@ endtask
 
 // Segments of a port allowed to overrun that were dropped or closed by an
 // overrun: check_packets.py checks their entries against their line count.
+// Those the model closes itself are checked here against its entries.
 function automatic bit overrun_segment(int ctx, int number);
-  if (!may_overrun[ctx]) return 1'b0;
+  if (!may_overrun[ctx] || expected_overrun(ctx, number)) return 1'b0;
   return !numbers_read[ctx].exists(number) || overrun_flag[ctx][number];
 endfunction
 
@@ -331,7 +368,7 @@ task automatic check_overrun_beats(int ctx, output int incomplete_min, output in
   logic [31:0] overrun;
   longint per_line = port_setting("width", ctx) * port_setting("bands", ctx) / 2;
   longint sent = 0, whole = 0, lines = 0, kept, extra;
-  int closed = 0;
+  int closed = 0, first_line = 0;
   incomplete_min = 0;
   incomplete_max = 0;
   if (!may_overrun[ctx]) return;
@@ -343,6 +380,7 @@ task automatic check_overrun_beats(int ctx, output int incomplete_min, output in
     if (!numbers_read[ctx].exists(number)) whole += sensor_segment_beats(ctx, number);
     else if (overrun_flag[ctx][number]) begin
       closed++;
+      if (detail == 0 && expected_overrun(ctx, number)) first_line++;
       sent += sensor_segment_beats(ctx, number);
       lines += detail;
     end
@@ -358,6 +396,11 @@ task automatic check_overrun_beats(int ctx, output int incomplete_min, output in
                    sent + whole - lines * per_line, sent, closed, lines, whole));
     return;
   end
+  // A segment the model closes in its first line starts with the FIFO empty, so
+  // the whole FIFO was taken before its first drop.
+  if (first_line == closed && closed > 0 && extra < closed * InputFifoBeats)
+    fail($sformatf("context %0d: %0d beats taken of %0d segments closed by an overrun in their first line, expected at least the %0d of the input FIFO for each",
+                   ctx, extra, closed, InputFifoBeats));
   if (extra > 0) incomplete_min = int'((extra + per_line - 2) / (per_line - 1));
   incomplete_max = extra < closed ? int'(extra) : closed;
 endtask
