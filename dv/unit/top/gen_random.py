@@ -281,7 +281,11 @@ def build_stream(port, data):
                     part, dataclasses.replace(config, budget=1 << 22)).fixed_table_bits
             config.budget = -(-(8 * pk.HEADER_BYTES + fixed + 7) // 8) + delta
         flags = 0
-        if event and number == event['segment']:
+        if number == port.get('burst') and 'overrun_line' in port:
+            part, part_mask = part[:port['overrun_line']], part_mask[:port['overrun_line']]
+            flags = pk.FLAG_OVERRUN
+            entries.append((OVERRUN, number, part.shape[0]))
+        elif event and number == event['segment']:
             if event['kind'] == 'reset':
                 part, part_mask = part[:0], part_mask[:0]
                 flags = pk.FLAG_RESET
@@ -452,8 +456,28 @@ def draw_context_reset(seed):
                 controls=0)
 
 
+def draw_overrun_first_line(seed):
+    """One BIL port (W 256, NB 64) whose only segment, two lines of 8,192 beats,
+    goes at one beat a clock from its first beat."""
+    config = pk.Config(width=256, bands=64, ls=3, lxy=3, filter='97', lossless=False,
+                       budget=64 * 256 * 64 * 2 // 8, progression='resolution', layers=1,
+                       bin_cap=0x01F, sat_level=65535, stuck_band=0, context=2)
+    # The FIFO starts empty and the segment has a free slot, so its first beat is
+    # taken. The FIFO fills inside line 0 unless the staging store drains it at
+    # more than 0.74 beats a clock, so the segment closes with H = 0 and the
+    # header-only packet, and line 1 is dropped with the rest of line 0.
+    port = dict(config=config, order='bil', segments=0, tail_lines=2, tail_beats=0,
+                budget_kind='rate', event=None, short=[], paced=True, reader_delay=0,
+                skew=1.0, ring='large', weight_factor=1.0, burst=0, overrun_line=0)
+    port['sets'], port['changes'] = [config], []
+    return dict(active=[2], lending=False, load=0.4,
+                memory=dict(aw=0, w=0, ar=0, r=0, b=0), line_timeout=4000,
+                ports={2: port}, controls=0)
+
+
 # directed runs built like the random ones, by test name
-DIRECTED = {'context_reset_mid_traffic': draw_context_reset}
+DIRECTED = {'context_reset_mid_traffic': draw_context_reset,
+            'bil_overrun_first_line': draw_overrun_first_line}
 
 
 def prepare(seed, name='random'):
