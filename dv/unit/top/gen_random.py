@@ -457,15 +457,17 @@ def draw_context_reset(seed):
 
 
 def draw_overrun_first_line(seed):
-    """One BIL port (W 256, NB 64) whose only segment, two lines of 8,192 beats,
+    """One BIL port (W 512, NB 128) whose only segment, two lines of 32,768 beats,
     goes at one beat a clock from its first beat."""
-    config = pk.Config(width=256, bands=64, ls=3, lxy=3, filter='97', lossless=False,
-                       budget=64 * 256 * 64 * 2 // 8, progression='resolution', layers=1,
+    config = pk.Config(width=512, bands=128, ls=3, lxy=3, filter='97', lossless=False,
+                       budget=64 * 512 * 128 * 2 // 8, progression='resolution', layers=1,
                        bin_cap=0x01F, sat_level=65535, stuck_band=0, context=2)
     # The FIFO starts empty and the segment has a free slot, so its first beat is
-    # taken. The FIFO fills inside line 0 unless the staging store drains it at
-    # more than 0.74 beats a clock, so the segment closes with H = 0 and the
-    # header-only packet, and line 1 is dropped with the rest of line 0.
+    # taken. The FIFO then fills inside line 0 unless the staging store drains it
+    # at more than 0.93 beats a clock, so the segment closes with H = 0 and the
+    # header-only packet, and line 1 is dropped with the rest of line 0. Lines of
+    # 8,192 beats are not enough: the bench's memory lets the staging store drain
+    # about 0.78 beats a clock, and such a segment closes in line 1.
     port = dict(config=config, order='bil', segments=0, tail_lines=2, tail_beats=0,
                 budget_kind='rate', event=None, short=[], paced=True, reader_delay=0,
                 skew=1.0, ring='large', weight_factor=1.0, burst=0, overrun_line=0)
