@@ -33,7 +33,8 @@ entry and counter from the model, and `SIM_ARGS=+test=random scripts/run_unit.sh
 top N` runs seed N. The generator prints what it drew. A packet closed by an
 overrun is checked by `check_packets.py` against the model's packet of the line
 count in its OVERRUN entry, together with that segment's entries, and
-OVERRUN_BEATS must hold exactly the beats sent past those lines. After every
+OVERRUN_BEATS must hold the beats sent past those lines, less at most one line
+begun in each such segment. After every
 context RESET the bench reads CTRL back to back until the drain is complete, and
 then sends a STATUS read, a register write and the port's next beat in the same
 cycle. The run prints each port's longest segment latency, from the last beat of
@@ -45,3 +46,41 @@ sends the second and last of its segments at one beat a clock. That segment
 closes part-way by an overrun, and its OVERRUN entry reaches the log well before
 its packet reaches the ring, so the reader must keep reading until the packet of
 every segment whose entry has a line count above zero has been read.
+
+An OVERRUN entry with a line count of 0 is logged for a segment dropped whole,
+which has no packet, and also for a segment whose input FIFO overflowed inside
+its first line after its first beat was taken, which has the header-only packet
+with the partial and overrun flags. The entry does not tell them apart. Packets
+are written in segment order, so the reader takes such a segment as dropped as
+soon as it has read the packet of a later segment. For a segment after the last
+packet read, it goes on polling for 50,000 cycles after the port's last beat and
+last packet before it takes the segment as dropped, and the PACKETS check then
+fails if a packet was written later still. A segment that the model itself
+closes by an overrun must have its packet, which is compared byte for byte, and
+its entries must be the model's.
+
+`+test=bil_overrun_first_line` is the directed case. Right after enable, a BIL
+port (W 512, NB 128, so 32,768 beats a line) sends a segment of two lines at one
+beat a clock from its first beat. The FIFO starts empty and the segment has a
+free slot, so its first beat is taken, and the FIFO (2,108 beats) then overflows
+inside line 0 unless the staging store drains more than 0.93 beats a clock. The
+segment must close with H = 0 and write the 32-byte header-only packet (flags
+0x03). The log must hold exactly one OVERRUN entry with line count 0, SEGMENTS
+and PACKETS must be 1, DROPOUTS and SHORT_LINES 0, and LAST_BYTES 32. Line 1 must
+not open a segment, because beats are dropped until the next start of segment,
+so OVERRUN_BEATS must leave between 2,108 and 32,767 of the 65,536 beats taken.
+Shorter lines do not make the case. With W 256 and NB 64 (8,192 beats a line)
+the bench's memory lets the staging store drain about 0.78 beats a clock, and
+the segment closes in line 1.
+
+CODED_AREA_FULL. A random run expects, for each segment whose groups stop at
+their coded-store area in the model, one CODED_AREA_FULL entry up to one per
+stopped group, and no entry for any other segment. `check_packets.py` applies
+the same rule to the segments closed by an overrun. No cube the random runs draw
+fills an area, so at the top these checks have only ever seen segments without
+entries. `model/tests/test_store.py` shrinks the areas, runs the generator's
+entry list and the entry check of `check_packets.py` on a segment with several
+stopped groups, and checks that one entry and one a group pass while none, one
+too many, or an entry for a segment that fits fail. The rule in
+`tb_top_random.svh` is not exercised by any run, and no run has seen the block
+raise the entry.
