@@ -69,9 +69,11 @@ segment must close with H = 0 and write the 32-byte header-only packet (flags
 and PACKETS must be 1, DROPOUTS and SHORT_LINES 0, and LAST_BYTES 32. Line 1 must
 not open a segment, because beats are dropped until the next start of segment,
 so OVERRUN_BEATS must leave between 2,108 and 32,767 of the 65,536 beats taken.
-Shorter lines do not make the case. With W 256 and NB 64 (8,192 beats a line)
-the bench's memory lets the staging store drain about 0.78 beats a clock, and
-the segment closes in line 1.
+On this version it passes with 9,724 beats taken before the first drop, and the
+packet is written while the rest of the segment is still being dropped. Shorter
+lines do not make the case. With W 256 and NB 64 (8,192 beats a line) the same
+9,724 beats are taken, because the bench's memory lets the staging store drain
+about 0.78 beats a clock, and the segment closes at H = 1.
 
 CODED_AREA_FULL. A random run expects, for each segment whose groups stop at
 their coded-store area in the model, one CODED_AREA_FULL entry up to one per
