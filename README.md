@@ -340,10 +340,14 @@ weakness found by reading or by a probe.
   1.065 of segments 3 to 6), so it was taken out again. Holding the pack job
   instead of the allocation would keep the flag and the entry order without
   that delay, and has not been tried.
-- The top bench cannot tell a segment dropped whole from one closed by an
-  overrun with H = 0, because both log an OVERRUN entry with line count 0. It
-  takes such a segment as dropped, so a header-only packet written after its
-  reader stops would fail the PACKETS check. No run has produced that case.
+- An OVERRUN entry with line count 0 is logged both for a segment dropped
+  whole (no packet) and for one closed by an overrun inside its first line
+  (a header-only packet), and the specification gives software no way to tell
+  them apart or a bound on when the packet is written. The top bench takes such
+  a segment as dropped once a later segment's packet is read, or after 50,000
+  quiet cycles (`dv/README.md`). A bit of DATA1 set only for a whole drop would
+  settle it; it is not built. `bil_overrun_first_line` forces the H = 0 case and
+  passes.
 - No cube the random runs draw fills a coded area in the model, so their
   CODED_AREA_FULL check is never exercised at the top, and we found no legal
   stimulus that does. An area holds 32 bits a coefficient plus 64 bytes. In the
