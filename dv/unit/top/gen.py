@@ -351,6 +351,8 @@ STREAM_TESTS = {
     'streams_97_2bpppb_nb3': dict(streams=target_streams(False), load=1.0, lending=True),
     'streams_53_lossless': dict(streams=target_streams(True), load=0.5, lending=True),
     'streams_fair_share': dict(streams=FAIR_STREAMS, load=1.0, backlog=2),
+    # the fault-free run alone, whose latencies the fault tests can take in place of their own
+    'streams_fault_free': dict(streams=FAULT_STREAMS, load=0.5),
     'streams_fault_saturated': dict(streams=FAULT_STREAMS, load=0.5,
                                     fault=dict(ctx=2, kind='saturated')),
     'streams_fault_noise': dict(streams=FAULT_STREAMS, load=0.5,

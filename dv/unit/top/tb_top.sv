@@ -1513,16 +1513,28 @@ module tb_top;
   `include "tb_top_random.svh"
   `include "tb_top_sustained.svh"
 
+  // With +reference=FILE a fault test skips its own fault-free run and compares
+  // against the latencies that streams_fault_free wrote, so the suite runs those
+  // streams once without a fault. The fault run then starts straight after reset,
+  // as the fault-free run does.
   task automatic test_streams();
-    phase = 0;
-    run_phase();
-    report_streams();
-    report_milestones();
-    if (settings.exists("sustained")) check_sustained();
-    if (setting("backlog") != 0) report_share();
-    if (setting("fault") == FaultNone) return;
-    reset_block(8);
-    cycles(4);
+    string reference;
+    if (setting("fault") != FaultNone && $value$plusargs("reference=%s", reference)) begin
+      read_reference(reference);
+    end else begin
+      phase = 0;
+      run_phase();
+      report_streams();
+      report_milestones();
+      if (settings.exists("sustained")) check_sustained();
+      if (setting("backlog") != 0) report_share();
+      if (setting("fault") == FaultNone) begin
+        write_reference();
+        return;
+      end
+      reset_block(8);
+      cycles(4);
+    end
     phase = 1;
     run_phase();
     report_streams();

@@ -112,3 +112,64 @@
       fail($sformatf("segment latency of another stream rose by %.1f%%, above 10%%",
                      100.0 * (worst_all - 1.0)));
   endfunction
+
+  // Settings that differ between a fault run and its fault-free reference; all
+  // others must match for the reference's latencies to stand for the first run.
+  function automatic bit fault_setting(string key);
+    string base = key;
+    for (int i = key.len() - 1; i > 0; i--)
+      if (key[i] == "_") begin
+        base = key.substr(0, i - 1);
+        break;
+      end
+    return base == "fault" || base == "watchdog" || base == "pause_beat" ||
+           base == "pause_cycles" || base == "loose" || base == "held";
+  endfunction
+
+  // fault-free run's settings and latencies, for the fault runs of the same streams
+  function automatic void write_reference();
+    string path = $sformatf("%s/reference.txt", dir);
+    int fd = $fopen(path, "w");
+    if (fd == 0) begin
+      fail($sformatf("cannot write %s", path));
+      return;
+    end
+    $fwrite(fd, "setting seed %0d\n", seed);
+    foreach (settings[key]) if (!fault_setting(key)) $fwrite(fd, "setting %s %0d\n", key, settings[key]);
+    for (int c = 0; c < Ports; c++)
+      foreach (latency[0][c][k]) $fwrite(fd, "latency %0d %0d %0d\n", c, k, latency[0][c][k]);
+    $fclose(fd);
+  endfunction
+
+  // The reference run's latencies take the place of the first run. Every setting
+  // the first run depends on must equal this test's own, or the comparison fails.
+  function automatic void read_reference(string path);
+    int fd;
+    string line, key;
+    longint value;
+    int c, k, count = 0;
+    longint recorded[string];
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open the reference run's figures %s", path));
+      return;
+    end
+    for (c = 0; c < Ports; c++) latency[0][c].delete();
+    while ($fgets(line, fd) != 0) begin
+      if ($sscanf(line, "setting %s %d", key, value) == 2) recorded[key] = value;
+      else if ($sscanf(line, "latency %d %d %d", c, k, value) == 3 && c < Ports &&
+               k == latency[0][c].size()) latency[0][c].push_back(value);
+      else fail($sformatf("%s: line not understood: %s", path, line));
+    end
+    $fclose(fd);
+    if (!recorded.exists("seed") || recorded["seed"] != longint'(seed))
+      fail($sformatf("%s was recorded with another seed", path));
+    foreach (settings[name])
+      if (!fault_setting(name) && (!recorded.exists(name) || recorded[name] != settings[name]))
+        fail($sformatf("%s: setting %s differs from this test's", path, name));
+    foreach (recorded[name])
+      if (name != "seed" && !settings.exists(name))
+        fail($sformatf("%s: setting %s is not one of this test's", path, name));
+    for (c = 0; c < Ports; c++) count += latency[0][c].size();
+    $display("reference: %0d segment latencies of the fault-free run from %s", count, path);
+  endfunction
