@@ -20,30 +20,59 @@ durations=${BUILD_DIR:-$root/build}/durations
 rm -rf "$out"
 mkdir -p "$out"
 
-# a line is "bench seed [plusargs]"; the label names the run in the results
+# A line is "bench seed [plusargs]"; the label names the run in the results.
+# +reference=LABEL names the run whose figures a fault test compares against.
+# That run goes first, and the fault test starts once it has passed, with the
+# path of its figures. The argument is left out of the label.
 grep -v '^\s*#' dv/tests.list | awk 'NF >= 2' >"$out/list"
-label() { echo "$*" | sed 's/+test=//; s/ *$//; s/[ +=]/./g'; }
+label() { echo "$*" | sed 's/ +reference=[^ ]*//; s/+test=//; s/ *$//; s/[ +=]/./g'; }
+reference_of() { grep -o '+reference=[^ ]*' <<<"$*" | cut -d= -f2; }
 export -f label
 export out root
 
+# With coverage, the runs of dv/coverage/plain.list run on a bench built
+# without it. They reach no point that the rest of the suite misses, and
+# coverage makes a run about half again as long. COVERAGE_EVERY_RUN=1 builds
+# every run with coverage.
+plain_list=
+if [ -n "${COVERAGE:-}" ] && [ -z "${COVERAGE_EVERY_RUN:-}" ] && [ -f dv/coverage/plain.list ]; then
+  plain_list=$(grep -v '^\s*#' dv/coverage/plain.list | awk 'NF {print $1}')
+fi
+plain() { [ -n "$plain_list" ] && grep -qx -- "$1" <<<"$plain_list"; }
+variant() { if plain "$(label "$@")"; then echo "$1.plain"; else echo "$1"; fi; }
+
 # Runs start longest first, by the seconds each took in the last run here, so
-# that a long run does not start last and leave the other jobs idle. Runs with
-# no recorded time go first, in the order of dv/tests.list, which lists the
-# benches longest first as well.
+# that a long run does not start last and leave the other jobs idle. A
+# reference run counts with its longest dependent run, which cannot start
+# before it ends. Runs with no recorded time go first, in the order of
+# dv/tests.list, which lists the benches longest first as well.
 touch "$durations"
+declare -A seconds=()
 while read -r line; do
   tag=$(label $line)
-  seconds=$(awk -v t="$tag" '$1 == t {print $2}' "$durations")
-  echo "${seconds:-999999} $line"
+  time=$(awk -v t="$tag" '$1 == t {print $2}' "$durations")
+  seconds[$tag]=${time:-999999}
+done <"$out/list"
+declare -A after=()
+while read -r line; do
+  reference=$(reference_of $line)
+  [ -n "$reference" ] || continue
+  tag=$(label $line)
+  [ "${after[$reference]:-0}" -ge "${seconds[$tag]}" ] || after[$reference]=${seconds[$tag]}
+done <"$out/list"
+while read -r line; do
+  tag=$(label $line)
+  echo "$((seconds[$tag] + ${after[$tag]:-0})) $line"
 done <"$out/list" | awk '{s = $1; $1 = ""; printf "%d %06d%s\n", s, NR, $0}' |
   sort -k1,1nr -k2,2n | cut -d' ' -f3- >"$out/order"
 
-# the model's tests run beside the benches, on one of the jobs
+# the model's tests take one of the jobs until they end
+pids=()
 model_pid=
 if [ -d dv/model/tests ]; then
   (cd dv/model && python3 -m pytest -q -p no:cacheprovider tests) >"$out/model.log" 2>&1 &
   model_pid=$!
-  jobs=$((jobs > 1 ? jobs - 1 : 1))
+  pids+=($model_pid)
 fi
 
 # One job a run. A bench is built once, as a job of its own, before its first
@@ -54,38 +83,62 @@ run_one() {
   local name=$1 seed=$2
   shift 2
   local args="$*"
-  local tag
+  local tag reference
   tag=$(label "$name" "$seed" "$args")
+  reference=$(reference_of "$args")
+  if [ -n "$reference" ]; then
+    args=${args/+reference=$reference/+reference=$out/runs/$reference/reference.txt}
+  fi
+  local build=$name
+  plain "$tag" && { build=$name.plain; unset COVERAGE; }
   local start=$SECONDS
-  if [ "$(cat "$out/build.$name.rc")" != 0 ]; then
-    cat "$out/build.$name.log" >"$out/$tag.log"
+  if [ "$(cat "$out/build.$build.rc")" != 0 ]; then
+    cat "$out/build.$build.log" >"$out/$tag.log"
+    echo fail >"$out/$tag.result"
+  elif [ -n "$reference" ] && [ "$(cat "$out/$reference.result" 2>/dev/null)" != pass ]; then
+    echo "FAIL: the reference run $reference did not pass" >"$out/$tag.log"
     echo fail >"$out/$tag.result"
   elif RUN_DIR="$out/runs/$tag" SIM_ARGS="$args" scripts/run_unit.sh "$name" "$seed" >"$out/$tag.log" 2>&1; then
     echo pass >"$out/$tag.result"
   else
     echo fail >"$out/$tag.result"
   fi
-  echo "$tag $((SECONDS - start))" >"$out/$tag.time"
+  echo "$tag $((SECONDS - start))" >"$out/$tag.time.part"
+  mv "$out/$tag.time.part" "$out/$tag.time"
 }
 build_one() {
-  local name=$1
-  BUILD_ONLY=1 scripts/run_unit.sh "$name" >"$out/build.$name.log" 2>&1
+  local build=$1
+  [ "$build" = "${build%.plain}" ] || unset COVERAGE
+  BUILD_ONLY=1 scripts/run_unit.sh "${build%.plain}" >"$out/build.$build.log" 2>&1
   # the file appears whole, as the loop below takes its presence for the end
-  echo $? >"$out/build.$name.rc.part"
-  mv "$out/build.$name.rc.part" "$out/build.$name.rc"
+  echo $? >"$out/build.$build.rc.part"
+  mv "$out/build.$build.rc.part" "$out/build.$build.rc"
 }
 
-mapfile -t pending <"$out/order"
+# a reference missing from the list would hold its runs back for ever
+listed=$(while read -r line; do label $line; done <"$out/list")
+while read -r line; do
+  reference=$(reference_of $line)
+  if [ -n "$reference" ] && ! grep -qx -- "$reference" <<<"$listed"; then
+    echo "FAIL: the reference run $reference is not in dv/tests.list" >"$out/$(label $line).log"
+    continue
+  fi
+  echo "$line"
+done <"$out/order" >"$out/order.runnable"
+
+mapfile -t pending <"$out/order.runnable"
 declare -A built=()
-pids=()
 while [ ${#pending[@]} -gt 0 ] || [ ${#pids[@]} -gt 0 ]; do
   # the first run in order whose bench is built, or else the build of the
   # first bench not yet started
   pick=
   if [ ${#pids[@]} -lt "$jobs" ]; then
     for i in "${!pending[@]}"; do
-      name=${pending[$i]%% *}
-      if [ -z "${built[$name]:-}" ]; then
+      name=$(variant ${pending[$i]})
+      reference=$(reference_of "${pending[$i]}")
+      if [ -n "$reference" ] && [ ! -f "$out/$reference.time" ]; then
+        continue
+      elif [ -z "${built[$name]:-}" ]; then
         built[$name]=building
         build_one "$name" &
         pids+=($!)
@@ -99,6 +152,10 @@ while [ ${#pending[@]} -gt 0 ] || [ ${#pids[@]} -gt 0 ]; do
         break
       fi
     done
+  fi
+  if [ -z "$pick" ] && [ ${#pids[@]} -eq 0 ]; then
+    echo "run_tests.sh: runs left waiting on a reference that will not run: ${pending[*]}"
+    break
   fi
   if [ -z "$pick" ]; then
     wait -n "${pids[@]}" 2>/dev/null
@@ -133,7 +190,7 @@ done <"$out/list"
 
 # model tests
 if [ -n "$model_pid" ]; then
-  wait "$model_pid"
+  wait "$model_pid" 2>/dev/null
   summary=$(tail -1 "$out/model.log")
   mp=$(grep -o '[0-9]* passed' <<<"$summary" | awk '{print $1}')
   mf=$(grep -o '[0-9]* failed\|[0-9]* error' <<<"$summary" | awk '{s += $1} END {print s + 0}')
