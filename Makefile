@@ -15,7 +15,8 @@ lint:
 	printf '%s\n' $(LIST_FILES) | xargs -P $(JOBS) -n 1 scripts/lint.sh
 
 # unit and top-level benches from dv/tests.list, the model's own tests, the
-# register header check; COVERAGE=1 runs the same suite as make coverage
+# register header check; COVERAGE=1 adds the coverage figures, with the runs of
+# dv/coverage/plain.list built without coverage
 test:
 ifdef COVERAGE
 	scripts/coverage.py -j $(JOBS)
@@ -23,10 +24,11 @@ else
 	scripts/run_tests.sh -j $(JOBS)
 endif
 
-# the same suite with every bench built for line and cover-point coverage,
-# then the merged figures per unit against 90% (dv/coverage/ holds the exclusions)
+# the same suite with every run built for line and cover-point coverage, the
+# runs of dv/coverage/plain.list too, then the merged figures per unit against
+# 90% (dv/coverage/ holds the exclusions)
 coverage:
-	scripts/coverage.py -j $(JOBS)
+	COVERAGE_EVERY_RUN=1 scripts/coverage.py -j $(JOBS)
 
 test-unit-%:
 	scripts/run_unit.sh $* $(or $(SEED),1)

@@ -13,6 +13,7 @@ ROOT = Path(__file__).resolve().parent.parent
 TARGET = 90.0
 EXCLUSIONS = ROOT / "dv/coverage/exclusions.list"
 KNOWN = ROOT / "dv/known_failures.list"
+PLAIN = ROOT / "dv/coverage/plain.list"
 
 
 def units():
@@ -94,6 +95,14 @@ def cover_points(dat):
     return points
 
 
+def plain_runs():
+    """Labels of the runs that run_tests.sh runs without coverage."""
+    if os.environ.get("COVERAGE_EVERY_RUN") or not PLAIN.exists():
+        return set()
+    return {x.split()[0] for x in PLAIN.read_text().splitlines()
+            if x.strip() and not x.lstrip().startswith("#")}
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -117,7 +126,9 @@ def main():
     data = sorted((build / "results/runs").glob("*/coverage.dat"))
     listed = [t for t in (build / "results/list").read_text().splitlines() if t.strip()] \
         if (build / "results/list").exists() else []
-    print(f"coverage: data of {len(data)} runs out of {len(listed)} listed")
+    plain = plain_runs()
+    print(f"coverage: data of {len(data)} runs out of {len(listed)} listed, "
+          f"{len(plain)} run without coverage ({PLAIN.relative_to(ROOT)})")
     if not data:
         print("FAIL coverage: no coverage data")
         return 1
@@ -125,6 +136,8 @@ def main():
     errors = []
     for result in sorted((build / "results").glob("*.result")):
         run = build / "results/runs" / result.stem
+        if result.stem in plain:
+            continue
         if result.read_text().strip() == "pass" and not (run / "coverage.dat").exists():
             errors.append(f"run {result.stem} passed without coverage data")
     out.mkdir(parents=True, exist_ok=True)

@@ -41,7 +41,7 @@ if [ -n "${COVERAGE:-}" ]; then
   cover_run=(+verilator+coverage+file+"$out/coverage.dat")
 fi
 
-# runs of one bench share its build; the lock keeps two builds apart
+# runs of one bench share its build; the lock keeps two builds of a model apart
 (
   flock 9
   verilator --binary --timing --assert -j "${VERILATOR_JOBS:-$(nproc)}" -O1 \
@@ -49,7 +49,7 @@ fi
     --x-assign unique --x-initial unique \
     -I"$rtl_dir" "${rtl_args[@]}" -F "$dir/tb.f" "${extra[@]}" "${cover_args[@]}" \
     --top-module "tb_$name" -Mdir "$obj" >"$build/build.log" 2>&1
-) 9>"$build/.lock" || {
+) 9>"$obj.lock" || {
   tail -40 "$build/build.log"
   echo "BUILD FAILED: $name"
   exit 1

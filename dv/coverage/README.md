@@ -5,7 +5,13 @@ by Verilator with `--coverage-line --coverage-user` into its own model
 (`obj_cov`). Each run writes `coverage.dat` into its folder, and
 `scripts/coverage.py` merges them with `verilator_coverage` into
 `build/coverage/merged.dat` and `merged.info`. The test results are the same
-as those of `make test`, so CI runs this target in its place.
+as those of `make test`.
+
+CI runs `make test COVERAGE=1`, which leaves out the runs of `plain.list` and
+runs them on a build without coverage. Coverage makes a run about 1.6 times as
+long, and these long runs reach no point that the rest of the suite misses.
+`make coverage` runs them with coverage too, and the list should be checked
+against it when a run is added to it.
 
 The figures count the files of `rtl/` only. Lines are the `DA` records of the
 merged `.info` file and branches its `BRDA` records, the if and else arms and
