@@ -9,6 +9,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -136,7 +137,23 @@ def apply_row(row, lines):
     return lines[:index] + [indent + row["new"]] + lines[index + 1:]
 
 
-def run_one(row):
+def write_vectors(test, seed):
+    """The stimulus of one bench and seed, written once for all its rows."""
+    out = ROOT / "build" / "mutants" / "vectors" / f"{test}.{seed}"
+    shutil.rmtree(out, ignore_errors=True)
+    out.mkdir(parents=True)
+    subprocess.run([sys.executable, str(ROOT / "dv/unit" / test / "gen.py"), "--out", str(out),
+                    "--seed", seed], cwd=ROOT, check=True, capture_output=True)
+    return out
+
+
+def run_one(row, vectors):
+    start = time.monotonic()
+    row, status = run_mutant(row, vectors)
+    return row, status, time.monotonic() - start
+
+
+def run_mutant(row, vectors):
     work = ROOT / "build" / "mutants" / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", work / "rtl")
@@ -146,10 +163,16 @@ def run_one(row):
         return row, "line gone"
     target.write_text("\n".join(lines) + "\n")
     env = dict(os.environ, RTL_DIR=str(work / "rtl"), BUILD_DIR=str(work / "build"))
-    result = subprocess.run([str(ROOT / "scripts/run_unit.sh"), row["test"], row["seed"]],
-                            cwd=ROOT, env=env, capture_output=True, text=True)
-    if "BUILD FAILED" in result.stdout:
+    command = [str(ROOT / "scripts/run_unit.sh"), row["test"], row["seed"]]
+    build = subprocess.run(command, cwd=ROOT, env=dict(env, BUILD_ONLY="1"),
+                           capture_output=True, text=True)
+    if "BUILD FAILED" in build.stdout:
         return row, "no build"
+
+    # a bench whose vectors could not be written shared writes its own
+    if vectors is not None and vectors.exception() is None:
+        env["VECTORS"] = str(vectors.result())
+    result = subprocess.run(command, cwd=ROOT, env=env, capture_output=True, text=True)
     return row, "killed" if result.returncode != 0 else "survived"
 
 
@@ -191,8 +214,15 @@ def run(args):
     rows.sort(key=lambda r: order.get((r["test"], r["seed"]), len(order)))
     counts = {"killed": 0, "survived": 0, "proved": 0, "waived": 0, "known issue": 0,
               "no build": 0, "line gone": 0}
+    # Every row of a bench with gen.py runs the same stimulus, so it is written
+    # once, on a thread beside the rows, while their first builds run.
+    keys = sorted({(r["test"], r["seed"]) for r in rows if (ROOT / "dv/unit" / r["test"] / "gen.py").exists()},
+                  key=lambda k: order.get(k, len(order)))
+    writer = concurrent.futures.ThreadPoolExecutor(1)
+    vectors = {k: writer.submit(write_vectors, *k) for k in keys}
     with concurrent.futures.ThreadPoolExecutor(args.j) as pool:
-        for row, status in pool.map(run_one, rows):
+        results = pool.map(lambda r: run_one(r, vectors.get((r["test"], r["seed"]))), rows)
+        for row, status, seconds in results:
             # a waiver says why a survivor is accepted: "proved equivalent: ..."
             # for a fault whose equivalence proof runs in make formal,
             # "equivalent: ..." for a fault shown to change nothing by other
@@ -205,12 +235,13 @@ def run(args):
             elif status == "survived" and row["waiver"].startswith("known issue"):
                 status = "known issue"
             counts[status] += 1
-            print(f"{row['id']} {row['unit']:9} {row['test']:10} {status}"
+            print(f"{row['id']} {row['unit']:9} {row['test']:10} {status} in {seconds:.0f} s"
                   + (f" ({row['waiver']})" if status in ("proved", "waived", "known issue") else ""))
     bad = counts["survived"] + counts["no build"] + counts["line gone"]
     if counts["waived"] > 2:
         print("mutants: more than two rows waived as equivalent")
         bad += counts["waived"] - 2
+    writer.shutdown()
     print("mutants: " + ", ".join(f"{v} {k}" for k, v in counts.items()))
     print(f"mutants: {counts['killed'] + counts['proved'] + counts['waived']} passed, {bad} failed")
     return 1 if bad else 0

@@ -12,8 +12,13 @@ build=${BUILD_DIR:-$root/build}/unit/$name
 out=$(realpath -m "${RUN_DIR:-$build}")
 mkdir -p "$build" "$out"
 
+# VECTORS=DIR links the files that gen.py wrote there for this seed before
 if [ -f "$dir/gen.py" ] && [ -z "${BUILD_ONLY:-}" ]; then
-  python3 "$dir/gen.py" --out "$out" --seed "$seed"
+  if [ -n "${VECTORS:-}" ]; then
+    cp -rs "$(realpath "$VECTORS")/." "$out/"
+  else
+    python3 "$dir/gen.py" --out "$out" --seed "$seed"
+  fi
 fi
 
 rtl_dir=${RTL_DIR:-$root/rtl}
