@@ -70,14 +70,18 @@ and the coverage figures from one run), elab, formal and mutants. The steps run
 side by side and are reported one by one, the mutants at a lower priority. In
 the test step every bench is built once, as a job of its own, and the runs go
 longest first in the order of `dv/tests.list` (or by the times recorded in the
-build folder). Benches with short runs are compiled without C++ optimisation
+build folder). The 19 long four-stream and archive share runs of
+`dv/coverage/plain.list` run on a second build without coverage, because they
+reach no point that the other runs miss. The five fault tests share one
+fault-free run (`streams_fault_free`) instead of each running its own first
+(`dv/README.md`). Benches with short runs are compiled without C++ optimisation
 and the others at `-O1` (`dv/unit/*/verilator.args`).
 
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every file list in `rtl/` |
 | `make test` | every bench of `dv/tests.list`, the model's tests and the register header check; with `COVERAGE=1` it is `make coverage` |
-| `make coverage` | the same suite built with line and cover-point coverage, then lines and branches per unit against 90% (`dv/coverage/` holds the exclusions and their reasons) |
+| `make coverage` | the same suite with every run built for line and cover-point coverage, the runs of `dv/coverage/plain.list` too, then lines and branches per unit against 90% (`dv/coverage/` holds the exclusions and their reasons) |
 | `make elab` | Yosys reads both tops and fails on a latch, a loop, or an undriven or multiply driven net |
 | `make formal` | the SymbiYosys proofs of `dv/formal/` |
 | `make mutants` | the mutant rows of units whose benches pass, each against its bench |
@@ -148,7 +152,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | fair share of lane cycles, modelled lanes, strict share, the same weights | worst 4.1% and 3.3% (seeds 1 and 2); a context without work leaves its share idle, lending gives one context 0.999 of the lanes | 5% (target 2) | `make test`, bench `sched` |
 | longest wait for a lane in strict share | 6,509 cycles at the top (weight 1, bound 148,716 from the largest dispatch-to-result time seen); 4,032 against a bound of 19,368 to 26,628 with modelled lanes (weight 2, bound 24,208, seed 2) | the bound of `doc/interface.rst` | `make test`, benches `top` (`streams_fair_share`) and `sched` |
 | share of vdwt cycles, weights 4:2:1:1, strict and lending, and with one context sending H = 1 segments | worst 0.7% from the weight shares; a lone context at a share of 0.5 draws 0.4995 (strict) and 0.966 (lending) | 5% | `make test`, bench `vdwt` |
-| other streams' segment latency under a fault, four streams, every segment of the three other streams against the fault-free run (24 segments) | worst all-saturated 1.341, dropout 1.306, context reset 1.251, one-line segments 1.206, noise 1.014, unread ring 1.015; mean 0.974 to 1.026; every packet of the other streams byte-identical | at most 1.10 (use case 3) | `make test`, bench `top` (`streams_fault_*`) |
+| other streams' segment latency under a fault, four streams, every segment of the three other streams against the fault-free run (24 segments) | worst all-saturated 1.351, dropout 1.304, context reset 1.200, one-line segments 1.203, noise 1.003, unread ring 1.035; mean 0.975 to 1.025; every packet of the other streams byte-identical | at most 1.10 (use case 3) | `make test`, bench `top` (`streams_fault_*`) |
 | archive variant, use case 6: eight queues, 19 jobs (5/3 lossless, 9/7 at 1.0 and 2.0 bpppb, BIP and BIL, W 8 to 32, NB 1 to 16, quality order, ROI, 1 to 3 segments with partial last segments) | every job buffer and completion record equal to the model's; with queue 5 aborted mid-job the other 15 entries byte-identical, an ABORTED record, Q_HEAD at the old Q_TAIL, 2 entries skipped, and the next entry DONE | use case 6 | `make test`, bench `archive` (`use_case_6`) |
 | archive variant, faults on one queue | job buffers too small (stubs, TRUNCATED), twelve refused descriptors (every check, with its entry and word 13) and a cube read answered with an error (ERROR record, context halted until RESUME): records equal to the model's, the other queues byte-identical | all | `make test`, bench `archive` (`truncated`, `refused`, `axi_error`) |
 | fair share of lane cycles, archive, eight queues weighted 1:1:1:1:2:2:3:3, 36 windows from the first dispatch after every queue had one | worst 3.2%, 1.7%, 3.1% and 2.5% (weight 1), 1.6% and 0.9% (weight 2), 0.6% and 1.4% (weight 3) | 5% (target 2) | `make test`, bench `archive` (`fair_share`) |
@@ -206,13 +210,18 @@ weakness found by reading or by a probe.
   lending twin passes (0.796 end to end).
 - Use case 3 misses its latency limit for four faults now that every segment
   of the other streams is compared with the fault-free run (eight segments a
-  stream): the worst ratio is 1.341 (all-saturated), 1.306 (dropout), 1.251
-  (context reset) and 1.206 (one-line segments), with mean ratios of 0.97 to
-  1.03. Noise (1.014) and the unread ring (1.015) pass. Every packet of the
+  stream): the worst ratio is 1.351 (all-saturated), 1.304 (dropout), 1.200
+  (context reset) and 1.203 (one-line segments), with mean ratios of 0.97 to
+  1.03. Noise (1.003) and the unread ring (1.035) pass. Every packet of the
   other streams is byte-identical to the fault-free run. The worst segments
   come from single segments whose latency swings between about 0.8 and 1.2
-  times the fault-free run. The top bench prints the milestones of every
-  segment in both runs (`milestones` lines). Under the all-saturated fault the
+  times the fault-free run. In `make test` five of the fault runs start
+  straight after reset and are compared with the one run of
+  `streams_fault_free`, and the unread ring still runs its own fault-free run
+  first. The stage figures below were read when every fault test ran its own
+  fault-free run first, so its fault run followed it. The top bench prints the
+  milestones of every segment in both runs (`milestones` lines). Under the
+  all-saturated fault the
   transform of the other streams ends within 254 cycles of the fault-free run
   and the rise is in coding: in seven of its eight segments port 1's last group
   is coded 4.1k to 8.7k cycles later (segment 4: 41,929 against 33,277 cycles
@@ -343,13 +352,26 @@ weakness found by reading or by a probe.
   and it cuts the outputs that only choose a context or a lane. mem_window and
   mem_io fix the region and layout fields above bit 14, so an address carry
   past bit 20 is never exercised.
-- CI aims at half an hour and has not been timed whole on this version. The
-  steps now run side by side and every bench is built once. A local run of
-  `.ci/run` at five jobs, beside a whole-top synthesis and on the version that
-  still held the coded-area change, finished lint, elab, formal (10 proofs, all
-  unbounded) and mutants (26 killed, 2 proved, 2 waived), and 108 of the test
-  step's 156 runs, in 81 minutes. The estimate from single runs is 45 to 55
-  minutes on an idle machine with eight jobs.
-- Coverage makes the suite slow, and the four-stream fault runs now run eight
-  segments twice each. Lines of `ith_lift_step` (71 points) and the flush of
-  `ith_fifo_ram` are never reached, which leaves the shared modules at 64%.
+- CI aims at half an hour and misses it. The last CI run took 2,889 s, with
+  the test step at 2,855 s and the mutants, which mostly wait for the cores
+  the test step leaves, ending just after it. The test step now runs one
+  fault-free run for five fault tests in place of five, and 19 long runs on a
+  build without coverage. A whole `make test COVERAGE=1` of this version at
+  four jobs on a shared machine, with the shared fault-free run but every run
+  still built with coverage, took 60 minutes, 11,134 s of runs: 506 s for
+  `streams_fault_free` and 205 to 376 s for each fault run after it, where a
+  fault test that runs both takes about 830 s. Coverage makes a unit bench's
+  run 1.6 to 2.6 times as long (`vdwt` seed 1: 88 s against 54 s, `bpc` seed
+  1: 139 s against 54 s), and the 19 runs of `dv/coverage/plain.list` (5,649 s
+  with coverage) add no point to the 11,486 that the other runs hit. The top
+  bench without coverage has not been timed. Scheduling the measured times on
+  seven jobs, with those 19 runs 1.5 to 2 times as fast, and scaling by the
+  last CI run gives 35 to 38 minutes for the test step, against 48 before, so
+  the whole run is still near 40 minutes. In that run every test passed or
+  failed as listed, but the coverage check failed on its exclusions:
+  `rtl/ith_sched.sv` is excluded as a file without statements and has
+  coverage points now (lines 98.9%, branches 98.8%, 32 of 32 cover points).
+  The mutants (26 killed, 2 proved, 2 waived) took 16.6 minutes at two jobs
+  and 24 CPU minutes, mostly in builds (`bpc` 106 s at `-O1`).
+- Lines of `ith_lift_step` (71 points) and the flush of `ith_fifo_ram` are
+  never reached, which leaves the shared modules at 64%.

@@ -45,3 +45,28 @@ sends the second and last of its segments at one beat a clock. That segment
 closes part-way by an overrun, and its OVERRUN entry reaches the log well before
 its packet reaches the ring, so the reader must keep reading until the packet of
 every segment whose entry has a line count above zero has been read.
+
+## Running the suite
+
+`dv/tests.list` holds one run a line: the bench, the seed and any plusargs
+(`top 1 +test=streams_sustained`). `scripts/run_tests.sh`, behind `make test`,
+builds each bench once as a job of its own and gives the runs to the free jobs,
+longest first by the seconds each took the last time in the same build folder
+(`build/durations`). A clean clone has no times, so the list is kept in that
+order too. The model's tests take one job until they end. A run that fails and
+is listed in `known_failures.list` with its figure is reported as a known issue.
+
+The fault tests of the four-stream bench compare every segment of the three
+other streams with the same segment of a fault-free run of the same streams.
+`streams_fault_free` is that run on its own, and it writes its latencies and
+settings to `reference.txt` in its run folder. A line with
+`+reference=top.1.streams_fault_free` waits for that run and is given the path
+of its figures, and it fails without running if that run failed. The argument
+is left out of the run's label. The bench fails the comparison when any setting
+the fault-free run depends on differs from its own. Without `+reference` a
+fault test runs both itself, the fault-free run first. The unread ring test
+does so in the suite, because its small ring on port 1 gives it a fault-free
+run of its own.
+
+With `COVERAGE=1` the runs of `coverage/plain.list` run on a second build of
+their bench without coverage (`obj` beside `obj_cov`).

@@ -7,11 +7,11 @@ by Verilator with `--coverage-line --coverage-user` into its own model
 `build/coverage/merged.dat` and `merged.info`. The test results are the same
 as those of `make test`.
 
-CI runs `make test COVERAGE=1`, which leaves out the runs of `plain.list` and
-runs them on a build without coverage. Coverage makes a run about 1.6 times as
-long, and these long runs reach no point that the rest of the suite misses.
-`make coverage` runs them with coverage too, and the list should be checked
-against it when a run is added to it.
+CI runs `make test COVERAGE=1`, which runs the long runs of `plain.list` on a
+build without coverage. Coverage makes a run 1.6 to 2.6 times as long (vdwt
+and bpc), and none of these runs reaches a point that the rest of the suite
+misses. `make coverage` still runs them with coverage. A run goes into the list
+only if the merged data of the other runs hits every point that it hits.
 
 The figures count the files of `rtl/` only. Lines are the `DA` records of the
 merged `.info` file and branches its `BRDA` records, the if and else arms and
