@@ -32,7 +32,7 @@ export out root
 
 # With coverage, the runs of dv/coverage/plain.list run on a bench built
 # without it. They reach no point that the rest of the suite misses, and
-# coverage makes a run 1.6 to 2.6 times as long. COVERAGE_EVERY_RUN=1 builds
+# coverage makes a top run about 3.5 times as long. COVERAGE_EVERY_RUN=1 builds
 # every run with coverage.
 plain_list=
 if [ -n "${COVERAGE:-}" ] && [ -z "${COVERAGE_EVERY_RUN:-}" ] && [ -f dv/coverage/plain.list ]; then

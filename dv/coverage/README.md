@@ -8,9 +8,9 @@ by Verilator with `--coverage-line --coverage-user` into its own model
 as those of `make test`.
 
 CI runs `make test COVERAGE=1`, which runs the long runs of `plain.list` on a
-build without coverage. Coverage makes a run 1.6 to 2.6 times as long (vdwt
-and bpc), and none of these runs reaches a point that the rest of the suite
-misses. `make coverage` still runs them with coverage. A run goes into the list
+build without coverage. Coverage makes a top run about 3.5 times as long (a
+unit bench's 1.6 to 2.6 times), and none of these runs reaches a point that
+the rest of the suite misses. `make coverage` still runs them with coverage. A run goes into the list
 only if the merged data of the other runs hits every point that it hits.
 
 The figures count the files of `rtl/` only. Lines are the `DA` records of the
