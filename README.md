@@ -352,29 +352,28 @@ weakness found by reading or by a probe.
   and it cuts the outputs that only choose a context or a lane. mem_window and
   mem_io fix the region and layout fields above bit 14, so an address carry
   past bit 20 is never exercised.
-- CI aims at half an hour and is not timed whole on this version. The last
-  CI run took 2,889 s, with
-  the test step at 2,855 s and the mutants, which mostly wait for the cores
-  the test step leaves, ending just after it. The test step now runs one
-  fault-free run for five fault tests in place of five, and 19 long runs on a
-  build without coverage. A whole `make test COVERAGE=1` of this version at
-  four jobs on a shared machine, with the shared fault-free run but every run
-  still built with coverage, took 60 minutes, 11,134 s of runs: 506 s for
-  `streams_fault_free` and 205 to 376 s for each fault run after it, where a
-  fault test that runs both takes about 830 s. Coverage makes a top run 3.5
-  to 3.9 times as long (`streams_fault_free` 506 s against 145 s,
-  `streams_fault_dropout` 376 s against 97 s with the same figures) and a
-  unit bench's run 1.6 to 2.6 times (`vdwt` and `bpc` seed 1). The 19 runs of
-  `dv/coverage/plain.list` (5,649 s with coverage) add no point to the 11,486
-  that the other runs hit, and the top bench builds without coverage in
+- CI aims at half an hour and is not timed whole on this version. The last CI
+  run took 2,889 s, with the test step at 2,855 s and the mutants, which
+  mostly wait for the cores the test step leaves, ending just after it. The
+  test step now runs one fault-free run for five fault tests in place of five,
+  and 19 long runs on a build without coverage. A whole `make test COVERAGE=1`
+  of this version at four jobs on a shared machine, with the shared fault-free
+  run but every run still built with coverage, took 60 minutes, 11,134 s of
+  runs: 506 s for `streams_fault_free` and 205 to 376 s for each fault run
+  after it, where a fault test that runs both takes about 830 s. Coverage
+  makes a top run 3.5 to 3.9 times as long (`streams_fault_free` 506 s against
+  145 s, `streams_fault_dropout` 376 s against 97 s with the same figures) and
+  a unit bench's run 1.6 to 2.6 times (`vdwt` and `bpc` seed 1). The 19 runs
+  of `dv/coverage/plain.list` (5,649 s with coverage) add no point to the
+  11,486 that the other runs hit, and the top bench builds without coverage in
   319 s. Scheduling the measured times on seven jobs, with those 19 runs 3.5
   times as fast, and scaling by the last CI run gives about 31 minutes for the
-  test step, against 48 before, and the whole run a minute or two more. In
-  the whole coverage run every test passed or failed as listed, but the
-  coverage check failed on its exclusions:
-  `rtl/ith_sched.sv` is excluded as a file without statements and has
-  coverage points now (lines 98.9%, branches 98.8%, 32 of 32 cover points).
-  The mutants (26 killed, 2 proved, 2 waived) took 16.6 minutes at two jobs
-  and 24 CPU minutes, mostly in builds (`bpc` 106 s at `-O1`).
+  test step, against 48 before, and the whole run a minute or two more. In the
+  whole coverage run every test passed or failed as listed, but the coverage
+  check failed on its exclusions: `rtl/ith_sched.sv` is excluded as a file
+  without statements and has coverage points now (lines 98.9%, branches 98.8%,
+  32 of 32 cover points). The mutants (26 killed, 2 proved, 2 waived) took
+  16.6 minutes at two jobs and 24 CPU minutes, mostly in builds (`bpc` 106 s
+  at `-O1`).
 - Lines of `ith_lift_step` (71 points) and the flush of `ith_fifo_ram` are
   never reached, which leaves the shared modules at 64%.
