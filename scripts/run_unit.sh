@@ -12,8 +12,13 @@ build=${BUILD_DIR:-$root/build}/unit/$name
 out=$(realpath -m "${RUN_DIR:-$build}")
 mkdir -p "$build" "$out"
 
+# VECTORS=DIR links the files that gen.py wrote there for this seed before
 if [ -f "$dir/gen.py" ] && [ -z "${BUILD_ONLY:-}" ]; then
-  python3 "$dir/gen.py" --out "$out" --seed "$seed"
+  if [ -n "${VECTORS:-}" ]; then
+    cp -rs "$(realpath "$VECTORS")/." "$out/"
+  else
+    python3 "$dir/gen.py" --out "$out" --seed "$seed"
+  fi
 fi
 
 rtl_dir=${RTL_DIR:-$root/rtl}
@@ -41,7 +46,7 @@ if [ -n "${COVERAGE:-}" ]; then
   cover_run=(+verilator+coverage+file+"$out/coverage.dat")
 fi
 
-# runs of one bench share its build; the lock keeps two builds apart
+# runs of one bench share its build; the lock keeps two builds of a model apart
 (
   flock 9
   verilator --binary --timing --assert -j "${VERILATOR_JOBS:-$(nproc)}" -O1 \
@@ -49,7 +54,7 @@ fi
     --x-assign unique --x-initial unique \
     -I"$rtl_dir" "${rtl_args[@]}" -F "$dir/tb.f" "${extra[@]}" "${cover_args[@]}" \
     --top-module "tb_$name" -Mdir "$obj" >"$build/build.log" 2>&1
-) 9>"$build/.lock" || {
+) 9>"$obj.lock" || {
   tail -40 "$build/build.log"
   echo "BUILD FAILED: $name"
   exit 1

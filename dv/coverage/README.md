@@ -5,7 +5,13 @@ by Verilator with `--coverage-line --coverage-user` into its own model
 (`obj_cov`). Each run writes `coverage.dat` into its folder, and
 `scripts/coverage.py` merges them with `verilator_coverage` into
 `build/coverage/merged.dat` and `merged.info`. The test results are the same
-as those of `make test`, so CI runs this target in its place.
+as those of `make test`.
+
+CI runs `make test COVERAGE=1`, which runs the long runs of `plain.list` on a
+build without coverage. Coverage makes a top run about 3.5 times as long (a
+unit bench's 1.6 to 2.6 times), and none of these runs reaches a point that
+the rest of the suite misses. `make coverage` still runs them with coverage. A run goes into the list
+only if the merged data of the other runs hits every point that it hits.
 
 The figures count the files of `rtl/` only. Lines are the `DA` records of the
 merged `.info` file and branches its `BRDA` records, the if and else arms and
