@@ -109,6 +109,8 @@ module ith_sched
   logic [NumCtx-1:0][1:0] slot_coded;
   logic [NumCtx-1:0][CapBaseW-1:0] cap_next;
   logic [NumCtx-1:0] pack_start, pack_finish;
+  logic drain_err_valid, drain_err_ready, area_err_valid, area_err_ready;
+  err_evt_t drain_err, area_err;
   logic [NumCtx-1:0] open_window, ctx_start;
 
   logic [NumCtx-1:0][EstimateW-1:0] estimate;
@@ -144,9 +146,9 @@ module ith_sched
       .drain_done_o   (ctx_drain_done_o),
       .open_window_o  (open_window),
       .start_o        (ctx_start),
-      .err_valid_o    (err_valid_o),
-      .err_ready_i    (err_ready_i),
-      .err_o          (err_o)
+      .err_valid_o    (drain_err_valid),
+      .err_ready_i    (drain_err_ready),
+      .err_o          (drain_err)
   );
 
   // ---------------------------------------------------------------------------
@@ -198,8 +200,33 @@ module ith_sched
       .code_ptr_o         (code_ptr),
       .pack_ptr_o         (pack_ptr),
       .ctx_empty_o        (ctx_empty),
-      .last_seg_num_o     (last_seg_num)
+      .last_seg_num_o     (last_seg_num),
+      .lane_done_valid_i  (lane_done_valid_i && lane_done_ready_o),
+      .lane_done_i        (lane_done_i),
+      .area_valid_o       (area_err_valid),
+      .area_ready_i       (area_err_ready),
+      .area_o             (area_err)
   );
+
+  // Drain and coded-area entries share the port. The source offered is kept
+  // until the log takes its entry.
+  logic err_lock_q, err_area_q, err_area;
+
+  assign err_area = err_lock_q ? err_area_q : !drain_err_valid;
+  assign err_valid_o = err_area ? area_err_valid : drain_err_valid;
+  assign err_o = err_area ? area_err : drain_err;
+  assign drain_err_ready = err_ready_i && !err_area;
+  assign area_err_ready = err_ready_i && err_area;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_lock_q <= 1'b0;
+      err_area_q <= 1'b0;
+    end else begin
+      err_lock_q <= err_valid_o && !err_ready_i;
+      err_area_q <= err_area;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Estimates and group dispatch
@@ -344,6 +371,7 @@ module ith_sched
   end
 `endif
 
+  `ITH_ASSERT_HANDSHAKE(err, err_valid_o, err_ready_i, err_o)
   `ITH_ASSERT(
       contexts_in_range,
       (!seg_open_valid_i || 32'(seg_open_i.ctx) < NumCtx) && (!seg_close_valid_i || 32'(seg_close_i.ctx) < NumCtx) && (!seg_flushed_valid_i || 32'(seg_flushed_i.ctx) < NumCtx) && (!vdwt_done_valid_i || 32'(vdwt_done_i.ctx) < NumCtx) && (!lane_done_valid_i || 32'(lane_done_i.ctx) < NumCtx) && (!rda_done_valid_i || 32'(rda_done_i.ctx) < NumCtx) && (!pack_done_valid_i || 32'(pack_done_i.ctx) < NumCtx))

@@ -3,7 +3,10 @@
 // allocation and packing, each stage with its own head pointer. A segment
 // holds one of two segment-buffer slots until vdwt has read it, and one of two
 // coding slots until its packet is written. vdwt band-block jobs are handed
-// out here, round robin over the contexts' transform heads.
+// out here, round robin over the contexts' transform heads. A segment whose
+// lanes reported coded-area stops gets the truncated flag and one
+// CODED_AREA_FULL entry once all its groups are in, and its pack job waits
+// until the log has taken the entry.
 
 module ith_sched_seg
   import ith_pkg::*;
@@ -54,6 +57,8 @@ module ith_sched_seg
     input  logic                           rda_done_valid_i,
     output logic                           rda_done_ready_o,
     input  seg_flushed_t                   rda_done_i,
+    input  logic                           lane_done_valid_i,
+    input  lane_done_t                     lane_done_i,
 
     // packing
     input  logic       [NumCtx-1:0] pack_start_i,
@@ -69,7 +74,12 @@ module ith_sched_seg
     output logic     [NumCtx-1:0][   RecW-1:0] code_ptr_o,
     output logic     [NumCtx-1:0][   RecW-1:0] pack_ptr_o,
     output logic     [NumCtx-1:0]              ctx_empty_o,
-    output logic     [NumCtx-1:0][       23:0] last_seg_num_o
+    output logic     [NumCtx-1:0][       23:0] last_seg_num_o,
+
+    // coded-area stops
+    output logic                  area_valid_o,
+    input  logic                  area_ready_i,
+    output err_evt_t              area_o
 );
 
   `include "ith_assert.svh"
@@ -209,6 +219,17 @@ module ith_sched_seg
   // Records
   // ---------------------------------------------------------------------------
 
+  // groups of each coding slot whose codeword stopped at its area
+  logic [NumCtx-1:0][1:0][GroupW:0] area_count_q;
+  logic [NumCtx-1:0] area_wait_q;
+  logic [NumCtx-1:0][RecW-1:0] area_rec_q;
+  logic [NumCtx-1:0][23:0] area_seg_q;
+  logic [NumCtx-1:0][GroupW:0] area_groups_q;
+  logic [CtxIdxW-1:0] lane_ctx;
+  logic area_take;
+  logic [CtxIdxW-1:0] area_ctx;
+  assign lane_ctx = lane_done_i.ctx[CtxIdxW-1:0];
+
   logic [NumCtx-1:0] coding_slot_next;
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
@@ -227,8 +248,20 @@ module ith_sched_seg
       pack_ptr_q <= '0;
       buf_busy_q <= '0;
       code_busy_q <= '0;
+      area_count_q <= '0;
+      area_wait_q <= '0;
+      area_rec_q <= '0;
+      area_seg_q <= '0;
+      area_groups_q <= '0;
     end else begin
+      if (lane_done_valid_i && lane_done_i.area_full) begin
+        area_count_q[lane_ctx][lane_done_i.slot] <= area_count_q[lane_ctx][lane_done_i.slot] + 1'b1;
+      end
+      if (area_take) area_wait_q[area_ctx] <= 1'b0;
+
       for (int c = 0; c < NumCtx; c++) begin
+        logic area_busy;
+
         // opened by ingest
         if (open_fire && seg_open_i.ctx == CtxW'(c)) begin
           rec_q[c][open_ptr_q[c]].stage <= SEG_RECV;
@@ -263,6 +296,7 @@ module ith_sched_seg
           rec_q[c][xform_ptr_q[c]].code_slot <= coding_slot_next[c];
           rec_q[c][xform_ptr_q[c]].has_code_slot <= 1'b1;
           code_busy_q[c][coding_slot_next[c]] <= 1'b1;
+          area_count_q[c][coding_slot_next[c]] <= '0;
         end
         // a segment without lines skips vdwt, the lanes and rda
         if (empty_skip[c]) begin
@@ -288,9 +322,26 @@ module ith_sched_seg
           rec_q[c][code_ptr_q[c]].stage <= SEG_CODE_WAIT;
           code_ptr_q[c] <= code_ptr_q[c] + 1'b1;
         end
-        for (int r = 0; r < Records; r++) begin
-          if (rec_q[c][r].stage == SEG_CODE_WAIT && slot_coded_i[c][rec_q[c][r].code_slot]) begin
+        // Every group is in, so the area stops are known. One entry waits at
+        // a time per context, so a second segment with stops stays in
+        // SEG_CODE_WAIT until the first entry is taken. Oldest first.
+        area_busy = area_wait_q[c];
+        for (int j = 0; j < Records; j++) begin
+          logic [RecW-1:0] r;
+          logic [GroupW:0] stopped;
+          r = pack_ptr_q[c] + RecW'(j);
+          stopped = area_count_q[c][rec_q[c][r].code_slot];
+          if (rec_q[c][r].stage == SEG_CODE_WAIT && slot_coded_i[c][rec_q[c][r].code_slot] &&
+              !(area_busy && stopped != '0)) begin
             rec_q[c][r].stage <= SEG_ALLOC;
+            if (stopped != '0) begin
+              rec_q[c][r].flags.truncated <= 1'b1;
+              area_busy = 1'b1;
+              area_wait_q[c] <= 1'b1;
+              area_rec_q[c] <= r;
+              area_seg_q[c] <= rec_q[c][r].seg_num[23:0];
+              area_groups_q[c] <= stopped;
+            end
           end
         end
         // rda may finish in the cycle the last lane result is counted
@@ -299,7 +350,10 @@ module ith_sched_seg
               rec_q[c][r].stage inside {SEG_CODE, SEG_CODE_WAIT, SEG_ALLOC}) begin
             rec_q[c][r].allocated <= 1'b1;
           end
-          if (rec_q[c][r].stage == SEG_ALLOC && rec_q[c][r].allocated) begin
+          // The pack job waits for the segment's own entry, not the
+          // allocation, so the entry is in the log before the packet.
+          if (rec_q[c][r].stage == SEG_ALLOC && rec_q[c][r].allocated &&
+              !(area_wait_q[c] && area_rec_q[c] == RecW'(r))) begin
             rec_q[c][r].stage <= SEG_PACK_READY;
           end
         end
@@ -316,6 +370,41 @@ module ith_sched_seg
           pack_ptr_q[c] <= pack_ptr_q[c] + 1'b1;
         end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CODED_AREA_FULL entries
+  // ---------------------------------------------------------------------------
+
+  // The context offered is kept until the log takes it, so the entry stays
+  // stable while a lower context raises one.
+  logic area_lock_q;
+  logic [CtxIdxW-1:0] area_ctx_q;
+  logic [CtxIdxW-1:0] area_first;
+
+  always_comb begin
+    area_first = '0;
+    for (int c = NumCtx - 1; c >= 0; c--) begin
+      if (area_wait_q[c]) area_first = CtxIdxW'(c);
+    end
+  end
+
+  assign area_ctx = area_lock_q ? area_ctx_q : area_first;
+  assign area_valid_o = (area_wait_q != '0);
+  assign area_take = area_valid_o && area_ready_i;
+  assign area_o.code = ERR_CODED_AREA_FULL;
+  assign area_o.ctx = CtxW'(area_ctx);
+  assign area_o.seg_num = area_seg_q[area_ctx];
+  assign area_o.detail = 32'(area_groups_q[area_ctx]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      area_lock_q <= 1'b0;
+      area_ctx_q  <= '0;
+    end else begin
+      area_lock_q <= area_valid_o && !area_ready_i;
+      area_ctx_q  <= area_ctx;
     end
   end
 
@@ -402,6 +491,12 @@ module ith_sched_seg
   // ---------------------------------------------------------------------------
 
   `ITH_ASSERT_HANDSHAKE(vdwt_job, vdwt_job_valid_o, vdwt_job_ready_i, vdwt_job_o)
+  `ITH_ASSERT_HANDSHAKE(area, area_valid_o, area_ready_i, area_o)
+  `ITH_ASSERT(area_offer_waits, area_valid_o |-> area_wait_q[area_ctx])
+  for (genvar c = 0; c < NumCtx; c++) begin : g_area_check
+    `ITH_ASSERT(area_entry_holds_pack,
+                area_wait_q[c] |-> rec_q[c][area_rec_q[c]].stage == SEG_ALLOC)
+  end
   // An open may arrive a few clocks after the context left the running state,
   // when the slot it was offered is still free.
   `ITH_ASSERT(
