@@ -6,6 +6,11 @@
 // alone in lending mode, the lane-enable mask, the wait bound, two opens
 // back to back on the pair offer, a RESET of a halted context, the estimate
 // after a job start and an open that arrives after its context was disabled.
+// Lanes of contexts 1 and 2 report a coded-area stop now and then: such a
+// segment must get the truncated flag and exactly one CODED_AREA_FULL entry,
+// logged before its pack job, and no other segment either. The lanes report
+// their cutoffs to rda before their results to sched, as the real ones do
+// while the store drains, and rda must be able to start a segment in between.
 
 module tb_sched;
   import ith_pkg::*;
@@ -157,15 +162,32 @@ module tb_sched;
     $fatal(1);
   endtask
 
-  assign err_ready = 1'b1;
+  // the log sometimes takes nothing for a clock, as when other units win it
+  always @(posedge clk) err_ready <= ($urandom_range(0, 3) != 0);
 
   // RESET_DRAIN entries and completed reset drains per context
   int reset_entries[NumCtx];
   int drains_done[NumCtx];
 
+  // CODED_AREA_FULL entries per context and segment number, with DATA1, and
+  // the groups whose lane reported an area stop per context and coding slot
+  int area_entries[NumCtx][int];
+  int area_detail[NumCtx][int];
+  int area_groups[NumCtx][2];
+  int allocated_seg[NumCtx][2];
+  int lane_reports[NumCtx];
+  int area_segments, plain_segments;
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (err_valid && err_ready && err.code == ERR_RESET_DRAIN) reset_entries[err.ctx]++;
+      if (err_valid && err_ready && err.code == ERR_CODED_AREA_FULL) begin
+        int key;
+        key = int'(err.seg_num);
+        area_entries[err.ctx][key] = area_entries[err.ctx].exists(key) ?
+            area_entries[err.ctx][key] + 1 : 1;
+        area_detail[err.ctx][key] = int'(err.detail);
+      end
       for (int c = 0; c < NumCtx; c++) if (ctx_drain_done[c]) drains_done[c]++;
     end
   end
@@ -351,6 +373,10 @@ module tb_sched;
   lane_job_t prep_held;
   int prep_cost;
   lane_done_t done_q[$];
+  // results waiting for the store drain, and the groups whose cutoffs are in
+  lane_done_t drain_q[NumLanes][$];
+  longint drain_due[NumLanes][$];
+  int cut_groups[NumCtx][2];
 
   // fairness record: dispatch times and lane busy intervals per context
   longint dispatch_time[$];
@@ -374,7 +400,12 @@ module tb_sched;
     for (int l = 0; l < NumLanes; l++) bank_free[l] <= (lane_q[l].size() < 2);
     if (!rst_n) begin
       prep_busy <= 1'b0;
-      for (int l = 0; l < NumLanes; l++) lane_q[l].delete();
+      for (int l = 0; l < NumLanes; l++) begin
+        lane_q[l].delete();
+        drain_q[l].delete();
+        drain_due[l].delete();
+      end
+      for (int c = 0; c < NumCtx; c++) cut_groups[c] = '{0, 0};
       done_q.delete();
     end else begin
       if (prep_job_valid && prep_job_ready) begin
@@ -420,8 +451,14 @@ module tb_sched;
             d.slot = item.job.slot;
             d.group = item.job.group;
             d.cycles = CycleW'(item.cost);
-            d.area_full = 1'b0;
-            done_q.push_back(d);
+            // about one group in 97 of contexts 1 and 2
+            d.area_full = (item.job.ctx inside {1, 2}) &&
+                (lane_reports[item.job.ctx] % 97 == 13);
+            lane_reports[item.job.ctx]++;
+            cut_groups[item.job.ctx][item.job.slot]++;
+            drain_due[l].push_back(drain_due[l].size() > 0 ?
+                                   drain_due[l][$] + 1 : cycle + $urandom_range(0, 200));
+            drain_q[l].push_back(d);
             if (record_fairness) begin
               job_begin.push_back(lane_start[l]);
               job_end.push_back(cycle);
@@ -429,6 +466,12 @@ module tb_sched;
             end
             lane_start[l] = -1;
           end
+        end
+      end
+      for (int l = 0; l < NumLanes; l++) begin
+        if (drain_q[l].size() > 0 && drain_due[l][0] <= cycle) begin
+          done_q.push_back(drain_q[l].pop_front());
+          void'(drain_due[l].pop_front());
         end
       end
       if (done_q.size() > 0) begin
@@ -446,6 +489,10 @@ module tb_sched;
   assign pack_job_ready = 1'b1;
   rda_job_t rda_jobs[$];
   int coded_groups[NumCtx][2];
+  // allocations that rda started before the segment's last lane result, all
+  // of them and those of segments with an area stop
+  bit early_start[NumCtx][2];
+  int early_allocations, early_area_allocations;
   seg_flushed_t rda_out[$];
   pack_job_t pack_held[$];
   longint pack_due[$];
@@ -460,7 +507,13 @@ module tb_sched;
       pack_held.delete();
       pack_due.delete();
       rda_walk_until = 0;
-      for (int c = 0; c < NumCtx; c++) coded_groups[c] = '{0, 0};
+      for (int c = 0; c < NumCtx; c++) begin
+        coded_groups[c] = '{0, 0};
+        area_groups[c]  = '{0, 0};
+        area_entries[c].delete();
+        area_detail[c].delete();
+        allocated_seg[c] = '{-1, -1};
+      end
     end else begin
       if (rda_job_valid && rda_job_ready) begin
         foreach (rda_jobs[j]) begin
@@ -470,7 +523,10 @@ module tb_sched;
         end
         rda_jobs.push_back(rda_job);
       end
-      if (lane_done_valid) coded_groups[lane_done.ctx][lane_done.slot]++;
+      if (lane_done_valid) begin
+        coded_groups[lane_done.ctx][lane_done.slot]++;
+        if (lane_done.area_full) area_groups[lane_done.ctx][lane_done.slot]++;
+      end
       // Like ith_rda, one segment is walked at a time, and of the complete
       // segments whose ring has room the one of the lowest context and slot
       // is taken first, whatever its age.
@@ -478,7 +534,7 @@ module tb_sched;
         int pick;
         pick = -1;
         for (int j = 0; j < rda_jobs.size(); j++) begin
-          if (coded_groups[rda_jobs[j].ctx][rda_jobs[j].slot] == int'(rda_jobs[j].groups) &&
+          if (cut_groups[rda_jobs[j].ctx][rda_jobs[j].slot] == int'(rda_jobs[j].groups) &&
               pack_room[rda_jobs[j].ctx] &&
               (pick < 0 || 2 * rda_jobs[j].ctx + rda_jobs[j].slot <
                2 * rda_jobs[pick].ctx + rda_jobs[pick].slot))
@@ -489,8 +545,10 @@ module tb_sched;
           foreach (pack_held[h]) if (pack_held[h].ctx == rda_jobs[pick].ctx) overlapped++;
           r.ctx = rda_jobs[pick].ctx;
           r.slot = rda_jobs[pick].slot;
-          coded_groups[r.ctx][r.slot] = 0;
+          early_start[r.ctx][r.slot] = (coded_groups[r.ctx][r.slot] < int'(rda_jobs[pick].groups));
+          cut_groups[r.ctx][r.slot] = 0;
           group_seen[r.ctx][r.slot].delete();
+          allocated_seg[r.ctx][r.slot] = int'(rda_jobs[pick].seg_num);
           rda_out.push_back(r);
           rda_jobs.delete(pick);
           rda_walk_until = cycle + $urandom_range(20, 600);
@@ -510,6 +568,32 @@ module tb_sched;
                next_pack_seg[pack_job.ctx]
                ));
         next_pack_seg[pack_job.ctx]++;
+        if (pack_job.lines != '0) begin
+          int key, stops;
+          key = int'(pack_job.seg_num);
+          stops = area_groups[pack_job.ctx][pack_job.slot];
+          if (allocated_seg[pack_job.ctx][pack_job.slot] != key)
+            fail($sformatf("context %0d packed segment %0d before its allocation",
+                           pack_job.ctx, key));
+          if (coded_groups[pack_job.ctx][pack_job.slot] != group_count(pack_job))
+            fail($sformatf("context %0d segment %0d packed with %0d of %0d lane results",
+                           pack_job.ctx, key, coded_groups[pack_job.ctx][pack_job.slot],
+                           group_count(pack_job)));
+          if (pack_job.flags.truncated != (stops > 0))
+            fail($sformatf("context %0d segment %0d: truncated flag %0d with %0d area stops",
+                           pack_job.ctx, key, pack_job.flags.truncated, stops));
+          check_area_entry(int'(pack_job.ctx), key, stops);
+          if (early_start[pack_job.ctx][pack_job.slot]) begin
+            early_allocations++;
+            if (stops > 0) early_area_allocations++;
+          end
+          allocated_seg[pack_job.ctx][pack_job.slot] = -1;
+          coded_groups[pack_job.ctx][pack_job.slot] = 0;
+          area_groups[pack_job.ctx][pack_job.slot] = 0;
+        end else if (pack_job.flags.truncated) begin
+          fail($sformatf("context %0d: header-only segment %0d flagged truncated", pack_job.ctx,
+                         pack_job.seg_num));
+        end
         pack_held.push_back(pack_job);
         pack_due.push_back(cycle + $urandom_range(30, 1500));
       end
@@ -526,6 +610,31 @@ module tb_sched;
       end
     end
   end
+
+  function automatic int group_count(input pack_job_t job);
+    return ((int'(job.lines) + 7) / 8) * (int'(job.geom.w8_m1) + 1);
+  endfunction
+
+  // At its pack job a segment with n area stops has exactly one entry, with
+  // DATA1 = n, and a segment without has none.
+  task automatic check_area_entry(input int c, input int seg, input int stops);
+    int seen;
+    seen = area_entries[c].exists(seg) ? area_entries[c][seg] : 0;
+    if (stops > 0) begin
+      area_segments++;
+      if (seen != 1)
+        fail($sformatf("context %0d segment %0d: %0d area stops, %0d CODED_AREA_FULL entries before its pack job",
+                       c, seg, stops, seen));
+      if (area_detail[c][seg] != stops)
+        fail($sformatf("context %0d segment %0d: CODED_AREA_FULL DATA1 %0d, %0d groups stopped",
+                       c, seg, area_detail[c][seg], stops));
+    end else begin
+      plain_segments++;
+      if (seen != 0)
+        fail($sformatf("context %0d segment %0d: %0d CODED_AREA_FULL entries without an area stop",
+                       c, seg, seen));
+    end
+  endtask
 
   // A full ring holds back only its own context: the next allocation in pack
   // order never waits for ring room, and STATUS[3] is raised only for a ring
@@ -1049,6 +1158,13 @@ module tb_sched;
       $display("late open: context 1 packed segment %0d after its disable", first_seg);
     end
 
+    $display("area stops: %0d segments with a stop, each with one CODED_AREA_FULL entry and the truncated flag; %0d segments without, with neither",
+             area_segments, plain_segments);
+    if (area_segments < 5 || plain_segments < 5) fail("too few segments with and without an area stop");
+    $display("allocations started before the last lane result: %0d, %0d of them with an area stop",
+             early_allocations, early_area_allocations);
+    if (early_area_allocations == 0)
+      fail("no segment with an area stop was allocated before its last lane result");
     if (worst > 0.05) missed.push_back($sformatf("fair share error %0.3f above 0.05", worst));
     if (missed.size() > 0) begin
       foreach (missed[m]) $display("MISSED: %s", missed[m]);
