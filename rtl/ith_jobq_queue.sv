@@ -308,12 +308,14 @@ module ith_jobq_queue
             written_q <= written_q + 32'd1;
             bytes_q   <= bytes_q + padded_bytes;
           end
-          if (!packet_info_i.written || packet_info_i.flags.truncated) truncated_q <= 1'b1;
           // Pack raises PACKET_TOO_LARGE for every stub it makes for want of
           // room, which is a stub that is not a written budget stub. We do not
-          // go by the truncated flag, which a coded-area stop may also set.
-          if (packet_info_i.stub && (!packet_info_i.budget_stub || !packet_info_i.written))
+          // go by the truncated flag, which a coded-area stop also sets and
+          // which leaves the status DONE.
+          if (packet_info_i.stub && (!packet_info_i.budget_stub || !packet_info_i.written)) begin
             large_due_q <= large_due_q + 1'b1;
+            truncated_q <= 1'b1;
+          end
           if (packet_info_i.budget_stub) budget_due_q <= budget_due_q + 1'b1;
         end
         if (log_i && first_err_q == ERR_NONE) first_err_q <= log_code_i;
@@ -485,6 +487,6 @@ module ith_jobq_queue
   // the record is decided only once the entries of the job's packets are in
   `ITH_ASSERT(
       packet_entries_in_job,
-      log_i && (log_code_i == ERR_BUDGET_STUB || log_code_i == ERR_PACKET_TOO_LARGE) |-> phase_q == Q_JOB)
+      log_i && (log_code_i inside {ERR_BUDGET_STUB, ERR_PACKET_TOO_LARGE, ERR_CODED_AREA_FULL}) |-> phase_q == Q_JOB)
 
 endmodule
