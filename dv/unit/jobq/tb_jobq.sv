@@ -44,6 +44,7 @@ module tb_jobq;
     bit stub_late;
     int unwritten_seg;
     int unfit_stub_seg;
+    int area_seg;
     int refused_seg;
     job_status_e status;
     logic [7:0] failed;
@@ -273,6 +274,7 @@ module tb_jobq;
     j.stub_late = 1'b0;
     j.unwritten_seg = -1;
     j.unfit_stub_seg = -1;
+    j.area_seg = -1;
     j.refused_seg = -1;
     j.status = JOB_DONE;
     j.failed = '0;
@@ -441,6 +443,8 @@ module tb_jobq;
   int rec_written[NumCtx];
   longint rec_bytes[NumCtx];
   seg_flags_t rec_flags[NumCtx];
+  // a packet of the job is a stub that pack made for want of room
+  bit rec_large[NumCtx];
   err_code_e rec_first_err[NumCtx];
   bit rec_refused[NumCtx];
   bit sent;
@@ -476,6 +480,18 @@ module tb_jobq;
       p.budget_stub = 1'b1;
       p.stub_late = 1'b1;
     end
+    // A segment with a coded-area stop: sched logs its CODED_AREA_FULL entry
+    // before the pack job, so before the packet, which has the truncated flag
+    // and is written whole.
+    if (seg_count[c] - 1 == j.area_seg) begin
+      err_evt_t e;
+      p.flags.truncated = 1'b1;
+      e.code = ERR_CODED_AREA_FULL;
+      e.ctx = CtxW'(c);
+      e.seg_num = 24'(seg_count[c] - 1);
+      e.detail = 32'd3;
+      inject_q.push_back(e);
+    end
     packets[c].push_back(p);
     seg_open[c] = 1'b0;
   endfunction
@@ -501,6 +517,7 @@ module tb_jobq;
     rec_written[c] = 0;
     rec_bytes[c] = 0;
     rec_flags[c] = '0;
+    rec_large[c] = 1'b0;
     rec_first_err[c] = ERR_NONE;
     rec_refused[c] = 1'b0;
   endfunction
@@ -636,6 +653,7 @@ module tb_jobq;
           packet.refused <= p.refused;
           slots_used[c]--;
           rec_flags[c] = rec_flags[c] | p.flags;
+          if (p.flags.stub && (!p.budget_stub || !p.written)) rec_large[c] = 1'b1;
           // words 9 and 10 stop before the first packet with a refused burst
           if (p.refused) rec_refused[c] = 1'b1;
           if (p.written && !rec_refused[c]) begin
@@ -655,7 +673,7 @@ module tb_jobq;
             stop_context(c, 1'b1);
           end
           // pack raises PACKET_TOO_LARGE with the packet it did not fit
-          if (p.flags.truncated) begin
+          if (p.flags.stub && (!p.budget_stub || !p.written)) begin
             err_evt_t e;
             e.code = ERR_PACKET_TOO_LARGE;
             e.ctx = CtxW'(c);
@@ -796,7 +814,7 @@ module tb_jobq;
     end else begin
       job_status_e status = jobs[k].status;
       err_code_e   first = rec_first_err[c];
-      if (status == JOB_DONE && rec_flags[c].truncated) status = JOB_TRUNCATED;
+      if (status == JOB_DONE && rec_large[c]) status = JOB_TRUNCATED;
       // an entry the bench has not raised yet still belongs to the job
       if (jobs[k].error != ERR_NONE) first = jobs[k].error;
       want[0] = 32'h8000_0000 | (32'(first) << 8) | 32'(status);
@@ -1405,6 +1423,26 @@ module tb_jobq;
     check_counts(c, jobs_before + 1, int'(queue_status[c].skipped));
   endtask
 
+  // The second packet of a three-segment job comes from a segment with a
+  // coded-area stop: its CODED_AREA_FULL entry is in the log before the
+  // packet, which has the truncated flag. The record is DONE, names the entry
+  // in word 8 and has the flag in word 11.
+  task automatic phase_area_stop();
+    job_t j;
+    int   c = 2;
+    int   head = int'(queue_status[c].head);
+    int   jobs_before = int'(queue_status[c].jobs);
+    $display("phase coded-area stop in the second packet");
+    ready_pct[c] = 100;
+    j = new_job(c, head, 150, 0, 3, 2);
+    j.area_seg = 1;
+    add_job(j);
+    set_tail(c, (head + 1) % Entries);
+    wait_queue(c, (head + 1) % Entries);
+    if (queue_status[c].last_status != JOB_DONE) fail("Q_STATUS last status after an area stop");
+    check_counts(c, jobs_before + 1, int'(queue_status[c].skipped));
+  endtask
+
   // The second packet of a three-segment job has a write burst refused: the
   // context halts, and the ERROR record counts the first packet only. The
   // queue takes its next job after RESUME.
@@ -1511,7 +1549,7 @@ module tb_jobq;
   // Run
   // ---------------------------------------------------------------------------
 
-  localparam string MeetingPhases[11] = '{
+  localparam string MeetingPhases[12] = '{
       "reset_at_start",
       "abort_at_disable",
       "disable_in_abort",
@@ -1522,7 +1560,8 @@ module tb_jobq;
       "window_shrink",
       "unfit_stub",
       "write_refused",
-      "abort_shrunk_ring"
+      "abort_shrunk_ring",
+      "area_stop"
   };
   string only;
 
@@ -1539,6 +1578,7 @@ module tb_jobq;
       "unfit_stub": phase_unfit_stub();
       "write_refused": phase_write_refused();
       "abort_shrunk_ring": phase_abort_shrunk_ring();
+      "area_stop": phase_area_stop();
       default: fail($sformatf("unknown phase %s", name));
     endcase
   endtask

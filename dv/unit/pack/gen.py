@@ -305,6 +305,9 @@ def main():
                    bin_cap=int(rng.integers(0, 4096)),
                    gc0=int(rng.integers(0, w8 + 1)), gc1=int(rng.integers(0, w8 + 1)),
                    gr0=int(rng.integers(0, 8)), gr1=int(rng.integers(0, 8)))
+        # a coded-area stop reaches pack only as the truncated flag of the job
+        if special in (1, 7):
+            job['flags'] |= FLAG_TRUNCATED
         if job['gc0'] > job['gc1'] and rng.random() < 0.7:
             job['gc0'], job['gc1'] = job['gc1'], job['gc0']
         if job['gr0'] > job['gr1'] and rng.random() < 0.7:

@@ -88,6 +88,8 @@ module tb_pack;
   logic published;
   int   jobs_done;
   int errors_expected, errors_seen;
+  // jobs flagged truncated, by kind
+  int area_jobs[4] = '{default: 0};
   longint unsigned job_start;
   longint unsigned busy_cycles;
   longint unsigned wait_cycles;
@@ -463,6 +465,12 @@ module tb_pack;
                want_stub
                ));
         end
+        // the job's truncated flag, set by a coded-area stop, goes to the
+        // packet and the report, and pack raises no entry for it
+        if (done_q.flags.truncated != (jobs[j][FFlags][7] || jobs[j][FKind] == KindLarge))
+          fail($sformatf("job %0d: done truncated flag %0d, job flags %02h kind %0d", j,
+                         done_q.flags.truncated, jobs[j][FFlags], jobs[j][FKind]));
+        if (jobs[j][FFlags][7]) area_jobs[jobs[j][FKind]]++;
         busy_cycles += cycle - job_start;
         if (jobs[j][FKind] == KindFull && jobs[j][FGroups] >= 64) begin
           $display(
@@ -654,6 +662,11 @@ module tb_pack;
         if (waits_seen == 0) fail("no packet ever waited for ring space");
         if (errors_seen != errors_expected)
           fail($sformatf("%0d error entries seen, %0d expected", errors_seen, errors_expected));
+        $display("truncated jobs: %0d full, %0d header-only, %0d budget stubs, %0d too large",
+                 area_jobs[KindFull], area_jobs[KindHead], area_jobs[KindStub],
+                 area_jobs[KindLarge]);
+        if (area_jobs[KindFull] == 0 || area_jobs[KindStub] == 0)
+          fail("no full packet or budget stub of a job flagged truncated");
         $display("jobs %0d, resets %0d, ring bytes checked %0d, ring waits %0d (%0d cycles)",
                  jobs_done, resets_done, ring_bytes_checked, waits_seen, wait_cycles);
         $display("after the read error: %0d beats padded, %0d dropped", pads_seen, drops_seen);
