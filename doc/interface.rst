@@ -364,6 +364,8 @@ CONFIG_INVALID     failed checks: [2] Ls, [4] input order, [5] weight, [6] work
                    [0], [1] and [3] are not used)
 BUDGET_STUB        the budget in bytes
 PACKET_TOO_LARGE   the packet length in bytes
+CODED_AREA_FULL    the number of groups of the segment whose codeword stopped
+                   at its coded-store area
 RESET_DRAIN        the new epoch
 BAD_DESCRIPTOR     failed checks, as word 13 of the completion record
 ================== =============================================================
@@ -382,6 +384,19 @@ code name                action
 9    RESET_DRAIN         context drained on software request
 10   BAD_DESCRIPTOR      descriptor refused, completion record written
 ==== =================== ==============================================
+
+A codeword that reaches its coded-store area (``algorithm.rst``, Bin cap)
+sets the truncated flag in the header of its segment's packet, also when the
+packet is a stub, and the segment raises exactly one CODED_AREA_FULL entry,
+however many of its groups stopped. The scheduler raises the entry once every
+group of the segment has been coded, and the segment's pack job starts only
+after the log has taken it. The entry is therefore in the log before the
+packet is written, and before a PACKET_TOO_LARGE entry of that packet. The
+allocation does not wait for the entry. rda raises the BUDGET_STUB entry of a
+segment during its allocation, which can start before the last lane result
+of the segment has reached the scheduler, so these two entries of one segment
+come in either order. A segment whose groups all fit their areas raises no
+entry, and a header-only packet never has the flag for this reason.
 
 Interrupt
 ~~~~~~~~~
@@ -914,7 +929,12 @@ entry, also when it did not fit the job buffer (see Output). It counts the entri
 both codes that the log takes for the context during the job, and the record
 waits until each count has reached its due. The record therefore does not
 depend on the order in which a unit raises an entry and reports its packet,
-and word 8 names the job's first entry however long the log takes.
+and word 8 names the job's first entry however long the log takes. A
+CODED_AREA_FULL entry is not counted, because it is in the log before its
+segment's pack job starts (see Error log), and so before the packet is
+reported. The truncated flag it sets shows in word 11 and leaves the status
+DONE. When the job's first entries are the CODED_AREA_FULL and BUDGET_STUB
+entries of one segment, word 8 names whichever the log took first.
 
 The BUDGET_STUB entry and the stub flag of a budget stub come from one
 decision. rda decides that the available rate is negative, raises the entry
