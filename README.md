@@ -114,7 +114,7 @@ and completion records equal to the model's.
 | ith_mqc | arithmetic coder, one bin a cycle, terminated lengths resolved after the cutoff |
 | ith_rda | hull at one cutoff a clock with its top six points in registers, so a run of pops costs no clock, slope histogram, threshold, fill in group order, quality layers |
 | ith_pack | header, group table, resolution and quality order, ROI tier, stub, ring writes; job-buffer output in the archive variant (no wrap, no wait, the stub for want of space); the budget stub taken from rda's allocation records; a refused ring write reported with its packet |
-| ith_sched | segment lifecycle, group dispatch by deficit-weighted round robin with strict-share token buckets (the default) or lending, each group to the open lane with the least estimated work ahead, an estimate that starts at the worst case until the context's first report after reset, enable or job start and is corrected at completion, lane-enable mask, drains with epochs, a context's next allocation overlapped with its previous packet when the ring has room for both |
+| ith_sched | segment lifecycle, the truncated flag and one CODED_AREA_FULL entry for a segment whose codewords stopped at their coded-store area, group dispatch by deficit-weighted round robin with strict-share token buckets (the default) or lending, each group to the open lane with the least estimated work ahead, an estimate that starts at the worst case until the context's first report after reset, enable or job start and is corrected at completion, lane-enable mask, drains with epochs, a context's next allocation overlapped with its previous packet when the ring has room for both |
 | ith_csr | register map, shadow set with commit, layout at enable, error log, interrupt; in the archive variant eight contexts, the queue registers, ABORT, the latch of each job's geometry, settings and job buffer, and an enable refused while Q_HEAD or Q_TAIL is outside Q_ENTRIES |
 | ith_jobq | archive variant only: descriptor fetch and checks, the cube read from memory into ingest, completion records once the stub entries that the job's packets call for are in the log (both entries for a budget stub that did not fit), bytes and packets counted up to the first packet with a refused write, abort with the skip of pending entries (a disabled queue included, kept through a disable, and counted in a ring made smaller than Q_HEAD), and an ABORTED record for a job whose context is disabled or reset, also between its start and csr's answer |
 
@@ -336,19 +336,15 @@ weakness found by reading or by a probe.
   `2 K_max + 4` clocks a context waits before it leaves the draining state
   assume ingest's two-deep open queue, which is not checked across the units
   either.
-- Found by reading: no unit raises CODED_AREA_FULL or sets the truncated
-  flag for a codeword stopped at its coded-store area, as the interface
-  specification asks. The lanes report `area_full` with every group, and
-  nothing reads it. The archive queues count PACKET_TOO_LARGE entries from
-  pack's stub reports, not from the truncated flag, so their records would not
-  wait on such a flag once it is set. A version in which ith_sched counted the
-  stopped groups of each segment, set the flag and raised one entry per packet
-  passed the sched, pack and jobq benches. It held every allocation until all
-  of the segment's groups had reported, and with it the segment latencies of
-  `streams_sustained` left the test's 5% band (port 1 at 0.892, port 2 at
-  1.065 of segments 3 to 6), so it was taken out again. Holding the pack job
-  instead of the allocation would keep the flag and the entry order without
-  that delay, and has not been tried.
+- A codeword stopped at its coded-store area sets the packet's truncated
+  flag and raises one CODED_AREA_FULL entry, held at the pack job so that the
+  allocation keeps its timing (`sched` bench, 89 segments with stops a seed;
+  `jobq` `area_stop`; `streams_sustained` 1.002 a clock and in its band). The
+  specification leaves the order of a segment's CODED_AREA_FULL and
+  BUDGET_STUB entries open, and word 8 of an archive record names whichever
+  the log took first, but the model's archive records always put
+  CODED_AREA_FULL first. No test has a job whose first two entries come from
+  one such segment, so the two have not been compared there.
 - An OVERRUN entry with line count 0 is logged both for a segment dropped
   whole (no packet) and for one closed by an overrun inside its first line
   (a header-only packet), and the specification gives software no way to tell
