@@ -89,7 +89,7 @@ and the others at `-O1` (`dv/unit/*/verilator.args`).
 | `make test-model` | the model's tests alone |
 | `make test-streams-large` | the four-stream throughput test at W up to 256 and NB up to 64, outside CI |
 | `make synth` | ASAP7 synthesis and slow-corner timing of every unit, outside CI (`syn/README.md`) |
-| `make synth-top` | `ith_payload_top` synthesized whole, hierarchical, outside CI (about two hours and 9 GB) |
+| `make synth-top` | `ith_payload_top` and `ith_archive_top` synthesized whole, hierarchical, one after the other, outside CI (about two hours and 9 GB each) |
 | `make pnr` | layout of `ith_csr` and of one `ith_mqc` coder at 12 codewords through the stock flow, one summary line per run, outside CI (`syn/README.md`) |
 | `make gate` | the reset X check of the synthesized netlists of the units that drive the top's control outputs, and the packet test of a reduced top, outside CI (`dv/gate/README.md`) |
 
