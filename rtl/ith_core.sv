@@ -913,6 +913,100 @@ module ith_core
 
   `ITH_ASSERT(one_halt_source, $onehot0(ctx_halt_req))
 
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Cross-unit checks
+  // ---------------------------------------------------------------------------
+
+  // Ring room. sched drops a packet's budget from its sums four clocks after
+  // the report and sees RING_WRITE three clocks late, so pack must move
+  // RING_WRITE once per packet, a clock or more before the report, and by no
+  // more than the room sched counted for the packet.
+  logic [NumCtx-1:0][31:0] ring_write_prev_q;
+  logic [NumCtx-1:0][31:0] packet_budget_q;
+  logic [NumCtx-1:0] ring_moved_q;
+  logic [NumCtx-1:0] job_start_prev_q;
+  logic [NumCtx-1:0] ring_move;
+  logic [NumCtx-1:0] packet_report;
+  logic [NumCtx-1:0][32:0] ring_step;
+  logic [NumCtx-1:0][32:0] counted_room;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      ring_move[c] = (ring_write[c] != ring_write_prev_q[c]) && !job_start_prev_q[c];
+      packet_report[c] = pack_done_valid && pack_done_ready &&
+          (32'(pack_done.ctx) == c);
+      ring_step[c] = (ring_write[c] >= ring_write_prev_q[c]) ?
+          {1'b0, ring_write[c] - ring_write_prev_q[c]} :
+          {1'b0, ring_write[c]} + {1'b0, ring_size[c]} - {1'b0, ring_write_prev_q[c]};
+      // the budget plus 32 bytes, rounded up to 32 bytes
+      counted_room[c] = ({1'b0, packet_budget_q[c]} + 33'd63) & ~33'd31;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge unit_rst_n[RST_PACK]) begin
+    if (!unit_rst_n[RST_PACK]) begin
+      ring_write_prev_q <= '0;
+      packet_budget_q <= '0;
+      ring_moved_q <= '0;
+      job_start_prev_q <= '0;
+    end else begin
+      ring_write_prev_q <= ring_write;
+      job_start_prev_q <= Archive ? ctx_job_start : '0;
+      if (pack_job_valid && pack_job_ready) begin
+        packet_budget_q[pack_job.ctx[CtxIdxW-1:0]] <= pack_job.cfg.budget;
+      end
+      for (int c = 0; c < NumCtx; c++) begin
+        if (ring_move[c]) ring_moved_q[c] <= 1'b1;
+        else if (packet_report[c]) ring_moved_q[c] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ring_check
+    `ITH_ASSERT(ring_write_before_report, packet_report[c] |-> !ring_move[c],
+                clk_i, unit_rst_n[RST_PACK])
+    `ITH_ASSERT(report_of_moved_packet, packet_report[c] |-> ring_moved_q[c] == pack_done.written,
+                clk_i, unit_rst_n[RST_PACK])
+    `ITH_ASSERT(one_move_per_report, ring_move[c] |-> !ring_moved_q[c], clk_i,
+                unit_rst_n[RST_PACK])
+    `ITH_ASSERT(move_within_counted_room,
+                ring_move[c] && !Archive |-> ring_step[c] <= counted_room[c],
+                clk_i, unit_rst_n[RST_PACK])
+  end
+
+  // With the room rules above, sched issues a pack job only when its packet
+  // fits, so pack itself never waits for a ring.
+  `ITH_ASSERT(pack_never_waits_for_ring, pack_ring_wait == '0, clk_i, unit_rst_n[RST_PACK])
+
+  // Drain. sched keeps a context out of the disabled and running states for
+  // 2 K_max + 4 clocks after it left the running state, so every open that
+  // ingest decided before it saw the change must reach sched within them.
+  localparam int unsigned OpenLag = 2 * NumCtx + 4;
+  logic [NumCtx-1:0][7:0] since_running_q;
+
+  always_ff @(posedge clk_i or negedge unit_rst_n[RST_SCHED]) begin
+    if (!unit_rst_n[RST_SCHED]) begin
+      since_running_q <= '1;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        if (ctx_state[c] == CTX_RUNNING) since_running_q[c] <= '0;
+        else if (since_running_q[c] != '1) since_running_q[c] <= since_running_q[c] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_open_check
+    `ITH_ASSERT(open_within_drain_lag,
+                seg_open_valid && seg_open_ready && 32'(seg_open.ctx) == c &&
+                    ctx_state[c] != CTX_RUNNING |-> 32'(since_running_q[c]) < OpenLag,
+                clk_i, unit_rst_n[RST_SCHED])
+    `ITH_COVER(open_after_running,
+               seg_open_valid && 32'(seg_open.ctx) == c && ctx_state[c] != CTX_RUNNING, clk_i,
+               unit_rst_n[RST_SCHED])
+  end
+`endif
+
   // no port takes a transfer while the unit behind it is in reset
   `ITH_ASSERT(no_sensor_ready_in_reset, !unit_rst_n[RST_INGEST] |-> (s_sensor_tready_o == '0))
   `ITH_ASSERT(no_lite_ready_in_reset,
