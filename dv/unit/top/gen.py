@@ -184,6 +184,8 @@ TESTS = {
     # W 24: lines that stop inside the last tile, which holds 8 pixels
     'bil_w24_short_dropout': dict(lines=30, width=24, bands=13, lossless=True, gap=50,
                                   order='bil', short=((7, 70), (12, 3)), tail=70),
+    # the smallest geometry at full rate from reset, for the first cutoff
+    'first_cutoff_w8_nb1': dict(lines=64, width=8, bands=1, lossless=True, ls=0, lxy=0),
 }
 
 

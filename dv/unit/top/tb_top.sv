@@ -1512,6 +1512,7 @@ module tb_top;
 
   `include "tb_top_random.svh"
   `include "tb_top_sustained.svh"
+  `include "tb_top_checks.svh"
 
   task automatic test_streams();
     phase = 0;
