@@ -458,7 +458,8 @@ module ith_bpc_close
 
   `ITH_ASSERT(take_when_idle, take_i |-> state_q == C_IDLE)
   `ITH_ASSERT(tables_start_when_idle, back_init_i |-> state_q == C_IDLE)
-  // the hand-off of the byte port relies on this gap
+  // The hand-off of the byte port relies on this gap. dv/formal/flush_byte
+  // proves it at the coder's outputs.
   `ITH_ASSERT(no_byte_at_flush_done, mq_flush_done_i |-> !mq_byte_valid_i)
   `ITH_ASSERT(flush_done_after_take, mq_flush_done_i |-> state_q == C_WAIT && !rec_q.empty)
   `ITH_ASSERT(length_in_area, len_fire |-> !len_over)
