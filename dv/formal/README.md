@@ -18,7 +18,8 @@ unit has one.
 ## Results
 
 Every proof holds for every depth: sched_wait by abc pdr, ring_forward by
-k-induction over 3 cycles, and the others by k-induction over 1 cycle. The
+k-induction over 3 cycles, flush_byte by k-induction over 2 cycles, and the
+others by k-induction over 1 cycle. The
 depth in the table is the induction length. Run times are wall clock on a
 shared, loaded host, from one `make formal` with every proof running side by
 side. That run took 6 min 31 s in all, set by mem_io.
@@ -34,6 +35,7 @@ side. That run took 6 min 31 s in all, set by mem_io.
 | mutant_m06 | ith_ingest_port | with fault M06 in the statistics of a second copy, every output of both copies is equal every clock, the close record included | smtbmc yices, k-induction | 1 (unbounded) | pass | 184 s |
 | mutant_m06_port | ith_ingest_port | the ops to the statistics close a segment with a line count above zero only after a line end or a filled line since its start | smtbmc yices, k-induction | 1 (unbounded) | pass | 3 s |
 | mutant_m12 | ith_mqc_cut | with fault M12 in a second copy, every output of both copies is equal every clock | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 98 s |
+| flush_byte | ith_mqc | no codeword byte is offered to the lane in the flush-done cycle | smtbmc bitwuzla, k-induction | 2 (unbounded) | pass | 1 s, on its own |
 
 Cover runs (mode `cover`, same environments) show that the events the
 properties speak of are reached: a context first reaches its quota in step 19,
@@ -76,6 +78,7 @@ through two assertions lists both.
 | ring_forward | `write_moves_by_packet` | `ring_write_moves_by_packet`, `ring_write_of_own_packet` | ith_pack |
 | ring_forward | `write_step_bounded`, `write_behind_read` | `ring_write_forward` | ith_pack |
 | mutant_m06_port | line count of a close | `close_lines_after_line` | ith_ingest_port |
+| flush_byte | `no_byte_at_flush_done` | `no_byte_at_flush_done` | ith_bpc_close |
 | mutant_m06, mutant_m12 | outputs and flops of the two copies equal | none, a miter has no faulty copy in simulation | |
 
 Four of them were added for the proofs. `port_within_total` counts AR (AW)
@@ -116,6 +119,7 @@ among them are also asserted in the RTL (`count_in_range`, `pointer_range`,
 | mutant_m06 | `CtxIndex = 0`, `ReadyHold = 2`, `Archive = 0` | reset in the first cycle only; every input free; flops without reset power up alike in both copies; the input FIFO RAM and both stuck banks each read a free word, the same in both copies |
 | mutant_m06_port | `CtxIndex = 0`, `ReadyHold = 2` | reset in the first cycle only; every input free; the RAMs are the wrapper itself; `CtxIndex` enters only the records, not the ops |
 | mutant_m12 | `NumCw = 24`, `RunDepth = 8` | reset in the first cycle only; events free, with a codeword below 24; the run queue powers up alike in both copies |
+| flush_byte | `NumCw = 2` | reset in the first cycle only; ops free (kind, codeword, coding context, bin, chunk) and held with their payload until taken, with a codeword below 2; the byte and length outputs taken or held at any clock |
 
 ## Mutant proofs
 
@@ -255,3 +259,23 @@ proof of the old ith_treeprep left with its row when the loader was rebuilt.
   the longest waits are 17 clocks (weight 2) and 23 clocks (weight 1),
   and with the lending-mode arrival rule in strict mode it fails at step 106.
   Lending mode has no bound and is not proved.
+* flush_byte proves the coder alone. In ith_core the coder's byte valid and
+  flush done go to the lane unchanged, and every lane offers its ops under
+  the handshake the harness assumes, so the property holds at the lane's
+  store for every lane. The lane's op order (start, bins and cutoffs, flush)
+  is not assumed, which only adds behaviours. The argument is local to the
+  coder: the end marker waits in the byte stage until the byte queue and the
+  length path are empty, the marker itself emits no byte, and the queue has
+  no bypass, so the queue is still empty in the next cycle, when flush done
+  is raised. The next group's start is not taken before that cycle either,
+  because the intake stays closed until the marker has left. The induction
+  needs one invariant on the byte stage, which the harness asserts and the
+  proof covers: at most one of its item kind flags is set. Without it the
+  induction step failed from a state with the end and flush flags both set.
+  The coder is built with two codewords, so a flush still steps through more
+  than one of them. The argument does not depend on the count, and a run at
+  24 codewords has not been made.
+  A cover run (depth 40) reaches flush done in step COVER1 and flush done
+  after a byte has left the coder in step COVER2. As a check of the harness,
+  the proof was run once on a copy of ith_mqc_byte whose end marker did not
+  wait for the queues to empty, and it failed in step FAULTSTEP.
