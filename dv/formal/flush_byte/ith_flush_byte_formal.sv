@@ -2,7 +2,7 @@
 module ith_flush_byte_formal
   import ith_pkg::*;
 #(
-    parameter int unsigned NumCw = 2
+    parameter int unsigned NumCw = MaxClasses
 ) (
     input logic   clk_i,
     input logic   op_valid_i,

@@ -35,7 +35,7 @@ side. That run took 6 min 31 s in all, set by mem_io.
 | mutant_m06 | ith_ingest_port | with fault M06 in the statistics of a second copy, every output of both copies is equal every clock, the close record included | smtbmc yices, k-induction | 1 (unbounded) | pass | 184 s |
 | mutant_m06_port | ith_ingest_port | the ops to the statistics close a segment with a line count above zero only after a line end or a filled line since its start | smtbmc yices, k-induction | 1 (unbounded) | pass | 3 s |
 | mutant_m12 | ith_mqc_cut | with fault M12 in a second copy, every output of both copies is equal every clock | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 98 s |
-| flush_byte | ith_mqc | no codeword byte is offered to the lane in the flush-done cycle | smtbmc bitwuzla, k-induction | 2 (unbounded) | pass | 1 s, on its own |
+| flush_byte | ith_mqc | no codeword byte is offered to the lane in the flush-done cycle | smtbmc bitwuzla, k-induction | 2 (unbounded) | pass | 5 s, on its own |
 
 Cover runs (mode `cover`, same environments) show that the events the
 properties speak of are reached: a context first reaches its quota in step 19,
@@ -119,7 +119,7 @@ among them are also asserted in the RTL (`count_in_range`, `pointer_range`,
 | mutant_m06 | `CtxIndex = 0`, `ReadyHold = 2`, `Archive = 0` | reset in the first cycle only; every input free; flops without reset power up alike in both copies; the input FIFO RAM and both stuck banks each read a free word, the same in both copies |
 | mutant_m06_port | `CtxIndex = 0`, `ReadyHold = 2` | reset in the first cycle only; every input free; the RAMs are the wrapper itself; `CtxIndex` enters only the records, not the ops |
 | mutant_m12 | `NumCw = 24`, `RunDepth = 8` | reset in the first cycle only; events free, with a codeword below 24; the run queue powers up alike in both copies |
-| flush_byte | `NumCw = 2` | reset in the first cycle only; ops free (kind, codeword, coding context, bin, chunk) and held with their payload until taken, with a codeword below 2; the byte and length outputs taken or held at any clock |
+| flush_byte | `NumCw = 24` | reset in the first cycle only; ops free (kind, codeword, coding context, bin, chunk) and held with their payload until taken, with a codeword below 24; the byte and length outputs taken or held at any clock |
 
 ## Mutant proofs
 
@@ -272,10 +272,9 @@ proof of the old ith_treeprep left with its row when the loader was rebuilt.
   needs one invariant on the byte stage, which the harness asserts and the
   proof covers: at most one of its item kind flags is set. Without it the
   induction step failed from a state with the end and flush flags both set.
-  The coder is built with two codewords, so a flush still steps through more
-  than one of them. The argument does not depend on the count, and a run at
-  24 codewords has not been made.
-  A cover run (depth 40) reaches flush done in step COVER1 and flush done
-  after a byte has left the coder in step COVER2. As a check of the harness,
+  A cover run (depth 40) reaches flush done in step 8 and flush done
+  after a byte has left the coder in step 16. As a check of the harness,
   the proof was run once on a copy of ith_mqc_byte whose end marker did not
-  wait for the queues to empty, and it failed in step FAULTSTEP.
+  wait for the queues to empty (mutant M34), and it failed in the induction
+  step. The same fault fails `no_byte_at_flush_done` in the lane bench, which
+  is how `make mutants` kills M34.
