@@ -1517,6 +1517,7 @@ module tb_top;
 
   `include "tb_top_random.svh"
   `include "tb_top_sustained.svh"
+  `include "tb_top_checks.svh"
 
   // With +reference=FILE a fault test skips its own fault-free run and compares
   // against the latencies that streams_fault_free wrote, so the suite runs those
