@@ -271,16 +271,11 @@ weakness found by reading or by a probe.
   group (`dv/model/README.md`, accuracy). At the bin cap rule's 1.0 bpppb cap
   the model meets target 4 on the same cubes (MAD ratios 0.992 and 0.993) but
   MAD itself is about three times larger.
-- rda takes no cutoff for 512 clocks after reset, while it clears its slope
-  histograms, and bpc is held by the handshake meanwhile. Whether a cutoff can
-  reach rda that early at the top was not measured.
 - A lane's next group still waits for the previous one in two places: the mqc
   takes the next start only once the flush is resolved, and the first cutoff
   of the next group waits until the close stage has handed the previous group
   to the report stage. Detail chunks at Ls 1 and 2, and LL chunks past band 0,
-  still wait for the chunk before them to leave the walker's read stage. The
-  byte hand-off between groups relies on no byte of the next group arriving in
-  the flush-done cycle, which an assertion checks and no proof covers.
+  still wait for the chunk before them to leave the walker's read stage.
 - With one context, V1 idles between two band block jobs of the context: 119,
   377 and 1,095 clocks at Lxy 1, 2 and 3 (9/7, W 256, NB 8), which keeps V1 at
   1.998, 1.994 and 1.983 coefficients a cycle over two jobs
@@ -330,12 +325,11 @@ weakness found by reading or by a probe.
   (`dv/gate/README.md`). The reset X check passes on the netlists of ith_csr,
   ith_ingest and ith_mem, the units that drive the top's control outputs, one
   unit at a time.
-- ith_sched, found by reading: the room assertion holds only while RING_WRITE
-  is still, and the argument in between relies on pack moving RING_WRITE a
-  clock before its report, which no assertion checks across the units. The
-  `2 K_max + 4` clocks a context waits before it leaves the draining state
-  assume ingest's two-deep open queue, which is not checked across the units
-  either.
+- The `2 K_max + 4` clocks a context waits before it leaves the draining
+  state assume ingest's two-deep open queue. The assertion
+  `open_within_drain_lag` in `ith_core` checks that every open arriving after
+  its context left the running state comes within that lag, but no run has
+  produced such a late open, so it has never been seen to fire or pass on one.
 - A codeword stopped at its coded-store area sets the packet's truncated
   flag and raises one CODED_AREA_FULL entry, held at the pack job so that the
   allocation keeps its timing (`sched` bench, 89 segments with stops a seed;
