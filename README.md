@@ -303,19 +303,14 @@ weakness found by reading or by a probe.
   ith_pack (+118.2 ps), ith_ingest (+66.1 ps, +440.9 ps after sizing),
   ith_sched (+174.6 ps) and ith_rda (+71.1 ps, from the hull decision into
   the bin stage). ith_bpc was not synthesized after its close stage.
-- Layout (`make pnr`) has not finished on any unit. In a first attempt,
+- Layout (`make pnr`) has not finished on any unit, after four attempts.
   ith_csr (33,795 cells) and one ith_mqc coder at 12 codewords (32,248 cells)
-  met setup after clock tree synthesis but had 1,229 and 1,153 failing hold
-  endpoints (worst -271.5 and -304.4 ps) when they were stopped during hold
-  repair. In the second, hold repair finished: after clock tree synthesis the
-  worst setup slack at WC was +27.8 ps (ith_csr) and +1.4 ps (ith_mqc), and
-  the worst hold slack at BC +0.01 and +1.0 ps (`4_cts_final.rpt`). Both runs
-  were still in global routing when they were stopped. In a third attempt
-  both finished global routing with setup met at WC (+14.1 and +1.75 ps,
-  `5_global_route.rpt`), but detailed routing took about 9 GB a run beside
-  the whole-top synthesis, the machine ran out of memory, and both routers
-  were stopped. So there are no routed, DRC or post-route slack figures, and
-  `make pnr` fails. No other unit has been laid out.
+  reach the end of global routing with setup met at WC (+1.20 and +1.75 ps)
+  and hold met at BC (+30.05 and +19.74 ps), in 47 and 39 minutes
+  (`syn/README.md`, Layout). Detailed routing needs about 9 GB a run and had
+  not passed 30% of its first iteration after 25 minutes, and in every attempt it had to be stopped for memory beside
+  the whole-top synthesis and the other work. So there are no routed, DRC or
+  post-route figures, and no other unit has been laid out.
 - The gate-level packet test does not pass yet, because it has not run on a
   netlist. The sizes of `ith_pkg` come from defines with the product's values
   as defaults, and a reduced payload top (two ports, two lanes, W up to 32, NB

@@ -344,6 +344,26 @@ post-route figures, and `make pnr` fails. Each detailed routing run needs
 about 9.5 GB, so the two should run one after the other on a machine that has
 no other large job.
 
+A fourth attempt ran on a quieter machine, from a copy of the repository with
+each run taken to the end of global routing first (the flow's `grt` target)
+and detailed routing started later on its own. Both runs reached the end of
+global routing in 39 and 47 minutes, with setup and hold met at both corners.
+
+| run | setup WS at WC after global routing (ps) | hold WS at BC (ps) | min period (ps) | time to the end of global routing |
+| --- | ---: | ---: | ---: | --- |
+| `ith_csr` | +1.20 | +30.05 | 1,737.8 | 47 min |
+| `ith_mqc_cw12` | +1.75 | +19.74 | 1,737.3 | 39 min |
+
+Detailed routing of `ith_mqc_cw12` on one thread (`NUM_CORES=1`) grew to
+8.3 GB by 30% of its first iteration, 11 minutes in, with 1,899 violations
+open, and had not reached 40% after 25 minutes. The whole-top synthesis held
+8.4 GB beside it and the CI run needed the rest, so it was stopped, and the
+`ith_csr` router was stopped while it was still reading the design. Detailed
+routing has now failed to finish in four attempts for want of memory and
+time beside the other work, so `make pnr` still fails. The best figures are
+those of global routing above. A run needs a machine with about 10 GB free for
+longer than that per unit.
+
 ## Gate-level check
 
 `make gate` (`dv/gate/README.md`) simulates the synth step's netlists of
