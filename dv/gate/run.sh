@@ -61,10 +61,10 @@ else
   fail=1
 fi
 
-# synthesis of the reduced top, hierarchical as for the whole top
+# synthesis of the reduced top with the gate settings on top of the product's
 start=$SECONDS
-if ! make -C "$flow" DESIGN_CONFIG="$root/syn/config.mk" DESIGN_NAME="$top" \
-  WORK_HOME="$work" SYNTH_HIERARCHICAL=1 VERILOG_DEFINES="$sizes" synth \
+if ! make -C "$flow" DESIGN_CONFIG="$root/syn/gate.mk" DESIGN_NAME="$top" \
+  WORK_HOME="$work" VERILOG_DEFINES="$sizes" synth \
   >>"$work/flow.log" 2>&1 || [ ! -s "$netlist" ]; then
   echo "$top (reduced): synthesis FAILED, see $work/flow.log"
   fail=1

@@ -1,0 +1,9 @@
+# Reduced payload top of the gate-level packet test, on the product's settings
+include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
+
+export SYNTH_HIERARCHICAL = 1
+
+# The netlist is only simulated, so one area mapping pass is enough. Source
+# attributes are dropped because techmap copies them onto every fine cell.
+export ABC_AREA = 1
+export SYNTH_REPEATABLE_BUILD = 1
