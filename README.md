@@ -301,9 +301,9 @@ weakness found by reading or by a probe.
   netlist. The sizes of `ith_pkg` come from defines with the product's values
   as defaults, and a reduced payload top (two ports, two lanes, W up to 32, NB
   up to 16) is built from the same RTL. Its packet bench passes on the RTL in
-  Verilator, with the packet of both cases equal to the model's, but the
-  flow's synthesis of it was stopped in ABC after 1 h 33 min
-  (`dv/gate/README.md`). The reset X check passes on the netlists of ith_csr,
+  Verilator, with the packet of both cases equal to the model's, but no
+  synthesis of it has finished. The techmapped design takes about 4 GB, and
+  Yosys spends over half an hour before abc (`dv/gate/README.md`). The reset X check passes on the netlists of ith_csr,
   ith_ingest and ith_mem, the units that drive the top's control outputs, one
   unit at a time.
 - ith_sched, found by reading: the room assertion holds only while RING_WRITE

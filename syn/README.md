@@ -352,7 +352,10 @@ ith_csr (33,795 cells), ith_ingest (73,088 cells, 184 macros) and ith_mem
 payload top takes from them was known on each of the 32 clocks after reset.
 With the netlists already synthesized, the run took 5 min 18 s and 1.1 GB.
 The packet test runs on a reduced payload top, the same RTL with the sizes of
-`ith_pkg` set by defines (`VERILOG_DEFINES` in the synth step). Its synthesis
-(`SYNTH_HIERARCHICAL=1`, as for the whole top) was stopped in ABC after 1 h
-33 min and 3.9 GB, so the netlist has not been simulated and `make gate` fails
-(`dv/gate/README.md`).
+`ith_pkg` set by defines (`VERILOG_DEFINES` in the synth step). It is
+synthesized with `gate.mk`, which includes `config.mk` and adds
+`SYNTH_HIERARCHICAL=1` (as for the whole top), `ABC_AREA=1` and
+`SYNTH_REPEATABLE_BUILD=1`, so the product's settings stay in `config.mk`
+alone. The techmapped reduced top takes about 4 GB, and no run of it has
+reached the end of abc yet, so the netlist has not been simulated and `make
+gate` fails (`dv/gate/README.md`).

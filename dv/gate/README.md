@@ -1,9 +1,11 @@
 # Gate-level checks
 
-`make gate` synthesizes units with the flow's synth step (`syn/config.mk`, the
-same netlists as `make synth`) and simulates the netlists in Icarus with the
-RVT cell models of the asap7 platform and the behavioural macro models in
-`fakeram.v`.
+`make gate` synthesizes units with the flow's synth step and simulates the
+netlists in Icarus with the RVT cell models of the asap7 platform and the
+behavioural macro models in `fakeram.v`. The units of the reset X check use
+`syn/config.mk`, so their netlists are those of `make synth`. The reduced top
+of the packet test uses `syn/gate.mk`, which includes `config.mk` and changes
+only how hard Yosys works (see Synthesis of the reduced top below).
 
 ## Reset X check
 
@@ -55,9 +57,15 @@ as with the sizes written as numbers (source attributes aside).
 
 The number of bands must stay at 16 or more, because `BandBlkW` (band blocks
 of eight) would otherwise have no bits. The lane count must be a power of
-two, because the lane pickers wrap their index. `MaxCtx` stays at 8. It sets
-the width of every context field and of the register masks, and the payload
-top uses `NumPorts` of them.
+two, because the lane pickers wrap their index. The reduced top is the
+smallest these defines allow. Verilator refuses to elaborate it with one
+port (`ith_mem_window` and `ith_ingest_stage_rd` cast to zero bits), one lane
+(`ith_bpc_arb`, `ith_sched_dispatch`, `ith_bpc`) or W up to 16
+(`ith_ingest_stage_rd`, whose tile index is `ColW - 4` bits). `MaxCtx` stays
+at 8. It sets the width of every context field and of the register masks,
+and the payload top uses `NumPorts` of them. Apart from assertions it sizes
+only two masks in ith_mem and the order queue of `ith_sched_room`, so a
+smaller value would not shrink the netlist much.
 
 At the reduced sizes Verilator `-Wall` gives 20 width warnings that the product
 does not have, and we read every one of them. Most are an 8-bit register field
@@ -114,17 +122,55 @@ log entry.
 The clock counts include the 1,000-clock line timeout that closes the segment,
 and PACKETS is read every 500 clocks.
 
-The netlist has not been simulated, because its synthesis has not finished.
-The one run so far (`make gate` in a shared slot) took 33 s and 0.43 GB to
-read and canonicalize the design. Yosys's coarse and fine passes then took 72
-minutes, most of them in two opt loops (in the coarse pass and after techmap)
-that ran 31 times each, because every run removed more registers. The run was
-stopped after 1 h 33 min in all, when ABC had mapped 97 of the kept modules
-(the total was not counted) and Yosys held 3.9 GB. So the cell count of the
-reduced top, the gate-level packet comparison and the X check of its control
-outputs are not measured, and `make gate` does not pass as it stands. The unit
-X checks, which run after the packet test, were not reached in that run, and
-their results above are from before it.
+The netlist has not been simulated, because its synthesis has not finished,
+so the cell count of the reduced top, the gate-level packet comparison and the
+X check of its control outputs are not measured, and `make gate` does not pass
+as it stands. The unit X checks, which run after the packet test, have not
+been run on this version either, and their results above are from before it.
+
+### Synthesis of the reduced top
+
+The reduced top is still large. Every instance is a module of its own after
+`read_slang`, so the two lanes, the two coders and the six spectral levels
+are each synthesized on their own, and most units are as wide as in the
+product (256-bit beats, 32-bit words, the same number of pipeline stages).
+At the reduced sizes many arrays fall to 4,096 bits or below and stay in
+flops, where the product has macros. After the coarse pass the design holds
+267 such arrays with 150,169 bits in all, the largest being the two banks of
+spectral level 2 (128 x 32 each) and the ring buffer of pack (16 x 256).
+
+`syn/gate.mk` sets three options of the flow for this run only.
+
+| option | value | why |
+| --- | --- | --- |
+| `SYNTH_HIERARCHICAL` | 1 | abc maps each module on its own, as in `make synth-top` |
+| `ABC_AREA` | 1 | one `dch` and `map` a module, in place of five rounds of the speed script |
+| `SYNTH_REPEATABLE_BUILD` | 1 | drops the source attributes, which techmap copies onto every fine cell |
+
+A first run with `ABC_AREA=1` alone, in a heavy slot with two whole-top
+syntheses beside it, went as follows.
+
+| stage | finished after | resident size |
+| --- | ---: | ---: |
+| read and canonicalize | 20 s | 0.44 GB |
+| coarse pass, hierarchy kept | 6 min | 0.27 GB |
+| fine pass up to techmap | 15 min | 0.28 GB |
+| techmap | 16 min | 3.95 GB |
+| opt loop after techmap (about 32 rounds) | 33 min | 3.95 GB |
+
+It was ended by a SIGTERM from outside the run at the start of the `opt
+-purge` before abc, after 33 min 41 s with a peak of 4.02 GB, so abc was not
+reached. The run with all three options of `gate.mk` has not run yet,
+because it did not get a heavy slot in the time it had, so neither its time,
+its memory nor its cell count is known.
+
+Two things would cut the run further, and neither is in this version. The
+flop limit of the synthesis RAM wrappers (`syn/ith_ram_1p.sv`,
+`syn/ith_ram_1r1w.sv`) could take a define with 4,096 as default, so that the
+reduced top puts its small arrays into macros, which are blackboxes in Yosys
+and cheap behavioural models in Icarus. The product's RTLIL would not change.
+The other is a smaller reduced top, which needs RTL changes in the units
+listed above.
 
 ## Macro models
 
