@@ -131,13 +131,15 @@ been run on this version either, and their results above are from before it.
 ### Synthesis of the reduced top
 
 The reduced top is still large. Every instance is a module of its own after
-`read_slang`, so the two lanes, the two coders and the six spectral levels
-are each synthesized on their own, and most units are as wide as in the
-product (256-bit beats, 32-bit words, the same number of pipeline stages).
-At the reduced sizes many arrays fall to 4,096 bits or below and stay in
-flops, where the product has macros. After the coarse pass the design holds
-267 such arrays with 150,169 bits in all, the largest being the two banks of
-spectral level 2 (128 x 32 each) and the ring buffer of pack (16 x 256).
+`read_slang`, so the two lanes, the two coders and the five spectral levels
+are each synthesized on their own, and most data paths keep their product
+widths (256-bit beats, 32-bit words). At the reduced sizes several arrays
+fall to 4,096 bits or below and stay in flops where the product has macros
+(the lifting state of hdwt, the sensor and BIL FIFOs and stuck-band records
+of ingest, and the group tables of pack). After the coarse pass the design
+holds 267 arrays in flops with 150,169 bits in all, the largest being the
+two banks of spectral level 2 (128 x 32 each) and the ring buffer of pack
+(16 x 256).
 
 `syn/gate.mk` sets three options of the flow for this run only.
 
