@@ -162,9 +162,13 @@ syntheses beside it, went as follows.
 
 It was ended by a SIGTERM from outside the run at the start of the `opt
 -purge` before abc, after 33 min 41 s with a peak of 4.02 GB, so abc was not
-reached. The run with all three options of `gate.mk` has not run yet,
-because it did not get a heavy slot in the time it had, so neither its time,
-its memory nor its cell count is known.
+reached. A second run with all three options of `gate.mk` got a heavy slot
+only after an hour of waiting. It read and canonicalized the design in 21 s
+at 0.44 GB, reached the same point of the fine pass at the same pace, and
+held 3.66 GB after techmap, 7 % less than the first run. We stopped it in the
+opt loop after techmap, after 23 min with a peak of 3.77 GB, so that this
+version could be reported. Neither its total time nor its cell count is
+known, and at about 3.7 GB it has little room left below 4 GB for abc.
 
 Two things would cut the run further, and neither is in this version. The
 flop limit of the synthesis RAM wrappers (`syn/ith_ram_1p.sv`,
