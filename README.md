@@ -311,15 +311,19 @@ weakness found by reading or by a probe.
   not passed 30% of its first iteration after 25 minutes, and in every attempt it had to be stopped for memory beside
   the whole-top synthesis and the other work. So there are no routed, DRC or
   post-route figures, and no other unit has been laid out.
-- The gate-level packet test does not pass yet, because it has not run on a
-  netlist. The sizes of `ith_pkg` come from defines with the product's values
-  as defaults, and a reduced payload top (two ports, two lanes, W up to 32, NB
-  up to 16) is built from the same RTL. Its packet bench passes on the RTL in
-  Verilator, with the packet of both cases equal to the model's, but no
-  synthesis of it has finished. The techmapped design takes about 4 GB, and
-  Yosys spends over half an hour before abc (`dv/gate/README.md`). The reset X check passes on the netlists of ith_csr,
-  ith_ingest and ith_mem, the units that drive the top's control outputs, one
-  unit at a time.
+- The gate-level packet test does not pass, because no netlist of the
+  reduced top has been simulated. The sizes of `ith_pkg` come from defines with
+  the product's values as defaults, and a reduced payload top (two ports, two
+  lanes, W up to 32, NB up to 16, the smallest the defines allow) is built from
+  the same RTL. Its packet bench passes on the RTL in Verilator, with the packet
+  of both cases equal to the model's. Its synthesis has not finished in three
+  attempts: the techmapped design takes about 4 GB and Yosys spends over half
+  an hour before abc (`dv/gate/README.md`), and each run was stopped for memory
+  or time beside the whole-top synthesis. About 150,000 bits of small arrays
+  stay in flops; a define that lets the gate run put them in macros, with the
+  product's 4,096-bit limit as default, has not been built. The reset X check
+  passes on the netlists of ith_csr, ith_ingest and ith_mem, the units that
+  drive the top's control outputs, one unit at a time.
 - The `2 K_max + 4` clocks a context waits before it leaves the draining
   state assume ingest's two-deep open queue. The assertion
   `open_within_drain_lag` in `ith_core` checks that every open arriving after
