@@ -160,8 +160,8 @@ syntheses beside it, went as follows.
 | techmap | 16 min | 3.95 GB |
 | opt loop after techmap (about 32 rounds) | 33 min | 3.95 GB |
 
-It was ended by a SIGTERM from outside the run at the start of the `opt
--purge` before abc, after 33 min 41 s with a peak of 4.02 GB, so abc was not
+It was stopped at the start of the `opt -purge` before abc, to keep memory
+for the whole-top synthesis running beside it, after 33 min 41 s with a peak of 4.02 GB, so abc was not
 reached. A second run with all three options of `gate.mk` got a heavy slot
 only after an hour of waiting. It read and canonicalized the design in 21 s
 at 0.44 GB, reached the same point of the fine pass at the same pace, and
