@@ -216,7 +216,12 @@ weakness found by reading or by a probe.
   cycles of its own. The segment then waits for rda and pack as well, which
   take the four segments one at a time at 5,200 to 9,500 cycles a packet. The
   group trace of the top bench (`+group_trace`, `dv/README.md`) shows each
-  wait. At BIN_CAP 8.0 the lanes stay bin-bound, as the specification says,
+  wait. A lane choice that waits for a lane whose work ahead is within one
+  estimate of the least was tried and is not in the RTL. With it the lossless
+  run passes (1.028 at worst) and the all-saturated fault's worst ratio falls
+  from 1.351 to 1.184, but port 3 of `streams_sustained` drops to 0.937 of
+  segments 3 to 6, out of its band, because some of its last groups then wait
+  for dispatch while treeprep loads its groups one at a time. At BIN_CAP 8.0 the lanes stay bin-bound, as the specification says,
   and `streams_97_2bpppb` finishes at 0.603 samples a clock end to end.
 - In strict-share mode the four-stream mix at BIN_CAP 2.0 and six segments
   (`streams_97_2bpppb_rate_cap`) still drops a segment of the NB 1 stream for
