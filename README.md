@@ -334,6 +334,10 @@ weakness found by reading or by a probe.
   `open_within_drain_lag` in `ith_core` checks that every open arriving after
   its context left the running state comes within that lag, but no run has
   produced such a late open, so it has never been seen to fire or pass on one.
+  Its cover point `open_after_running` is the one cover point the suite does
+  not hit (32 of 33), which `make coverage` reports as a listed known issue. A
+  context RESET in the cycle a new segment starts would reach it; that test
+  has not been written.
 - A codeword stopped at its coded-store area sets the packet's truncated
   flag and raises one CODED_AREA_FULL entry, held at the pack job so that the
   allocation keeps its timing (`sched` bench, 89 segments with stops a seed;
