@@ -174,7 +174,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | proofs | every proof unbounded: mem_quota (k-induction, read and write sides), mem_window and mem_io (the job queues' input window and descriptor ring), sched_once, sched_wait (wait bound), ring_forward (RING_WRITE only forward); mutants M06 and M12 proved equivalent | proved invariants | `make formal` |
 | mutants | 26 killed, 2 proved equivalent (M06, M12), 2 waived as equivalent (M03, M09); M13 and M14 left the table with the old treeprep lines, and M32 and M33 were drawn in the new treeprep files | all killed or waived | `make mutants` |
 | worst setup slack at the slow corner after synthesis, ideal clock, no wires | csr +632, ingest +66, mem +294, mqc +453, specdwt +535, treeprep +377, sched +175, rda +71, pack +118, hdwt +237, vdwt +194, bpc +194, jobq +393 ps | 0 at 1,739 ps | `make synth-UNIT` (`syn/README.md`) |
-| ith_payload_top synthesized whole, before sizing, on an earlier version | 2,318,620 cells with 1,629 RAM macros, 1.151 mm2; worst setup slack -324.6 ns on the unbuffered reset net, -2,316 ps without it, 8,220 failing endpoints where units meet (treeprep into the lanes, the ring pointers into sched); after sizing -90.5 ns on the reset net and 7,136 failing endpoints | 0 at 1,739 ps | `make synth-top` (`syn/README.md`, whole top) |
+| ith_payload_top synthesized whole, before sizing, on the version before the coded-area stop | 2,396,608 cells with 1,629 RAM macros; worst setup slack -955 ns on the unbuffered reset copy of ith_csr into its AXI4-Lite registers and readies, -563.2 ps without it (ith_specdwt lifting stages), 315 failing endpoints | 0 at 1,739 ps | `make synth-top` (`syn/README.md`, whole top) |
 
 We read target 4 as "at most 2% worse than the float64 model": the fixed-point
 path lands below the float64 MAD in most seeds, which a two-sided reading would
@@ -297,17 +297,21 @@ weakness found by reading or by a probe.
 - RAM is above the plan: 1.24 Mbit in ith_hdwt, 2.65 Mbit in ith_vdwt, 1.52
   Mbit per lane in ith_bpc, 0.41 Mbit in ith_rda and about 0.28 Mbit of BIL
   staging in ith_ingest (`syn/README.md`, RAM inventory, with the reasons).
-- Timing at the top has not been measured on this version. The last whole-top
-  run (`make synth-top`, on an earlier version) failed setup by 2,316 ps at
-  8,220 endpoints, where units meet. This version registers the treeprep node
-  pair and gives every lane its own copy, registers the ring pointers before
-  the allocation room (`ith_sched_ring`), gives every unit and every
-  arithmetic coder its own last reset synchronizer stage, and drives the
-  sensor `tready` outputs from flops. `ith_archive_top` has never been
-  synthesized. Four units pass inside the 10% margin that wires will take:
-  ith_pack (+118.2 ps), ith_ingest (+66.1 ps, +440.9 ps after sizing),
-  ith_sched (+174.6 ps) and ith_rda (+71.1 ps, from the hull decision into
-  the bin stage). ith_bpc was not synthesized after its close stage.
+- Timing at the top fails. `make synth-top` on the version just before the
+  coded-area stop and the stage splits (2,396,608 cells) fails setup at 315
+  endpoints, against 8,220 on the earlier run: the treeprep node pair and the
+  ring pointers no longer fail. The reset copy of ith_csr reaches the
+  AXI4-Lite registers and ready outputs as data (-955 ns on the unbuffered
+  net), and the worst path not from a reset copy is -563.2 ps inside
+  ith_specdwt's lifting stages, where the hierarchy cuts what abc optimized
+  flat in the unit run. ith_bpc's distortion stage into its coder (-205.8 ps)
+  and pack's item queue (-100.2 ps) fail too (`syn/README.md`, whole top).
+  None is fixed yet, and the run was not sized. `ith_archive_top` has still not
+  been synthesized: its second run was stopped by the kernel for memory after
+  1 h 51 min in the coarse passes at 9.6 GB. Four units pass alone inside
+  the 10% margin that wires will take: ith_pack (+118.2 ps), ith_ingest
+  (+66.1 ps, +440.9 ps after sizing), ith_sched (+174.6 ps) and ith_rda
+  (+71.1 ps). ith_bpc was not synthesized after its close stage.
 - Layout (`make pnr`) has not finished on any unit, after four attempts.
   ith_csr (33,795 cells) and one ith_mqc coder at 12 codewords (32,248 cells)
   reach the end of global routing with setup met at WC (+1.20 and +1.75 ps)

@@ -252,6 +252,42 @@ minutes. Hold timing is reported
 little. `ith_archive_top` has not been synthesized: its run was stopped in
 Yosys's coarse passes to leave memory to a test run.
 
+### The version before the coded-area stop
+
+`make synth-top` on the version just before the coded-area stop and the split
+of ith_vdwt, ith_rda and ith_pack into stages (the ith_payload_top half, from a
+copy of the repository) took 3 h 10 min in Yosys with a peak of 8.5 GB, on a machine
+shared with layout runs, helpers' builds and a CI run. abc mapped 647 modules
+of the hierarchy. The registered treeprep node pair with its per-lane copies
+and the registered ring pointers took every row of the table above out of the
+failing list, apart from the specdwt and walker-stage rows.
+
+| figure | value |
+| --- | --- |
+| cells | 2,396,608, of which 1,629 RAM macros |
+| worst setup slack | -954,956.6 ps, `u_reset_sync.rst_no[0]` -> `u_csr/u_axil.araddr_q[10]`, 315 failing endpoints |
+| worst setup slack of a path that does not start at a reset copy | -563.2 ps, specdwt `u_alpha.g_predict.pend_q[68]` -> `u_alpha.u_lift/cin_q` |
+
+| from | to | worst (ps) | endpoints |
+| --- | --- | ---: | ---: |
+| `u_reset_sync` copy of ith_csr (unbuffered, it drives every flop of the unit) | ith_csr AXI4-Lite address, data and strobe registers, their held flags and the three AXI4-Lite ready outputs | -954,956.6 | 70 |
+| ith_specdwt predict stage | its lifting carry input, levels 1 to 5 | -563.2 | 60 |
+| ith_bpc distortion stage `m7_q` | the mqc context stage `s1_ctx_valid_q` of its lane | -205.8 | 21 |
+| ith_specdwt delta stage output | the next stage's carry | -200.2 | 150 |
+| ith_pack item queue read pointer | its count | -100.2 | 9 |
+| ith_specdwt gamma stage output | the delta stage's carry | -6.1 | 5 |
+
+The reset copy of ith_csr is read as data by the AXI4-Lite registers and
+readies, and with no buffering the slew of a net with every flop of the unit
+on it makes the figure meaningless until the layout flow buffers it. The
+readies must not read the reset at all, as the sensor `tready` outputs no
+longer do. The specdwt rows passed in the flat unit run, where abc optimized
+across the lifting submodules, and the bpc row crosses from a lane into its
+coder. None of these is fixed in this version, and sizing (`sized.tcl`) was not
+run to its end. `ith_archive_top` was started beside it and was stopped by the
+kernel for memory after 1 h 51 min in the coarse passes, at 9.6 GB, so it has
+still not been synthesized.
+
 ## Layout
 
 `make pnr` runs `scripts/pnr.sh`, which takes each run through the whole flow
