@@ -393,6 +393,12 @@ weakness found by reading or by a probe.
   whole coverage run every test passed or failed as listed, with lines at
   98.9%, branches at 98.8% and 32 of 32 cover points. The mutants (26 killed, 2 proved, 2 waived) took
   16.6 minutes at two jobs and 24 CPU minutes, mostly in builds (`bpc` 106 s
-  at `-O1`).
+  at `-O1`). A whole local `.ci/run` (with `JOBS=5`, `VERILATOR_JOBS=2` and
+  `FORMAL_JOBS=3`), beside the whole-top synthesis and other builds at a load
+  of 15 to 20, took 3,320 s. Lint, elab, formal (11 proofs) and mutants (27
+  killed, 2 proved, 2 waived) passed, the test step's 444 runs passed or
+  failed as listed, and coverage failed only on the cover point
+  `open_after_running`, which is now listed. The half hour on an idle machine
+  is still an estimate.
 - Lines of `ith_lift_step` (71 points) and the flush of `ith_fifo_ram` are
   never reached, which leaves the shared modules at 64%.
