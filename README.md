@@ -185,6 +185,11 @@ count as misses.
 Each line is a missed target, a feature not built yet, a test that fails, or a
 weakness found by reading or by a probe.
 
+- This version is not a release. Every feature is built, and no known issue
+  is data corruption or a hang, but a release must also pass `make pnr`, the
+  gate-level test of `make gate` and timing of the whole top, and all three
+  fail (below).
+
 - Target 1 at the top is met in steady state at the bin cap rule of the
   interface specification: with 1.94 bins a coefficient (BIN_CAP 0x01F) and
   the rule's weights, four streams of NB 1, 4, 16 and 32 sending one sample a
