@@ -257,7 +257,7 @@ Yosys's coarse passes to leave memory to a test run.
 `make synth-top` on the version just before the coded-area stop and the split
 of ith_vdwt, ith_rda and ith_pack into stages (the ith_payload_top half, from a
 copy of the repository) took 3 h 10 min in Yosys with a peak of 8.5 GB, on a machine
-shared with layout runs, helpers' builds and a CI run. abc mapped 647 modules
+shared with layout runs, simulation builds and a CI run. abc mapped 647 modules
 of the hierarchy. The registered treeprep node pair with its per-lane copies
 and the registered ring pointers took every row of the table above out of the
 failing list, apart from the specdwt and walker-stage rows.
