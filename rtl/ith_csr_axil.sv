@@ -52,7 +52,7 @@ module ith_csr_axil
 
   localparam int unsigned BlockW = 4;
 
-  // Ready stays low for ReadyHold cycles after reset release
+  // Ready stays low after reset release
   logic live;
 
   if (ReadyHold > 0) begin : g_hold
@@ -64,7 +64,20 @@ module ith_csr_axil
         .rst_no(live)
     );
   end else begin : g_no_hold
-    assign live = rst_ni;
+    // The reset here is already synchronized. Ready still comes from a flop,
+    // one clock after release, because the reset net reaches every flop of
+    // the unit and is too slow to feed the readies and register enables.
+    logic live_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        live_q <= 1'b0;
+      end else begin
+        live_q <= 1'b1;
+      end
+    end
+
+    assign live = live_q;
   end
 
   // verilator lint_off UNUSEDSIGNAL

@@ -234,14 +234,6 @@ module tb_csr;
     end
   end
 
-  task automatic wait_state(input int ctx, input ctx_state_e state, input int bound = 400);
-    int n = 0;
-    while (ctx_state[ctx] != state) begin
-      @(negedge clk);
-      if (++n > bound) fail($sformatf("context %0d never reached state %0d", ctx, state));
-    end
-  endtask
-
   task automatic wait_enable(input int ctx, input bit level, input int bound = 200);
     int n = 0;
     while (ctx_enable[ctx] !== level) begin

@@ -146,14 +146,6 @@ module tb_csr_archive;
     end
   end
 
-  task automatic wait_state(input int ctx, input ctx_state_e state);
-    int n = 0;
-    while (ctx_state[ctx] != state) begin
-      @(negedge clk);
-      if (++n > 400) fail($sformatf("context %0d never reached state %0d", ctx, state));
-    end
-  endtask
-
   // queue settings software wrote, as the job queue must see them
   function automatic queue_cfg_t cfg_written(input logic [31:0] base_lo, input logic [31:0] base_hi,
                                              input logic [31:0] entries, input logic [31:0] in_lo,

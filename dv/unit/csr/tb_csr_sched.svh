@@ -28,3 +28,11 @@
       default: ;
     endcase
   endfunction
+
+  task automatic wait_state(input int ctx, input ctx_state_e state, input int bound = 400);
+    int n = 0;
+    while (ctx_state[ctx] != state) begin
+      @(negedge clk);
+      if (++n > bound) fail($sformatf("context %0d never reached state %0d", ctx, state));
+    end
+  endtask
