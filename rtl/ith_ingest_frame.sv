@@ -390,7 +390,12 @@ module ith_ingest_frame
           evt.segment = 1'b1;
           evt.overrun_beat = 1'b1;
           err_b_valid = 1'b1;
-          err_b = '{code: ERR_OVERRUN, ctx: Ctx, seg_num: seg_count_q[23:0], detail: '0};
+          err_b = '{
+              code: ERR_OVERRUN,
+              ctx: Ctx,
+              seg_num: seg_count_q[23:0],
+              detail: OverrunDroppedWhole
+          };
         end
       end
 

@@ -188,6 +188,9 @@ package ith_pkg;
     ERR_BAD_DESCRIPTOR   = 4'd10
   } err_code_e;
 
+  // detail of an OVERRUN entry for a segment dropped whole
+  localparam logic [31:0] OverrunDroppedWhole = 32'h8000_0000;
+
   typedef enum logic [1:0] {
     MQ_START = 2'd0,
     MQ_BIN   = 2'd1,

@@ -87,6 +87,10 @@
 #define ITH_ERR_RESET_DRAIN      9u
 #define ITH_ERR_BAD_DESCRIPTOR   10u
 
+/* Detail word of an OVERRUN entry */
+#define ITH_OVERRUN_LINES_MASK   0x0000007Fu
+#define ITH_OVERRUN_DROPPED_WHOLE (1u << 31)
+
 /* Detail word of a CONFIG_INVALID entry, one bit per failed check */
 #define ITH_CFGERR_WIDTH     (1u << 0)
 #define ITH_CFGERR_BANDS     (1u << 1)

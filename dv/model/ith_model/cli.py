@@ -87,11 +87,16 @@ def segment_beats(data, tail=0):
     return beats
 
 
+# DATA1 of an OVERRUN entry: [6:0] line count, [31] segment dropped whole
+OVERRUN_LINES = 0x7F
+OVERRUN_DROPPED_WHOLE = 1 << 31
+
+
 @dataclasses.dataclass
 class Stream:
     numbers: list             # segment number of each packet, in ring order
     packets: list
-    overruns: list            # segment numbers of the OVERRUN entries
+    overruns: list            # OVERRUN entries as (segment number, DATA1)
     overrun_beats: int
     segments: int             # SEGMENTS, dropped segments included
 
@@ -99,7 +104,8 @@ class Stream:
 def encode_stream(data, config, dropped=(), mode='fixed', partial_flags=0, tail=0):
     """What one context writes for a cube when the segments numbered in dropped
     find no free slot. A dropped segment still takes its number, so it leaves a gap
-    in the packets' numbers, and shows only as its OVERRUN entry and its beats."""
+    in the packets' numbers, and shows only as its OVERRUN entry, with DATA1[31]
+    set and a line count of 0, and its beats."""
     parts = segment.split_segments(data)
     if tail and data.shape[0] % 64 == 0:
         parts.append(data[:0])
@@ -114,7 +120,8 @@ def encode_stream(data, config, dropped=(), mode='fixed', partial_flags=0, tail=
         flags = partial_flags if part.shape[0] < 64 else 0
         numbers.append(number)
         packets.append(segment.encode_segment(part, config, number, flags, mode=mode).packet)
-    return Stream(numbers, packets, dropped, sum(beats[n] for n in dropped), len(parts))
+    overruns = [(number, OVERRUN_DROPPED_WHOLE) for number in dropped]
+    return Stream(numbers, packets, overruns, sum(beats[n] for n in dropped), len(parts))
 
 
 def write_packet_hex(handle, packet):

@@ -91,7 +91,7 @@ def test_stream_with_dropped_segments():
     assert stream.numbers == [0, 3]
     assert stream.packets == [whole[0], whole[3]]
     assert [pk.unpack_header(p).segment for p in stream.packets] == [0, 3]
-    assert stream.overruns == [1, 2]
+    assert stream.overruns == [(1, cli.OVERRUN_DROPPED_WHOLE), (2, cli.OVERRUN_DROPPED_WHOLE)]
     assert stream.overrun_beats == 2 * 64 * 16 * 4 // 2
     assert stream.segments == 4
     assert cli.segment_beats(data) == [2048, 2048, 2048, 8 * 32]

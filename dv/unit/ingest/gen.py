@@ -15,6 +15,8 @@ DATA_LIMIT = 2 * 8 * 256 // 2 + 64 - 4
 
 DISABLED, RUNNING, DRAINING, HALTED = 0, 1, 2, 3
 ERR_OVERRUN, ERR_DROPOUT = 1, 2
+# DATA1[31] of an OVERRUN entry marks a segment dropped whole
+DROPPED_WHOLE = 1 << 31
 F_PARTIAL, F_OVERRUN, F_DROPOUT, F_RESET = 0x01, 0x02, 0x04, 0x08
 F_ERROR, F_SHORT = 0x20, 0x40
 
@@ -155,7 +157,7 @@ class Model:
         if self.blocked or self.opens_waiting == 2 or self.kept == 2:
             self.skip = True
             self.overrun += 1
-            self.errs.append(f"E {ERR_OVERRUN} {self.seg_count & 0xFFFFFF:x} 0")
+            self.errs.append(f"E {ERR_OVERRUN} {self.seg_count & 0xFFFFFF:x} {DROPPED_WHOLE:x}")
             # a dropped segment takes its number all the same
             self.seg_count += 1
             self.segments += 1
