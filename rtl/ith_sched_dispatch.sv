@@ -224,6 +224,11 @@ module ith_sched_dispatch
       .active_count_i(active_count)
   );
 
+  logic [NumCtx-1:0][7:0] nb_m1;
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) nb_m1[c] = geom_i[c].nb_m1;
+  end
+
   assign dispatch_o = can_dispatch;
   assign dispatch_ctx_o = lane_rr_q;
 
@@ -236,6 +241,7 @@ module ith_sched_dispatch
       .strict_i      (strict),
       .active_i      (ctx_active),
       .weight_i      (weight_q),
+      .nb_m1_i       (nb_m1),
       .lane_enable_i (lane_enable_i),
       .estimate_i    (estimate_i),
       .charge_valid_i(charge_valid),

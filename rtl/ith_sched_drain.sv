@@ -51,7 +51,9 @@ module ith_sched_drain
   logic [NumCtx-1:0][EpochW-1:0] epoch_q;
   logic [NumCtx-1:0] drain_done_q;
   logic [NumCtx-1:0] log_reset_q;
+  logic [NumCtx-1:0] log_hold_q;
   logic [NumCtx-1:0][23:0] log_seg_q;
+  logic [NumCtx-1:0] log_ready;
   logic [CtxIdxW-1:0] log_ctx;
   logic [NumCtx-1:0][OpenLagW-1:0] leave_wait_q;
   logic [NumCtx-1:0] settled;
@@ -75,6 +77,7 @@ module ith_sched_drain
       epoch_q <= '0;
       drain_done_q <= '0;
       log_reset_q <= '0;
+      log_hold_q <= '0;
       log_seg_q <= '0;
       leave_wait_q <= '0;
     end else begin
@@ -84,6 +87,15 @@ module ith_sched_drain
         if (state_q[c] == CTX_RUNNING) leave_wait_q[c] <= OpenLagW'(OpenLag);
         else if (leave_wait_q[c] != '0) leave_wait_q[c] <= leave_wait_q[c] - 1'b1;
         if (err_valid_o && err_ready_i && log_ctx == CtxIdxW'(c)) log_reset_q[c] <= 1'b0;
+
+        // A RESET entry names the last segment the port opened, and an open
+        // made just before the RESET is still on its way for up to OpenLag
+        // clocks. The entry follows the opens until then, and one clock more
+        // for the last one to reach last_seg_num_i.
+        if (log_hold_q[c]) begin
+          log_seg_q[c] <= last_seg_num_i[c];
+          if (leave_wait_q[c] == '0) log_hold_q[c] <= 1'b0;
+        end
 
         unique case (state_q[c])
           CTX_DISABLED: begin
@@ -107,6 +119,7 @@ module ith_sched_drain
               drain_q[c] <= DRAIN_RESET;
               epoch_q[c] <= epoch_q[c] + 1'b1;
               log_reset_q[c] <= 1'b1;
+              log_hold_q[c] <= 1'b1;
               log_seg_q[c] <= last_seg_num_i[c];
             end
           end
@@ -132,6 +145,7 @@ module ith_sched_drain
               drain_q[c] <= DRAIN_RESET;
               epoch_q[c] <= epoch_q[c] + 1'b1;
               log_reset_q[c] <= 1'b1;
+              log_hold_q[c] <= 1'b1;
               log_seg_q[c] <= last_seg_num_i[c];
             end else if (settled[c]) begin
               drain_q[c] <= DRAIN_NONE;
@@ -154,13 +168,15 @@ module ith_sched_drain
   assign drain_done_o = drain_done_q;
 
   // drain entries for the error log
+  assign log_ready = log_reset_q & ~log_hold_q;
+
   always_comb begin
     log_ctx = '0;
     for (int c = NumCtx - 1; c >= 0; c--) begin
-      if (log_reset_q[c]) log_ctx = CtxIdxW'(c);
+      if (log_ready[c]) log_ctx = CtxIdxW'(c);
     end
   end
-  assign err_valid_o = (log_reset_q != '0);
+  assign err_valid_o = (log_ready != '0);
   assign err_o.code = ERR_RESET_DRAIN;
   assign err_o.ctx = CtxW'(log_ctx);
   assign err_o.seg_num = log_seg_q[log_ctx];

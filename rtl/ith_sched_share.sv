@@ -1,6 +1,7 @@
 // Strict-share token buckets for the lanes. Each context's bucket, in lane
 // cycles times S (the sum of the enabled weights), gains N * weight a clock up
-// to its cap, loses estimate * S at a dispatch and is corrected by the reported
+// to its cap, loses the larger of the estimate and the group's treeprep load
+// (N * 32 NB lane cycles) times S at a dispatch and is corrected by the reported
 // error times S. The products with S come from two pipelined multipliers, so a
 // charge or correction reaches its bucket a few clocks after the event.
 
@@ -20,6 +21,7 @@ module ith_sched_share
     input logic                               strict_i,
     input logic [  NumCtx-1:0]                active_i,
     input logic [  NumCtx-1:0][          7:0] weight_i,
+    input logic [  NumCtx-1:0][          7:0] nb_m1_i,
     input logic [NumLanes-1:0]                lane_enable_i,
     input logic [  NumCtx-1:0][EstimateW-1:0] estimate_i,
 
@@ -121,7 +123,34 @@ module ith_sched_share
     end
   end
 
-  // Charges and caps: one multiplier visits estimate and weight of every
+  // Charge before its product with S. A group costs treeprep 32 NB clocks
+  // whatever it costs the lanes, so we charge at least that time in lane
+  // cycles. Otherwise a context of cheap groups, such as a saturated one, can
+  // take treeprep for most of its clocks within its lane share.
+  localparam int unsigned LoadW = 18;
+  logic [NumCtx-1:0][LoadW-1:0] load_q;
+  logic [NumCtx-1:0][EstimateW-1:0] charge_base_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_q <= '0;
+      charge_base_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        logic [LoadW-1:0] group_load, load;
+        group_load = LoadW'({1'b0, nb_m1_i[c]} + 9'd1) << 5;
+        load = '0;
+        for (int b = 0; b < 4; b++) begin
+          if (lanes_q[b]) load = load + (group_load << b);
+        end
+        load_q[c] <= load;
+        charge_base_q[c] <= (estimate_i[c] > EstimateW'(load_q[c])) ? estimate_i[c] :
+            EstimateW'(load_q[c]);
+      end
+    end
+  end
+
+  // Charges and caps: one multiplier visits charge and weight of every
   // context in turn.
   logic [ProductSlotW-1:0] slot_q;
   logic product_valid;
@@ -137,7 +166,7 @@ module ith_sched_share
     if (slot_q[0]) begin
       slot_value = ErrorW'($signed({1'b0, weight_i[c], CapShift'(0)}));
     end else begin
-      slot_value = ErrorW'($signed({1'b0, estimate_i[c]}));
+      slot_value = ErrorW'($signed({1'b0, charge_base_q[c]}));
     end
   end
 
@@ -249,6 +278,7 @@ module ith_sched_share
   end
 
   `ITH_ASSERT_INIT(sum_fits, NumCtx * 255 < (1 << SumW))
+  `ITH_ASSERT_INIT(load_fits, LoadW <= EstimateW && 15 * 256 * 32 < (1 << LoadW))
   // two bits of headroom at either end
   localparam logic signed [BucketW-1:0] BucketLimit = $signed(BucketW'(1) << (BucketW - 2));
   for (genvar c = 0; c < NumCtx; c++) begin : g_range

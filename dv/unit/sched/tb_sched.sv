@@ -18,8 +18,12 @@ module tb_sched;
   localparam int unsigned NumCtx = 4;
   localparam longint unsigned Watchdog = 8_000_000;
   localparam int unsigned W8 = 16;
-  localparam int unsigned Nb = 8;
-  localparam int unsigned TreeprepCycles = 64;
+  // Treeprep loads a group in 32 NB clocks. At NB 2 the lanes' costs of 800 to
+  // 1,200 cycles a lossy group are about 8 lane cycles a coefficient, as at the
+  // top, so the lanes and not treeprep bound the rate.
+  localparam int unsigned Nb = 2;
+  // NB of context 2 after its job start
+  localparam int unsigned JobStartNb = 16;
   localparam int unsigned MaxLaneCost = 2400;
   localparam int unsigned MeasureClocks = 200000;
 
@@ -416,7 +420,7 @@ module tb_sched;
         group_seen[prep_job.ctx][prep_job.slot][prep_job.group] = 1;
         prep_busy  <= 1'b1;
         prep_held  <= prep_job;
-        prep_until <= cycle + TreeprepCycles;
+        prep_until <= cycle + 4 * longint'(prep_job.rows) * (longint'(prep_job.nb_m1) + 1);
         dispatch_time.push_back(cycle);
         dispatch_ctx.push_back(prep_job.ctx);
         dispatch_lane.push_back(prep_job.lane);
@@ -713,7 +717,7 @@ module tb_sched;
   // D = max(T, J) + 4, with T the treeprep job and J the lane job of this bench
   // ---------------------------------------------------------------------------
 
-  localparam longint LoadClocks = TreeprepCycles + 4;
+  localparam longint LoadClocks = 32 * JobStartNb + 4;
   localparam longint JobClocks = MaxLaneCost + NumLanes + 8;
   localparam longint DispatchClocks = ((LoadClocks > JobClocks) ? LoadClocks : JobClocks) + 4;
   longint wait_now[NumCtx], wait_max[NumCtx], wait_bound[NumCtx];
@@ -908,6 +912,18 @@ module tb_sched;
         missed.push_back($sformatf("lending: one context kept only %0.3f busy", busy));
     end
 
+    // Context 0 alone sends one-line segments of cheap groups back to back, so
+    // that its next allocation can start while pack holds its previous packet.
+    begin
+      int packed_before;
+      record_fairness = 1'b0;
+      packed_before = packed_count[0];
+      repeat (12) lines_plan[0].push_back(1);
+      for (int t = 0; t < 1000000 && packed_count[0] < packed_before + 12; t++) @(posedge clk);
+      if (packed_count[0] < packed_before + 12)
+        fail("context 0 did not pack its one-line segments");
+    end
+
     // strict share on one enabled lane; disabled lanes finish their groups
     share_lending = 1'b0;
     stop_ingest   = '{default: 1'b0};
@@ -1098,11 +1114,11 @@ module tb_sched;
       for (int t = 0; t < 1000000 && dut.ctx_empty[2] !== 1'b1; t++) @(posedge clk);
       if (dut.ctx_empty[2] !== 1'b1) fail("context 2 did not run out of work");
       if (!dut.u_estimate.seeded_q[2]) fail("context 2 had no report before the job start");
-      geom[2].nb_m1 = 8'd15;
+      geom[2].nb_m1 = 8'(JobStartNb - 1);
       ctx_job_start[2] <= 1'b1;
       @(posedge clk);
       ctx_job_start[2] <= 1'b0;
-      expected = (4096 * 16 < 8 * 'h040 * 16) ? 4096 * 16 : 8 * 'h040 * 16;
+      expected = (4096 * JobStartNb < 8 * 'h040 * JobStartNb) ? 4096 * JobStartNb : 8 * 'h040 * JobStartNb;
       first = charged.size();
       stop_ingest[2] = 1'b0;
       found = -1;
