@@ -3,7 +3,6 @@ ith_ram_1r1w.sv
 ith_fifo.sv
 ith_fifo_ram.sv
 ith_specdwt_pkg.sv
-ith_specdwt_csa.sv
 ith_lift_step.sv
 ith_specdwt_step.sv
 ith_specdwt_level.sv

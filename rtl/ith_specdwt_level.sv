@@ -74,13 +74,13 @@ module ith_specdwt_level
       .out_o      (d_tok)
   );
 
-  // scaling, low = (ZETA_L e + 2048) >> 12, high = (ZETA_H o + 2048) >> 12; the
-  // 5/3 constant 4096 is the identity, which also passes the other tokens
+  // scaling, low = (ZETA_L e + 32768) >> 16, high = (ZETA_H o + 32768) >> 16;
+  // the 5/3 constant 65536 is the identity, and a kept token passes the same way
   logic [WordW-1:0] yl, yh;
   logic [WordW-1:0] zero;
-  filter_e scale_filter;
+  logic scale_keep;
   assign zero = '0;
-  assign scale_filter = (d_tok.rem == '0) ? FILTER_53 : d_tok.filter;
+  assign scale_keep = d_tok.rem == '0;
 
   ith_lift_step #(
       .C97 (ZetaL),
@@ -89,9 +89,8 @@ module ith_specdwt_level
       .UseT(1'b0)
   ) u_zl (
       .clk_i   (clk_i),
-      .en_i    (1'b1),
-      .filter_i(scale_filter),
-      .keep_i  (1'b0),
+      .filter_i(d_tok.filter),
+      .keep_i  (scale_keep),
       .a_i     (d_tok.e),
       .b_i     (zero),
       .t_i     (zero),
@@ -105,9 +104,8 @@ module ith_specdwt_level
       .UseT(1'b0)
   ) u_zh (
       .clk_i   (clk_i),
-      .en_i    (1'b1),
-      .filter_i(scale_filter),
-      .keep_i  (1'b0),
+      .filter_i(d_tok.filter),
+      .keep_i  (scale_keep),
       .a_i     (d_tok.o),
       .b_i     (zero),
       .t_i     (zero),

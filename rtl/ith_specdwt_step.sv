@@ -86,7 +86,6 @@ module ith_specdwt_step
       .UseT(1'b1)
   ) u_lift (
       .clk_i   (clk_i),
-      .en_i    (1'b1),
       .filter_i(x.filter),
       .keep_i  (keep),
       .a_i     (op_a),
