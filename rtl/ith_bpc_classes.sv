@@ -15,6 +15,7 @@ module ith_bpc_classes
     input  logic      [           7:0]            nb_m1_i,
     input  logic      [    GroupW-1:0]            group_i,
     output logic                                  ready_o,
+    output logic                                  built_o,
     output logic      [MaxClasses-1:0][      4:0] width_o,
     output logic      [MaxClasses-1:0][AreaW-1:0] area_lo_o,
     output logic      [MaxClasses-1:0][AreaW-1:0] area_hi_o,
@@ -123,7 +124,8 @@ module ith_bpc_classes
     end
   end
 
-  assign ready_o = !busy_q && !start_i;
+  assign built_o = !busy_q;
+  assign ready_o = built_o && !start_i;
   assign areas_end_o = acc_q;
   assign group_base_o = base_q;
 

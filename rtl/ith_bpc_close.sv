@@ -75,7 +75,7 @@ module ith_bpc_close
   logic flush_seen_q, bytes_open_q, dist_clear_q;
   logic [CtxW+SlotW-1:0] tag_q;
   prog_e prog_q;
-  logic tables_ready, byte_held, byte_room, drained, words_done, report_done;
+  logic tables_ready, tables_built, byte_held, byte_room, drained, words_done, report_done;
   logic len_fire, len_over, wait_done, coded, hand_over, tail_free, tail_finish;
   logic [OutstandingW-1:0] outstanding_q;
 
@@ -145,7 +145,11 @@ module ith_bpc_close
   end
 
   assign idle_o = (state_q == C_IDLE);
-  assign tables_ready_o = tables_ready;
+  // The lane reads this only for the flush or the empty close of a group whose
+  // tables were started earlier, so it gets the busy flop without the start.
+  // Through the start, the distortion stage's busy reached the coder's op
+  // valid, which did not fit in a clock with the lane and the mqc apart.
+  assign tables_ready_o = tables_built;
 
   // ---------------------------------------------------------------------------
   // Class tables
@@ -169,6 +173,7 @@ module ith_bpc_close
       .nb_m1_i        (job_i.nb_m1),
       .group_i        (job_i.group),
       .ready_o        (tables_ready),
+      .built_o        (tables_built),
       .width_o        (widths),
       .area_lo_o      (area_lo),
       // verilator lint_off PINCONNECTEMPTY

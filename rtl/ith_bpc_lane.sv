@@ -649,6 +649,9 @@ module ith_bpc_lane
   `ITH_ASSERT(walker_ahead, walk_load |-> w_t_q <= e_t_q)
   `ITH_ASSERT(group_starts_idle, group_init |-> !walk_busy && !emit_busy)
   `ITH_ASSERT(take_when_closed, close_take |-> close_idle && back_cur_q)
+  // tables_ready leaves out the table start, which never falls where it is read
+  `ITH_ASSERT(flush_after_table_start, state_q == L_FLUSH |-> back_cur_q && !back_init)
+  `ITH_ASSERT(empty_after_table_start, (state_q == L_EMPTY) && back_cur_q |-> !back_init)
   `ITH_ASSERT(
       bank_held_to_walk_end,
       state_q inside {L_INIT0, L_INIT1, L_INIT2, L_START, L_EMPTY} |-> bank_state_q[code_sel_q] == BANK_BUSY)
