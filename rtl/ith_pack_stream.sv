@@ -85,10 +85,21 @@ module ith_pack_stream
       .busy_o       (walk_busy)
   );
 
-  // items wait here while their length words are read
-  logic item_valid, item_pop;
-  item_t item;
+  // Items wait here while their length words are read. The head item is held
+  // in a register, so the table and the planner decide on a flop rather than
+  // on a 32-way read. The walker fills the head itself only when the head and
+  // the queue are both empty. Whether to push never depends on the pop, which
+  // settles late in the clock.
+  logic item_valid_q, item_pop;
+  item_t item_q;
+  logic queue_valid, queue_pop, queue_push, head_free, head_from_walk;
+  item_t queue_item;
   logic [$clog2(ItemDepth+1)-1:0] item_count;
+
+  assign head_free = !item_valid_q || item_pop;
+  assign head_from_walk = !item_valid_q && !queue_valid;
+  assign queue_pop = head_free && queue_valid;
+  assign queue_push = walk_item_valid && !head_from_walk;
 
   ith_fifo #(
       .Width($bits(item_t)),
@@ -97,14 +108,24 @@ module ith_pack_stream
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (walk_item_valid),
+      .in_valid_i (queue_push),
       .in_ready_o (walk_item_ready),
       .in_data_i  (walk_item),
-      .out_valid_o(item_valid),
-      .out_ready_i(item_pop),
-      .out_data_o (item),
+      .out_valid_o(queue_valid),
+      .out_ready_i(queue_pop),
+      .out_data_o (queue_item),
       .count_o    (item_count)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      item_valid_q <= 1'b0;
+      item_q       <= '0;
+    end else if (head_free) begin
+      item_valid_q <= queue_valid || (head_from_walk && walk_item_valid);
+      item_q       <= queue_valid ? queue_item : walk_item;
+    end
+  end
 
   logic len_rd_valid, len_rd_ready;
   logic [OffsetW-1:0] len_rd_offset;
@@ -166,9 +187,9 @@ module ith_pack_stream
       .start_i        (table_start_i),
       .writing_i      (table_writing_i),
       .param_i        (param_i),
-      .item_valid_i   (item_valid),
+      .item_valid_i   (item_valid_q),
       .item_ready_o   (table_item_ready),
-      .item_i         (item),
+      .item_i         (item_q),
       .word_valid_i   (word_valid),
       .word_ready_o   (table_word_ready),
       .word_i         (word),
@@ -238,9 +259,9 @@ module ith_pack_stream
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .param_i        (param_i),
-      .item_valid_i   (item_valid),
+      .item_valid_i   (item_valid_q),
       .item_ready_o   (plan_item_ready),
-      .item_i         (item),
+      .item_i         (item_q),
       .word_valid_i   (word_valid),
       .word_ready_o   (plan_word_ready),
       .word_i         (word),
