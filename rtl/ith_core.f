@@ -41,7 +41,6 @@ ith_ingest_merge.sv
 ith_ingest_stage_wr.sv
 ith_ingest_stage_rd.sv
 ith_ingest.sv
-ith_specdwt_csa.sv
 ith_lift_step.sv
 ith_specdwt_step.sv
 ith_specdwt_level.sv
@@ -53,6 +52,8 @@ ith_hdwt_lift.sv
 ith_hdwt_drain.sv
 ith_hdwt_strip.sv
 ith_hdwt.sv
+ith_delay.sv
+ith_vdwt_ll_queue.sv
 ith_vdwt_v1.sv
 ith_vdwt_v23.sv
 ith_vdwt_write.sv

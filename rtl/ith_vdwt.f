@@ -5,6 +5,8 @@ ith_fifo.sv
 ith_fifo_ram.sv
 ith_hdwt_step.sv
 ith_hdwt_lift.sv
+ith_delay.sv
+ith_vdwt_ll_queue.sv
 ith_vdwt_v1.sv
 ith_vdwt_v23.sv
 ith_vdwt_write.sv

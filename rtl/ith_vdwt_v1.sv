@@ -143,29 +143,28 @@ module ith_vdwt_v1
     );
   end
 
-  vop_t vop_q[Latency];
-  logic [Latency-1:0] vop_valid_q;
+  vop_t vo;
+  logic vo_valid;
+  logic [Latency-1:0] vop_valid;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) vop_valid_q <= '0;
-    else vop_valid_q <= {vop_valid_q[Latency-2:0], feed_i};
-  end
-
-  always_ff @(posedge clk_i) begin
-    vop_q[0] <= vop;
-    for (int i = 1; i < int'(Latency); i++) vop_q[i] <= vop_q[i-1];
-  end
+  ith_delay #(
+      .Width($bits(vop_t)),
+      .Depth(Latency)
+  ) u_vop (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (feed_i),
+      .data_i       (vop),
+      .stage_valid_o(vop_valid),
+      .valid_o      (vo_valid),
+      .data_o       (vo)
+  );
 
   // ---------------------------------------------------------------------------
   // Buffer A
   // ---------------------------------------------------------------------------
 
-  vop_t vo;
-  logic vo_valid;
   logic [3:0] a_words;
-
-  assign vo = vop_q[Latency-1];
-  assign vo_valid = vop_valid_q[Latency-1];
 
   always_comb begin
     a_words = '0;
@@ -225,86 +224,33 @@ module ith_vdwt_v1
   // LL1 records
   // ---------------------------------------------------------------------------
 
-  typedef struct packed {
-    logic                  main;
-    logic                  tail;
-    logic [CtxW-1:0]       ctx;
-    filter_e               filter;
-    logic [4:0]            row_main;
-    logic [4:0]            row_tail;
-    logic [ColW-1:0]       col;
-    logic [2:0]            band;
-    logic [3:0][WordW-1:0] coef;      // main 0, main 1, tail 0, tail 1
-  } ll_rec_t;
-
-  ll_rec_t ll_in, ll_head;
-  logic ll_push, ll_valid, ll_pop, ll_in_ready, ll_second_q;
-  localparam int unsigned LlDepth = 48;
-  localparam int unsigned LlCntW = $clog2(LlDepth + 1);
-  logic [LlCntW-1:0] ll_count;
-  logic [  LlCntW:0] ll_inflight;
-
+  logic ll_push;
   assign ll_push = vo_valid && !vo.raw && vo.to_ll1 && (vo.main_out || vo.tail_out);
-  always_comb begin
-    ll_in.main = vo.main_out;
-    ll_in.tail = vo.tail_out;
-    ll_in.ctx = ctx_i[vo.job];
-    ll_in.filter = filter_i[vo.job];
-    ll_in.row_main = vo.row_main;
-    ll_in.row_tail = vo.row_tail;
-    ll_in.col = ColW'({vo.gc, vo.col[1:0]});
-    ll_in.band = {vo.pair, 1'b0};
-    ll_in.coef[0] = lane_lo[0];
-    ll_in.coef[1] = lane_lo[1];
-    ll_in.coef[2] = lane_lo_tail[0];
-    ll_in.coef[3] = lane_lo_tail[1];
-  end
 
-  // count every V1 op in flight against the record queue
-  always_comb begin
-    ll_inflight = '0;
-    for (int i = 0; i < int'(Latency); i++) begin
-      ll_inflight = ll_inflight + (LlCntW + 1)'(vop_valid_q[i]);
-    end
-  end
-  assign credit_o = ((LlCntW + 1)'(ll_count) + ll_inflight) < (LlCntW + 1)'(LlDepth - 1);
-
-  ith_fifo_ram #(
-      .Width($bits(ll_rec_t)),
-      .Depth(LlDepth)
-  ) u_ll1_fifo (
+  ith_vdwt_ll_queue #(
+      .ColBits(ColW),
+      .Stages (Latency)
+  ) u_ll1 (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (ll_push),
-      .in_ready_o (ll_in_ready),
-      .in_data_i  (ll_in),
-      .out_valid_o(ll_valid),
-      .out_ready_i(ll_pop),
-      .out_data_o (ll_head),
-      .count_o    (ll_count)
+      .inflight_i (vop_valid),
+      .credit_o   (credit_o),
+      .push_i     (ll_push),
+      .main_i     (vo.main_out),
+      .tail_i     (vo.tail_out),
+      .ctx_i      (ctx_i[vo.job]),
+      .filter_i   (filter_i[vo.job]),
+      .row_main_i (vo.row_main),
+      .row_tail_i (vo.row_tail),
+      .col_i      (ColW'({vo.gc, vo.col[1:0]})),
+      .band_i     ({vo.pair, 1'b0}),
+      .main_coef_i(lane_lo),
+      .tail_coef_i(lane_lo_tail),
+      .out_valid_o(ll1_valid_o),
+      .out_ready_i(ll1_ready_i),
+      .out_o      (ll1_o)
   );
 
-  // a record gives one beat, or two when it has a tail
-  logic ll_use_tail;
-  assign ll_use_tail = ll_second_q || !ll_head.main;
-  assign ll1_valid_o = ll_valid;
-  assign ll1_o.ctx = ll_head.ctx;
-  assign ll1_o.filter = ll_head.filter;
-  assign ll1_o.row = LineW'(ll_use_tail ? ll_head.row_tail : ll_head.row_main);
-  assign ll1_o.col = ll_head.col;
-  assign ll1_o.band = ll_head.band;
-  assign ll1_o.coef0 = ll_use_tail ? ll_head.coef[2] : ll_head.coef[0];
-  assign ll1_o.coef1 = ll_use_tail ? ll_head.coef[3] : ll_head.coef[1];
-  assign ll_pop = ll1_valid_o && ll1_ready_i && (ll_use_tail || !ll_head.tail);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) ll_second_q <= 1'b0;
-    else if (ll1_valid_o && ll1_ready_i) ll_second_q <= !ll_pop;
-  end
-
-  `ITH_ASSERT_HANDSHAKE(ll1_hs, ll1_valid_o, ll1_ready_i, ll1_o)
-  `ITH_ASSERT(ll1_room, ll_push |-> ll_in_ready)
   `ITH_ASSERT(a_words_match, vo_valid |-> a_words == vo.words)
 
 endmodule

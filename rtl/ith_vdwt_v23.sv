@@ -43,8 +43,6 @@ module ith_vdwt_v23
   `include "ith_assert.svh"
 
   localparam int unsigned Latency = LiftLatency;
-  localparam int unsigned LlDepth = 48;
-  localparam int unsigned LlCntW = $clog2(LlDepth + 1);
 
   typedef struct packed {
     logic [CtxIdxW-1:0] job;
@@ -215,25 +213,25 @@ module ith_vdwt_v23
     );
   end
 
-  op_t op_q[Latency];
-  logic [Latency-1:0] op_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) op_valid_q <= '0;
-    else op_valid_q <= {op_valid_q[Latency-2:0], take2 || take3};
-  end
-
-  always_ff @(posedge clk_i) begin
-    op_q[0] <= op;
-    for (int i = 1; i < int'(Latency); i++) op_q[i] <= op_q[i-1];
-  end
-
-  // results into buffer B: bank {x[1:0], band parity, y[1:0], gr[0]}
   op_t o;
   logic o_valid;
+  logic [Latency-1:0] op_valid;
+
+  ith_delay #(
+      .Width($bits(op_t)),
+      .Depth(Latency)
+  ) u_op (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (take2 || take3),
+      .data_i       (op),
+      .stage_valid_o(op_valid),
+      .valid_o      (o_valid),
+      .data_o       (o)
+  );
+
+  // results into buffer B: bank {x[1:0], band parity, y[1:0], gr[0]}
   logic [1:0] o_ring;
-  assign o = op_q[Latency-1];
-  assign o_valid = op_valid_q[Latency-1];
   // ring slot of the group column: index for V3, index / 2 for V2
   assign o_ring = o.level3 ? o.index[1:0] : o.index[2:1];
 
@@ -309,74 +307,32 @@ module ith_vdwt_v23
   assign row_tail_o = o.level3 ? o.row_tail[2:0] : o.row_tail[3:1];
 
   // LL2 rows back to the strip engine
-  typedef struct packed {
-    logic                  main;
-    logic                  tail;
-    logic [CtxW-1:0]       ctx;
-    filter_e               filter;
-    logic [4:0]            row_main;
-    logic [4:0]            row_tail;
-    logic [8:0]            col;
-    logic [2:0]            band;
-    logic [3:0][WordW-1:0] coef;
-  } ll_rec_t;
-
-  ll_rec_t ll_in, ll_head;
-  logic ll_push, ll_valid, ll_pop, ll_in_ready, ll_second_q, ll_use_tail;
-  logic [LlCntW-1:0] ll_count;
-  logic [  LlCntW:0] inflight;
-
+  logic ll_push;
   assign ll_push = o_valid && o.to_ll2 && (o.main_out || o.tail_out);
-  assign ll_in.main = o.main_out;
-  assign ll_in.tail = o.tail_out;
-  assign ll_in.ctx = o.ctx;
-  assign ll_in.filter = o.filter;
-  assign ll_in.row_main = o.row_main;
-  assign ll_in.row_tail = o.row_tail;
-  assign ll_in.col = o.index;
-  assign ll_in.band = o.band;
-  assign ll_in.coef[0] = lane_lo[0];
-  assign ll_in.coef[1] = lane_lo[1];
-  assign ll_in.coef[2] = lane_lo_tail[0];
-  assign ll_in.coef[3] = lane_lo_tail[1];
 
-  always_comb begin
-    inflight = '0;
-    for (int i = 0; i < int'(Latency); i++) inflight = inflight + (LlCntW + 1)'(op_valid_q[i]);
-  end
-  assign credit = ((LlCntW + 1)'(ll_count) + inflight) < (LlCntW + 1)'(LlDepth - 1);
-
-  ith_fifo_ram #(
-      .Width($bits(ll_rec_t)),
-      .Depth(LlDepth)
-  ) u_ll2_fifo (
+  ith_vdwt_ll_queue #(
+      .ColBits(9),
+      .Stages (Latency)
+  ) u_ll2 (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (ll_push),
-      .in_ready_o (ll_in_ready),
-      .in_data_i  (ll_in),
-      .out_valid_o(ll_valid),
-      .out_ready_i(ll_pop),
-      .out_data_o (ll_head),
-      .count_o    (ll_count)
+      .inflight_i (op_valid),
+      .credit_o   (credit),
+      .push_i     (ll_push),
+      .main_i     (o.main_out),
+      .tail_i     (o.tail_out),
+      .ctx_i      (o.ctx),
+      .filter_i   (o.filter),
+      .row_main_i (o.row_main),
+      .row_tail_i (o.row_tail),
+      .col_i      (o.index),
+      .band_i     (o.band),
+      .main_coef_i(lane_lo),
+      .tail_coef_i(lane_lo_tail),
+      .out_valid_o(ll2_valid_o),
+      .out_ready_i(ll2_ready_i),
+      .out_o      (ll2_o)
   );
-
-  assign ll_use_tail = ll_second_q || !ll_head.main;
-  assign ll2_valid_o = ll_valid;
-  assign ll2_o.ctx = ll_head.ctx;
-  assign ll2_o.filter = ll_head.filter;
-  assign ll2_o.row = LineW'(ll_use_tail ? ll_head.row_tail : ll_head.row_main);
-  assign ll2_o.col = ColW'(ll_head.col);
-  assign ll2_o.band = ll_head.band;
-  assign ll2_o.coef0 = ll_use_tail ? ll_head.coef[2] : ll_head.coef[0];
-  assign ll2_o.coef1 = ll_use_tail ? ll_head.coef[3] : ll_head.coef[1];
-  assign ll_pop = ll2_valid_o && ll2_ready_i && (ll_use_tail || !ll_head.tail);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) ll_second_q <= 1'b0;
-    else if (ll2_valid_o && ll2_ready_i) ll_second_q <= !ll_pop;
-  end
 
   // verilator lint_off UNUSEDSIGNAL
   // the column travels as its half and index
@@ -385,8 +341,6 @@ module ith_vdwt_v23
   // verilator lint_on UNUSEDSIGNAL
 
   `ITH_ASSERT(b_words_match, o_valid |-> b_words == words_main_o + words_tail_o)
-  `ITH_ASSERT(ll2_room, ll_push |-> ll_in_ready)
-  `ITH_ASSERT_HANDSHAKE(ll2_hs, ll2_valid_o, ll2_ready_i, ll2_o)
   `ITH_ASSERT(h2_beat_even, h2_push |-> !h2_i.band[0])
   `ITH_ASSERT(h3_beat_even, h3_push |-> !h3_i.band[0])
 

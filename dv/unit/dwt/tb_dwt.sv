@@ -108,11 +108,7 @@ module tb_dwt;
       .h3_i           (h3)
   );
 
-  typedef struct {
-    coef_beat_t beat;
-    bit blk_end;
-    int seg;
-  } beat_t;
+  `include "tb_dwt_vectors.svh"
 
   typedef struct {
     vdwt_job_t job;
@@ -168,74 +164,26 @@ module tb_dwt;
 
   task automatic load();
     int fd, code, n, c, w8m1, nbm1, lxy, ns;
-    int v[13];
     string tag;
     fd = $fopen($sformatf("%s/dwt.cfg", dir), "r");
     for (int i = 0; i < int'(NumCtx); i++) begin
       code = $fscanf(fd, "%d %d %d %d %d", c, w8m1, nbm1, lxy, ns);
-      geom[c] = '0;
-      geom[c].w8_m1 = 8'(w8m1);
-      geom[c].nb_m1 = 8'(nbm1);
-      geom[c].lxy = 2'(lxy);
+      geom[c] = make_geom(w8m1, nbm1, lxy);
       nseg[c] = ns;
     end
     $fclose(fd);
     for (int i = 0; i < int'(NumCtx); i++) begin
       fd   = $fopen($sformatf("%s/ctx%0d.beats", dir, i), "r");
       code = $fscanf(fd, "%d", n);
-      for (int k = 0; k < n; k++) begin
-        beat_t b;
-        code = $fscanf(
-            fd,
-            "%h %h %h %h %h %h %h %h %h %h %h %h %h",
-            v[0],
-            v[1],
-            v[2],
-            v[3],
-            v[4],
-            v[5],
-            v[6],
-            v[7],
-            v[8],
-            v[9],
-            v[10],
-            v[11],
-            v[12]
-        );
-        b.beat = '0;
-        b.beat.ctx = CtxW'(v[0]);
-        b.beat.slot = SlotW'(v[1]);
-        b.beat.filter = filter_e'(v[2]);
-        b.beat.seg_end = v[3][0];
-        b.beat.line = LineW'(v[4]);
-        b.beat.col = ColW'(v[5]);
-        b.beat.band = BandW'(v[6]);
-        b.beat.two = v[7][0];
-        b.beat.pix_last = v[8][0];
-        b.beat.coef1 = v[9];
-        b.beat.coef0 = v[10];
-        b.blk_end = v[11][0];
-        b.seg = v[12];
-        beats[i].push_back(b);
-      end
+      for (int k = 0; k < n; k++) beats[i].push_back(read_beat(fd));
       $fclose(fd);
     end
     fd   = $fopen($sformatf("%s/dwt.jobs", dir), "r");
     code = $fscanf(fd, "%d", n);
     for (int i = 0; i < n; i++) begin
-      int ctx, s, sslot, cslot, bb, last, h, filt, ep;
+      int ctx, s, h;
       job_rec_t jr;
-      code = $fscanf(fd, "%s %d %d %d %d %d %d %d %d %d", tag, ctx, s, sslot, cslot, bb, last, h,
-                     filt, ep);
-      jr.job = '0;
-      jr.job.ctx = CtxW'(ctx);
-      jr.job.epoch = EpochW'(ep);
-      jr.job.seg_slot = SlotW'(sslot);
-      jr.job.coef_slot = SlotW'(cslot);
-      jr.job.band_blk = BandBlkW'(bb);
-      jr.job.last_blk = last[0];
-      jr.job.lines = LineCntW'(h);
-      jr.job.filter = filter_e'(filt);
+      jr.job = read_job(fd, ctx, s, h);
       jr.job.geom = geom[ctx];
       jr.seg = s;
       jobs[ctx].push_back(jr);

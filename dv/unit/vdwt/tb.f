@@ -1,1 +1,2 @@
++incdir+../../common
 tb_vdwt.sv

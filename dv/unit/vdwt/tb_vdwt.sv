@@ -116,6 +116,8 @@ module tb_vdwt;
   );
 
   // stimulus and expected values
+  `include "tb_dwt_vectors.svh"
+
   typedef struct {
     vdwt_job_t job;
     int seg;
@@ -157,10 +159,7 @@ module tb_vdwt;
     for (int i = 0; i < int'(NumCtx); i++) begin
       code = $fscanf(fd, "%d %d %d %d %d %d", c, w8m1, nbm1, lxy, wt, en);
       if (code != 6) $fatal(1, "run%0d.cfg: bad context line", r);
-      geom[c] = '0;
-      geom[c].w8_m1 = 8'(w8m1);
-      geom[c].nb_m1 = 8'(nbm1);
-      geom[c].lxy = 2'(lxy);
+      geom[c] = make_geom(w8m1, nbm1, lxy);
       weight[c] = 8'(wt);
       ctx_enable[c] = en[0];
     end
@@ -168,19 +167,9 @@ module tb_vdwt;
     fd   = $fopen($sformatf("%s/run%0d.jobs", dir, r), "r");
     code = $fscanf(fd, "%d", n);
     for (int i = 0; i < n; i++) begin
-      int ctx, s, sslot, cslot, bb, last, h, filt, ep;
+      int ctx, s, h;
       job_rec_t jr;
-      code = $fscanf(fd, "%s %d %d %d %d %d %d %d %d %d", tag, ctx, s, sslot, cslot, bb, last, h,
-                     filt, ep);
-      jr.job = '0;
-      jr.job.ctx = CtxW'(ctx);
-      jr.job.epoch = EpochW'(ep);
-      jr.job.seg_slot = SlotW'(sslot);
-      jr.job.coef_slot = SlotW'(cslot);
-      jr.job.band_blk = BandBlkW'(bb);
-      jr.job.last_blk = last[0];
-      jr.job.lines = LineCntW'(h);
-      jr.job.filter = filter_e'(filt);
+      jr.job = read_job(fd, ctx, s, h);
       jr.job.geom = geom[ctx];
       jr.seg = s;
       jr.lines = h;
