@@ -1,7 +1,8 @@
-// One-port RAM for ASAP7 synthesis. Arrays over 4,096 bits are tiled from the
-// platform's one-port fakeram macros (no write mask), using the macro shape
-// that covers the array in the least area, and smaller arrays are left to
-// flops. The read latency is one cycle as in the simulation model.
+// One-port RAM for ASAP7 synthesis. Arrays over 4,096 bits (ITH_MAX_FLOP_BITS
+// when defined) are tiled from the platform's one-port fakeram macros (no write
+// mask), using the macro shape that covers the array in the least area, and
+// smaller arrays are left to flops. The read latency is one cycle as in the
+// simulation model.
 
 module ith_ram_1p #(
     parameter  int unsigned Depth = 1024,
@@ -16,7 +17,13 @@ module ith_ram_1p #(
     output logic [Width-1:0] rdata_o
 );
 
+  // The gate-level run lowers the limit, so that its small arrays become
+  // macros and stay out of the flops that Yosys and Icarus must handle.
+`ifdef ITH_MAX_FLOP_BITS
+  localparam int unsigned MaxFlopBits = `ITH_MAX_FLOP_BITS;
+`else
   localparam int unsigned MaxFlopBits = 4096;
+`endif
 
   // fakeram7 shapes, footprint in 0.01 um2 from the LEF
   localparam int unsigned NumShapes = 4;

@@ -1,8 +1,9 @@
-// One-read one-write RAM for ASAP7 synthesis. Arrays over 4,096 bits are tiled
-// from the platform's fakeregfile macros, using the macro shape that covers the
-// array in the least area, and smaller arrays are left to flops. The read
-// latency is one cycle as in the simulation model, but a read of the address
-// being written in the same cycle follows the macro, not the model.
+// One-read one-write RAM for ASAP7 synthesis. Arrays over 4,096 bits
+// (ITH_MAX_FLOP_BITS when defined) are tiled from the platform's fakeregfile
+// macros, using the macro shape that covers the array in the least area, and
+// smaller arrays are left to flops. The read latency is one cycle as in the
+// simulation model, but a read of the address being written in the same cycle
+// follows the macro, not the model.
 
 module ith_ram_1r1w #(
     parameter  int unsigned Depth = 1024,
@@ -18,7 +19,13 @@ module ith_ram_1r1w #(
     output logic [Width-1:0] rdata_o
 );
 
+  // The gate-level run lowers the limit, so that its small arrays become
+  // macros and stay out of the flops that Yosys and Icarus must handle.
+`ifdef ITH_MAX_FLOP_BITS
+  localparam int unsigned MaxFlopBits = `ITH_MAX_FLOP_BITS;
+`else
   localparam int unsigned MaxFlopBits = 4096;
+`endif
 
   // fakeregfile shapes, footprint in 0.01 um2 from the LEF
   localparam int unsigned NumShapes = 3;

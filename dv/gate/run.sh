@@ -5,12 +5,28 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${BUILD_DIR:-$root/build}/gate
 flow=${FLOW_HOME:-/opt/orfs/flow}
 stdcells=$flow/platforms/asap7/verilog/stdcell
+liberty=$flow/platforms/asap7/lib/NLDM/asap7sc7p5t
 
 # Yosys abc stalls on a dumb terminal or a long TMPDIR
 export TMPDIR=/tmp
 case ${TERM:-dumb} in dumb) export TERM=xterm ;; esac
 
 fail=0
+
+# Tiling of the synthesis RAM wrappers against a plain array, with a flop limit
+# of 64 bits so that both the flop and the macro branch are taken
+mkdir -p "$out/tiling"
+if verilator --binary --timing --assert -j "${VERILATOR_JOBS:-2}" -O1 -Wno-fatal \
+  -DITH_MAX_FLOP_BITS=64 "$root/syn/ith_ram_1p.sv" "$root/syn/ith_ram_1r1w.sv" \
+  "$root/dv/gate/fakeram.v" "$root/dv/gate/tb_ram_tiling.sv" --top-module tb_ram_tiling \
+  -Mdir "$out/tiling/obj" >"$out/tiling/build.log" 2>&1 &&
+  "$out/tiling/obj/Vtb_ram_tiling" >"$out/tiling/run.log" 2>&1 &&
+  grep -q "^PASS" "$out/tiling/run.log"; then
+  echo "RAM tiling: passed ($(grep -m1 "^PASS" "$out/tiling/run.log" | cut -d' ' -f2-))"
+else
+  echo "RAM tiling: FAILED, see $out/tiling"
+  fail=1
+fi
 
 # Packet test of a reduced payload top. The sizes below are read by ith_pkg
 # in place of the product's, in the RTL run, the synthesis and the netlist run.
@@ -35,7 +51,7 @@ packet_run() {
   fi
 }
 
-cases=(gate_w16_nb8_h8_53 gate_w16_nb4_h8_97)
+cases=(gate_w16_nb4_h8_97 gate_w16_nb8_h8_53)
 for case in "${cases[@]}"; do
   mkdir -p "$work/$case"
   if ! python3 "$root/dv/gate/packet_case.py" --out "$work/$case" --case "$case" \
@@ -64,7 +80,7 @@ fi
 # synthesis of the reduced top with the gate settings on top of the product's
 start=$SECONDS
 if ! make -C "$flow" DESIGN_CONFIG="$root/syn/gate.mk" DESIGN_NAME="$top" \
-  WORK_HOME="$work" VERILOG_DEFINES="$sizes" synth \
+  WORK_HOME="$work" GATE_SIZES="$sizes" synth \
   >>"$work/flow.log" 2>&1 || [ ! -s "$netlist" ]; then
   echo "$top (reduced): synthesis FAILED, see $work/flow.log"
   fail=1
@@ -72,10 +88,15 @@ else
   cells=$(grep -E "cells$" "$work/reports/asap7/$top/base/synth_stat.txt" | tail -1 | xargs)
   echo "$top (reduced): $cells, synthesized in $((SECONDS - start)) s"
 
-  # the netlist in Icarus, every flop and macro word starting at X
-  if iverilog -g2012 $sizes -o "$work/packet.vvp" "$root/dv/gate/tb_gate_top.sv" "$netlist" \
-    "$root/dv/gate/fakeram.v" "$stdcells"/*RVT*.v "$stdcells/empty.v" \
-    >"$work/iverilog.log" 2>&1; then
+  # The netlist in Icarus, every flop and macro word starting at X. The vendor
+  # cell models would need about 14 GB to compile here, so each gate becomes a
+  # primitive built from its Liberty function (inline_cells.py).
+  if python3 "$root/dv/gate/inline_cells.py" "$netlist" -o "$work/netlist_gates.v" \
+    "$liberty"_{AO,OA,SIMPLE}_RVT_TT_nldm_211120.lib.gz \
+    "$liberty"_INVBUF_RVT_TT_nldm_220122.lib.gz "$liberty"_SEQ_RVT_TT_nldm_220123.lib \
+    >"$work/iverilog.log" 2>&1 &&
+    iverilog -g2012 $sizes -o "$work/packet.vvp" "$root/dv/gate/tb_gate_top.sv" \
+      "$work/netlist_gates.v" "$root/dv/gate/fakeram.v" >>"$work/iverilog.log" 2>&1; then
     for case in "${cases[@]}"; do
       mkdir -p "$work/gate/$case"
       cp "$work/$case"/{bench.txt,regs_0.txt,sensor_0.hex,packets_0.hex} "$work/gate/$case/"
@@ -126,6 +147,27 @@ for unit in ith_csr ith_ingest ith_mem; do
   else
     echo "$unit: X check FAILED, see $work/xcheck.log"
     grep -m5 "^X on\|^FAIL" "$work/xcheck.log"
+    fail=1
+  fi
+
+  # the gates of inline_cells.py against the vendor models, on random inputs
+  python3 "$root/dv/gate/trace_bench.py" "$netlist" "$unit" -o "$work/tb_trace.v"
+  python3 "$root/dv/gate/inline_cells.py" "$netlist" -o "$work/netlist_gates.v" \
+    "$liberty"_{AO,OA,SIMPLE}_RVT_TT_nldm_211120.lib.gz \
+    "$liberty"_INVBUF_RVT_TT_nldm_220122.lib.gz "$liberty"_SEQ_RVT_TT_nldm_220123.lib \
+    >"$work/trace.log" 2>&1
+  iverilog -g2005 -o "$work/trace_cells.vvp" "$work/tb_trace.v" "$netlist" \
+    "$root/dv/gate/fakeram.v" "$stdcells"/*RVT*.v "$stdcells/empty.v" >>"$work/trace.log" 2>&1
+  iverilog -g2005 -o "$work/trace_gates.vvp" "$work/tb_trace.v" "$work/netlist_gates.v" \
+    "$root/dv/gate/fakeram.v" >>"$work/trace.log" 2>&1
+  vvp -n "$work/trace_cells.vvp" >"$work/trace_cells.txt" 2>>"$work/trace.log"
+  vvp -n "$work/trace_gates.vvp" >"$work/trace_gates.txt" 2>>"$work/trace.log"
+  samples=$(grep -c " [01xz]*$" "$work/trace_cells.txt")
+  if [ "$samples" -gt 0 ] && cmp -s "$work/trace_cells.txt" "$work/trace_gates.txt"; then
+    echo "$unit: gates equal to the cell models ($samples output samples," \
+      "$(grep -o x "$work/trace_cells.txt" | wc -l) X bits)"
+  else
+    echo "$unit: gates DIFFER from the cell models, see $work/trace_*.txt"
     fail=1
   fi
 done

@@ -1,11 +1,14 @@
 # Gate-level checks
 
 `make gate` synthesizes units with the flow's synth step and simulates the
-netlists in Icarus with the RVT cell models of the asap7 platform and the
-behavioural macro models in `fakeram.v`. The units of the reset X check use
-`syn/config.mk`, so their netlists are those of `make synth`. The reduced top
-of the packet test uses `syn/gate.mk`, which includes `config.mk` and changes
-only how hard Yosys works (see Synthesis of the reduced top below).
+netlists in Icarus with the behavioural macro models in `fakeram.v`. The units
+of the reset X check use `syn/config.mk`, so their netlists are those of `make
+synth`, and they are simulated with the RVT cell models of the asap7 platform.
+The reduced top of the packet test uses `syn/gate.mk`, which includes
+`config.mk`, puts every array behind a RAM wrapper into macros and changes how
+hard Yosys works (see Synthesis of the reduced top below). Its netlist is too
+large for the vendor cell models in Icarus, so each of its gates is simulated
+as one primitive made from the cell's Liberty function (see Gate models below).
 
 ## Reset X check
 
@@ -79,7 +82,8 @@ because the configuration check refuses W above `MaxWidth` and NB above
 
 The reduced top leaves out the archive variant, the third and fourth ports,
 six lanes, and every geometry beyond W 32 and NB 16. Everything else of the
-payload top is in it, with the same RAM wrappers and macros at smaller sizes.
+payload top is in it, with the same RAM wrappers, which its synthesis maps to
+macros whatever their size.
 
 ### Bench and cases
 
@@ -111,72 +115,120 @@ log entry.
 
 ### Results
 
-`make gate` runs the packet test first and the unit X checks after it.
+`make gate` checks the RAM tiling, runs the packet test on the RTL and on the
+netlist, and then the unit X checks with their comparison of cell models.
 
-| step | `gate_w16_nb8_h8_53` | `gate_w16_nb4_h8_97` |
+| step | `gate_w16_nb4_h8_97` | `gate_w16_nb8_h8_53` |
 | --- | --- | --- |
 | RTL in Verilator | passed, packet equal to the model's | passed, packet equal to the model's |
-| clocks from the stream's start to the PACKETS read that saw the packet | 19,195 | 9,600 |
-| netlist in Icarus | not run | not run |
+| clocks from the stream's start to the PACKETS read that saw the packet | 9,095 | 19,195 |
+| netlist in Icarus | passed, 596-byte packet equal to the model's | passed, 1,691-byte packet equal to the model's |
+| Icarus run time and resident size | 586 s, 1.09 GB | 952 s, 1.09 GB |
 
 The clock counts include the 1,000-clock line timeout that closes the segment,
-and PACKETS is read every 500 clocks.
+and PACKETS is read every 500 clocks. The netlist took as many clocks as the
+RTL and made the same bursts (86 writes and 107 reads for the 9/7 case, 136
+and 126 for the 5/3 case). No control output was unknown on any clock from the
+release of `rst_ni` to the end of either run, and `irq_o` rose in both. Before
+the runs, `inline_cells.py` took 10 s and Icarus compiled the netlist in 139 s
+with a peak of 4.38 GB.
 
-The netlist has not been simulated, because its synthesis has not finished,
-so the cell count of the reduced top, the gate-level packet comparison and the
-X check of its control outputs are not measured, and `make gate` does not pass
-as it stands. The unit X checks, which run after the packet test, have not
-been run on this version either, and their results above are from before it.
+| unit | cells | X check | gates against the vendor models |
+| --- | ---: | --- | --- |
+| ith_csr | 34,011 | passed | equal |
+| ith_ingest | 72,486 (184 macros) | passed | equal |
+| ith_mem | 106,649 | passed | equal |
+
+With the unit netlists already synthesized, the unit part took 6 min 29 s
+and 1.1 GB. The tiling bench takes about 10 s.
+
+The figures above come from runs of each step on its own, on the RTL before
+the timing changes of ith_specdwt, ith_bpc, ith_pack and ith_sched. On the
+current RTL, `make gate` then ran from start to end in 3,422 s, partly beside
+a CI run, and passed every step: the reduced top synthesized in 1,496 s to
+1,242,933 cells, the two packet cases took 534 s and 726 s in Icarus with the
+same clock counts and bursts as the RTL, and the unit X checks and cell-model
+comparisons gave the figures above.
 
 ### Synthesis of the reduced top
 
 The reduced top is still large. Every instance is a module of its own after
 `read_slang`, so the two lanes, the two coders and the five spectral levels
 are each synthesized on their own, and most data paths keep their product
-widths (256-bit beats, 32-bit words). At the reduced sizes several arrays
-fall to 4,096 bits or below and stay in flops where the product has macros
-(the lifting state of hdwt, the sensor and BIL FIFOs and stuck-band records
-of ingest, and the group tables of pack). After the coarse pass the design
-holds 267 arrays in flops with 150,169 bits in all, the largest being the
-two banks of spectral level 2 (128 x 32 each) and the ring buffer of pack
-(16 x 256).
-
-`syn/gate.mk` sets three options of the flow for this run only.
+widths (256-bit beats, 32-bit words). `syn/gate.mk` sets four options of the
+flow for this run only.
 
 | option | value | why |
 | --- | --- | --- |
 | `SYNTH_HIERARCHICAL` | 1 | abc maps each module on its own, as in `make synth-top` |
 | `ABC_AREA` | 1 | one `dch` and `map` a module, in place of five rounds of the speed script |
 | `SYNTH_REPEATABLE_BUILD` | 1 | drops the source attributes, which techmap copies onto every fine cell |
+| `VERILOG_DEFINES` | the sizes from `run.sh` and `ITH_MAX_FLOP_BITS=0` | every array behind `ith_ram_1p` or `ith_ram_1r1w` becomes macros |
 
-A first run with `ABC_AREA=1` alone, in a heavy slot with two whole-top
-syntheses beside it, went as follows.
+At the reduced sizes many wrapper arrays fall to 4,096 bits or below, and with
+the product's flop limit the coarse pass left 267 arrays with 150,169 bits in
+flops. With the limit at zero they are 655 macros (489 `fakeregfile_128x64`,
+108 `fakeregfile_32x46`, 26 `fakeregfile_64x64` and 32 `fakeram7_256x32`),
+which are blackboxes in Yosys. An array smaller than one macro takes one
+macro, with the unused address and data bits tied to zero. The 217 arrays
+left in flops hold 75,737 bits. They are register arrays outside the
+wrappers, and none is above 3,584 bits. The largest are the state table of
+`ith_mqc_table` (64 x 56, one per coder), the item FIFO of pack (32 x 104) and
+the output FIFO of the vdwt writer (6 x 289).
+
+The run below shared the machine with a detailed route, two unit syntheses
+and simulation builds.
 
 | stage | finished after | resident size |
 | --- | ---: | ---: |
-| read and canonicalize | 20 s | 0.44 GB |
-| coarse pass, hierarchy kept | 6 min | 0.27 GB |
-| fine pass up to techmap | 15 min | 0.28 GB |
-| techmap | 16 min | 3.95 GB |
-| opt loop after techmap (about 32 rounds) | 33 min | 3.95 GB |
+| read and canonicalize | 13 s | 0.44 GB |
+| coarse and fine passes up to techmap | 8 min | 0.31 GB |
+| techmap | 10 min | 3.7 GB |
+| opt loop after techmap | 29 min | 3.7 GB |
+| abc, one module at a time | 42 min (Yosys 41 min 43 s) | 3.73 GB |
+| OpenROAD reads the netlist into `1_synth.odb` | 42 min 53 s | 4.81 GB |
 
-It was stopped at the start of the `opt -purge` before abc, to keep memory
-for the whole-top synthesis running beside it, after 33 min 41 s with a peak of 4.02 GB, so abc was not
-reached. A second run with all three options of `gate.mk` got a heavy slot
-only after an hour of waiting. It read and canonicalized the design in 21 s
-at 0.44 GB, reached the same point of the fine pass at the same pace, and
-held 3.66 GB after techmap, 7 % less than the first run. We stopped it in the
-opt loop after techmap, after 23 min with a peak of 3.77 GB, so that this
-version could be reported. Neither its total time nor its cell count is
-known, and at about 3.7 GB it has little room left below 4 GB for abc.
+The macros took the arrays out of the flops but hardly changed the memory of
+techmap, which earlier runs without them reached after 16 minutes at
+3.66 to 3.95 GB. Most of the fine cells come from the wide data paths.
 
-Two things would cut the run further, and neither is in this version. The
-flop limit of the synthesis RAM wrappers (`syn/ith_ram_1p.sv`,
-`syn/ith_ram_1r1w.sv`) could take a define with 4,096 as default, so that the
-reduced top puts its small arrays into macros, which are blackboxes in Yosys
-and cheap behavioural models in Icarus. The product's RTLIL would not change.
-The other is a smaller reduced top, which needs RTL changes in the units
-listed above.
+| figure | value |
+| --- | --- |
+| cells | 1,322,563, of which 655 RAM macros |
+| flops | 178,761 (64,468 `DFFASRHQNx1` with asynchronous reset, 114,293 `DFFHQx4`) |
+| area | 336,450 um2, of which about 161,000 um2 in macros and 66,098 um2 in flops |
+| netlist | 164 MB of Verilog |
+
+### Gate models
+
+Icarus needs about 10 KB for every instance of a vendor cell model. The
+netlist of ith_mem (106,649 cells) takes 1.11 GB to compile, and the compile
+of the reduced top was stopped at 9.2 GB after 38 s, still growing.
+`inline_cells.py` therefore rewrites the reduced top's netlist before Icarus
+reads it. Every combinational cell becomes one instance of a user-defined
+primitive whose table is the cell's Liberty function, evaluated over 0, 1 and
+x as Verilog gates would. An unknown input thus gives a known output exactly
+where the function does not depend on it (a NAND with one input at 0 gives
+1). `DFFHQx4` takes D on the rising clock, and `DFFASRHQNx1` follows the
+vendor model, in which SETN wins over RESETN, and an unknown set or reset
+makes the state unknown. The flops of a module that share a clock, set and
+reset go into one process (472 in the reduced top), because Icarus takes time
+quadratic in the number of processes on one clock net. With one process a flop
+the reduced top had not compiled after 23 minutes. Nets, names and macro
+instances stay as they are, and attribute lines are dropped. The ith_mem
+netlist then compiles in 364 MB instead of 1.11 GB.
+
+`make gate` checks the gates against the vendor models on each unit of the
+reset X check. `trace_bench.py` writes a bench that starts from X, holds
+`rst_ni` low for eight clocks, drives every other input with new random bits
+at each falling edge and prints every output on each of 400 clocks. Both
+versions of the netlist must print the same thing, X bits included.
+
+| unit | output samples | X bits among them | result |
+| --- | ---: | ---: | --- |
+| ith_csr | 12,800 | 5,600 | equal |
+| ith_ingest | 6,800 | 248,100 | equal |
+| ith_mem | 12,800 | 238,255 | equal |
 
 ## Macro models
 
@@ -184,3 +236,25 @@ The models in `fakeram.v` read one clock after the address and enable, as the
 Liberty timing of the macros implies (`rdata_out` and `rd_out` are launched by
 the rising clock edge). A one-port macro reads only when it does not write. An
 enable that is neither 0 nor 1 makes the read word and the addressed word X.
+
+## RAM tiling
+
+`tb_ram_tiling.sv` runs the synthesis versions of `ith_ram_1p` and
+`ith_ram_1r1w` on the models of `fakeram.v` against a plain array, with
+`ITH_MAX_FLOP_BITS=64` so that both branches of the wrappers are taken. Each of
+its 17 sizes gets 3,000 random operations, and every read of a written word
+that is not being written in the same clock is compared.
+
+| wrapper | sizes (depth x width) | tiling |
+| --- | --- | --- |
+| `ith_ram_1p` | 2 x 1, 8 x 8 | flops |
+| `ith_ram_1p` | 2 x 40, 24 x 5 | one macro, most of it unused |
+| `ith_ram_1p` | 300 x 20, 3,000 x 5 | 2 and 12 rows of `fakeram7_256x32` |
+| `ith_ram_1p` | 16 x 256, 130 x 70 | 4 columns of `fakeram7_128x64`, 3 columns of `fakeram7_256x32` |
+| `ith_ram_1r1w` | 2 x 1, 3 x 5 | flops |
+| `ith_ram_1r1w` | 4 x 20, 16 x 46 | one `fakeregfile_32x46` |
+| `ith_ram_1r1w` | 8 x 47, 24 x 300, 40 x 10 | 2 and 7 columns, 2 rows of `fakeregfile_32x46` |
+| `ith_ram_1r1w` | 100 x 100, 200 x 64 | 2 columns, 2 rows of `fakeregfile_128x64` |
+
+The run checks 25,604 reads and passes. A wrapper that always returns the
+first row, or flips a data bit on the way into the macros, fails it.
