@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
-# Layout of units through the stock flow, two at a time, then one summary line
-# per run from syn/pnr_report.sh. A run is NAME:UNIT[:KEY=VALUE,...], the
-# parameters going to the unit's top.
+# Layout of units through the stock flow, one at a time by default because
+# detailed routing takes about 13 GB, then one summary line per run from
+# syn/pnr_report.sh. A run is NAME:UNIT[:KEY=VALUE,...], the parameters going
+# to the unit's top.
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${BUILD_DIR:-$root/build}/pnr
 flow=${FLOW_HOME:-/opt/orfs/flow}
-parallel=${PNR_PARALLEL:-2}
+parallel=${PNR_PARALLEL:-1}
 
 # Yosys abc stalls on a dumb terminal or a long TMPDIR
 export TMPDIR=/tmp
@@ -27,12 +28,12 @@ layout() {
   echo "$unit ${params//,/ }" >"$work/run.txt"
   local start=$SECONDS
   make -C "$flow" DESIGN_CONFIG="$root/syn/pnr.mk" DESIGN_NAME="$unit" \
-    DESIGN_NICKNAME="$name" WORK_HOME="$work" NUM_CORES="${NUM_CORES:-2}" \
+    DESIGN_NICKNAME="$name" WORK_HOME="$work" NUM_CORES="${NUM_CORES:-4}" \
     VERILOG_TOP_PARAMS="${params//[,=]/ }" >"$work/flow.log" 2>&1 || true
   echo "$((SECONDS - start))" >"$work/seconds.txt"
 }
 
-# two layouts at a time
+# PNR_PARALLEL layouts at a time
 running=0
 for run in "${runs[@]}"; do
   if [ "$running" -ge "$parallel" ]; then
