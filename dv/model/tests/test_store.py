@@ -135,15 +135,33 @@ def test_bench_area_full_entries(monkeypatch):
     entries = gen_random.coded_entries(3, result, config)
     assert entries == [(gen_random.CODED_AREA_FULL, 3, full)]
 
-    # one entry up to one a stopped group is accepted, none or more is not
-    want = [(gen_random.OVERRUN, 3, 16)] + entries
-    for count in (1, full):
-        seen = [(gen_random.OVERRUN, 3, 16)] + [(gen_random.CODED_AREA_FULL, 3, 0)] * count
-        check_packets.check_overrun_entries(0, 3, seen, want)
-    for count in (0, full + 1):
-        seen = [(gen_random.OVERRUN, 3, 16)] + [(gen_random.CODED_AREA_FULL, 3, 0)] * count
+    # exactly one entry with the number of stopped groups is accepted
+    overrun = (gen_random.OVERRUN, 3, 16)
+    area = (gen_random.CODED_AREA_FULL, 3, full)
+    check_packets.check_overrun_entries(0, 3, [overrun, area], [overrun] + entries)
+    for seen in ([overrun], [overrun, area, area], [overrun, (gen_random.CODED_AREA_FULL, 3, 1)]):
         with pytest.raises(check_packets.Failed):
-            check_packets.check_overrun_entries(0, 3, seen, want)
+            check_packets.check_overrun_entries(0, 3, seen, [overrun] + entries)
     # nor is an entry for a segment whose groups all fit
     with pytest.raises(check_packets.Failed):
-        check_packets.check_overrun_entries(0, 3, seen, want[:1])
+        check_packets.check_overrun_entries(0, 3, [overrun, area], [overrun])
+
+
+def test_bench_area_full_and_budget_stub(monkeypatch):
+    # one segment with both entries, which the specification lets come in either order
+    top = os.path.join(os.path.dirname(__file__), '..', '..', 'unit', 'top')
+    monkeypatch.syspath_prepend(top)
+    import check_packets
+    import gen_random
+
+    data = cube.generate(6, 16, 16, 4, noise=200.0)
+    shrunk_areas(monkeypatch, 0.25)
+    config = pk.Config(width=16, bands=4, ls=2, lxy=2, budget=24)
+    result = S.encode_segment(data, config, 3)
+    entries = gen_random.coded_entries(3, result, config)
+    assert sorted(e[0] for e in entries) == [gen_random.BUDGET_STUB, gen_random.CODED_AREA_FULL]
+    assert result.packet[2] & pk.FLAG_STUB and result.packet[2] & pk.FLAG_TRUNCATED
+    for seen in (entries, entries[::-1]):
+        check_packets.check_overrun_entries(0, 3, seen, entries)
+    with pytest.raises(check_packets.Failed):
+        check_packets.check_overrun_entries(0, 3, entries[:1], entries)

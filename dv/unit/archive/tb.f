@@ -1,3 +1,4 @@
++incdir+../top
 ../../common/ith_axi_mem_model.sv
 ../top/tb_top_axil.sv
 ../top/tb_top_axi_monitor.sv

@@ -14,7 +14,7 @@ sys.path.insert(0, os.path.join(here, '..', '..', 'model'))
 
 import gen  # noqa: E402
 import gen_random  # noqa: E402
-from ith_model import cli, criteria, segment, transform  # noqa: E402
+from ith_model import cli, criteria, cube, segment, transform  # noqa: E402
 from ith_model import packet as pk  # noqa: E402
 from ith_model.tree import group_tree  # noqa: E402
 
@@ -370,27 +370,23 @@ def read_entries(path):
 
 
 def check_overrun_entries(ctx, number, seen, want):
-    """The entries of one segment against the model's; CODED_AREA_FULL entries
-    count from one up to the model's number of groups whose area ended."""
-    area = [e for e in want if e[0] == gen_random.CODED_AREA_FULL]
-    limit = area[0][2] if area else 0
-    found = sum(1 for e in seen if e[0] == gen_random.CODED_AREA_FULL)
-    if (limit and not 1 <= found <= limit) or (found and not limit):
-        raise Failed('port %d segment %d: %d CODED_AREA_FULL entries, the model has %d groups '
-                     'whose area ended' % (ctx, number, found, limit))
-    rest = sorted(e for e in seen if e[0] != gen_random.CODED_AREA_FULL)
-    expected = sorted(e for e in want if e[0] != gen_random.CODED_AREA_FULL)
-    if rest != expected:
+    """The entries of one segment against the model's, in any order: a segment
+    whose codewords stopped at their areas raises exactly one CODED_AREA_FULL
+    entry with the number of those groups, and that entry and a BUDGET_STUB entry
+    of the segment come in either order."""
+    if sorted(seen) != sorted(want):
         raise Failed('port %d segment %d: error log entries %s, expected %s' % (
-            ctx, number, ' '.join('%d/%d/%d' % e for e in rest),
-            ' '.join('%d/%d/%d' % e for e in expected)))
+            ctx, number, ' '.join('%d/%d/%d' % e for e in seen),
+            ' '.join('%d/%d/%d' % e for e in want)))
 
 
 def check_overruns(directory, ctx, port, packets):
     """Packets of a port allowed to overrun. A packet closed by an overrun must
     equal the model's packet of its segment's first H lines, H as its OVERRUN
     entry gives it, and the segment's entries are the OVERRUN entry and those of
-    that packet. A segment dropped whole has one OVERRUN entry with line count 0.
+    that packet. A segment dropped whole has one OVERRUN entry with DATA1[31] set
+    and line count 0, and a segment closed at H = 0 has its entry without the bit
+    and its header-only packet.
     Returns the packets whose whole segment the decoder can check."""
     seen = read_entries(os.path.join(directory, 'errlog_seen_ctx%d.txt' % ctx))
     entries = {number: detail for code, number, detail in seen if code == gen_random.OVERRUN}
@@ -405,8 +401,10 @@ def check_overruns(directory, ctx, port, packets):
             continue
         lines = header.lines
         if entries.get(number) != lines:
+            detail = entries.get(number)
             raise Failed('port %d: the overrun packet of segment %d has H = %d, its OVERRUN '
-                         'entry gives %s' % (ctx, number, lines, entries.get(number)))
+                         'entry gives %s' % (ctx, number, lines, 'none' if detail is None else
+                                             'DATA1 0x%x' % detail))
         config = port['sets'][number]
         result = segment.encode_segment(port['parts'][number][:lines], config, number,
                                         pk.FLAG_OVERRUN)
@@ -423,10 +421,11 @@ def check_overruns(directory, ctx, port, packets):
     dropped = sorted(set(entries) - read)
     for number in dropped:
         got = [e for e in seen if e[1] == number]
-        if got != [(gen_random.OVERRUN, number, 0)]:
-            raise Failed('port %d: segment %d dropped whole logged %s, expected one OVERRUN '
-                         'entry with line count 0' % (
-                             ctx, number, ' '.join('%d/%d/%d' % e for e in got)))
+        if got != [(gen_random.OVERRUN, number, gen_random.OVERRUN_DROPPED_WHOLE)]:
+            raise Failed('port %d: segment %d has no packet and logged %s, expected one '
+                         'OVERRUN entry with DATA1 0x%x (dropped whole)' % (
+                             ctx, number, ' '.join('%d/%d/0x%x' % e for e in got),
+                             gen_random.OVERRUN_DROPPED_WHOLE))
     if 'burst' in port and port['burst'] not in closed_numbers:
         raise Failed('port %d: segment %d, sent at one beat a clock, was not closed by an '
                      'overrun (segments dropped whole: %s)' % (
@@ -476,6 +475,28 @@ def run_random(directory, seed, name='random'):
         print('  port %d decoded, %s' % (ctx, ', '.join(text)))
 
 
+def run_race(directory, seed):
+    """The packets of both ports of an open race test decoded again: every packet
+    with lines must give its segment back sample for sample, in stimulus order."""
+    races = gen.RACE_OFFSETS[1] - gen.RACE_OFFSETS[0] + 1
+    cubes = (cube.generate(seed, 64 * (races + 1), 8, 1), cube.generate(seed + 17, 64 * 6, 8, 4))
+    for ctx, data in enumerate(cubes):
+        packets = read_packets(os.path.join(directory, 'packets_ctx%d.bin' % ctx))
+        whole = [p for p in packets if pk.unpack_header(p).lines]
+        parts = segment.split_segments(data)
+        if len(whole) != len(parts):
+            raise Failed('port %d: %d packets with lines, the stimulus has %d segments' % (
+                ctx, len(whole), len(parts)))
+        for number, (seen, part) in enumerate(zip(whole, parts)):
+            _, _, decoded = segment.decode_packet(seen)
+            differ = int(np.count_nonzero(decoded != part))
+            if differ:
+                raise Failed('port %d: segment %d of the stimulus: %d samples differ after '
+                             'decoding' % (ctx, number, differ))
+        print('  port %d: %d packets, the %d with lines decode to their segments exactly' % (
+            ctx, len(packets), len(whole)))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--dir', required=True, help='run folder of the bench')
@@ -490,6 +511,8 @@ def main():
     try:
         if name == 'random' or name in gen_random.DIRECTED:
             run_random(args.dir, args.seed, name)
+        elif name in gen.RACE_TESTS:
+            run_race(args.dir, args.seed)
         elif name in gen.STREAM_TESTS:
             if not run_streams(args.dir, name, args.seed):
                 return 0

@@ -654,6 +654,64 @@ def draw_overrun_last_segment(seed):
 gen_random.DIRECTED['bil_overrun_last_segment'] = draw_overrun_last_segment
 
 
+# A context RESET or a disable swept across a start of segment on port 0, one
+# offset a segment, while port 1 streams. Port 0 sends whole segments of W 8 and
+# NB 1, and between two of them the first beat of a segment on its own, which
+# meets the request. The segment numbers depend on which of those beats opened
+# a segment, so the bench numbers the packets itself and compares the rest of
+# each with the model's packet listed here.
+RACE_OFFSETS = (-6, 6)
+RACE_TESTS = {'open_race_reset': 'reset', 'open_race_disable': 'disable'}
+
+
+def write_race_test(out, name, seed):
+    os.makedirs(out, exist_ok=True)
+    races = RACE_OFFSETS[1] - RACE_OFFSETS[0] + 1
+    config = make_config(dict(width=8, bands=1, lossless=True))
+    data = cube.generate(seed, 64 * (races + 1), 8, 1)
+    whole = [r.packet for r in cli.encode_cube(data, config)]
+    drained = segment.encode_segment(data[:0], config, 0, pk.FLAG_RESET).packet
+    beats = []
+    for number, start in enumerate(range(0, data.shape[0], 64)):
+        segment_beats = cli.sensor_beats(data[start:start + 64])
+        beats += segment_beats
+        if number < races:
+            beats.append(segment_beats[0])
+    write_beats(os.path.join(out, 'sensor_0.hex'), beats)
+    write_packets(os.path.join(out, 'packets_0.hex'), whole + [drained])
+
+    other = stream_config(shape(8, 4, segments=6, lossless=True), 1, RING_SIZE)
+    other_data = cube.generate(seed + 17, 64 * 6, 8, 4)
+    other_packets = [r.packet for r in cli.encode_cube(other_data, other)]
+    write_beats(os.path.join(out, 'sensor_1.hex'), cli.sensor_beats(other_data))
+    write_packets(os.path.join(out, 'packets_1.hex'), other_packets)
+
+    settings = dict(race=1, race_disable=int(RACE_TESTS[name] == 'disable'),
+                    race_first=RACE_OFFSETS[0] & 0xFFFFFFFF, race_count=races,
+                    race_beats=64 * 4, line_timeout=LINE_TIMEOUT, gap=85,
+                    watchdog=6_000_000)
+    for c, (port_config, port_data) in enumerate(((config, data), (other, other_data))):
+        work = WORK_BASE + c * WORK_STRIDE
+        ring = RING_BASE + c * RING_STRIDE
+        writes = [(0x10, work & 0xFFFFFFFF), (0x14, work >> 32),
+                  (0x18, work_needed(port_config)),
+                  (0x1C, ring & 0xFFFFFFFF), (0x20, ring >> 32), (0x24, RING_SIZE)]
+        writes += register_writes(port_config)
+        with open(os.path.join(out, 'regs_%d.txt' % c), 'w') as handle:
+            for offset, value in writes:
+                handle.write('%04x %08x\n' % (0x100 * (c + 1) + offset, value))
+        settings.update({'work_needed_%d' % c: work_needed(port_config),
+                         'ring_base_lo_%d' % c: ring & 0xFFFFFFFF,
+                         'ring_base_hi_%d' % c: ring >> 32, 'ring_size_%d' % c: RING_SIZE})
+    with open(os.path.join(out, 'settings.txt'), 'w') as handle:
+        for key, value in settings.items():
+            handle.write('%s %x\n' % (key, value))
+    return '%s: port 0 W 8 NB 1, %d segments with a %s at offsets %d to %d around the next ' \
+        'start of segment; port 1 W 8 NB 4, 6 segments, packets %s' % (
+            name, races + 1, RACE_TESTS[name], RACE_OFFSETS[0], RACE_OFFSETS[1],
+            ' '.join(str(len(p)) for p in other_packets))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--out', required=True)
@@ -672,6 +730,9 @@ def main():
             continue
         write = write_sustained_test if name in SUSTAINED_TESTS else write_stream_test
         print(write(os.path.join(args.out, name), name, test, args.seed))
+    for name in RACE_TESTS:
+        if not wanted or name in wanted:
+            print(write_race_test(os.path.join(args.out, name), name, args.seed))
     # the random run draws its settings from the seed, and is generated only when asked for
     for name in wanted:
         if name == 'random' or name in gen_random.DIRECTED:

@@ -20,6 +20,8 @@ PACKET_TOO_LARGE = 7
 CODED_AREA_FULL = 8
 RESET_DRAIN = 9
 
+OVERRUN_DROPPED_WHOLE = cli.OVERRUN_DROPPED_WHOLE
+
 # bench actions; an early start of segment needs nothing from the bench
 EVENT_NONE = 0
 EVENT_PAUSE = 1

@@ -60,25 +60,7 @@ module tb_top;
   wire [Ports-1:0][WordW-1:0] s_tdata;
   wire [Ports-1:0][1:0] s_tuser;
 
-  logic [AxiIdW-1:0] awid, bid, arid, rid;
-  logic [AxiAddrW-1:0] awaddr, araddr;
-  logic [AxiLenW-1:0] awlen, arlen;
-  logic [2:0] awsize, arsize, awprot, arprot;
-  logic [1:0] awburst, arburst, bresp, rresp;
-  logic [3:0] awcache, arcache;
-  logic awvalid, awready, wlast, wvalid, wready, bvalid, bready;
-  logic arvalid, arready, rlast, rvalid, rready;
-  logic [AxiDataW-1:0] wdata, rdata;
-  logic [AxiStrbW-1:0] wstrb;
-
-  logic [LiteAddrW-1:0] lite_awaddr, lite_araddr;
-  logic [2:0] lite_awprot, lite_arprot;
-  logic lite_awvalid, lite_awready, lite_wvalid, lite_wready, lite_bvalid, lite_bready;
-  logic lite_arvalid, lite_arready, lite_rvalid, lite_rready;
-  logic [LiteDataW-1:0] lite_wdata, lite_rdata;
-  logic [LiteDataW/8-1:0] lite_wstrb;
-  logic [1:0] lite_bresp, lite_rresp;
-  logic irq;
+  `include "tb_top_buses.svh"
 
   ith_payload_top u_dut (
       .clk_i            (clk),
@@ -140,106 +122,6 @@ module tb_top;
       .s_axil_rvalid_o  (lite_rvalid),
       .s_axil_rready_i  (lite_rready),
       .irq_o            (irq)
-  );
-
-  ith_axi_mem_model #(
-      .IdW        (AxiIdW),
-      .AddrW      (AxiAddrW),
-      .DataW      (AxiDataW),
-      .Latency    (Latency),
-      .ExpectCache(3),
-      .ExpectProt (0),
-      .Name       ("ddr")
-  ) u_mem (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .s_axi_awid_i   (awid),
-      .s_axi_awaddr_i (awaddr),
-      .s_axi_awlen_i  (awlen),
-      .s_axi_awsize_i (awsize),
-      .s_axi_awburst_i(awburst),
-      .s_axi_awcache_i(awcache),
-      .s_axi_awprot_i (awprot),
-      .s_axi_awvalid_i(awvalid),
-      .s_axi_awready_o(awready),
-      .s_axi_wdata_i  (wdata),
-      .s_axi_wstrb_i  (wstrb),
-      .s_axi_wlast_i  (wlast),
-      .s_axi_wvalid_i (wvalid),
-      .s_axi_wready_o (wready),
-      .s_axi_bid_o    (bid),
-      .s_axi_bresp_o  (bresp),
-      .s_axi_bvalid_o (bvalid),
-      .s_axi_bready_i (bready),
-      .s_axi_arid_i   (arid),
-      .s_axi_araddr_i (araddr),
-      .s_axi_arlen_i  (arlen),
-      .s_axi_arsize_i (arsize),
-      .s_axi_arburst_i(arburst),
-      .s_axi_arcache_i(arcache),
-      .s_axi_arprot_i (arprot),
-      .s_axi_arvalid_i(arvalid),
-      .s_axi_arready_o(arready),
-      .s_axi_rid_o    (rid),
-      .s_axi_rdata_o  (rdata),
-      .s_axi_rresp_o  (rresp),
-      .s_axi_rlast_o  (rlast),
-      .s_axi_rvalid_o (rvalid),
-      .s_axi_rready_i (rready)
-  );
-
-  tb_top_axi_monitor u_monitor (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .awid_i   (awid),
-      .awaddr_i (awaddr),
-      .awlen_i  (awlen),
-      .awsize_i (awsize),
-      .awburst_i(awburst),
-      .awcache_i(awcache),
-      .awprot_i (awprot),
-      .awvalid_i(awvalid),
-      .awready_i(awready),
-      .wlast_i  (wlast),
-      .wvalid_i (wvalid),
-      .wready_i (wready),
-      .bvalid_i (bvalid),
-      .bready_i (bready),
-      .arid_i   (arid),
-      .araddr_i (araddr),
-      .arlen_i  (arlen),
-      .arsize_i (arsize),
-      .arburst_i(arburst),
-      .arcache_i(arcache),
-      .arprot_i (arprot),
-      .arvalid_i(arvalid),
-      .arready_i(arready),
-      .rlast_i  (rlast),
-      .rvalid_i (rvalid),
-      .rready_i (rready)
-  );
-
-  tb_top_axil u_axil (
-      .clk_i    (clk),
-      .awaddr_o (lite_awaddr),
-      .awprot_o (lite_awprot),
-      .awvalid_o(lite_awvalid),
-      .awready_i(lite_awready),
-      .wdata_o  (lite_wdata),
-      .wstrb_o  (lite_wstrb),
-      .wvalid_o (lite_wvalid),
-      .wready_i (lite_wready),
-      .bresp_i  (lite_bresp),
-      .bvalid_i (lite_bvalid),
-      .bready_o (lite_bready),
-      .araddr_o (lite_araddr),
-      .arprot_o (lite_arprot),
-      .arvalid_o(lite_arvalid),
-      .arready_i(lite_arready),
-      .rdata_i  (lite_rdata),
-      .rresp_i  (lite_rresp),
-      .rvalid_i (lite_rvalid),
-      .rready_o (lite_rready)
   );
 
   tb_top_sensor #(.Port(0)) u_sensor0 (
@@ -309,9 +191,9 @@ module tb_top;
   int overrun_packets[Ports] = '{default: 0};
 
   // Four-stream runs match each packet by the segment number in its header, and
-  // a segment dropped for want of a slot is accounted for by its OVERRUN entry.
-  // An entry with a line count above zero closed its segment as partial, and
-  // that segment still has its packet to come.
+  // a segment dropped for want of a slot is accounted for by its OVERRUN entry,
+  // which has DATA1[31] set. An entry without it closed its segment as partial,
+  // and that segment still has its packet to come.
   bit by_number = 1'b0;
   longint read_cycle[Ports][int];
   bit overrun_flag[Ports][int];
@@ -421,7 +303,7 @@ module tb_top;
       fail($sformatf("TREADY %b %s", s_tready, rst_n ? $sformatf("in cycle %0d after reset",
                                                                     since_release)
                                                    : "while rst_ni is asserted"));
-    if ((!rst_n || since_release <= 2) && (lite_awready || lite_wready || lite_arready))
+    if ((!rst_n || since_release <= 3) && (lite_awready || lite_wready || lite_arready))
       fail($sformatf("register port ready %s", rst_n ? $sformatf("in cycle %0d after reset",
                                                                  since_release)
                                                      : "while rst_ni is asserted"));
@@ -615,10 +497,11 @@ module tb_top;
     $fflush(packet_file[ctx]);
   endfunction
 
-  // one packet at ring offset ring_read[ctx], checked and compared
-  task automatic take_packet(int ctx, output longint length);
-    byte unsigned bytes[$];
+  // the packet at ring offset ring_read[ctx], with its sync, length and padding checked
+  function automatic void read_packet(int ctx, output byte unsigned bytes[$],
+                                      output longint length);
     longint at = ring_read[ctx];
+    bytes.delete();
     for (int i = 0; i < 8; i++) bytes.push_back(ring_byte(ctx, at + i));
     if ({bytes[1], bytes[0]} != 16'h4849)
       fail($sformatf("packet %0d of context %0d at ring offset %h: sync %02h%02h",
@@ -641,6 +524,13 @@ module tb_top;
                        ctx, i, ring_byte(ctx, at + i)));
         break;
       end
+  endfunction
+
+  // one packet at ring offset ring_read[ctx], checked and compared
+  task automatic take_packet(int ctx, output longint length);
+    byte unsigned bytes[$];
+    longint at = ring_read[ctx];
+    read_packet(ctx, bytes, length);
     if (bytes.size() >= 8) numbers_read[ctx][segment_number(bytes)] = 1'b1;
     if (by_number && !loose[ctx]) compare_numbered(ctx, bytes);
     else compare_packet(ctx, received[ctx], bytes);
@@ -872,7 +762,7 @@ module tb_top;
     join
 
     // every port in the first cycle after the cycles the specification keeps
-    // idle: two for the register port, three for the sensor ports
+    // idle, three for the register port and the sensor ports alike
     fork
       u_axil.read_and_write(RegIrqEnable, value, RegIrqEnable, 32'h0000_0101, read_waited,
                             write_waited);
@@ -886,8 +776,8 @@ module tb_top;
                                          waited[p] + 1));
     $display("after reset: register read taken in cycle %0d, write in cycle %0d", read_waited + 1,
              write_waited + 1);
-    if (read_waited < 2 || write_waited < 2)
-      fail("register access taken in the two cycles after reset");
+    if (read_waited < 3 || write_waited < 3)
+      fail("register access taken in the three cycles after reset");
     if (value != 0) fail($sformatf("IRQ_ENABLE read %h in the write's cycle, expected 0", value));
     u_axil.expect_value(RegIrqEnable, 32'h0000_0101);
 
@@ -1074,6 +964,7 @@ module tb_top;
     logic [31:0] status, data0, data1;
     int ctx;
     u_axil.read(RegErrlogStatus, status);
+    if (status[5:0] > 6'd32) fail($sformatf("ERRLOG_STATUS %h: more than 32 entries held", status));
     if (status[8] && !log_overflow) begin
       log_overflow = 1'b1;
       fail("error log overflow: entries were lost");
@@ -1165,10 +1056,10 @@ module tb_top;
     player_done[ctx] = 1'b1;
   endtask
 
-  // segments with an OVERRUN entry and no packet read
+  // segments whose OVERRUN entry marks them dropped whole
   function automatic int whole_drops(int ctx);
     int count = 0;
-    foreach (overrun_entries[ctx][k]) if (!numbers_read[ctx].exists(k)) count++;
+    foreach (overrun_entries[ctx][k]) if (dropped_whole(ctx, k)) count++;
     return count;
   endfunction
 
@@ -1239,6 +1130,9 @@ module tb_top;
       if (overrun_entries[ctx][k] > 1)
         fail($sformatf("context %0d: %0d OVERRUN entries for segment %0d", ctx,
                        overrun_entries[ctx][k], k));
+      if (dropped_whole(ctx, k) && numbers_read[ctx].exists(k))
+        fail($sformatf("context %0d: segment %0d is marked dropped whole and has a packet", ctx,
+                       k));
       if (!numbers_read[ctx].exists(k)) dropped_beats += sensor_segment_beats(ctx, k);
     end
     $display("  port %0d: %0d segments sent, %0d packets read, %0d of %0d expected packets matched (last %0d), %0d with the overrun flag, %0d segments dropped, OVERRUN_BEATS %0d (%0d beats in the dropped segments)",
@@ -1267,12 +1161,18 @@ module tb_top;
         fail($sformatf("context %0d: %0d OVERRUN entries for segment %0d", ctx, entries, k));
       if (read_cycle[ctx].exists(k)) begin
         if (overrun_flag[ctx][k]) flagged++;
+        if (dropped_whole(ctx, k))
+          fail($sformatf("context %0d: the OVERRUN entry of segment %0d marks it dropped whole, and its packet was read",
+                         ctx, k));
         if (entries != 0 && !overrun_flag[ctx][k])
           fail($sformatf("context %0d: an OVERRUN entry for segment %0d, whose packet has no overrun flag",
                          ctx, k));
         if (entries == 0 && overrun_flag[ctx][k] && !log_overflow)
           fail($sformatf("context %0d: the packet of segment %0d has the overrun flag and no OVERRUN entry",
                          ctx, k));
+      end else if (entries != 0 && !dropped_whole(ctx, k)) begin
+        fail($sformatf("context %0d: segment %0d has an OVERRUN entry without DATA1[31] (line count %0d) and no packet",
+                       ctx, k, overrun_line_count(ctx, k)));
       end else if (entries != 0) begin
         dropped++;
         dropped_beats += sensor_segment_beats(ctx, k);
@@ -1302,9 +1202,7 @@ module tb_top;
     if (received[ctx] != 0 && irq_cycles == 0) fail("packets written but irq_o never asserted");
     u_axil.read(ctx_reg(ctx, CtxPackets), value);
     if (value != 32'(received[ctx]))
-      fail($sformatf("context %0d: PACKETS %0d, %0d packets read%s", ctx, value, received[ctx],
-                     value > 32'(received[ctx]) && dropped != 0 ?
-                     "; a segment taken as dropped whole may have had its header-only packet written after the reader stopped" : ""));
+      fail($sformatf("context %0d: PACKETS %0d, %0d packets read", ctx, value, received[ctx]));
     u_axil.expect_value(ctx_reg(ctx, CtxSegments), 32'(count));
     u_axil.expect_value(ctx_reg(ctx, CtxRingWrite), 32'(ring_read[ctx]));
     // the length of an overrun packet is checked by check_packets.py
@@ -1518,6 +1416,7 @@ module tb_top;
   `include "tb_top_random.svh"
   `include "tb_top_sustained.svh"
   `include "tb_top_checks.svh"
+  `include "tb_top_race.svh"
 
   // With +reference=FILE a fault test skips its own fault-free run and compares
   // against the latencies that streams_fault_free wrote, so the suite runs those
@@ -1562,7 +1461,9 @@ module tb_top;
     u_sensor3.seed(seed);
 
     load_settings($sformatf("%s/%s/settings.txt", dir, test_name));
-    if (settings.exists("streams")) begin
+    if (settings.exists("race")) begin
+      if (errors == 0) test_open_race();
+    end else if (settings.exists("streams")) begin
       if (errors != 0) $finish;
       by_number = 1'b1;
       watchdog_limit = setting("watchdog");

@@ -7,16 +7,18 @@ localparam int unsigned ActionCommit = 3;
 localparam int unsigned ActionShadow = 4;
 localparam int unsigned ActionBurst = 5;
 localparam logic [3:0] ErrCodedAreaFull = 4'd8;
+localparam logic [3:0] ErrTooLarge = 4'd7;
 localparam logic [15:0] CtxErrors = 16'h64;
 localparam logic [15:0] CtxBudget = 16'h34;
 
 int logged[Ports][string];
 int expected_log[Ports][string];
 int area_full_entries[Ports] = '{default: 0};
+bit too_large_logged[2][Ports][int];
 string area_full_text[Ports][$];
 int burst_until[Ports] = '{default: 0};
 
-// line count of each OVERRUN entry, by phase, port and segment number
+// DATA1 of each OVERRUN entry, by phase, port and segment number
 longint overrun_lines[2][Ports][int];
 
 // RING_WRITE as the interrupt handler read it: bytes written since enable, and
@@ -50,18 +52,6 @@ endfunction
 // these taken before the first drop.
 localparam longint InputFifoBeats = 2108;
 
-// Cycles the reader goes on polling, after its port's last beat and last
-// packet, before it takes a trailing segment with a line count of zero as
-// dropped whole.
-localparam longint TrailingSettle = 50_000;
-
-longint player_done_cycle[Ports] = '{default: -1};
-
-always @(posedge clk)
-  for (int c = 0; c < Ports; c++)
-    if (!player_done[c]) player_done_cycle[c] = -1;
-    else if (player_done_cycle[c] < 0) player_done_cycle[c] = cycle;
-
 // The model closes this segment by an overrun, so its packet must come.
 function automatic bit expected_overrun(int ctx, int number);
   if (number < 0 || number >= expected_length[ctx].size()) return 1'b0;
@@ -69,27 +59,20 @@ function automatic bit expected_overrun(int ctx, int number);
       expected_data[ctx][expected_start[ctx][number] + 2][1];
 endfunction
 
-// An OVERRUN entry with a line count above zero closes its segment as partial,
-// and its packet is still to come. A count of zero is logged both for a segment
-// dropped whole, which has no packet, and for one whose FIFO overran inside its
-// first line after its first beat was taken, which has the header-only packet.
-// The entry cannot tell them apart. Packets come in segment order, so once a
-// later segment's packet is read the segment was dropped. A trailing one is
-// taken as dropped only after TrailingSettle quiet cycles, and the PACKETS
-// check fails if its packet comes later still.
+// DATA1[31] of an OVERRUN entry marks a segment dropped whole, which has no
+// packet. Without it the entry closed its segment as partial, also at H = 0,
+// and that segment's packet is still to come.
+localparam logic [31:0] OverrunDroppedWhole = 32'h8000_0000;
+localparam logic [31:0] OverrunLinesMask = 32'h0000_007F;
+
 function automatic bit dropped_whole(int ctx, int number);
-  longint quiet_from;
-  if (!overrun_entries[ctx].exists(number)) return 1'b0;
-  if (overrun_lines[phase][ctx].exists(number) && overrun_lines[phase][ctx][number] != 0)
-    return 1'b0;
-  if (expected_overrun(ctx, number)) return 1'b0;
-  if (last_number[ctx] > number) return 1'b1;
-  if (player_done_cycle[ctx] < 0) return 1'b0;
-  quiet_from = player_done_cycle[ctx];
-  if (last_number[ctx] >= 0 && read_cycle[ctx].exists(last_number[ctx]) &&
-      read_cycle[ctx][last_number[ctx]] > quiet_from)
-    quiet_from = read_cycle[ctx][last_number[ctx]];
-  return cycle - quiet_from >= TrailingSettle;
+  if (!overrun_lines[phase][ctx].exists(number)) return 1'b0;
+  return (overrun_lines[phase][ctx][number] & longint'(OverrunDroppedWhole)) != 0;
+endfunction
+
+function automatic int overrun_line_count(int ctx, int number);
+  if (!overrun_lines[phase][ctx].exists(number)) return -1;
+  return int'(overrun_lines[phase][ctx][number] & longint'(OverrunLinesMask));
 endfunction
 
 function automatic string entry_key(int code, int number, longint detail);
@@ -111,6 +94,7 @@ function automatic void load_expected_log(int ctx);
   string key;
   expected_log[ctx].delete();
   logged[ctx].delete();
+  too_large_logged[phase][ctx].delete();
   area_full_entries[ctx] = 0;
   area_full_text[ctx].delete();
   ring_total[ctx] = 0;
@@ -136,14 +120,27 @@ function automatic void log_entry(int ctx, logic [31:0] data0, logic [31:0] data
   string key;
   if (random_run() && data0[27])
     fail($sformatf("error log entry %h %h: reserved bit 27 of word 0 set", data0, data1));
-  if (ctx >= Ports) return;
-  if (data0[31:28] == ErrOverrun) overrun_lines[phase][ctx][int'(data0[23:0])] = longint'(data1);
-  // DATA1 of CODED_AREA_FULL is not specified, so only code, context and segment count
+  if (ctx >= Ports) begin
+    fail($sformatf("error log entry %h %h names context %0d of %0d", data0, data1, ctx, Ports));
+    return;
+  end
+  if (data0[31:28] == ErrOverrun) begin
+    overrun_lines[phase][ctx][int'(data0[23:0])] = longint'(data1);
+    if ((data1 & ~(OverrunDroppedWhole | OverrunLinesMask)) != 0 || data1[6:0] > 7'd64 ||
+        (data1[31] && data1[6:0] != 0))
+      fail($sformatf("context %0d: OVERRUN entry of segment %0d with DATA1 %h, expected a line count of 0 to 64, or 0 with bit 31 for a segment dropped whole",
+                     ctx, data0[23:0], data1));
+  end
+  // the scheduler's entry is in the log before the segment's pack job starts
+  if (data0[31:28] == ErrTooLarge) too_large_logged[phase][ctx][int'(data0[23:0])] = 1'b1;
+  if (data0[31:28] == ErrCodedAreaFull && too_large_logged[phase][ctx].exists(int'(data0[23:0])))
+    fail($sformatf("context %0d: CODED_AREA_FULL entry of segment %0d after its PACKET_TOO_LARGE entry",
+                   ctx, data0[23:0]));
   if (data0[31:28] == ErrCodedAreaFull) begin
     area_full_entries[ctx]++;
     area_full_text[ctx].push_back($sformatf("segment %0d detail %h", data0[23:0], data1));
-    key = entry_key(int'(data0[31:28]), int'(data0[23:0]), 0);
-  end else key = entry_key(int'(data0[31:28]), int'(data0[23:0]), longint'(data1));
+  end
+  key = entry_key(int'(data0[31:28]), int'(data0[23:0]), longint'(data1));
   if (logged[ctx].exists(key)) logged[ctx][key]++;
   else logged[ctx][key] = 1;
 endfunction
@@ -310,40 +307,24 @@ function automatic int key_number(string key);
   return number;
 endfunction
 
-// Every entry the model expects, exactly once, and no other. A CODED_AREA_FULL
-// line of the model carries the number of groups whose area ended, and the
-// segment must log from one entry up to that many.
+// Every entry the model expects, exactly once, and no other, in any order. A
+// segment whose codewords stopped at their areas has one CODED_AREA_FULL entry
+// with the number of those groups, and it may come before or after the
+// segment's BUDGET_STUB entry.
 task automatic check_entries(int ctx, output int total);
   int fd;
   total = 0;
   foreach (expected_log[ctx][key]) begin
     int seen = logged[ctx].exists(key) ? logged[ctx][key] : 0;
-    int code, number;
-    longint detail;
-    void'($sscanf(key, "%h %h %h", code, number, detail));
-    if (overrun_segment(ctx, number)) continue;
-    if (code == ErrCodedAreaFull) begin
-      string area_key = entry_key(code, number, 0);
-      seen = logged[ctx].exists(area_key) ? logged[ctx][area_key] : 0;
-      if (seen < 1 || seen > int'(detail))
-        fail($sformatf("context %0d: %0d CODED_AREA_FULL entries for segment %0d, expected 1 to %0d (groups whose area ended)",
-                       ctx, seen, number, detail));
-    end else if (seen != expected_log[ctx][key])
-      fail($sformatf("context %0d: error log entry %s seen %0d times, expected once", ctx,
-                     entry_text(key), seen));
+    if (overrun_segment(ctx, key_number(key))) continue;
+    if (seen != expected_log[ctx][key])
+      fail($sformatf("context %0d: error log entry %s seen %0d times, expected %0d", ctx,
+                     entry_text(key), seen, expected_log[ctx][key]));
   end
   foreach (logged[ctx][key]) begin
-    int number = key_number(key);
     total += logged[ctx][key];
-    if (overrun_segment(ctx, number)) continue;
-    if (key.substr(0, 1) == "8 ") begin
-      bit known = 1'b0;
-      foreach (expected_log[ctx][want])
-        if (want.substr(0, 1) == "8 " && key_number(want) == number) known = 1'b1;
-      if (!known)
-        fail($sformatf("context %0d: %0d CODED_AREA_FULL entries for segment %0d, whose groups all fit their areas in the model",
-                       ctx, logged[ctx][key], number));
-    end else if (!expected_log[ctx].exists(key))
+    if (overrun_segment(ctx, key_number(key))) continue;
+    if (!expected_log[ctx].exists(key))
       fail($sformatf("context %0d: error log entry %s (%0d times) not expected", ctx,
                      entry_text(key), logged[ctx][key]));
   end
@@ -382,7 +363,7 @@ task automatic check_overrun_beats(int ctx, output int incomplete_min, output in
       closed++;
       if (detail == 0 && expected_overrun(ctx, number)) first_line++;
       sent += sensor_segment_beats(ctx, number);
-      lines += detail;
+      lines += detail & longint'(OverrunLinesMask);
     end
   end
   u_axil.read(ctx_reg(ctx, CtxOverrunBeats), overrun);
