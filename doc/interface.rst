@@ -94,7 +94,8 @@ start of segment while a segment is open      the open one is closed as partial 
 Every segment that opens takes the next segment number of its context, also
 one that is dropped whole for want of a free slot. A lost segment thus leaves a
 gap in the numbers of the context's packets, and its OVERRUN entry carries the
-missing number. A closed segment keeps its true line count H (0 to 64). A segment closed with
+missing number and sets DATA1[31], which tells it from a segment closed by an
+overrun inside its first line (H = 0, with its header-only packet). A closed segment keeps its true line count H (0 to 64). A segment closed with
 H = 0 gives a header-only packet. A line left incomplete by an early close is
 completed with 0x8000 before the segment ends, so the transform always receives
 whole lines and ignores the lines at H and beyond. Disabling a context with a
@@ -353,7 +354,9 @@ DATA1      code specific detail, below
 ================== =============================================================
 code               DATA1
 ================== =============================================================
-OVERRUN, DROPOUT   line count of the segment
+OVERRUN            [6:0] line count of the segment, [31] set for a segment
+                   dropped whole (it has no packet, and its line count is 0)
+DROPOUT            line count of the segment
 FIREWALL           byte offset of the refused burst
 AXI_RESPONSE       [1:0] response, [4] set for a write; after a read error,
                    the read errors of the same context share its entry until
@@ -565,7 +568,9 @@ draws no new work. The allocation of a segment starts only when its ring has roo
 for a packet of the whole budget plus 32 bytes, or is empty, so a context whose
 software is late never holds another context's packets. RING_WRITE moves past the packet only after the B response of
 its last burst, and only forward (modulo the ring). Software consumes packets
-and then writes RING_READ.
+and then writes RING_READ. A disable and the next enable of a payload context
+keep RING_WRITE, RING_READ and the counters of the context, which only rst_ni
+clears, so the packets of the next enable follow the last ones in the ring.
 
 The scheduler sees the room of each ring three clocks late, computed from
 RING_WRITE and RING_READ registered in the core, and the empty-ring and archive
@@ -629,7 +634,8 @@ the packet numbers of the context keep no gap.
 
 rst_ni resets every register, counter and pointer. No port accepts a transfer
 while it is asserted, nor in the two cycles after its release (three for the
-sensor ports), and the first transfer after that is accepted normally.
+sensor ports and the register port), and the first transfer after that is
+accepted normally.
 
 Shared engines
 --------------
@@ -734,15 +740,20 @@ buckets:
 
 * every clock ``b_c`` gains ``N w_c`` while it is below its cap ``1024 w_c S``
   (4 quanta in lane cycles). It can pass the cap by two clocks' gain.
-* a dispatch takes ``e_c S`` from ``b_c``, and a report adds ``(e_c - cycles) S``.
+* a dispatch takes ``max(e_c, 32 NB N) S`` from ``b_c``, and a report adds
+  ``(e_c - cycles) S``. ``32 NB`` is the treeprep time of a full group of the
+  context, so ``32 NB N`` lane cycles are its share of treeprep, and a context
+  of cheap groups (a saturated stream, for example) cannot take more than its
+  weight's share of treeprep either. A group of fewer rows is charged the same,
+  which only slows the context that sends partial group rows.
 * a context with ``b_c < 0`` is passed over even when lanes are idle. Idle
   lanes are not lent.
 
 With every context backlogged, each context's lane cycles approach ``w_c / S`` of
 the ``N`` lanes, and a context without work leaves its share unused. Because
 ``N w_c`` is gained per clock and ``cost S`` is charged, no division is needed.
-The products with ``S`` are pipelined: a charge uses ``e_c S`` as computed within
-the last 16 clocks, and a report reaches the bucket 8 clocks after it is
+The products with ``S`` are pipelined: a charge uses the product as computed
+within the last 18 clocks, and a report reaches the bucket 8 clocks after it is
 accepted.
 
 Wait bound
@@ -766,9 +777,9 @@ scheduler. Before it, at most ``S - w_c + K - 1`` groups of other contexts are
 dispatched, at most ``w_j + 1`` per context ``j``. The bound needs at least one
 enabled lane.
 
-After a dispatch the bucket needs at most ``ceil(e_c S / (N w_c))`` clocks to be
-non-negative again, ``ceil(W_c S / (N w_c))`` at the worst case, plus the refill
-for any report that found the group dearer than its estimate.
+After a dispatch the bucket needs at most ``ceil(max(e_c, 32 NB N) S / (N w_c))``
+clocks to be non-negative again, ``ceil(W_c S / (N w_c))`` at the worst case,
+plus the refill for any report that found the group dearer than its estimate.
 
 For example, at NB = 8 and W = 32 with four contexts of weights 4, 2, 1 and 1
 (``S = 8``, ``K = 4``) and eight lanes, a full group loads in 256 clocks of
