@@ -148,14 +148,14 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | four streams, 9/7 at 2.0 bpppb, BIN_CAP 2.0 bins a coefficient, weights in proportion to the rates, six segments each, lending mode | 1.000 samples a clock taken, every packet equal to the model's; 0.796 samples a clock from the first beat to the last packet; in strict share one segment of the NB 1 stream is dropped for want of a slot | one sample a clock, no drop (target 1) | `make test`, bench `top` (`streams_97_2bpppb_rate_cap_lending`, `streams_97_2bpppb_rate_cap`) |
 | four streams, two of them BIL, 9/7 at 2.0 bpppb | 1.000 samples a clock taken, no beat dropped, every packet equal to the model's, 0.605 end to end; staging adds 2.0 B written and 2.0 B read per BIL sample | target 1; 4 B a sample by the specification (NB a multiple of 8) | `make test`, bench `top` (`streams_97_2bpppb_bil`) |
 | one BIL stream against BIP (5/3 and 9/7, NB 8 and 13, W 24 and 32, dropouts and short lines that stop inside a band row) | 8 of 8 packets equal to the model's BIP packets at one sample a clock | all | `make test`, bench `top` (`bil_*`) |
-| fair share of lane cycles at the top, strict share, weights 4:2:1:1, one lossless stream, every window of 256 dispatches | worst 1.6%, 1.7%, 2.6% and 2.5% from the weight shares | 5% (target 2) | `make test`, bench `top` (`streams_fair_share`) |
-| fair share of lane cycles, modelled lanes, strict share, the same weights | worst 4.1% and 3.3% (seeds 1 and 2); a context without work leaves its share idle, lending gives one context 0.999 of the lanes | 5% (target 2) | `make test`, bench `sched` |
-| longest wait for a lane in strict share | 6,509 cycles at the top (weight 1, bound 148,716 from the largest dispatch-to-result time seen); 4,032 against a bound of 19,368 to 26,628 with modelled lanes (weight 2, bound 24,208, seed 2) | the bound of `doc/interface.rst` | `make test`, benches `top` (`streams_fair_share`) and `sched` |
+| fair share of lane cycles at the top, strict share, weights 4:2:1:1, one lossless stream, every window of 256 dispatches | worst 1.1%, 1.5%, 2.0% and 2.4% from the weight shares | 5% (target 2) | `make test`, bench `top` (`streams_fair_share`) |
+| fair share of lane cycles, modelled lanes, strict share, the same weights | worst 3.5% and 3.7% (seeds 1 and 2); a context without work leaves its share idle, lending gives one context 0.999 of the lanes | 5% (target 2) | `make test`, bench `sched` |
+| longest wait for a lane in strict share | 6,509 cycles at the top (weight 1, bound 146,857 from the largest dispatch-to-result time seen); 4,702 against bounds of 19,368 to 26,628 with modelled lanes (weight 2, bound 24,208) | the bound of `doc/interface.rst` | `make test`, benches `top` (`streams_fair_share`) and `sched` |
 | share of vdwt cycles, weights 4:2:1:1, strict and lending, and with one context sending H = 1 segments | worst 0.7% from the weight shares; a lone context at a share of 0.5 draws 0.4995 (strict) and 0.966 (lending) | 5% | `make test`, bench `vdwt` |
-| other streams' segment latency under a fault, four streams, every segment of the three other streams against the fault-free run (24 segments) | worst all-saturated 1.351, dropout 1.304, context reset 1.200, one-line segments 1.203, noise 1.003, unread ring 1.035; mean 0.975 to 1.025; every packet of the other streams byte-identical | at most 1.10 (use case 3) | `make test`, bench `top` (`streams_fault_*`) |
+| other streams' segment latency under a fault, four streams, every segment of the three other streams against the fault-free run (24 segments) | worst all-saturated 1.055, dropout 1.304, context reset 1.197, one-line segments 1.203, noise 1.003, unread ring 1.035; mean 0.967 to 1.015; every packet of the other streams byte-identical | at most 1.10 (use case 3) | `make test`, bench `top` (`streams_fault_*`) |
 | archive variant, use case 6: eight queues, 19 jobs (5/3 lossless, 9/7 at 1.0 and 2.0 bpppb, BIP and BIL, W 8 to 32, NB 1 to 16, quality order, ROI, 1 to 3 segments with partial last segments) | every job buffer and completion record equal to the model's; with queue 5 aborted mid-job the other 15 entries byte-identical, an ABORTED record, Q_HEAD at the old Q_TAIL, 2 entries skipped, and the next entry DONE | use case 6 | `make test`, bench `archive` (`use_case_6`) |
 | archive variant, faults on one queue | job buffers too small (stubs, TRUNCATED), twelve refused descriptors (every check, with its entry and word 13) and a cube read answered with an error (ERROR record, context halted until RESUME): records equal to the model's, the other queues byte-identical | all | `make test`, bench `archive` (`truncated`, `refused`, `axi_error`) |
-| fair share of lane cycles, archive, eight queues weighted 1:1:1:1:2:2:3:3, 36 windows from the first dispatch after every queue had one | worst 3.2%, 1.7%, 3.1% and 2.5% (weight 1), 1.6% and 0.9% (weight 2), 0.6% and 1.4% (weight 3) | 5% (target 2) | `make test`, bench `archive` (`fair_share`) |
+| fair share of lane cycles, archive, eight queues weighted 1:1:1:1:2:2:3:3, 36 windows from the first dispatch after every queue had one | worst 2.9%, 1.6%, 2.6% and 2.5% (weight 1), 2.0% and 1.4% (weight 2), 0.6% and 1.3% (weight 3) | 5% (target 2) | `make test`, bench `archive` (`fair_share`) |
 | archive queue protocol: tails written while queues run on rings of 2 to 16, aborts of empty, idle, disabled and busy queues, across the wrap and twice, restart after an abort, a context disabled or reset in mid-job, a job-buffer write answered with an error, random mixes and random aborts under memory stalls | 13 of 13 runs pass, every job buffer, completion record, head pointer and error entry as the model and the specification give them | use case 6 | `make test`, bench `archive` (`queue_tail`, `abort_restart`, `abort_disabled`, `queue_enable`, `write_error`, `disable_mid_job`, `reset_mid_job`, `random_mix`, `random_abort`, `tail_race`) |
 | archive queues, requests forced in their exact cycle: RESET between a job start and csr's answer, ABORT in the cycle of the disable, a disable during an abort, ABORT of a disabled queue after Q_ENTRIES was rewritten, Q_TAIL in the abort cycle and in the cycle Q_HEAD moves, a stub entry raised 100 cycles after its packet, a ring and input window shrunk under a descriptor read in flight | the full jobq runs of seeds 1 and 2 and each case on its own pass; before the fixes six of the eight fail (the two Q_TAIL cases passed already); the top-level `archive` runs pass on this version | use case 6 | `make test`, bench `jobq` (`+test=` names each case) |
 | archive faults found by reading: a budget stub with no room left in the job buffer whose BUDGET_STUB entry comes 100 cycles after its packet, a job-buffer write refused in the second of three packets, an ABORT of a disabled queue after Q_ENTRIES was made smaller than Q_HEAD, and an enable with Q_HEAD or Q_TAIL outside Q_ENTRIES | before the fixes each failed: the stub record was written before its entry (assertion `packet_entries_in_job` at 8.5 us), the ERROR record counted 5,312 bytes and 3 packets for 2,624 and 1, Q_SKIPPED grew by 65,535 for 1, and the context ran instead of halting; after them all pass, with the full jobq runs of seeds 1 and 2, the csr runs and the pack runs; all 21 top-level `archive` runs of `dv/tests.list` pass on this version, the new `queue_shrink` among them (the same enable and ABORT through the registers, with a RESET and a RESUME of the halted context, one CONFIG_INVALID entry with detail 0x200 and the RESET_DRAIN entry of epoch 2), and `write_error` now compares words 9 and 10 with the model (3,488 bytes, 1 packet) | use case 6 | `make test`, benches `jobq` (`unfit_stub`, `write_refused`, `abort_shrunk_ring`) and `csr` (`+test=archive`, `queue_index`) |
@@ -172,8 +172,8 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | word growth, worst 3D gain | 21.3 (5/3), 100.4 (9/7) | fits the 32-bit word | `python3 -m ith_model bounds` in `dv/model` |
 | fixed-point 9/7 against float64, per coefficient | rounding alone: max 0.41, RMS 0.048; with the constants: max 406, RMS 7.0 on coefficients up to 1.1e6 | stated in the algorithm specification | `python3 -m ith_model error` in `dv/model` |
 | proofs | every proof unbounded: mem_quota (k-induction, read and write sides), mem_window and mem_io (the job queues' input window and descriptor ring), sched_once, sched_wait (wait bound), ring_forward (RING_WRITE only forward); mutants M06 and M12 proved equivalent | proved invariants | `make formal` |
-| mutants | 26 killed, 2 proved equivalent (M06, M12), 2 waived as equivalent (M03, M09); M13 and M14 left the table with the old treeprep lines, and M32 and M33 were drawn in the new treeprep files | all killed or waived | `make mutants` |
-| worst setup slack at the slow corner after synthesis, ideal clock, no wires | csr +632, ingest +66, mem +294, mqc +453, specdwt +535, treeprep +377, sched +175, rda +71, pack +118, hdwt +237, vdwt +194, bpc +194, jobq +393 ps | 0 at 1,739 ps | `make synth-UNIT` (`syn/README.md`) |
+| mutants | 27 killed, 2 proved equivalent (M06, M12), 2 waived as equivalent (M03, M09); M13 and M14 left the table with the old treeprep lines, and M32 and M33 were drawn in the new treeprep files | all killed or waived | `make mutants` |
+| worst setup slack at the slow corner after synthesis, ideal clock, no wires | csr +602, ingest +66, mem +294, mqc +453, specdwt +597, treeprep +377, sched +141, rda +71, pack +144, hdwt +237, vdwt +194, bpc +194, jobq +393 ps | 0 at 1,739 ps | `make synth-UNIT` (`syn/README.md`) |
 | ith_payload_top synthesized whole, before sizing, on the version before the coded-area stop | 2,396,608 cells with 1,629 RAM macros; worst setup slack -955 ns on the unbuffered reset copy of ith_csr into its AXI4-Lite registers and readies, -563.2 ps without it (ith_specdwt lifting stages), 315 failing endpoints | 0 at 1,739 ps | `make synth-top` (`syn/README.md`, whole top) |
 
 We read target 4 as "at most 2% worse than the float64 model": the fixed-point
@@ -186,9 +186,10 @@ Each line is a missed target, a feature not built yet, a test that fails, or a
 weakness found by reading or by a probe.
 
 - This version is not a release. Every feature is built, and no known issue
-  is data corruption or a hang, but a release must also pass `make pnr`, the
-  gate-level test of `make gate` and timing of the whole top, and all three
-  fail (below).
+  is data corruption or a hang, but a release must also be laid out block by
+  block and meet timing as a whole top. Layout covers two units, and the whole
+  top has not been synthesized since this version's timing changes (below).
+  `make gate` passes.
 
 - Target 1 at the top is met in steady state at the bin cap rule of the
   interface specification: with 1.94 bins a coefficient (BIN_CAP 0x01F) and
@@ -233,11 +234,11 @@ weakness found by reading or by a probe.
   want of a slot. The drop is numbered, logged and counted as the
   specification requires, and every packet written equals the model's. The
   lending twin passes (0.796 end to end).
-- Use case 3 misses its latency limit for four faults now that every segment
+- Use case 3 misses its latency limit for three faults now that every segment
   of the other streams is compared with the fault-free run (eight segments a
-  stream): the worst ratio is 1.351 (all-saturated), 1.304 (dropout), 1.200
-  (context reset) and 1.203 (one-line segments), with mean ratios of 0.97 to
-  1.03. Noise (1.003) and the unread ring (1.035) pass. Every packet of the
+  stream): the worst ratio is 1.304 (dropout), 1.197 (context reset) and 1.203
+  (one-line segments), with mean ratios of 0.97 to 1.02. The all-saturated
+  fault (1.055), noise (1.003) and the unread ring (1.035) pass. Every packet of the
   other streams is byte-identical to the fault-free run. The worst segments
   come from single segments whose latency swings between about 0.8 and 1.2
   times the fault-free run. In `make test` five of the fault runs start
@@ -246,7 +247,7 @@ weakness found by reading or by a probe.
   first. The stage figures below were read when every fault test ran its own
   fault-free run first, so its fault run followed it. The top bench prints the
   milestones of every segment in both runs (`milestones` lines). Under the
-  all-saturated fault the
+  all-saturated fault, before the bucket charge below, the
   transform of the other streams ends within 254 cycles of the fault-free run
   and the rise is in coding: in seven of its eight segments port 1's last group
   is coded 4.1k to 8.7k cycles later (segment 4: 41,929 against 33,277 cycles
@@ -263,14 +264,18 @@ weakness found by reading or by a probe.
   2.9k and 7.0k cycles longer, its last group coded 203 cycles later). rda and
   pack take one segment at a time, and rda starts a segment while pack still
   writes the one before, so a segment that completes then can wait for two
-  packets of other streams. A bucket charge of at least N loads a group, which
-  would share treeprep by weight, makes the `sched` bench's fair share fail
-  (0.770), because that bench models treeprep at 64 clocks a group, a quarter
-  of 32 NB; it was not run at the top. Starting rda only while pack is idle
-  passes the `sched` bench (seeds 1 and 2) and has not been run at the top
-  either, so neither change is in the RTL.
+  packets of other streams. The bucket now charges a group at least its
+  treeprep load in lane cycles (`32 NB N`), which shares treeprep by weight.
+  With it the all-saturated fault's worst ratio falls from 1.351 to 1.055
+  (mean 0.967), the reset fault's is 1.197, and the dropout and one-line
+  faults keep 1.304 and 1.203 with the same segments. The `sched` bench now
+  loads a group in 32 NB clocks at NB 2, and its fair share is 3.5% and 3.7%
+  (seeds 1 and 2). Letting rda start a segment only while pack holds no other
+  context's packet was tried at the top with that charge and is not in the
+  RTL: the dropout fault rose to 1.325 and `streams_sustained_lending` left its
+  band (ports 1 and 2 at 0.947 and 0.937).
 - Target 2 in the archive variant passes with the weight-1 queues at up to
-  3.2% (4.0% on the version before), within one group of the limit: a weight-1 queue gets about 18 of 256
+  2.9% (3.2% on the version before), within one group of the limit: a weight-1 queue gets about 18 of 256
   dispatches, so one group is about 5.4% of its share and another seed or
   cost mix can go over 5%. The sched bench prints a miss above 5% without
   failing.
@@ -311,42 +316,31 @@ weakness found by reading or by a probe.
   ith_specdwt's lifting stages, where the hierarchy cuts what abc optimized
   flat in the unit run. ith_bpc's distortion stage into its coder (-205.8 ps)
   and pack's item queue (-100.2 ps) fail too (`syn/README.md`, whole top).
-  None is fixed yet, and the run was not sized. `ith_archive_top` has still not
+  Each of these paths now has an RTL change that passes on the unit alone,
+  run with the hierarchy kept (`syn/README.md`, changes since that run), but
+  the whole top has not been synthesized again, and the run was not sized. `ith_archive_top` has still not
   been synthesized: its second run was stopped by the kernel for memory after
   1 h 51 min in the coarse passes at 9.6 GB. Four units pass alone inside
-  the 10% margin that wires will take: ith_pack (+118.2 ps), ith_ingest
-  (+66.1 ps, +440.9 ps after sizing), ith_sched (+174.6 ps) and ith_rda
+  the 10% margin that wires will take: ith_pack (+143.9 ps), ith_ingest
+  (+66.1 ps, +440.9 ps after sizing), ith_sched (+141.2 ps) and ith_rda
   (+71.1 ps). ith_bpc was not synthesized after its close stage.
-- Layout (`make pnr`) has not finished on any unit, after four attempts.
-  ith_csr (33,795 cells) and one ith_mqc coder at 12 codewords (32,248 cells)
-  reach the end of global routing with setup met at WC (+1.20 and +1.75 ps)
-  and hold met at BC (+30.05 and +19.74 ps), in 47 and 39 minutes
-  (`syn/README.md`, Layout). Detailed routing needs about 9 GB a run and had
-  not passed 30% of its first iteration after 25 minutes, and in every attempt it had to be stopped for memory beside
-  the whole-top synthesis and the other work. So there are no routed, DRC or
-  post-route figures, and no other unit has been laid out.
-- The gate-level packet test does not pass, because no netlist of the
-  reduced top has been simulated. The sizes of `ith_pkg` come from defines with
-  the product's values as defaults, and a reduced payload top (two ports, two
-  lanes, W up to 32, NB up to 16, the smallest the defines allow) is built from
-  the same RTL. Its packet bench passes on the RTL in Verilator, with the packet
-  of both cases equal to the model's. Its synthesis has not finished in three
-  attempts: the techmapped design takes about 4 GB and Yosys spends over half
-  an hour before abc (`dv/gate/README.md`), and each run was stopped for memory
-  or time beside the whole-top synthesis. About 150,000 bits of small arrays
-  stay in flops; a define that lets the gate run put them in macros, with the
-  product's 4,096-bit limit as default, has not been built. The reset X check
-  passes on the netlists of ith_csr, ith_ingest and ith_mem, the units that
-  drive the top's control outputs, one unit at a time.
-- The `2 K_max + 4` clocks a context waits before it leaves the draining
-  state assume ingest's two-deep open queue. The assertion
-  `open_within_drain_lag` in `ith_core` checks that every open arriving after
-  its context left the running state comes within that lag, but no run has
-  produced such a late open, so it has never been seen to fire or pass on one.
-  Its cover point `open_after_running` is the one cover point the suite does
-  not hit (32 of 33), which `make coverage` reports as a listed known issue. A
-  context RESET in the cycle a new segment starts would reach it; that test
-  has not been written.
+- Layout covers two of the thirteen units. `make pnr` lays out ith_csr whole
+  and one ith_mqc coder at 12 codewords, and both pass with every net routed,
+  no DRC violation and positive setup and hold slack at both corners (WC setup
+  +6.0 and +6.7 ps, BC hold +28.8 and +19.6 ps, `syn/README.md`, Layout). The
+  two runs were made with the flow's targets in two steps rather than by `make
+  pnr` in one go. No other unit has been laid out, and ith_ingest at two
+  contexts failed in clock tree synthesis, where detailed placement could not
+  legalize its hold buffers.
+- The gate-level check covers a reduced payload top. `make gate` passes on this
+  version in one run of 57 minutes: the reduced top (two ports, two lanes, W
+  up to 32, NB up to 16, small arrays in macros) synthesizes in 25 minutes to
+  1,242,933 cells, both packet cases pass on its netlist in Icarus with their
+  packets equal to the model's and no unknown control output after reset, and
+  the reset X checks of ith_csr, ith_ingest and ith_mem pass
+  (`dv/gate/README.md`). Icarus runs the netlist with each gate written as a
+  primitive from its Liberty function, because the vendor cell models would
+  need about 14 GB; the two agree on the three units' netlists from X.
 - A codeword stopped at its coded-store area sets the packet's truncated
   flag and raises one CODED_AREA_FULL entry, held at the pack job so that the
   allocation keeps its timing (`sched` bench, 89 segments with stops a seed;
@@ -356,14 +350,6 @@ weakness found by reading or by a probe.
   the log took first, but the model's archive records always put
   CODED_AREA_FULL first. No test has a job whose first two entries come from
   one such segment, so the two have not been compared there.
-- An OVERRUN entry with line count 0 is logged both for a segment dropped
-  whole (no packet) and for one closed by an overrun inside its first line
-  (a header-only packet), and the specification gives software no way to tell
-  them apart or a bound on when the packet is written. The top bench takes such
-  a segment as dropped once a later segment's packet is read, or after 50,000
-  quiet cycles (`dv/README.md`). A bit of DATA1 set only for a whole drop would
-  settle it; it is not built. `bil_overrun_first_line` forces the H = 0 case and
-  passes.
 - No cube the random runs draw fills a coded area in the model, so their
   CODED_AREA_FULL check is never exercised at the top, and we found no legal
   stimulus that does. An area holds 32 bits a coefficient plus 64 bytes. In the
@@ -403,7 +389,18 @@ weakness found by reading or by a probe.
   of 15 to 20, took 3,320 s. Lint, elab, formal (11 proofs) and mutants (27
   killed, 2 proved, 2 waived) passed, the test step's 444 runs passed or
   failed as listed, and coverage failed only on the cover point
-  `open_after_running`, which is now listed. The half hour on an idle machine
-  is still an estimate.
-- Lines of `ith_lift_step` (71 points) and the flush of `ith_fifo_ram` are
-  never reached, which leaves the shared modules at 64%.
+  `open_after_running`, which the open race tests now reach. The CI run of
+  that version took 2,020 s. A local `.ci/run` of this version (`JOBS=3`,
+  `VERILATOR_JOBS=2`, `FORMAL_JOBS=2`), beside a detailed route and the
+  gate-level run, took 3,105 s. Lint, elab, formal (11 proofs) and the mutants
+  passed, 446 test runs passed or failed as listed, and the test step failed
+  on the two seeds of the `ingest` bench, whose expected OVERRUN entries did
+  not yet set DATA1[31], and on a coverage exclusion of `ith_pack_stream`,
+  which now has points. Both were fixed after the run. The `ingest` runs, the
+  mutants (27 killed, 2 proved, 2 waived) and the coverage report of that
+  run's data (lines 98.9%, branches 98.8%, 33 of 33 cover points) were then
+  run again on their own and pass.
+- In the local coverage run of this version, 101 points of `ith_lift_step`
+  (which now holds the carry-save tree of ith_specdwt) and 9 of the flush of
+  `ith_fifo_ram` were never reached, which leaves the shared modules at 61.8%
+  of lines and 64.2% of branches.

@@ -55,15 +55,14 @@ of its dispatch, of the first node treeprep sends for it, of the hand-over of it
 bank, of the start of its coding and of its report. A group that waits in a lane's
 second bank shows as a gap between the hand-over and the start.
 
-An OVERRUN entry with a line count of 0 is logged for a segment dropped whole,
-which has no packet, and also for a segment whose input FIFO overflowed inside
-its first line after its first beat was taken, which has the header-only packet
-with the partial and overrun flags. The entry does not tell them apart. Packets
-are written in segment order, so the reader takes such a segment as dropped as
-soon as it has read the packet of a later segment. For a segment after the last
-packet read, it goes on polling for 50,000 cycles after the port's last beat and
-last packet before it takes the segment as dropped, and the PACKETS check then
-fails if a packet was written later still. A segment that the model itself
+A segment dropped whole has an OVERRUN entry with DATA1[31] set and a line count
+of 0, and no packet. A segment whose input FIFO overflowed inside its first line,
+after its first beat was taken, has an entry with a line count of 0 and the bit
+clear, and its header-only packet with the partial and overrun flags. The reader
+takes a segment as accounted for once it has read its packet or an entry with
+the bit, so it waits for the packet of every entry without it. The bench fails a
+segment whose entry has the bit and whose packet was read, and one whose entry
+lacks the bit and whose packet never came. A segment that the model itself
 closes by an overrun must have its packet, which is compared byte for byte, and
 its entries must be the model's.
 
@@ -73,7 +72,7 @@ beat a clock from its first beat. The FIFO starts empty and the segment has a
 free slot, so its first beat is taken, and the FIFO (2,108 beats) then overflows
 inside line 0 unless the staging store drains more than 0.93 beats a clock. The
 segment must close with H = 0 and write the 32-byte header-only packet (flags
-0x03). The log must hold exactly one OVERRUN entry with line count 0, SEGMENTS
+0x03). The log must hold exactly one OVERRUN entry with DATA1 0, SEGMENTS
 and PACKETS must be 1, DROPOUTS and SHORT_LINES 0, and LAST_BYTES 32. Line 1 must
 not open a segment, because beats are dropped until the next start of segment,
 so OVERRUN_BEATS must leave between 2,108 and 32,767 of the 65,536 beats taken.
@@ -84,16 +83,37 @@ lines do not make the case. With W 256 and NB 64 (8,192 beats a line) the same
 about 0.78 beats a clock, and the segment closes at H = 1.
 
 CODED_AREA_FULL. A random run expects, for each segment whose groups stop at
-their coded-store area in the model, one CODED_AREA_FULL entry up to one per
-stopped group, and no entry for any other segment. `check_packets.py` applies
-the same rule to the segments closed by an overrun. No cube the random runs draw
-fills an area, so at the top these checks have only ever seen segments without
-entries. `model/tests/test_store.py` shrinks the areas, runs the generator's
-entry list and the entry check of `check_packets.py` on a segment with several
-stopped groups, and checks that one entry and one a group pass while none, one
-too many, or an entry for a segment that fits fail. The rule in
-`tb_top_random.svh` is not exercised by any run, and no run has seen the block
-raise the entry.
+their coded-store area in the model, exactly one CODED_AREA_FULL entry whose DATA1
+is the number of stopped groups, and no entry for any other segment. The log is
+compared as a set of entries, so that entry and a BUDGET_STUB entry of the same
+segment pass in either order, as the specification allows. `check_packets.py`
+applies the same rule to the segments closed by an overrun. No cube the random
+runs draw fills an area, and the area size follows from the geometry alone, so
+no register can shrink it. `model/tests/test_store.py` shrinks the areas in the
+model instead, and runs the generator's entry list and the entry check of
+`check_packets.py` on a segment with several stopped groups (one entry passes,
+none, two or a wrong count fail) and on a segment with a budget below its
+headers, which raises both entries and must pass in both orders. At the top
+these checks have only ever seen segments without entries.
+
+`+test=open_race_reset` and `+test=open_race_disable` sweep a context RESET,
+or a disable (CTRL[0] written with 0), across a start of segment on port 0
+(W 8, NB 1, 5/3 lossless) while port 1 (W 8, NB 4) streams six segments. Port 0
+sends a whole segment, then the first beat of the next segment on its own, and
+the request lands between 6 clocks before and 6 clocks after the clock in which
+the context leaves the running state, one offset per segment. The bench first
+measures the clocks from the register write to that exit, with no segment
+being received. A beat taken while the context runs must open a segment, which
+the drain closes as the header-only packet with the partial and reset flags,
+and one taken after the exit must not. At one clock either way of the exit both
+are accepted. Every packet of port 0 must equal the model's packet of its
+segment apart from the segment number, which must follow the opens that
+SEGMENTS shows, and after a disable the numbers start again from 0. A RESET
+must log exactly one RESET_DRAIN entry with the new epoch, naming the segment
+that opened or else the last one opened, and a disable logs nothing.
+OVERRUN_BEATS, DROPOUTS and SHORT_LINES stay 0, and every packet and counter of
+port 1 is the model's. RING_WRITE is kept across a disable, so after each disable
+the bench reads it and writes RING_READ to match.
 
 ## Running the suite
 

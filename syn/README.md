@@ -60,7 +60,11 @@ the same ports and the same one-cycle read latency. An array of up to 4,096 bits
 stays in flops, as in the simulation model. A larger array is tiled from the
 platform's fakeram macros, rows by depth and columns by width, with the read
 data of the row selected by a registered copy of the row address. The macro
-shape is the one that covers the array in the least macro area.
+shape is the one that covers the array in the least macro area. The limit can
+be set by the define `ITH_MAX_FLOP_BITS`, which only the gate-level run uses
+(see Gate-level check below). Without it the limit is 4,096 bits, and
+`read_slang` gives `ith_payload_top` and `ith_mqc` the same RTLIL as before the
+define was added (source attributes aside).
 
 | wrapper | macros | example |
 | --- | --- | --- |
@@ -68,13 +72,17 @@ shape is the one that covers the array in the least macro area.
 | `ith_ram_1p` | `fakeram7_128x64`, `_256x32`, `_256x256`, `_2048x39` (no write mask) | 8,192 x 37 is four `fakeram7_2048x39` |
 
 Unused data bits are tied to zero and the fakeregfile write mask to one. The
-macros are blackboxes in synthesis and have no simulation model, so the
-synthesized netlist of a unit with macros cannot be simulated as it stands.
-A read of the address being written in the same cycle follows the macro and is
-not guaranteed to return the old word. The tiling was checked in Verilator
-against the simulation models for 2,112 x 35, 24 x 300, 64 x 258, 1,024 x 32
-and 8,192 x 37, and 32 x 63 in flops (45,780 random reads), with plain behavioural models of the
-macros that are not kept in the project.
+macros are blackboxes in synthesis, and the gate-level runs simulate them with
+the behavioural models in `dv/gate/fakeram.v`. A read of the address being
+written in the same cycle follows the macro and is not guaranteed to return
+the old word. The tiling was checked in Verilator against the simulation
+models for 2,112 x 35, 24 x 300, 64 x 258, 1,024 x 32 and 8,192 x 37, and
+32 x 63 in flops (45,780 random reads), with plain behavioural models of the
+macros. `make gate` repeats such a check on every run with the models of
+`fakeram.v` and a flop limit of 64 bits (`dv/gate/tb_ram_tiling.sv`). Its 17
+sizes include arrays smaller than one macro in depth, in width or in both, a
+single row of several columns and several rows of one column, and two small
+arrays of each wrapper stay in flops.
 
 ## RAM inventory
 
@@ -103,8 +111,8 @@ are the payload top's, and their macro counts agree with the unit runs.
 | ith_hdwt | `u_hdwt.u_strip.g_lane[*].u_lift.g_state[*]` | 768 x 32 | 10 | lifting state of the strip engine (H2, H3) per context, level, row and band, two lanes | 6 `fakeregfile_128x64` | 192 words per context, the LL1 rows then the LL2 rows |
 | ith_hdwt | `u_hdwt.u_strip.g_level[*].u_rec_fifo` | 48 x 294 | 2 | H2 and H3 output records towards vdwt | 5 `fakeregfile_64x64` | records in flight in the lifting pipeline, 48 set in the RTL |
 | ith_vdwt | `u_vdwt.u_read.u_data_fifo` | 64 x 258 | 1 | read beats of the strip reader with their tags | 5 `fakeregfile_64x64` | eight 8-beat bursts in flight |
-| ith_vdwt | `u_vdwt.u_v1.u_ll1_fifo` | 48 x 158 | 1 | LL1 records towards H2 | 3 `fakeregfile_64x64` | 48 set in the RTL |
-| ith_vdwt | `u_vdwt.u_v23.u_ll2_fifo` | 48 x 156 | 1 | LL2 records towards H3 | 3 `fakeregfile_64x64` | 48 set in the RTL |
+| ith_vdwt | `u_vdwt.u_v1.u_ll1.u_fifo` | 48 x 158 | 1 | LL1 records towards H2 | 3 `fakeregfile_64x64` | 48 set in the RTL |
+| ith_vdwt | `u_vdwt.u_v23.u_ll2.u_fifo` | 48 x 156 | 1 | LL2 records towards H3 | 3 `fakeregfile_64x64` | 48 set in the RTL |
 | ith_vdwt | `u_vdwt.u_write.g_bank[*].u_a` | 1,024 x 64 | 32 | group buffer A (V1 output), a ring of four group columns per job whose group rows leave as they complete, two lane banks a word | 8 `fakeregfile_128x64` | four jobs of four group columns, because at Lxy 3 with 9/7 a context holds up to 28 of its 32 group rows (`vdwt` bench) while a column's last rows wait for V3 of the strip three columns later |
 | ith_vdwt | `u_vdwt.u_write.g_bank[*].u_b` | 256 x 64 | 32 | group buffer B, the LL1 square of V2 and V3, two lane banks a word | 2 `fakeregfile_128x64` | four jobs of four group columns, on the slots of buffer A, because a column's square fills during the next three strips at Lxy 3 |
 | ith_treeprep | `u_treeprep.u_beat_fifo` | 64 x 258 | 1 | coefficient beats read from the coefficient store | 5 `fakeregfile_64x64` | 64 beats of read credit |
@@ -156,31 +164,36 @@ memory limit (4,096 bits), and the flow accepts each of them.
 
 | unit | cells | RAM macros | worst setup slack (ps) | after sizing (ps) | worst path |
 | --- | ---: | ---: | ---: | ---: | --- |
-| ith_csr | 34,024 | 0 | 632.2 | 632.2 | `ingest_evt_i[0]` -> `u_stats.dropouts_q[30]` |
+| ith_csr | 34,011 | 0 | 602.0 | 602.0 | `ingest_evt_i[10]` -> `u_stats.overruns_q[95]` |
 | ith_ingest | 72,908 | 184 | 66.1 | 440.9 | `u_stage_rd.arrived_q[5]` -> `u_stage_rd.g_bank[1]` macro `raddr_in` |
 | ith_mem | 108,808 | 0 | 293.5 | 293.5 | `queue_cfg_i[7]` -> `g_io[0].room_q[0]` |
 | ith_mqc | 50,122 | 9 | 453.3 | 453.3 | `op_i[21]` -> `u_interval.fwd_wb_q` |
-| ith_specdwt | 164,654 | 16 | 534.7 | 534.7 | `u_in_fifo.rd_ptr_q` -> `u_desc_fifo.wr_ptr_q[7]` |
+| ith_specdwt | 163,595 | 16 | 597.3 | 597.3 | `geom_i[58]` -> `geo_q[240]` |
 | ith_treeprep | 79,828 | 25 | 377.2 | 377.2 | `u_beat_fifo.u_stage.rd_ptr_q` -> `u_map.band_buf_q[1153]` |
-| ith_sched | 65,910 | 0 | 174.6 | 174.6 | `u_dispatch.prep_pending_q` -> `u_dispatch.u_pick.deficit_q[81]` |
+| ith_sched | 72,926 | 0 | 141.2 | 141.2 | `u_estimate.estimate_o[26]` -> `u_estimate.estimate_o[31]` |
 | ith_rda | 82,605 | 67 | 71.1 | 71.1 | `u_hull.sel_q[38]` -> `u_hull.bin_q[64]` |
 | ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
-| ith_pack | 92,681 | 60 | 118.2 | 250.5 | `u_walk.item_o[40]` -> `u_walk.base_q[23]` |
+| ith_pack | 93,716 | 60 | 143.9 | 420.9 | `u_walk.item_o[38]` -> `u_walk.base_q[18]` |
 | ith_hdwt | 155,486 | 306 | 237.0 | 237.0 | `in_i[94]` -> `d_q[82]` |
 | ith_vdwt | 379,956 | 331 | 194.2 | 295.0 | `vop_valid_q[21]` -> `u_read.u_data_fifo.ram_count_q[4]` |
 | ith_jobq | 84,206 | 48 | 392.8 | 392.8 | `g_queue[5].u_queue.abort_tail_q[1]` -> `g_queue[5].u_queue.skipped_q[26]` |
 
 Each row was measured by `scripts/synth.sh UNIT` (`make synth-UNIT`) on the
-unit as it stood after its own last timing change. The ith_vdwt row is from
+unit as it stood after its own last timing change. The register `vop_valid_q` of the ith_vdwt row is now
+`u_vop.valid_q` of the shared delay line, which an equivalence check showed to
+be the same logic. The ith_vdwt row is from
 the run after the change to group rows, and its path after sizing is
 `weight_i[1]` -> `bucket_q[95]`. The ith_rda row comes from the hull with its six-point window (a first
 version that matched candidate names in the decision failed by 256.4 ps at 226
-endpoints), and the ith_sched row from the scheduler split into its stages. The ith_csr,
+endpoints), and the ith_sched row from the run after a group's charge came to cover its treeprep load (the split scheduler before it had 65,910 cells and +174.6 ps). The ith_csr,
 ith_ingest, ith_mem, ith_mqc, ith_pack and ith_jobq rows were measured on the
 design with the archive variant in (each unit with its own defaults, which are
 the payload's), and the ith_jobq row is the archive variant's job queue unit
-alone. ith_specdwt has not changed since its row
-was measured.
+alone. The ith_specdwt row is the run after the carry-save tree of a lifting
+step moved into `ith_lift_step`. Run with `SYNTH_HIERARCHICAL=1`, as inside the
+whole top, the unit has 162,251 cells and +680.3 ps, on the predict step into
+its carry input, where the version before failed by 514.6 ps at 100 endpoints.
+The whole top has not been synthesized again with this change.
 
 The ith_bpc row is the run after the walker loads a detail chunk at Ls 0 while
 the chunk before it is in flight, with the coded store's area offsets and beat
@@ -189,8 +202,27 @@ walker's scan (30,769 cells more than the run before, which had +41.8 ps). It
 predates the close stage that frees a lane's bank once the walker is done,
 which has not been synthesized. The ith_ingest row is the run after the port
 split and the tready register, the ith_treeprep row the pipelined loader with
-eight job slots, and the ith_csr and ith_jobq rows the runs after the job-queue
-fixes and the split of ith_csr_ctx.
+eight job slots, the ith_jobq row the run after the job-queue fixes, and the ith_csr row
+the run after its register port took its readies from a flop.
+
+The ith_pack row is the run after the head of the item queue moved into a
+register. Just before that change the same run gave 92,925 cells and +62.5 ps
+on the walker's advance, and with `SYNTH_HIERARCHICAL=1` the unit failed by
+19.2 ps at 2 endpoints (98,437 cells), from the queue's read pointer through
+the planner's pop to the queue's count. It now passes that run with +85.4 ps
+(99,100 cells).
+
+The ith_bpc row predates the lane's flush reading the class tables' busy flop
+without their start, which took the distortion stage's busy out of the path
+to the coder's op valid. We checked that change with `SYNTH_HIERARCHICAL=1` at
+two lanes (`VERILOG_DEFINES=-DITH_NUM_LANES=2`). ith_bpc alone met timing
+before and after (164,190 and 164,354 cells, +88.7 and +18.3 ps), both times
+in a walker's load loop whose RTL did not change. The drop is abc's, which
+mapped the second lane's walker to 164 more cells in the second run. The latest
+`mq_op_valid_o` moved from 813.6 to 524.7 ps after the clock. With two ith_mqc
+behind it, in a wrapper that is not kept in the project (268,300 cells), the
+worst path into the coders' interval stage went from -87.4 ps (5 endpoints,
+from `u_dist/m6_q`) to +163.2 ps.
 
 ## Failing paths
 
@@ -200,9 +232,9 @@ scan stage now computes it and queues it with the word, so the RAM address
 comes from the FIFO head through one multiplexer.
 
 Three units pass with less than the 10% of the period (174 ps) that wires
-will take in layout before sizing: ith_pack (+118.2 ps, the walk's advance),
+will take in layout before sizing: ith_pack (+143.9 ps, the walk's advance),
 ith_ingest (+66.1 ps, the BIL staging read address from `arrived_q`, +440.9 ps
-after sizing) and ith_sched (+174.6 ps, at the margin).
+after sizing) and ith_sched (+141.2 ps, in the estimate's own accumulation).
 
 ## Whole top
 
@@ -288,17 +320,31 @@ run to its end. `ith_archive_top` was started beside it and was stopped by the
 kernel for memory after 1 h 51 min in the coarse passes, at 9.6 GB, so it has
 still not been synthesized.
 
+### Changes since that run
+
+Each row of the table above now has a change in the RTL, checked on the unit
+alone and not yet on the whole top.
+
+| row | change | check |
+| --- | --- | --- |
+| reset copy of ith_csr into the AXI4-Lite port | the readies come from a flop set one clock after the synchronized reset, so no enable reads the reset net; the port now stays idle for three cycles after `rst_ni` rises, as the sensor ports do | the top bench's `reset_mid_traffic` takes the first register access in cycle 4 |
+| ith_specdwt predict, delta and gamma stages | the carry-save tree of a lifting step sits inside `ith_lift_step`, with no constant ports | `SYNTH_HIERARCHICAL=1` unit run, +680.3 ps |
+| ith_bpc distortion stage into its coder | the lane's flush and empty close read the class tables' busy flop | two lanes with two ith_mqc, +163.2 ps |
+| ith_pack item queue | its head is a register | `SYNTH_HIERARCHICAL=1` unit run, +85.4 ps |
+
 ## Layout
 
 `make pnr` runs `scripts/pnr.sh`, which takes each run through the whole flow
-(synth to finish) with `pnr.mk`, two runs at a time with `NUM_CORES=2` each,
-and then prints one line per run from `pnr_report.sh`. A unit under 40,000
+(synth to finish) with `pnr.mk`, one run at a time with `NUM_CORES=4`
+(`PNR_PARALLEL` and `NUM_CORES` change both), and then prints one line per run
+from `pnr_report.sh`. Detailed routing takes 12.8 to 14.2 GB a run on four
+threads, so two runs at once do not fit in 24 GB. A unit under 40,000
 cells is laid out whole. A larger one is laid out at reduced sizes, given as
 parameters of its top (`scripts/pnr.sh NAME:UNIT:KEY=VALUE,...`).
 
 | run | unit and parameters | why |
 | --- | --- | --- |
-| `ith_csr` | ith_csr as it stands | 33,795 cells |
+| `ith_csr` | ith_csr as it stands | 34,011 cells |
 | `ith_mqc_cw12` | ith_mqc, `NumCw=12` | one coder at 12 of its 24 codewords, 32,248 cells against 50,122 |
 
 `pnr.mk` includes `config.mk` and adds the floorplan and two hooks.
@@ -327,91 +373,59 @@ violation or a negative slack at either corner.
 
 ### Results
 
-No run reached routing. Both were started by `scripts/pnr.sh` (the commands of
-`make pnr`, with `ith_csr` started on its own by the same `make` line) on a
-machine shared with other synthesis and simulation jobs. Its load average was
-near 50 on 8 cores and its memory was full for part of the time. Under that
-load each global placement took about 30 minutes, and both runs were stopped
-in the hold repair of clock tree synthesis after 2 h 17 min. The figures below
-are the flow's own metrics and logs (`logs/asap7/<run>/base/`, worst over both
-corners, placement parasitics), not the goal's figures.
+Both runs of `make pnr` pass `pnr_report.sh`. They were not made by `make
+pnr` itself but with the same flow settings, from copies of the repository:
+each was taken to the flow's `grt` target and finished by its default target
+later, when memory allowed, on a
+machine shared with simulation builds and a CI run. Setup and hold are the
+worst slacks of `6_summary.rpt` on the extracted layout, and the DRC count is
+that of `5_route_drc.rpt`.
 
-| run | instances after placement | utilization | setup WS at detailed placement (ps) | after CTS | hold after CTS, before repair |
-| --- | ---: | ---: | ---: | --- | --- |
-| `ith_csr` | 40,535 | 42.5 % | +348.0 | no setup violation | 1,229 endpoints, worst -271.5 ps (`u_stats.ring_write_q[114]` D), -215.3 ps when stopped |
-| `ith_mqc_cw12` | 37,496 (7 `fakeregfile_128x64`) | 41.5 % | not reached | no setup violation | 1,153 endpoints, worst -304.4 ps (`u_interval.ctx_valid_q[44]` RESETN), -199.9 ps when stopped |
+| run | cells after layout | nets unrouted | DRC violations | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | detailed routing | peak memory |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
+| `ith_csr` | 44,896 | 0 of 45,106 | 0 | +6.0 | +76.2 | +707.4 | +28.8 | 1 h 48 min | 14.2 GB |
+| `ith_mqc_cw12` | 36,264 | 0 of 36,115 | 0 | +6.7 | +69.7 | +746.6 | +19.6 | 49 min | 12.8 GB |
 
-The instance counts include the tap cells and, for ith_csr, the buffers added
-during placement. The reset hook worked as intended. At the start of CTS the
-worst recovery check of ith_csr was +138.1 ps (`segcfg_o[125]` RESETN, ideal
-clock), and the worst hold endpoint of ith_mqc is a removal check. Routed
-nets, DRC count and the per-corner slacks of the goal were not measured for
-any unit, and `syn/pnr_report.sh` reports both runs as failed for want of
-`5_route_drc.rpt` and `6_summary.rpt`. ith_sched and ith_rda at two contexts
-were not tried.
+The cell count leaves out fillers and taps and includes the buffers that
+placement, clock tree synthesis and repair added. The
+ith_csr run is of the register port with its readies from a flop, and took
+33 minutes to the end of global routing on two threads and 2 h 38 min in all,
+of which 14 minutes waiting for memory. The ith_mqc run reused the global
+routing of an earlier attempt on the same RTL (39 minutes). Both routers
+needed five optimization iterations and then the stubborn-tile iterations to
+reach zero violations.
 
-The hold failures after CTS are large and many, and they have not been
-traced. A likely cause is that the port budgets are taken against the ideal
-clock edge while the flops see the tree's insertion delay, so an input with
-its 50 ps minimum delay arrives before the clock at the flop. In the top, a
-neighbour's outputs are launched by the same tree, so the port budgets would
-then need to carry the insertion delay rather than the unit taking hundreds of
-hold buffers.
+No other unit has been laid out, so `make pnr` covers two of the thirteen
+units. ith_ingest at two contexts (`NumCtx=2`, 43,332 cells with 100
+`fakeregfile_128x64`) was tried and failed in clock tree synthesis. Repair
+found 5,108 endpoints with hold violations, and detailed placement could not
+legalize the 193 hold buffers it inserted (`DPL-0036`). ith_rda at two contexts
+still has 77,423 cells, so it was not laid out.
 
-A second attempt finished clock tree synthesis with hold repair: the worst
-setup slack at WC was +27.8 ps (`ith_csr`) and +1.4 ps (`ith_mqc_cw12`) and
-the worst hold slack at BC +0.01 and +1.0 ps (`4_cts_final.rpt`), and both
-runs were stopped in global routing.
-
-A third attempt ran `make pnr` from a copy of the repository beside the
-whole-top synthesis. Both runs finished global routing, with the setup slack
-still met at WC (`5_global_route.rpt`).
-
-| run | setup WS at WC after global routing (ps) | hold WS at WC (ps) | min period (ps) | time to the end of global routing |
-| --- | ---: | ---: | ---: | --- |
-| `ith_csr` | +14.1 | +46.2 | 1,724.9 | about 2 h |
-| `ith_mqc_cw12` | +1.75 | +52.2 | 1,737.3 | about 1 h 40 min |
-
-Detailed routing then took 8.6 GB (`ith_mqc_cw12`) and 9.4 GB (`ith_csr`)
-each. Beside the 8.3 GB synthesis the machine ran out of memory, and the kernel
-stopped the `ith_mqc_cw12` router. The `ith_csr` router was stopped by hand so
-that the synthesis could finish. So there are still no routed, DRC or
-post-route figures, and `make pnr` fails. Each detailed routing run needs
-about 9.5 GB, so the two should run one after the other on a machine that has
-no other large job.
-
-A fourth attempt ran on a quieter machine, from a copy of the repository with
-each run taken to the end of global routing first (the flow's `grt` target)
-and detailed routing started later on its own. Both runs reached the end of
-global routing in 39 and 47 minutes, with setup and hold met at both corners.
-
-| run | setup WS at WC after global routing (ps) | hold WS at BC (ps) | min period (ps) | time to the end of global routing |
-| --- | ---: | ---: | ---: | --- |
-| `ith_csr` | +1.20 | +30.05 | 1,737.8 | 47 min |
-| `ith_mqc_cw12` | +1.75 | +19.74 | 1,737.3 | 39 min |
-
-Detailed routing of `ith_mqc_cw12` on one thread (`NUM_CORES=1`) grew to
-8.3 GB by 30% of its first iteration, 11 minutes in, with 1,899 violations
-open, and had not reached 40% after 25 minutes. The whole-top synthesis held
-8.4 GB beside it and the CI run needed the rest, so it was stopped, and the
-`ith_csr` router was stopped while it was still reading the design. Detailed
-routing has now failed to finish in four attempts for want of memory and
-time beside the other work, so `make pnr` still fails. The best figures are
-those of global routing above. A run needs a machine with about 10 GB free for
-longer than that per unit.
+Earlier attempts failed for want of memory and time. The first two stopped in
+clock tree synthesis and global routing under a load near 50, with hold
+failures after CTS that the hold repair of the second attempt cleared. The
+third and fourth reached the end of global routing with setup and hold met,
+and detailed routing was stopped for memory beside the whole-top synthesis,
+on one thread at 8.3 GB by 30 % of its first iteration.
 
 ## Gate-level check
 
 `make gate` (`dv/gate/README.md`) simulates the synth step's netlists of
-ith_csr (33,795 cells), ith_ingest (73,088 cells, 184 macros) and ith_mem
+ith_csr (34,011 cells), ith_ingest (72,486 cells, 184 macros) and ith_mem
 (106,649 cells) from X through reset in Icarus. Every control output that the
 payload top takes from them was known on each of the 32 clocks after reset.
-With the netlists already synthesized, the run took 5 min 18 s and 1.1 GB.
 The packet test runs on a reduced payload top, the same RTL with the sizes of
 `ith_pkg` set by defines (`VERILOG_DEFINES` in the synth step). It is
 synthesized with `gate.mk`, which includes `config.mk` and adds
-`SYNTH_HIERARCHICAL=1` (as for the whole top), `ABC_AREA=1` and
-`SYNTH_REPEATABLE_BUILD=1`, so the product's settings stay in `config.mk`
-alone. The techmapped reduced top takes about 4 GB, and no run of it has
-reached the end of abc yet, so the netlist has not been simulated and `make
-gate` fails (`dv/gate/README.md`).
+`SYNTH_HIERARCHICAL=1` (as for the whole top), `ABC_AREA=1`,
+`SYNTH_REPEATABLE_BUILD=1` and `ITH_MAX_FLOP_BITS=0`, so the product's settings
+stay in `config.mk` alone. The last puts every array behind a RAM wrapper into
+macros (655 of them). Yosys took 41 min 43 s with a peak of 3.73 GB, and the
+whole synth step 42 min 53 s with a peak of 4.81 GB when OpenROAD read the
+netlist. The netlist has 1,322,563 cells. Icarus simulates it with each gate
+written as a primitive from its Liberty function, because the vendor cell
+models would need about 14 GB. In both packet cases its packet equals the
+model's, with no unknown control output after reset. On the current RTL,
+`make gate` ran from start to end in 57 minutes and passed, with a reduced top
+of 1,242,933 cells synthesized in 25 minutes.
