@@ -77,8 +77,9 @@ First review
        retires and is discarded; ring pointers are kept.
      - ``sched`` bench (reset drain and halt in mid-traffic); ``top`` bench
        ``streams_fault_reset`` (a reset in mid-segment under four streams):
-       every packet equals the model's, and another stream's segment latency
-       rises 7.3%
+       every packet equals the model's, but the test fails, known issue:
+       another stream's segment latency rises by up to 19.7% in single
+       segments
    * - L3
      - Work-conserving shared engines let a faulty stream's early partial segment
        raise a healthy stream's latency by 15% to 36%.
@@ -88,27 +89,29 @@ First review
        not wait behind another context's long group while other lanes are free.
      - ``top`` bench, every segment of the three other streams against the
        fault-free run over eight segments: ``streams_fault_unread_ring``
-       (worst 1.015) and ``streams_fault_noise`` (1.014) pass;
-       ``streams_fault_saturated`` (1.341), ``streams_fault_dropout``
-       (1.311), ``streams_fault_reset`` (1.251) and
-       ``streams_fault_line_segments`` (1.206) fail, known issue: every packet
+       (worst 1.035), ``streams_fault_noise`` (1.003) and
+       ``streams_fault_saturated`` (1.055) pass; ``streams_fault_dropout``
+       (1.304), ``streams_fault_reset`` (1.197) and
+       ``streams_fault_line_segments`` (1.203) fail, known issue: every packet
        of the other streams equals the model's and the mean ratios stay
-       between 0.97 and 1.03, but single segments rise above 10%
+       between 0.967 and 1.015, but single segments rise above 10%
    * - L4
      - A segment with no complete line had no groups and never freed its slot; at
        H = 3 a single reflection read row -1.
      - high
      - H = 0 gives a header-only packet; rows fold with period 2(H - 1), and
        H = 1 replicates.
-     - model tests H = 0 to 8 and 63; ``sched`` bench (empty segments skip
-       vdwt, lanes and rda)
+     - model ``test_packet.py`` (``test_partial_segments``, H = 0 to 8 and
+       63); ``sched`` bench (empty segments skip vdwt, lanes and rda)
    * - L5
      - At NB = 1 the group table swamped the budget, and a header-only packet
        exceeded a small budget.
      - medium
      - Table fields sized from the geometry, no length for empty codewords, an
        8-byte stub, and a budget register that refuses values below the stub.
-     - model stub and small-NB rate tests; ``csr`` bench (budget refusal)
+     - model ``test_packet.py`` (``test_budget_below_headers_gives_stub``) and
+       ``test_targets.py`` (``test_rate_fill`` at NB 1 and 3); ``csr`` bench
+       (budget refusal)
    * - B1
      - A stream closing a segment after every line coded eight mirrored rows per
        real row, enough to take all lanes.
@@ -120,7 +123,7 @@ First review
        their weight share); ``top`` bench ``streams_fault_line_segments``
        runs to the end, and each one-line segment dropped for want of a slot
        has its own number and OVERRUN entry, but the test fails, known issue:
-       another stream's segment latency rises by up to 20.6% in single
+       another stream's segment latency rises by up to 20.3% in single
        segments
    * - B2
      - A two-stage interval loop in the arithmetic coder halves lane throughput.
@@ -128,7 +131,7 @@ First review
      - Renormalization shifts from the state table; carry and byte output after
        the loop.
      - ``mqc`` bench (1.0 bin per clock on back-to-back bins); ``make synth``
-       of ith_mqc (+431 ps at the slow corner)
+       of ith_mqc (+453 ps at the slow corner)
    * - B3
      - With a lossless weight-1 stream, whole-group counting misses the 5% fair
        share either way.
@@ -137,8 +140,8 @@ First review
        at dispatch.
      - ``sched`` bench (lossless weight-1 stream, share measured in lane cycles
        per 256-dispatch window); ``top`` bench ``streams_fair_share`` (weights
-       4:2:1:1 with real lanes, every context within 2.7% of its share in every
-       window of 256 dispatches, the lossless weight-1 stream within 2.2%)
+       4:2:1:1 with real lanes, every context within 2.4% of its share in every
+       window of 256 dispatches)
 
 Second review
 -------------
@@ -183,7 +186,8 @@ Second review
      - ``sched`` bench (segments in flight finish during a drain); ``ingest``
        bench (the open segment closes with H = 0); ``top`` bench
        ``streams_fault_reset``: the earlier segments and the H = 0 packet equal
-       the model's, and another stream's segment latency rises 7.3%
+       the model's, but the test fails, known issue: another stream's segment
+       latency rises by up to 19.7% in single segments
    * - S4
      - After rst_ni, the memory controller delivered responses of transactions
        the block had forgotten, and continued a half-written burst.
@@ -197,8 +201,8 @@ Second review
      - medium
      - Length-field bits are part of each cutoff's rate; only fixed table bits
        are subtracted from the budget.
-     - model rate tests at NB = 1 and 3; ``rda`` bench (cut and presence bits
-       in the fixed table bits)
+     - model ``test_targets.py`` (``test_rate_fill`` at NB 1 and 3); ``rda``
+       bench (cut and presence bits in the fixed table bits)
    * - S6
      - A segment could latch a new budget with the old bin cap, or half of an ROI
        rectangle, when its first beat fell between two register writes.

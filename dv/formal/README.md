@@ -67,7 +67,7 @@ through two assertions lists both.
 | mem_quota, mem_quota_wr | `rd_quota_bound`, `wr_quota_bound` | `quota_bound` | ith_mem_rd, ith_mem_wr |
 | mem_quota, mem_quota_wr | `rd_total_bound`, `wr_total_bound` | `total_bound` | ith_mem_rd, ith_mem_wr |
 | mem_quota, mem_quota_wr | `rd_port_bound`, `wr_port_bound` | `port_within_total` | ith_mem_rd, ith_mem_wr |
-| mem_window, mem_io | `ar_inside_window`, `aw_inside_window` | `burst_inside_window` (context range: `ok_in_ctx`) | ith_mem_addr (ith_mem_front) |
+| mem_window, mem_io | `ar_inside_window`, `aw_inside_window` | `burst_inside_window` (context range: `ok_in_ctx`; 1 to 8 beats by the 3-bit `beats_m1` field, no assertion) | ith_mem_addr (ith_mem_front) |
 | mem_window, mem_io | `ar_input_inside`, `ar_ring_inside`, `aw_input_inside`, `aw_ring_inside` | the same names | ith_mem |
 | mem_window, mem_io | `ar_inside_page`, `aw_inside_page` | `ar_no_4k_cross`, `aw_no_4k_cross` | ith_mem_rd, ith_mem_wr |
 | sched_once | `group_in_range` | `group_dispatched_once` with `groups_never_exceed_total` | ith_sched_dispatch |
