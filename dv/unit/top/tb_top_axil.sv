@@ -51,9 +51,13 @@ module tb_top_axil (
   endfunction
 
   // one process at a time on the port; the check and the set take no time
+  int unsigned waiting = 0;
+
   task automatic acquire();
+    waiting++;
     while (lock) @(negedge clk_i);
     lock = 1'b1;
+    waiting--;
   endtask
 
   function automatic void release_port();

@@ -252,7 +252,9 @@ endtask
 // drain is complete, and at the falling edge that ends that read a STATUS read,
 // an IRQ_ENABLE write and the port's next beat (the next segment's first) go out
 // together. The register port is held from the last CTRL read on, so that no
-// other access comes between.
+// other access comes between. A ring reader that waits for the port gets it
+// between two CTRL reads, because the drain can wait for ring room (a segment's
+// allocation needs room for its whole budget or an empty ring).
 int resets_done[Ports] = '{default: 0};
 
 task automatic reset_then_access(int ctx, int beat);
@@ -265,7 +267,10 @@ task automatic reset_then_access(int ctx, int beat);
   do begin
     u_axil.acquire();
     u_axil.read_raw(ctx_reg(ctx, CtxCtrl), value, resp);
-    if (value[1]) u_axil.release_port();
+    if (value[1]) begin
+      u_axil.release_port();
+      if (u_axil.waiting != 0) repeat (2) @(negedge clk);
+    end
   end while (value[1] && cycle - start < DrainLimit);
   if (value[1]) begin
     fail($sformatf("context %0d: drain not complete after %0d cycles", ctx, DrainLimit));
