@@ -612,7 +612,10 @@ epoch increments and a RESET_DRAIN entry is logged). A reset context returns to
 the running state when its drain completes (to the halted state if its
 configuration check fails), and CTRL[1] reads 0 from then on. A
 register access in the first cycle after the drain completes is served
-normally.
+normally. The header-only packet of a drain is allocated in the ring like any
+other packet, so it waits for room for the whole budget plus 32 bytes, or for
+an empty ring. Software that waits for CTRL[1] to clear must therefore keep
+reading the context's ring while it waits.
 
 The configuration check is the one made at enable, on the fields latched
 then, and a RESET latches nothing, so it cannot clear a failed check. A

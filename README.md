@@ -156,10 +156,10 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | archive variant, use case 6: eight queues, 19 jobs (5/3 lossless, 9/7 at 1.0 and 2.0 bpppb, BIP and BIL, W 8 to 32, NB 1 to 16, quality order, ROI, 1 to 3 segments with partial last segments) | every job buffer and completion record equal to the model's; with queue 5 aborted mid-job the other 15 entries byte-identical, an ABORTED record, Q_HEAD at the old Q_TAIL, 2 entries skipped, and the next entry DONE | use case 6 | `make test`, bench `archive` (`use_case_6`) |
 | archive variant, faults on one queue | job buffers too small (stubs, TRUNCATED), twelve refused descriptors (every check, with its entry and word 13) and a cube read answered with an error (ERROR record, context halted until RESUME): records equal to the model's, the other queues byte-identical | all | `make test`, bench `archive` (`truncated`, `refused`, `axi_error`) |
 | fair share of lane cycles, archive, eight queues weighted 1:1:1:1:2:2:3:3, 36 windows from the first dispatch after every queue had one | worst 2.9%, 1.6%, 2.6% and 2.5% (weight 1), 2.0% and 1.4% (weight 2), 0.6% and 1.3% (weight 3) | 5% (target 2) | `make test`, bench `archive` (`fair_share`) |
-| archive queue protocol: tails written while queues run on rings of 2 to 16, aborts of empty, idle, disabled and busy queues, across the wrap and twice, restart after an abort, a context disabled or reset in mid-job, a job-buffer write answered with an error, random mixes and random aborts under memory stalls | 13 of 13 runs pass, every job buffer, completion record, head pointer and error entry as the model and the specification give them | use case 6 | `make test`, bench `archive` (`queue_tail`, `abort_restart`, `abort_disabled`, `queue_enable`, `write_error`, `disable_mid_job`, `reset_mid_job`, `random_mix`, `random_abort`, `tail_race`) |
+| archive queue protocol: tails written while queues run on rings of 2 to 16, aborts of empty, idle, disabled and busy queues, across the wrap and twice, restart after an abort, a context disabled or reset in mid-job, a job-buffer write answered with an error, random mixes and random aborts under memory stalls | 13 of 13 runs pass, every job buffer, completion record, head pointer and error entry as the model and the specification give them; `random_mix` and `random_abort` on seeds 3 to 10, run once outside the list, pass too | use case 6 | `make test`, bench `archive` (`queue_tail`, `abort_restart`, `abort_disabled`, `queue_enable`, `write_error`, `disable_mid_job`, `reset_mid_job`, `random_mix`, `random_abort`, `tail_race`) |
 | archive queues, requests forced in their exact cycle: RESET between a job start and csr's answer, ABORT in the cycle of the disable, a disable during an abort, ABORT of a disabled queue after Q_ENTRIES was rewritten, Q_TAIL in the abort cycle and in the cycle Q_HEAD moves, a stub entry raised 100 cycles after its packet, a ring and input window shrunk under a descriptor read in flight | the full jobq runs of seeds 1 and 2 and each case on its own pass; before the fixes six of the eight fail (the two Q_TAIL cases passed already); the top-level `archive` runs pass on this version | use case 6 | `make test`, bench `jobq` (`+test=` names each case) |
 | archive faults found by reading: a budget stub with no room left in the job buffer whose BUDGET_STUB entry comes 100 cycles after its packet, a job-buffer write refused in the second of three packets, an ABORT of a disabled queue after Q_ENTRIES was made smaller than Q_HEAD, and an enable with Q_HEAD or Q_TAIL outside Q_ENTRIES | before the fixes each failed: the stub record was written before its entry (assertion `packet_entries_in_job` at 8.5 us), the ERROR record counted 5,312 bytes and 3 packets for 2,624 and 1, Q_SKIPPED grew by 65,535 for 1, and the context ran instead of halting; after them all pass, with the full jobq runs of seeds 1 and 2, the csr runs and the pack runs; all 21 top-level `archive` runs of `dv/tests.list` pass on this version, the new `queue_shrink` among them (the same enable and ABORT through the registers, with a RESET and a RESUME of the halted context, one CONFIG_INVALID entry with detail 0x200 and the RESET_DRAIN entry of epoch 2), and `write_error` now compares words 9 and 10 with the model (3,488 bytes, 1 packet) | use case 6 | `make test`, benches `jobq` (`unfit_stub`, `write_refused`, `abort_shrunk_ring`) and `csr` (`+test=archive`, `queue_index`) |
-| seeded random runs at the top (one to four ports, BIP and BIL, 5/3 and 9/7, resolution and quality order, ROI, budgets down to the stub, memory stalls, late and stalled ring readers, pauses, resets, commits, lanes and share mode switched mid-run) | 10 of 10 seeds pass, each BIL segment sent above the port's rate closed part-way with its packet of H lines equal to the model's and OVERRUN_BEATS within the beats of the line begun | all | `make test`, bench `top` (`random`, seeds 3, 7, 10, 12, 16, 18, 22, 26, 27 and 38; `bil_overrun_last_segment`, the last segment of a BIL port closed by an overrun at H = 35) |
+| seeded random runs at the top (one to four ports, BIP and BIL, 5/3 and 9/7, resolution and quality order, ROI, budgets down to the stub, memory stalls, late and stalled ring readers, pauses, resets, commits, lanes and share mode switched mid-run) | 13 of 13 seeds of `dv/tests.list` pass in `make test`, and 24 further seeds (41 to 64) were run once, of which 23 passed and seed 45 passed after a bench fix (its ring readers now get the register port during a drain) and joined the list; each BIL segment sent above the port's rate closed part-way with its packet of H lines equal to the model's and OVERRUN_BEATS within the beats of the line begun | all | `make test`, bench `top` (`random`, seeds 3, 7, 10, 12, 16, 18, 22, 26, 27, 38, 39, 40 and 45; `bil_overrun_last_segment`, the last segment of a BIL port closed by an overrun at H = 35) |
 | archive cube source | one queue 0.656 beats a clock (1.31 samples), four queues 4.92 samples a clock | one sample a clock in aggregate | `make test`, bench `jobq` |
 | RTL coverage over the suite, lines and branches, from the last full run, on an earlier version (not measured on this one) | 98.9% and 98.7% (8,427 of 8,521 lines, 10,066 of 10,198 branches; every unit above 92%, the shared modules at 64%); 29 of 29 cover points; 11 exclusions, each with its reason in `dv/coverage/exclusions.list` | 90% and every cover point | `make coverage` |
 | spectral transform rate | 2.0 samples a cycle for even NB, one beat a cycle always | 2 | `make test`, bench `specdwt` |
@@ -174,7 +174,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | proofs | every proof unbounded: mem_quota (k-induction, read and write sides), mem_window and mem_io (the job queues' input window and descriptor ring), sched_once, sched_wait (wait bound), ring_forward (RING_WRITE only forward); mutants M06 and M12 proved equivalent | proved invariants | `make formal` |
 | mutants | 27 killed, 2 proved equivalent (M06, M12), 2 waived as equivalent (M03, M09); M13 and M14 left the table with the old treeprep lines, and M32 and M33 were drawn in the new treeprep files | all killed or waived | `make mutants` |
 | worst setup slack at the slow corner after synthesis, ideal clock, no wires | csr +602, ingest +66, mem +294, mqc +453, specdwt +597, treeprep +377, sched +141, rda +71, pack +144, hdwt +237, vdwt +194, bpc +194, jobq +393 ps | 0 at 1,739 ps | `make synth-UNIT` (`syn/README.md`) |
-| ith_payload_top synthesized whole, before sizing, on the version before the coded-area stop | 2,396,608 cells with 1,629 RAM macros; worst setup slack -955 ns on the unbuffered reset copy of ith_csr into its AXI4-Lite registers and readies, -563.2 ps without it (ith_specdwt lifting stages), 315 failing endpoints | 0 at 1,739 ps | `make synth-top` (`syn/README.md`, whole top) |
+| ith_payload_top synthesized whole, before sizing | 2,384,164 cells with 1,629 RAM macros; worst setup slack +33.5 ps, no failing endpoint | 0 at 1,739 ps | `make synth-top` (`syn/README.md`, whole top) |
 
 We read target 4 as "at most 2% worse than the float64 model": the fixed-point
 path lands below the float64 MAD in most seeds, which a two-sided reading would
@@ -227,7 +227,13 @@ weakness found by reading or by a probe.
   run passes (1.028 at worst) and the all-saturated fault's worst ratio falls
   from 1.351 to 1.184, but port 3 of `streams_sustained` drops to 0.937 of
   segments 3 to 6, out of its band, because some of its last groups then wait
-  for dispatch while treeprep loads its groups one at a time. At BIN_CAP 8.0 the lanes stay bin-bound, as the specification says,
+  for dispatch while treeprep loads its groups one at a time. A second
+  form of that choice, where a group waits at most its own estimate for such a
+  lane, passes the lossless run (1.022, 0.998, 0.974 and 1.029) and keeps
+  `streams_sustained` (0.962 at worst), its lending twin and every fault
+  figure within 0.05 of this version, but ith_sched then fails synthesis by
+  1,035 ps on the chain of compares that finds the least lane work, and by
+  78.1 ps with a tree and a registered wait compare. It is not in the RTL. At BIN_CAP 8.0 the lanes stay bin-bound, as the specification says,
   and `streams_97_2bpppb` finishes at 0.603 samples a clock end to end.
 - In strict-share mode the four-stream mix at BIN_CAP 2.0 and six segments
   (`streams_97_2bpppb_rate_cap`) still drops a segment of the NB 1 stream for
@@ -273,7 +279,18 @@ weakness found by reading or by a probe.
   (seeds 1 and 2). Letting rda start a segment only while pack holds no other
   context's packet was tried at the top with that charge and is not in the
   RTL: the dropout fault rose to 1.325 and `streams_sustained_lending` left its
-  band (ports 1 and 2 at 0.947 and 0.937).
+  band (ports 1 and 2 at 0.947 and 0.937). Two ways of giving rda and pack headroom were
+  tried and are not in the RTL. With rda reading the first burst of each group
+  up to eight groups ahead of its walk, and pack keeping every class length
+  from its sizing pass, pack is busy 18.5% of the run in place of 38.9% and a
+  packet takes 2,400 to 7,500 cycles. The dropout fault falls to 1.140, but the
+  reset and one-line faults become 1.224 and 1.214, because the rest of their
+  rise is in the transform (port 1's transform ends either about 8,000 or
+  14,000 cycles after its last beat, and the fault changes which segments get
+  the long one). That version of ith_rda meets timing alone by 16.3 ps. A
+  second packet engine in pack removed every wait for pack but put
+  `streams_sustained` and its lending twin out of their bands (0.923 and 0.921)
+  and doubled pack to 190,888 cells.
 - Target 2 in the archive variant passes with the weight-1 queues at up to
   2.9% (3.2% on the version before), within one group of the limit: a weight-1 queue gets about 18 of 256
   dispatches, so one group is about 5.4% of its share and another seed or
@@ -307,23 +324,18 @@ weakness found by reading or by a probe.
 - RAM is above the plan: 1.24 Mbit in ith_hdwt, 2.65 Mbit in ith_vdwt, 1.52
   Mbit per lane in ith_bpc, 0.41 Mbit in ith_rda and about 0.28 Mbit of BIL
   staging in ith_ingest (`syn/README.md`, RAM inventory, with the reasons).
-- Timing at the top fails. `make synth-top` on the version just before the
-  coded-area stop and the stage splits (2,396,608 cells) fails setup at 315
-  endpoints, against 8,220 on the earlier run: the treeprep node pair and the
-  ring pointers no longer fail. The reset copy of ith_csr reaches the
-  AXI4-Lite registers and ready outputs as data (-955 ns on the unbuffered
-  net), and the worst path not from a reset copy is -563.2 ps inside
-  ith_specdwt's lifting stages, where the hierarchy cuts what abc optimized
-  flat in the unit run. ith_bpc's distortion stage into its coder (-205.8 ps)
-  and pack's item queue (-100.2 ps) fail too (`syn/README.md`, whole top).
-  Each of these paths now has an RTL change that passes on the unit alone,
-  run with the hierarchy kept (`syn/README.md`, changes since that run), but
-  the whole top has not been synthesized again, and the run was not sized. `ith_archive_top` has still not
-  been synthesized: its second run was stopped by the kernel for memory after
-  1 h 51 min in the coarse passes at 9.6 GB. Four units pass alone inside
-  the 10% margin that wires will take: ith_pack (+143.9 ps), ith_ingest
+- The whole payload top meets setup before layout with little margin, and
+  the archive top has not been synthesized. `make synth-top` on this version
+  (its `ith_payload_top` half) gives 2,384,164 cells and +33.5 ps with no
+  failing endpoint, from an ith_bpc lane into its coder, against the 10% of
+  the period (174 ps) that wires will take (`syn/README.md`, whole top). The
+  run was not sized. `ith_archive_top` was stopped by the kernel for memory
+  after 1 h 51 min in the coarse passes at 9.6 GB and has not been run again.
+  Four units pass alone inside that margin: ith_pack (+143.9 ps), ith_ingest
   (+66.1 ps, +440.9 ps after sizing), ith_sched (+141.2 ps) and ith_rda
-  (+71.1 ps). ith_bpc was not synthesized after its close stage.
+  (+71.1 ps). A flat run of ith_rda on this version gave -22.9 ps at 18
+  endpoints in its hull, where abc results swing by about 40 ps from run to
+  run. ith_bpc was not synthesized alone after its close stage.
 - Layout covers two of the thirteen units. `make pnr` lays out ith_csr whole
   and one ith_mqc coder at 12 codewords, and both pass with every net routed,
   no DRC violation and positive setup and hold slack at both corners (WC setup
@@ -341,6 +353,13 @@ weakness found by reading or by a probe.
   (`dv/gate/README.md`). Icarus runs the netlist with each gate written as a
   primitive from its Liberty function, because the vendor cell models would
   need about 14 GB; the two agree on the three units' netlists from X.
+- The drain of a context RESET can wait on software. Its header-only packet
+  needs ring room for the whole budget plus 32 bytes, or an empty ring, so a
+  context whose budget is larger than its free ring room completes its drain
+  only once software reads the ring. The specification now says so. Random
+  seed 45 (budget 4 MB, ring 24 KB) found it through the bench, which read
+  no ring while it polled CTRL. A drain's packet that needed only 32 bytes
+  would remove the dependence, and is not built.
 - A codeword stopped at its coded-store area sets the packet's truncated
   flag and raises one CODED_AREA_FULL entry, held at the pack job so that the
   allocation keeps its timing (`sched` bench, 89 segments with stops a seed;

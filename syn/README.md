@@ -193,7 +193,7 @@ alone. The ith_specdwt row is the run after the carry-save tree of a lifting
 step moved into `ith_lift_step`. Run with `SYNTH_HIERARCHICAL=1`, as inside the
 whole top, the unit has 162,251 cells and +680.3 ps, on the predict step into
 its carry input, where the version before failed by 514.6 ps at 100 endpoints.
-The whole top has not been synthesized again with this change.
+In the whole top of this version the specdwt stages no longer fail (Whole top below).
 
 The ith_bpc row is the run after the walker loads a detail chunk at Ls 0 while
 the chunk before it is in flight, with the coded store's area offsets and beat
@@ -240,97 +240,48 @@ after sizing) and ith_sched (+141.2 ps, in the estimate's own accumulation).
 
 `make synth-top` synthesizes `ith_payload_top` in one run with
 `SYNTH_HIERARCHICAL=1`, so that abc maps each large module on its own; a flat
-run did not finish in the memory the machine had beside other work. It was run
-once, on the design as it stood before the lane choice by estimated work ahead,
-the walker and store changes of ith_bpc, the second slot offer of ith_ingest and
-the registered weights of ith_sched. Yosys took 1 h 47 min and 8.4 GB.
+run did not finish in the memory the machine had beside other work. On this
+version its payload half (`SYNTH_HIERARCHICAL=1 scripts/synth.sh
+ith_payload_top`) meets setup with no failing endpoint. Yosys took 2 h 46 min
+(abc 62 minutes of it) with a peak of 8.6 GB, from a copy of the repository,
+on a machine shared with layout runs, simulation builds and a CI run.
 
 | figure | value |
 | --- | --- |
-| cells | 2,318,620, of which 1,629 RAM macros |
-| area | 1.151 mm2, of which 0.828 mm2 in macros and 0.136 mm2 in flops |
-| worst setup slack | -324.6 ns, `u_reset_sync.sync_q[1]` -> `s_sensor_tready_o[0]`, 8,294 failing endpoints |
-| the same without the reset net | -2,316 ps, `u_treeprep/drain_index_q[0]` -> `u_treeprep/max_bits_q[0]`, 8,220 failing endpoints |
-| after sizing (`sized.tcl`, 1,581 instances resized) | -90.5 ns on the reset net, 7,136 failing endpoints; -2,117 ps on the same treeprep path for the worst endpoint not reached from the reset |
+| cells | 2,384,164, of which 1,629 RAM macros |
+| area | 1.159 mm2 |
+| worst setup slack | +33.5 ps, ith_bpc lane 0 `careful_cw_q[1]` -> its coder's `u_interval/s1_ctx_valid_q` |
+| failing setup endpoints | 0 |
 
-Every unit meets timing on its own, so the failures are where units meet and
-where the hierarchy cuts a path that the unit runs optimized whole. The
-synchronized reset leaves `ith_reset_sync` as one unbuffered net to every flop,
-and the pins that read it as data (the sensor `tready` outputs among them) see
-its load; `sta.tcl` prints the figures with and without it. Without it, the
-failing endpoints are, worst first (before sizing, with the worst after sizing of the
-same rows taken from `sized_failing.txt`, one path per endpoint):
+The worst path leaves a lane, crosses into its ith_mqc and ends in the
+interval stage, as the two-lane unit run of ith_bpc showed (+163.2 ps there).
+The margin is well under the 10% of the period (174 ps) that wires will take,
+so this path is the first to watch in a layout of the top. The run was not
+sized, and hold timing is reported (`hold_paths.rpt`) but not judged, because
+before clock tree synthesis it means little. `ith_archive_top` has still not
+been synthesized (see below).
 
-| from | to | worst (ps) | endpoints | after sizing (ps) | endpoints |
-| --- | --- | ---: | ---: | ---: | ---: |
-| ith_treeprep drain index (selects the node pair from its output buffer) | ith_treeprep's own maximum | -2,316 | 5 | -2,117 | 5 |
-| ith_pack `ring_write_o` | ith_sched allocation room | -1,014 | 4 | -1,014 | 4 |
-| ith_treeprep drain index | the lanes' bank RAM write data, every lane | -1,004 | 3,712 | -883 | 2,624 |
-| ith_csr `ring_read_o` | ith_sched allocation room | -981 | 4 | -981 | 4 |
-| `s_sensor_tvalid_i` | ith_ingest port beat register | -424 | 4 | passes | |
-| ith_specdwt predict stage | its lifting carry input | -424 | 60 | passes | |
-| ith_bpc walker `rem_q` (changed since) | the walker's tags | -262 | 4,258 | -262 | 4,258 |
-| ith_specdwt delta stage output | the next stage | -245 | 160 | -245 | 155 |
-| ith_pack item queue read pointer | its read path | -93 | 8 | -93 | 8 |
+### Earlier runs
 
-The treeprep node pair goes from a 32-to-1 selection of its output buffer
-straight to the write data of every lane's bank RAMs, and the drain index that
-selects it drives every multiplexer. A register on the node pair, one per lane,
-would take both rows. The ring pointers reach sched's allocation room through
-the whole ring arithmetic in one cycle. The specdwt and walker rows passed in
-the flat unit runs, where abc optimized across the submodules. Sizing took 78
-minutes. Hold timing is reported
-(`hold_paths.rpt`) but not judged, because before clock tree synthesis it means
-little. `ith_archive_top` has not been synthesized: its run was stopped in
-Yosys's coarse passes to leave memory to a test run.
+The first run of the whole top (2,318,620 cells) failed setup at 8,220
+endpoints without the reset net, worst -2,316 ps from treeprep's drain index
+to its node pair, with the ring pointers into sched's allocation room at about
+-1,000 ps. The registered node pair with its per-lane copies and the
+registered ring pointers took those rows out. The second run (2,396,608
+cells, the version just before the coded-area stop) failed at 315 endpoints.
 
-### The version before the coded-area stop
+| from | to | worst (ps) | endpoints | change since |
+| --- | --- | ---: | ---: | --- |
+| `u_reset_sync` copy of ith_csr | ith_csr AXI4-Lite registers and the three AXI4-Lite ready outputs | -954,956.6 | 70 | the readies come from a flop set one clock after the synchronized reset, and the port stays idle for three cycles after `rst_ni` rises |
+| ith_specdwt predict stage | its lifting carry input, levels 1 to 5 | -563.2 | 60 | the carry-save tree of a lifting step sits inside `ith_lift_step` |
+| ith_bpc distortion stage `m7_q` | the mqc context stage of its lane | -205.8 | 21 | the lane's flush and empty close read the class tables' busy flop |
+| ith_specdwt delta stage output | the next stage's carry | -200.2 | 150 | as the predict stage |
+| ith_pack item queue read pointer | its count | -100.2 | 9 | the head of the queue is a register |
+| ith_specdwt gamma stage output | the delta stage's carry | -6.1 | 5 | as the predict stage |
 
-`make synth-top` on the version just before the coded-area stop and the split
-of ith_vdwt, ith_rda and ith_pack into stages (the ith_payload_top half, from a
-copy of the repository) took 3 h 10 min in Yosys with a peak of 8.5 GB, on a machine
-shared with layout runs, simulation builds and a CI run. abc mapped 647 modules
-of the hierarchy. The registered treeprep node pair with its per-lane copies
-and the registered ring pointers took every row of the table above out of the
-failing list, apart from the specdwt and walker-stage rows.
-
-| figure | value |
-| --- | --- |
-| cells | 2,396,608, of which 1,629 RAM macros |
-| worst setup slack | -954,956.6 ps, `u_reset_sync.rst_no[0]` -> `u_csr/u_axil.araddr_q[10]`, 315 failing endpoints |
-| worst setup slack of a path that does not start at a reset copy | -563.2 ps, specdwt `u_alpha.g_predict.pend_q[68]` -> `u_alpha.u_lift/cin_q` |
-
-| from | to | worst (ps) | endpoints |
-| --- | --- | ---: | ---: |
-| `u_reset_sync` copy of ith_csr (unbuffered, it drives every flop of the unit) | ith_csr AXI4-Lite address, data and strobe registers, their held flags and the three AXI4-Lite ready outputs | -954,956.6 | 70 |
-| ith_specdwt predict stage | its lifting carry input, levels 1 to 5 | -563.2 | 60 |
-| ith_bpc distortion stage `m7_q` | the mqc context stage `s1_ctx_valid_q` of its lane | -205.8 | 21 |
-| ith_specdwt delta stage output | the next stage's carry | -200.2 | 150 |
-| ith_pack item queue read pointer | its count | -100.2 | 9 |
-| ith_specdwt gamma stage output | the delta stage's carry | -6.1 | 5 |
-
-The reset copy of ith_csr is read as data by the AXI4-Lite registers and
-readies, and with no buffering the slew of a net with every flop of the unit
-on it makes the figure meaningless until the layout flow buffers it. The
-readies must not read the reset at all, as the sensor `tready` outputs no
-longer do. The specdwt rows passed in the flat unit run, where abc optimized
-across the lifting submodules, and the bpc row crosses from a lane into its
-coder. None of these is fixed in this version, and sizing (`sized.tcl`) was not
-run to its end. `ith_archive_top` was started beside it and was stopped by the
-kernel for memory after 1 h 51 min in the coarse passes, at 9.6 GB, so it has
-still not been synthesized.
-
-### Changes since that run
-
-Each row of the table above now has a change in the RTL, checked on the unit
-alone and not yet on the whole top.
-
-| row | change | check |
-| --- | --- | --- |
-| reset copy of ith_csr into the AXI4-Lite port | the readies come from a flop set one clock after the synchronized reset, so no enable reads the reset net; the port now stays idle for three cycles after `rst_ni` rises, as the sensor ports do | the top bench's `reset_mid_traffic` takes the first register access in cycle 4 |
-| ith_specdwt predict, delta and gamma stages | the carry-save tree of a lifting step sits inside `ith_lift_step`, with no constant ports | `SYNTH_HIERARCHICAL=1` unit run, +680.3 ps |
-| ith_bpc distortion stage into its coder | the lane's flush and empty close read the class tables' busy flop | two lanes with two ith_mqc, +163.2 ps |
-| ith_pack item queue | its head is a register | `SYNTH_HIERARCHICAL=1` unit run, +85.4 ps |
+`ith_archive_top` was started beside that run and was stopped by the kernel
+for memory after 1 h 51 min in Yosys's coarse passes, at 9.6 GB. It needs a
+run on a machine with nothing else on it.
 
 ## Layout
 
