@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
 # Layout of units through the stock flow, one at a time by default because
 # detailed routing takes about 13 GB, then one summary line per run from
-# syn/pnr_report.sh. A run is NAME:UNIT[:KEY=VALUE,...], the parameters going
-# to the unit's top.
+# syn/pnr_report.sh. A run is NAME:UNIT[:KEY=VALUE,...[:LIST]], the parameters
+# going to the unit's top and LIST naming the file list under rtl/ of a
+# sub-unit that has none of its own (rtl/UNIT.f by default).
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${BUILD_DIR:-$root/build}/pnr
@@ -20,8 +21,8 @@ else
 fi
 
 layout() {
-  local name unit params work
-  IFS=: read -r name unit params <<<"$1"
+  local name unit params list work
+  IFS=: read -r name unit params list <<<"$1"
   work=$out/$name
   rm -rf "$work"
   mkdir -p "$work"
@@ -29,7 +30,8 @@ layout() {
   local start=$SECONDS
   make -C "$flow" DESIGN_CONFIG="$root/syn/pnr.mk" DESIGN_NAME="$unit" \
     DESIGN_NICKNAME="$name" WORK_HOME="$work" NUM_CORES="${NUM_CORES:-4}" \
-    VERILOG_TOP_PARAMS="${params//[,=]/ }" >"$work/flow.log" 2>&1 || true
+    VERILOG_TOP_PARAMS="${params//[,=]/ }" ITH_LIST="$root/rtl/${list:-$unit.f}" \
+    >"$work/flow.log" 2>&1 || true
   echo "$((SECONDS - start))" >"$work/seconds.txt"
 }
 
