@@ -16,7 +16,18 @@ case ${TERM:-dumb} in dumb) export TERM=xterm ;; esac
 if [ $# -gt 0 ]; then
   runs=("$@")
 else
-  runs=(ith_csr:ith_csr ith_mqc_cw12:ith_mqc:NumCw=12)
+  runs=(
+    ith_csr:ith_csr
+    ith_mqc_cw12:ith_mqc:NumCw=12
+    ith_ingest_ctx1:ith_ingest:NumCtx=1
+    ith_jobq_ctx2:ith_jobq:NumCtx=2
+    # the weights of ith_mem (24'h212144, 28'h1121444) in decimal, because the
+    # flow's shell lines break on a quote
+    ith_mem_rd_ctx2:ith_mem_rd:NumCtx=2,Weight=2171204:ith_mem.f
+    ith_mem_window_ctx2:ith_mem_window:NumCtx=2:ith_mem.f
+    ith_mem_wr_ctx2:ith_mem_wr:NumCtx=2,Weight=17962052:ith_mem.f
+    ith_sched_ctx1:ith_sched:NumCtx=1
+  )
 fi
 
 layout() {

@@ -27,7 +27,11 @@ FAKERAMS = fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 fakeram7_2048x39 \
 export ADDITIONAL_LEFS = $(foreach ram,$(FAKERAMS),$(PLATFORM_DIR)/lef/$(ram).lef)
 export ADDITIONAL_LIBS = $(foreach ram,$(FAKERAMS),$(PLATFORM_DIR)/lib/NLDM/$(ram).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# The fakeram pins all sit on one long side, so the halo across that side
+# leaves rows between macro columns for the drivers and hold buffers of the
+# macro inputs. A 2 um halo left no row there, because rows stop 2 um short
+# of a macro.
+export MACRO_PLACE_HALO = 4 2
 
 # Corners
 export CORNER = WC

@@ -346,6 +346,20 @@ parameters of its top (`scripts/pnr.sh NAME:UNIT:KEY=VALUE,...`).
 | --- | --- | --- |
 | `ith_csr` | ith_csr as it stands | 34,011 cells |
 | `ith_mqc_cw12` | ith_mqc, `NumCw=12` | one coder at 12 of its 24 codewords, 32,248 cells against 50,122 |
+| `ith_ingest_ctx1` | ith_ingest, `NumCtx=1` | one port, 28,126 cells with 58 `fakeregfile_128x64` against 72,908 with 184 (two ports have 43,332) |
+| `ith_jobq_ctx2` | ith_jobq, `NumCtx=2` | two of the eight job queues, 25,095 cells with 12 `fakeregfile_32x46` against 84,206 |
+| `ith_mem_rd_ctx2` | ith_mem_rd, `NumCtx=2`, `Weight=2171204` | read side of ith_mem, 28,485 cells |
+| `ith_mem_window_ctx2` | ith_mem_window, `NumCtx=2` | firewall limits of ith_mem, 5,582 cells |
+| `ith_mem_wr_ctx2` | ith_mem_wr, `NumCtx=2`, `Weight=17962052` | write side of ith_mem, 36,255 cells |
+| `ith_sched_ctx1` | ith_sched, `NumCtx=1` | 24,986 cells against 72,926 (two contexts have 41,490) |
+
+ith_mem is laid out unit by unit, because most of its size is in the
+fronts of its thirteen clients and not in its contexts: at `NumCtx=2` it still
+has 74,937 cells. The three runs take its sub-units from `ith_mem.f` with the
+weights that ith_mem gives them (`RdWeight` 24'h212144 and `WrWeight`
+28'h1121444, written in decimal because the flow's shell lines break on a
+quote). The logic of ith_mem itself, about 4,600 cells of store bases,
+job-queue windows, port checks and the error merge, is not laid out.
 
 `pnr.mk` includes `config.mk` and adds the floorplan and two hooks.
 
@@ -353,10 +367,17 @@ parameters of its top (`scripts/pnr.sh NAME:UNIT:KEY=VALUE,...`).
 | --- | --- |
 | core utilization | 40 % (`CORE_UTILIZATION`), square core, 2 um margin |
 | placement density | 0.60 |
-| macro halo | 2 um on every side (`MACRO_PLACE_HALO`), placed by the flow's macro placer |
+| macro halo | 4 um left and right, 2 um above and below (`MACRO_PLACE_HALO`, in `config.mk`), placed by the flow's macro placer |
 | corners | WC (SS) and BC (FF) in every step, so repair sees both |
 | `PRE_CTS_TCL` | `pnr_reset.tcl` removes the reset recovery and removal cut |
 | `POST_FINAL_REPORT_TCL` | `pnr_corners.tcl` writes `6_summary.rpt` |
+
+Every fakeram has all its pins, the clocks included, on one of its long sides,
+and the platform stops the standard-cell rows 2 um short of a macro. With a
+2 um halo the macro placer packed the RAMs into columns 4 um apart, with no
+row between them, so the buffers that drive the macro pins had to sit outside
+the array. The 4 um halo across the pin sides leaves 4 um of rows in every
+channel.
 
 The reset cut of `constraint.sdc` holds through floorplan and placement, where
 `repair_design` buffers the reset net. From clock tree synthesis on, recovery
