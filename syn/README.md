@@ -394,7 +394,7 @@ violation or a negative slack at either corner.
 
 ### Results
 
-Both runs of `make pnr` pass `pnr_report.sh`. They were not made by `make
+The three runs in the table pass `pnr_report.sh`. They were not made by `make
 pnr` itself but with the same flow settings, from copies of the repository:
 each was taken to the flow's `grt` target and finished by its default target
 later, when memory allowed, on a
@@ -406,6 +406,7 @@ that of `5_route_drc.rpt`.
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
 | `ith_csr` | 44,896 | 0 of 45,106 | 0 | +6.0 | +76.2 | +707.4 | +28.8 | 1 h 48 min | 14.2 GB |
 | `ith_mqc_cw12` | 36,264 | 0 of 36,115 | 0 | +6.7 | +69.7 | +746.6 | +19.6 | 49 min | 12.8 GB |
+| `ith_mem_window_ctx2` | 8,062 | 0 of 8,720 | 0 | +779.4 | +10.6 | +1,110.3 | +20.6 | 10 min | 3.5 GB |
 
 The cell count leaves out fillers and taps and includes the buffers that
 placement, clock tree synthesis and repair added. The
@@ -416,12 +417,36 @@ routing of an earlier attempt on the same RTL (39 minutes). Both routers
 needed five optimization iterations and then the stubborn-tile iterations to
 reach zero violations.
 
-No other unit has been laid out, so `make pnr` covers two of the thirteen
-units. ith_ingest at two contexts (`NumCtx=2`, 43,332 cells with 100
-`fakeregfile_128x64`) was tried and failed in clock tree synthesis. Repair
-found 5,108 endpoints with hold violations, and detailed placement could not
-legalize the 193 hold buffers it inserted (`DPL-0036`). ith_rda at two contexts
-still has 77,423 cells, so it was not laid out.
+The ith_csr and ith_mqc_cw12 runs used the 2 um macro halo, and ith_mqc_cw12
+has not been laid out again with the 4 um one. The ith_mem_window run is
+the only other run that has been taken to the end. The others of the list
+reached the following points, each from the `grt` target as above.
+
+| run | reached | figures after global routing (WC) |
+| --- | --- | --- |
+| `ith_ingest_ctx1` | global routing, detailed routing not run | setup -16.0 ps (TNS -36.1 ps) on the recovery of `u_port.u_frame.remain_q[21]` from `rst_ni`, no hold violation |
+| `ith_jobq_ctx2` | global routing, detailed routing not run | setup -3.3 ps on the recovery of `u_queue.written_q[28]` from `rst_ni`, hold met |
+| `ith_sched_ctx1` | global routing, detailed routing not run | setup +18.8 ps, no hold violation |
+| `ith_mem_rd_ctx2`, `ith_mem_wr_ctx2` | synthesis only | |
+
+ith_ingest at two contexts (`NumCtx=2`, 43,332 cells with 100
+`fakeregfile_128x64`) failed in clock tree synthesis with the 2 um halo.
+Repair found 5,108 endpoints with hold violations, about the number of timed
+input pins of its 100 RAMs, and detailed placement could not legalize the
+hold buffers it put at those pins (`DPL-0036`), because no row lay within
+its reach of 500 sites and 100 rows. With the 4 um halo, the one-context
+run legalized all 3,730 hold buffers that repair inserted after clock tree
+synthesis for 3,573 endpoints, below the resizer's cap. Its clock reaches
+the RAMs up to 543 ps after `clk_i` at WC, so an input port that writes a
+RAM directly (the staging read data) started 476 ps short of hold. The same
+delay is why `rst_ni` fails recovery in ith_ingest and ith_jobq. Its 50 ps
+minimum delay needs a chain of hold buffers for removal, and at WC that
+chain and the reset tree no longer fit after the 348 ps maximum delay. The first ith_jobq run
+stopped in clock tree synthesis with `RSZ-0060`, because hold repair reached
+the resizer's cap of 20 % of the instances. The run in the table was made
+with that cap lifted for the repair after clock tree synthesis, which
+`pnr.mk` does not do. ith_rda at two contexts still has 77,423 cells, so it
+was not laid out.
 
 Earlier attempts failed for want of memory and time. The first two stopped in
 clock tree synthesis and global routing under a load near 50, with hold
