@@ -297,6 +297,20 @@ parameters of its top (`scripts/pnr.sh NAME:UNIT:KEY=VALUE,...`).
 | --- | --- | --- |
 | `ith_csr` | ith_csr as it stands | 34,011 cells |
 | `ith_mqc_cw12` | ith_mqc, `NumCw=12` | one coder at 12 of its 24 codewords, 32,248 cells against 50,122 |
+| `ith_ingest_ctx1` | ith_ingest, `NumCtx=1` | one port, 28,126 cells with 58 `fakeregfile_128x64` against 72,908 with 184 (two ports have 43,332) |
+| `ith_jobq_ctx2` | ith_jobq, `NumCtx=2` | two of the eight job queues, 25,095 cells with 12 `fakeregfile_32x46` against 84,206 |
+| `ith_mem_rd_ctx2` | ith_mem_rd, `NumCtx=2`, `Weight=2171204` | read side of ith_mem, 28,485 cells |
+| `ith_mem_window_ctx2` | ith_mem_window, `NumCtx=2` | firewall limits of ith_mem, 5,582 cells |
+| `ith_mem_wr_ctx2` | ith_mem_wr, `NumCtx=2`, `Weight=17962052` | write side of ith_mem, 36,255 cells |
+| `ith_sched_ctx1` | ith_sched, `NumCtx=1` | 24,986 cells against 72,926 (two contexts have 41,490) |
+
+ith_mem is laid out unit by unit, because most of its size is in the
+fronts of its thirteen clients and not in its contexts: at `NumCtx=2` it still
+has 74,937 cells. The three runs take its sub-units from `ith_mem.f` with the
+weights that ith_mem gives them (`RdWeight` 24'h212144 and `WrWeight`
+28'h1121444, written in decimal because the flow's shell lines break on a
+quote). The logic of ith_mem itself, about 4,600 cells of store bases,
+job-queue windows, port checks and the error merge, is not laid out.
 
 `pnr.mk` includes `config.mk` and adds the floorplan and two hooks.
 
@@ -304,10 +318,17 @@ parameters of its top (`scripts/pnr.sh NAME:UNIT:KEY=VALUE,...`).
 | --- | --- |
 | core utilization | 40 % (`CORE_UTILIZATION`), square core, 2 um margin |
 | placement density | 0.60 |
-| macro halo | 2 um on every side (`MACRO_PLACE_HALO`), placed by the flow's macro placer |
+| macro halo | 4 um left and right, 2 um above and below (`MACRO_PLACE_HALO`, in `config.mk`), placed by the flow's macro placer |
 | corners | WC (SS) and BC (FF) in every step, so repair sees both |
 | `PRE_CTS_TCL` | `pnr_reset.tcl` removes the reset recovery and removal cut |
 | `POST_FINAL_REPORT_TCL` | `pnr_corners.tcl` writes `6_summary.rpt` |
+
+Every fakeram has all its pins, the clocks included, on one of its long sides,
+and the platform stops the standard-cell rows 2 um short of a macro. With a
+2 um halo the macro placer packed the RAMs into columns 4 um apart, with no
+row between them, so the buffers that drive the macro pins had to sit outside
+the array. The 4 um halo across the pin sides leaves 4 um of rows in every
+channel.
 
 The reset cut of `constraint.sdc` holds through floorplan and placement, where
 `repair_design` buffers the reset net. From clock tree synthesis on, recovery
@@ -324,7 +345,7 @@ violation or a negative slack at either corner.
 
 ### Results
 
-Both runs of `make pnr` pass `pnr_report.sh`. They were not made by `make
+The three runs in the table pass `pnr_report.sh`. They were not made by `make
 pnr` itself but with the same flow settings, from copies of the repository:
 each was taken to the flow's `grt` target and finished by its default target
 later, when memory allowed, on a
@@ -336,6 +357,7 @@ that of `5_route_drc.rpt`.
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
 | `ith_csr` | 44,896 | 0 of 45,106 | 0 | +6.0 | +76.2 | +707.4 | +28.8 | 1 h 48 min | 14.2 GB |
 | `ith_mqc_cw12` | 36,264 | 0 of 36,115 | 0 | +6.7 | +69.7 | +746.6 | +19.6 | 49 min | 12.8 GB |
+| `ith_mem_window_ctx2` | 8,062 | 0 of 8,720 | 0 | +779.4 | +10.6 | +1,110.3 | +20.6 | 10 min | 3.5 GB |
 
 The cell count leaves out fillers and taps and includes the buffers that
 placement, clock tree synthesis and repair added. The
@@ -346,12 +368,36 @@ routing of an earlier attempt on the same RTL (39 minutes). Both routers
 needed five optimization iterations and then the stubborn-tile iterations to
 reach zero violations.
 
-No other unit has been laid out, so `make pnr` covers two of the thirteen
-units. ith_ingest at two contexts (`NumCtx=2`, 43,332 cells with 100
-`fakeregfile_128x64`) was tried and failed in clock tree synthesis. Repair
-found 5,108 endpoints with hold violations, and detailed placement could not
-legalize the 193 hold buffers it inserted (`DPL-0036`). ith_rda at two contexts
-still has 77,423 cells, so it was not laid out.
+The ith_csr and ith_mqc_cw12 runs used the 2 um macro halo, and ith_mqc_cw12
+has not been laid out again with the 4 um one. The ith_mem_window run is
+the only other run that has been taken to the end. The others of the list
+reached the following points, each from the `grt` target as above.
+
+| run | reached | figures after global routing (WC) |
+| --- | --- | --- |
+| `ith_ingest_ctx1` | global routing, detailed routing not run | setup -16.0 ps (TNS -36.1 ps) on the recovery of `u_port.u_frame.remain_q[21]` from `rst_ni`, no hold violation |
+| `ith_jobq_ctx2` | global routing, detailed routing not run | setup -3.3 ps on the recovery of `u_queue.written_q[28]` from `rst_ni`, hold met |
+| `ith_sched_ctx1` | global routing, detailed routing not run | setup +18.8 ps, no hold violation |
+| `ith_mem_rd_ctx2`, `ith_mem_wr_ctx2` | synthesis only | |
+
+ith_ingest at two contexts (`NumCtx=2`, 43,332 cells with 100
+`fakeregfile_128x64`) failed in clock tree synthesis with the 2 um halo.
+Repair found 5,108 endpoints with hold violations, about the number of timed
+input pins of its 100 RAMs, and detailed placement could not legalize the
+hold buffers it put at those pins (`DPL-0036`), because no row lay within
+its reach of 500 sites and 100 rows. With the 4 um halo, the one-context
+run legalized all 3,730 hold buffers that repair inserted after clock tree
+synthesis for 3,573 endpoints, below the resizer's cap. Its clock reaches
+the RAMs up to 543 ps after `clk_i` at WC, so an input port that writes a
+RAM directly (the staging read data) started 476 ps short of hold. The same
+delay is why `rst_ni` fails recovery in ith_ingest and ith_jobq. Its 50 ps
+minimum delay needs a chain of hold buffers for removal, and at WC that
+chain and the reset tree no longer fit after the 348 ps maximum delay. The first ith_jobq run
+stopped in clock tree synthesis with `RSZ-0060`, because hold repair reached
+the resizer's cap of 20 % of the instances. The run in the table was made
+with that cap lifted for the repair after clock tree synthesis, which
+`pnr.mk` does not do. ith_rda at two contexts still has 77,423 cells, so it
+was not laid out.
 
 Earlier attempts failed for want of memory and time. The first two stopped in
 clock tree synthesis and global routing under a load near 50, with hold
