@@ -16,7 +16,22 @@ case ${TERM:-dumb} in dumb) export TERM=xterm ;; esac
 if [ $# -gt 0 ]; then
   runs=("$@")
 else
-  runs=(ith_csr:ith_csr ith_mqc_cw12:ith_mqc:NumCw=12)
+  runs=(ith_csr:ith_csr ith_mqc_cw12:ith_mqc:NumCw=12
+    ith_pack_align:ith_pack_align::ith_pack.f
+    ith_pack_bits:ith_pack_bits::ith_pack.f
+    ith_pack_fetch:ith_pack_fetch::ith_pack.f
+    ith_pack_items:ith_fifo:Width=104,Depth=32:ith_pack.f
+    ith_pack_plan:ith_pack_plan::ith_pack.f
+    ith_pack_portions:ith_fifo:Width=26,Depth=33:ith_pack.f
+    ith_pack_read:ith_pack_read::ith_pack.f
+    ith_pack_ring:ith_pack_ring::ith_pack.f
+    ith_pack_setup:ith_pack_setup::ith_pack.f
+    ith_pack_table:ith_pack_table::ith_pack.f
+    ith_pack_walk:ith_pack_walk::ith_pack.f
+    ith_rda_fin:ith_rda_fin::ith_rda.f
+    ith_rda_hist:ith_rda_hist::ith_rda.f
+    ith_rda_write:ith_rda_write::ith_rda.f
+    ith_treeprep_issue:ith_treeprep_issue::ith_treeprep.f)
 fi
 
 layout() {

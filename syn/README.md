@@ -346,16 +346,50 @@ parameters of its top (`scripts/pnr.sh NAME:UNIT:KEY=VALUE,...`).
 | --- | --- | --- |
 | `ith_csr` | ith_csr as it stands | 34,011 cells |
 | `ith_mqc_cw12` | ith_mqc, `NumCw=12` | one coder at 12 of its 24 codewords, 32,248 cells against 50,122 |
+| `ith_pack_align` | ith_pack_align from `ith_pack.f` | stage of ith_pack, 7,569 cells |
+| `ith_pack_bits` | ith_pack_bits from `ith_pack.f` | stage of ith_pack, 3,664 cells |
+| `ith_pack_fetch` | ith_pack_fetch from `ith_pack.f` | stage of ith_pack, 7,707 cells and 6 macros |
+| `ith_pack_items` | ith_fifo from `ith_pack.f`, `Width=104`, `Depth=32` | item queue of ith_pack (`u_items`), 17,243 cells |
+| `ith_pack_plan` | ith_pack_plan from `ith_pack.f` | stage of ith_pack, 3,496 cells |
+| `ith_pack_portions` | ith_fifo from `ith_pack.f`, `Width=26`, `Depth=33` | portion queue of ith_pack (`u_portions`), 4,886 cells |
+| `ith_pack_read` | ith_pack_read from `ith_pack.f` | stage of ith_pack, 3,155 cells and 6 macros |
+| `ith_pack_ring` | ith_pack_ring from `ith_pack.f` | stage of ith_pack, 26,496 cells |
+| `ith_pack_setup` | ith_pack_setup from `ith_pack.f` | stage of ith_pack, 6,862 cells |
+| `ith_pack_table` | ith_pack_table from `ith_pack.f` | stage of ith_pack, 2,465 cells |
+| `ith_pack_walk` | ith_pack_walk from `ith_pack.f` | stage of ith_pack, 10,025 cells and 48 macros |
+| `ith_rda_fin` | ith_rda_fin from `ith_rda.f` | stage of ith_rda, 11,391 cells |
+| `ith_rda_hist` | ith_rda_hist from `ith_rda.f` | stage of ith_rda at four contexts, 4,301 cells and 32 macros |
+| `ith_rda_write` | ith_rda_write from `ith_rda.f` | stage of ith_rda at four contexts, 2,320 cells |
+| `ith_treeprep_issue` | ith_treeprep_issue from `ith_treeprep.f` | stage of ith_treeprep, 1,141 cells |
+
+ith_treeprep, ith_rda and ith_pack cannot be brought under 40,000 cells
+through their parameters, so they are laid out by sub-unit, each from its
+block's file list and at the parameters its block gives it. In ith_treeprep,
+`NumCtx` reaches only an assertion and `FifoBeats` only the depth of the beat
+FIFO. ith_rda has 77,423 cells at two contexts, and ith_pack's group side
+(`ith_pack_stream`) alone has 58,608. The ith_pack runs cover the block. They
+are the two stages of the top, the seven stages of `ith_pack_stream` and the
+stream's two deep queues, laid out as `ith_fifo` at their instance sizes.
+Together they hold 93,568 of the block's 93,716 cells, and only the
+stream's two-entry register slices and the tops' own control are left out.
+
+ith_treeprep and ith_rda are not covered. Each has one module past 40,000
+cells with no parameter that sizes it, `ith_treeprep_map` (63,068 cells, which
+builds the spatial maps of all four Lxy side by side) and `ith_rda_hull`
+(48,822 cells). The logic in their tops (the job slots and band requests of
+ith_treeprep, the segment table and walk stage of ith_rda) is in no sub-unit.
+These two blocks need their RTL split further before they can be laid out
+under 40,000 cells.
 
 `pnr.mk` includes `config.mk` and adds the floorplan and two hooks.
 
 | setting | value |
 | --- | --- |
-| core utilization | 40 % (`CORE_UTILIZATION`), square core, 2 um margin |
+| core utilization | 40 % (`CORE_UTILIZATION`), square core, 2 um margin, except 15 % for ith_pack_table and 25 % for ith_pack_plan |
 | placement density | 0.60 |
 | macro halo | 2 um on every side (`MACRO_PLACE_HALO`), placed by the flow's macro placer |
 | corners | WC (SS) and BC (FF) in every step, so repair sees both |
-| `PRE_CTS_TCL` | `pnr_reset.tcl` removes the reset recovery and removal cut |
+| `PRE_CTS_TCL` | `pnr_cts.tcl` runs `pnr_reset.tcl`, which removes the reset recovery and removal cut, and lifts the hold buffer cap of the repair after CTS |
 | `POST_FINAL_REPORT_TCL` | `pnr_corners.tcl` writes `6_summary.rpt` |
 
 The reset cut of `constraint.sdc` holds through floorplan and placement, where
@@ -363,6 +397,22 @@ The reset cut of `constraint.sdc` holds through floorplan and placement, where
 and removal are timed like any other path, so the repair after CTS, global
 routing and the final report all see them. The hook prints the worst recovery
 endpoint into the CTS log.
+
+ith_pack_table and ith_pack_plan have 1,651 and 1,489 ports on 291 and 365
+um2 of cells. At 40 % the die edge of ith_pack_table has 1,228 pin slots, and
+pin placement stopped (`PPL-0024`). The pin slots grow with the die edge, so
+both units get a larger core, and their pins were placed.
+
+In these runs the clock reaches the flops 150 to 200 ps after `clk_i` at WC,
+while an input may change 50 ps after it. Every input bit that reaches a flop through little
+logic therefore needs about 100 ps of hold buffers, and so does every RAM
+input, whose Liberty hold is 50 ps. A small sub-unit consists mostly of such
+paths, and its repair after CTS needs more buffers than the resizer's default
+cap of 20 % of the instances, where it stops with `RSZ-0060` (ith_rda_write,
+for example, took 875 hold buffers on 2,320 cells and ith_pack_read 2,235 on
+3,155). `pnr_cts.tcl` lifts the cap to 100 %. ith_csr and ith_mqc_cw12 stayed
+under the old cap, so the setting should leave them as they were, but they
+were not laid out again with it.
 
 `6_summary.rpt` is written on the extracted layout of the final report. It
 holds the worst setup and hold slack of each corner, the cells without fillers
@@ -373,8 +423,8 @@ violation or a negative slack at either corner.
 
 ### Results
 
-Both runs of `make pnr` pass `pnr_report.sh`. They were not made by `make
-pnr` itself but with the same flow settings, from copies of the repository:
+The runs were not made by `make pnr` itself but with the same flow settings,
+from copies of the repository:
 each was taken to the flow's `grt` target and finished by its default target
 later, when memory allowed, on a
 machine shared with simulation builds and a CI run. Setup and hold are the
@@ -385,6 +435,9 @@ that of `5_route_drc.rpt`.
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
 | `ith_csr` | 44,896 | 0 of 45,106 | 0 | +6.0 | +76.2 | +707.4 | +28.8 | 1 h 48 min | 14.2 GB |
 | `ith_mqc_cw12` | 36,264 | 0 of 36,115 | 0 | +6.7 | +69.7 | +746.6 | +19.6 | 49 min | 12.8 GB |
+| `ith_rda_hist` | 9,236 | 0 of 10,284 | 0 | +217.1 | +60.2 | +704.5 | +26.4 | 51 min | 8.2 GB |
+| `ith_rda_write` | 4,097 | 0 of 4,374 | 0 | +779.5 | +6.2 | +1,107.8 | +21.0 | 16 min | 3.6 GB |
+| `ith_treeprep_issue` | 1,358 | 0 of 1,494 | 0 | +677.8 | +9.9 | +883.2 | +28.8 | 4 min | 1.8 GB |
 
 The cell count leaves out fillers and taps and includes the buffers that
 placement, clock tree synthesis and repair added. The
@@ -395,12 +448,33 @@ routing of an earlier attempt on the same RTL (39 minutes). Both routers
 needed five optimization iterations and then the stubborn-tile iterations to
 reach zero violations.
 
-No other unit has been laid out, so `make pnr` covers two of the thirteen
+The rows above pass `pnr_report.sh`. ith_rda_write was laid out with the
+hold buffer cap lifted, ith_treeprep_issue before, and its repair stayed under
+the old cap. The 32 RAM macros of ith_rda_hist spread its 4,301 cells over a
+large die, so its 235 mm of wire took the router longer than the cell count
+suggests. The ith_pack runs are of the RTL at commit 3217cba.
+
+Three runs fail. ith_pack_walk stopped in clock tree synthesis with the same
+failure as ith_ingest below. Repair found 2,544 endpoints with hold
+violations (the worst at flops loaded from its inputs, `param_q`, and at the
+inputs of the length RAM), and detailed placement could not place 248 cells
+after it had inserted 3,705 hold buffers among the 48 macros (`DPL-0036`).
+ith_rda_fin and ith_pack_plan fail setup at the end of global routing, by
+239.3 ps from `grp_q` through the step subtraction to `add_step_o`, and by
+40.8 ps from `item_i` to `item_ready_o`. Both paths run between flops or
+ports that ith_rda and ith_pack_stream join without a register, so the 20 %
+port budgets at each end do not hold inside the block. They were not taken
+through detailed routing.
+
+The other nine ith_pack runs reached the end of global routing with setup and
+hold met and wait for detailed routing. Their worst setup slack there ranges
+from +7.6 ps (ith_pack_fetch) to +580.6 ps (ith_pack_setup).
+
+No other unit is covered in full, so `make pnr` covers two of the thirteen
 units. ith_ingest at two contexts (`NumCtx=2`, 43,332 cells with 100
 `fakeregfile_128x64`) was tried and failed in clock tree synthesis. Repair
 found 5,108 endpoints with hold violations, and detailed placement could not
-legalize the 193 hold buffers it inserted (`DPL-0036`). ith_rda at two contexts
-still has 77,423 cells, so it was not laid out.
+legalize the 193 hold buffers it inserted (`DPL-0036`).
 
 Earlier attempts failed for want of memory and time. The first two stopped in
 clock tree synthesis and global routing under a load near 50, with hold
