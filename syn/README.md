@@ -435,6 +435,7 @@ that of `5_route_drc.rpt`.
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
 | `ith_csr` | 44,896 | 0 of 45,106 | 0 | +6.0 | +76.2 | +707.4 | +28.8 | 1 h 48 min | 14.2 GB |
 | `ith_mqc_cw12` | 36,264 | 0 of 36,115 | 0 | +6.7 | +69.7 | +746.6 | +19.6 | 49 min | 12.8 GB |
+| `ith_pack_read` | 6,441 | 0 of 6,994 | 0 | +616.8 | +31.5 | +889.3 | -6.1 | 24 min | 3.4 GB |
 | `ith_rda_hist` | 9,236 | 0 of 10,284 | 0 | +217.1 | +60.2 | +704.5 | +26.4 | 51 min | 8.2 GB |
 | `ith_rda_write` | 4,097 | 0 of 4,374 | 0 | +779.5 | +6.2 | +1,107.8 | +21.0 | 16 min | 3.6 GB |
 | `ith_treeprep_issue` | 1,358 | 0 of 1,494 | 0 | +677.8 | +9.9 | +883.2 | +28.8 | 4 min | 1.8 GB |
@@ -448,13 +449,21 @@ routing of an earlier attempt on the same RTL (39 minutes). Both routers
 needed five optimization iterations and then the stubborn-tile iterations to
 reach zero violations.
 
-The rows above pass `pnr_report.sh`. ith_rda_write was laid out with the
+The rows above pass `pnr_report.sh`, except ith_pack_read. ith_rda_write was laid out with the
 hold buffer cap lifted, ith_treeprep_issue before, and its repair stayed under
 the old cap. The 32 RAM macros of ith_rda_hist spread its 4,301 cells over a
 large die, so its 235 mm of wire took the router longer than the cell count
 suggests. The ith_pack runs are of the RTL at commit 3217cba.
 
-Three runs fail. ith_pack_walk stopped in clock tree synthesis with the same
+ith_pack_read fails hold at BC by 6.1 ps, from `u_data.wr_ptr_q` to the
+write address of a RAM macro of `u_data`. The clock reaches that macro 59 ps
+after the flop, through a leaf buffer that drives four macro clock pins over
+a long wire (184 ps slew at BC). The hold repair after CTS and after global
+routing saw hold met on estimated wires, and the extracted wires of the final
+report are slower. A hold margin in that repair (`HOLD_SLACK_MARGIN`) would
+cover it, but it has not been tried.
+
+Three more runs fail. ith_pack_walk stopped in clock tree synthesis with the same
 failure as ith_ingest below. Repair found 2,544 endpoints with hold
 violations (the worst at flops loaded from its inputs, `param_q`, and at the
 inputs of the length RAM), and detailed placement could not place 248 cells
@@ -466,7 +475,7 @@ ports that ith_rda and ith_pack_stream join without a register, so the 20 %
 port budgets at each end do not hold inside the block. They were not taken
 through detailed routing.
 
-The other nine ith_pack runs reached the end of global routing with setup and
+The other eight ith_pack runs reached the end of global routing with setup and
 hold met and wait for detailed routing. Their worst setup slack there ranges
 from +7.6 ps (ith_pack_fetch) to +580.6 ps (ith_pack_setup).
 
