@@ -451,9 +451,9 @@ routing of an earlier attempt on the same RTL (39 minutes). Both routers
 needed five optimization iterations and then the stubborn-tile iterations to
 reach zero violations.
 
-The rows above pass `pnr_report.sh`, except ith_pack_read. ith_rda_write was laid out with the
-hold buffer cap lifted, ith_treeprep_issue before, and its repair stayed under
-the old cap. The 32 RAM macros of ith_rda_hist spread its 4,301 cells over a
+The rows above pass `pnr_report.sh`, except ith_pack_read. ith_treeprep_issue
+was laid out before the hold buffer cap was lifted, and its repair stayed
+under the old cap. The other sub-unit runs had the cap lifted. The 32 RAM macros of ith_rda_hist spread its 4,301 cells over a
 large die, so its 235 mm of wire took the router longer than the cell count
 suggests. The ith_pack runs are of the RTL at commit 3217cba.
 
@@ -465,8 +465,8 @@ routing saw hold met on estimated wires, and the extracted wires of the final
 report are slower. A hold margin in that repair (`HOLD_SLACK_MARGIN`) would
 cover it, but it has not been tried.
 
-Three more runs fail. ith_pack_walk stopped in clock tree synthesis with the same
-failure as ith_ingest below. Repair found 2,544 endpoints with hold
+Three more runs fail. ith_pack_walk stopped in clock tree synthesis with the
+same failure as ith_ingest below. Repair found 2,544 endpoints with hold
 violations (the worst at flops loaded from its inputs, `param_q`, and at the
 inputs of the length RAM), and detailed placement could not place 248 cells
 after it had inserted 3,705 hold buffers among the 48 macros (`DPL-0036`).
