@@ -438,6 +438,7 @@ that of `5_route_drc.rpt`.
 | `ith_pack_bits` | 4,395 | 0 of 4,403 | 0 | +521.2 | +14.7 | +971.7 | +25.7 | 8 min | 2.8 GB |
 | `ith_pack_portions` | 4,764 | 0 of 4,754 | 0 | +391.3 | +12.4 | +921.7 | +26.4 | 9 min | 3.4 GB |
 | `ith_pack_read` | 6,441 | 0 of 6,994 | 0 | +616.8 | +31.5 | +889.3 | -6.1 | 24 min | 3.4 GB |
+| `ith_pack_table` | 2,984 | 0 of 3,185 | 0 | +224.7 | +6.5 | +772.6 | +18.9 | 5 min | 4.2 GB |
 | `ith_rda_hist` | 9,236 | 0 of 10,284 | 0 | +217.1 | +60.2 | +704.5 | +26.4 | 51 min | 8.2 GB |
 | `ith_rda_write` | 4,097 | 0 of 4,374 | 0 | +779.5 | +6.2 | +1,107.8 | +21.0 | 16 min | 3.6 GB |
 | `ith_treeprep_issue` | 1,358 | 0 of 1,494 | 0 | +677.8 | +9.9 | +883.2 | +28.8 | 4 min | 1.8 GB |
@@ -477,7 +478,7 @@ ports that ith_rda and ith_pack_stream join without a register, so the 20 %
 port budgets at each end do not hold inside the block. They were not taken
 through detailed routing.
 
-The other six ith_pack runs reached the end of global routing with setup and
+The other five ith_pack runs reached the end of global routing with setup and
 hold met and wait for detailed routing. Their worst setup slack there ranges
 from +7.6 ps (ith_pack_fetch) to +580.6 ps (ith_pack_setup).
 
