@@ -27,7 +27,22 @@ else
     ith_mem_rd_ctx2:ith_mem_rd:NumCtx=2,Weight=2171204:ith_mem.f
     ith_mem_window_ctx2:ith_mem_window:NumCtx=2:ith_mem.f
     ith_mem_wr_ctx2:ith_mem_wr:NumCtx=2,Weight=17962052:ith_mem.f
+    ith_pack_align:ith_pack_align::ith_pack.f
+    ith_pack_bits:ith_pack_bits::ith_pack.f
+    ith_pack_fetch:ith_pack_fetch::ith_pack.f
+    ith_pack_items:ith_fifo:Width=104,Depth=32:ith_pack.f
+    ith_pack_plan:ith_pack_plan::ith_pack.f
+    ith_pack_portions:ith_fifo:Width=26,Depth=33:ith_pack.f
+    ith_pack_read:ith_pack_read::ith_pack.f
+    ith_pack_ring:ith_pack_ring::ith_pack.f
+    ith_pack_setup:ith_pack_setup::ith_pack.f
+    ith_pack_table:ith_pack_table::ith_pack.f
+    ith_pack_walk:ith_pack_walk::ith_pack.f
+    ith_rda_fin:ith_rda_fin::ith_rda.f
+    ith_rda_hist:ith_rda_hist::ith_rda.f
+    ith_rda_write:ith_rda_write::ith_rda.f
     ith_sched_ctx1:ith_sched:NumCtx=1
+    ith_treeprep_issue:ith_treeprep_issue::ith_treeprep.f
   )
 fi
 
