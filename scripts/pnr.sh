@@ -17,7 +17,11 @@ case ${TERM:-dumb} in dumb) export TERM=xterm ;; esac
 if [ $# -gt 0 ]; then
   runs=("$@")
 else
-  runs=(ith_csr:ith_csr ith_mqc_cw12:ith_mqc:NumCw=12)
+  runs=(
+    ith_csr:ith_csr
+    ith_mqc_cw12:ith_mqc:NumCw=12
+    ith_specdwt_level:ith_specdwt_level::ith_specdwt.f
+  )
 fi
 
 layout() {

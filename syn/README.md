@@ -340,12 +340,17 @@ alone and not yet on the whole top.
 from `pnr_report.sh`. Detailed routing takes 12.8 to 14.2 GB a run on four
 threads, so two runs at once do not fit in 24 GB. A unit under 40,000
 cells is laid out whole. A larger one is laid out at reduced sizes, given as
-parameters of its top (`scripts/pnr.sh NAME:UNIT:KEY=VALUE,...`).
+parameters of its top (`scripts/pnr.sh NAME:UNIT:KEY=VALUE,...`). A block that
+no size brings under 40,000 cells is laid out by its sub-units (see Blocks
+laid out by sub-unit below). A sub-unit has no file list of its own, so its
+run names the block's list as a fourth field, as in
+`ith_specdwt_level:ith_specdwt_level::ith_specdwt.f`.
 
 | run | unit and parameters | why |
 | --- | --- | --- |
 | `ith_csr` | ith_csr as it stands | 34,011 cells |
 | `ith_mqc_cw12` | ith_mqc, `NumCw=12` | one coder at 12 of its 24 codewords, 32,248 cells against 50,122 |
+| `ith_specdwt_level` | ith_specdwt_level | one of the five level engines of ith_specdwt, 12,474 cells |
 
 `pnr.mk` includes `config.mk` and adds the floorplan and two hooks.
 
@@ -355,7 +360,8 @@ parameters of its top (`scripts/pnr.sh NAME:UNIT:KEY=VALUE,...`).
 | placement density | 0.60 |
 | macro halo | 2 um on every side (`MACRO_PLACE_HALO`), placed by the flow's macro placer |
 | corners | WC (SS) and BC (FF) in every step, so repair sees both |
-| `PRE_CTS_TCL` | `pnr_reset.tcl` removes the reset recovery and removal cut |
+| `PRE_CTS_TCL` | `pnr_cts.tcl` runs `pnr_reset.tcl`, which removes the reset recovery and removal cut, and `pnr_repair.tcl` |
+| `PRE_GLOBAL_ROUTE_TCL` | `pnr_repair.tcl` lets hold repair insert up to 60 % of the instances as buffers, against the flow's 20 % |
 | `POST_FINAL_REPORT_TCL` | `pnr_corners.tcl` writes `6_summary.rpt` |
 
 The reset cut of `constraint.sdc` holds through floorplan and placement, where
@@ -363,6 +369,19 @@ The reset cut of `constraint.sdc` holds through floorplan and placement, where
 and removal are timed like any other path, so the repair after CTS, global
 routing and the final report all see them. The hook prints the worst recovery
 endpoint into the CTS log.
+
+The port delays of `constraint.sdc` are referred to the ideal clock edge,
+while the registers and macros behind a port see the insertion delay of the
+clock tree, so an input that drives a macro pin directly fails hold at BC by
+about that delay until repair buffers it. ith_vdwt_read is such a unit. Its
+read data bus goes straight into the RAM of its data FIFO (five
+`fakeregfile_64x64`), whose pins failed hold by up to 187 ps after clock tree
+synthesis. Repair stopped at the flow's cap of 20 % with `RSZ-0060`, and with
+the higher cap it met hold with 3,266 buffers for 432 endpoints, about 44 % of
+the unit's 7,478 instances. ORFS has no variable for the cap, so
+`pnr_repair.tcl` wraps the flow's `repair_timing_helper`. Reaching the cap
+stops the flow, and neither ith_csr nor ith_mqc_cw12 reached it, so the change
+should leave both as they were. They were not run again.
 
 `6_summary.rpt` is written on the extracted layout of the final report. It
 holds the worst setup and hold slack of each corner, the cells without fillers
@@ -385,6 +404,7 @@ that of `5_route_drc.rpt`.
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
 | `ith_csr` | 44,896 | 0 of 45,106 | 0 | +6.0 | +76.2 | +707.4 | +28.8 | 1 h 48 min | 14.2 GB |
 | `ith_mqc_cw12` | 36,264 | 0 of 36,115 | 0 | +6.7 | +69.7 | +746.6 | +19.6 | 49 min | 12.8 GB |
+| `ith_specdwt_level` | 12,696 | 0 of 12,704 | 0 | +608.8 | +46.7 | +1,084.8 | +22.6 | 25 min | 5.2 GB |
 
 The cell count leaves out fillers and taps and includes the buffers that
 placement, clock tree synthesis and repair added. The
@@ -408,6 +428,64 @@ failures after CTS that the hold repair of the second attempt cleared. The
 third and fourth reached the end of global routing with setup and hold met,
 and detailed routing was stopped for memory beside the whole-top synthesis,
 on one thread at 8.3 GB by 30 % of its first iteration.
+
+### Blocks laid out by sub-unit
+
+ith_specdwt, ith_hdwt, ith_vdwt and ith_bpc stay far above 40,000 cells at
+every legal context count, because their lanes, levels and arrays are package
+constants. Fewer contexts even make ith_hdwt larger, because each lifting
+state RAM of its line engine drops to 128 x 32 and is kept in flops. The
+counts are from the synth step of the flow (`synth_stat.txt`).
+
+| block | cells at `NumCtx=4` | cells at `NumCtx=1` |
+| --- | ---: | ---: |
+| ith_specdwt | 163,595 | 161,542 |
+| ith_hdwt | 155,486 | 361,743 |
+| ith_vdwt | 379,956 | 330,618 |
+| ith_bpc | 590,005 | not run, because `NumCtx` only reaches an assertion |
+
+Each of these blocks is therefore covered by its sub-units. A sub-unit keeps
+the parameters its block gives it at four contexts, and one that is still
+above 40,000 cells is split again into its own sub-units. The table lists
+each block down to pieces under 40,000 cells, with the cells of one instance
+from the synth step of that piece alone. Only the rows with a run were laid
+out. The logic that a block keeps in its own module (admission, readers,
+arbiters, FIFOs) belongs to no sub-unit, so no block is covered whole.
+
+| block | sub-unit and parameters | instances | cells | run |
+| --- | --- | ---: | ---: | --- |
+| ith_specdwt | ith_specdwt_level | 5 | 12,474 | `ith_specdwt_level` |
+| | ith_specdwt_store, `Depth=1024` (8 `fakeregfile_128x64`) | 1 | 929 | |
+| | ith_specdwt_store, `Depth=512` (4 `fakeregfile_128x64`) | 1 | 597 | |
+| | ith_specdwt_store, `Depth=256`, 45,979 cells, by its two banks (ith_ram_1r1w, 128 x 32 in flops) | 2 | 22,094 | |
+| | ith_specdwt_store, `Depth=128` | 1 | 25,429 | |
+| | ith_specdwt_store, `Depth=64` | 1 | 12,940 | |
+| ith_hdwt | ith_hdwt_lift, `Depth=512` (20 `fakeregfile_128x64`) | 2 | 26,656 | |
+| | ith_hdwt_drain, `NumCtx=4`, `NumEntries=192`, `FifoDepth=256` (196 `fakeregfile_128x64`) | 1 | 26,934 | |
+| | ith_hdwt_strip, `NumCtx=4`, 60,018 cells, by its lanes (ith_hdwt_lift, `Depth=768`, 30 `fakeregfile_128x64`) | 2 | 27,512 | |
+| ith_vdwt | ith_vdwt_share, `NumCtx=4` | 1 | 2,937 | |
+| | ith_vdwt_read, `NumCtx=4` (5 `fakeregfile_64x64`) | 1 | 6,500 | |
+| | ith_vdwt_v1, `NumCtx=4`, 114,033 cells, and its lanes (ith_hdwt_lift, `Depth=32`, 54,528 cells) by their lifting steps (ith_hdwt_step) | 2 x 10 | 3,521 | |
+| | the same lanes by their state RAMs (ith_ram_1r1w, 32 x 32 in flops) | 2 x 5 | 5,537 | |
+| | ith_vdwt_v23, `NumCtx=4`, 173,035 cells, and its lanes (ith_hdwt_lift, `Depth=64`, 82,689 cells) by their lifting steps (ith_hdwt_step) | 2 x 10 | 3,521 | |
+| | the same lanes by their state RAMs (ith_ram_1r1w, 64 x 32 in flops) | 2 x 5 | 10,810 | |
+| | ith_vdwt_write, `NumCtx=4` (320 `fakeregfile_128x64`) | 1 | 74,485 | none, see below |
+| ith_bpc | ith_bpc_banks (16 `fakeram7_2048x39`) | 8 | 1,340 | |
+| | ith_bpc_walk (16 `fakeregfile_128x64`) | 8 | 21,192 | |
+| | ith_bpc_emit | 8 | 1,374 | |
+| | ith_bpc_dist | 8 | 4,647 | |
+| | ith_bpc_close, 42,703 cells, by ith_bpc_classes | 8 | 7,185 | |
+| | ith_bpc_close by ith_bpc_report (32 `fakeregfile_128x64`) | 8 | 14,639 | |
+| | ith_bpc_close by ith_bpc_store (7 `fakeregfile_32x46`) | 8 | 11,461 | |
+| | ith_bpc_close by ith_bpc_burst | 8 | 14,002 | |
+
+The ith_hdwt_step row is the one at its default constants (the first predict
+step of the 9/7 filter). A lane holds ten steps, six lifting and four scaling,
+and the sizes of the others were not measured one by one. ith_vdwt_write has
+49,656 cells at two contexts and 49,215 at one (160 macros each), so no size
+brings it under 40,000 cells. Its sub-units are the RAM wrappers of its group
+buffers and five FIFOs, and it was not split further. One lane of ith_bpc
+(ith_bpc_lane) has 73,071 cells.
 
 ## Gate-level check
 
