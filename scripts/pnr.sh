@@ -42,6 +42,7 @@ else
     ith_rda_hist:ith_rda_hist::ith_rda.f
     ith_rda_write:ith_rda_write::ith_rda.f
     ith_sched_ctx1:ith_sched:NumCtx=1
+    ith_specdwt_level:ith_specdwt_level::ith_specdwt.f
     ith_treeprep_issue:ith_treeprep_issue::ith_treeprep.f
   )
 fi

@@ -17,9 +17,10 @@ ifeq ($(DESIGN_NAME),ith_pack_plan)
   export CORE_UTILIZATION = 25
 endif
 
-# The reset cut of the SDC is lifted before clock tree synthesis, and hold
-# repair after it may insert more buffers than the default cap
+# The reset cut of the SDC is lifted before clock tree synthesis, and the
+# hold repairs after it and after global routing may insert more buffers
 export PRE_CTS_TCL = $(SYN_DIR)/pnr_cts.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr_repair.tcl
 
 # Slack per corner on the extracted layout
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_corners.tcl

@@ -291,7 +291,11 @@ run on a machine with nothing else on it.
 from `pnr_report.sh`. Detailed routing takes 12.8 to 14.2 GB a run on four
 threads, so two runs at once do not fit in 24 GB. A unit under 40,000
 cells is laid out whole. A larger one is laid out at reduced sizes, given as
-parameters of its top (`scripts/pnr.sh NAME:UNIT:KEY=VALUE,...`).
+parameters of its top (`scripts/pnr.sh NAME:UNIT:KEY=VALUE,...`). A block that
+no size brings under 40,000 cells is laid out by its sub-units (see Blocks
+laid out by sub-unit below). A sub-unit has no file list of its own, so its
+run names the block's list as a fourth field, as in
+`ith_specdwt_level:ith_specdwt_level::ith_specdwt.f`.
 
 | run | unit and parameters | why |
 | --- | --- | --- |
@@ -318,6 +322,7 @@ parameters of its top (`scripts/pnr.sh NAME:UNIT:KEY=VALUE,...`).
 | `ith_rda_hist` | ith_rda_hist from `ith_rda.f` | stage of ith_rda at four contexts, 4,301 cells and 32 macros |
 | `ith_rda_write` | ith_rda_write from `ith_rda.f` | stage of ith_rda at four contexts, 2,320 cells |
 | `ith_treeprep_issue` | ith_treeprep_issue from `ith_treeprep.f` | stage of ith_treeprep, 1,141 cells |
+| `ith_specdwt_level` | ith_specdwt_level from `ith_specdwt.f` | one of the five level engines of ith_specdwt, 12,474 cells |
 
 ith_mem is laid out unit by unit, because most of its size is in the
 fronts of its thirteen clients and not in its contexts: at `NumCtx=2` it still
@@ -354,7 +359,8 @@ under 40,000 cells.
 | placement density | 0.60 |
 | macro halo | 4 um left and right, 2 um above and below (`MACRO_PLACE_HALO`, in `config.mk`), placed by the flow's macro placer |
 | corners | WC (SS) and BC (FF) in every step, so repair sees both |
-| `PRE_CTS_TCL` | `pnr_cts.tcl` runs `pnr_reset.tcl`, which removes the reset recovery and removal cut, and lifts the hold buffer cap of the repair after CTS |
+| `PRE_CTS_TCL` | `pnr_cts.tcl` runs `pnr_reset.tcl`, which removes the reset recovery and removal cut, and `pnr_repair.tcl` |
+| `PRE_GLOBAL_ROUTE_TCL` | `pnr_repair.tcl` lets hold repair insert up to 100 % of the instances as buffers, against the flow's 20 % |
 | `POST_FINAL_REPORT_TCL` | `pnr_corners.tcl` writes `6_summary.rpt` |
 
 Every fakeram has all its pins, the clocks included, on one of its long sides,
@@ -382,9 +388,25 @@ input, whose Liberty hold is 50 ps. A small sub-unit consists mostly of such
 paths, and its repair after CTS needs more buffers than the resizer's default
 cap of 20 % of the instances, where it stops with `RSZ-0060` (ith_rda_write,
 for example, took 875 hold buffers on 2,320 cells and ith_pack_read 2,235 on
-3,155). `pnr_cts.tcl` lifts the cap to 100 %. ith_csr and ith_mqc_cw12 stayed
-under the old cap, so the setting should leave them as they were, but they
-were not laid out again with it.
+3,155).
+
+The port delays of `constraint.sdc` are referred to the ideal clock edge,
+while the registers and macros behind a port see the insertion delay of the
+clock tree, so an input that drives a macro pin directly fails hold at BC by
+about that delay until repair buffers it. ith_vdwt_read is such a unit. Its
+read data bus goes straight into the RAM of its data FIFO (five
+`fakeregfile_64x64`), whose pins failed hold by up to 187 ps after clock tree
+synthesis. Repair stopped at the flow's cap of 20 % with `RSZ-0060`, and with
+a cap of 60 % it met hold with 3,266 buffers for 432 endpoints, about 44 % of
+the unit's 7,478 instances. ORFS has no variable for the cap, so
+`pnr_repair.tcl` wraps the flow's `repair_timing_helper` and sets it to 100 %
+for the repairs after clock tree synthesis and global routing. The runs of
+the tables were made with a cap of 100 % after CTS only (the ith_pack and
+ith_rda runs), 60 % in both repairs (ith_vdwt_read) or the default (the
+others), and none of them reached the cap it had, so each would run the same
+with the merged setting. Reaching the cap
+stops the flow, and neither ith_csr nor ith_mqc_cw12 reached it, so the change
+should leave both as they were. They were not run again.
 
 `6_summary.rpt` is written on the extracted layout of the final report. It
 holds the worst setup and hold slack of each corner, the cells without fillers
@@ -415,6 +437,7 @@ that of `5_route_drc.rpt`.
 | `ith_rda_hist` | 9,236 | 0 of 10,284 | 0 | +217.1 | +60.2 | +704.5 | +26.4 | 51 min | 8.2 GB |
 | `ith_rda_write` | 4,097 | 0 of 4,374 | 0 | +779.5 | +6.2 | +1,107.8 | +21.0 | 16 min | 3.6 GB |
 | `ith_treeprep_issue` | 1,358 | 0 of 1,494 | 0 | +677.8 | +9.9 | +883.2 | +28.8 | 4 min | 1.8 GB |
+| `ith_specdwt_level` | 12,696 | 0 of 12,704 | 0 | +608.8 | +46.7 | +1,084.8 | +22.6 | 25 min | 5.2 GB |
 
 The cell count leaves out fillers and taps and includes the buffers that
 placement, clock tree synthesis and repair added. The
@@ -451,16 +474,18 @@ delay is why `rst_ni` fails recovery in ith_ingest and ith_jobq. Its 50 ps
 minimum delay needs a chain of hold buffers for removal, and at WC that
 chain and the reset tree no longer fit after the 348 ps maximum delay. The first ith_jobq run
 stopped in clock tree synthesis with `RSZ-0060`, because hold repair reached
-the resizer's cap of 20 % of the instances. The run in the table was made
-with that cap lifted for the repair after clock tree synthesis, which
-`pnr.mk` does not do. ith_rda at two contexts still has 77,423 cells, so it
+the resizer's cap of 20 % of the instances. Its figures above were made with
+the cap lifted for the repair after clock tree synthesis, as `pnr.mk` now
+does. ith_rda at two contexts still has 77,423 cells, so it
 was not laid out.
 
 The rows above pass `pnr_report.sh`, except ith_pack_read. ith_treeprep_issue
 was laid out before the hold buffer cap was lifted, and its repair stayed
 under the old cap. The other sub-unit runs had the cap lifted. The 32 RAM macros of ith_rda_hist spread its 4,301 cells over a
 large die, so its 235 mm of wire took the router longer than the cell count
-suggests. The ith_pack runs are of the RTL at commit 3217cba.
+suggests. The ith_pack runs are of the RTL of this version.
+ith_specdwt_level was laid out with the 2 um halo and the default cap, and
+stayed under it.
 
 ith_pack_read fails hold at BC by 6.1 ps, from `u_data.wr_ptr_q` to the
 write address of a RAM macro of `u_data`. The clock reaches that macro 59 ps
@@ -470,8 +495,8 @@ routing saw hold met on estimated wires, and the extracted wires of the final
 report are slower. A hold margin in that repair (`HOLD_SLACK_MARGIN`) would
 cover it, but it has not been tried.
 
-Three more runs fail. ith_pack_walk stopped in clock tree synthesis with the
-same failure as ith_ingest below. Repair found 2,544 endpoints with hold
+Three more runs fail. ith_pack_walk, laid out with the 2 um halo, stopped in
+clock tree synthesis with the same failure as ith_ingest at two contexts above. Repair found 2,544 endpoints with hold
 violations (the worst at flops loaded from its inputs, `param_q`, and at the
 inputs of the length RAM), and detailed placement could not place 248 cells
 after it had inserted 3,705 hold buffers among the 48 macros (`DPL-0036`).
@@ -484,8 +509,12 @@ through detailed routing.
 
 The other five ith_pack runs reached the end of global routing with setup and
 hold met and wait for detailed routing. Their worst setup slack there ranges
-from +7.6 ps (ith_pack_fetch) to +580.6 ps (ith_pack_setup).
-
+from +7.6 ps (ith_pack_fetch) to +580.6 ps (ith_pack_setup). The runs
+`ith_vdwt_read` (`NumCtx=4`), `ith_specdwt_store_d128` (`Depth=128`),
+`ith_hdwt_lift` (`Depth=512`) and `ith_bpc_walk` reached the end of global
+routing too, with setup met (+375, +563.8, +206.7 and +2.9 ps), and are not
+in the default list yet. None of these nine has been taken through detailed
+routing.
 
 Earlier attempts failed for want of memory and time. The first two stopped in
 clock tree synthesis and global routing under a load near 50, with hold
@@ -493,6 +522,64 @@ failures after CTS that the hold repair of the second attempt cleared. The
 third and fourth reached the end of global routing with setup and hold met,
 and detailed routing was stopped for memory beside the whole-top synthesis,
 on one thread at 8.3 GB by 30 % of its first iteration.
+
+### Blocks laid out by sub-unit
+
+ith_specdwt, ith_hdwt, ith_vdwt and ith_bpc stay far above 40,000 cells at
+every legal context count, because their lanes, levels and arrays are package
+constants. Fewer contexts even make ith_hdwt larger, because each lifting
+state RAM of its line engine drops to 128 x 32 and is kept in flops. The
+counts are from the synth step of the flow (`synth_stat.txt`).
+
+| block | cells at `NumCtx=4` | cells at `NumCtx=1` |
+| --- | ---: | ---: |
+| ith_specdwt | 163,595 | 161,542 |
+| ith_hdwt | 155,486 | 361,743 |
+| ith_vdwt | 379,956 | 330,618 |
+| ith_bpc | 590,005 | not run, because `NumCtx` only reaches an assertion |
+
+Each of these blocks is therefore covered by its sub-units. A sub-unit keeps
+the parameters its block gives it at four contexts, and one that is still
+above 40,000 cells is split again into its own sub-units. The table lists
+each block down to pieces under 40,000 cells, with the cells of one instance
+from the synth step of that piece alone. Only the rows with a run were laid
+out. The logic that a block keeps in its own module (admission, readers,
+arbiters, FIFOs) belongs to no sub-unit, so no block is covered whole.
+
+| block | sub-unit and parameters | instances | cells | run |
+| --- | --- | ---: | ---: | --- |
+| ith_specdwt | ith_specdwt_level | 5 | 12,474 | `ith_specdwt_level` |
+| | ith_specdwt_store, `Depth=1024` (8 `fakeregfile_128x64`) | 1 | 929 | |
+| | ith_specdwt_store, `Depth=512` (4 `fakeregfile_128x64`) | 1 | 597 | |
+| | ith_specdwt_store, `Depth=256`, 45,979 cells, by its two banks (ith_ram_1r1w, 128 x 32 in flops) | 2 | 22,094 | |
+| | ith_specdwt_store, `Depth=128` | 1 | 25,429 | |
+| | ith_specdwt_store, `Depth=64` | 1 | 12,940 | |
+| ith_hdwt | ith_hdwt_lift, `Depth=512` (20 `fakeregfile_128x64`) | 2 | 26,656 | |
+| | ith_hdwt_drain, `NumCtx=4`, `NumEntries=192`, `FifoDepth=256` (196 `fakeregfile_128x64`) | 1 | 26,934 | |
+| | ith_hdwt_strip, `NumCtx=4`, 60,018 cells, by its lanes (ith_hdwt_lift, `Depth=768`, 30 `fakeregfile_128x64`) | 2 | 27,512 | |
+| ith_vdwt | ith_vdwt_share, `NumCtx=4` | 1 | 2,937 | |
+| | ith_vdwt_read, `NumCtx=4` (5 `fakeregfile_64x64`) | 1 | 6,500 | |
+| | ith_vdwt_v1, `NumCtx=4`, 114,033 cells, and its lanes (ith_hdwt_lift, `Depth=32`, 54,528 cells) by their lifting steps (ith_hdwt_step) | 2 x 10 | 3,521 | |
+| | the same lanes by their state RAMs (ith_ram_1r1w, 32 x 32 in flops) | 2 x 5 | 5,537 | |
+| | ith_vdwt_v23, `NumCtx=4`, 173,035 cells, and its lanes (ith_hdwt_lift, `Depth=64`, 82,689 cells) by their lifting steps (ith_hdwt_step) | 2 x 10 | 3,521 | |
+| | the same lanes by their state RAMs (ith_ram_1r1w, 64 x 32 in flops) | 2 x 5 | 10,810 | |
+| | ith_vdwt_write, `NumCtx=4` (320 `fakeregfile_128x64`) | 1 | 74,485 | none, see below |
+| ith_bpc | ith_bpc_banks (16 `fakeram7_2048x39`) | 8 | 1,340 | |
+| | ith_bpc_walk (16 `fakeregfile_128x64`) | 8 | 21,192 | |
+| | ith_bpc_emit | 8 | 1,374 | |
+| | ith_bpc_dist | 8 | 4,647 | |
+| | ith_bpc_close, 42,703 cells, by ith_bpc_classes | 8 | 7,185 | |
+| | ith_bpc_close by ith_bpc_report (32 `fakeregfile_128x64`) | 8 | 14,639 | |
+| | ith_bpc_close by ith_bpc_store (7 `fakeregfile_32x46`) | 8 | 11,461 | |
+| | ith_bpc_close by ith_bpc_burst | 8 | 14,002 | |
+
+The ith_hdwt_step row is the one at its default constants (the first predict
+step of the 9/7 filter). A lane holds ten steps, six lifting and four scaling,
+and the sizes of the others were not measured one by one. ith_vdwt_write has
+49,656 cells at two contexts and 49,215 at one (160 macros each), so no size
+brings it under 40,000 cells. Its sub-units are the RAM wrappers of its group
+buffers and five FIFOs, and it was not split further. One lane of ith_bpc
+(ith_bpc_lane) has 73,071 cells.
 
 ## Gate-level check
 
