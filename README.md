@@ -186,10 +186,10 @@ Each line is a missed target, a feature not built yet, a test that fails, or a
 weakness found by reading or by a probe.
 
 - This version is not a release. Every feature is built, and no known issue
-  is data corruption or a hang, but a release must also be laid out block by
-  block and meet timing as a whole top. Layout covers two units, and the whole
-  top has not been synthesized since this version's timing changes (below).
-  `make gate` passes.
+  is data corruption or a hang, and the whole payload top meets setup before
+  layout (+33.5 ps) and `make gate` passes, but a release must also be laid
+  out block by block, and layout covers two units whole and pieces of five
+  others (below). The archive top has not been synthesized.
 
 - Target 1 at the top is met in steady state at the bin cap rule of the
   interface specification: with 1.94 bins a coefficient (BIN_CAP 0x01F) and
@@ -336,14 +336,30 @@ weakness found by reading or by a probe.
   (+71.1 ps). A flat run of ith_rda on this version gave -22.9 ps at 18
   endpoints in its hull, where abc results swing by about 40 ps from run to
   run. ith_bpc was not synthesized alone after its close stage.
-- Layout covers two of the thirteen units. `make pnr` lays out ith_csr whole
-  and one ith_mqc coder at 12 codewords, and both pass with every net routed,
-  no DRC violation and positive setup and hold slack at both corners (WC setup
-  +6.0 and +6.7 ps, BC hold +28.8 and +19.6 ps, `syn/README.md`, Layout). The
-  two runs were made with the flow's targets in two steps rather than by `make
-  pnr` in one go. No other unit has been laid out, and ith_ingest at two
-  contexts failed in clock tree synthesis, where detailed placement could not
-  legalize its hold buffers.
+- Layout covers two of the thirteen units whole or at reduced sizes, and
+  pieces of five others. `make pnr` lays out ith_csr whole and one ith_mqc
+  coder at 12 codewords, both with every net routed, no DRC violation and
+  positive setup and hold slack at both corners (WC setup +6.0 and +6.7 ps,
+  BC hold +28.8 and +19.6 ps). Past them, eight runs of sub-units pass to
+  the end (ith_mem's firewall limits, three stages of ith_pack, two of
+  ith_rda, one of ith_treeprep and one level of ith_specdwt), one
+  fails hold at BC by 6.1 ps (`ith_pack_read`), three fail before detailed
+  routing (`ith_pack_walk` in clock tree synthesis with the old 2 um macro
+  halo, `ith_rda_fin` and `ith_pack_plan` on setup across a boundary that
+  the block joins without a register), and the others of the list stop at
+  the end of global routing (`syn/README.md`, Layout). No block past ith_csr
+  and ith_mqc is covered whole. ith_treeprep_map (63,068 cells), ith_rda_hull
+  (48,822) and ith_vdwt_write (74,485) have no legal size under 40,000 cells
+  and need their RTL split, and the logic each block keeps in its own module
+  is in no run. Two limits of the setup itself came out of these runs. The
+  port delays are referred to the ideal clock edge while the clock reaches
+  flops 150 to 200 ps and macros up to 543 ps later, so every input into a
+  flop or macro needs a chain of hold buffers (3,000 to 8,000 a unit), and
+  that chain makes `rst_ni` miss recovery at WC in ith_ingest (-16.0 ps) and
+  ith_jobq (-3.3 ps) after global routing. A unit split inside a block gives
+  a 20% port budget to each side of a path that the block does not register.
+  All runs were made from copies of the repository with the flow's targets
+  in two steps, not by `make pnr` in one go.
 - The gate-level check covers a reduced payload top. `make gate` passes on this
   version in one run of 57 minutes: the reduced top (two ports, two lanes, W
   up to 32, NB up to 16, small arrays in macros) synthesizes in 25 minutes to
