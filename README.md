@@ -399,42 +399,16 @@ weakness found by reading or by a probe.
   and it cuts the outputs that only choose a context or a lane. mem_window and
   mem_io fix the region and layout fields above bit 14, so an address carry
   past bit 20 is never exercised.
-- CI aims at half an hour and is not timed whole on this version. The last CI
-  run took 2,889 s, with the test step at 2,855 s and the mutants, which
-  mostly wait for the cores the test step leaves, ending just after it. The
-  test step now runs one fault-free run for five fault tests in place of five,
-  and 19 long runs on a build without coverage. A whole `make test COVERAGE=1`
-  of this version at four jobs on a shared machine, with the shared fault-free
-  run but every run still built with coverage, took 60 minutes, 11,134 s of
-  runs: 506 s for `streams_fault_free` and 205 to 376 s for each fault run
-  after it, where a fault test that runs both takes about 830 s. Coverage
-  makes a top run 3.5 to 3.9 times as long (`streams_fault_free` 506 s against
-  145 s, `streams_fault_dropout` 376 s against 97 s with the same figures) and
-  a unit bench's run 1.6 to 2.6 times (`vdwt` and `bpc` seed 1). The 19 runs
-  of `dv/coverage/plain.list` (5,649 s with coverage) add no point to the
-  11,486 that the other runs hit, and the top bench builds without coverage in
-  319 s. Scheduling the measured times on seven jobs, with those 19 runs 3.5
-  times as fast, and scaling by the last CI run gives about 31 minutes for the
-  test step, against 48 before, and the whole run a minute or two more. In the
-  whole coverage run every test passed or failed as listed, with lines at
-  98.9%, branches at 98.8% and 32 of 32 cover points. The mutants (26 killed, 2 proved, 2 waived) took
-  16.6 minutes at two jobs and 24 CPU minutes, mostly in builds (`bpc` 106 s
-  at `-O1`). A whole local `.ci/run` (with `JOBS=5`, `VERILATOR_JOBS=2` and
-  `FORMAL_JOBS=3`), beside the whole-top synthesis and other builds at a load
-  of 15 to 20, took 3,320 s. Lint, elab, formal (11 proofs) and mutants (27
-  killed, 2 proved, 2 waived) passed, the test step's 444 runs passed or
-  failed as listed, and coverage failed only on the cover point
-  `open_after_running`, which the open race tests now reach. The CI run of
-  that version took 2,020 s. A local `.ci/run` of this version (`JOBS=3`,
-  `VERILATOR_JOBS=2`, `FORMAL_JOBS=2`), beside a detailed route and the
-  gate-level run, took 3,105 s. Lint, elab, formal (11 proofs) and the mutants
-  passed, 446 test runs passed or failed as listed, and the test step failed
-  on the two seeds of the `ingest` bench, whose expected OVERRUN entries did
-  not yet set DATA1[31], and on a coverage exclusion of `ith_pack_stream`,
-  which now has points. Both were fixed after the run. The `ingest` runs, the
-  mutants (27 killed, 2 proved, 2 waived) and the coverage report of that
-  run's data (lines 98.9%, branches 98.8%, 33 of 33 cover points) were then
-  run again on their own and pass.
+- CI aims at half an hour and misses it on this machine when other work
+  shares it. A local `.ci/run` of this version (its RTL and tests, from a
+  clean clone with an empty HOME) took 2,919 s beside layout runs and the
+  sizing of the whole top, at a load of about 20 on eight cores. The test
+  step took 2,771 s (449 runs passed, 10 failed as listed, the model's tests
+  737 s), and lint, elab, formal (11 proofs) and the mutants (27 killed, 2
+  proved, 2 waived) passed. Coverage was 98.9% of lines and 98.8% of
+  branches with 33 of 33 cover points. The CI run of an earlier version took
+  2,020 s. The same `.ci/run` on the version before, at a load near 30, took
+  8,013 s.
 - In the local coverage run of this version, 101 points of `ith_lift_step`
   (which now holds the carry-save tree of ith_specdwt) and 9 of the flush of
   `ith_fifo_ram` were never reached, which leaves the shared modules at 61.8%
