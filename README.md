@@ -174,7 +174,7 @@ test` runs all of the benches. The synthesis figures are in `syn/README.md`.
 | proofs | every proof unbounded: mem_quota (k-induction, read and write sides), mem_window and mem_io (the job queues' input window and descriptor ring), sched_once, sched_wait (wait bound), ring_forward (RING_WRITE only forward); mutants M06 and M12 proved equivalent | proved invariants | `make formal` |
 | mutants | 27 killed, 2 proved equivalent (M06, M12), 2 waived as equivalent (M03, M09); M13 and M14 left the table with the old treeprep lines, and M32 and M33 were drawn in the new treeprep files | all killed or waived | `make mutants` |
 | worst setup slack at the slow corner after synthesis, ideal clock, no wires | csr +602, ingest +66, mem +294, mqc +453, specdwt +597, treeprep +377, sched +141, rda +71, pack +144, hdwt +237, vdwt +194, bpc +194, jobq +393 ps | 0 at 1,739 ps | `make synth-UNIT` (`syn/README.md`) |
-| ith_payload_top synthesized whole, before sizing | 2,384,164 cells with 1,629 RAM macros; worst setup slack +33.5 ps, no failing endpoint | 0 at 1,739 ps | `make synth-top` (`syn/README.md`, whole top) |
+| ith_payload_top synthesized whole, before sizing | 2,384,164 cells with 1,629 RAM macros; worst setup slack +33.5 ps, +41.5 ps after sizing, no failing endpoint | 0 at 1,739 ps | `make synth-top` (`syn/README.md`, whole top) |
 
 We read target 4 as "at most 2% worse than the float64 model": the fixed-point
 path lands below the float64 MAD in most seeds, which a two-sided reading would
@@ -328,8 +328,8 @@ weakness found by reading or by a probe.
   the archive top has not been synthesized. `make synth-top` on this version
   (its `ith_payload_top` half) gives 2,384,164 cells and +33.5 ps with no
   failing endpoint, from an ith_bpc lane into its coder, against the 10% of
-  the period (174 ps) that wires will take (`syn/README.md`, whole top). The
-  run was not sized. `ith_archive_top` was stopped by the kernel for memory
+  the period (174 ps) that wires will take (`syn/README.md`, whole top).
+  After sizing it is +41.5 ps, in the hull of ith_rda. `ith_archive_top` was stopped by the kernel for memory
   after 1 h 51 min in the coarse passes at 9.6 GB and has not been run again.
   Four units pass alone inside that margin: ith_pack (+143.9 ps), ith_ingest
   (+66.1 ps, +440.9 ps after sizing), ith_sched (+141.2 ps) and ith_rda
@@ -340,8 +340,8 @@ weakness found by reading or by a probe.
   pieces of five others. `make pnr` lays out ith_csr whole and one ith_mqc
   coder at 12 codewords, both with every net routed, no DRC violation and
   positive setup and hold slack at both corners (WC setup +6.0 and +6.7 ps,
-  BC hold +28.8 and +19.6 ps). Past them, eight runs of sub-units pass to
-  the end (ith_mem's firewall limits, three stages of ith_pack, two of
+  BC hold +28.8 and +19.6 ps). Past them, nine runs of sub-units pass to
+  the end (ith_mem's firewall limits, four stages of ith_pack, two of
   ith_rda, one of ith_treeprep and one level of ith_specdwt), one
   fails hold at BC by 6.1 ps (`ith_pack_read`), three fail before detailed
   routing (`ith_pack_walk` in clock tree synthesis with the old 2 um macro

@@ -252,12 +252,14 @@ on a machine shared with layout runs, simulation builds and a CI run.
 | area | 1.159 mm2 |
 | worst setup slack | +33.5 ps, ith_bpc lane 0 `careful_cw_q[1]` -> its coder's `u_interval/s1_ctx_valid_q` |
 | failing setup endpoints | 0 |
+| after sizing (`sized.tcl`, 1,426 instances resized) | +41.5 ps, ith_rda hull `sel_q[4]` -> `bin_q[50]`, 0 failing endpoints |
 
 The worst path leaves a lane, crosses into its ith_mqc and ends in the
 interval stage, as the two-lane unit run of ith_bpc showed (+163.2 ps there).
 The margin is well under the 10% of the period (174 ps) that wires will take,
-so this path is the first to watch in a layout of the top. The run was not
-sized, and hold timing is reported (`hold_paths.rpt`) but not judged, because
+so this path is the first to watch in a layout of the top. After sizing the
+worst path is in the hull of ith_rda, whose unit run also passes by little.
+Sizing took about an hour at 8.5 GB. Hold timing is reported (`hold_paths.rpt`) but not judged, because
 before clock tree synthesis it means little. `ith_archive_top` has still not
 been synthesized (see below).
 
@@ -437,6 +439,7 @@ that of `5_route_drc.rpt`.
 | `ith_rda_hist` | 9,236 | 0 of 10,284 | 0 | +217.1 | +60.2 | +704.5 | +26.4 | 51 min | 8.2 GB |
 | `ith_rda_write` | 4,097 | 0 of 4,374 | 0 | +779.5 | +6.2 | +1,107.8 | +21.0 | 16 min | 3.6 GB |
 | `ith_treeprep_issue` | 1,358 | 0 of 1,494 | 0 | +677.8 | +9.9 | +883.2 | +28.8 | 4 min | 1.8 GB |
+| `ith_pack_setup` | 9,426 | 0 of 9,408 | 0 | +621.9 | +12.7 | +1,033.6 | +20.1 | 21 min with finish | not recorded |
 | `ith_specdwt_level` | 12,696 | 0 of 12,704 | 0 | +608.8 | +46.7 | +1,084.8 | +22.6 | 25 min | 5.2 GB |
 
 The cell count leaves out fillers and taps and includes the buffers that
@@ -507,14 +510,15 @@ ports that ith_rda and ith_pack_stream join without a register, so the 20 %
 port budgets at each end do not hold inside the block. They were not taken
 through detailed routing.
 
-The other five ith_pack runs reached the end of global routing with setup and
-hold met and wait for detailed routing. Their worst setup slack there ranges
-from +7.6 ps (ith_pack_fetch) to +580.6 ps (ith_pack_setup). The runs
+Of the other five ith_pack runs, ith_pack_setup was taken from its global
+routing through detailed routing later and passes. The other four reached
+the end of global routing with setup and hold met, with worst setup slack
+from +7.6 ps (ith_pack_fetch) upwards. The runs
 `ith_vdwt_read` (`NumCtx=4`), `ith_specdwt_store_d128` (`Depth=128`),
 `ith_hdwt_lift` (`Depth=512`) and `ith_bpc_walk` reached the end of global
 routing too, with setup met (+375, +563.8, +206.7 and +2.9 ps), and are not
-in the default list yet. None of these nine has been taken through detailed
-routing.
+in the default list yet. None of these eight has been taken through detailed
+routing to its end.
 
 Earlier attempts failed for want of memory and time. The first two stopped in
 clock tree synthesis and global routing under a load near 50, with hold
