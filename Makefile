@@ -66,10 +66,10 @@ synth-%:
 synth-top:
 	SYNTH_HIERARCHICAL=1 BUILD_DIR=$(abspath $(BUILD)) scripts/synth.sh ith_payload_top ith_archive_top
 
-# layout of ith_csr whole and of one coder of ith_mqc at 12 codewords, two at
-# a time, outside CI (syn/README.md)
+# layout of every unit whole, or of the runs named by PNR_RUNS (a comma list),
+# outside CI (syn/README.md)
 pnr:
-	BUILD_DIR=$(abspath $(BUILD)) scripts/pnr.sh
+	PNR_RUNS=$(PNR_RUNS) BUILD_DIR=$(abspath $(BUILD)) scripts/pnr.sh
 
 # reset X check of the synthesized units that drive the top's control outputs,
 # and the packet test of a reduced top (dv/gate/README.md)

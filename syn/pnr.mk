@@ -17,10 +17,13 @@ ifeq ($(DESIGN_NAME),ith_pack_plan)
   export CORE_UTILIZATION = 25
 endif
 
-# The reset cut of the SDC is lifted before clock tree synthesis, and the
-# hold repairs after it and after global routing may insert more buffers
+# The reset cut of the SDC is lifted before clock tree synthesis
 export PRE_CTS_TCL = $(SYN_DIR)/pnr_cts.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr_repair.tcl
+
+# Hold is repaired to 20 ps above zero after clock tree synthesis and after
+# global routing, because the extracted wires of the final report are slower
+# than the estimates that those repairs see
+export HOLD_SLACK_MARGIN = 20
 
 # Slack per corner on the extracted layout
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_corners.tcl

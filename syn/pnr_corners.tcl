@@ -37,3 +37,8 @@ foreach net [$block getNets] {
 }
 puts $summary "nets $nets unrouted $unrouted"
 close $summary
+
+# insertion delay of the tree per corner, against the virtual clock's latency
+# in the SDC
+report_clock_latency -scenes WC -digits 1 > $::env(REPORTS_DIR)/6_clock_latency.rpt
+report_clock_latency -scenes BC -digits 1 >> $::env(REPORTS_DIR)/6_clock_latency.rpt

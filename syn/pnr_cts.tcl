@@ -1,4 +1,2 @@
-# Hooks before clock tree synthesis
-set hook_dir [file dirname [info script]]
-source $hook_dir/pnr_reset.tcl
-source $hook_dir/pnr_repair.tcl
+# Hook before clock tree synthesis
+source [file dirname [info script]]/pnr_reset.tcl

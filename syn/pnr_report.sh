@@ -19,6 +19,8 @@ for work in "$@"; do
   read -r unit params <"$work/run.txt"
   label="$unit${params:+ ($params)}"
   seconds=$(cat "$work/seconds.txt" 2>/dev/null || echo "?")
+  peak=$(awk '{printf "%.1f", $1 / 1048576}' "$work/peak_kb.txt" 2>/dev/null)
+  usage="${seconds} s, peak ${peak:-?} GB"
 
   missing=()
   [ -f "$drc" ] || missing+=(5_route_drc.rpt)
@@ -28,7 +30,7 @@ for work in "$@"; do
   done
   if [ ${#missing[@]} -gt 0 ]; then
     stage=$(ls "$work/logs/asap7/$name/base" 2>/dev/null | tail -n 1)
-    echo "$name: $label FAILED, missing ${missing[*]}, last log ${stage:-none}, ${seconds} s"
+    echo "$name: $label FAILED, missing ${missing[*]}, last log ${stage:-none}, $usage"
     fail=1
     continue
   fi
@@ -47,6 +49,6 @@ for work in "$@"; do
     fail=1
   fi
   echo "$name: $label $verdict, $cells cells, $unrouted of $nets nets unrouted," \
-    "$violations DRC, WC setup $wc_setup hold $wc_hold ps, BC setup $bc_setup hold $bc_hold ps, $seconds s"
+    "$violations DRC, WC setup $wc_setup hold $wc_hold ps, BC setup $bc_setup hold $bc_hold ps, $usage"
 done
 exit $fail
