@@ -16,9 +16,36 @@ export TMPDIR=/tmp
 case ${TERM:-dumb} in dumb) export TERM=xterm ;; esac
 
 list=(
+  # whole units
   ith_csr:ith_csr
+  ith_ingest_ctx1:ith_ingest:NumCtx=1
   ith_jobq_ctx2:ith_jobq:NumCtx=2
+  ith_mqc_cw12:ith_mqc:NumCw=12
   ith_sched_ctx1:ith_sched:NumCtx=1
+
+  # ith_mem by its sides, with the weights of ith_mem (24'h212144 and
+  # 28'h1121444) in decimal because the flow's shell lines break on a quote
+  ith_mem_rd_ctx2:ith_mem_rd:NumCtx=2,Weight=2171204:ith_mem.f
+  ith_mem_window_ctx2:ith_mem_window:NumCtx=2:ith_mem.f
+  ith_mem_wr_ctx2:ith_mem_wr:NumCtx=2,Weight=17962052:ith_mem.f
+
+  # ith_rda by its stages
+  ith_rda_fin:ith_rda_fin::ith_rda.f
+  ith_rda_hist:ith_rda_hist::ith_rda.f
+  ith_rda_write:ith_rda_write::ith_rda.f
+
+  # ith_pack by its three stages
+  ith_pack_setup:ith_pack_setup::ith_pack.f
+  ith_pack_stream:ith_pack_stream::ith_pack.f
+  ith_pack_ring:ith_pack_ring::ith_pack.f
+
+  # the pieces of the four largest blocks and of ith_treeprep
+  ith_treeprep_issue:ith_treeprep_issue::ith_treeprep.f
+  ith_specdwt_level:ith_specdwt_level::ith_specdwt.f
+  ith_specdwt_store_d128:ith_specdwt_store:Depth=128:ith_specdwt.f
+  ith_hdwt_lift_d512:ith_hdwt_lift:Depth=512:ith_hdwt.f
+  ith_vdwt_read:ith_vdwt_read:NumCtx=4:ith_vdwt.f
+  ith_bpc_walk:ith_bpc_walk::ith_bpc.f
 )
 
 if [ $# -gt 0 ]; then
