@@ -9,11 +9,11 @@ create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 # Port delays are referred to a virtual clock that stands for the clock at a
 # neighbouring unit's registers, so an input launched by a neighbour's flop
 # needs no hold buffers in front of our flops. Its latency is the insertion
-# delay that the layout runs measured at the flops at WC (150 to 200 ps), set
-# as source latency because the flow propagates every clock after clock tree
+# delay that a unit of about 25,000 cells showed at WC (270 to 350 ps). It is
+# source latency because the flow propagates every clock after clock tree
 # synthesis and a propagated clock drops its other latency. Until the tree is
-# built our own clock is given the same latency.
-set tree_latency 175
+# built our own clock carries the same latency.
+set tree_latency 300
 set io_clk_name core_clock_io
 create_clock -name $io_clk_name -period $clk_period
 set_clock_latency -source $tree_latency [get_clocks $io_clk_name]
@@ -21,13 +21,13 @@ set_clock_latency $tree_latency [get_clocks $clk_name]
 
 # Port budgets in ps. The maximum delays leave 80 % of the period to the
 # unit, and a neighbour's output changes no earlier than 50 ps after its clock.
-# The minimum output delay is positive because at BC both trees reach their
-# flops about 90 ps before the virtual clock's latency, so the neighbour's
-# flop closes its hold window that much earlier.
+# The minimum output delay is positive because the latency above is a WC
+# figure. At BC both trees reach their flops about 100 ps sooner (190 to 240
+# ps), and the neighbour's flop closes its hold window that much earlier.
 set input_max [expr {0.2 * $clk_period}]
 set input_min 50
 set output_max [expr {0.2 * $clk_period}]
-set output_min 75
+set output_min 100
 
 # rst_ni comes from the parent's reset copy for this unit, a flop on the
 # same tree, and is constrained as any other input
