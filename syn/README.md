@@ -21,31 +21,37 @@ make pnr PNR_RUNS=ith_sched_ctx1,ith_jobq_ctx2   # layout runs of the list in sc
 The clock is `clk_i` at 1,739 ps (575 MHz). Every port is timed against a
 virtual clock, `core_clock_io`, which stands for the clock as the registers
 of a neighbouring unit see it. It has the same period and a source latency of
-175 ps, the insertion delay that our layout runs measured from `clk_i` to
-the flops at WC (150 to 200 ps). An input launched by a neighbour's flop then
-arrives after that flop's own clock delay, as it does in the chip, and needs
-no hold buffers in front of our flops. The latency must be source latency,
-because the flow propagates every clock after clock tree synthesis and a
-propagated clock drops its network latency. Until the tree is built, our own
-clock carries the same 175 ps as ideal latency, so a port path sees the same
-latency at both ends in synthesis, placement and the flow's repair before
-clock tree synthesis.
+300 ps, the insertion delay that the tree of `ith_jobq_ctx2` (25,095 cells,
+12 RAM macros) had at WC, 271 ps at its macros and up to 351 ps at its flops.
+An input launched by a neighbour's flop then arrives after that flop's own
+clock delay, as it does in the chip, and needs no hold buffers in front of
+our flops. The latency must be source latency, because the flow propagates
+every clock after clock tree synthesis and a propagated clock drops its
+network latency. Until the tree is built, our own clock carries the same
+300 ps as ideal latency, so a port path sees the same latency at both ends in
+synthesis, placement and the flow's repair before clock tree synthesis.
 
 | item | value |
 | --- | --- |
-| clock | `core_clock` on `clk_i`, 1,739 ps, 175 ps ideal latency until the tree is built |
-| virtual clock | `core_clock_io`, 1,739 ps, 175 ps source latency |
+| clock | `core_clock` on `clk_i`, 1,739 ps, 300 ps ideal latency until the tree is built |
+| virtual clock | `core_clock_io`, 1,739 ps, 300 ps source latency |
 | input delay | max 347.8 ps (20 % of the period), min 50 ps, on every input including `rst_ni` |
-| output delay | max 347.8 ps, min 75 ps |
+| output delay | max 347.8 ps, min 100 ps |
 | corners | WC: SS, 0.63 V, 100 C. BC: FF, 0.77 V, 25 C (`CORNER = WC`, `CORNERS = WC BC`) |
 
 The minimum input delay is a neighbour's clock-to-output time. The minimum
-output delay is positive because the virtual clock's latency is a WC figure.
-At BC the trees on both sides of a port reach their flops earlier, so the
-neighbour's flop closes its hold window earlier than the virtual clock says,
-and 75 ps is the difference that our BC runs showed. `rst_ni` is constrained
-like any other input, since the parent drives it from a reset copy of its
-own for each unit, a flop on the same tree.
+output delay is positive because the virtual clock's latency is a WC figure
+and OpenSTA has one latency for both corners. At BC the same tree reached the
+flops of ith_jobq 187 to 236 ps after `clk_i`, so a neighbour's flop closes
+its hold window about 100 ps before the virtual clock says. `rst_ni` is
+constrained like any other input, since the parent drives it from a reset
+copy of its own for each unit, a flop on the same tree.
+
+A unit whose tree is much shorter or longer than 300 ps still gets hold
+buffers at its ports. A short tree (a small unit) needs them on outputs at
+BC, and a long one on inputs at WC. With 175 ps, the figure of earlier and
+smaller runs, ith_jobq had 1,114 endpoints short of hold plus margin after
+clock tree synthesis, up to 115 ps at WC, and took 2,185 hold buffers.
 
 There is one timing exception. Recovery and removal checks on the
 asynchronous reset pins are cut until placement is done, because the reset is
@@ -271,8 +277,8 @@ other than the unit's own, and the defines set the package sizes that
 `ith_pkg` reads (`ITH_NUM_PORTS`, `ITH_NUM_LANES`, `ITH_MAX_WIDTH`,
 `ITH_MAX_BANDS`), as the reduced top of the gate-level check does.
 
-Every unit is laid out whole, with its own top logic and internal paths, at
-a size that routes in about an hour and a half. Where the product's size is
+A unit is laid out whole, with its own top logic and internal paths, at a
+size that routes in about an hour and a half. Where the product's size is
 too large, the run reduces the unit's parameters or the package sizes. The
 RAM flop limit stays at 4,096 bits, so a smaller width or band count can turn
 a macro array into flops and make the unit larger, not smaller. Only a unit
@@ -287,6 +293,7 @@ that no legal size brings to about 60,000 cells is laid out by sub-units.
 | macro halo | 4 um left and right, 2 um above and below (`MACRO_PLACE_HALO`, in `config.mk`), placed by the flow's macro placer |
 | corners | WC and BC in every step, so repair sees both |
 | hold margin | 20 ps (`HOLD_SLACK_MARGIN`) in the repairs after clock tree synthesis and after global routing |
+| hold buffers | the resizer's own cap of 20 % of the instances |
 | `PRE_CTS_TCL` | `pnr_cts.tcl` runs `pnr_reset.tcl`, which removes the reset recovery and removal cut |
 | `POST_FINAL_REPORT_TCL` | `pnr_corners.tcl` writes `6_summary.rpt` and `6_clock_latency.rpt` |
 
