@@ -119,7 +119,7 @@ step.
 | `make elab` | Yosys reads both tops and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make formal` | the SymbiYosys proofs of `dv/formal/` |
 | `make mutants` | the rows of `dv/mutants/table.tsv` for the units of `dv/mutants/units.list`, each against its bench |
-| `make test-unit-NAME SEED=N` | one bench; a named test of the top bench runs as `SIM_ARGS=+test=NAME scripts/run_unit.sh top 1` |
+| `make test-unit-NAME SEED=N` | one bench at one seed (a named test runs as `SIM_ARGS=+test=TEST scripts/run_unit.sh NAME SEED`) |
 | `make test-model` | the model's tests alone |
 | `make test-regs` | the register header check alone |
 | `make test-streams-large` | the four-stream throughput test at W up to 256 and NB up to 64, outside CI |
@@ -155,7 +155,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | four streams sent without end, 9/7 at 2.0 bpppb at the bin cap rule (BIN_CAP 0x01F), W/NB 32/1, 16/4, 8/16, 8/32, strict share 12:18:33:64 | 1.002 samples a clock coded with 1.000 offered, no beat dropped, every packet equal, packets at 0.990 to 1.005 of the input's segment period, latency of the last four segments 0.974 to 1.023 of segments 3 to 6; lending 1.009 a clock with every stream within 0.977 to 0.994 | one sample a clock sustained (target 1) | `top 1 +test=streams_sustained`, `streams_sustained_lending` |
 | the same shapes, 5/3 lossless at half a sample a clock | 0.496 samples a clock coded with 0.500 offered, every packet equal; latency of the last four segments up to 1.151 (port 1) and 1.246 (port 2) of segments 3 to 6 | half a sample a clock sustained (target 1) | `top 1 +test=streams_sustained_lossless` |
 | four streams sent without end, 9/7 at 2.0 bpppb at the bin cap rule, W/NB 256/1, 128/4, 32/16, 16/64, strict share 24:36:33:64 | 1,769,472 samples at one sample a clock, no beat dropped, every packet equal; 1.015 samples a clock coded, packets at 0.982 to 0.987 of the input's segment period, latency 0.966 to 0.974; 0.862 end to end | one sample a clock sustained (target 1) | `make test-streams-large` |
-| four streams, 5/3 lossless, NB 3 shapes | 0.500 samples a clock taken, no beat dropped; 0.390 end to end | half a sample a clock (target 1) | `top 1 +test=streams_53_lossless` |
+| four streams, 5/3 lossless, the same shapes with NB 3 | 0.500 samples a clock taken, no beat dropped; 0.390 end to end | half a sample a clock (target 1) | `top 1 +test=streams_53_lossless` |
 | four streams, 9/7 at 2.0 bpppb, BIN_CAP 2.0 bins a coefficient, lending | 1.000 samples a clock taken, every packet equal; 0.796 end to end | one sample a clock, no drop (target 1) | `top 1 +test=streams_97_2bpppb_rate_cap_lending` |
 | four streams, two of them BIL, 9/7 at 2.0 bpppb | 1.000 samples a clock taken, no beat dropped, every packet equal, 0.605 end to end; staging adds 2.0 B written and 2.0 B read per BIL sample | target 1; 4 B a sample (NB a multiple of 8) | `top 1 +test=streams_97_2bpppb_bil` |
 | one BIL stream against BIP | 8 of 8 packets equal to the model's BIP packets at one sample a clock | all | `top 1 +test=bil_53_nb8`, `bil_97_nb8`, `bil_53_nb13`, `bil_97_nb13`, `bil_53_w24_nb13`, `bil_dropout_mid_row`, `bil_short_lines`, `bil_w24_short_dropout` |
@@ -178,7 +178,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | arithmetic coder rate | 1.000 bins a cycle, back to back | 1 | `mqc 1`, `mqc 2` |
 | lane cost | 1.010 cycles a bin; a group capped at 2.0 bpppb holds its bank for at most 132, 1,196 and 4,601 cycles at NB 1, 8 and 32; one lane codes 6.39, 0.82 and 0.22 such groups per 1,000 clocks | within the lane's share of one sample a clock (480, 3,840 and 15,360 cycles) | `bpc 1`, `bpc 2`, `lane 1`, `lane 2` |
 | treeprep, groups back to back at 115 cycles of memory latency | 2.000 coefficients a clock at NB 1, 4 and 32 from a set's first node (1.69 to 1.97 from its first job) | 1.9 | `treeprep 1`, `treeprep 2` |
-| rda cutoff acceptance | the model's 9/7 cutoffs at 1.000 a clock with no clock waited (13,387 to 13,812 records, seeds 1 to 3); random cutoffs at 0.749 to 0.786 a clock (seeds 1 to 3), 1.000 without the segment built to pop 32 hull points at once (seeds 1 to 5) | one a clock | `rda 1`, `rda 2`, `rda 1 +test=back_to_back`; seeds 3 to 5 in local runs |
+| rda cutoff acceptance | the model's 9/7 cutoffs at 1.000 a clock with no clock waited (13,387 to 13,812 records, seeds 1 to 3), random cutoffs at 0.749 to 0.786 a clock (seeds 1 to 3), 1.000 without the segment built to pop 32 hull points at once (seeds 1 to 5) | one a clock | `rda 1`, `rda 2`, `rda 1 +test=back_to_back`, and local runs of seeds 3 to 5 |
 | memory channels at 115 cycles of latency | 1.0 read and 1.0 write beat a cycle, 32 bursts in flight | 32 bursts | `mem 1`, `mem 2` |
 | word growth, worst 3D gain | 21.3 (5/3), 100.4 (9/7) | fits the 32-bit word | `python3 -m ith_model bounds` in `dv/model` |
 | fixed-point 9/7 against float64, per coefficient | rounding alone max 0.41, RMS 0.048; with the constants max 406, RMS 7.0 on coefficients up to 1.1e6 | stated in `doc/algorithm.rst` | `python3 -m ith_model error` in `dv/model` |
@@ -204,34 +204,34 @@ feature not built, or a weakness found by reading or by a probe.
 | --- | --- | --- |
 | `top 1 +test=streams_sustained_lossless` fails its latency band | latency of the last four segments 1.151 (port 1) and 1.246 (port 2) of segments 3 to 6, with 0.496 samples a clock coded | a group goes to the first lane whose second bank is free, however much that lane still has queued, and in 24 of the 48 segments the group coded last waited more than 10,000 cycles in a bank while lanes code only 50% to 60% of the cycles |
 | `top 1 +test=streams_sustained` passes its band with little margin | port 1's latency swings between about 24,000 and 36,000 cycles from segment to segment | the same lane choice, so a small change of timing anywhere can move a four-segment mean by more than 5% |
-| `top 1 +test=streams_97_2bpppb_rate_cap` drops a segment (target 1) | port 0 (NB 1) drops segment 3 in strict share at BIN_CAP 2.0; the lending twin passes at 0.796 end to end | the stream has no free segment slot when the segment starts; the drop is numbered, logged and counted, and every packet written equals the model's |
+| `top 1 +test=streams_97_2bpppb_rate_cap` drops a segment (target 1) | port 0 (NB 1) drops segment 3 in strict share at BIN_CAP 2.0, and the lending twin passes at 0.796 end to end | the stream has no free segment slot when the segment starts. The drop is numbered, logged and counted, and every packet written equals the model's |
 | four streams end to end at BIN_CAP 8.0 | 0.603 samples a clock from the first beat to the last packet (`streams_97_2bpppb`) | the lanes are bin-bound at that cap, as the specification allows |
 | `top 1 +test=streams_fault_dropout` (use case 3) | worst 1.304 (port 1 segment 3, 41,762 against 32,021 cycles), mean 1.001 | the rise is in the waits for rda and pack, which take one segment at a time, so a segment that completes then can wait for two packets of other streams |
-| `top 1 +test=streams_fault_reset` (use case 3) | worst 1.197 (segment 7, 37,096 against 30,996 cycles), mean 1.015 | the rise is in the transform: port 1's transform ends either about 8,000 or 14,000 cycles after its last beat, and the fault changes which segments get the long one |
+| `top 1 +test=streams_fault_reset` (use case 3) | worst 1.197 (segment 7, 37,096 against 30,996 cycles), mean 1.015 | the rise is in the transform, which for port 1 ends either about 8,000 or 14,000 cycles after its last beat, and the fault changes which segments get the long one |
 | `top 1 +test=streams_fault_line_segments` (use case 3) | worst 1.203 (port 1 segment 3, 38,507 against 32,021 cycles), mean 0.975 | as the reset fault, and port 1's latency alternates between about 0.8 and 1.2 times the fault-free run |
-| target 2 in the archive variant passes within one group of the limit | weight-1 queues at up to 2.9% | a weight-1 queue gets about 18 of 256 dispatches, so one group is about 5.4% of its share and another seed or cost mix can go over 5%; the sched bench prints a miss above 5% without failing |
-| `top 1 +test=accuracy_seed7` (target 4 on MAD) | MAD ratio 1.627 (275 against 169) at W 64, NB 32, RRMSE ratio 1.0010 | the fill of the allocation, taken from the specification, moves one bitplane of one group when a slope bin differs by one, and MAD follows that group; at the rule's cap the model meets target 4 on the same cubes (MAD ratios 0.992 and 0.993, `top 1 +test=accuracy_seed7_rule_cap` and `accuracy_w64_seed7_rule_cap`) with MAD about three times larger |
+| target 2 in the archive variant passes within one group of the limit | weight-1 queues at up to 2.9% | a weight-1 queue gets about 18 of 256 dispatches, so one group is about 5.4% of its share and another seed or cost mix can go over 5%. The sched bench prints a miss above 5% without failing |
+| `top 1 +test=accuracy_seed7` (target 4 on MAD) | MAD ratio 1.627 (275 against 169) at W 64, NB 32, RRMSE ratio 1.0010 | the fill of the allocation, taken from the specification, moves one bitplane of one group when a slope bin differs by one, and MAD follows that group. At the rule's cap the model meets target 4 on the same cubes (MAD ratios 0.992 and 0.993, `top 1 +test=accuracy_seed7_rule_cap` and `accuracy_w64_seed7_rule_cap`) with MAD about three times larger |
 | `top 1 +test=accuracy_w64_seed7` (target 4 on MAD) | MAD ratio 1.150 (1834 against 1595) at W 64, NB 8, RRMSE ratio 1.0091 | as above |
-| `vdwt 1 +test=jobs_back_to_back` | V1 at 1.998, 1.994 and 1.983 at Lxy 1, 2 and 3 (119, 377 and 1,095 idle clocks); four contexts keep 2.000 | a context holds one job and gets the next only after the B response of the last burst, and the strip engine of ith_hdwt keeps one job's lifting state per context |
-| `top 1 +test=bil_53_nb8_full_rate` | one BIL port sent at 2.0 samples a clock overruns at line 39; staging drains about 1.2 (W 32, NB 8, 115 cycles of latency) | every 16 samples of a band row is a single-beat write burst, and the context's 12 write bursts in flight are full; the specification's BIL rate per port is one sample a clock |
-| a lane's next group waits for the previous one | not measured on its own | the mqc takes the next start only once the flush is resolved, and the next group's first cutoff waits for the close stage; detail chunks at Ls 1 and 2 and LL chunks past band 0 wait for the chunk before them to leave the walker's read stage |
+| `vdwt 1 +test=jobs_back_to_back` | V1 at 1.998, 1.994 and 1.983 at Lxy 1, 2 and 3 (119, 377 and 1,095 idle clocks), while four contexts keep 2.000 | a context holds one job and gets the next only after the B response of the last burst, and the strip engine of ith_hdwt keeps one job's lifting state per context |
+| `top 1 +test=bil_53_nb8_full_rate` | one BIL port sent at 2.0 samples a clock overruns at line 39, because staging drains about 1.2 (W 32, NB 8, 115 cycles of latency) | every 16 samples of a band row is a single-beat write burst, and the context's 12 write bursts in flight are full. The specification's BIL rate per port is one sample a clock |
+| a lane's next group waits for the previous one | not measured on its own | the mqc takes the next start only once the flush is resolved, and the next group's first cutoff waits for the close stage. Detail chunks at Ls 1 and 2 and LL chunks past band 0 wait for the chunk before them to leave the walker's read stage |
 | on-chip RAM above the planned sizes | 1.24 Mbit in ith_hdwt, 2.65 Mbit in ith_vdwt, 1.52 Mbit per lane in ith_bpc, 0.41 Mbit in ith_rda, about 0.28 Mbit of BIL staging in ith_ingest | the arrays are sized for the largest geometry at four contexts and eight lanes, each with its reason in `syn/README.md` (RAM inventory) |
-| whole payload top timing margin before layout | +33.5 ps (+41.5 ps after sizing) against the 174 ps that wires will take | the worst path runs from an ith_bpc lane into its coder, after sizing in the hull of ith_rda; the top has not been laid out |
-| `ith_archive_top` not synthesized | stopped by the kernel after 1 h 51 min at 9.6 GB | the coarse passes need more memory than the shared machine had; it has not been run again |
+| whole payload top timing margin before layout | +33.5 ps (+41.5 ps after sizing) against the 174 ps that wires will take | the worst path runs from an ith_bpc lane into its coder, after sizing in the hull of ith_rda, and the top has not been laid out |
+| `ith_archive_top` not synthesized | stopped by the kernel after 1 h 51 min at 9.6 GB | the coarse passes need more memory than the shared machine had, and it has not been run again |
 | four units pass alone inside the wire margin | ith_pack +143.9 ps, ith_ingest +66.1 ps (+440.9 ps after sizing), ith_sched +141.2 ps, ith_rda +71.1 ps | each margin is less than the 10% of the period (174 ps) that wires will take |
 | ith_rda flat synthesis on this version | -22.9 ps at 18 endpoints in its hull | abc results swing by about 40 ps from run to run, more than the +71.1 ps of the unit's own run |
-| ith_bpc alone not synthesized after its close stage | last figure +194 ps, from before the close stage | not run again; the whole top includes it |
+| ith_bpc alone not synthesized after its close stage | last figure +194 ps, from before the close stage | the unit run was not repeated after that change, and the whole top that includes it meets setup |
 | layout covers ith_csr and ith_mqc whole | nine sub-unit runs pass to the end (ith_mem's firewall limits, four stages of ith_pack, two of ith_rda, one of ith_treeprep, one level of ith_specdwt) | larger blocks are laid out by sub-unit, so no block past ith_csr and ith_mqc is covered whole and the logic each block keeps in its own module is in no run |
-| `ith_pack_read` fails hold | -6.1 ps at BC | the extracted wires of the final report are slower than the estimates the hold repair saw; a hold margin in that repair has not been tried |
+| `ith_pack_read` fails hold | -6.1 ps at BC | the extracted wires of the final report are slower than the estimates the hold repair saw. A hold margin in that repair has not been tried |
 | `ith_pack_walk` fails in clock tree synthesis | 248 cells not placed after 3,705 hold buffers | laid out with the old 2 um macro halo, and detailed placement could not legalize the hold buffers among its 48 macros |
 | `ith_rda_fin` and `ith_pack_plan` fail setup after global routing | -239.3 ps and -40.8 ps | each path crosses a boundary that the block joins without a register, so the 20% port budget on each side does not hold |
 | ith_treeprep_map, ith_rda_hull and ith_vdwt_write have no legal layout size | 63,068, 48,822 and 74,485 cells against 40,000 | their RTL needs to be split |
 | `rst_ni` misses recovery at WC after global routing | ith_ingest -16.0 ps, ith_jobq -3.3 ps | port delays are referred to the ideal clock edge while the clock reaches flops 150 to 200 ps and macros up to 543 ps later, so every input needs a chain of hold buffers (3,000 to 8,000 a unit) |
-| layout runs not made by `make pnr` in one go | every run in this table | they were made from copies of the repository with the flow's targets in two steps, to fit the memory of the shared machine |
-| gate-level check on a reduced top only | `make gate` passes with two ports, two lanes, W up to 32 and NB up to 16 | the full-size netlist has not been simulated; even the reduced one runs with each gate as a primitive from its Liberty function, because the vendor cell models would need about 14 GB |
-| the drain of a context RESET can wait on software | found by `top 45 +test=random` (budget 4 MB, ring 24 KB) | its header-only packet needs ring room for the whole budget plus 32 bytes, or an empty ring, as the specification now says; a drain packet that needs only 32 bytes is not built |
+| layout runs not made by `make pnr` in one go | every layout figure above | they were made from copies of the repository with the flow's targets in two steps, to fit the memory of the shared machine |
+| gate-level check on a reduced top only | `make gate` passes with two ports, two lanes, W up to 32 and NB up to 16 | the full-size netlist has not been simulated, and even the reduced one runs with each gate as a primitive from its Liberty function, because the vendor cell models would need about 14 GB |
+| the drain of a context RESET can wait on software | found by `top 45 +test=random` (budget 4 MB, ring 24 KB) | its header-only packet needs ring room for the whole budget plus 32 bytes, or an empty ring, as the specification says. A drain packet that needs only 32 bytes is not built |
 | order of CODED_AREA_FULL and BUDGET_STUB in an archive record not compared | no test has a job whose first two entries come from one such segment | the specification leaves the order open and the model's records always put CODED_AREA_FULL first |
-| the CODED_AREA_FULL check is never exercised at the top | the costliest cubes tried take 17.6 to 18.5 bits a coefficient, the worst codeword 0.53 of its area | an area holds 32 bits a coefficient plus 64 bytes and no legal stimulus was found that fills it; the model's tests reach it only with shrunken areas |
-| proof harnesses leave parts out | every proof unbounded | sched_once drives no drain, context reset or epoch and cuts the outputs that only choose a context or a lane; mem_window and mem_io fix the region and layout fields above bit 14, so an address carry past bit 20 is never exercised (`dv/formal/README.md`) |
+| the CODED_AREA_FULL check is never exercised at the top | the costliest cubes tried take 17.6 to 18.5 bits a coefficient, the worst codeword 0.53 of its area | an area holds 32 bits a coefficient plus 64 bytes and no legal stimulus was found that fills it. The model's tests reach it only with shrunken areas |
+| proof harnesses leave parts out | every proof unbounded | sched_once drives no drain, context reset or epoch and cuts the outputs that only choose a context or a lane. mem_window and mem_io fix the region and layout fields above bit 14, so an address carry past bit 20 is never exercised (`dv/formal/README.md`) |
 | CI misses half an hour on a loaded machine | 2,919 s at a load of about 20 on eight cores | the machine was shared with layout runs and the sizing of the whole top |
-| shared modules below 90% coverage | 61.8% of lines and 64.2% of branches | no run reaches 101 points of `ith_lift_step` (which holds the carry-save tree of ith_specdwt) and 9 of the flush of `ith_fifo_ram`; the totals still meet 90% |
+| shared modules below 90% coverage | 61.8% of lines and 64.2% of branches | no run reaches 101 points of `ith_lift_step` (which holds the carry-save tree of ith_specdwt) and 9 of the flush of `ith_fifo_ram`, while the totals still meet 90% |
