@@ -90,7 +90,7 @@ First review
        raise a healthy stream's latency by 15% to 36%.
      - high
      - Strict-share mode with token buckets on lanes and vdwt, and each group
-       given to the lane with the least estimated work ahead.
+       given to the open lane with the least estimated work ahead.
      - Partial. ``top 1 +test=streams_fault_saturated`` (worst 1.055),
        ``streams_fault_noise`` (1.003) and ``streams_fault_unread_ring``
        (1.035) pass. ``streams_fault_dropout`` (1.304), ``streams_fault_reset``
