@@ -200,38 +200,38 @@ count as misses.
 Each row is a missed target, a failing run of `dv/known_failures.list`, a
 feature not built, or a weakness found by reading or by a probe.
 
-| issue | figure | reason |
-| --- | --- | --- |
-| `top 1 +test=streams_sustained_lossless` fails its latency band | latency of the last four segments 1.151 (port 1) and 1.246 (port 2) of segments 3 to 6, with 0.496 samples a clock coded | a group takes the first lane whose second bank frees, however much that lane still has queued, and in 24 of the 48 segments the group coded last waited more than 10,000 cycles in a bank while lanes code only 50% to 60% of the cycles |
-| `top 1 +test=streams_sustained` passes its band with little margin | port 1's latency swings between about 24,000 and 36,000 cycles from segment to segment | the same lane choice, so a small change of timing anywhere can move a four-segment mean by more than 5% |
-| `top 1 +test=streams_97_2bpppb_rate_cap` drops a segment (target 1) | port 0 (NB 1) drops segment 3 in strict share at BIN_CAP 2.0, and the lending twin passes at 0.796 end to end | the stream has no free segment slot when the segment starts. The drop is numbered, logged and counted, and every packet written equals the model's |
-| four streams end to end at BIN_CAP 8.0 | 0.603 samples a clock from the first beat to the last packet (`streams_97_2bpppb`) | the lanes are bin-bound at that cap, as the specification allows |
-| `top 1 +test=streams_fault_dropout` (use case 3) | worst 1.304 (port 1 segment 3, 41,762 against 32,021 cycles), mean 1.001 | the rise is in the waits for rda and pack, which take one segment at a time, so a segment that completes then can wait for two packets of other streams |
-| `top 1 +test=streams_fault_reset` (use case 3) | worst 1.197 (segment 7, 37,096 against 30,996 cycles), mean 1.015 | the rise is in the transform, which for port 1 ends either about 8,000 or 14,000 cycles after its last beat, and the fault changes which segments get the long one |
-| `top 1 +test=streams_fault_line_segments` (use case 3) | worst 1.203 (port 1 segment 3, 38,507 against 32,021 cycles), mean 0.975 | as the reset fault, and port 1's latency alternates between about 0.8 and 1.2 times the fault-free run |
-| target 2 in the archive variant passes within one group of the limit | weight-1 queues at up to 2.9% | a weight-1 queue gets about 18 of 256 dispatches, so one group is about 5.4% of its share and another seed or cost mix can go over 5%. The sched bench prints a miss above 5% without failing |
-| `top 1 +test=accuracy_seed7` (target 4 on MAD) | MAD ratio 1.627 (275 against 169) at W 64, NB 32, RRMSE ratio 1.0010 | the fill of the allocation, taken from the specification, moves one bitplane of one group when a slope bin differs by one, and MAD follows that group. At the rule's cap the model meets target 4 on the same cubes (MAD ratios 0.992 and 0.993, `top 1 +test=accuracy_seed7_rule_cap` and `accuracy_w64_seed7_rule_cap`) with MAD about three times larger |
-| `top 1 +test=accuracy_w64_seed7` (target 4 on MAD) | MAD ratio 1.150 (1834 against 1595) at W 64, NB 8, RRMSE ratio 1.0091 | as above |
-| `vdwt 1 +test=jobs_back_to_back` | V1 at 1.998, 1.994 and 1.983 at Lxy 1, 2 and 3 (119, 377 and 1,095 idle clocks), while four contexts keep 2.000 | a context holds one job and gets the next only after the B response of the last burst, and the strip engine of ith_hdwt keeps one job's lifting state per context |
-| `top 1 +test=bil_53_nb8_full_rate` | one BIL port sent at 2.0 samples a clock overruns at line 39, because staging drains about 1.2 (W 32, NB 8, 115 cycles of latency) | every 16 samples of a band row is a single-beat write burst, and the context's 12 write bursts in flight are full. The specification's BIL rate per port is one sample a clock |
-| a lane's next group waits for the previous one | not measured on its own | the mqc takes the next start only once the flush is resolved, and the next group's first cutoff waits for the close stage. Detail chunks at Ls 1 and 2 and LL chunks past band 0 wait for the chunk before them to leave the walker's read stage |
-| on-chip RAM above the planned sizes | 1.24 Mbit in ith_hdwt, 2.65 Mbit in ith_vdwt, 1.52 Mbit per lane in ith_bpc, 0.41 Mbit in ith_rda, about 0.28 Mbit of BIL staging in ith_ingest | the arrays are sized for the largest geometry at four contexts and eight lanes, each with its reason in `syn/README.md` (RAM inventory) |
-| whole payload top timing margin before layout | +33.5 ps (+41.5 ps after sizing) against the 174 ps that wires will take | the worst path runs from an ith_bpc lane into its coder, after sizing in the hull of ith_rda, and the top has not been laid out |
-| `ith_archive_top` not synthesized | stopped by the kernel after 1 h 51 min at 9.6 GB | the coarse passes need more memory than the shared machine had, and it has not been run again |
-| four units pass alone inside the wire margin | ith_pack +143.9 ps, ith_ingest +66.1 ps (+440.9 ps after sizing), ith_sched +141.2 ps, ith_rda +71.1 ps | each margin is less than the 10% of the period (174 ps) that wires will take |
-| ith_rda flat synthesis on this version | -22.9 ps at 18 endpoints in its hull | abc results swing by about 40 ps from run to run, more than the +71.1 ps of the unit's own run |
-| ith_bpc alone not synthesized after its close stage | last figure +194 ps, from before the close stage | the unit run was not repeated after that change, and the whole top that includes it meets setup |
-| layout covers ith_csr and ith_mqc whole | nine sub-unit runs pass to the end (ith_mem's firewall limits, four stages of ith_pack, two of ith_rda, one of ith_treeprep, one level of ith_specdwt) | larger blocks are laid out by sub-unit, so no block past ith_csr and ith_mqc is covered whole and the logic each block keeps in its own module is in no run |
-| `ith_pack_read` fails hold | -6.1 ps at BC | the extracted wires of the final report are slower than the estimates the hold repair saw. A hold margin in that repair has not been tried |
-| `ith_pack_walk` fails in clock tree synthesis | 248 cells not placed after 3,705 hold buffers | laid out with the old 2 um macro halo, and detailed placement could not legalize the hold buffers among its 48 macros |
-| `ith_rda_fin` and `ith_pack_plan` fail setup after global routing | -239.3 ps and -40.8 ps | each path crosses a boundary that the block joins without a register, so the 20% port budget on each side does not hold |
-| ith_treeprep_map, ith_rda_hull and ith_vdwt_write have no legal layout size | 63,068, 48,822 and 74,485 cells against 40,000 | their RTL needs to be split |
-| `rst_ni` misses recovery at WC after global routing | ith_ingest -16.0 ps, ith_jobq -3.3 ps | port delays are referred to the ideal clock edge while the clock reaches flops 150 to 200 ps and macros up to 543 ps later, so every input needs a chain of hold buffers (3,000 to 8,000 a unit) |
-| layout runs not made by `make pnr` in one go | every layout figure above | they were made from copies of the repository with the flow's targets in two steps, to fit the memory of the shared machine |
-| gate-level check on a reduced top only | `make gate` passes with two ports, two lanes, W up to 32 and NB up to 16 | the full-size netlist has not been simulated, and even the reduced one runs with each gate as a primitive from its Liberty function, because the vendor cell models would need about 14 GB |
-| the drain of a context RESET can wait on software | found by `top 45 +test=random` (budget 4 MB, ring 24 KB) | its header-only packet needs ring room for the whole budget plus 32 bytes, or an empty ring, as the specification says. A drain packet that needs only 32 bytes is not built |
-| order of CODED_AREA_FULL and BUDGET_STUB in an archive record not compared | no test has a job whose first two entries come from one such segment | the specification leaves the order open and the model's records always put CODED_AREA_FULL first |
-| the CODED_AREA_FULL check is never exercised at the top | the costliest cubes tried take 17.6 to 18.5 bits a coefficient, the worst codeword 0.53 of its area | an area holds 32 bits a coefficient plus 64 bytes and no legal stimulus was found that fills it. The model's tests reach it only with shrunken areas |
-| proof harnesses leave parts out | every proof unbounded | sched_once drives no drain, context reset or epoch and cuts the outputs that only choose a context or a lane. mem_window and mem_io fix the region and layout fields above bit 14, so an address carry past bit 20 is never exercised (`dv/formal/README.md`) |
-| CI misses half an hour on a loaded machine | 2,919 s at a load of about 20 on eight cores | the machine was shared with layout runs and the sizing of the whole top |
-| shared modules below 90% coverage | 61.8% of lines and 64.2% of branches | no run reaches 101 points of `ith_lift_step` (which holds the carry-save tree of ith_specdwt) and 9 of the flush of `ith_fifo_ram`, while the totals still meet 90% |
+| issue | figure | reason | measured by |
+| --- | --- | --- | --- |
+| `top 1 +test=streams_sustained_lossless` fails its latency band | latency of the last four segments 1.151 (port 1) and 1.246 (port 2) of segments 3 to 6, with 0.496 samples a clock coded | a group takes the first lane whose second bank frees, however much that lane still has queued, and in 24 of the 48 segments the group coded last waited more than 10,000 cycles in a bank while lanes code only 50% to 60% of the cycles | `make test`, and a local run with `+group_trace` for the waits |
+| `top 1 +test=streams_sustained` passes its band with little margin | port 1's latency swings between about 24,000 and 36,000 cycles from segment to segment | the same lane choice, so a small change of timing anywhere can move a four-segment mean by more than 5% | `make test` |
+| `top 1 +test=streams_97_2bpppb_rate_cap` drops a segment (target 1) | port 0 (NB 1) drops segment 3 in strict share at BIN_CAP 2.0, and the lending twin passes at 0.796 end to end | the stream has no free segment slot when the segment starts. The drop is numbered, logged and counted, and every packet written equals the model's | `make test` |
+| four streams end to end at BIN_CAP 8.0 | 0.603 samples a clock from the first beat to the last packet (`streams_97_2bpppb`) | the lanes are bin-bound at that cap, as the specification allows | `make test` |
+| `top 1 +test=streams_fault_dropout` (use case 3) | worst 1.304 (port 1 segment 3, 41,762 against 32,021 cycles), mean 1.001 | the rise is in the waits for rda and pack, which take one segment at a time, so a segment that completes then can wait for two packets of other streams | `make test` |
+| `top 1 +test=streams_fault_reset` (use case 3) | worst 1.197 (segment 7, 37,096 against 30,996 cycles), mean 1.015 | the rise is in the transform, which for port 1 ends either about 8,000 or 14,000 cycles after its last beat, and the fault changes which segments get the long one | `make test` |
+| `top 1 +test=streams_fault_line_segments` (use case 3) | worst 1.203 (port 1 segment 3, 38,507 against 32,021 cycles), mean 0.975 | as the reset fault, and port 1's latency alternates between about 0.8 and 1.2 times the fault-free run | `make test` |
+| target 2 in the archive variant passes within one group of the limit | weight-1 queues at up to 2.9% | a weight-1 queue gets about 18 of 256 dispatches, so one group is about 5.4% of its share and another seed or cost mix can go over 5%. The sched bench prints a miss above 5% without failing | `make test` |
+| `top 1 +test=accuracy_seed7` (target 4 on MAD) | MAD ratio 1.627 (275 against 169) at W 64, NB 32, RRMSE ratio 1.0010 | the fill of the allocation, taken from the specification, moves one bitplane of one group when a slope bin differs by one, and MAD follows that group. At the rule's cap the model meets target 4 on the same cubes (MAD ratios 0.992 and 0.993, `top 1 +test=accuracy_seed7_rule_cap` and `accuracy_w64_seed7_rule_cap`) with MAD about three times larger | `make test` |
+| `top 1 +test=accuracy_w64_seed7` (target 4 on MAD) | MAD ratio 1.150 (1834 against 1595) at W 64, NB 8, RRMSE ratio 1.0091 | as above | `make test` |
+| `vdwt 1 +test=jobs_back_to_back` | V1 at 1.998, 1.994 and 1.983 at Lxy 1, 2 and 3 (119, 377 and 1,095 idle clocks), while four contexts keep 2.000 | a context holds one job and gets the next only after the B response of the last burst, and the strip engine of ith_hdwt keeps one job's lifting state per context | `make test` |
+| `top 1 +test=bil_53_nb8_full_rate` | one BIL port sent at 2.0 samples a clock overruns at line 39, because staging drains about 1.2 (W 32, NB 8, 115 cycles of latency) | every 16 samples of a band row is a single-beat write burst, and the context's 12 write bursts in flight are full. The specification's BIL rate per port is one sample a clock | `make test` |
+| a lane's next group waits for the previous one | not measured on its own | the mqc takes the next start only once the flush is resolved, and the next group's first cutoff waits for the close stage. Detail chunks at Ls 1 and 2 and LL chunks past band 0 wait for the chunk before them to leave the walker's read stage | read from the RTL |
+| on-chip RAM above the planned sizes | 1.24 Mbit in ith_hdwt, 2.65 Mbit in ith_vdwt, 1.52 Mbit per lane in ith_bpc, 0.41 Mbit in ith_rda, about 0.28 Mbit of BIL staging in ith_ingest | the arrays are sized for the largest geometry at four contexts and eight lanes, each with its reason in `syn/README.md` (RAM inventory) | local Yosys elaboration (`syn/README.md`, RAM inventory) |
+| whole payload top timing margin before layout | +33.5 ps (+41.5 ps after sizing) against the 174 ps that wires will take | the worst path runs from an ith_bpc lane into its coder, after sizing in the hull of ith_rda, and the top has not been laid out | `make synth-top` |
+| `ith_archive_top` not synthesized | stopped by the kernel after 1 h 51 min at 9.6 GB | the coarse passes need more memory than the shared machine had, and it has not been run again | `make synth-top` |
+| four units pass alone inside the wire margin | ith_pack +143.9 ps, ith_ingest +66.1 ps (+440.9 ps after sizing), ith_sched +141.2 ps, ith_rda +71.1 ps | each margin is less than the 10% of the period (174 ps) that wires will take | `make synth-ith_UNIT` |
+| ith_rda flat synthesis on this version | -22.9 ps at 18 endpoints in its hull | abc results swing by about 40 ps from run to run, more than the +71.1 ps of the unit's own run | `make synth-ith_rda` |
+| ith_bpc alone not synthesized after its close stage | last figure +194 ps, from before the close stage | the unit run was not repeated after that change, and the whole top that includes it meets setup | `make synth-ith_bpc`, not run |
+| layout covers ith_csr and ith_mqc whole | nine sub-unit runs pass to the end (ith_mem's firewall limits, four stages of ith_pack, two of ith_rda, one of ith_treeprep, one level of ith_specdwt) | larger blocks are laid out by sub-unit, so no block past ith_csr and ith_mqc is covered whole and the logic each block keeps in its own module is in no run | local runs of `scripts/pnr.sh` with the settings of `make pnr` |
+| `ith_pack_read` fails hold | -6.1 ps at BC | the extracted wires of the final report are slower than the estimates the hold repair saw. A hold margin in that repair has not been tried | as above |
+| `ith_pack_walk` fails in clock tree synthesis | 248 cells not placed after 3,705 hold buffers | laid out with the old 2 um macro halo, and detailed placement could not legalize the hold buffers among its 48 macros | as above |
+| `ith_rda_fin` and `ith_pack_plan` fail setup after global routing | -239.3 ps and -40.8 ps | each path crosses a boundary that the block joins without a register, so the 20% port budget on each side does not hold | as above |
+| ith_treeprep_map, ith_rda_hull and ith_vdwt_write have no legal layout size | 63,068, 48,822 and 74,485 cells against 40,000 | their RTL needs to be split | as above |
+| `rst_ni` misses recovery at WC after global routing | ith_ingest -16.0 ps, ith_jobq -3.3 ps | port delays are referred to the ideal clock edge while the clock reaches flops 150 to 200 ps and macros up to 543 ps later, so every input needs a chain of hold buffers (3,000 to 8,000 a unit) | as above |
+| layout runs not made by `make pnr` in one go | every layout figure above | they were made from copies of the repository with the flow's targets in two steps, to fit the memory of the shared machine | as above |
+| gate-level check on a reduced top only | `make gate` passes with two ports, two lanes, W up to 32 and NB up to 16 | the full-size netlist has not been simulated, and even the reduced one runs with each gate as a primitive from its Liberty function, because the vendor cell models would need about 14 GB | `make gate` |
+| the drain of a context RESET can wait on software | found by `top 45 +test=random` (budget 4 MB, ring 24 KB) | its header-only packet needs ring room for the whole budget plus 32 bytes, or an empty ring, as the specification says. A drain packet that needs only 32 bytes is not built | `make test` |
+| order of CODED_AREA_FULL and BUDGET_STUB in an archive record not compared | no test has a job whose first two entries come from one such segment | the specification leaves the order open and the model's records always put CODED_AREA_FULL first | read from the specification and the model |
+| the CODED_AREA_FULL check is never exercised at the top | the costliest cubes tried take 17.6 to 18.5 bits a coefficient, the worst codeword 0.53 of its area | an area holds 32 bits a coefficient plus 64 bytes and no legal stimulus was found that fills it. The model's tests reach it only with shrunken areas | local runs of the model |
+| proof harnesses leave parts out | every proof unbounded | sched_once drives no drain, context reset or epoch and cuts the outputs that only choose a context or a lane. mem_window and mem_io fix the region and layout fields above bit 14, so an address carry past bit 20 is never exercised (`dv/formal/README.md`) | `make formal`, and a reading of the harnesses |
+| CI misses half an hour on a loaded machine | 2,919 s at a load of about 20 on eight cores | the machine was shared with layout runs and the sizing of the whole top | local `.ci/run` |
+| shared modules below 90% coverage | 61.8% of lines and 64.2% of branches | no run reaches 101 points of `ith_lift_step` (which holds the carry-save tree of ith_specdwt) and 9 of the flush of `ith_fifo_ram`, while the totals still meet 90% | `make test COVERAGE=1` (local `.ci/run`) |
