@@ -128,8 +128,8 @@ step.
 | `make pnr` | layout of `ith_csr` and of one `ith_mqc` coder at 12 codewords, outside CI (`syn/README.md`) |
 | `make gate` | the reset X check of the synthesized units that drive the top's control outputs, and the packet test of a reduced top, outside CI (`dv/gate/README.md`) |
 
-Every four-stream run of the top bench prints an occupancy table and one
-`milestones` line per segment. With `+group_trace` in `SIM_ARGS` it also prints
+Every four-stream run of the top bench prints an occupancy table and the
+stage times of every segment. With `+group_trace` in `SIM_ARGS` it also prints
 the dispatch, load, bank hand-over, coding and report cycles of every lane
 group (`dv/README.md`).
 
