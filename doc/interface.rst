@@ -367,6 +367,8 @@ CONFIG_INVALID     failed checks: [2] Ls, [4] input order, [5] weight, [6] work
                    [0], [1] and [3] are not used)
 BUDGET_STUB        the budget in bytes
 PACKET_TOO_LARGE   the packet length in bytes
+PACKET_DROPPED     the length of the dropped packet in bytes, padded to a
+                   multiple of 32 (32 for a header-only packet or a stub)
 CODED_AREA_FULL    the number of groups of the segment whose codeword stopped
                    at its coded-store area
 RESET_DRAIN        the new epoch
@@ -386,6 +388,8 @@ code name                action
 8    CODED_AREA_FULL     group coded only to where its area ended
 9    RESET_DRAIN         context drained on software request
 10   BAD_DESCRIPTOR      descriptor refused, completion record written
+11   PACKET_DROPPED      packet of a draining context dropped for want
+                         of ring room
 ==== =================== ==============================================
 
 A codeword that reaches its coded-store area (``algorithm.rst``, Bin cap)
@@ -395,7 +399,9 @@ however many of its groups stopped. The scheduler raises the entry once every
 group of the segment has been coded, and the segment's pack job starts only
 after the log has taken it. The entry is therefore in the log before the
 packet is written, and before a PACKET_TOO_LARGE entry of that packet. The
-allocation does not wait for the entry. rda raises the BUDGET_STUB entry of a
+allocation does not wait for the entry. A stub that a drain drops logs its
+PACKET_TOO_LARGE entry first and its PACKET_DROPPED entry next, and both are in
+the log before the scheduler frees the segment. rda raises the BUDGET_STUB entry of a
 segment during its allocation, which can start before the last lane result
 of the segment has reached the scheduler, so these two entries of one segment
 come in either order. A segment whose groups all fit their areas raises no
@@ -566,9 +572,12 @@ its start. The ring holds at most ``RING_SIZE - 32`` bytes, so
 whole in the free space; until then it waits in the coded store and the context
 draws no new work. The allocation of a segment starts only when its ring has room
 for a packet of the whole budget plus 32 bytes, or is empty, so a context whose
-software is late never holds another context's packets. RING_WRITE moves past the packet only after the B response of
-its last burst, and only forward (modulo the ring). Software consumes packets
-and then writes RING_READ. A disable and the next enable of a payload context
+software is late never holds another context's packets. A draining context is
+the exception: it never waits for room, and a packet of it that does not fit is
+dropped (see Errors and drains). RING_WRITE moves past the packet only after the
+B response of its last burst, and only forward (modulo the ring). Software
+consumes packets and then writes RING_READ. A disable and the next enable of a
+payload context
 keep RING_WRITE, RING_READ and the counters of the context, which only rst_ni
 clears, so the packets of the next enable follow the last ones in the ring.
 
@@ -579,7 +588,11 @@ understates the room. A late RING_WRITE would overstate it, so for four clocks
 after pack reports a packet the scheduler keeps the packet's whole budget in its
 sums and issues no pack job of that context. RING_WRITE moves a clock before the
 report, so by then the room already excludes the packet, and no allocation
-counts on room that the current pointers do not have.
+counts on room that the current pointers do not have. A draining context does not
+use these sums, because pack checks each of its packets against its own
+RING_WRITE and a RING_READ a few clocks old. The four clocks after each report
+still apply to it, and its sums are next needed only for a segment opened after
+the drain, when the context holds no other segment.
 
 Errors and drains
 -----------------
@@ -594,6 +607,8 @@ firewall violation, AXI error    entry logged, the segment flagged (error), the
 response, invalid configuration  context halted through a drain until RESUME
 ring lacks room for a packet     the packet waits, the context draws no new work;
                                  upstream overrun then closes its segments as partial
+ring lacks room for a packet of  packet dropped, entry logged, slots freed
+a draining context
 packet can never fit the ring    stub, entry logged, slots freed
 context RESET                    drain (below), entry logged
 ================================ ====================================================
@@ -612,10 +627,52 @@ epoch increments and a RESET_DRAIN entry is logged). A reset context returns to
 the running state when its drain completes (to the halted state if its
 configuration check fails), and CTRL[1] reads 0 from then on. A
 register access in the first cycle after the drain completes is served
-normally. The header-only packet of a drain is allocated in the ring like any
-other packet, so it waits for room for the whole budget plus 32 bytes, or for
-an empty ring. Software that waits for CTRL[1] to clear must therefore keep
-reading the context's ring while it waits.
+normally.
+
+A drain never waits for ring room. From the start of a drain until it
+completes, the allocation of each segment of the context starts without the
+budget-room rule of the Ring section, and each of its packets, when its pack
+job comes up in order, is written if it fits whole in the ring's free room (the
+ring holds at most ``RING_SIZE - 32`` bytes). Otherwise the packet is dropped:
+
+* no byte of it is written and RING_WRITE stays where it is,
+* its slots are freed as for a written packet,
+* it counts in neither PACKETS nor LAST_BYTES and sets no packet interrupt,
+* one PACKET_DROPPED entry is logged with the segment number and the padded
+  length of the packet.
+
+The header-only packet of the drain needs only its own 32 bytes. A packet that
+can never fit the ring becomes its stub with a PACKET_TOO_LARGE entry, as
+outside a drain, and the stub is dropped in the same way when even its 32 bytes
+find no room. The packets that are written are exactly those the segments would
+give without the drain. The archive variant is unchanged, because its job
+buffers never wait for room. For example, a context with a budget of 4 MB and a
+ring of 24 KB whose software polls CTRL without reading the ring writes the
+drain's header-only packet if 32 bytes are free, drops the packets of its
+earlier segments that do not fit, and clears CTRL[1] without a single ring read.
+
+The time a drain takes has no term that depends on software. After a RESET,
+CTRL[1] clears once the work already in flight has retired:
+
+=============================================== ================================
+term                                            bound
+=============================================== ================================
+opens still on their way                        ``2 K_max + 4`` clocks
+transform and coding of the segments received   as for any segment, under the
+before the drain (at most four)                 share rules of Shared engines
+allocation of those segments in rda             one walk each, behind the
+                                                segments rda already holds
+pack jobs of the context (at most four), in     sizing pass, then the write of
+order behind the jobs already issued            the packet or a drop decided
+                                                within a few clocks
+bursts of the context in flight                 their B and R responses
+=============================================== ================================
+
+Jobs of other contexts ahead in pack do not wait for room either, because they
+are issued only with room for their whole budget. This holds while the software
+of those contexts moves RING_READ only forward over packets it has read, as the
+Ring section requires. A RING_READ written backward can make such a job wait
+inside pack, and the drain then waits with it.
 
 The configuration check is the one made at enable, on the fields latched
 then, and a RESET latches nothing, so it cannot clear a failed check. A

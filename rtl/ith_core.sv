@@ -142,6 +142,7 @@ module ith_core
   ctx_state_e  [NumCtx-1:0]             ctx_state;
   logic        [NumCtx-1:0][EpochW-1:0] ctx_epoch;
   logic        [NumCtx-1:0]             ctx_drain_done;
+  logic        [NumCtx-1:0]             ctx_draining;
   logic        [NumCtx-1:0]             ctx_seg_pending;
   logic        [NumCtx-1:0]             ctx_halt_req;
   logic        [NumCtx-1:0]             ctx_mem_idle;
@@ -299,6 +300,11 @@ module ith_core
   logic pack_done_valid, pack_done_ready;
   pack_done_t pack_done;
 
+  // A payload packet reported unwritten was dropped by a drain, and no counter
+  // or packet interrupt sees it.
+  logic packet_counted;
+  assign packet_counted = pack_done_valid && pack_done_ready && (pack_done.written || Archive);
+
   // memory clients
   logic [NumRdClients-1:0] rd_req_valid, rd_req_ready, rd_data_valid;
   mem_req_t   [NumRdClients-1:0] rd_req;
@@ -369,7 +375,7 @@ module ith_core
       .ring_wait_i      (ring_wait),
       .ring_read_o      (ring_read),
       .ingest_evt_i     (ingest_evt),
-      .packet_valid_i   (pack_done_valid && pack_done_ready),
+      .packet_valid_i   (packet_counted),
       .packet_i         (pack_done),
       .err_valid_i      (err_valid),
       .err_ready_o      (err_ready),
@@ -409,6 +415,7 @@ module ith_core
       .ctx_state_o        (ctx_state),
       .ctx_epoch_o        (ctx_epoch),
       .ctx_drain_done_o   (ctx_drain_done),
+      .ctx_draining_o     (ctx_draining),
       .ctx_seg_pending_o  (ctx_seg_pending),
       .slot_avail_o       (slot_avail),
       .slot_id_o          (slot_id),
@@ -723,6 +730,7 @@ module ith_core
       .rst_ni         (unit_rst_n[RST_PACK]),
       .region_i       (region),
       .ctx_job_start_i(ctx_job_start),
+      .ctx_draining_i (ctx_draining),
       .job_valid_i    (pack_job_valid),
       .job_ready_o    (pack_job_ready),
       .job_i          (pack_job),

@@ -6,7 +6,9 @@
 // packet after the B response of its last burst. In the archive variant the
 // ring is the current job buffer: packets go back to back from offset 0 with
 // no wrap and no wait, and one that does not fit the space left becomes the
-// stub, written only if 32 bytes are left.
+// stub, written only if 32 bytes are left. A payload packet of a draining
+// context does not wait for room either: it is written if it fits, and
+// otherwise dropped with a PACKET_DROPPED entry.
 
 module ith_pack
   import ith_pkg::*;
@@ -21,6 +23,7 @@ module ith_pack
     input region_t [NumCtx-1:0] region_i,
     // archive variant, RING_WRITE back to 0 at a job start
     input logic    [NumCtx-1:0] ctx_job_start_i,
+    input logic    [NumCtx-1:0] ctx_draining_i,
 
     input  logic      job_valid_i,
     output logic      job_ready_o,
@@ -108,7 +111,15 @@ module ith_pack
   logic signed [32:0] ring_diff_q;
   logic fits_q;
 
+  // a draining context's packet is dropped when it does not fit
+  logic drain_q, dropped_q, drop;
+
+  // A dropped stub of a packet that can never fit logs PACKET_TOO_LARGE, then
+  // PACKET_DROPPED.
   logic err_valid_q;
+  logic drop_entry_q;
+  err_code_e err_code_q;
+  logic [31:0] err_detail_q;
   logic done_valid_q;
 
   // stage controls
@@ -140,6 +151,7 @@ module ith_pack
   assign walk_size_start = (state_q == S_SETUP) && setup_done;
   assign table_start = walk_size_start || walk_write_start;
   assign ring_start = (state_q == S_ROOM) && fits_q && (step_q == RoomSteps);
+  assign drop = !Archive && (state_q == S_ROOM) && !fits_q && drain_q && (step_q == RoomSteps);
   assign walk_write_start = ring_start && (kind_q == KIND_FULL);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -184,11 +196,24 @@ module ith_pack
       ring_used_q <= '0;
       ring_diff_q <= '0;
       fits_q <= 1'b0;
+      drain_q <= 1'b0;
+      dropped_q <= 1'b0;
       err_valid_q <= 1'b0;
+      drop_entry_q <= 1'b0;
+      err_code_q <= ERR_PACKET_TOO_LARGE;
+      err_detail_q <= '0;
       done_valid_q <= 1'b0;
       head_valid_q <= 1'b0;
     end else begin
-      if (err_valid_q && err_ready_i) err_valid_q <= 1'b0;
+      if (err_valid_q && err_ready_i) begin
+        if (drop_entry_q) begin
+          drop_entry_q <= 1'b0;
+          err_code_q   <= ERR_PACKET_DROPPED;
+          err_detail_q <= write_bytes_q;
+        end else begin
+          err_valid_q <= 1'b0;
+        end
+      end
       if (head_valid_q && head_ready) head_valid_q <= 1'b0;
       if (rd_data_valid_i && rd_data_i.err && state_q == S_SIZE) read_error_q <= 1'b1;
       if (alloc_valid_i && alloc_ready_o) stub_alloc_q <= alloc_i.stub;
@@ -204,6 +229,8 @@ module ith_pack
             stub_budget_q <= 1'b0;
             stub_alloc_q <= 1'b0;
             refused_q <= 1'b0;
+            drain_q <= 1'b0;
+            dropped_q <= 1'b0;
             ring_size_q <= region_i[CtxIdxW'(job_i.ctx)].ring_size;
             // the space left in a job buffer, or the most a ring can hold
             ring_limit_q <= Archive ?
@@ -281,6 +308,7 @@ module ith_pack
           ring_used_q <= ring_diff_q[32] ? 32'(ring_diff_q) + ring_size_q : 32'(ring_diff_q);
           ring_free_q <= ring_size_q - ring_used_q;
           fits_q <= Archive || (need_q <= ring_free_q);
+          drain_q <= ctx_draining_i[ctx_q];
           // a header-only packet skips the sizing steps
           if (buffer_full && kind_q == KIND_HEAD) begin
             kind_q <= KIND_LARGE;
@@ -290,7 +318,20 @@ module ith_pack
           if (ring_start) begin
             state_q <= S_WRITE;
             head_valid_q <= (write_bytes_q != '0);
-            if (kind_q == KIND_LARGE) err_valid_q <= 1'b1;
+            if (kind_q == KIND_LARGE) begin
+              err_valid_q  <= 1'b1;
+              err_code_q   <= ERR_PACKET_TOO_LARGE;
+              err_detail_q <= packet_bytes_q;
+            end
+          end
+          // nothing is written and RING_WRITE stays
+          if (drop) begin
+            state_q <= S_SHOW;
+            dropped_q <= 1'b1;
+            err_valid_q <= 1'b1;
+            drop_entry_q <= (kind_q == KIND_LARGE);
+            err_code_q <= (kind_q == KIND_LARGE) ? ERR_PACKET_TOO_LARGE : ERR_PACKET_DROPPED;
+            err_detail_q <= (kind_q == KIND_LARGE) ? packet_bytes_q : write_bytes_q;
           end
         end
 
@@ -332,7 +373,7 @@ module ith_pack
 
   always_comb begin
     ring_wait_o = '0;
-    ring_wait_o[ctx_q] = (state_q == S_ROOM) && (step_q == RoomSteps) && !fits_q;
+    ring_wait_o[ctx_q] = (state_q == S_ROOM) && (step_q == RoomSteps) && !fits_q && !drain_q;
   end
   assign ring_write_o = ring_write_q;
 
@@ -491,17 +532,17 @@ module ith_pack
     done_o.budget_stub = stub_budget_q;
     done_o.bytes = done_o.stub ? 32'(StubBytes) : packet_bytes_q;
     done_o.flags = flags;
-    done_o.written = (write_bytes_q != '0);
+    done_o.written = (write_bytes_q != '0) && !dropped_q;
     done_o.refused = refused_q;
   end
 
   assign err_valid_o = err_valid_q;
   always_comb begin
     err_o = '0;
-    err_o.code = ERR_PACKET_TOO_LARGE;
+    err_o.code = err_code_q;
     err_o.ctx = job_q.ctx;
     err_o.seg_num = job_q.seg_num[23:0];
-    err_o.detail = packet_bytes_q;
+    err_o.detail = err_detail_q;
   end
 
   logic unused;
@@ -569,7 +610,46 @@ module ith_pack
                 Archive && ctx_job_start_i[c] |-> state_q == S_IDLE || 32'(ctx_q) != c)
   end
   `ITH_ASSERT(one_packet_per_job, ring_finished |-> state_q == S_WRITE)
+  // A draining context's packet leaves S_ROOM at the first decision, and a
+  // dropped one writes no beat, keeps RING_WRITE and logs its entries before
+  // the report.
+  `ITH_ASSERT(drain_decides_at_once,
+              state_q == S_ROOM && step_q == RoomSteps && drain_q |-> ring_start || drop)
+  `ITH_ASSERT(drop_only_draining, drop |-> !Archive && drain_q && !fits_q && !ring_start)
+  `ITH_ASSERT(
+      dropped_writes_nothing,
+      dropped_q && state_q != S_IDLE |-> !head_valid_q && !wr_req_valid_o && !wr_data_valid_o && !ring_finished)
+  `ITH_ASSERT(dropped_keeps_ring_write, dropped_q && state_q != S_IDLE |=> $stable(ring_write_q))
+  `ITH_ASSERT(dropped_reported_unwritten, done_valid_o && dropped_q |-> !done_o.written)
+  `ITH_ASSERT(drop_entry_after_large,
+              drop_entry_q |-> err_valid_q && err_code_q == ERR_PACKET_TOO_LARGE)
+  `ITH_ASSERT(err_code_known,
+              err_valid_q |-> err_code_q inside {ERR_PACKET_TOO_LARGE, ERR_PACKET_DROPPED})
+  `ITH_ASSERT(
+      dropped_entry_detail,
+      err_valid_q && err_code_q == ERR_PACKET_DROPPED |-> dropped_q && err_detail_q == write_bytes_q && err_detail_q[4:0] == '0 && err_detail_q != '0)
+
+`ifndef SYNTHESIS
+  // exactly one PACKET_DROPPED entry per dropped packet, taken before its report
+  int unsigned drops_seen, drop_entries_seen;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drops_seen <= 0;
+      drop_entries_seen <= 0;
+    end else begin
+      if (drop) drops_seen <= drops_seen + 1;
+      if (err_valid_o && err_ready_i && err_o.code == ERR_PACKET_DROPPED) begin
+        drop_entries_seen <= drop_entries_seen + 1;
+      end
+    end
+  end
+  `ITH_ASSERT(one_entry_per_drop, done_valid_o |-> drops_seen == drop_entries_seen)
+`endif
+
   `ITH_COVER(waited_for_room, ring_wait_o != '0)
+  `ITH_COVER(packet_dropped, drop && kind_q == KIND_FULL)
+  `ITH_COVER(header_dropped, drop && kind_q == KIND_HEAD)
+  `ITH_COVER(stub_dropped, drop && kind_q == KIND_LARGE)
   `ITH_COVER(stub_for_budget, ring_start && kind_q == KIND_STUB)
   `ITH_COVER(packet_too_large, ring_start && kind_q == KIND_LARGE)
 

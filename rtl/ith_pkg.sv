@@ -185,7 +185,8 @@ package ith_pkg;
     ERR_PACKET_TOO_LARGE = 4'd7,
     ERR_CODED_AREA_FULL  = 4'd8,
     ERR_RESET_DRAIN      = 4'd9,
-    ERR_BAD_DESCRIPTOR   = 4'd10
+    ERR_BAD_DESCRIPTOR   = 4'd10,
+    ERR_PACKET_DROPPED   = 4'd11
   } err_code_e;
 
   // detail of an OVERRUN entry for a segment dropped whole

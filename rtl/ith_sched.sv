@@ -5,7 +5,7 @@
 // round robin in lane cycles (ith_sched_dispatch), charged with an estimate at
 // dispatch and corrected when the lane reports its real cost
 // (ith_sched_estimate). Allocation and packing wait for ring room
-// (ith_sched_room).
+// (ith_sched_room), except while their context drains.
 
 module ith_sched
   import ith_pkg::*;
@@ -32,6 +32,7 @@ module ith_sched
     output ctx_state_e [  NumCtx-1:0]             ctx_state_o,
     output logic       [  NumCtx-1:0][EpochW-1:0] ctx_epoch_o,
     output logic       [  NumCtx-1:0]             ctx_drain_done_o,
+    output logic       [  NumCtx-1:0]             ctx_draining_o,
     output logic       [  NumCtx-1:0]             ctx_seg_pending_o,
 
     // Incoming records carry fields for other units; sched reads what it needs.
@@ -77,7 +78,8 @@ module ith_sched
     input  seg_flushed_t                    rda_done_i,
     // A packet never exceeds its budget, so a pack job is issued only when the
     // ring can take a packet of the whole budget; pack then never waits on a
-    // full ring while other contexts' packets queue behind it.
+    // full ring while other contexts' packets queue behind it. A draining
+    // context's jobs go out without room, and pack drops what does not fit.
     input  logic         [NumCtx-1:0][31:0] ring_free_i,
     input  logic         [NumCtx-1:0][31:0] ring_size_i,
     output logic         [NumCtx-1:0]       pack_room_o,
@@ -144,6 +146,7 @@ module ith_sched
       .state_o        (ctx_state_o),
       .epoch_o        (ctx_epoch_o),
       .drain_done_o   (ctx_drain_done_o),
+      .draining_o     (ctx_draining_o),
       .open_window_o  (open_window),
       .start_o        (ctx_start),
       .err_valid_o    (drain_err_valid),
@@ -315,6 +318,7 @@ module ith_sched
       .pack_finish_i   (pack_finish),
       .rda_done_valid_i(rda_done_valid_i),
       .rda_done_i      (rda_done_i),
+      .draining_i      (ctx_draining_o),
       .ring_free_i     (ring_free_i),
       .ring_size_i     (ring_size_i),
       .pack_room_o     (pack_room_o),

@@ -2,6 +2,8 @@
 // halt or a RESET drains it: the epoch moves on, and the context waits until
 // it holds no segment and its memory traffic is idle. A reset drain logs a
 // RESET_DRAIN entry, and a RESET of a halted context drains it the same way.
+// While a context drains, its allocations and packets never wait for ring
+// room, so the drain ends once the work in flight has retired.
 
 module ith_sched_drain
   import ith_pkg::*;
@@ -22,6 +24,7 @@ module ith_sched_drain
     output ctx_state_e [NumCtx-1:0]             state_o,
     output logic       [NumCtx-1:0][EpochW-1:0] epoch_o,
     output logic       [NumCtx-1:0]             drain_done_o,
+    output logic       [NumCtx-1:0]             draining_o,
     output logic       [NumCtx-1:0]             open_window_o,
     output logic       [NumCtx-1:0]             start_o,
 
@@ -167,6 +170,13 @@ module ith_sched_drain
   assign epoch_o = epoch_q;
   assign drain_done_o = drain_done_q;
 
+  // from the start of a drain until it completes
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      draining_o[c] = (drain_q[c] != DRAIN_NONE);
+    end
+  end
+
   // drain entries for the error log
   assign log_ready = log_reset_q & ~log_hold_q;
 
@@ -184,6 +194,9 @@ module ith_sched_drain
 
   `ITH_ASSERT_HANDSHAKE(err, err_valid_o, err_ready_i, err_o)
   for (genvar c = 0; c < NumCtx; c++) begin : g_check
+    // a drain ends only with its context settled, and covers the draining state
+    `ITH_ASSERT(drain_ends_settled, $past(draining_o[c]) && !draining_o[c] |-> $past(settled[c]))
+    `ITH_ASSERT(draining_state_drains, state_q[c] == CTX_DRAINING |-> draining_o[c])
     `ITH_ASSERT(leave_after_open_lag,
                 $past(
                     state_q[c]

@@ -2,7 +2,9 @@
 // only while the ring has room for the whole budget of every packet from the
 // pack head up to that segment, so a full ring holds back only its own
 // context. Pack jobs are issued in the order rda finished the allocations,
-// because pack takes rda's allocation records in that order.
+// because pack takes rda's allocation records in that order. A draining
+// context waits for no room at all: its allocations start at once and its
+// pack jobs go out in order, and pack drops a packet that finds no room.
 
 module ith_sched_room
   import ith_pkg::*;
@@ -24,6 +26,7 @@ module ith_sched_room
     input seg_flushed_t                           rda_done_i,
     // verilator lint_on UNUSEDSIGNAL
 
+    input  logic      [NumCtx-1:0]       draining_i,
     input  logic      [NumCtx-1:0][31:0] ring_free_i,
     input  logic      [NumCtx-1:0][31:0] ring_size_i,
     output logic      [NumCtx-1:0]       pack_room_o,
@@ -207,9 +210,12 @@ module ith_sched_room
     end
   end
 
+  // A draining context allocates without the budget sums. Its sums are not
+  // read again before the drain ends, and the context is empty by then.
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      pack_room_o[c] = alloc_found[c] && alloc_room_q[c] && (settle_q[c] == Settled);
+      pack_room_o[c] = alloc_found[c] &&
+          (draining_i[c] || (alloc_room_q[c] && (settle_q[c] == Settled)));
     end
   end
 
@@ -224,7 +230,7 @@ module ith_sched_room
       for (int r = 0; r < Records; r++) begin
         if (rec_i[c][r].stage == SEG_ALLOC && !rec_i[c][r].allocated) allocating = 1'b1;
       end
-      ring_wait_o[c] = waiting || (allocating && !alloc_room_q[c]);
+      ring_wait_o[c] = !draining_i[c] && (waiting || (allocating && !alloc_room_q[c]));
     end
   end
 
@@ -243,7 +249,8 @@ module ith_sched_room
     for (int c = 0; c < NumCtx; c++) begin
       seg_rec_t rec;
       rec = rec_i[c][pack_ptr_i[c]];
-      pack_want[c] = (rec.stage == SEG_PACK_READY) && room_q[c] && (head_wait_q[c] == '0) &&
+      pack_want[c] = (rec.stage == SEG_PACK_READY) && (room_q[c] || draining_i[c]) &&
+          (head_wait_q[c] == '0) &&
           ((rec.lines == '0) || (order_valid && order_head.ctx == CtxW'(c) &&
                                   order_head.slot == rec.code_slot));
     end
@@ -311,7 +318,7 @@ module ith_sched_room
   // RING_WRITE move past it, which happened a clock before the report.
   for (genvar c = 0; c < NumCtx; c++) begin : g_room_check
     `ITH_ASSERT(room_after_write_pointer,
-                pack_room_o[c] |-> !$past(
+                pack_room_o[c] && !draining_i[c] |-> !$past(
                     pack_finish_i[c], 1
                 ) && !$past(
                     pack_finish_i[c], 2
@@ -328,6 +335,16 @@ module ith_sched_room
                 ) && !$past(
                     pack_finish_i[c], 3
                 ))
+
+    // a draining context never reports a ring wait, and its head packet goes
+    // to pack within the head wait, whatever the room
+    `ITH_ASSERT(drain_never_waits_for_ring, draining_i[c] |-> !ring_wait_o[c])
+    `ITH_ASSERT(drain_allocates_without_room, draining_i[c] && alloc_found[c] |-> pack_room_o[c])
+    `ITH_ASSERT(drain_head_without_room,
+                draining_i[c] && rec_i[c][pack_ptr_i[c]].stage == SEG_PACK_READY &&
+                    rec_i[c][pack_ptr_i[c]].lines == '0 && !pack_job_valid_q &&
+                    head_wait_q[c] == '0 |-> pack_pick_valid)
+    `ITH_COVER(drain_head_past_full_ring, draining_i[c] && pack_start_o[c] && !room_q[c])
   end
 
 endmodule

@@ -86,6 +86,7 @@
 #define ITH_ERR_CODED_AREA_FULL  8u
 #define ITH_ERR_RESET_DRAIN      9u
 #define ITH_ERR_BAD_DESCRIPTOR   10u
+#define ITH_ERR_PACKET_DROPPED   11u
 
 /* Detail word of an OVERRUN entry */
 #define ITH_OVERRUN_LINES_MASK   0x0000007Fu

@@ -2,7 +2,10 @@
 // model for the coded store and the rings, and software that checks every
 // packet in the ring before it moves RING_READ. With +test=ring_room the bench
 // hands out jobs through the scheduler's ring-room gate instead, and software
-// leaves one ring unread until the other context has finished.
+// leaves one ring unread until the other context has finished. With
+// +test=drain contexts 2 and 3 drain throughout and their rings are never read
+// (that of context 3 starts full): each of their packets is written if it
+// fits, else dropped with its entries.
 
 module tb_pack;
   import ith_pkg::*;
@@ -31,6 +34,15 @@ module tb_pack;
 
   assign ctx_job_start = '0;
 
+  // contexts that drain in the drain run
+  localparam logic [NumCtx-1:0] DrainCtx = 4'b1100;
+  assign ctx_draining = drain_test ? DrainCtx : '0;
+
+  // drop entries of the current job, dropped packets, and packets written
+  // while their context drained
+  int drop_entries_of_job;
+  int drops_done = 0, drain_written = 0, drop_kinds[4] = '{default: 0};
+
   // ---------------------------------------------------------------------------
   // Vectors
   // ---------------------------------------------------------------------------
@@ -40,6 +52,7 @@ module tb_pack;
   int unsigned ring_size[NumCtx];
   string test;
   logic room_test;
+  logic drain_test;
 
   `include "tb_pack_records.svh"
 
@@ -49,7 +62,8 @@ module tb_pack;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test)) test = "";
     room_test = (test == "ring_room");
-    if (test != "" && !room_test) fail({"unknown test ", test});
+    drain_test = (test == "drain");
+    if (test != "" && !room_test && !drain_test) fail({"unknown test ", test});
     fd = $fopen({dir, room_test ? "/jobs_room.txt" : "/jobs.txt"}, "r");
     if (fd == 0) fail("cannot open jobs.txt");
     r = $fscanf(fd, "%d %d %d", num_jobs, n_coded, n_expect);
@@ -205,6 +219,30 @@ module tb_pack;
     published = 1'b1;
   endtask
 
+  // A dropped packet: its context drains, it did not fit the free room (the
+  // ring is never read while it drains), nothing was written, and its entries
+  // are in.
+  task automatic check_drop(input int j);
+    int c;
+    longint unsigned used, free;
+    c = int'(jobs[j][FCtx]);
+    if (!ctx_draining[c]) fail($sformatf("job %0d of context %0d dropped without a drain", j, c));
+    if (published || writes_started || ring_write[c] != write_seen[c])
+      fail($sformatf("job %0d: dropped packet wrote to the ring", j));
+    used = (longint'(write_seen[c]) + ring_size[c] - ring_read[c]) % ring_size[c];
+    free = ring_size[c] - 32 - used;
+    if (32 * longint'(jobs[j][FExpectBeats]) <= free)
+      fail($sformatf("job %0d: packet of %0d beats dropped with %0d bytes free", j,
+                     jobs[j][FExpectBeats], free));
+    if (drop_entries_of_job != 1)
+      fail($sformatf("job %0d: %0d PACKET_DROPPED entries before the report", j,
+                     drop_entries_of_job));
+    if (jobs[j][FKind] == KindLarge && !error_of_job)
+      fail($sformatf("job %0d: dropped stub without its PACKET_TOO_LARGE entry", j));
+    drops_done++;
+    drop_kinds[jobs[j][FKind]]++;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Ring-room gate of the scheduler
   // ---------------------------------------------------------------------------
@@ -283,10 +321,14 @@ module tb_pack;
     error_of_job = 1'b0;
     just_released = 1'b0;
     restart();
+    // In the drain run the ring of context 3 starts full, holding 480 bytes
+    // from offset 32 round to 0, so that every packet of it is dropped.
+    if (drain_test) ring_read[3] = 32;
     // one reset while a packet is written, one at a random point of a job
-    reset_job[0] = room_test ? -1 : num_jobs / 3;
+    // no rst_ni in the drain run, so that the undrained rings fill up
+    reset_job[0] = (room_test || drain_test) ? -1 : num_jobs / 3;
     reset_delay[0] = -1;
-    reset_job[1] = room_test ? -1 : (2 * num_jobs) / 3;
+    reset_job[1] = (room_test || drain_test) ? -1 : (2 * num_jobs) / 3;
     reset_delay[1] = 20 + int'(urand(3000));
     reset_at = 0;
 
@@ -325,6 +367,7 @@ module tb_pack;
         alloc_end = alloc_next + int'(jobs[cur_job][FLines] == 0 ? 0 : jobs[cur_job][FGroups]);
         published = 1'b0;
         error_of_job = 1'b0;
+        drop_entries_of_job = 0;
         writes_started = 1'b0;
         job_wait = 0;
         job_start = cycle;
@@ -444,7 +487,9 @@ module tb_pack;
         logic want_stub;
         j = cur_job;
         if (j < 0) fail("done with no job");
-        if (!published) fail($sformatf("job %0d: done before RING_WRITE moved", j));
+        if (!published && done_q.written) fail($sformatf("job %0d: done before RING_WRITE moved", j));
+        if (!done_q.written) check_drop(j);
+        else if (drain_test && ctx_draining[jobs[j][FCtx]]) drain_written++;
         want_stub  = (jobs[j][FKind] == KindStub || jobs[j][FKind] == KindLarge);
         want_bytes = want_stub ? 8 : (jobs[j][FKind] == KindHead ? 32 : jobs[j][FBytes]);
         if (done_q.budget_stub != (jobs[j][FKind] == KindStub) || done_q.refused)
@@ -491,7 +536,19 @@ module tb_pack;
         cur_job = -1;
       end
 
-      if (err_hs) begin
+      if (err_hs && err_q.code == ERR_PACKET_DROPPED) begin
+        int j;
+        j = cur_job;
+        if (j < 0 || !ctx_draining[jobs[j][FCtx]])
+          fail("PACKET_DROPPED entry with no job of a draining context");
+        if (int'(err_q.ctx) != int'(jobs[j][FCtx]) || err_q.seg_num != jobs[j][FSeg][23:0] ||
+            err_q.detail != 32 * jobs[j][FExpectBeats])
+          fail($sformatf("job %0d: PACKET_DROPPED entry ctx %0d seg %0d detail %0d", j,
+                         err_q.ctx, err_q.seg_num, err_q.detail));
+        if (jobs[j][FKind] == KindLarge && !error_of_job)
+          fail($sformatf("job %0d: PACKET_DROPPED before PACKET_TOO_LARGE", j));
+        drop_entries_of_job++;
+      end else if (err_hs) begin
         int j;
         j = cur_job;
         if (j < 0 || jobs[j][FKind] != KindLarge)
@@ -525,6 +582,7 @@ module tb_pack;
               (urand(3) == 0 || c == 2 ? 1000 + longint'(urand(8000)) : longint'(urand(200)));
           if (room_test) read_due[c] = cycle + longint'(urand(200));
           if (room_test && c == RoomStalled && stalled) read_due[c] = '1;
+          if (ctx_draining[c]) read_due[c] = '1;
         end
         if (read_pending[c] && cycle >= read_due[c]) begin
           ring_read[c] = read_next[c];
@@ -532,6 +590,7 @@ module tb_pack;
         end
         if (ring_wait[c]) begin
           if (cur_job < 0 || int'(jobs[cur_job][FCtx]) != c) fail("ring wait of an idle context");
+          if (ctx_draining[c]) fail($sformatf("job %0d of draining context %0d waits for room", cur_job, c));
           if (room_test)
             fail($sformatf(
                  "job %0d of context %0d waits for ring room inside pack after passing the gate",
@@ -659,7 +718,14 @@ module tb_pack;
         $finish;
       end
       if (!room_test && next_job == num_jobs && cur_job < 0 && !job_valid) begin
-        if (waits_seen == 0) fail("no packet ever waited for ring space");
+        if (waits_seen == 0 && !drain_test) fail("no packet ever waited for ring space");
+        if (drain_test) begin
+          $display("drain: %0d packets dropped (%0d full, %0d header-only, %0d budget stubs, %0d too large), %0d written while draining",
+                   drops_done, drop_kinds[KindFull], drop_kinds[KindHead], drop_kinds[KindStub],
+                   drop_kinds[KindLarge], drain_written);
+          if (drops_done == 0 || drain_written == 0 || drop_kinds[KindFull] == 0)
+            fail("the drain run dropped no full packet or wrote none");
+        end
         if (errors_seen != errors_expected)
           fail($sformatf("%0d error entries seen, %0d expected", errors_seen, errors_expected));
         $display("truncated jobs: %0d full, %0d header-only, %0d budget stubs, %0d too large",

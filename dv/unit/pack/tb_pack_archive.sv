@@ -31,6 +31,10 @@ module tb_pack_archive;
 
   `include "tb_pack_dut.svh"
 
+  // Every context drains throughout. Job buffers never wait for room, so no
+  // packet may change.
+  assign ctx_draining = '1;
+
   // ---------------------------------------------------------------------------
   // Vectors
   // ---------------------------------------------------------------------------

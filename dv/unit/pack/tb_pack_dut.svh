@@ -13,6 +13,7 @@
   // DUT ports
   region_t [NumCtx-1:0] region;
   logic [NumCtx-1:0] ctx_job_start;
+  logic [NumCtx-1:0] ctx_draining;
   logic job_valid, job_ready;
   pack_job_t job;
   logic alloc_valid, alloc_ready;
@@ -38,6 +39,7 @@
       .rst_ni         (rst_n),
       .region_i       (region),
       .ctx_job_start_i(ctx_job_start),
+      .ctx_draining_i (ctx_draining),
       .job_valid_i    (job_valid),
       .job_ready_o    (job_ready),
       .job_i          (job),

@@ -77,6 +77,7 @@ module tb_sched;
   err_evt_t err;
   logic [NumCtx-1:0] pack_room;
   logic [NumCtx-1:0] ring_wait;
+  logic [NumCtx-1:0] ctx_draining;
   logic [NumCtx-1:0][31:0] ring_free;
 
   // Rings: every ring has room for any packet unless the bench holds its reads,
@@ -114,6 +115,7 @@ module tb_sched;
       .ctx_state_o(ctx_state),
       .ctx_epoch_o(ctx_epoch),
       .ctx_drain_done_o(ctx_drain_done),
+      .ctx_draining_o(ctx_draining),
       .ctx_seg_pending_o(ctx_seg_pending),
       .slot_avail_o(slot_avail),
       .slot_id_o(slot_id),
@@ -656,6 +658,8 @@ module tb_sched;
              ));
       for (int c = 0; c < NumCtx; c++) begin
         if (ring_wait[c] && !ring_held[c]) fail($sformatf("STATUS[3] of context %0d with room", c));
+        if (ring_wait[c] && ctx_draining[c])
+          fail($sformatf("STATUS[3] of context %0d while it drains", c));
       end
     end
   end
@@ -1086,6 +1090,58 @@ module tb_sched;
     repeat (20000) @(posedge clk);
     if (next_pack_seg[1] < packed_before + 3)
       fail("context 1 did not pack its segments after the read");
+
+    // A RESET of context 1 while its ring is full and software never reads
+    // it: the allocations and pack jobs of the drain go out without room, and
+    // the drain completes.
+    begin
+      longint reset_at;
+      stop_ingest[1] = 1'b1;
+      for (int t = 0; t < 1000000 && dut.ctx_empty[1] !== 1'b1; t++) @(posedge clk);
+      if (dut.ctx_empty[1] !== 1'b1) fail("context 1 did not run out of work");
+      packed_before = next_pack_seg[1];
+      ring_held[1] = 1'b1;
+      unread[1] = 1;
+      lines_plan[1] = '{64, 64, 64, 64};
+      stop_ingest[1] = 1'b0;
+      // Wait until a coded segment waits for room and two more are held. The
+      // next one stays short of its last group until the first is allocated.
+      begin
+        int waiting, held;
+        waiting = 0;
+        held = 0;
+        for (int t = 0; t < 2000000 && !(waiting > 0 && held >= 3); t++) begin
+          @(posedge clk);
+          waiting = 0;
+          held = 0;
+          for (int r = 0; r < 4; r++) begin
+            if (dut.rec[1][r].stage == ith_sched_pkg::SEG_ALLOC && !dut.rec[1][r].allocated &&
+                dut.rec[1][r].lines == 7'd64)
+              waiting++;
+            if (dut.rec[1][r].stage != ith_sched_pkg::SEG_FREE) held++;
+          end
+        end
+        if (!(waiting > 0 && held >= 3))
+          fail("context 1 did not code a segment and hold two more behind its full ring");
+      end
+      if (next_pack_seg[1] != packed_before) fail("context 1 packed with its ring full");
+      repeat (500) @(posedge clk);
+      if (!ring_wait[1]) fail("STATUS[3] of context 1 low while its allocation waits");
+      stop_ingest[1] = 1'b1;
+      reset_at = cycle;
+      ctx_reset_req[1] <= 1'b1;
+      @(posedge clk);
+      ctx_reset_req[1] <= 1'b0;
+      wait_state(1, CTX_DRAINING, 10);
+      wait_state(1, CTX_RUNNING, 1500000);
+      if (unread[1] == 1) fail("the drain of context 1 completed with no pack job");
+      if (dut.ctx_empty[1] !== 1'b1) fail("context 1 completed its drain holding a segment");
+      $display("full-ring drain: context 1 drained in %0d clocks with its ring never read, %0d pack jobs issued without room",
+               cycle - reset_at, next_pack_seg[1] - packed_before);
+      ring_held[1] = 1'b0;
+      unread[1] = 0;
+      stop_ingest[1] = 1'b0;
+    end
 
     // Twice, context 2 runs empty and then opens two segments back to back
     // on the pair offer.
