@@ -401,10 +401,10 @@ after the log has taken it. The entry is therefore in the log before the
 packet is written, and before a PACKET_TOO_LARGE entry of that packet. The
 allocation does not wait for the entry. A stub that a drain drops logs its
 PACKET_TOO_LARGE entry first and its PACKET_DROPPED entry next, and both are in
-the log before the scheduler frees the segment. rda raises the BUDGET_STUB entry of a
-segment during its allocation, which can start before the last lane result
-of the segment has reached the scheduler, so these two entries of one segment
-come in either order. A segment whose groups all fit their areas raises no
+the log before the scheduler frees the segment. rda raises the BUDGET_STUB
+entry of a segment during its allocation, which can start before the last lane
+result of the segment has reached the scheduler, so these two entries of one
+segment come in either order. A segment whose groups all fit their areas raises no
 entry, and a header-only packet never has the flag for this reason.
 
 Interrupt
@@ -577,9 +577,9 @@ the exception: it never waits for room, and a packet of it that does not fit is
 dropped (see Errors and drains). RING_WRITE moves past the packet only after the
 B response of its last burst, and only forward (modulo the ring). Software
 consumes packets and then writes RING_READ. A disable and the next enable of a
-payload context
-keep RING_WRITE, RING_READ and the counters of the context, which only rst_ni
-clears, so the packets of the next enable follow the last ones in the ring.
+payload context keep RING_WRITE, RING_READ and the counters of the context,
+which only rst_ni clears, so the packets of the next enable follow the last ones
+in the ring.
 
 The scheduler sees the room of each ring three clocks late, computed from
 RING_WRITE and RING_READ registered in the core, and the empty-ring and archive
@@ -588,8 +588,8 @@ understates the room. A late RING_WRITE would overstate it, so for four clocks
 after pack reports a packet the scheduler keeps the packet's whole budget in its
 sums and issues no pack job of that context. RING_WRITE moves a clock before the
 report, so by then the room already excludes the packet, and no allocation
-counts on room that the current pointers do not have. A draining context does not
-use these sums, because pack checks each of its packets against its own
+counts on room that the current pointers do not have. A draining context does
+not use these sums, because pack checks each of its packets against its own
 RING_WRITE and a RING_READ a few clocks old. The four clocks after each report
 still apply to it, and its sums are next needed only for a segment opened after
 the drain, when the context holds no other segment.
@@ -646,13 +646,15 @@ can never fit the ring becomes its stub with a PACKET_TOO_LARGE entry, as
 outside a drain, and the stub is dropped in the same way when even its 32 bytes
 find no room. The packets that are written are exactly those the segments would
 give without the drain. The archive variant is unchanged, because its job
-buffers never wait for room. For example, a context with a budget of 4 MB and a
-ring of 24 KB whose software polls CTRL without reading the ring writes the
-drain's header-only packet if 32 bytes are free, drops the packets of its
-earlier segments that do not fit, and clears CTRL[1] without a single ring read.
+buffers never wait for room. For example, take a context with a budget of 4 MB
+and a ring of 24 KB whose software polls CTRL after a RESET without reading the
+ring. Each packet of its earlier segments is written if it fits the free room
+and dropped if not, and so is the header-only packet of the drain, which needs
+32 bytes. CTRL[1] then clears without a single ring read.
 
-The time a drain takes has no term that depends on software. After a RESET,
-CTRL[1] clears once the work already in flight has retired:
+The time a drain takes has no term that depends on the software of the draining
+context. After a RESET, CTRL[1] clears once the work already in flight has
+retired:
 
 =============================================== ================================
 term                                            bound
