@@ -220,7 +220,7 @@ module ith_sched_room
   end
 
   // STATUS[3]: an allocation that has every group coded, or the packet at the
-  // head, waits for the ring
+  // head, waits for the ring, which never happens while the context drains
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       logic waiting;

@@ -61,7 +61,7 @@ module tb_pack;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test)) test = "";
-    room_test = (test == "ring_room");
+    room_test  = (test == "ring_room");
     drain_test = (test == "drain");
     if (test != "" && !room_test && !drain_test) fail({"unknown test ", test});
     fd = $fopen({dir, room_test ? "/jobs_room.txt" : "/jobs.txt"}, "r");
@@ -487,7 +487,8 @@ module tb_pack;
         logic want_stub;
         j = cur_job;
         if (j < 0) fail("done with no job");
-        if (!published && done_q.written) fail($sformatf("job %0d: done before RING_WRITE moved", j));
+        if (!published && done_q.written)
+          fail($sformatf("job %0d: done before RING_WRITE moved", j));
         if (!done_q.written) check_drop(j);
         else if (drain_test && ctx_draining[jobs[j][FCtx]]) drain_written++;
         want_stub  = (jobs[j][FKind] == KindStub || jobs[j][FKind] == KindLarge);
@@ -590,7 +591,8 @@ module tb_pack;
         end
         if (ring_wait[c]) begin
           if (cur_job < 0 || int'(jobs[cur_job][FCtx]) != c) fail("ring wait of an idle context");
-          if (ctx_draining[c]) fail($sformatf("job %0d of draining context %0d waits for room", cur_job, c));
+          if (ctx_draining[c])
+            fail($sformatf("job %0d of draining context %0d waits for room", cur_job, c));
           if (room_test)
             fail($sformatf(
                  "job %0d of context %0d waits for ring room inside pack after passing the gate",
