@@ -651,6 +651,17 @@ capacity is not lent, so its latency does not depend on when other contexts'
 work arrives. In lending mode (CTRL[0] = 1) an idle engine serves any context
 with work, in the same weighted order. Neither mode ever changes a packet.
 
+Isolation under a faulty stream is measured in strict-share mode on segment
+latency. A segment's latency runs from the clock its last beat is taken at the
+sensor port to the first clock at which ``irq_o`` is seen high for the
+RING_WRITE update that covers its packet. Every segment a stream sends counts.
+Under a fault in one stream, each of the other streams must keep its worst
+segment latency and its mean segment latency within 10% of the same figures in
+a run of the same streams without the fault, and every one of its packets must
+be byte-identical to that run's. The latency of a single segment against the
+same segment of the fault-free run is reported as well, but it is not the
+limit.
+
 A lane whose bit in CTRL[15:8] is cleared finishes the group it holds and takes
 no new one. With every bit cleared no group is dispatched and coding waits.
 

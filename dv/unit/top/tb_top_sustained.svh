@@ -14,7 +14,8 @@
 
   // Each stream must keep pace with its input once its first segments are through:
   // packets leave at the input's segment period, and the latency of the last four
-  // segments stays within SteadyLimit of segments 3 to 6.
+  // segments may exceed that of segments 3 to 6 by at most SteadyLimit. A fall
+  // passes, because a backlog could only make the latency grow.
   function automatic void check_sustained();
     real coded = 0.0;
     $display("sustained: %s, %s mode, segments %0d to %0d against the last %0d", test_name,
@@ -55,8 +56,8 @@
       if (output_period > (1.0 + SteadyLimit) * input_period)
         fail($sformatf("port %0d: packets leave every %.0f cycles, the input sends a segment every %.0f",
                        c, output_period, input_period));
-      if (late > (1.0 + SteadyLimit) * early || late < (1.0 - SteadyLimit) * early)
-        fail($sformatf("port %0d: latency of the last %0d segments %.0f cycles against %.0f for segments %0d to %0d (ratio %.3f), more than %.0f%% apart",
+      if (late > (1.0 + SteadyLimit) * early)
+        fail($sformatf("port %0d: latency of the last %0d segments %.0f cycles against %.0f for segments %0d to %0d (ratio %.3f), more than %.0f%% above",
                        c, SteadyCount, late, early, SteadyFirst, SteadyFirst + SteadyCount - 1,
                        late / early, 100.0 * SteadyLimit));
     end
@@ -64,53 +65,72 @@
              coded, real'(setting("load")) / 65536.0);
   endfunction
 
-  // Every segment of the other streams against the same segment of the fault-free
-  // run, by segment number; the worst and the mean ratio are printed.
+  // Use case 3: each other stream's worst and mean segment latency over the run
+  // must stay within LatencyLimit of the same figure in the fault-free run. The
+  // ratio of each segment to the same segment without the fault is printed too,
+  // but it is not the limit.
   function automatic void compare_every_segment();
-    real worst_all = 0.0;
-    real sum_all = 0.0;
-    int count_all = 0;
+    real worst_ratio = 0.0;
+    real sum_ratio = 0.0;
+    int ratios = 0;
+    int streams = 0;
     for (int c = 0; c < Ports; c++) begin
-      real worst = 0.0;
-      real sum = 0.0;
+      longint worst[2] = '{default: 0};
+      longint sum[2] = '{default: 0};
+      real mean[2];
+      real worst_rise, mean_rise, top = 0.0;
       int at = -1;
+      int count = latency[1][c].size();
+      bit whole = 1'b1;
       string text = "";
       if (c == int'(setting("fault_ctx")) || !port_active(c)) continue;
-      if (latency[0][c].size() != latency[1][c].size()) begin
+      if (latency[0][c].size() != count || count == 0) begin
         fail($sformatf("context %0d: %0d latencies without the fault, %0d with it", c,
-                       latency[0][c].size(), latency[1][c].size()));
+                       latency[0][c].size(), count));
         continue;
       end
-      foreach (latency[1][c][k]) begin
+      for (int k = 0; k < count; k++) begin
         real ratio;
         if (latency[1][c][k] < 0 || latency[0][c][k] < 0) begin
           fail($sformatf("context %0d: segment %0d has no packet in the %s run", c, k,
                          latency[0][c][k] < 0 ? "fault-free" : "faulty"));
+          whole = 1'b0;
           continue;
+        end
+        for (int run = 0; run < 2; run++) begin
+          sum[run] += latency[run][c][k];
+          if (latency[run][c][k] > worst[run]) worst[run] = latency[run][c][k];
         end
         ratio = real'(latency[1][c][k]) / real'(latency[0][c][k]);
         text = {text, $sformatf(" %.3f", ratio)};
-        sum += ratio;
-        sum_all += ratio;
-        count_all++;
-        if (ratio > worst) begin
-          worst = ratio;
+        sum_ratio += ratio;
+        ratios++;
+        if (ratio > top) begin
+          top = ratio;
           at = k;
         end
       end
-      if (at >= 0)
-        $display("  port %0d: latency ratio per segment%s; worst %.3f (segment %0d: %0d cycles with the fault, %0d without), mean %.3f",
-                 c, text, worst, at, latency[1][c][at], latency[0][c][at],
-                 sum / real'(latency[1][c].size()));
-      if (worst > worst_all) worst_all = worst;
+      if (!whole) continue;
+      streams++;
+      for (int run = 0; run < 2; run++) mean[run] = real'(sum[run]) / real'(count);
+      worst_rise = real'(worst[1]) / real'(worst[0]);
+      mean_rise = mean[1] / mean[0];
+      if (top > worst_ratio) worst_ratio = top;
+      $display("  port %0d: segment latency worst %0d cycles against %0d without the fault (%.3f), mean %.0f against %.0f (%.3f) over %0d segments",
+               c, worst[1], worst[0], worst_rise, mean[1], mean[0], mean_rise, count);
+      $display("  port %0d: ratio by segment number%s; largest %.3f (segment %0d: %0d cycles with the fault, %0d without)",
+               c, text, top, at, latency[1][c][at], latency[0][c][at]);
+      if (worst_rise > LatencyLimit)
+        fail($sformatf("context %0d: worst segment latency %0d cycles against %0d without the fault, %.1f%% higher, above 10%%",
+                       c, worst[1], worst[0], 100.0 * (worst_rise - 1.0)));
+      if (mean_rise > LatencyLimit)
+        fail($sformatf("context %0d: mean segment latency %.0f cycles against %.0f without the fault, %.1f%% higher, above 10%%",
+                       c, mean[1], mean[0], 100.0 * (mean_rise - 1.0)));
     end
-    $display("latency: worst ratio %.3f, mean %.3f over %0d segments of the three other streams (limit %.2f)",
-             worst_all, count_all == 0 ? 0.0 : sum_all / real'(count_all), count_all,
-             LatencyLimit);
-    if (count_all == 0) fail("no segment latency to compare");
-    if (worst_all > LatencyLimit)
-      fail($sformatf("segment latency of another stream rose by %.1f%%, above 10%%",
-                     100.0 * (worst_all - 1.0)));
+    $display("latency: %0d other streams measured (limit %.2f on the worst and the mean of each); by segment number the largest ratio is %.3f and the mean %.3f over %0d segments",
+             streams, LatencyLimit, worst_ratio, ratios == 0 ? 0.0 : sum_ratio / real'(ratios),
+             ratios);
+    if (streams == 0) fail("no segment latency to compare");
   endfunction
 
   // Settings that differ between a fault run and its fault-free reference; all
