@@ -443,11 +443,17 @@ def run_random(directory, seed, name='random'):
     plan = gen_random.prepare(seed, name)
     for ctx, port in plan['ports'].items():
         packets = read_packets(os.path.join(directory, 'packets_ctx%d.bin' % ctx))
+        # packets the bench accepted as dropped in a drain, each with its entry
+        path = os.path.join(directory, 'packets_dropped_ctx%d.txt' % ctx)
+        if not os.path.exists(path):
+            raise Failed('%s is missing' % path)
+        with open(path) as handle:
+            dropped = [int(token) for token in handle.read().split()]
         if port.get('stall') or 'burst' in port:
             packets = check_overruns(directory, ctx, port, packets)
-        elif len(packets) != len(port['packets']):
-            raise Failed('port %d: %d packets read, the model has %d' % (
-                ctx, len(packets), len(port['packets'])))
+        elif len(packets) != len(port['packets']) - len(dropped):
+            raise Failed('port %d: %d packets read, the model has %d, of which %d were dropped '
+                         'in a drain' % (ctx, len(packets), len(port['packets']), len(dropped)))
         text = []
         for seen in packets:
             number = pk.unpack_header(seen).segment
@@ -511,6 +517,9 @@ def main():
     try:
         if name == 'random' or name in gen_random.DIRECTED:
             run_random(args.dir, args.seed, name)
+        elif name in gen.DRAIN_TESTS:
+            # port 0's ring is read once at the end, and the bench compares it
+            print('check_packets %s: every packet compared with the model\'s by the bench' % name)
         elif name in gen.RACE_TESTS:
             run_race(args.dir, args.seed)
         elif name in gen.STREAM_TESTS:

@@ -369,7 +369,13 @@ STREAM_TESTS = {
                                         fault=dict(ctx=2, kind='line_segments')),
     'streams_97_2bpppb_bil': dict(streams=BIL_TARGET_STREAMS, load=1.0, lending=True),
     'streams_53_lossless_bil': dict(streams=BIL_LOSSLESS_STREAMS, load=0.5, lending=True),
-    'streams_97_2bpppb_rate_cap': dict(streams=RATE_STREAMS, load=1.0),
+    # Weights 4:8:32:32 are not the rule's 12:17:63:64 (lane cycles a clock of
+    # 0.158, 0.237, 0.855 and 0.868). Port 0 then gets 4/76 of the vdwt cycles,
+    # exactly the 0.053 a clock its NB 1 strips need, and strict share lends it
+    # nothing more. It falls behind and drops segment 3 for want of a slot, which
+    # the test expects. The twin at the rule's weights must drop nothing.
+    'streams_97_2bpppb_rate_cap': dict(streams=RATE_STREAMS, load=1.0, drops={0: (3,)}),
+    'streams_97_2bpppb_rate_cap_rule': dict(streams=RATE_STREAMS, load=1.0, rule_weights=True),
     'streams_97_2bpppb_rate_cap_lending': dict(streams=RATE_STREAMS, load=1.0, lending=True),
 }
 
@@ -417,13 +423,14 @@ def rule_weights(test, seed):
     return [max(1, round(SUSTAINED_WEIGHT_TOP * d / max(demand))) for d in demand], demand
 
 
-def write_sustained_test(out, name, test, seed):
+def write_rule_weight_test(out, name, test, seed):
     weights, demand = rule_weights(test, seed)
     test = dict(test, streams=[dict(spec, weight=weight)
                                for spec, weight in zip(test['streams'], weights)])
     text = write_stream_test(out, name, test, seed)
-    with open(os.path.join(out, 'settings.txt'), 'a') as handle:
-        handle.write('sustained %x\n' % SUSTAINED_SEGMENTS)
+    if test.get('sustained'):
+        with open(os.path.join(out, 'settings.txt'), 'a') as handle:
+            handle.write('sustained %x\n' % SUSTAINED_SEGMENTS)
     return '%s\n  weights by the rule %s, from %s lane cycles a clock at the offered rates' % (
         text, ':'.join(map(str, weights)), ' '.join('%.3f' % (test['load'] * d)
                                                     for d in demand))
@@ -607,7 +614,8 @@ def write_stream_test(out, name, test, seed):
             'weight_%d' % c: spec['weight'], 'pause_beat_%d' % c: pause & 0xFFFFFFFF,
             'pause_cycles_%d' % c: LINE_TIMEOUT + 2000, 'loose_%d' % c: int(loose),
             'held_%d' % c: held, 'width_%d' % c: spec['width'],
-            'bands_%d' % c: spec['bands'], 'worst_cost_%d' % c: worst_cost(config)})
+            'bands_%d' % c: spec['bands'], 'worst_cost_%d' % c: worst_cost(config),
+            'drops_%d' % c: sum(1 << k for k in test.get('drops', {}).get(c, ()))})
         text.append('  port %d: W %d NB %d%s %s, %d segments, weight %d, %.4f samples per clock,'
                     ' packets %s' % (c, spec['width'], spec['bands'],
                                      ' BIL' if order == 'bil' else '',
@@ -659,9 +667,12 @@ gen_random.DIRECTED['bil_overrun_last_segment'] = draw_overrun_last_segment
 # NB 1, and between two of them the first beat of a segment on its own, which
 # meets the request. The segment numbers depend on which of those beats opened
 # a segment, so the bench numbers the packets itself and compares the rest of
-# each with the model's packet listed here.
+# each with the model's packet listed here. In reset_at_segment_start the
+# offset is counted from the clock the RESET write is taken, not from the
+# context's state.
 RACE_OFFSETS = (-6, 6)
-RACE_TESTS = {'open_race_reset': 'reset', 'open_race_disable': 'disable'}
+RACE_TESTS = {'open_race_reset': 'reset', 'open_race_disable': 'disable',
+              'reset_at_segment_start': 'reset_write'}
 
 
 def write_race_test(out, name, seed):
@@ -687,6 +698,7 @@ def write_race_test(out, name, seed):
     write_packets(os.path.join(out, 'packets_1.hex'), other_packets)
 
     settings = dict(race=1, race_disable=int(RACE_TESTS[name] == 'disable'),
+                    race_write=int(RACE_TESTS[name] == 'reset_write'),
                     race_first=RACE_OFFSETS[0] & 0xFFFFFFFF, race_count=races,
                     race_beats=64 * 4, line_timeout=LINE_TIMEOUT, gap=85,
                     watchdog=6_000_000)
@@ -712,6 +724,82 @@ def write_race_test(out, name, seed):
             ' '.join(str(len(p)) for p in other_packets))
 
 
+# Bounded drains. Port 0 (W 8, NB 1, 5/3 lossless, a budget of 4 bytes a sample)
+# writes segment 0 into its empty ring, and its software never reads the ring.
+# Segment 1 is then coded but waits for ring room for its whole budget, and a
+# RESET comes halfway through segment 2, so the drain has packet 1 and the
+# header-only packet of segment 2 to write. The ring is sized from the model's
+# packets: unread leaves less room than packet 1 needs, header_room leaves
+# exactly 32 bytes for the header-only packet, and short leaves none. RING_SIZE
+# counts in 256 bytes, so the cube seed is the first from the run's seed whose
+# packets give a legal size. Port 1 streams as in the open race tests.
+DRAIN_TESTS = {'drain_ring_unread': 'unread', 'drain_ring_header_room': 'header_room',
+               'drain_ring_short': 'short'}
+DRAIN_SEGMENTS = 3
+DRAIN_UNREAD_RING = 1024
+
+
+def drain_ring(kind, lengths):
+    """RING_SIZE of a drain test for these packet lengths, or None."""
+    first, second = padded(lengths[0]), padded(lengths[1])
+    if kind == 'unread':
+        size = DRAIN_UNREAD_RING
+        fits = first <= size - 32 and second > size - 32 - first
+        return size if fits else None
+    size = 32 + first + second + (32 if kind == 'header_room' else 0)
+    return size if size % 256 == 0 and size >= 512 else None
+
+
+def write_drain_test(out, name, seed):
+    os.makedirs(out, exist_ok=True)
+    kind = DRAIN_TESTS[name]
+    config = make_config(dict(width=8, bands=1, lossless=True))
+    for cube_seed in range(seed, seed + 256):
+        data = cube.generate(cube_seed, 64 * DRAIN_SEGMENTS, 8, 1)
+        whole = [r.packet for r in cli.encode_cube(data, config)]
+        ring_size = drain_ring(kind, [len(p) for p in whole])
+        if ring_size:
+            break
+    else:
+        sys.exit('%s: no cube seed from %d gives a legal ring size' % (name, seed))
+    if ring_size - 32 - padded(len(whole[0])) >= config.budget + 32:
+        sys.exit('%s: a ring of %d bytes has room for the budget after packet 0' % (
+            name, ring_size))
+    drained = segment.encode_segment(data[:0], config, 2, pk.FLAG_RESET).packet
+    write_beats(os.path.join(out, 'sensor_0.hex'), cli.sensor_beats(data))
+    write_packets(os.path.join(out, 'packets_0.hex'), whole[:2] + [drained])
+
+    other = stream_config(shape(8, 4, segments=6, lossless=True), 1, RING_SIZE)
+    other_data = cube.generate(seed + 17, 64 * 6, 8, 4)
+    other_packets = [r.packet for r in cli.encode_cube(other_data, other)]
+    write_beats(os.path.join(out, 'sensor_1.hex'), cli.sensor_beats(other_data))
+    write_packets(os.path.join(out, 'packets_1.hex'), other_packets)
+
+    settings = dict(drain=1, drain_kind=list(DRAIN_TESTS.values()).index(kind),
+                    drain_beats=64 * 4, line_timeout=LINE_TIMEOUT, gap=85, watchdog=3_000_000,
+                    cube_seed=cube_seed)
+    for c, (port_config, size) in enumerate(((config, ring_size), (other, RING_SIZE))):
+        work = WORK_BASE + c * WORK_STRIDE
+        ring = RING_BASE + c * RING_STRIDE
+        writes = [(0x10, work & 0xFFFFFFFF), (0x14, work >> 32),
+                  (0x18, work_needed(port_config)),
+                  (0x1C, ring & 0xFFFFFFFF), (0x20, ring >> 32), (0x24, size)]
+        writes += register_writes(port_config)
+        with open(os.path.join(out, 'regs_%d.txt' % c), 'w') as handle:
+            for offset, value in writes:
+                handle.write('%04x %08x\n' % (0x100 * (c + 1) + offset, value))
+        settings.update({'work_needed_%d' % c: work_needed(port_config),
+                         'ring_base_lo_%d' % c: ring & 0xFFFFFFFF,
+                         'ring_base_hi_%d' % c: ring >> 32, 'ring_size_%d' % c: size})
+    with open(os.path.join(out, 'settings.txt'), 'w') as handle:
+        for key, value in settings.items():
+            handle.write('%s %x\n' % (key, value))
+    return '%s: port 0 W 8 NB 1, cube seed %d, packets %s, ring %d bytes, RESET in segment 2; ' \
+        'port 1 W 8 NB 4, 6 segments, packets %s' % (
+            name, cube_seed, ' '.join(str(len(p)) for p in whole), ring_size,
+            ' '.join(str(len(p)) for p in other_packets))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--out', required=True)
@@ -728,11 +816,15 @@ def main():
         # the large run is generated only when asked for by name
         if (wanted and name not in wanted) or (not wanted and name == 'streams_97_large'):
             continue
-        write = write_sustained_test if name in SUSTAINED_TESTS else write_stream_test
+        write = write_rule_weight_test if test.get('rule_weights') or test.get('sustained') \
+            else write_stream_test
         print(write(os.path.join(args.out, name), name, test, args.seed))
     for name in RACE_TESTS:
         if not wanted or name in wanted:
             print(write_race_test(os.path.join(args.out, name), name, args.seed))
+    for name in DRAIN_TESTS:
+        if not wanted or name in wanted:
+            print(write_drain_test(os.path.join(args.out, name), name, args.seed))
     # the random run draws its settings from the seed, and is generated only when asked for
     for name in wanted:
         if name == 'random' or name in gen_random.DIRECTED:

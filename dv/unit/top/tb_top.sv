@@ -184,6 +184,10 @@ module tb_top;
   int reader_stall[Ports] = '{default: 0};
   bit may_overrun[Ports] = '{default: 1'b0};
 
+  // With +unread_in_drain a context's software reads nothing of its ring while
+  // it polls CTRL for the end of a drain.
+  bit reader_hold[Ports] = '{default: 1'b0};
+
   // Packets matched loosely are compared without their segment number against
   // the expected packets from matched[ctx] on, and may skip some of them.
   bit loose[Ports] = '{default: 1'b0};
@@ -544,7 +548,8 @@ module tb_top;
   function automatic bit accounted(int ctx);
     if (!by_number) return received[ctx] >= expected_length[ctx].size();
     for (int k = 0; k < expected_length[ctx].size(); k++)
-      if (!read_cycle[ctx].exists(k) && !dropped_whole(ctx, k)) return 1'b0;
+      if (!read_cycle[ctx].exists(k) && !dropped_whole(ctx, k) && !packet_drop_logged(ctx, k))
+        return 1'b0;
     return 1'b1;
   endfunction
 
@@ -559,6 +564,7 @@ module tb_top;
       reader_idle[ctx] = 1'b1;
       wait_for_packet(ctx);
       if (reader_stop[ctx]) break;
+      while (reader_hold[ctx]) @(negedge clk);
       reader_idle[ctx] = 1'b0;
       seen = cycle;
       if (dispatcher_on && kick[ctx]) seen = kick_cycle[ctx];
@@ -579,6 +585,7 @@ module tb_top;
         reader_stall[ctx] = 0;
       end
       while (ring_read[ctx] != longint'(value) && !reader_stop[ctx]) begin
+        while (reader_hold[ctx]) @(negedge clk);
         take_packet(ctx, length);
         packet_cycle[ctx].push_back(seen);
         if (by_number && !loose[ctx] && last_number[ctx] >= 0)
@@ -829,6 +836,8 @@ module tb_top;
   bit log_done = 1'b1;
   bit log_overflow = 1'b0;
   string log_entries[$];
+  longint log_from = 0;
+  longint log_to = 0;
   bit player_done[Ports] = '{default: 1'b0};
   bit dispatch_stop = 1'b0;
   longint latency[2][Ports][$];
@@ -963,6 +972,8 @@ module tb_top;
   task automatic read_error_log();
     logic [31:0] status, data0, data1;
     int ctx;
+    log_from = log_to;
+    log_to = cycle;
     u_axil.read(RegErrlogStatus, status);
     if (status[5:0] > 6'd32) fail($sformatf("ERRLOG_STATUS %h: more than 32 entries held", status));
     if (status[8] && !log_overflow) begin
@@ -1014,6 +1025,7 @@ module tb_top;
     numbers_read[ctx].delete();
     last_number[ctx] = -1;
     overrun_entries[ctx].delete();
+    clear_drains(ctx);
     kick[ctx] = 1'b0;
     reader_stop[ctx] = 1'b0;
     packet_cycle[ctx].delete();
@@ -1146,6 +1158,15 @@ module tb_top;
                      ctx, overrun, dropped_beats));
   endtask
 
+  // segments a test expects dropped whole for want of a slot, as " 3 5"
+  function automatic string expected_drops(int ctx);
+    string key = $sformatf("drops_%0d", ctx);
+    string text = "";
+    if (!settings.exists(key)) return "";
+    for (int k = 0; k < 32; k++) if (settings[key][k]) text = {text, $sformatf(" %0d", k)};
+    return text;
+  endfunction
+
   // Each segment of the stimulus has exactly one packet, compared with the model's
   // packet of that number, or was dropped whole with exactly one OVERRUN entry.
   task automatic check_accounts(int ctx, logic [31:0] overrun);
@@ -1155,6 +1176,7 @@ module tb_top;
     int flagged = 0;
     longint dropped_beats = 0;
     string numbers = "";
+    string dropped_packets = "";
     for (int k = 0; k < count; k++) begin
       int entries = overrun_entries[ctx].exists(k) ? overrun_entries[ctx][k] : 0;
       if (entries > 1)
@@ -1177,11 +1199,21 @@ module tb_top;
         dropped++;
         dropped_beats += sensor_segment_beats(ctx, k);
         numbers = {numbers, $sformatf(" %0d", k)};
+      end else if (packet_drop_logged(ctx, k)) begin
+        check_packet_drop(ctx, k);
+        dropped_packets = {dropped_packets, $sformatf(" %0d", k)};
       end else begin
         fail($sformatf("context %0d: segment %0d has neither a packet nor an OVERRUN entry", ctx,
                        k));
       end
+      if (read_cycle[ctx].exists(k) && packet_drop_logged(ctx, k))
+        fail($sformatf("context %0d: segment %0d has its packet and a PACKET_DROPPED entry", ctx,
+                       k));
     end
+    if (dropped_packets != "")
+      $display("  port %0d: packets dropped in a drain, each with its PACKET_DROPPED entry:%s", ctx,
+               dropped_packets);
+    write_packets_dropped(ctx, dropped_packets);
     if (setting("fault") == FaultNone) write_dropped(ctx, numbers);
     foreach (overrun_entries[ctx][k])
       if (k >= count)
@@ -1196,7 +1228,11 @@ module tb_top;
     if (flagged != 0 && longint'(overrun) < dropped_beats)
       fail($sformatf("context %0d: OVERRUN_BEATS %0d, below the %0d beats of the dropped segments",
                      ctx, overrun, dropped_beats));
-    if (!faulty(ctx) && !may_overrun[ctx] && (dropped != 0 || flagged != 0 || overrun != 0))
+    if (expected_drops(ctx) != "") begin
+      if (numbers != expected_drops(ctx) || flagged != 0)
+        fail($sformatf("context %0d: segments dropped whole:%s, %0d closed by overrun; expected exactly segments%s dropped whole",
+                       ctx, numbers == "" ? " none" : numbers, flagged, expected_drops(ctx)));
+    end else if (!faulty(ctx) && !may_overrun[ctx] && (dropped != 0 || flagged != 0 || overrun != 0))
       fail($sformatf("context %0d: %0d segments dropped, %0d closed by overrun, %0d beats dropped; no drop is allowed on this port",
                      ctx, dropped, flagged, overrun));
     if (received[ctx] != 0 && irq_cycles == 0) fail("packets written but irq_o never asserted");
@@ -1417,6 +1453,7 @@ module tb_top;
   `include "tb_top_sustained.svh"
   `include "tb_top_checks.svh"
   `include "tb_top_race.svh"
+  `include "tb_top_drain.svh"
 
   // With +reference=FILE a fault test skips its own fault-free run and compares
   // against the latencies that streams_fault_free wrote, so the suite runs those
@@ -1462,7 +1499,11 @@ module tb_top;
 
     load_settings($sformatf("%s/%s/settings.txt", dir, test_name));
     if (settings.exists("race")) begin
-      if (errors == 0) test_open_race();
+      if (errors == 0 && settings.exists("race_write") && settings["race_write"] != 0)
+        test_reset_at_sos();
+      else if (errors == 0) test_open_race();
+    end else if (settings.exists("drain")) begin
+      if (errors == 0) test_drain_ring();
     end else if (settings.exists("streams")) begin
       if (errors != 0) $finish;
       by_number = 1'b1;

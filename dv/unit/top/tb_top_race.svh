@@ -10,11 +10,23 @@ localparam longint RaceCollectLimit = 400_000;
 longint race_left = -1;
 longint race_sos = -1;
 
+// clock of the last write of port 0's CTRL, once both its address and data are taken
+longint race_write = -1;
+bit race_aw_taken = 1'b0;
+bit race_w_taken = 1'b0;
+
 always @(negedge clk) begin
   #30ps;
   if (rst_n) begin
     if (race_left < 0 && u_dut.u_core.ctx_state[0] != CTX_RUNNING) race_left = cycle;
     if (s_tvalid[0] && s_tready[0] && s_tuser[0][1]) race_sos = cycle;
+    if (lite_awvalid && lite_awready && lite_awaddr == ctx_reg(0, CtxCtrl)) race_aw_taken = 1'b1;
+    if (lite_wvalid && lite_wready && lite_awaddr == ctx_reg(0, CtxCtrl)) race_w_taken = 1'b1;
+    if (race_aw_taken && race_w_taken) begin
+      race_write = cycle;
+      race_aw_taken = 1'b0;
+      race_w_taken = 1'b0;
+    end
   end
 end
 
@@ -322,3 +334,158 @@ function automatic string race_text();
   foreach (race_outcomes[i]) text = {text, i == 0 ? "" : " ", race_outcomes[i]};
   return text;
 endfunction
+
+// A RESET of port 0 whose write is taken at a set offset from the clock a start
+// of segment is taken, one offset a segment. After each drain the next
+// segment's first beat, a STATUS read and an IRQ_ENABLE write go out in the
+// first clock after CTRL[1] reads 0, and the rest of that segment follows.
+task automatic test_reset_at_sos();
+  int first = int'(32'(setting("race_first")));
+  int count = int'(setting("race_count"));
+  int per_segment = int'(setting("race_beats"));
+  int drained, number = 0, opens = 0, handshake, waited, switches = 0, last_outcome = 1;
+  int read_waited, write_waited;
+  longint start, length;
+  logic [31:0] segments_before, segments_after, status, value;
+
+  load_packets(0, $sformatf("%s/%s/packets_0.hex", dir, test_name));
+  load_packets(1, $sformatf("%s/%s/packets_1.hex", dir, test_name));
+  if (u_sensor0.load($sformatf("%s/%s/sensor_0.hex", dir, test_name)) <= 0 ||
+      u_sensor1.load($sformatf("%s/%s/sensor_1.hex", dir, test_name)) <= 0)
+    fail("no sensor stimulus");
+  if (errors != 0) return;
+  drained = expected_length[0].size() - 1;
+  watchdog_limit = setting("watchdog");
+  $display("test %s: RESET of context 0 taken %0d to %0d clocks from a start of segment",
+           test_name, first, first + count - 1);
+
+  reset_block(10);
+  cycles(4);
+  check_identity();
+  u_axil.write(RegLineTimeout, 32'(setting("line_timeout")));
+  race_enable(0);
+  race_enable(1);
+  fork
+    u_sensor1.play(int'(setting("gap")));
+  join_none
+
+  // waits of a read and a write sent together with no drain
+  u_axil.read_and_write(ctx_reg(0, CtxStatus), status, RegIrqEnable, 32'h0002_0000,
+                        access_read_waited, access_write_waited);
+  u_axil.write(RegIrqEnable, 32'h0);
+  $display("context 0: with no drain a read and a write sent together wait %0d and %0d cycles",
+           access_read_waited, access_write_waited);
+
+  // segment 0, then a RESET with no segment being received, which gives the
+  // clocks from the call of the write to its handshake
+  u_sensor0.play(0, 0, per_segment);
+  race_index.push_back(0);
+  race_number.push_back(number++);
+  cycles(RaceQuiet);
+  race_write = -1;
+  start = cycle;
+  drain_start[0].push_back(start);
+  u_axil.write(ctx_reg(0, CtxCtrl), 32'h3);
+  handshake = int'(race_write - start);
+  drain_then_access(0, -1, start, 32'h0, status);
+  race_drains++;
+  race_entries(1'b0, number - 1, status);
+  $display("context 0: RESET write taken %0d cycles after the call", handshake);
+
+  for (int k = 0; k < count; k++) begin
+    int offset = first + k;
+    int sos = k * (per_segment + 1) + per_segment;
+    int opened, outcome;
+    longint seen;
+    cycles(RaceQuiet);
+    u_axil.read(ctx_reg(0, CtxSegments), segments_before);
+    race_write = -1;
+    race_sos = -1;
+    fork
+      begin
+        cycles(handshake + offset < 0 ? -(handshake + offset) : 0);
+        start = cycle;
+        drain_start[0].push_back(start);
+        u_axil.write(ctx_reg(0, CtxCtrl), 32'h3);
+      end
+      begin
+        cycles(handshake + offset > 0 ? handshake + offset : 0);
+        u_sensor0.offer(u_sensor0.beats[sos].tuser, u_sensor0.beats[sos].tdata, waited);
+      end
+    join
+    seen = race_sos < 0 || race_write < 0 ? 999 : race_sos - race_write;
+    drain_then_access(0, sos + 1, start, 32'h0, status);
+    race_drains++;
+    u_sensor0.play(0, sos + 2, sos + 1 + per_segment);
+    cycles(RaceQuiet);
+    u_axil.read(ctx_reg(0, CtxSegments), segments_after);
+
+    // the segment after the drain opened as well
+    opened = int'(segments_after - segments_before) - 1;
+    outcome = opened == 1;
+    race_outcomes.push_back($sformatf("%0d:%0d:%s", offset, seen, opened == 1 ? "open" :
+                                      opened == 0 ? "none" : "?"));
+    $display("context 0: RESET %0d, start of segment taken %0d cycles after the RESET write (asked %0d), %s, drain %0d cycles",
+             race_drains, seen, offset, opened == 1 ? $sformatf("segment %0d opened", number) :
+             opened == 0 ? "no segment opened" : $sformatf("SEGMENTS grew by %0d", opened + 1),
+             drain_cycles[0]);
+    if (opened != 0 && opened != 1)
+      fail($sformatf("context 0: SEGMENTS %0d after %0d across one start of segment and the segment after the drain",
+                     segments_after, segments_before));
+    // a beat taken before the write or with it meets a running context
+    if (seen <= 0 && opened != 1)
+      fail($sformatf("context 0: start of segment taken %0d cycles before the RESET write opened no segment",
+                     -seen));
+    if (k > 0 && outcome != last_outcome) switches++;
+    last_outcome = outcome;
+    if (opened == 1) begin
+      opens++;
+      race_index.push_back(drained);
+      race_number.push_back(number++);
+    end
+    race_entries(1'b0, number - 1, status);
+    race_index.push_back(k + 1);
+    race_number.push_back(number++);
+  end
+  if (switches > 1 || (switches == 1 && last_outcome == 1))
+    fail($sformatf("context 0: outcomes along the offsets change %0d times: %s", switches,
+                   race_text()));
+  if (opens == 0 || opens == count)
+    fail($sformatf("context 0: every start of segment %s, so the sweep missed the clock the RESET takes effect: %s",
+                   opens == 0 ? "was dropped" : "opened a segment", race_text()));
+
+  race_collect();
+  while (u_sensor1.busy) cycles(1000);
+  start = cycle;
+  while (received[1] < expected_length[1].size() && cycle - start < RaceCollectLimit) begin
+    u_axil.read(ctx_reg(1, CtxRingWrite), value);
+    while (ring_read[1] != longint'(value)) take_packet(1, length);
+    u_axil.write(ctx_reg(1, CtxRingRead), 32'(ring_read[1]));
+    cycles(500);
+  end
+
+  // counters and log at the end
+  if (received[1] != expected_length[1].size())
+    fail($sformatf("context 1: %0d packets read, %0d expected", received[1],
+                   expected_length[1].size()));
+  u_axil.expect_value(ctx_reg(1, CtxPackets), 32'(expected_length[1].size()));
+  u_axil.expect_value(ctx_reg(1, CtxSegments), 32'(expected_length[1].size()));
+  u_axil.expect_value(ctx_reg(1, CtxOverrunBeats), 32'h0);
+  u_axil.expect_value(ctx_reg(1, CtxErrors), 32'h0);
+  u_axil.expect_value(ctx_reg(0, CtxOverrunBeats), 32'h0);
+  u_axil.expect_value(ctx_reg(0, CtxDropouts), 32'h0);
+  u_axil.expect_value(ctx_reg(0, CtxShortLines), 32'h0);
+  u_axil.expect_value(ctx_reg(0, CtxSegments), 32'(race_index.size()));
+  u_axil.expect_value(ctx_reg(0, CtxPackets), 32'(race_index.size()));
+  u_axil.expect_value(ctx_reg(0, CtxErrors), 32'(race_drains));
+  u_axil.expect_value(ctx_reg(0, CtxLastBytes), 32'(expected_length[0][race_index[$]]));
+  u_axil.expect_value(RegErrlogStatus, 32'h0);
+  if (u_mem.protocol_errors != 0)
+    fail($sformatf("%0d AXI protocol errors in the memory model", u_mem.protocol_errors));
+
+  $display("figures: %s", test_name);
+  $display("  offsets (asked:seen:outcome), seen as the clock the start of segment was taken less the clock the RESET write was: %s",
+           race_text());
+  $display("  %0d starts of segment opened a segment, %0d did not; %0d packets of context 0 and %0d of context 1 read",
+           opens, count - opens, race_read, received[1]);
+endtask

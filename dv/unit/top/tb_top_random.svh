@@ -11,6 +11,18 @@ localparam logic [3:0] ErrTooLarge = 4'd7;
 localparam logic [15:0] CtxErrors = 16'h64;
 localparam logic [15:0] CtxBudget = 16'h34;
 
+// PACKET_DROPPED entries by port and segment: DATA1, and the cycles of the two
+// log reads between which the entry was logged
+localparam logic [3:0] ErrPacketDropped = 4'd11;
+longint packet_dropped[Ports][int];
+longint dropped_from[Ports][int];
+longint dropped_to[Ports][int];
+
+// RESET writes and the ends of their drains as the bench saw them
+longint drain_cycles[Ports] = '{default: -1};
+longint drain_start[Ports][$];
+longint drain_end[Ports][$];
+
 int logged[Ports][string];
 int expected_log[Ports][string];
 int area_full_entries[Ports] = '{default: 0};
@@ -131,6 +143,15 @@ function automatic void log_entry(int ctx, logic [31:0] data0, logic [31:0] data
       fail($sformatf("context %0d: OVERRUN entry of segment %0d with DATA1 %h, expected a line count of 0 to 64, or 0 with bit 31 for a segment dropped whole",
                      ctx, data0[23:0], data1));
   end
+  if (data0[31:28] == ErrPacketDropped) begin
+    int number = int'(data0[23:0]);
+    if (packet_dropped[ctx].exists(number))
+      fail($sformatf("context %0d: a second PACKET_DROPPED entry of segment %0d", ctx, number));
+    packet_dropped[ctx][number] = longint'(data1);
+    dropped_from[ctx][number] = log_from;
+    dropped_to[ctx][number] = log_to;
+    return;
+  end
   // the scheduler's entry is in the log before the segment's pack job starts
   if (data0[31:28] == ErrTooLarge) too_large_logged[phase][ctx][int'(data0[23:0])] = 1'b1;
   if (data0[31:28] == ErrCodedAreaFull && too_large_logged[phase][ctx].exists(int'(data0[23:0])))
@@ -143,6 +164,53 @@ function automatic void log_entry(int ctx, logic [31:0] data0, logic [31:0] data
   key = entry_key(int'(data0[31:28]), int'(data0[23:0]), longint'(data1));
   if (logged[ctx].exists(key)) logged[ctx][key]++;
   else logged[ctx][key] = 1;
+endfunction
+
+function automatic void clear_drains(int ctx);
+  packet_dropped[ctx].delete();
+  dropped_from[ctx].delete();
+  dropped_to[ctx].delete();
+  drain_start[ctx].delete();
+  drain_end[ctx].delete();
+endfunction
+
+// A packet may be dropped only while its context drains: the entry was logged
+// between a RESET write and the end of that drain as the bench saw it.
+function automatic bit dropped_in_drain(int ctx, int number);
+  foreach (drain_start[ctx][i]) begin
+    longint finish = i < drain_end[ctx].size() ? drain_end[ctx][i] : cycle;
+    if (dropped_from[ctx][number] <= finish && dropped_to[ctx][number] >= drain_start[ctx][i])
+      return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+function automatic bit packet_drop_logged(int ctx, int number);
+  return packet_dropped[ctx].exists(number);
+endfunction
+
+// a dropped packet's entry: logged in a drain, with the packet's padded length
+function automatic void check_packet_drop(int ctx, int number);
+  longint padded = (expected_length[ctx][number] + 31) / 32 * 32;
+  if (!dropped_in_drain(ctx, number))
+    fail($sformatf("context %0d: PACKET_DROPPED entry of segment %0d, logged between cycles %0d and %0d, while the context was not draining",
+                   ctx, number, dropped_from[ctx][number], dropped_to[ctx][number]));
+  if (packet_dropped[ctx][number] != padded)
+    fail($sformatf("context %0d: PACKET_DROPPED entry of segment %0d with DATA1 %0d, expected the padded length %0d",
+                   ctx, number, packet_dropped[ctx][number], padded));
+endfunction
+
+// segment numbers of the packets dropped in a drain, for check_packets.py
+function automatic void write_packets_dropped(int ctx, string numbers);
+  int fd;
+  if (!random_run()) return;
+  fd = $fopen($sformatf("%s/packets_dropped_ctx%0d.txt", dir, ctx), "w");
+  if (fd == 0) begin
+    fail($sformatf("cannot write %s/packets_dropped_ctx%0d.txt", dir, ctx));
+    return;
+  end
+  $fwrite(fd, "%s\n", numbers);
+  $fclose(fd);
 endfunction
 
 // Called by the interrupt handler after it cleared the packet bits it found.
@@ -257,13 +325,27 @@ endtask
 // allocation needs room for its whole budget or an empty ring).
 int resets_done[Ports] = '{default: 0};
 
+// waits of a read and a write sent together with no drain, once measured
+int access_read_waited = -1;
+int access_write_waited = -1;
+
 task automatic reset_then_access(int ctx, int beat);
-  logic [31:0] value, status;
-  logic [31:0] enable = 32'((1 << Ports) - 1);
+  logic [31:0] status;
+  longint start = cycle;
+  drain_start[ctx].push_back(start);
+  u_axil.write(ctx_reg(ctx, CtxCtrl), 32'h3);
+  drain_then_access(ctx, beat, start, 32'((1 << Ports) - 1), status);
+endtask
+
+// The drain of a RESET written at cycle start, then the first-cycle accesses.
+// enable is IRQ_ENABLE as the test keeps it, and is back at that value on return.
+task automatic drain_then_access(int ctx, int beat, longint start, logic [31:0] enable,
+                                 output logic [31:0] status, input longint limit = DrainLimit);
+  logic [31:0] value;
   logic [1:0] resp;
   int read_waited, write_waited, beat_waited = 0;
-  longint start = cycle;
-  u_axil.write(ctx_reg(ctx, CtxCtrl), 32'h3);
+  status = 'x;
+  reader_hold[ctx] = $test$plusargs("unread_in_drain");
   do begin
     u_axil.acquire();
     u_axil.read_raw(ctx_reg(ctx, CtxCtrl), value, resp);
@@ -271,12 +353,16 @@ task automatic reset_then_access(int ctx, int beat);
       u_axil.release_port();
       if (u_axil.waiting != 0) repeat (2) @(negedge clk);
     end
-  end while (value[1] && cycle - start < DrainLimit);
+  end while (value[1] && cycle - start < limit);
+  reader_hold[ctx] = 1'b0;
   if (value[1]) begin
-    fail($sformatf("context %0d: drain not complete after %0d cycles", ctx, DrainLimit));
+    fail($sformatf("context %0d: drain not complete after %0d cycles", ctx, limit));
+    drain_cycles[ctx] = -1;
     return;
   end
   u_axil.release_port();
+  drain_cycles[ctx] = cycle - start;
+  drain_end[ctx].push_back(cycle);
   resets_done[ctx]++;
   fork
     u_axil.read_and_write(ctx_reg(ctx, CtxStatus), status, RegIrqEnable, enable | 32'h0002_0000,
@@ -290,6 +376,10 @@ task automatic reset_then_access(int ctx, int beat);
   if (status[1:0] != 2'd1 || status[7:4] != 4'(resets_done[ctx]))
     fail($sformatf("context %0d: STATUS %h in the first cycle after the drain, expected running with epoch %0d",
                    ctx, status, resets_done[ctx] % 16));
+  if (access_read_waited >= 0 &&
+      (read_waited != access_read_waited || write_waited != access_write_waited))
+    fail($sformatf("context %0d: in the first cycle after the drain the register read waited %0d cycles and the write %0d, %0d and %0d with no drain",
+                   ctx, read_waited, write_waited, access_read_waited, access_write_waited));
   if (beat_waited != 0)
     fail($sformatf("context %0d: the beat offered in the first cycle after the drain waited %0d cycles",
                    ctx, beat_waited));
@@ -438,6 +528,7 @@ task automatic check_random_port(int ctx);
     fail($sformatf("context %0d: SHORT_LINES %0d, expected %0d%s", ctx, short_seen, short_min,
                    short_max == short_min ? "" : $sformatf(" to %0d", short_max)));
   u_axil.expect_value(ctx_reg(ctx, CtxDropouts), 32'(port_setting("dropouts", ctx)));
+  total += packet_dropped[ctx].num();
   u_axil.expect_value(ctx_reg(ctx, CtxErrors), 32'(total));
   u_axil.read(ctx_reg(ctx, CtxStatus), value);
   if (value[1:0] != 2'd1 || value[2])

@@ -115,7 +115,63 @@ OVERRUN_BEATS, DROPOUTS and SHORT_LINES stay 0, and every packet and counter of
 port 1 is the model's. RING_WRITE is kept across a disable, so after each disable
 the bench reads it and writes RING_READ to match.
 
+`+test=reset_at_segment_start` sweeps a context RESET of port 0 across a start
+of segment as `open_race_reset` does, but counts the offset at the ports: from
+the clock the CTRL write is taken (address and data) to the clock the
+start-of-segment beat is taken, -6 to +6, one RESET per offset. After each
+RESET the bench reads CTRL back to back, and in the first clock after it reads
+the drain complete it sends a STATUS read, an IRQ_ENABLE write and the first
+beat of the next whole segment together. The read and the write must wait no
+longer than a read and a write sent together with no drain. A beat taken at or
+before the write must open a segment, whose header-only packet with the reset
+flag then follows, and the outcomes along the offsets may switch once, from
+open to none, and must switch within the range. Every RESET logs one
+RESET_DRAIN entry naming the segment opened or else the last one, SEGMENTS and
+PACKETS must match with no gap in the numbers, and port 1's packets and
+counters are the model's.
+
+The drain tests check that a drain never waits on ring room. Port 0 (W 8,
+NB 1, 5/3 lossless, a budget of 2,048 bytes) writes segment 0 into its empty
+ring, and software never reads that ring. Segment 1 is then coded and waits for
+room for its budget, and a RESET comes halfway through segment 2. The drain
+must complete within the latency of segment 0, from its last beat to RING_WRITE
+seen moving, plus 1,000 clocks, because it has no more than one segment's work
+left. Each of packet 1 and the header-only packet of segment 2 must then be in
+the ring whole or have its one PACKET_DROPPED entry (code 11, DATA1 the padded
+length), never both, and a dropped packet counts in no counter.
+`drain_ring_unread` uses a ring of 1,024 bytes. `drain_ring_header_room` sizes
+the ring to 32 + the padded lengths of packets 0 and 1 + 32, so both are written,
+and `drain_ring_short` to 32 + those lengths, so the header-only packet is
+dropped with DATA1 32. RING_SIZE counts in 256 bytes, so `gen.py` takes the
+first cube seed from the run's seed that gives a legal size. Port 1 streams
+meanwhile and must match the model.
+
+In the random runs a segment may have a PACKET_DROPPED entry in place of its
+packet only when the entry was logged while its context drained, between the
+RESET write and the end of that drain as the bench saw them, and DATA1 must be
+the padded length of the model's packet. With `+unread_in_drain` in
+`SIM_ARGS` the ring reader of a context reads nothing while the bench polls
+that context's CTRL, as software that waits for the drain without reading the
+ring would.
+
 ## Running the suite
+
+The sustained runs (`streams_sustained`, its lending twin and
+`streams_sustained_lossless`) send twelve segments a stream at their share of
+the load. Each port's packets must leave at most 5% slower than its input sends
+segments, counted from segment 3 on, and the mean latency of its last four
+segments may exceed that of segments 3 to 6 by at most 5%. A fall in latency
+passes, because only a backlog makes it grow.
+
+`streams_97_2bpppb_rate_cap` runs the target mix in strict share at BIN_CAP
+0x020 with weights 4:8:32:32, which do not follow the weight rule of
+`doc/interface.rst` (12:17:63:64 for these streams). The NB 1 stream then gets
+4/76 of the vertical transform, exactly the 0.053 cycles a clock its strips
+need, and strict share lends it no idle cycles, so it falls behind its input.
+The test expects the outcome of that: segment 3 of port 0 dropped whole for
+want of a slot, with one OVERRUN entry with DATA1[31] set, and no other drop.
+`streams_97_2bpppb_rate_cap_rule` is the same run at the rule's weights and
+measures target 1: no beat may be dropped on any port.
 
 `dv/tests.list` holds one run a line: the bench, the seed and any plusargs
 (`top 1 +test=streams_sustained`). `scripts/run_tests.sh`, behind `make test`,
@@ -125,8 +181,15 @@ longest first by the seconds each took the last time in the same build folder
 order too. The model's tests take one job until they end. A run that fails and
 is listed in `known_failures.list` with its figure is reported as a known issue.
 
-The fault tests of the four-stream bench compare every segment of the three
-other streams with the same segment of a fault-free run of the same streams.
+The fault tests of the four-stream bench measure use case 3 on the three
+other streams against a fault-free run of the same streams. A segment's
+latency runs from the clock its last beat is taken to the clock the interrupt
+dispatcher sees `irq_o` for the RING_WRITE update that covers its packet, and
+every segment of a stream counts. For each other stream the bench prints its
+worst and its mean segment latency with and without the fault, and fails when
+either rises by more than 10%. Every packet of those streams must equal the
+model's, which is the same in both runs. The ratio of each segment to the same
+segment of the fault-free run is printed too, but it is not the limit.
 `streams_fault_free` is that run on its own, and it writes its latencies and
 settings to `reference.txt` in its run folder. A line with
 `+reference=top.1.streams_fault_free` waits for that run and is given the path
