@@ -121,11 +121,14 @@ the clock the CTRL write is taken (address and data) to the clock the
 start-of-segment beat is taken, -6 to +6, one RESET per offset. After each
 RESET the bench reads CTRL back to back, and in the first clock after it reads
 the drain complete it sends a STATUS read, an IRQ_ENABLE write and the first
-beat of the next whole segment together. The read and the write must wait no
-longer than a read and a write sent together with no drain. A beat taken at or
+beat of the next whole segment together. The read and the write must wait as
+long as a read and a write sent together with no drain, which is 0 cycles on
+this version, and the beat must be taken at once. A beat taken at or
 before the write must open a segment, whose header-only packet with the reset
 flag then follows, and the outcomes along the offsets may switch once, from
-open to none, and must switch within the range. Every RESET logs one
+open to none, and must switch within the range. On this version a beat taken
+up to 3 clocks after the write opens a segment and one taken 4 or more clocks
+after does not. Every RESET logs one
 RESET_DRAIN entry naming the segment opened or else the last one, SEGMENTS and
 PACKETS must match with no gap in the numbers, and port 1's packets and
 counters are the model's.
