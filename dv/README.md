@@ -157,8 +157,6 @@ the padded length of the model's packet. With `+unread_in_drain` in
 that context's CTRL, as software that waits for the drain without reading the
 ring would.
 
-## Running the suite
-
 The sustained runs (`streams_sustained`, its lending twin and
 `streams_sustained_lossless`) send twelve segments a stream at their share of
 the load. Each port's packets must leave at most 5% slower than its input sends
@@ -175,6 +173,8 @@ The test expects the outcome of that: segment 3 of port 0 dropped whole for
 want of a slot, with one OVERRUN entry with DATA1[31] set, and no other drop.
 `streams_97_2bpppb_rate_cap_rule` is the same run at the rule's weights and
 measures target 1: no beat may be dropped on any port.
+
+## Running the suite
 
 `dv/tests.list` holds one run a line: the bench, the seed and any plusargs
 (`top 1 +test=streams_sustained`). `scripts/run_tests.sh`, behind `make test`,
