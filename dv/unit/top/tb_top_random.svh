@@ -321,8 +321,9 @@ endtask
 // an IRQ_ENABLE write and the port's next beat (the next segment's first) go out
 // together. The register port is held from the last CTRL read on, so that no
 // other access comes between. A ring reader that waits for the port gets it
-// between two CTRL reads, because the drain can wait for ring room (a segment's
-// allocation needs room for its whole budget or an empty ring).
+// between two CTRL reads, as software that keeps reading its ring would. With
+// +unread_in_drain the context's own reader reads nothing until the drain is
+// complete, which a drain that never waits for ring room must allow.
 int resets_done[Ports] = '{default: 0};
 
 // waits of a read and a write sent together with no drain, once measured
