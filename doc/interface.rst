@@ -667,10 +667,9 @@ takes it until the lane takes its ready record, and the scheduler sees a lane
 as free only while its idle bank is free and no group is claimed for it. Every
 group in treeprep therefore has a bank to drain into, and a lane whose bank is
 busy never holds up a group for another lane. The scheduler picks the context,
-and gives the group to the enabled lane with a free bank that has the least
-estimated work ahead of it. Work is counted in lane cycles, the clocks a lane
-holds a group's bank, which the lane reports in the ``cycles`` field of its
-result.
+and then the lane by the estimated work ahead of each lane (below). Work is
+counted in lane cycles, the clocks a lane holds a group's bank, which the lane
+reports in the ``cycles`` field of its result.
 
 A group's nodes reach its lane's bank two clocks after treeprep selects them,
 through a register in treeprep and one in every lane. The ready record of a
@@ -681,13 +680,45 @@ A lane holds two banks, so a group can wait behind the group being coded in its
 lane. A lane frees a bank once its walker has read the group's last word. The
 flush of the arithmetic coder, the last lengths and the write of the partial
 beats finish in the lane's close stage while the next group is walked, so they
-are not counted in the group's lane cycles. Per lane the scheduler keeps the work ahead, which gains the estimate
-``e_c`` charged at each dispatch to the lane, loses one every clock down to 0,
-and returns to 0 once the lane has reported every group it was given. Lanes are
+are not counted in the group's lane cycles.
+
+Per lane the scheduler keeps the work ahead, which gains the estimate ``e_c``
+charged at each dispatch to the lane, loses one every clock down to 0, and
+returns to 0 once the lane has reported every group it was given. Lanes are
 ordered by work ahead, then by groups given and not reported, then by index,
-from values at most one clock old. A short group therefore does not wait behind another
-context's long one while a less loaded lane is free. The choice changes no
-packet, share or wait bound.
+from values at most one clock old. The best open lane is the first enabled lane
+in this order that is free.
+
+A group of context ``c`` may wait for a lane that fits it. Let ``A`` be the least
+work ahead of the enabled lanes. A lane fits when it is enabled and its work
+ahead is at most ``A + e_c``. The group at the pointer goes to the best open
+lane as soon as a lane that fits is free. Otherwise it is held for as long as
+it could otherwise be dispatched (treeprep has a free job slot and an enabled
+lane is free), and its wait counts the clocks it is held. Once the wait reaches
+``e_c`` the group goes to the best open lane, whether that lane fits or not.
+The wait starts at 0 for every group and is cleared when the pointer leaves the
+context. While a group is held the pointer stays on its context, so no other
+context dispatches. For example, take ``e_c = 5,000``, seven lanes without a
+free bank and with 4,600 to 10,100 clocks of work ahead, and an eighth lane
+with a free bank and 17,000 ahead. ``A`` is 4,600 and the limit 9,600, so the
+group waits for a bank of one of the lanes at or below 9,600, for 5,000 clocks
+at most, and does not queue behind the 17,000.
+
+The figures are pipelined. ``A`` comes from a tree of registered compares over
+the enabled lanes, so it is three clocks old. The limit ``A + e_c`` is formed in
+the next clock for every context, and each lane's work ahead is compared with
+it in the clock after, so a fit uses ``A`` five clocks old, ``e_c`` two and the
+lane's own work ahead one. The wait is compared with ``e_c`` in the clock it
+counts, and a group held for ``e_c`` clocks goes in the next one. A report
+during the wait can change ``e_c``, and the wait is then compared with the new
+value.
+
+The lane choice changes only which lane takes a group, and when. It changes no
+packet, no charge and no share, and the wait bound below holds as stated. The
+hold ends at the latest once every enabled lane is free, because the lane with
+the least work ahead then fits. That happens within the ``D`` of the bound after
+the previous dispatch, as it did without the hold, and ``D`` is above the seven
+clocks that the figures need to show the previous dispatch's charge.
 
 The terms below are kept per context.
 
@@ -715,7 +746,8 @@ Dispatch order
 
 A pointer visits the contexts in index order. The context at the pointer
 dispatches a group when it has one ready, ``d_c >= 0``, ``b_c >= 0`` in
-strict-share mode, treeprep has a free job slot and an enabled lane is free. The
+strict-share mode, treeprep has a free job slot and an enabled lane is free, and
+the lane choice above does not hold it. The
 dispatch charges ``e_c`` to the deficit. The pointer stays while the context
 may dispatch or waits only for treeprep or a lane, and otherwise moves to the
 next context after one clock. A context reached by the pointer with a group

@@ -2,8 +2,9 @@
 // through treeprep by deficit-weighted round robin in lane cycles
 // (ith_sched_pick), and in strict-share mode only while the context's token
 // bucket is non-negative (ith_sched_share). Each group goes to the open lane
-// with the least estimated work ahead. The rda job of a coding segment is
-// issued here too, since it needs the segment's group count.
+// with the least estimated work ahead, but first waits up to its estimate for
+// a lane whose work ahead is within that estimate of the least. The rda job of
+// a coding segment is issued here too, since it needs the segment's group count.
 
 module ith_sched_dispatch
   import ith_pkg::*;
@@ -156,6 +157,22 @@ module ith_sched_dispatch
   logic [NumLanes-1:0][LaneJobsW-1:0] lane_jobs_q;
   logic [NumLanes-1:0][NumLanes-1:0] lane_before_q;
   logic [EstimateW-1:0] prep_estimate_q;
+  // least work ahead over the enabled lanes, a tree of registered minimums
+  // with its root at 1 and the lanes as leaves
+  localparam int unsigned TreeLevels = (NumLanes > 1) ? $clog2(NumLanes) : 1;
+  localparam int unsigned TreeLeaves = 1 << TreeLevels;
+  localparam int unsigned LimitW = LaneWorkW + 1;
+  logic [2*TreeLeaves-1:1][LaneWorkW-1:0] least_tree;
+  logic [TreeLeaves-1:1][LaneWorkW-1:0] least_node_q;
+  logic [NumCtx-1:0][LimitW-1:0] fit_limit_q;
+  logic [NumCtx-1:0][NumLanes-1:0] lane_fit_q;
+  logic lane_fit;
+  // wait of the group at the pointer for a fitting lane
+  logic pick_eligible;
+  logic prep_idle;
+  logic lane_hold;
+  logic [EstimateW-1:0] lane_wait_q;
+  logic lane_wait_over_q;
   logic prep_fire;
   lane_job_t prep_job_q;
   logic prep_job_valid_q;
@@ -164,6 +181,7 @@ module ith_sched_dispatch
   assign prep_job_o = prep_job_q;
   assign prep_fire = prep_job_valid_q && prep_job_ready_i;
   assign lane_open = bank_free_i & lane_enable_i;
+  assign prep_idle = !prep_job_valid_q && !prep_pending_q && prep_ready_q && prep_job_ready_i;
 
   // rda takes the complete segments of a context by coding slot, not by age, so
   // we hold back the last group of the coding head while an older segment of
@@ -211,12 +229,12 @@ module ith_sched_dispatch
       .want_i(group_want),
       .ok_i(bucket_ok),
       .estimate_i(estimate_i),
-      .ready_i       (!prep_job_valid_q && !prep_pending_q && prep_ready_q && prep_job_ready_i &&
-                      lane_free_valid),
+      .ready_i(prep_idle && lane_free_valid && (lane_fit || lane_wait_over_q)),
       .error_valid_i(error_valid_i),
       .error_ctx_i(error_ctx_i),
       .error_i(error_i),
       .dispatch_o(can_dispatch),
+      .eligible_o(pick_eligible),
       .ctx_o(lane_rr_q),
       .charge_valid_o(charge_valid),
       .charge_ctx_o(charge_ctx),
@@ -295,6 +313,67 @@ module ith_sched_dispatch
           key_m = {lane_work_q[m], lane_jobs_q[m], LaneW'(m)};
           lane_before_q[l][m] <= (key_l <= key_m);
         end
+      end
+    end
+  end
+
+  // Lane fit. A lane fits a group of context c when its work ahead is within
+  // e_c of the least work ahead of the enabled lanes. The least takes one
+  // clock a tree level, and the limit and the compares one each, so the flags
+  // are a few clocks old. They are kept for every context, so that the pointer
+  // finds its own ready when it arrives.
+  always_comb begin
+    least_tree[TreeLeaves-1:1] = least_node_q;
+    for (int l = 0; l < TreeLeaves; l++) begin
+      least_tree[TreeLeaves+l] = '1;
+      if (l < NumLanes && lane_enable_i[l%NumLanes]) begin
+        least_tree[TreeLeaves+l] = lane_work_q[l%NumLanes];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      least_node_q <= '0;
+      fit_limit_q  <= '0;
+      lane_fit_q   <= '0;
+    end else begin
+      for (int n = 1; n < TreeLeaves; n++) begin
+        if (least_tree[2*n+1] < least_tree[2*n]) least_node_q[n] <= least_tree[2*n+1];
+        else least_node_q[n] <= least_tree[2*n];
+      end
+      for (int c = 0; c < NumCtx; c++) begin
+        fit_limit_q[c] <= LimitW'(least_node_q[1]) + LimitW'(estimate_i[c]);
+        for (int l = 0; l < NumLanes; l++) begin
+          lane_fit_q[c][l] <= (LimitW'(lane_work_q[l]) <= fit_limit_q[c]);
+        end
+      end
+    end
+  end
+
+  assign lane_fit = |(lane_open & lane_fit_q[lane_rr_q]);
+
+  // Lane wait. The group at the pointer is held while treeprep is idle and a
+  // lane is open but none fits. Its held clocks are counted, and once they
+  // reach its estimate it goes to the best open lane. The count is compared
+  // in the clock before it is used, for both of its next values, so that the
+  // late lane flags only select the result.
+  assign lane_hold = pick_eligible && prep_idle && lane_free_valid && !lane_fit && !lane_wait_over_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_wait_q <= '0;
+      lane_wait_over_q <= 1'b0;
+    end else begin
+      logic [EstimateW:0] held, limit;
+      held  = (EstimateW + 1)'(lane_wait_q) + 1'b1;
+      limit = (EstimateW + 1)'(estimate_i[lane_rr_q]);
+      if (!pick_eligible || can_dispatch) begin
+        lane_wait_q <= '0;
+        lane_wait_over_q <= 1'b0;
+      end else if (lane_hold) begin
+        lane_wait_q <= held[EstimateW-1:0];
+        lane_wait_over_q <= (held >= limit);
       end
     end
   end
@@ -461,5 +540,37 @@ module ith_sched_dispatch
   end
   `ITH_ASSERT(lane_enabled, can_dispatch |-> lane_enable_i[lane_free] && bank_free_i[lane_free])
   `ITH_ASSERT(pending_job_not_offered, prep_pending_q |-> !prep_job_valid_q && !can_dispatch)
+
+  // lane choice
+  `ITH_ASSERT(dispatch_to_best_lane, can_dispatch |-> &(lane_before_q[lane_free] | ~lane_open))
+  `ITH_ASSERT(dispatch_to_fitting_lane, can_dispatch |-> lane_fit || lane_wait_over_q)
+  `ITH_ASSERT(fitting_lane_open, lane_fit |-> lane_free_valid)
+  `ITH_ASSERT(wait_cleared_on_move, !pick_eligible |=> lane_wait_q == '0 && !lane_wait_over_q)
+`ifndef SYNTHESIS
+  for (genvar l = 0; l < NumLanes; l++) begin : g_least_check
+    logic [LaneWorkW-1:0] work;
+    assign work = lane_enable_i[l] ? lane_work_q[l] : '1;
+    `ITH_ASSERT(least_below_lane, least_node_q[1] <= $past(work, TreeLevels))
+  end
+
+  // The held clocks of a group stay within the largest estimate its context
+  // had during the wait; a report can lower the estimate in mid-wait.
+  logic [EstimateW-1:0] wait_allowed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_allowed_q <= '0;
+    end else if (!pick_eligible || can_dispatch) begin
+      wait_allowed_q <= '0;
+    end else if (lane_hold && estimate_i[lane_rr_q] > wait_allowed_q) begin
+      wait_allowed_q <= estimate_i[lane_rr_q];
+    end
+  end
+
+  `ITH_ASSERT(wait_within_estimate, lane_wait_q <= wait_allowed_q)
+`endif
+  `ITH_COVER(group_held, lane_hold)
+  `ITH_COVER(hold_ends_on_fit, can_dispatch && lane_wait_q != '0 && !lane_wait_over_q)
+  `ITH_COVER(hold_ends_on_wait, can_dispatch && lane_wait_over_q && !lane_fit)
 
 endmodule

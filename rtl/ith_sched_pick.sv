@@ -28,6 +28,8 @@ module ith_sched_pick #(
     input logic signed [ ErrorW-1:0]                error_i,
 
     output logic               dispatch_o,
+    // the context at the pointer would dispatch if ready_i were set
+    output logic               eligible_o,
     output logic [CtxIdxW-1:0] ctx_o,
     output logic               charge_valid_o,
     output logic [CtxIdxW-1:0] charge_ctx_o,
@@ -46,14 +48,16 @@ module ith_sched_pick #(
   logic [CtxIdxW-1:0] pointer_next;
   logic signed [DeficitW-1:0] deficit_q[NumCtx];
   logic signed [DeficitW-1:0] deficit_d[NumCtx];
+  logic eligible;
   logic dispatch;
   logic pointer_move;
 
-  assign dispatch = ready_i && want_i[pointer_q] && (deficit_q[pointer_q] >= 0) && ok_i[pointer_q];
-  assign pointer_move = !dispatch &&
-      (!want_i[pointer_q] || deficit_q[pointer_q] < 0 || !ok_i[pointer_q]);
+  assign eligible = want_i[pointer_q] && (deficit_q[pointer_q] >= 0) && ok_i[pointer_q];
+  assign dispatch = ready_i && eligible;
+  assign pointer_move = !eligible;
   assign pointer_next = (pointer_q == CtxIdxW'(NumCtx - 1)) ? '0 : pointer_q + 1'b1;
   assign dispatch_o = dispatch;
+  assign eligible_o = eligible;
   assign ctx_o = pointer_q;
 
   // The charge reaches the deficit a clock after the dispatch, so that each

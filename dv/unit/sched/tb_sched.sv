@@ -6,6 +6,8 @@
 // alone in lending mode, the lane-enable mask, the wait bound, two opens
 // back to back on the pair offer, a RESET of a halted context, the estimate
 // after a job start and an open that arrives after its context was disabled.
+// Groups held for a lane that fits must end their hold either on such a lane
+// or after their estimate, and the bench sees both.
 // Lanes of contexts 1 and 2 report a coded-area stop now and then: such a
 // segment must get the truncated flag and exactly one CODED_AREA_FULL entry,
 // logged before its pack job, and no other segment either. The lanes report
@@ -389,6 +391,7 @@ module tb_sched;
   longint job_begin[$], job_end[$];
   int job_ctx[$];
   bit record_fairness;
+  bit cheap_groups;
 
   // exactly once: groups dispatched per (context, segment slot generation)
   int group_seen[NumCtx][2][int];
@@ -429,6 +432,9 @@ module tb_sched;
         lane_item_t item;
         item.job  = prep_held;
         item.cost = (prep_held.lossless ? 2 : 1) * (800 + $urandom_range(0, 400));
+        // contexts 0 and 1 cheap, so that their estimates are far below the
+        // groups of contexts 2 and 3
+        if (cheap_groups && prep_held.ctx inside {0, 1}) item.cost = $urandom_range(200, 300);
         // One-line segments of context 0 before the share is measured: slot 0
         // has a dear group and slot 1 is cheap, so a younger segment can finish
         // coding before an older one.
@@ -747,6 +753,49 @@ module tb_sched;
   end
 
   // ---------------------------------------------------------------------------
+  // Lane choice: clocks a group is held for a fitting lane, and how the hold
+  // ends. A hold never passes the estimate of its context, and a group that
+  // leaves for a lane that does not fit must have been held that long.
+  // ---------------------------------------------------------------------------
+
+  int holds_fit, holds_expired, holds_longest, hold_now, hold_estimate, hold_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_now = 0;
+    end else begin
+      if (dut.u_dispatch.lane_hold) begin
+        hold_last = int'(dut.estimate[dut.u_dispatch.lane_rr_q]);
+        if (hold_now == 0 || hold_last > hold_estimate) hold_estimate = hold_last;
+        hold_now++;
+        if (hold_now > hold_estimate)
+          fail($sformatf(
+               "group of context %0d held %0d clocks, above its estimate of %0d",
+               dut.u_dispatch.lane_rr_q,
+               hold_now,
+               hold_estimate
+               ));
+      end
+      if (dut.u_dispatch.can_dispatch && hold_now > 0) begin
+        if (dut.u_dispatch.lane_fit) begin
+          holds_fit++;
+        end else begin
+          if (hold_now < hold_last)
+            fail($sformatf(
+                 "group of context %0d left for a lane that does not fit after %0d of %0d clocks",
+                 dut.u_dispatch.lane_rr_q,
+                 hold_now,
+                 hold_last
+                 ));
+          holds_expired++;
+        end
+        if (hold_now > holds_longest) holds_longest = hold_now;
+      end
+      if (dut.u_dispatch.can_dispatch || !dut.u_dispatch.pick_eligible) hold_now = 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
@@ -950,6 +999,22 @@ module tb_sched;
       $display("one lane: %0d groups dispatched to lane 2 in 60000 clocks", on_lane);
       if (on_lane < 10) fail("too few groups on the one enabled lane");
       lane_enable <= '1;
+    end
+    repeat (20000) @(posedge clk);
+
+    // Two lanes, and cheap groups in contexts 0 and 1. A lane with one group of
+    // context 2 or 3 then often does not fit theirs, while the other lane
+    // codes a dear group for longer than their estimate.
+    begin
+      int expired_before;
+      expired_before = holds_expired;
+      lane_enable <= 8'b0000_0011;
+      cheap_groups = 1'b1;
+      repeat (150000) @(posedge clk);
+      cheap_groups = 1'b0;
+      lane_enable <= '1;
+      $display("cheap groups: %0d holds ended by the estimate in 150000 clocks on two lanes",
+               holds_expired - expired_before);
     end
     repeat (20000) @(posedge clk);
 
@@ -1181,6 +1246,11 @@ module tb_sched;
              early_allocations, early_area_allocations);
     if (early_area_allocations == 0)
       fail("no segment with an area stop was allocated before its last lane result");
+    $display(
+        "lane choice: %0d groups held for a fitting lane, %0d until one fitted, %0d for their estimate, longest %0d clocks",
+        holds_fit + holds_expired, holds_fit, holds_expired, holds_longest);
+    if (holds_fit == 0 || holds_expired == 0)
+      missed.push_back("lane choice: no hold ended by a fitting lane, or none by its estimate");
     if (worst > 0.05) missed.push_back($sformatf("fair share error %0.3f above 0.05", worst));
     if (missed.size() > 0) begin
       foreach (missed[m]) $display("MISSED: %s", missed[m]);
