@@ -692,9 +692,9 @@ in this order that is free.
 A group of context ``c`` may wait for a lane that fits it. Let ``A`` be the least
 work ahead of the enabled lanes. A lane fits when it is enabled and its work
 ahead is at most ``A + e_c``. The group at the pointer goes to the best open
-lane as soon as a lane that fits is free. Otherwise it is held for as long as
-it could otherwise be dispatched (treeprep has a free job slot and an enabled
-lane is free), and its wait counts the clocks it is held. Once the wait reaches
+lane as soon as a lane that fits is free. Otherwise it is held in every clock
+in which it could be dispatched but for this rule, and its wait counts those
+clocks. Once the wait reaches
 ``e_c`` the group goes to the best open lane, whether that lane fits or not.
 The wait starts at 0 for every group and is cleared when the pointer leaves the
 context. While a group is held the pointer stays on its context, so no other
