@@ -320,8 +320,8 @@ module ith_sched_dispatch
   // Lane fit. A lane fits a group of context c when its work ahead is within
   // e_c of the least work ahead of the enabled lanes. The least takes one
   // clock a tree level, and the limit and the compares one each, so the flags
-  // are a few clocks old. They are kept for every context, so that the pointer
-  // finds its own ready when it arrives.
+  // are a few clocks old. They are kept for every context, so that a context
+  // finds its flags ready when the pointer reaches it.
   always_comb begin
     least_tree[TreeLeaves-1:1] = least_node_q;
     for (int l = 0; l < TreeLeaves; l++) begin
@@ -355,9 +355,9 @@ module ith_sched_dispatch
 
   // Lane wait. The group at the pointer is held while treeprep is idle and a
   // lane is open but none fits. Its held clocks are counted, and once they
-  // reach its estimate it goes to the best open lane. The count is compared
-  // in the clock before it is used, for both of its next values, so that the
-  // late lane flags only select the result.
+  // reach its estimate it goes to the best open lane. The incremented count is
+  // compared with the estimate and the result registered, so that the late
+  // lane flags only enable the update.
   assign lane_hold = pick_eligible && prep_idle && lane_free_valid && !lane_fit && !lane_wait_over_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
