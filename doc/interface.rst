@@ -367,6 +367,8 @@ CONFIG_INVALID     failed checks: [2] Ls, [4] input order, [5] weight, [6] work
                    [0], [1] and [3] are not used)
 BUDGET_STUB        the budget in bytes
 PACKET_TOO_LARGE   the packet length in bytes
+PACKET_DROPPED     the length of the dropped packet in bytes, padded to a
+                   multiple of 32 (32 for a header-only packet or a stub)
 CODED_AREA_FULL    the number of groups of the segment whose codeword stopped
                    at its coded-store area
 RESET_DRAIN        the new epoch
@@ -386,6 +388,8 @@ code name                action
 8    CODED_AREA_FULL     group coded only to where its area ended
 9    RESET_DRAIN         context drained on software request
 10   BAD_DESCRIPTOR      descriptor refused, completion record written
+11   PACKET_DROPPED      packet of a draining context dropped for want
+                         of ring room
 ==== =================== ==============================================
 
 A codeword that reaches its coded-store area (``algorithm.rst``, Bin cap)
@@ -395,10 +399,12 @@ however many of its groups stopped. The scheduler raises the entry once every
 group of the segment has been coded, and the segment's pack job starts only
 after the log has taken it. The entry is therefore in the log before the
 packet is written, and before a PACKET_TOO_LARGE entry of that packet. The
-allocation does not wait for the entry. rda raises the BUDGET_STUB entry of a
-segment during its allocation, which can start before the last lane result
-of the segment has reached the scheduler, so these two entries of one segment
-come in either order. A segment whose groups all fit their areas raises no
+allocation does not wait for the entry. A stub that a drain drops logs its
+PACKET_TOO_LARGE entry first and its PACKET_DROPPED entry next, and both are in
+the log before the scheduler frees the segment. rda raises the BUDGET_STUB
+entry of a segment during its allocation, which can start before the last lane
+result of the segment has reached the scheduler, so these two entries of one
+segment come in either order. A segment whose groups all fit their areas raises no
 entry, and a header-only packet never has the flag for this reason.
 
 Interrupt
@@ -566,11 +572,14 @@ its start. The ring holds at most ``RING_SIZE - 32`` bytes, so
 whole in the free space; until then it waits in the coded store and the context
 draws no new work. The allocation of a segment starts only when its ring has room
 for a packet of the whole budget plus 32 bytes, or is empty, so a context whose
-software is late never holds another context's packets. RING_WRITE moves past the packet only after the B response of
-its last burst, and only forward (modulo the ring). Software consumes packets
-and then writes RING_READ. A disable and the next enable of a payload context
-keep RING_WRITE, RING_READ and the counters of the context, which only rst_ni
-clears, so the packets of the next enable follow the last ones in the ring.
+software is late never holds another context's packets. A draining context is
+the exception: it never waits for room, and a packet of it that does not fit is
+dropped (see Errors and drains). RING_WRITE moves past the packet only after the
+B response of its last burst, and only forward (modulo the ring). Software
+consumes packets and then writes RING_READ. A disable and the next enable of a
+payload context keep RING_WRITE, RING_READ and the counters of the context,
+which only rst_ni clears, so the packets of the next enable follow the last ones
+in the ring.
 
 The scheduler sees the room of each ring three clocks late, computed from
 RING_WRITE and RING_READ registered in the core, and the empty-ring and archive
@@ -579,7 +588,11 @@ understates the room. A late RING_WRITE would overstate it, so for four clocks
 after pack reports a packet the scheduler keeps the packet's whole budget in its
 sums and issues no pack job of that context. RING_WRITE moves a clock before the
 report, so by then the room already excludes the packet, and no allocation
-counts on room that the current pointers do not have.
+counts on room that the current pointers do not have. A draining context does
+not use these sums, because pack checks each of its packets against its own
+RING_WRITE and a RING_READ a few clocks old. The four clocks after each report
+still apply to it, and its sums are next needed only for a segment opened after
+the drain, when the context holds no other segment.
 
 Errors and drains
 -----------------
@@ -594,6 +607,8 @@ firewall violation, AXI error    entry logged, the segment flagged (error), the
 response, invalid configuration  context halted through a drain until RESUME
 ring lacks room for a packet     the packet waits, the context draws no new work;
                                  upstream overrun then closes its segments as partial
+ring lacks room for a packet of  packet dropped, entry logged, slots freed
+a draining context
 packet can never fit the ring    stub, entry logged, slots freed
 context RESET                    drain (below), entry logged
 ================================ ====================================================
@@ -612,10 +627,54 @@ epoch increments and a RESET_DRAIN entry is logged). A reset context returns to
 the running state when its drain completes (to the halted state if its
 configuration check fails), and CTRL[1] reads 0 from then on. A
 register access in the first cycle after the drain completes is served
-normally. The header-only packet of a drain is allocated in the ring like any
-other packet, so it waits for room for the whole budget plus 32 bytes, or for
-an empty ring. Software that waits for CTRL[1] to clear must therefore keep
-reading the context's ring while it waits.
+normally.
+
+A drain never waits for ring room. From the start of a drain until it
+completes, the allocation of each segment of the context starts without the
+budget-room rule of the Ring section, and each of its packets, when its pack
+job comes up in order, is written if it fits whole in the ring's free room (the
+ring holds at most ``RING_SIZE - 32`` bytes). Otherwise the packet is dropped:
+
+* no byte of it is written and RING_WRITE stays where it is,
+* its slots are freed as for a written packet,
+* it counts in neither PACKETS nor LAST_BYTES and sets no packet interrupt,
+* one PACKET_DROPPED entry is logged with the segment number and the padded
+  length of the packet.
+
+The header-only packet of the drain needs only its own 32 bytes. A packet that
+can never fit the ring becomes its stub with a PACKET_TOO_LARGE entry, as
+outside a drain, and the stub is dropped in the same way when even its 32 bytes
+find no room. The packets that are written are exactly those the segments would
+give without the drain. The archive variant is unchanged, because its job
+buffers never wait for room. For example, take a context with a budget of 4 MB
+and a ring of 24 KB whose software polls CTRL after a RESET without reading the
+ring. Each packet of its earlier segments is written if it fits the free room
+and dropped if not, and so is the header-only packet of the drain, which needs
+32 bytes. CTRL[1] then clears without a single ring read.
+
+The time a drain takes has no term that depends on the software of the draining
+context. After a RESET, CTRL[1] clears once the work already in flight has
+retired:
+
+=============================================== ================================
+term                                            bound
+=============================================== ================================
+opens still on their way                        ``2 K_max + 4`` clocks
+transform and coding of the segments received   as for any segment, under the
+before the drain (at most four)                 share rules of Shared engines
+allocation of those segments in rda             one walk each, behind the
+                                                segments rda already holds
+pack jobs of the context (at most four), in     sizing pass, then the write of
+order behind the jobs already issued            the packet or a drop decided
+                                                within a few clocks
+bursts of the context in flight                 their B and R responses
+=============================================== ================================
+
+Jobs of other contexts ahead in pack do not wait for room either, because they
+are issued only with room for their whole budget. This holds while the software
+of those contexts moves RING_READ only forward over packets it has read, as the
+Ring section requires. A RING_READ written backward can make such a job wait
+inside pack, and the drain then waits with it.
 
 The configuration check is the one made at enable, on the fields latched
 then, and a RESET latches nothing, so it cannot clear a failed check. A
@@ -651,6 +710,17 @@ capacity is not lent, so its latency does not depend on when other contexts'
 work arrives. In lending mode (CTRL[0] = 1) an idle engine serves any context
 with work, in the same weighted order. Neither mode ever changes a packet.
 
+Isolation under a faulty stream is measured in strict-share mode on segment
+latency. A segment's latency runs from the clock its last beat is taken at the
+sensor port to the first clock at which ``irq_o`` is seen high for the
+RING_WRITE update that covers its packet. Every segment a stream sends counts.
+Under a fault in one stream, each of the other streams must keep its worst
+segment latency and its mean segment latency within 10% of the same figures in
+a run of the same streams without the fault, and every one of its packets must
+be byte-identical to that run's. The latency of a single segment against the
+same segment of the fault-free run is reported as well, but it is not the
+limit.
+
 A lane whose bit in CTRL[15:8] is cleared finishes the group it holds and takes
 no new one. With every bit cleared no group is dispatched and coding waits.
 
@@ -667,10 +737,9 @@ takes it until the lane takes its ready record, and the scheduler sees a lane
 as free only while its idle bank is free and no group is claimed for it. Every
 group in treeprep therefore has a bank to drain into, and a lane whose bank is
 busy never holds up a group for another lane. The scheduler picks the context,
-and gives the group to the enabled lane with a free bank that has the least
-estimated work ahead of it. Work is counted in lane cycles, the clocks a lane
-holds a group's bank, which the lane reports in the ``cycles`` field of its
-result.
+and then the lane by the estimated work ahead of each lane (below). Work is
+counted in lane cycles, the clocks a lane holds a group's bank, which the lane
+reports in the ``cycles`` field of its result.
 
 A group's nodes reach its lane's bank two clocks after treeprep selects them,
 through a register in treeprep and one in every lane. The ready record of a
@@ -681,13 +750,45 @@ A lane holds two banks, so a group can wait behind the group being coded in its
 lane. A lane frees a bank once its walker has read the group's last word. The
 flush of the arithmetic coder, the last lengths and the write of the partial
 beats finish in the lane's close stage while the next group is walked, so they
-are not counted in the group's lane cycles. Per lane the scheduler keeps the work ahead, which gains the estimate
-``e_c`` charged at each dispatch to the lane, loses one every clock down to 0,
-and returns to 0 once the lane has reported every group it was given. Lanes are
+are not counted in the group's lane cycles.
+
+Per lane the scheduler keeps the work ahead, which gains the estimate ``e_c``
+charged at each dispatch to the lane, loses one every clock down to 0, and
+returns to 0 once the lane has reported every group it was given. Lanes are
 ordered by work ahead, then by groups given and not reported, then by index,
-from values at most one clock old. A short group therefore does not wait behind another
-context's long one while a less loaded lane is free. The choice changes no
-packet, share or wait bound.
+from values at most one clock old. The best open lane is the first enabled lane
+in this order that is free.
+
+A group of context ``c`` may wait for a lane that fits it. Let ``A`` be the least
+work ahead of the enabled lanes. A lane fits when it is enabled and its work
+ahead is at most ``A + e_c``. The group at the pointer goes to the best open
+lane as soon as a lane that fits is free. Otherwise it is held in every clock
+in which it could be dispatched but for this rule, and its wait counts those
+clocks. Once the wait reaches
+``e_c`` the group goes to the best open lane, whether that lane fits or not.
+The wait starts at 0 for every group and is cleared when the pointer leaves the
+context. While a group is held the pointer stays on its context, so no other
+context dispatches. For example, take ``e_c = 5,000``, seven lanes without a
+free bank and with 4,600 to 10,100 clocks of work ahead, and an eighth lane
+with a free bank and 17,000 ahead. ``A`` is 4,600 and the limit 9,600, so the
+group waits for a bank of one of the lanes at or below 9,600, for 5,000 clocks
+at most, and does not queue behind the 17,000.
+
+The figures are pipelined. ``A`` comes from a tree of registered compares over
+the enabled lanes, so it is three clocks old. The limit ``A + e_c`` is formed in
+the next clock for every context, and each lane's work ahead is compared with
+it in the clock after, so a fit uses ``A`` five clocks old, ``e_c`` two and the
+lane's own work ahead one. The wait is compared with ``e_c`` in the clock it
+counts, and a group held for ``e_c`` clocks goes in the next one. A report
+during the wait can change ``e_c``, and the wait is then compared with the new
+value.
+
+The lane choice changes only which lane takes a group, and when. It changes no
+packet, no charge and no share, and the wait bound below holds as stated. The
+hold ends at the latest once every enabled lane is free, because the lane with
+the least work ahead then fits. That happens within the ``D`` of the bound after
+the previous dispatch, as it did without the hold, and ``D`` is above the seven
+clocks that the figures need to show the previous dispatch's charge.
 
 The terms below are kept per context.
 
@@ -715,7 +816,8 @@ Dispatch order
 
 A pointer visits the contexts in index order. The context at the pointer
 dispatches a group when it has one ready, ``d_c >= 0``, ``b_c >= 0`` in
-strict-share mode, treeprep has a free job slot and an enabled lane is free. The
+strict-share mode, treeprep has a free job slot and an enabled lane is free, and
+the lane choice above does not hold it. The
 dispatch charges ``e_c`` to the deficit. The pointer stays while the context
 may dispatch or waits only for treeprep or a lane, and otherwise moves to the
 next context after one clock. A context reached by the pointer with a group

@@ -6,6 +6,8 @@
 // alone in lending mode, the lane-enable mask, the wait bound, two opens
 // back to back on the pair offer, a RESET of a halted context, the estimate
 // after a job start and an open that arrives after its context was disabled.
+// Groups held for a lane that fits must end their hold either on such a lane
+// or after their estimate, and the bench sees both.
 // Lanes of contexts 1 and 2 report a coded-area stop now and then: such a
 // segment must get the truncated flag and exactly one CODED_AREA_FULL entry,
 // logged before its pack job, and no other segment either. The lanes report
@@ -77,6 +79,7 @@ module tb_sched;
   err_evt_t err;
   logic [NumCtx-1:0] pack_room;
   logic [NumCtx-1:0] ring_wait;
+  logic [NumCtx-1:0] ctx_draining;
   logic [NumCtx-1:0][31:0] ring_free;
 
   // Rings: every ring has room for any packet unless the bench holds its reads,
@@ -114,6 +117,7 @@ module tb_sched;
       .ctx_state_o(ctx_state),
       .ctx_epoch_o(ctx_epoch),
       .ctx_drain_done_o(ctx_drain_done),
+      .ctx_draining_o(ctx_draining),
       .ctx_seg_pending_o(ctx_seg_pending),
       .slot_avail_o(slot_avail),
       .slot_id_o(slot_id),
@@ -389,6 +393,7 @@ module tb_sched;
   longint job_begin[$], job_end[$];
   int job_ctx[$];
   bit record_fairness;
+  bit cheap_groups;
 
   // exactly once: groups dispatched per (context, segment slot generation)
   int group_seen[NumCtx][2][int];
@@ -429,6 +434,9 @@ module tb_sched;
         lane_item_t item;
         item.job  = prep_held;
         item.cost = (prep_held.lossless ? 2 : 1) * (800 + $urandom_range(0, 400));
+        // contexts 0 and 1 cheap, so that their estimates are far below the
+        // groups of contexts 2 and 3
+        if (cheap_groups && prep_held.ctx inside {0, 1}) item.cost = $urandom_range(200, 300);
         // One-line segments of context 0 before the share is measured: slot 0
         // has a dear group and slot 1 is cheap, so a younger segment can finish
         // coding before an older one.
@@ -656,6 +664,8 @@ module tb_sched;
              ));
       for (int c = 0; c < NumCtx; c++) begin
         if (ring_wait[c] && !ring_held[c]) fail($sformatf("STATUS[3] of context %0d with room", c));
+        if (ring_wait[c] && ctx_draining[c])
+          fail($sformatf("STATUS[3] of context %0d while it drains", c));
       end
     end
   end
@@ -743,6 +753,49 @@ module tb_sched;
               "context %0d waited %0d clocks, above the bound of %0d", c, wait_now[c], wait_bound[c]
               ));
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane choice: clocks a group is held for a fitting lane, and how the hold
+  // ends. A hold never passes the estimate of its context, and a group that
+  // leaves for a lane that does not fit must have been held that long.
+  // ---------------------------------------------------------------------------
+
+  int holds_fit, holds_expired, holds_longest, hold_now, hold_estimate, hold_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_now = 0;
+    end else begin
+      if (dut.u_dispatch.lane_hold) begin
+        hold_last = int'(dut.estimate[dut.u_dispatch.lane_rr_q]);
+        if (hold_now == 0 || hold_last > hold_estimate) hold_estimate = hold_last;
+        hold_now++;
+        if (hold_now > hold_estimate)
+          fail($sformatf(
+               "group of context %0d held %0d clocks, above its estimate of %0d",
+               dut.u_dispatch.lane_rr_q,
+               hold_now,
+               hold_estimate
+               ));
+      end
+      if (dut.u_dispatch.can_dispatch && hold_now > 0) begin
+        if (dut.u_dispatch.lane_fit) begin
+          holds_fit++;
+        end else begin
+          if (hold_now < hold_last)
+            fail($sformatf(
+                 "group of context %0d left for a lane that does not fit after %0d of %0d clocks",
+                 dut.u_dispatch.lane_rr_q,
+                 hold_now,
+                 hold_last
+                 ));
+          holds_expired++;
+        end
+        if (hold_now > holds_longest) holds_longest = hold_now;
+      end
+      if (dut.u_dispatch.can_dispatch || !dut.u_dispatch.pick_eligible) hold_now = 0;
     end
   end
 
@@ -953,6 +1006,22 @@ module tb_sched;
     end
     repeat (20000) @(posedge clk);
 
+    // Two lanes, and cheap groups in contexts 0 and 1. A lane with one group of
+    // context 2 or 3 then often does not fit theirs, while the other lane
+    // codes a dear group for longer than their estimate.
+    begin
+      int expired_before;
+      expired_before = holds_expired;
+      lane_enable <= 8'b0000_0011;
+      cheap_groups = 1'b1;
+      repeat (150000) @(posedge clk);
+      cheap_groups = 1'b0;
+      lane_enable <= '1;
+      $display("cheap groups: %0d holds ended by the estimate in 150000 clocks on two lanes",
+               holds_expired - expired_before);
+    end
+    repeat (20000) @(posedge clk);
+
     // reset drain of context 2 in mid-traffic
     ctx_reset_req[2] <= 1'b1;
     @(posedge clk);
@@ -1087,6 +1156,58 @@ module tb_sched;
     if (next_pack_seg[1] < packed_before + 3)
       fail("context 1 did not pack its segments after the read");
 
+    // A RESET of context 1 while its ring is full and software never reads
+    // it: the allocations and pack jobs of the drain go out without room, and
+    // the drain completes.
+    begin
+      longint reset_at;
+      stop_ingest[1] = 1'b1;
+      for (int t = 0; t < 1000000 && dut.ctx_empty[1] !== 1'b1; t++) @(posedge clk);
+      if (dut.ctx_empty[1] !== 1'b1) fail("context 1 did not run out of work");
+      packed_before = next_pack_seg[1];
+      ring_held[1] = 1'b1;
+      unread[1] = 1;
+      lines_plan[1] = '{64, 64, 64, 64};
+      stop_ingest[1] = 1'b0;
+      // Wait until a coded segment waits for room and two more are held. The
+      // next one stays short of its last group until the first is allocated.
+      begin
+        int waiting, held;
+        waiting = 0;
+        held = 0;
+        for (int t = 0; t < 2000000 && !(waiting > 0 && held >= 3); t++) begin
+          @(posedge clk);
+          waiting = 0;
+          held = 0;
+          for (int r = 0; r < 4; r++) begin
+            if (dut.rec[1][r].stage == ith_sched_pkg::SEG_ALLOC && !dut.rec[1][r].allocated &&
+                dut.rec[1][r].lines == 7'd64)
+              waiting++;
+            if (dut.rec[1][r].stage != ith_sched_pkg::SEG_FREE) held++;
+          end
+        end
+        if (!(waiting > 0 && held >= 3))
+          fail("context 1 did not code a segment and hold two more behind its full ring");
+      end
+      if (next_pack_seg[1] != packed_before) fail("context 1 packed with its ring full");
+      repeat (500) @(posedge clk);
+      if (!ring_wait[1]) fail("STATUS[3] of context 1 low while its allocation waits");
+      stop_ingest[1] = 1'b1;
+      reset_at = cycle;
+      ctx_reset_req[1] <= 1'b1;
+      @(posedge clk);
+      ctx_reset_req[1] <= 1'b0;
+      wait_state(1, CTX_DRAINING, 10);
+      wait_state(1, CTX_RUNNING, 1500000);
+      if (unread[1] == 1) fail("the drain of context 1 completed with no pack job");
+      if (dut.ctx_empty[1] !== 1'b1) fail("context 1 completed its drain holding a segment");
+      $display("full-ring drain: context 1 drained in %0d clocks with its ring never read, %0d pack jobs issued without room",
+               cycle - reset_at, next_pack_seg[1] - packed_before);
+      ring_held[1] = 1'b0;
+      unread[1] = 0;
+      stop_ingest[1] = 1'b0;
+    end
+
     // Twice, context 2 runs empty and then opens two segments back to back
     // on the pair offer.
     for (int round = 0; round < 2; round++) begin
@@ -1181,6 +1302,11 @@ module tb_sched;
              early_allocations, early_area_allocations);
     if (early_area_allocations == 0)
       fail("no segment with an area stop was allocated before its last lane result");
+    $display(
+        "lane choice: %0d groups held for a fitting lane, %0d until one fitted, %0d for their estimate, longest %0d clocks",
+        holds_fit + holds_expired, holds_fit, holds_expired, holds_longest);
+    if (holds_fit == 0 || holds_expired == 0)
+      missed.push_back("lane choice: no hold ended by a fitting lane, or none by its estimate");
     if (worst > 0.05) missed.push_back($sformatf("fair share error %0.3f above 0.05", worst));
     if (missed.size() > 0) begin
       foreach (missed[m]) $display("MISSED: %s", missed[m]);
