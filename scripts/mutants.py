@@ -15,7 +15,11 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = Path(os.environ.get("MUTANT_TABLE", ROOT / "dv/mutants/table.tsv"))
 UNITS = Path(os.environ.get("MUTANT_UNITS", ROOT / "dv/mutants/units.list"))
-FIELDS = ["id", "unit", "file", "line", "kind", "test", "seed", "old", "new", "waiver"]
+FIELDS = ["id", "unit", "file", "line", "kind", "test", "seed", "args", "old", "new", "waiver"]
+TIMES = ROOT / "build" / "mutants" / "times"
+# how far a row's line may have moved when its text occurs more than once
+DRIFT = 200
+FAILURE = re.compile(r"^TEST FAILED|%Error|Assertion failed|assertion .* failed", re.M)
 
 # fixed operator list: (pattern, replacement); <= is left alone because it is
 # mostly the nonblocking assignment
@@ -63,9 +67,13 @@ def mutate(text, pattern, repl):
 def read_table():
     rows = []
     if TABLE.exists():
-        for line in TABLE.read_text().splitlines()[1:]:
+        lines = TABLE.read_text().splitlines()
+        header = lines[0].split("\t")
+        for line in lines[1:]:
             if line.strip():
-                rows.append(dict(zip(FIELDS, line.split("\t"))))
+                row = dict.fromkeys(FIELDS, "")
+                row.update(zip(header, line.split("\t")))
+                rows.append(row)
     return rows
 
 
@@ -117,22 +125,42 @@ def draw(args):
             new = mutate(text, pattern, repl)
             name, seed = test.split(":")
             rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": file, "line": number,
-                         "kind": kind, "test": name, "seed": seed, "old": text.strip(),
+                         "kind": kind, "test": name, "seed": seed, "args": "", "old": text.strip(),
                          "new": new.strip(), "waiver": ""})
             next_id += 1
     write_table(rows)
     print(f"table: {len(rows)} rows")
 
 
+def same_text(a, b):
+    return a.split() == b.split()
+
+
+def find_line(row, lines):
+    """Index of the row's old text in lines, or None if it is gone."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and same_text(lines[index], row["old"]):
+        return index
+
+    # The file moved under the row. A text found once is followed anywhere.
+    # Lines such as "if (!rst_ni) begin" occur more than once, so then the
+    # copy nearest the recorded line is taken, within DRIFT lines of it.
+    found = [i for i, text in enumerate(lines) if same_text(text, row["old"])]
+    if len(found) == 1:
+        return found[0]
+    found = [i for i in found if abs(i - index) <= DRIFT]
+    if not found:
+        return None
+    nearest = min(abs(i - index) for i in found)
+    closest = [i for i in found if abs(i - index) == nearest]
+    return closest[0] if len(closest) == 1 else None
+
+
 def apply_row(row, lines):
     """The file's lines with the row's fault in place, or None if its line is gone."""
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # the file moved under the row: follow the line if it is still there once
-        found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(found) != 1:
-            return None
-        index = found[0]
+    index = find_line(row, lines)
+    if index is None:
+        return None
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     return lines[:index] + [indent + row["new"]] + lines[index + 1:]
 
@@ -147,33 +175,56 @@ def write_vectors(test, seed):
     return out
 
 
+def label(row):
+    """The row's run as scripts/run_tests.sh names it, e.g. pack.1.archive."""
+    text = " ".join(x for x in (row["test"], row["seed"], row["args"]) if x)
+    return re.sub(r"[ +=]", ".", text.replace("+test=", "").strip())
+
+
+def known_failures():
+    path = ROOT / "dv/known_failures.list"
+    if not path.exists():
+        return set()
+    return {x.split()[0] for x in path.read_text().splitlines() if x.strip() and not x.startswith("#")}
+
+
 def run_one(row, vectors):
     start = time.monotonic()
-    row, status = run_mutant(row, vectors)
-    return row, status, time.monotonic() - start
+    row, status, run_seconds, reason = run_mutant(row, vectors)
+    return row, status, time.monotonic() - start, run_seconds, reason
 
 
 def run_mutant(row, vectors):
+    """Status, seconds of the run alone, and the first failure line of the row's run."""
     work = ROOT / "build" / "mutants" / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", work / "rtl")
     target = work / row["file"]
     lines = apply_row(row, target.read_text().splitlines())
     if lines is None:
-        return row, "line gone"
+        return row, "line gone", 0.0, ""
     target.write_text("\n".join(lines) + "\n")
-    env = dict(os.environ, RTL_DIR=str(work / "rtl"), BUILD_DIR=str(work / "build"))
+    env = dict(os.environ, RTL_DIR=str(work / "rtl"), BUILD_DIR=str(work / "build"),
+               RUN_DIR=str(work / "run"), SIM_ARGS=row["args"])
     command = [str(ROOT / "scripts/run_unit.sh"), row["test"], row["seed"]]
     build = subprocess.run(command, cwd=ROOT, env=dict(env, BUILD_ONLY="1"),
                            capture_output=True, text=True)
-    if "BUILD FAILED" in build.stdout:
-        return row, "no build"
+    if build.returncode != 0 or "BUILD FAILED" in build.stdout:
+        return row, "no build", 0.0, ""
 
     # a bench whose vectors could not be written shared writes its own
     if vectors is not None and vectors.exception() is None:
         env["VECTORS"] = str(vectors.result())
+    start = time.monotonic()
     result = subprocess.run(command, cwd=ROOT, env=env, capture_output=True, text=True)
-    return row, "killed" if result.returncode != 0 else "survived"
+    seconds = time.monotonic() - start
+    log = work / "run" / "run.log"
+    text = log.read_text(errors="replace") if log.exists() else result.stdout
+    failure = FAILURE.search(text)
+    reason = text[failure.start():].splitlines()[0] if failure else ""
+    if result.returncode != 0 and not reason:
+        reason = (result.stdout.strip().splitlines() or ["no output"])[-1]
+    return row, "killed" if result.returncode != 0 else "survived", seconds, reason.strip()
 
 
 def proof_in_formal(row):
@@ -194,14 +245,15 @@ def proof_in_formal(row):
     return match.group(1)
 
 
-def bench_order():
-    """Position of each plain "bench seed" run in dv/tests.list, which lists the longest first."""
-    order = {}
-    lines = (ROOT / "dv/tests.list").read_text().splitlines()
-    for fields in (x.split() for x in lines if x.strip() and not x.lstrip().startswith("#")):
-        if len(fields) == 2:
-            order.setdefault(tuple(fields), len(order))
-    return order
+def recorded_times():
+    """Seconds each row took in the last run here."""
+    times = {}
+    if TIMES.exists():
+        for line in TIMES.read_text().splitlines():
+            fields = line.split()
+            if len(fields) == 2:
+                times[fields[0]] = float(fields[1])
+    return times
 
 
 def run(args):
@@ -209,20 +261,43 @@ def run(args):
     if UNITS.exists():
         enabled = {x.split()[0] for x in UNITS.read_text().splitlines() if x.strip() and not x.startswith("#")}
     rows = [r for r in read_table() if r["unit"] in enabled]
-    # the rows of the longest benches start first
-    order = bench_order()
-    rows.sort(key=lambda r: order.get((r["test"], r["seed"]), len(order)))
+    if args.rows:
+        rows = [r for r in read_table() if r["id"] in args.rows]
+        missing = set(args.rows) - {r["id"] for r in rows}
+        if missing:
+            print(f"mutants: no row {' '.join(sorted(missing))}")
+            return 1
+
+    # One row of each bench goes first, the bench whose rows took longest in
+    # the last run here ahead (table order without times), then the second row
+    # of each, and so on. The later rows of a bench then build mostly from the
+    # objects that ccache kept of the first.
+    times = recorded_times()
+    benches = {}
+    for row in rows:
+        benches.setdefault(row["test"], []).append(row)
+    groups = sorted(benches.values(), key=lambda g: -max(times.get(r["id"], float("inf")) for r in g))
+    rows = [g[i] for i in range(max(map(len, groups), default=0)) for g in groups if i < len(g)]
     counts = {"killed": 0, "survived": 0, "proved": 0, "waived": 0, "known issue": 0,
-              "no build": 0, "line gone": 0}
+              "no build": 0, "line gone": 0, "failing test": 0}
+
+    # a run that fails on the RTL as it is kills nothing
+    failing = known_failures()
+    for row in [r for r in rows if label(r) in failing]:
+        counts["failing test"] += 1
+        print(f"{row['id']} {row['unit']:9} {label(row)} is listed in dv/known_failures.list")
+    rows = [r for r in rows if label(r) not in failing]
+
     # Every row of a bench with gen.py runs the same stimulus, so it is written
     # once, on a thread beside the rows, while their first builds run.
-    keys = sorted({(r["test"], r["seed"]) for r in rows if (ROOT / "dv/unit" / r["test"] / "gen.py").exists()},
-                  key=lambda k: order.get(k, len(order)))
+    keys = list(dict.fromkeys((r["test"], r["seed"]) for r in rows
+                              if (ROOT / "dv/unit" / r["test"] / "gen.py").exists()))
     writer = concurrent.futures.ThreadPoolExecutor(1)
     vectors = {k: writer.submit(write_vectors, *k) for k in keys}
     with concurrent.futures.ThreadPoolExecutor(args.j) as pool:
         results = pool.map(lambda r: run_one(r, vectors.get((r["test"], r["seed"]))), rows)
-        for row, status, seconds in results:
+        for row, status, seconds, run_seconds, reason in results:
+            times[row["id"]] = seconds
             # a waiver says why a survivor is accepted: "proved equivalent: ..."
             # for a fault whose equivalence proof runs in make formal,
             # "equivalent: ..." for a fault shown to change nothing by other
@@ -235,9 +310,15 @@ def run(args):
             elif status == "survived" and row["waiver"].startswith("known issue"):
                 status = "known issue"
             counts[status] += 1
-            print(f"{row['id']} {row['unit']:9} {row['test']:10} {status} in {seconds:.0f} s"
-                  + (f" ({row['waiver']})" if status in ("proved", "waived", "known issue") else ""))
-    bad = counts["survived"] + counts["no build"] + counts["line gone"]
+            test = " ".join(x for x in (row["test"], row["seed"], row["args"]) if x)
+            detail = f" ({row['waiver']})" if status in ("proved", "waived", "known issue") else ""
+            if status == "killed":
+                detail = f": {reason[:120]}"
+            print(f"{row['id']} {row['unit']:9} {test:32} {status} in {seconds:.0f} s"
+                  f" (run {run_seconds:.0f} s){detail}", flush=True)
+    TIMES.parent.mkdir(parents=True, exist_ok=True)
+    TIMES.write_text("".join(f"{k} {v:.0f}\n" for k, v in sorted(times.items())))
+    bad = counts["survived"] + counts["no build"] + counts["line gone"] + counts["failing test"]
     if counts["waived"] > 2:
         print("mutants: more than two rows waived as equivalent")
         bad += counts["waived"] - 2
@@ -283,6 +364,7 @@ def main():
     d.add_argument("--control-first", action="store_true", help="an odd row goes to control logic")
     r = sub.add_parser("run")
     r.add_argument("-j", type=int, default=4)
+    r.add_argument("rows", nargs="*", help="row ids, every row of units.list if none")
     a = sub.add_parser("apply")
     a.add_argument("id")
     a.add_argument("source")
