@@ -13,8 +13,11 @@ def round_trip(data, config):
 
 @pytest.mark.parametrize('bands', [1, 3, 8, 31, 200, 242])
 def test_lossless_every_level(bands):
-    width = 16 if bands < 100 else 8
-    data = cube.generate(bands, 8, width, bands, noise=2.0)
+    # The cubes of 200 and 242 bands take two lines, folded to eight coded
+    # rows, because at eight lines their quality-progression codewords took
+    # 164 s. The smaller cubes cover every level pair at eight lines.
+    width, lines = (16, 8) if bands < 100 else (8, 2)
+    data = cube.generate(bands, lines, width, bands, noise=2.0)
     for ls in range(legal_levels(bands) + 1):
         for lxy in range(4):
             progression = 'resolution' if (ls + lxy) % 2 == 0 else 'quality'
