@@ -217,19 +217,19 @@ feature not built, or a weakness found by reading or by a probe.
 | a lane's next group waits for the previous one | not measured on its own | the mqc takes the next start only once the flush is resolved, and the next group's first cutoff waits for the close stage. Detail chunks at Ls 1 and 2 and LL chunks past band 0 wait for the chunk before them to leave the walker's read stage | read from the RTL |
 | on-chip RAM above the planned sizes | 1.24 Mbit in ith_hdwt, 2.65 Mbit in ith_vdwt, 1.52 Mbit per lane in ith_bpc, 0.41 Mbit in ith_rda, about 0.28 Mbit of BIL staging in ith_ingest | the arrays are sized for the largest geometry at four contexts and eight lanes, each with its reason in `syn/README.md` (RAM inventory) | local Yosys elaboration (`syn/README.md`, RAM inventory) |
 | whole payload top timing margin before layout | +33.5 ps (+41.5 ps after sizing) against the 174 ps that wires will take | the worst path runs from an ith_bpc lane into its coder, after sizing in the hull of ith_rda, and the top has not been laid out | `make synth-top` |
-| `ith_archive_top` not synthesized | stopped by the kernel after 1 h 51 min at 9.6 GB | the coarse passes need more memory than the shared machine had, and it has not been run again | `make synth-top` |
+| `ith_archive_top` fails setup | -689.7 ps after sizing with 29 failing endpoints (-4,619.8 ps and 2,549 before), 2,844,151 cells | the room compare of ith_sched takes the free space of all eight contexts' job buffers in one clock and needs a register stage (`syn/README.md`) | `make synth-top` |
 | four units pass alone inside the wire margin | ith_pack +143.9 ps, ith_ingest +66.1 ps (+440.9 ps after sizing), ith_sched +141.2 ps, ith_rda +71.1 ps | each margin is less than the 10% of the period (174 ps) that wires will take | `make synth-ith_UNIT` |
 | ith_rda flat synthesis on this version | -22.9 ps at 18 endpoints in its hull | abc results swing by about 40 ps from run to run, more than the +71.1 ps of the unit's own run | `make synth-ith_rda` |
 | ith_bpc alone not synthesized after its close stage | last figure +194 ps, from before the close stage | the unit run was not repeated after that change, and the whole top that includes it meets setup | `make synth-ith_bpc`, not run |
 | layout covers ith_csr and ith_mqc whole | nine sub-unit runs pass to the end (ith_mem's firewall limits, four stages of ith_pack, two of ith_rda, one of ith_treeprep, one level of ith_specdwt) | larger blocks are laid out by sub-unit, so no block past ith_csr and ith_mqc is covered whole and the logic each block keeps in its own module is in no run | local runs of `scripts/pnr.sh` with the settings of `make pnr` |
-| `ith_pack_read` fails hold | -6.1 ps at BC | the extracted wires of the final report are slower than the estimates the hold repair saw. A hold margin in that repair has not been tried | as above |
+| `ith_pack_read` fails hold | -6.1 ps at BC | the extracted wires of the final report are slower than the estimates the hold repair saw. The repairs now aim 20 ps above zero (`HOLD_SLACK_MARGIN`), and no run has been made with it | as above |
 | `ith_pack_walk` fails in clock tree synthesis | 248 cells not placed after 3,705 hold buffers | laid out with the old 2 um macro halo, and detailed placement could not legalize the hold buffers among its 48 macros | as above |
 | `ith_rda_fin` and `ith_pack_plan` fail setup after global routing | -239.3 ps and -40.8 ps | each path crosses a boundary that the block joins without a register, so the 20% port budget on each side does not hold | as above |
 | ith_treeprep_map, ith_rda_hull and ith_vdwt_write have no legal layout size | 63,068, 48,822 and 74,485 cells against 40,000 | their RTL needs to be split | as above |
-| `rst_ni` misses recovery at WC after global routing | ith_ingest -16.0 ps, ith_jobq -3.3 ps | port delays are referred to the ideal clock edge while the clock reaches flops 150 to 200 ps and macros up to 543 ps later, so every input needs a chain of hold buffers (3,000 to 8,000 a unit) | as above |
-| layout runs not made by `make pnr` in one go | every layout figure above | they were made from copies of the repository with the flow's targets in two steps, to fit the memory of the shared machine | as above |
+| `rst_ni` misses recovery at WC after global routing | ith_ingest -16.0 ps, ith_jobq -3.3 ps | the port delays of those runs were referred to the ideal clock edge. They are now referred to a virtual clock with the tree's latency, `rst_ni` included, and no layout run has been made on these constraints | as above |
+| no layout run on the current constraints | every layout figure above is from the earlier constraints | the runs were made from copies of the repository with the flow's targets in two steps. `make pnr` now takes a subset (`PNR_RUNS`) and its list holds one run per unit or sub-unit, and none of it has been run yet | `make pnr`, not run |
 | gate-level check on a reduced top only | `make gate` passes with two ports, two lanes, W up to 32 and NB up to 16 | the full-size netlist has not been simulated, and even the reduced one runs with each gate as a primitive from its Liberty function, because the vendor cell models would need about 14 GB | `make gate` |
-| the drain of a context RESET can wait on software | found by `top 45 +test=random` (budget 4 MB, ring 24 KB) | its header-only packet needs ring room for the whole budget plus 32 bytes, or an empty ring, as the specification says. A drain packet that needs only 32 bytes is not built | `make test` |
+| `top 1 +test=drain_ring_unread`, `drain_ring_header_room` and `drain_ring_short` | port 0 drains within its bound (2,070, 6,510 and 6,650 cycles against 10,241 and 10,136) with correct packets, but port 1 drops its segment 4 whole while port 0 drains (OVERRUN, DATA1 0x80000000) | an isolation fault between a draining context and a running one, whose cause is not yet found | `make test` |
 | order of CODED_AREA_FULL and BUDGET_STUB in an archive record not compared | no test has a job whose first two entries come from one such segment | the specification leaves the order open and the model's records always put CODED_AREA_FULL first | read from the specification and the model |
 | the CODED_AREA_FULL check is never exercised at the top | the costliest cubes tried take 17.6 to 18.5 bits a coefficient, the worst codeword 0.53 of its area | an area holds 32 bits a coefficient plus 64 bytes and no legal stimulus was found that fills it. The model's tests reach it only with shrunken areas | local runs of the model |
 | proof harnesses leave parts out | every proof unbounded | sched_once drives no drain, context reset or epoch and cuts the outputs that only choose a context or a lane. mem_window and mem_io fix the region and layout fields above bit 14, so an address carry past bit 20 is never exercised (`dv/formal/README.md`) | `make formal`, and a reading of the harnesses |

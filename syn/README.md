@@ -261,9 +261,25 @@ because before clock tree synthesis it means little.
 
 ### ith_archive_top
 
-<!-- ith_archive_top synthesis result: filled in from `make synth-top` -->
+`SYNTH_HIERARCHICAL=1 scripts/synth.sh ith_archive_top` fails setup. Yosys
+and sizing together took 1 h 58 min with a peak of 12.0 GB, with no other
+synthesis or layout on the machine.
 
-Not yet measured on this version.
+| figure | value |
+| --- | --- |
+| cells | 2,844,151, of which 2,489 RAM macros |
+| worst setup slack | -4,619.8 ps, `u_ring_room` `ring_free_o[96]` -> ith_sched `u_room/room_q[4]` |
+| failing setup endpoints | 2,549 |
+| after sizing (`sized.tcl`) | -689.7 ps, `u_ring_room` `ring_free_o[96]` -> ith_sched `u_room/alloc_room_q[5]`, 29 failing endpoints |
+
+After sizing, 16 of the 29 failing endpoints are the room registers of
+ith_sched (`room_q`, `alloc_room_q`), which take the free space of all eight
+contexts' job buffers (`ring_free_o`) in one clock. The payload top has four
+contexts and meets this path. The others are ith_sched's share adjust (-26.2
+ps), the slot counters of ith_vdwt (-19.9 ps to -11.0 ps) and ith_rda's
+segment table from ith_sched's pack pointer (-8.1 ps). The fix is a register
+stage between `ring_free_o` and the room compare. It is not built yet, and the
+run has not been repeated.
 
 ## Layout
 
