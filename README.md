@@ -189,7 +189,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | ith_payload_top synthesized whole | 2,384,164 cells with 1,629 RAM macros; worst setup slack +33.5 ps, +41.5 ps after sizing, no failing endpoint | 0 at 1,739 ps | `make synth-top` (its `ith_payload_top` half) |
 | layout of ith_csr and of one ith_mqc coder at 12 codewords | every net routed, no DRC violation; WC setup +6.0 and +6.7 ps, BC hold +28.8 and +19.6 ps | setup and hold met at both corners | the flow settings of `make pnr`, local runs in two steps |
 | gate-level check | reduced top of 1,242,933 cells synthesized in 25 minutes, both packet cases equal to the model's, reset X checks of ith_csr, ith_ingest and ith_mem pass; 57 minutes in all | pass | `make gate` |
-| CI time | 2,919 s (test step 2,771 s with 449 runs passed and 10 failed as listed, the model's tests 737 s) | half an hour | local `.ci/run` |
+| CI time | 1,578 s wall, 12,111 s CPU (test step 1,578 s with 454 runs passed and 8 failed as listed, the model's tests 350 s, 31 mutant rows) | half an hour | local `.ci/run` |
 
 We read target 4 as "at most 2% worse than the float64 model". The fixed-point
 path lands below the float64 MAD in most seeds, which a two-sided reading would
@@ -229,9 +229,8 @@ feature not built, or a weakness found by reading or by a probe.
 | `rst_ni` misses recovery at WC after global routing | ith_ingest -16.0 ps, ith_jobq -3.3 ps | the port delays of those runs were referred to the ideal clock edge. They are now referred to a virtual clock with the tree's latency, `rst_ni` included, and no layout run has been made on these constraints | as above |
 | no layout run on the current constraints | every layout figure above is from the earlier constraints | the runs were made from copies of the repository with the flow's targets in two steps. `make pnr` now takes a subset (`PNR_RUNS`) and its list holds one run per unit or sub-unit, and none of it has been run yet | `make pnr`, not run |
 | gate-level check on a reduced top only | `make gate` passes with two ports, two lanes, W up to 32 and NB up to 16 | the full-size netlist has not been simulated, and even the reduced one runs with each gate as a primitive from its Liberty function, because the vendor cell models would need about 14 GB | `make gate` |
-| `top 1 +test=drain_ring_unread`, `drain_ring_header_room` and `drain_ring_short` | port 0 drains within its bound (2,070, 6,510 and 6,650 cycles against 10,241 and 10,136) with correct packets, but port 1 drops its segment 4 whole while port 0 drains (OVERRUN, DATA1 0x80000000) | an isolation fault between a draining context and a running one, whose cause is not yet found | `make test` |
+| `top 1 +test=drain_ring_unread`, `drain_ring_header_room`, `drain_ring_short`, `open_race_reset` and `reset_at_segment_start` | port 0 drains within its bound (2,070, 6,510 and 6,650 cycles against 10,241 and 10,136) with correct packets, but port 1 drops its segment 4 whole while port 0 drains (OVERRUN, DATA1 0x80000000) | an isolation fault between a draining context and a running one, whose cause is not yet found | `make test` |
 | order of CODED_AREA_FULL and BUDGET_STUB in an archive record not compared | no test has a job whose first two entries come from one such segment | the specification leaves the order open and the model's records always put CODED_AREA_FULL first | read from the specification and the model |
 | the CODED_AREA_FULL check is never exercised at the top | the costliest cubes tried take 17.6 to 18.5 bits a coefficient, the worst codeword 0.53 of its area | an area holds 32 bits a coefficient plus 64 bytes and no legal stimulus was found that fills it. The model's tests reach it only with shrunken areas | local runs of the model |
 | proof harnesses leave parts out | every proof unbounded | sched_once drives no drain, context reset or epoch and cuts the outputs that only choose a context or a lane. mem_window and mem_io fix the region and layout fields above bit 14, so an address carry past bit 20 is never exercised (`dv/formal/README.md`) | `make formal`, and a reading of the harnesses |
-| CI misses half an hour on a loaded machine | 2,919 s at a load of about 20 on eight cores | the machine was shared with layout runs and the sizing of the whole top | local `.ci/run` |
 | shared modules below 90% coverage | 61.8% of lines and 64.2% of branches | no run reaches 101 points of `ith_lift_step` (which holds the carry-save tree of ith_specdwt) and 9 of the flush of `ith_fifo_ram`, while the totals still meet 90% | `make test COVERAGE=1` (local `.ci/run`) |
