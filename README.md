@@ -202,7 +202,6 @@ feature not built, or a weakness found by reading or by a probe.
 
 | issue | figure | reason | measured by |
 | --- | --- | --- | --- |
-| `top 1 +test=streams_sustained_lossless` fails its latency band | latency of the last four segments 1.151 (port 1) and 1.246 (port 2) of segments 3 to 6, with 0.496 samples a clock coded | a group takes the first lane whose second bank frees, however much that lane still has queued, and in 24 of the 48 segments the group coded last waited more than 10,000 cycles in a bank while lanes code only 50% to 60% of the cycles | `make test`, and a local run with `+group_trace` for the waits |
 | `top 1 +test=streams_sustained` passes its band with little margin | port 1's latency swings between about 24,000 and 36,000 cycles from segment to segment | the same lane choice, so a small change of timing anywhere can move a four-segment mean by more than 5% | `make test` |
 | `top 1 +test=streams_97_2bpppb_rate_cap` drops a segment (target 1) | port 0 (NB 1) drops segment 3 in strict share at BIN_CAP 2.0, and the lending twin passes at 0.796 end to end | the stream has no free segment slot when the segment starts. The drop is numbered, logged and counted, and every packet written equals the model's | `make test` |
 | four streams end to end at BIN_CAP 8.0 | 0.603 samples a clock from the first beat to the last packet (`streams_97_2bpppb`) | the lanes are bin-bound at that cap, as the specification allows | `make test` |
