@@ -84,7 +84,7 @@ beat that does not fit the input FIFO         dropped and counted; the segment i
                                               segment
 start of line before the line is complete     the rest of the line is filled with 0x8000,
 (short line)                                  counted and flagged; the segment continues
-beats past the end of a line (long line)      dropped and counted as short line
+beats past the end of a line (long line)      dropped, counted and flagged as a short line
 no beat for LINE_TIMEOUT cycles inside an     closed as partial at the last complete line
 open segment (dropout)                        (dropout)
 start of segment while a segment is open      the open one is closed as partial at its last
@@ -191,8 +191,9 @@ waits for every response (below).
 Register map
 ------------
 
-All registers are 32 bits. Reserved bits read as zero and ignore writes. An
-access to an unmapped address returns OKAY and reads zero. The AXI4-Lite port
+All registers are 32 bits. Reserved bits read as zero and ignore writes. Writes
+honour WSTRB: a byte whose strobe is low keeps its value. An access to an
+unmapped address returns OKAY and reads zero. The AXI4-Lite port
 accepts one read and one write at a time; a read and a write that arrive in the
 same cycle are both accepted, and the read returns the value before the write.
 
@@ -277,6 +278,20 @@ STUCK_BAND) are written to a shadow set. A write of 1 to COMMIT copies the whole
 shadow set to the committed set in one cycle, and every segment latches the
 committed set, as a whole, at its first beat. A segment therefore never sees half
 of an update. Enabling a context also commits the shadow set.
+
+Enable latency. An enable lays out the work region first, so the context
+reads disabled after the ENABLE write, and its port drops beats without
+counting them, until the layout is done. Counting the clock of the write's
+handshake (the later of its AW and W handshakes) as clock 0, a context enabled
+alone reads running, or halted when its check fails, from clock 26 on, and
+its port counts the beats it takes from that clock. The layout calculator is
+shared by the contexts, and in the archive variant by the job starts, and runs
+one layout at a time in 20 clocks, the lowest context index first. Each layout
+that runs ahead of the context's own adds 20 clocks, so a payload context
+reads running by clock 86 at the latest (four contexts enabled together), and
+an archive context by clock 186 (eight contexts and a job start). Software
+that sends beats only after a STATUS read has returned running loses none of
+them.
 
 Configuration check at enable. The context enters the halted state with
 "configuration invalid" set and an error entry when ``Ls > min(5, floor(log2
@@ -697,7 +712,9 @@ the packet numbers of the context keep no gap.
 rst_ni resets every register, counter and pointer. No port accepts a transfer
 while it is asserted, nor in the two cycles after its release (three for the
 sensor ports and the register port), and the first transfer after that is
-accepted normally.
+accepted normally. rst_ni also resets the AXI4-Lite slave, which drops a
+response in flight, so the host's master and its interconnect port must be
+reset with it or have no access in flight when it is asserted.
 
 Shared engines
 --------------
@@ -1064,9 +1081,11 @@ word fields
 ==== ==========================================================================
 8    [7:0] status (below), [11:8] error code of the job's first error entry, 0
      if none, [31] 1 (record written)
-9    bytes written to the job buffer, up to the first packet with a refused write
+9    bytes written to the job buffer, each packet with its padding to 32 bytes,
+     up to the first packet with a refused write
 10   packets written, up to the first packet with a refused write
-11   [7:0] OR of the flags bytes of the job's packets
+11   [7:0] OR of the flags bytes of the job's packets, also of those not written
+     for want of space
 12   tag (word 7)
 13   [15:0] failed checks of a refused descriptor (below), 0 otherwise
 14   0
@@ -1235,8 +1254,9 @@ and Q_TAIL 2, Q_SKIPPED grows by 2 and Q_HEAD becomes 2.
 A context RESET (CTRL[1]) during a job ends the job with status ABORTED and
 what it wrote so far, moves ``Q_HEAD`` past it, and the queue goes on with the
 next entry once the drain is complete, skipping none of the pending entries.
-For this rule a job runs from the cycle in which its queue hands the job start
-to csr. A RESET between that cycle and csr's answer thus ends the job as
+A job whose last packet was written before the RESET took effect ends DONE,
+and its word 8 may then name the RESET_DRAIN entry. For this rule a job runs
+from the cycle in which its queue hands the job start to csr. A RESET between that cycle and csr's answer thus ends the job as
 ABORTED with nothing read or written, even when the drain is over before the
 answer comes. A queue hands a start to csr only while its context is running,
 so a RESET before that point only delays the job.
@@ -1269,6 +1289,14 @@ two queues at the memory master or an engine as two payload contexts: weighted, 
 
 Meeting requests
 ----------------
+
+A register write reaches the sensor ports after a fixed number of clocks.
+Counting the clock of the write's handshake (the later of its AW and W
+handshakes) as clock 0, a COMMIT applies to a first beat that the port takes
+in clock 3 or later, a context RESET to beats taken in clock 4 or later, and
+a disable (CTRL[0] written with 0) to beats taken in clock 5 or later. A beat
+taken earlier is framed as if the write had not come. "The same cycle" in the
+table below means clock 2 for a COMMIT and clock 3 for a RESET.
 
 ============================================ ===================================================
 requests that meet                           outcome

@@ -203,7 +203,7 @@ feature not built, or a weakness found by reading or by a probe.
 | issue | figure | reason | measured by |
 | --- | --- | --- | --- |
 | `top 1 +test=streams_sustained` passes its band with little margin | port 1's latency swings between about 24,000 and 36,000 cycles from segment to segment | the same lane choice, so a small change of timing anywhere can move a four-segment mean by more than 5% | `make test` |
-| `top 1 +test=streams_97_2bpppb_rate_cap` drops a segment (target 1) | port 0 (NB 1) drops segment 3 in strict share at BIN_CAP 2.0, and the lending twin passes at 0.796 end to end | the stream has no free segment slot when the segment starts. The drop is numbered, logged and counted, and every packet written equals the model's | `make test` |
+| `top 1 +test=streams_97_2bpppb_rate_cap` drops a segment by design | port 0 (NB 1) drops segment 3 in strict share at BIN_CAP 2.0, and the lending twin passes at 0.796 end to end | this is not a target 1 miss. Its weights 4:8:32:32 lie outside the weight rule (12:17:63:64), and the test expects the drop as the specified outcome of strict share. The twin at the rule's weights (`streams_97_2bpppb_rate_cap_rule`) measures target 1 and drops nothing | `make test` |
 | four streams end to end at BIN_CAP 8.0 | 0.603 samples a clock from the first beat to the last packet (`streams_97_2bpppb`) | the lanes are bin-bound at that cap, as the specification allows | `make test` |
 | `top 1 +test=streams_fault_dropout` (use case 3) | worst 1.304 (port 1 segment 3, 41,762 against 32,021 cycles), mean 1.001 | the rise is in the waits for rda and pack, which take one segment at a time, so a segment that completes then can wait for two packets of other streams | `make test` |
 | `top 1 +test=streams_fault_reset` (use case 3) | worst 1.197 (segment 7, 37,096 against 30,996 cycles), mean 1.015 | the rise is in the transform, which for port 1 ends either about 8,000 or 14,000 cycles after its last beat, and the fault changes which segments get the long one | `make test` |
