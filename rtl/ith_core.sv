@@ -146,6 +146,8 @@ module ith_core
   logic        [NumCtx-1:0]             ctx_seg_pending;
   logic        [NumCtx-1:0]             ctx_halt_req;
   logic        [NumCtx-1:0]             ctx_mem_idle;
+  err_mark_t   [NumCtx-1:0]             rd_mark;
+  err_mark_t   [NumCtx-1:0]             wr_mark;
 
   logic        [NumCtx-1:0][      31:0] ring_write;
   logic        [NumCtx-1:0][      31:0] ring_read;
@@ -442,6 +444,8 @@ module ith_core
       .lane_done_valid_i  (lane_done_valid),
       .lane_done_ready_o  (lane_done_ready),
       .lane_done_i        (lane_done),
+      .rd_mark_i          (rd_mark),
+      .wr_mark_i          (wr_mark),
       .rda_job_valid_o    (rda_job_valid),
       .rda_job_ready_i    (rda_job_ready),
       .rda_job_o          (rda_job),
@@ -881,6 +885,8 @@ module ith_core
       .wr_done_o      (wr_done),
       .wr_err_o       (wr_err),
       .ctx_idle_o     (ctx_mem_idle),
+      .rd_mark_o      (rd_mark),
+      .wr_mark_o      (wr_mark),
       .err_valid_o    (err_valid[ErrMem]),
       .err_ready_i    (err_ready[ErrMem]),
       .err_o          (err[ErrMem]),

@@ -28,6 +28,7 @@ module ith_mem_rd
     output logic       [NumRdClients-1:0]                                           rd_data_valid_o,
     output mem_rdata_t                                                              rd_data_o,
     output logic       [      NumCtx-1:0]                                           busy_o,
+    output err_mark_t  [      NumCtx-1:0]                                           mark_o,
     output logic                                                                    err_valid_o,
     input  logic                                                                    err_ready_i,
     output err_evt_t                                                                err_o,
@@ -55,6 +56,8 @@ module ith_mem_rd
 
   typedef struct packed {
     logic [CtxW-1:0]   ctx;
+    store_e            store;
+    logic [SlotW-1:0]  slot;
     logic              quiet;
     logic [BeatsW-1:0] beats_m1;
   } track_t;
@@ -175,6 +178,8 @@ module ith_mem_rd
     // must not halt the context, so it raises no event here.
     assign track_in = '{
             ctx: head[i].ctx,
+            store: head[i].store,
+            slot: head[i].slot,
             quiet: (head[i].store == STORE_QUEUE),
             beats_m1: head[i].beats_m1
         };
@@ -380,6 +385,44 @@ module ith_mem_rd
   assign rd_data_valid_o = data_valid_q;
   assign rd_data_o = data_q;
 
+  // error marks, in the clock the beat reaches its client
+  logic mark_valid;
+  logic [CtxW-1:0] mark_ctx;
+  err_mark_t mark;
+  err_mark_t [NumCtx-1:0] mark_q;
+
+  always_comb begin
+    mark_valid = 1'b0;
+    mark_ctx = '0;
+    mark = '0;
+    if (r_beat) begin
+      mark_valid = r_error;
+      mark_ctx = r_track.ctx;
+      mark = store_mark(r_track.store, r_track.slot);
+    end else if (local_beat) begin
+      mark_valid = 1'b1;
+      mark_ctx = head[beat_client].ctx;
+      mark = store_mark(head[beat_client].store, head[beat_client].slot);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        mark_q[c] <= (mark_valid && (32'(mark_ctx) == c)) ? mark : '0;
+      end
+    end
+  end
+
+  assign mark_o = mark_q;
+
+  logic [NumCtx-1:0] mark_q_any;
+  for (genvar c = 0; c < NumCtx; c++) begin : g_mark_any
+    assign mark_q_any[c] = (mark_q[c] != '0);
+  end
+
   // R errors cannot wait, so each one sets a flag of its context and the
   // flags are turned into events as the queue has room. Errors of one context
   // that meet before their event is queued give a single event.
@@ -536,6 +579,8 @@ module ith_mem_rd
   `ITH_ASSERT(rid_outstanding, r_beat |-> !track_empty[r_client])
   `ITH_ASSERT(rlast_matches_len, r_beat |-> (r_last_q == (r_count_q[r_client] == r_track.beats_m1)))
   `ITH_ASSERT(data_onehot, $onehot0(rd_data_valid_o))
+  `ITH_ASSERT(mark_with_error_beat, (mark_o != '0) |-> rd_data_o.err && (rd_data_valid_o != '0))
+  `ITH_ASSERT(mark_one_ctx, $onehot0(mark_q_any))
   `ITH_ASSERT(grant_only_checked, (grant & ~(head_valid & head_ok)) == '0)
   `ITH_ASSERT(local_after_earlier, local_beat |-> track_empty[beat_client])
   `ITH_ASSERT(

@@ -32,6 +32,7 @@ module ith_mem_wr
     output logic       [NumWrClients-1:0]                                           wr_done_o,
     output logic       [NumWrClients-1:0]                                           wr_err_o,
     output logic       [      NumCtx-1:0]                                           busy_o,
+    output err_mark_t  [      NumCtx-1:0]                                           mark_o,
     output logic                                                                    err_valid_o,
     input  logic                                                                    err_ready_i,
     output err_evt_t                                                                err_o,
@@ -73,6 +74,12 @@ module ith_mem_wr
     logic [AxiIdW-1:0] id;
     logic [1:0]        resp;
   } bresp_t;
+
+  typedef struct packed {
+    logic [CtxW-1:0]  ctx;
+    store_e           store;
+    logic [SlotW-1:0] slot;
+  } track_t;
 
   // client fronts
   logic [NumClients-1:0] head_valid;
@@ -272,15 +279,17 @@ module ith_mem_wr
   end
 
   // bursts of each client awaiting B
-  logic [NumClients-1:0] track_empty;
-  logic [NumClients-1:0] track_pop;
-  logic [NumClients-1:0][CtxW-1:0] track_ctx;
+  logic   [NumClients-1:0] track_empty;
+  logic   [NumClients-1:0] track_pop;
+  track_t [NumClients-1:0] track_head;
 
   for (genvar i = 0; i < NumClients; i++) begin : g_track
-    logic track_ready;
-    logic track_valid;
+    logic   track_ready;
+    logic   track_valid;
+    track_t track_in;
+    assign track_in = '{ctx: head[i].ctx, store: head[i].store, slot: head[i].slot};
     ith_fifo #(
-        .Width(CtxW),
+        .Width($bits(track_t)),
         .Depth(MaxOutstanding)
     ) u_track (
         .clk_i      (clk_i),
@@ -288,10 +297,10 @@ module ith_mem_wr
         .flush_i    (1'b0),
         .in_valid_i (grant[i]),
         .in_ready_o (track_ready),
-        .in_data_i  (head[i].ctx),
+        .in_data_i  (track_in),
         .out_valid_o(track_valid),
         .out_ready_i(track_pop[i]),
-        .out_data_o (track_ctx[i]),
+        .out_data_o (track_head[i]),
         // verilator lint_off PINCONNECTEMPTY
         // fill level unused, the ready output is enough
         .count_o    ()
@@ -347,7 +356,7 @@ module ith_mem_wr
 
   assign b_known = (b_hit != '0);
   assign b_error = b_head.resp[1];
-  assign b_ctx   = track_ctx[b_client];
+  assign b_ctx   = track_head[b_client].ctx;
 
   logic err_ready;
   logic err_push;
@@ -445,6 +454,31 @@ module ith_mem_wr
 
   assign wr_done_o = done_q;
   assign wr_err_o  = done_err_q;
+
+  // error marks, in the clock of the client's done pulse
+  err_mark_t [NumCtx-1:0] mark_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        err_mark_t mark;
+        mark = '0;
+        for (int unsigned i = 0; i < NumClients; i++) begin
+          if (local_done[i] && (32'(head[i].ctx) == c)) begin
+            mark = mark | store_mark(head[i].store, head[i].slot);
+          end
+        end
+        if (b_go && b_known && b_error && (32'(b_ctx) == c)) begin
+          mark = mark | store_mark(track_head[b_client].store, track_head[b_client].slot);
+        end
+        mark_q[c] <= mark;
+      end
+    end
+  end
+
+  assign mark_o = mark_q;
 
   // error events
   always_comb begin
@@ -609,6 +643,7 @@ module ith_mem_wr
   `ITH_ASSERT(client_wlast_matches, w_take |-> (wr_data_i[order_head.client].last == w_last))
   `ITH_ASSERT(w_count_below_len, w_beats_q <= (AxiLenW + 1)'(BurstBeats - 1))
   `ITH_ASSERT(err_with_done, (wr_err_o & ~wr_done_o) == '0)
+  `ITH_ASSERT(mark_with_err, (mark_o != '0) |-> (wr_err_o != '0))
   `ITH_ASSERT(
       aw_no_4k_cross,
       m_axi_awvalid_o |-> (13'(m_axi_awaddr_o[11:0]) + 13'({aw_beats_m1, 5'd0}) + 13'(BeatBytes)) <= 13'd4096)

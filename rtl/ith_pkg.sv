@@ -507,6 +507,27 @@ package ith_pkg;
     logic                err;
   } mem_rdata_t;
 
+  // Bursts of one context answered with an error in one clock, by the store
+  // slot they addressed: the segment-buffer slot, the coding slot (coefficient
+  // store, coded store and RD table) and any staging burst.
+  typedef struct packed {
+    logic                  stage;
+    logic [(1<<SlotW)-1:0] code;
+    logic [(1<<SlotW)-1:0] segbuf;
+  } err_mark_t;
+
+  function automatic err_mark_t store_mark(input store_e store, input logic [SlotW-1:0] slot);
+    err_mark_t mark;
+    mark = '0;
+    case (store)
+      STORE_SEGBUF: mark.segbuf[slot] = 1'b1;
+      STORE_COEF, STORE_CODED, STORE_RDTAB: mark.code[slot] = 1'b1;
+      STORE_STAGE: mark.stage = 1'b1;
+      default: mark = '0;
+    endcase
+    return mark;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Errors and events
   // ---------------------------------------------------------------------------

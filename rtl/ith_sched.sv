@@ -69,6 +69,10 @@ module ith_sched
     output logic                      lane_done_ready_o,
     input  lane_done_t                lane_done_i,
 
+    // store slots of bursts answered with an error
+    input err_mark_t [NumCtx-1:0] rd_mark_i,
+    input err_mark_t [NumCtx-1:0] wr_mark_i,
+
     // allocation and packing
     output logic                            rda_job_valid_o,
     input  logic                            rda_job_ready_i,
@@ -206,6 +210,8 @@ module ith_sched
       .last_seg_num_o     (last_seg_num),
       .lane_done_valid_i  (lane_done_valid_i && lane_done_ready_o),
       .lane_done_i        (lane_done_i),
+      .rd_mark_i          (rd_mark_i),
+      .wr_mark_i          (wr_mark_i),
       .area_valid_o       (area_err_valid),
       .area_ready_i       (area_err_ready),
       .area_o             (area_err)

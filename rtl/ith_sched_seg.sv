@@ -60,6 +60,10 @@ module ith_sched_seg
     input  logic                           lane_done_valid_i,
     input  lane_done_t                     lane_done_i,
 
+    // store slots of bursts answered with an error
+    input err_mark_t [NumCtx-1:0] rd_mark_i,
+    input err_mark_t [NumCtx-1:0] wr_mark_i,
+
     // packing
     input  logic       [NumCtx-1:0] pack_start_i,
     output logic       [NumCtx-1:0] pack_finish_o,
@@ -77,9 +81,9 @@ module ith_sched_seg
     output logic     [NumCtx-1:0][       23:0] last_seg_num_o,
 
     // coded-area stops
-    output logic                  area_valid_o,
-    input  logic                  area_ready_i,
-    output err_evt_t              area_o
+    output logic     area_valid_o,
+    input  logic     area_ready_i,
+    output err_evt_t area_o
 );
 
   `include "ith_assert.svh"
@@ -237,6 +241,44 @@ module ith_sched_seg
     end
   end
 
+  // Error marks. A burst names the store slot it served, and the record holding
+  // that slot is flagged: a segment-buffer slot from the open until vdwt has
+  // read it, a coding slot from the transform until the packet is written.
+  // Staging lines carry no segment, so a staging mark flags every segment
+  // still on its way to the segment buffer, and every segment the context
+  // opens until it leaves the running state (its drain is then on the way).
+  err_mark_t [NumCtx-1:0] mark;
+  logic [NumCtx-1:0][Records-1:0] hit_segbuf, hit_code, hit_stage;
+  logic [NumCtx-1:0] stage_err_q;
+  logic [NumCtx-1:0] open_err;
+
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) begin
+      mark[c] = rd_mark_i[c] | wr_mark_i[c];
+      open_err[c] = (stage_err_q[c] || mark[c].stage) && (state_i[c] == CTX_RUNNING);
+      for (int r = 0; r < Records; r++) begin
+        seg_rec_t rec;
+        rec = rec_q[c][r];
+        hit_segbuf[c][r] = mark[c].segbuf[rec.buf_slot] &&
+            (rec.stage inside {SEG_RECV, SEG_CLOSED, SEG_FLUSHED, SEG_XFORM});
+        hit_code[c][r] = mark[c].code[rec.code_slot] && rec.has_code_slot &&
+            (rec.stage inside {SEG_XFORM, SEG_XFORMED, SEG_CODE, SEG_CODE_WAIT, SEG_ALLOC,
+                               SEG_PACK_READY, SEG_PACKING});
+        hit_stage[c][r] = mark[c].stage && (rec.stage inside {SEG_RECV, SEG_CLOSED});
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_err_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        stage_err_q[c] <= open_err[c];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_q <= '0;
@@ -270,6 +312,8 @@ module ith_sched_seg
           rec_q[c][open_ptr_q[c]].buf_slot <= seg_open_i.slot;
           rec_q[c][open_ptr_q[c]].has_code_slot <= 1'b0;
           rec_q[c][open_ptr_q[c]].allocated <= 1'b0;
+          rec_q[c][open_ptr_q[c]].flags <= '0;
+          rec_q[c][open_ptr_q[c]].flags.error <= open_err[c];
           buf_busy_q[c][seg_open_i.slot] <= 1'b1;
           open_ptr_q[c] <= open_ptr_q[c] + 1'b1;
         end
@@ -279,6 +323,8 @@ module ith_sched_seg
           rec_q[c][close_ptr_q[c]].stage <= SEG_CLOSED;
           rec_q[c][close_ptr_q[c]].lines <= seg_close_i.lines;
           rec_q[c][close_ptr_q[c]].flags <= seg_close_i.flags;
+          rec_q[c][close_ptr_q[c]].flags.error <= seg_close_i.flags.error ||
+              rec_q[c][close_ptr_q[c]].flags.error;
           rec_q[c][close_ptr_q[c]].sat_count <= seg_close_i.sat_count;
           rec_q[c][close_ptr_q[c]].stuck_count <= seg_close_i.stuck_count;
           close_ptr_q[c] <= close_ptr_q[c] + 1'b1;
@@ -368,6 +414,13 @@ module ith_sched_seg
             code_busy_q[c][rec_q[c][pack_ptr_q[c]].code_slot] <= 1'b0;
           end
           pack_ptr_q[c] <= pack_ptr_q[c] + 1'b1;
+        end
+
+        // error marks, after the close so that neither is lost
+        for (int r = 0; r < Records; r++) begin
+          if (hit_segbuf[c][r] || hit_code[c][r] || hit_stage[c][r]) begin
+            rec_q[c][r].flags.error <= 1'b1;
+          end
         end
       end
     end
@@ -507,6 +560,19 @@ module ith_sched_seg
   `ITH_ASSERT(flush_matches_closed,
               flushed_fire |-> (rec_q[flushed_ctx][flush_ptr_q[flushed_ctx]].stage == SEG_CLOSED))
   `ITH_ASSERT(vdwt_done_expected, vdwt_done_valid_i |-> vdwt_busy_q[vdwt_done_ctx])
+  // every slot mark finds exactly the one segment holding its slot
+  for (genvar c = 0; c < NumCtx; c++) begin : g_mark_check
+    for (genvar s = 0; s < 2; s++) begin : g_slot
+      logic [Records-1:0] segbuf_holders, code_holders;
+      for (genvar r = 0; r < Records; r++) begin : g_rec
+        assign segbuf_holders[r] = hit_segbuf[c][r] && (rec_q[c][r].buf_slot == SlotW'(s));
+        assign code_holders[r]   = hit_code[c][r] && (rec_q[c][r].code_slot == SlotW'(s));
+      end
+      `ITH_ASSERT(segbuf_mark_held,
+                  mark[c].segbuf[s] |-> buf_busy_q[c][s] && $onehot(segbuf_holders))
+      `ITH_ASSERT(code_mark_held, mark[c].code[s] |-> code_busy_q[c][s] && $onehot(code_holders))
+    end
+  end
   `ITH_ASSERT(
       pack_done_expected,
       pack_done_valid_i |-> (rec_q[pack_done_ctx][pack_ptr_q[pack_done_ctx]].stage == SEG_PACKING))
