@@ -13,6 +13,11 @@
 // logged before its pack job, and no other segment either. The lanes report
 // their cutoffs to rda before their results to sched, as the real ones do
 // while the store drains, and rda must be able to start a segment in between.
+// Bursts answered with an error are marked now and then on a segment-buffer
+// slot during reception and on a coding slot at a lane result, and once on
+// staging as context 1 halts: exactly the segments holding those slots, and
+// the one being received at the staging mark, must reach pack with the
+// error flag.
 
 module tb_sched;
   import ith_pkg::*;
@@ -81,6 +86,7 @@ module tb_sched;
   logic [NumCtx-1:0] ring_wait;
   logic [NumCtx-1:0] ctx_draining;
   logic [NumCtx-1:0][31:0] ring_free;
+  err_mark_t [NumCtx-1:0] rd_mark, wr_mark;
 
   // Rings: every ring has room for any packet unless the bench holds its reads,
   // when it takes exactly one unread packet (64 bytes, a budget of 0).
@@ -144,6 +150,8 @@ module tb_sched;
       .lane_done_valid_i(lane_done_valid),
       .lane_done_ready_o(lane_done_ready),
       .lane_done_i(lane_done),
+      .rd_mark_i(rd_mark),
+      .wr_mark_i(wr_mark),
       .rda_job_valid_o(rda_job_valid),
       .rda_job_ready_i(rda_job_ready),
       .rda_job_o(rda_job),
@@ -307,6 +315,7 @@ module tb_sched;
       repeat (3) @(posedge clk);
       lines = 64;
       if (lines_plan[c].size() > 0) lines = lines_plan[c].pop_front();
+      receiving_seg[c] = int'(o.seg_num);
       // receive, unless a drain closes it at once with no lines
       for (int t = 0; t < 200 + $urandom_range(0, 200); t++) begin
         @(posedge clk);
@@ -314,7 +323,9 @@ module tb_sched;
           lines = 0;
           break;
         end
+        if (t == 100 && $urandom_range(0, 5) == 0) mark_segbuf(c, o.slot, int'(o.seg_num));
       end
+      receiving_seg[c] = -1;
       cl = '0;
       cl.ctx = CtxW'(c);
       cl.slot = o.slot;
@@ -323,6 +334,8 @@ module tb_sched;
       cl.flags.reset = (lines == 0) && (ctx_state[c] == CTX_DRAINING);
       if (opened_in != resets) continue;
       close_q.push_back(cl);
+      // a mark may meet the close, or come after it
+      if ($urandom_range(0, 7) == 0) mark_segbuf(c, o.slot, int'(o.seg_num));
       repeat ($urandom_range(5, 40)) @(posedge clk);
       if (opened_in != resets) continue;
       f.ctx  = CtxW'(c);
@@ -330,6 +343,60 @@ module tb_sched;
       flushed_q.push_back(f);
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Error marks of the memory unit, a clock after they are asked for
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int ctx;
+    err_mark_t mark;
+    bit write;
+  } mark_req_t;
+  mark_req_t mark_q[$];
+  // segments that must reach pack with the error flag, and those that may
+  bit err_seg[NumCtx][int];
+  bit err_may[NumCtx][int];
+  bit err_slot[NumCtx][2];
+  int receiving_seg[NumCtx] = '{default: -1};
+  int lane_marks, segbuf_marks, flagged_packets;
+
+  task automatic mark_segbuf(input int c, input logic [SlotW-1:0] slot, input int seg);
+    mark_req_t m;
+    m.ctx = c;
+    m.mark = '0;
+    m.mark.segbuf[slot] = 1'b1;
+    m.write = $urandom_range(0, 1);
+    mark_q.push_back(m);
+    err_seg[c][seg] = 1'b1;
+    segbuf_marks++;
+  endtask
+
+  always @(posedge clk) begin
+    rd_mark <= '0;
+    wr_mark <= '0;
+    if (!rst_n) begin
+      mark_q.delete();
+    end else begin
+      // one lane result in 400 marks its coding slot, as a failed coded-store write
+      if (lane_done_valid && (lane_reports[lane_done.ctx] % 400 == 77)) begin
+        mark_req_t m;
+        m.ctx = int'(lane_done.ctx);
+        m.mark = '0;
+        m.mark.code[lane_done.slot] = 1'b1;
+        m.write = 1'b1;
+        mark_q.push_back(m);
+        err_slot[lane_done.ctx][lane_done.slot] = 1'b1;
+        lane_marks++;
+      end
+      while (mark_q.size() > 0) begin
+        mark_req_t m;
+        m = mark_q.pop_front();
+        if (m.write) wr_mark[m.ctx] <= wr_mark[m.ctx] | m.mark;
+        else rd_mark[m.ctx] <= rd_mark[m.ctx] | m.mark;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // vdwt model
@@ -580,6 +647,20 @@ module tb_sched;
                next_pack_seg[pack_job.ctx]
                ));
         next_pack_seg[pack_job.ctx]++;
+        begin
+          int key;
+          bit expect_err;
+          key = int'(pack_job.seg_num);
+          expect_err = err_seg[pack_job.ctx].exists(key) ||
+              (pack_job.lines != '0 && err_slot[pack_job.ctx][pack_job.slot]);
+          if (pack_job.flags.error != expect_err && !err_may[pack_job.ctx].exists(key))
+            fail($sformatf("context %0d segment %0d (%0d lines): error flag %0d, expected %0d",
+                           pack_job.ctx, key, pack_job.lines, pack_job.flags.error, expect_err));
+          if (pack_job.flags.error) flagged_packets++;
+          err_seg[pack_job.ctx].delete(key);
+          err_may[pack_job.ctx].delete(key);
+          if (pack_job.lines != '0) err_slot[pack_job.ctx][pack_job.slot] = 1'b0;
+        end
         if (pack_job.lines != '0) begin
           int key, stops;
           key = int'(pack_job.seg_num);
@@ -1030,7 +1111,21 @@ module tb_sched;
     wait_state(2, CTX_RUNNING, 1500000);
     $display("context 2 drained and running again, %0d packets", packed_count[2]);
 
-    // halt of context 1, then resume
+    // Halt of context 1 on a staging error, then resume. The segment being
+    // received must keep the flag on its header-only packet; the older ones
+    // still on their way to the segment buffer may have it.
+    for (int t = 0; t < 100000 && receiving_seg[1] < 0; t++) @(posedge clk);
+    if (receiving_seg[1] < 0) fail("context 1 receives no segment");
+    begin
+      mark_req_t m;
+      m.ctx = 1;
+      m.mark = '0;
+      m.mark.stage = 1'b1;
+      m.write = 1'b1;
+      mark_q.push_back(m);
+      err_seg[1][receiving_seg[1]] = 1'b1;
+      for (int seg = next_pack_seg[1]; seg < receiving_seg[1]; seg++) err_may[1][seg] = 1'b1;
+    end
     ctx_halt_req[1] <= 1'b1;
     @(posedge clk);
     ctx_halt_req[1] <= 1'b0;
@@ -1091,6 +1186,9 @@ module tb_sched;
       next_pack_seg[c] = 0;
       group_seen[c][0].delete();
       group_seen[c][1].delete();
+      err_seg[c].delete();
+      err_may[c].delete();
+      err_slot[c] = '{0, 0};
     end
     open_q.delete();
     close_q.delete();
@@ -1295,6 +1393,13 @@ module tb_sched;
       $display("late open: context 1 packed segment %0d after its disable", first_seg);
     end
 
+    $display("error marks: %0d on segment-buffer slots, %0d on coding slots, %0d packets flagged",
+             segbuf_marks, lane_marks, flagged_packets);
+    if (segbuf_marks < 3 || lane_marks < 3) fail("too few error marks");
+    foreach (err_seg[c]) begin
+      if (err_seg[c].size() > 0 && ctx_state[c] == CTX_DISABLED)
+        fail($sformatf("context %0d: a marked segment reached no pack job", c));
+    end
     $display("area stops: %0d segments with a stop, each with one CODED_AREA_FULL entry and the truncated flag; %0d segments without, with neither",
              area_segments, plain_segments);
     if (area_segments < 5 || plain_segments < 5) fail("too few segments with and without an area stop");
