@@ -554,6 +554,22 @@ module tb_mem;
     wr_presented[k] = 1'b0;
   endfunction
 
+  // Every error answer marks the store slot of its burst for the scheduler, in
+  // the clock it reaches the client: a segment-buffer slot, a coding slot of
+  // the coefficient store, coded store or RD table, or staging. A request
+  // naming no context of the unit is refused and marks nothing.
+  err_mark_t [NumCtx-1:0] rd_mark_expect, wr_mark_expect;
+  int unsigned marks_seen = 0;
+
+  function automatic err_mark_t expected_mark(mem_req_t req);
+    err_mark_t m;
+    m = '0;
+    if (req.store == STORE_SEGBUF) m.segbuf[req.slot] = 1'b1;
+    if (req.store inside {STORE_COEF, STORE_CODED, STORE_RDTAB}) m.code[req.slot] = 1'b1;
+    if (req.store == STORE_STAGE) m.stage = 1'b1;
+    return m;
+  endfunction
+
   function automatic void check_read_beat(int k);
     txn_t t;
     int unsigned beat;
@@ -568,6 +584,9 @@ module tb_mem;
     end
     if (rd_data.err != (!t.allowed || t.axi_err)) begin
       fail($sformatf("read client %0d %s beat %0d: err %0b", k, describe(t), beat, rd_data.err));
+    end
+    if (rd_data.err && int'(t.req.ctx) < NumCtx) begin
+      rd_mark_expect[t.req.ctx] |= expected_mark(t.req);
     end
     if (t.known[beat]) beats_checked++;
     if (t.known[beat] && rd_data.data !== t.data[beat]) begin
@@ -605,6 +624,9 @@ module tb_mem;
     t = wr_wait[k].pop_front();
     if (wr_err[k] != (!t.allowed || t.axi_err)) begin
       fail($sformatf("write client %0d %s: done err %0b", k, describe(t), wr_err[k]));
+    end
+    if (wr_err[k] && int'(t.req.ctx) < NumCtx) begin
+      wr_mark_expect[t.req.ctx] |= expected_mark(t.req);
     end
     if (!wr_fed.exists(t.serial) || wr_fed[t.serial] != int'(t.req.beats_m1) + 1) begin
       fail($sformatf("write client %0d %s: done before its data was taken", k, describe(t)));
@@ -770,6 +792,8 @@ module tb_mem;
 
       // read clients
       if (!$onehot0(rd_data_valid)) fail("read data to two clients at once");
+      rd_mark_expect = '0;
+      wr_mark_expect = '0;
       for (int k = 0; k < NumRd; k++) begin
         if (rd_data_valid[k]) check_read_beat(k);
         if (rd_req_valid[k] && rd_req_ready[k]) on_read_accept(k);
@@ -826,6 +850,13 @@ module tb_mem;
           end
         end
       end
+
+      // error marks
+      if (rd_mark != rd_mark_expect || wr_mark != wr_mark_expect) begin
+        fail($sformatf("error marks read %h write %h, expected %h and %h", rd_mark, wr_mark,
+                       rd_mark_expect, wr_mark_expect));
+      end
+      if (rd_mark != '0 || wr_mark != '0) marks_seen++;
 
       // error events
       if (mem_err_valid && mem_err_ready) check_event();
@@ -1215,6 +1246,8 @@ module tb_mem;
     if (u_model.protocol_errors != 0) fail("the memory model saw protocol errors");
     $display("memory: %0d words compared, %0d requests completed, %0d refused, %0d AXI errors",
              compared, completed, refused_seen, axi_err_seen);
+    $display("error marks: %0d clocks with a store slot marked", marks_seen);
+    if (marks_seen == 0) fail("no error mark seen");
     $display(
         "reads: %0d beats compared with the scoreboard, grants held %0d cycles for local answers",
         beats_checked, throttle_cycles);

@@ -12,6 +12,7 @@
   logic arvalid, arready, rvalid, rready, rlast;
   logic [AxiDataW-1:0] wdata, rdata;
   logic [AxiStrbW-1:0] wstrb;
+  err_mark_t [NumCtx-1:0] rd_mark, wr_mark;
 
   ith_mem #(
       .NumCtx     (NumCtx),
@@ -36,6 +37,8 @@
       .wr_done_o      (wr_done),
       .wr_err_o       (wr_err),
       .ctx_idle_o     (ctx_mem_idle),
+      .rd_mark_o      (rd_mark),
+      .wr_mark_o      (wr_mark),
       .err_valid_o    (mem_err_valid),
       .err_ready_i    (mem_err_ready),
       .err_o          (mem_err),
