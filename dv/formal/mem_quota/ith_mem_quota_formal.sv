@@ -97,6 +97,8 @@ module ith_mem_quota_formal
       .wr_done_o      (),
       .wr_err_o       (),
       .ctx_idle_o     (),
+      .rd_mark_o      (),
+      .wr_mark_o      (),
       .err_valid_o    (),
       .err_ready_i    (err_ready_i),
       .err_o          (),

@@ -134,6 +134,8 @@ module ith_sched_once_formal
       .lane_done_valid_i  (lane_done_valid_i),
       .lane_done_ready_o  (),
       .lane_done_i        (lane_done),
+      .rd_mark_i          ('0),
+      .wr_mark_i          ('0),
       .rda_job_valid_o    (rda_job_valid),
       .rda_job_ready_i    (rda_job_ready_i),
       .rda_job_o          (rda_job),
