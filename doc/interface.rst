@@ -344,10 +344,10 @@ overflow bit is set until IRQ_PENDING[17] is written with 1.
 word       fields
 ========== ==================================================================
 DATA0      [31:28] code, [26:24] context, [23:0] segment number (low bits, 0
-           for memory errors, which do not know the segment, and the entry
-           index for BAD_DESCRIPTOR). For RESET_DRAIN it is the segment
-           being received when the drain starts, or the last segment opened
-           when none is.
+           for memory errors, whose segments carry the error flag instead,
+           see Errors and drains, and the entry index for BAD_DESCRIPTOR).
+           For RESET_DRAIN it is the segment being received when the drain
+           starts, or the last segment opened when none is.
 DATA1      code specific detail, below
 ========== ==================================================================
 
@@ -603,8 +603,9 @@ one context never changes another context's packets.
 ================================ ====================================================
 event                            action
 ================================ ====================================================
-firewall violation, AXI error    entry logged, the segment flagged (error), the
-response, invalid configuration  context halted through a drain until RESUME
+firewall violation, AXI error    entry logged, the segments of the burst flagged
+response, invalid configuration  (error, below), the context halted through a
+                                 drain until RESUME
 ring lacks room for a packet     the packet waits, the context draws no new work;
                                  upstream overrun then closes its segments as partial
 ring lacks room for a packet of  packet dropped, entry logged, slots freed
@@ -612,6 +613,23 @@ a draining context
 packet can never fit the ring    stub, entry logged, slots freed
 context RESET                    drain (below), entry logged
 ================================ ====================================================
+
+A burst that the firewall refuses or that memory answers with SLVERR or DECERR
+flags the segment holding the store slot it addressed, and that segment's
+packet carries the error flag, whatever else happens to it (a stub, or the
+header-only packet of a drain, keeps the flag too). A segment holds its
+segment-buffer slot (IDs 0 and 1) from its first beat until vdwt has read it,
+and its coding slot in the coefficient store, coded store and RD table (IDs 2
+to 6) from the start of its transform until its packet is written. Staging
+lines are not tied to a segment, so an error on a staging burst (ID 8) flags
+every segment of the context that has opened and is not yet completely in the
+segment buffer when the response arrives, and every segment the context opens
+after it until its drain starts. A cube read of the archive variant (ID 9)
+answered with an error stops the feed of its job at that word, so its samples
+reach no segment. The segment of that word then never completes, and it
+becomes the header-only packet of the halt (it has no packet when it had not
+opened). A failed ring or job-buffer write (ID 7) cannot change the
+packet it carries and flags nothing.
 
 A drain (context reset, or halt) is not a clear. The context stops drawing new
 work and its port drops beats. Segments that were received completely before the
