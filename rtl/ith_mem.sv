@@ -3,7 +3,8 @@
 // and store bases, and issue it on the AXI4 master under a per-context quota
 // with weighted arbitration per direction. The job queues of the archive
 // variant read and write through the input window and the descriptor ring. A refused burst raises a firewall
-// event and is answered locally, so its client never hangs.
+// event and is answered locally, so its client never hangs. Every error answer
+// also marks the store slot of its burst for the scheduler.
 
 module ith_mem
   import ith_pkg::*;

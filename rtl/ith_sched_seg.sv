@@ -6,7 +6,8 @@
 // out here, round robin over the contexts' transform heads. A segment whose
 // lanes reported coded-area stops gets the truncated flag and one
 // CODED_AREA_FULL entry once all its groups are in, and its pack job waits
-// until the log has taken the entry.
+// until the log has taken the entry. A burst answered with an error sets the
+// error flag of the segment holding the store slot it addressed.
 
 module ith_sched_seg
   import ith_pkg::*;
@@ -81,9 +82,9 @@ module ith_sched_seg
     output logic     [NumCtx-1:0][       23:0] last_seg_num_o,
 
     // coded-area stops
-    output logic     area_valid_o,
-    input  logic     area_ready_i,
-    output err_evt_t area_o
+    output logic                  area_valid_o,
+    input  logic                  area_ready_i,
+    output err_evt_t              area_o
 );
 
   `include "ith_assert.svh"
@@ -562,7 +563,7 @@ module ith_sched_seg
   `ITH_ASSERT(vdwt_done_expected, vdwt_done_valid_i |-> vdwt_busy_q[vdwt_done_ctx])
   // every slot mark finds exactly the one segment holding its slot
   for (genvar c = 0; c < NumCtx; c++) begin : g_mark_check
-    for (genvar s = 0; s < 2; s++) begin : g_slot
+    for (genvar s = 0; s < (1 << SlotW); s++) begin : g_slot
       logic [Records-1:0] segbuf_holders, code_holders;
       for (genvar r = 0; r < Records; r++) begin : g_rec
         assign segbuf_holders[r] = hit_segbuf[c][r] && (rec_q[c][r].buf_slot == SlotW'(s));
