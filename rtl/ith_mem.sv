@@ -3,7 +3,8 @@
 // and store bases, and issue it on the AXI4 master under a per-context quota
 // with weighted arbitration per direction. The job queues of the archive
 // variant read and write through the input window and the descriptor ring. A refused burst raises a firewall
-// event and is answered locally, so its client never hangs.
+// event and is answered locally, so its client never hangs. Every error answer
+// also marks the store slot of its burst for the scheduler.
 
 module ith_mem
   import ith_pkg::*;
@@ -36,6 +37,9 @@ module ith_mem
     output logic       [NumWrClients-1:0] wr_done_o,
     output logic       [NumWrClients-1:0] wr_err_o,
     output logic       [      NumCtx-1:0] ctx_idle_o,
+    // store slots of the bursts answered with an error, a clock each
+    output err_mark_t  [      NumCtx-1:0] rd_mark_o,
+    output err_mark_t  [      NumCtx-1:0] wr_mark_o,
     output logic                          err_valid_o,
     input  logic                          err_ready_i,
     output err_evt_t                      err_o,
@@ -212,6 +216,7 @@ module ith_mem
       .rd_data_valid_o(rd_data_valid_o),
       .rd_data_o      (rd_data_o),
       .busy_o         (rd_busy),
+      .mark_o         (rd_mark_o),
       .err_valid_o    (rd_err_valid),
       .err_ready_i    (rd_err_ready),
       .err_o          (rd_err),
@@ -258,6 +263,7 @@ module ith_mem
       .wr_done_o      (wr_done_o),
       .wr_err_o       (wr_err_o),
       .busy_o         (wr_busy),
+      .mark_o         (wr_mark_o),
       .err_valid_o    (wr_err_valid),
       .err_ready_i    (wr_err_ready),
       .err_o          (wr_err),
