@@ -232,7 +232,9 @@ offset name            type fields
 0x00   CTRL            RW   [0] ENABLE, [1] RESET (write 1 to drain the context;
                             reads 1 until the drain completes), [2] RESUME (write
                             1 to leave the halted state, no effect while the
-                            configuration is invalid; reads 0)
+                            configuration is invalid; one written while the
+                            halt's drain is running takes effect when the drain
+                            completes; reads 0)
 0x04   STATUS          RO   [1:0] state (0 disabled, 1 running, 2 draining,
                             3 halted), [2] configuration invalid, [3] waiting for
                             ring space, [7:4] epoch, [8] committed set not yet

@@ -2,6 +2,8 @@
 // halt or a RESET drains it: the epoch moves on, and the context waits until
 // it holds no segment and its memory traffic is idle. A reset drain logs a
 // RESET_DRAIN entry, and a RESET of a halted context drains it the same way.
+// A RESUME that arrives while a halt still drains is held until the context
+// settles.
 // While a context drains, its allocations and packets never wait for ring
 // room, so the drain ends once the work in flight has retired.
 
@@ -60,6 +62,7 @@ module ith_sched_drain
   logic [CtxIdxW-1:0] log_ctx;
   logic [NumCtx-1:0][OpenLagW-1:0] leave_wait_q;
   logic [NumCtx-1:0] settled;
+  logic [NumCtx-1:0] resume_held_q;
 
   // A context that has left the running state stays out of the disabled and
   // running states until every open that ingest made before it saw the change
@@ -83,10 +86,16 @@ module ith_sched_drain
       log_hold_q <= '0;
       log_seg_q <= '0;
       leave_wait_q <= '0;
+      resume_held_q <= '0;
     end else begin
       drain_done_q <= '0;
       for (int c = 0; c < NumCtx; c++) begin
         enable_q[c] <= ctx_enable_i[c];
+        // RESUME is a one-clock pulse. A halted context keeps it until it
+        // leaves the halted state, and drops it with an invalid
+        // configuration, where RESUME has no effect.
+        resume_held_q[c] <= (state_q[c] == CTX_HALTED) && ctx_cfg_ok_i[c] &&
+            (ctx_resume_i[c] || resume_held_q[c]);
         if (state_q[c] == CTX_RUNNING) leave_wait_q[c] <= OpenLagW'(OpenLag);
         else if (leave_wait_q[c] != '0) leave_wait_q[c] <= leave_wait_q[c] - 1'b1;
         if (err_valid_o && err_ready_i && log_ctx == CtxIdxW'(c)) log_reset_q[c] <= 1'b0;
@@ -154,7 +163,7 @@ module ith_sched_drain
               drain_q[c] <= DRAIN_NONE;
               if (!ctx_enable_i[c]) begin
                 state_q[c] <= CTX_DISABLED;
-              end else if (ctx_resume_i[c] && ctx_cfg_ok_i[c]) begin
+              end else if ((ctx_resume_i[c] || resume_held_q[c]) && ctx_cfg_ok_i[c]) begin
                 state_q[c] <= CTX_RUNNING;
               end
             end
@@ -197,6 +206,7 @@ module ith_sched_drain
     // a drain ends only with its context settled, and covers the draining state
     `ITH_ASSERT(drain_ends_settled, $past(draining_o[c]) && !draining_o[c] |-> $past(settled[c]))
     `ITH_ASSERT(draining_state_drains, state_q[c] == CTX_DRAINING |-> draining_o[c])
+    `ITH_ASSERT(resume_held_while_halted, resume_held_q[c] |-> $past(state_q[c] == CTX_HALTED))
     `ITH_ASSERT(leave_after_open_lag,
                 $past(
                     state_q[c]

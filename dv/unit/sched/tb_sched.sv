@@ -4,7 +4,8 @@
 // halts complete, measures the fair share of lane cycles (target 2) in
 // strict-share mode, the idle share of a context without work, one context
 // alone in lending mode, the lane-enable mask, the wait bound, two opens
-// back to back on the pair offer, a RESET of a halted context, the estimate
+// back to back on the pair offer, a RESET of a halted context, a RESUME
+// written while a halt still drains, the estimate
 // after a job start and an open that arrives after its context was disabled.
 // Groups held for a lane that fits must end their hold either on such a lane
 // or after their estimate, and the bench sees both.
@@ -213,7 +214,7 @@ module tb_sched;
     end
   end
   assign ctx_mem_idle = '1;
-  assign ctx_cfg_ok = '1;
+  initial ctx_cfg_ok = '1;
 
   // ---------------------------------------------------------------------------
   // Ingest model: one process per context, events queued onto the shared
@@ -1042,6 +1043,47 @@ module tb_sched;
     ctx_resume[1] <= 1'b0;
     wait_state(1, CTX_RUNNING, 10);
     repeat (20000) @(posedge clk);
+
+    // A RESUME written while the halt still drains takes effect once the
+    // context has settled. One held across a RESET is gone after it, and one
+    // written while the configuration is invalid is dropped.
+    for (int step = 0; step < 3; step++) begin
+      ctx_halt_req[1] <= 1'b1;
+      @(posedge clk);
+      ctx_halt_req[1] <= 1'b0;
+      wait_state(1, CTX_HALTED, 10);
+      repeat (5) @(posedge clk);
+      if (dut.u_drain.settled[1] === 1'b1) fail("context 1 settled before the RESUME under test");
+      if (step == 2) ctx_cfg_ok[1] <= 1'b0;
+      ctx_resume[1] <= 1'b1;
+      @(posedge clk);
+      ctx_resume[1] <= 1'b0;
+      if (step == 1) begin
+        repeat (5) @(posedge clk);
+        ctx_reset_req[1] <= 1'b1;
+        @(posedge clk);
+        ctx_reset_req[1] <= 1'b0;
+        wait_state(1, CTX_DRAINING, 10);
+      end
+      if (step < 2) begin
+        wait_state(1, CTX_RUNNING, 1500000);
+        $display("held resume: context 1 runs again after its drain (case %0d)", step);
+        repeat (20000) @(posedge clk);
+      end else begin
+        for (int t = 0; t < 1500000 && dut.ctx_empty[1] !== 1'b1; t++) @(posedge clk);
+        if (dut.ctx_empty[1] !== 1'b1) fail("halted context 1 did not drain");
+        repeat (100) @(posedge clk);
+        if (ctx_state[1] != CTX_HALTED) fail("RESUME with an invalid configuration took effect");
+        ctx_cfg_ok[1] <= 1'b1;
+        repeat (100) @(posedge clk);
+        if (ctx_state[1] != CTX_HALTED) fail("RESUME of an invalid configuration was kept");
+        ctx_resume[1] <= 1'b1;
+        @(posedge clk);
+        ctx_resume[1] <= 1'b0;
+        wait_state(1, CTX_RUNNING, 10);
+        repeat (20000) @(posedge clk);
+      end
+    end
 
     // RESET of a halted context drains it as it would a running one, and the
     // context runs again without a RESUME
