@@ -636,7 +636,7 @@ module ith_bpc_lane
   `ITH_ASSERT(read_own_bank, bank_req |-> bank_state_q[code_sel_q] == BANK_BUSY)
   `ITH_ASSERT(
       read_in_group,
-      bank_req |-> bank_addr < GaddrW'({job_q.nb_m1, 6'd0}) + GaddrW'(64) || job_q.nb_m1 == 8'hff)
+      bank_req |-> (GaddrW + 1)'(bank_addr) < (GaddrW + 1)'({job_q.nb_m1, 6'd0}) + (GaddrW + 1)'(64))
   `ITH_ASSERT(ops_only_coding, mq_op_valid_o |-> state_q inside {L_START, L_RUN, L_CUT, L_FLUSH})
   `ITH_ASSERT(cut_before_full_area, close_take && !empty_q |-> cuts_q != '0)
   // a codeword reaches its area only through a bin sent one at a time

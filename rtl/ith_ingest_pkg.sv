@@ -5,7 +5,8 @@ package ith_ingest_pkg;
   import ith_pkg::*;
 
   // Input FIFO sizing: two column blocks at the largest band count, plus slack
-  localparam int unsigned InFifoDepth = 2 * ColBlkW * MaxBands / 2 + 64;
+  localparam int unsigned ColBlkPixels = 8;
+  localparam int unsigned InFifoDepth = 2 * ColBlkPixels * MaxBands / 2 + 64;
   localparam int unsigned InFifoCntW = $clog2(InFifoDepth + 3);
   localparam int unsigned SegQueueDepth = 4;
   localparam int unsigned CloseQueueDepth = 4;
@@ -79,7 +80,7 @@ package ith_ingest_pkg;
   localparam int unsigned StageTrackDepth = 64;
   localparam int unsigned StageLineDepth = 4;
   localparam int unsigned StageJobDepth = 4;
-  localparam int unsigned BilFifoDepth = ColBlkW * MaxBands / 2 + 32;
+  localparam int unsigned BilFifoDepth = ColBlkPixels * MaxBands / 2 + 32;
   localparam int unsigned BilFifoCntW = $clog2(BilFifoDepth + 3);
 
   // a staged line handed from the staging writer to the reader; a record
