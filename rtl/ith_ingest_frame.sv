@@ -76,7 +76,8 @@ module ith_ingest_frame
   logic [SampleW-1:0] sat_level_q, sat_level_d;
   logic [BandW-1:0] stuck_band_q, stuck_band_d;
   logic [RefW-1:0] ref_limit_q, ref_limit_d;
-  logic [31:0] remain_q, remain_d;
+  logic [31:0] quiet_q;
+  logic expired_q;
   logic [CloseCntW-1:0] owed_q;
   logic room_q;
   logic can_open_q;
@@ -203,7 +204,6 @@ module ith_ingest_frame
     sat_level_d = sat_level_q;
     stuck_band_d = stuck_band_q;
     ref_limit_d = ref_limit_q;
-    remain_d = remain_q;
 
     op1 = '0;
     evt = '0;
@@ -241,10 +241,6 @@ module ith_ingest_frame
     can_open = slot_free && seg_room_i && room_q &&
                ((owed_q + CloseCntW'(open_q)) < CloseCntW'(CloseQueueDepth));
 
-    if (open_q && !beat_i && (remain_q != '0)) begin
-      remain_d = remain_q - 32'd1;
-    end
-
     if (!running) begin
       // drain, halt or disable: the open segment ends with no lines
       if (open_q) begin
@@ -269,8 +265,6 @@ module ith_ingest_frame
       seg_count_d = '0;
 
     end else if (beat_i) begin
-      remain_d = timeout_i;
-
       // early start of segment closes the open one at its last complete line
       if (sos && open_q) begin
         close_now = 1'b1;
@@ -410,7 +404,7 @@ module ith_ingest_frame
       unit_inc = close_units;
       open_d = 1'b0;
 
-    end else if (open_q && (remain_q == 32'd1)) begin
+    end else if (open_q && expired_q) begin
       // dropout by line timeout
       close_now = 1'b1;
       pre_close = 1'b1;
@@ -543,7 +537,6 @@ module ith_ingest_frame
       sat_level_q <= '0;
       stuck_band_q <= '0;
       ref_limit_q <= '0;
-      remain_q <= '0;
       pending_q <= '0;
       accepted_q <= 1'b0;
       owed_q <= '0;
@@ -562,7 +555,6 @@ module ith_ingest_frame
       sat_level_q <= sat_level_d;
       stuck_band_q <= stuck_band_d;
       ref_limit_q <= ref_limit_d;
-      remain_q <= remain_d;
       // The slot offer is registered at the port, so an open stays pending
       // one cycle past its acceptance, until the offer seen is the one after it.
       accepted_q <= open_accepted_i;
@@ -572,6 +564,20 @@ module ith_ingest_frame
       // decision, so the count can rise by two before the entry decided on
       // this compare is written.
       room_q <= (fifo_count_i < InFifoCntW'(DataLimit - 2));
+    end
+  end
+
+  // Line timeout. quiet_q counts the cycles without a beat up to the end of
+  // the next cycle, if that one has none, so the compare with LINE_TIMEOUT is
+  // registered and a new value applies to the segment already open.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q   <= '0;
+      expired_q <= 1'b0;
+    end else begin
+      if (beat_i) quiet_q <= 32'd2;
+      else if (quiet_q != '1) quiet_q <= quiet_q + 32'd1;
+      expired_q <= (timeout_i != '0) && (beat_i ? (timeout_i == 32'd1) : (quiet_q >= timeout_i));
     end
   end
 

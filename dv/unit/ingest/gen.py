@@ -96,6 +96,9 @@ class Model:
         # lines left incomplete by an early close, filled but not short lines
         self.left_lines = 0
         self.dropouts = 0
+        # LINE_TIMEOUT and the cycles since the last beat
+        self.timeout = TIMEOUT
+        self.quiet = 0
 
     @property
     def line_samples(self):
@@ -111,10 +114,20 @@ class Model:
         self.state = state
 
     def idle(self, cycles):
-        if cycles >= TIMEOUT and self.open and self.state == RUNNING:
+        self.quiet += cycles
+        self.check_timeout()
+
+    def set_timeout(self, cycles):
+        self.timeout = cycles
+        self.check_timeout()
+
+    def check_timeout(self):
+        # LINE_TIMEOUT applies as it stands now, also to a segment already open
+        if self.timeout and self.quiet >= self.timeout and self.open and self.state == RUNNING:
             self.close("dropout")
 
     def beat(self, word, user):
+        self.quiet = 0
         s0, s1 = word & 0xFFFF, word >> 16
         sos = bool(user & 2)
         sol = bool(user & 1) or sos
@@ -305,6 +318,11 @@ class Port:
     def idle(self, cycles):
         self.emit(f"I {cycles}")
         self.model.idle(cycles)
+
+    def set_timeout(self, cycles):
+        # LINE_TIMEOUT is shared by the ports, so only one port of a case sets it
+        self.emit(f"T {cycles}")
+        self.model.set_timeout(cycles)
 
     def set_state(self, state):
         self.emit(f"S {state}")
@@ -869,6 +887,46 @@ def plan_slot_freed(port, rng):
     port.sync()
 
 
+def plan_timeout_write(port, rng, active):
+    # LINE_TIMEOUT written while a segment is open applies to it at once: 0
+    # keeps it open, a value below its quiet time closes it, and a value
+    # raised above the quiet time lets it go on.
+    m = port.model
+    enable(port, rng, pick_geometry(rng, 64))
+    port.idle(5)
+    if not active:
+        return
+    bpl = m.line_samples // 2
+    data = port.segment_lines(4)
+    port.set_pace(0)
+    port.send_line(data[0], SOS)
+    port.send_line(data[1], SOL)
+    port.idle(100)
+    port.set_timeout(50)
+    port.idle(60)
+    port.sync()
+
+    port.set_timeout(100000)
+    port.send_line(data[2], SOS, cut=rng.randrange(1, bpl) if bpl > 1 else None)
+    port.idle(300)
+    port.set_timeout(100)
+    port.idle(20)
+    port.sync()
+
+    port.set_timeout(300)
+    port.send_line(data[2], SOS)
+    port.idle(200)
+    port.set_timeout(1000)
+    port.idle(700)
+    port.send_line(data[3], SOL)
+    port.idle(1000)
+    port.set_pace(port.pace)
+    port.sync()
+    port.set_timeout(TIMEOUT)
+    port.idle(50)
+    port.sync()
+
+
 def write_port(out, port):
     m = port.model
     ctx = port.ctx
@@ -923,6 +981,15 @@ def main():
         plan_slot_freed(port, port.rng)
         write_port(freed, port)
     write_lines(os.path.join(freed, "config.txt"), [f"T {TIMEOUT}", "END"])
+
+    timeout = os.path.join(args.out, "timeout_write")
+    os.makedirs(timeout, exist_ok=True)
+    timeout_rng = random.Random(args.seed + 3000)
+    for ctx in range(NUM_CTX):
+        port = Port(ctx, random.Random(timeout_rng.getrandbits(64)))
+        plan_timeout_write(port, port.rng, ctx == 0)
+        write_port(timeout, port)
+    write_lines(os.path.join(timeout, "config.txt"), ["T 0", "END"])
 
 
 if __name__ == "__main__":

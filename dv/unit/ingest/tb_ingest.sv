@@ -430,6 +430,10 @@ module tb_ingest;
           void'($sscanf(cmd, "P %d", value));
           max_gap[p] = value;
         end
+        "T": begin
+          void'($sscanf(cmd, "T %d", value));
+          line_timeout = 32'(value);
+        end
         "X": begin
           void'($sscanf(cmd, "X %d", value));
           block[p] = value[0];
