@@ -238,7 +238,8 @@ offset name            type fields
 0x04   STATUS          RO   [1:0] state (0 disabled, 1 running, 2 draining,
                             3 halted), [2] configuration invalid, [3] waiting for
                             ring space, [7:4] epoch, [8] committed set not yet
-                            latched
+                            latched (clears at the first beat of the next
+                            segment)
 0x08   GEOMETRY        RW   [7:0] W/8 - 1, [15:8] NB - 1, [18:16] Ls, [21:20]
                             Lxy, [24] input order (0 BIP, 1 BIL), [25]
                             progression (0 resolution, 1 quality); latched at

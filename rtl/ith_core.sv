@@ -143,7 +143,7 @@ module ith_core
   logic        [NumCtx-1:0][EpochW-1:0] ctx_epoch;
   logic        [NumCtx-1:0]             ctx_drain_done;
   logic        [NumCtx-1:0]             ctx_draining;
-  logic        [NumCtx-1:0]             ctx_seg_pending;
+  logic        [NumCtx-1:0][      23:0] last_seg_num;
   logic        [NumCtx-1:0]             ctx_halt_req;
   logic        [NumCtx-1:0]             ctx_mem_idle;
 
@@ -370,7 +370,6 @@ module ith_core
       .ctx_state_i      (ctx_state),
       .ctx_epoch_i      (ctx_epoch),
       .ctx_drain_done_i (ctx_drain_done),
-      .ctx_seg_pending_i(ctx_seg_pending),
       .ring_write_i     (ring_write),
       .ring_wait_i      (ring_wait),
       .ring_read_o      (ring_read),
@@ -416,7 +415,7 @@ module ith_core
       .ctx_epoch_o        (ctx_epoch),
       .ctx_drain_done_o   (ctx_drain_done),
       .ctx_draining_o     (ctx_draining),
-      .ctx_seg_pending_o  (ctx_seg_pending),
+      .last_seg_num_i     (last_seg_num),
       .slot_avail_o       (slot_avail),
       .slot_id_o          (slot_id),
       .slot_pair_o        (slot_pair),
@@ -494,6 +493,7 @@ module ith_core
       .out_ready_i          (smp_ready),
       .out_o                (smp),
       .evt_o                (ingest_evt),
+      .last_seg_num_o       (last_seg_num),
       .err_valid_o          (err_valid[ErrIngest]),
       .err_ready_i          (err_ready[ErrIngest]),
       .err_o                (err[ErrIngest]),

@@ -60,7 +60,6 @@ module ith_csr
     input  ctx_state_e [NumCtx-1:0]             ctx_state_i,
     input  logic       [NumCtx-1:0][EpochW-1:0] ctx_epoch_i,
     input  logic       [NumCtx-1:0]             ctx_drain_done_i,
-    input  logic       [NumCtx-1:0]             ctx_seg_pending_i,
 
     // ring pointers
     input  logic [NumCtx-1:0][31:0] ring_write_i,
@@ -278,6 +277,33 @@ module ith_csr
       .cfg_err_o        (cfg_src)
   );
 
+  // STATUS[8], set by COMMIT and by the commit of an enable, cleared by the
+  // open that latched the new set. A port latches the committed set two
+  // clocks after it changes here, and its open event arrives a clock after
+  // the latch, so an open event within two clocks of a COMMIT latched the set
+  // before it and leaves the flag set.
+  logic [NumCtx-1:0] set_write, set_write_1_q, set_write_2_q, set_pending_q;
+
+  assign set_write = commit | (Archive ? '0 : latch);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_write_1_q <= '0;
+      set_write_2_q <= '0;
+      set_pending_q <= '0;
+    end else begin
+      set_write_1_q <= set_write;
+      set_write_2_q <= set_write_1_q;
+      for (int unsigned i = 0; i < NumCtx; i++) begin
+        if (set_write[i]) begin
+          set_pending_q[i] <= 1'b1;
+        end else if (ingest_evt_i[i].cfg_latch && !set_write_1_q[i] && !set_write_2_q[i]) begin
+          set_pending_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Queue registers
   logic [LiteDataW-1:0] queue_rd_data;
 
@@ -423,12 +449,7 @@ module ith_csr
         CtxCtrl: ctx_rd_word[i] = {30'b0, reset_pending[i], enable_bit[i]};
         CtxStatus:
         ctx_rd_word[i] = {
-          23'b0,
-          ctx_seg_pending_i[i],
-          ctx_epoch_i[i],
-          ring_wait_i[i],
-          cfg_invalid[i],
-          ctx_state_i[i]
+          23'b0, set_pending_q[i], ctx_epoch_i[i], ring_wait_i[i], cfg_invalid[i], ctx_state_i[i]
         };
         CtxRingWrite, CtxSegments, CtxPackets, CtxOverrunBeats, CtxShortLines, CtxDropouts,
             CtxErrors, CtxLastBytes:

@@ -376,6 +376,7 @@ module ith_ingest_frame
           short_d = 1'b0;
           op1.ctl.seg_start = 1'b1;
           evt.segment = 1'b1;
+          evt.cfg_latch = 1'b1;
         end else begin
           // No slot or no room: the whole segment is dropped. It still takes
           // its segment number, so the context's packets show the gap.

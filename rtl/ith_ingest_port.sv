@@ -44,6 +44,7 @@ module ith_ingest_port
     input  logic                       err_ready_i,
     output err_evt_t                   err_o,
     output ingest_evt_t                evt_o,
+    output logic        [        23:0] last_seg_num_o,
     output logic                       head_valid_o,
     input  logic                       head_ready_i,
     output in_entry_t                  head_o,
@@ -299,6 +300,16 @@ module ith_ingest_port
   logic [1:0] open_count;
 
   assign open_wdata = '{ctx: Ctx, slot: open_slot, seg_num: seg_num, cfg: cfg_q};
+
+  // Number of the last segment opened, dropped ones included, for the
+  // RESET_DRAIN entry. seg_num is the number the next segment takes.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_seg_num_o <= '0;
+    end else begin
+      last_seg_num_o <= (seg_num == '0) ? '0 : 24'(seg_num - SegNumW'(1));
+    end
+  end
 
   ith_fifo #(
       .Width($bits(seg_open_t)),

@@ -518,8 +518,10 @@ package ith_pkg;
     logic [31:0]     detail;
   } err_evt_t;
 
-  // per-context counter increments from ingest
+  // per-context counter increments from ingest, and the open of a segment
+  // that latched the committed set
   typedef struct packed {
+    logic cfg_latch;
     logic segment;
     logic overrun_beat;
     logic short_line;

@@ -33,7 +33,7 @@ module ith_sched
     output logic       [  NumCtx-1:0][EpochW-1:0] ctx_epoch_o,
     output logic       [  NumCtx-1:0]             ctx_drain_done_o,
     output logic       [  NumCtx-1:0]             ctx_draining_o,
-    output logic       [  NumCtx-1:0]             ctx_seg_pending_o,
+    input  logic       [  NumCtx-1:0][      23:0] last_seg_num_i,
 
     // Incoming records carry fields for other units; sched reads what it needs.
     // verilator lint_off UNUSEDSIGNAL
@@ -106,7 +106,6 @@ module ith_sched
   seg_rec_t [NumCtx-1:0][Records-1:0] rec;
   logic [NumCtx-1:0][RecW-1:0] code_ptr, pack_ptr;
   logic [NumCtx-1:0] ctx_empty;
-  logic [NumCtx-1:0][23:0] last_seg_num;
   logic [NumCtx-1:0] code_ready, code_done, code_start, older_unallocated;
   logic [NumCtx-1:0][1:0] slot_coded;
   logic [NumCtx-1:0][CapBaseW-1:0] cap_next;
@@ -142,7 +141,7 @@ module ith_sched
       .ctx_halt_req_i (ctx_halt_req_i),
       .ctx_mem_idle_i (ctx_mem_idle_i),
       .ctx_empty_i    (ctx_empty),
-      .last_seg_num_i (last_seg_num),
+      .last_seg_num_i (last_seg_num_i),
       .state_o        (ctx_state_o),
       .epoch_o        (ctx_epoch_o),
       .drain_done_o   (ctx_drain_done_o),
@@ -179,7 +178,6 @@ module ith_sched
       .seg_flushed_valid_i(seg_flushed_valid_i),
       .seg_flushed_ready_o(seg_flushed_ready_o),
       .seg_flushed_i      (seg_flushed_i),
-      .ctx_seg_pending_o  (ctx_seg_pending_o),
       .vdwt_job_valid_o   (vdwt_job_valid_o),
       .vdwt_job_ready_i   (vdwt_job_ready_i),
       .vdwt_job_o         (vdwt_job_o),
@@ -203,7 +201,6 @@ module ith_sched
       .code_ptr_o         (code_ptr),
       .pack_ptr_o         (pack_ptr),
       .ctx_empty_o        (ctx_empty),
-      .last_seg_num_o     (last_seg_num),
       .lane_done_valid_i  (lane_done_valid_i && lane_done_ready_o),
       .lane_done_i        (lane_done_i),
       .area_valid_o       (area_err_valid),

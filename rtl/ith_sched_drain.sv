@@ -100,10 +100,9 @@ module ith_sched_drain
         else if (leave_wait_q[c] != '0) leave_wait_q[c] <= leave_wait_q[c] - 1'b1;
         if (err_valid_o && err_ready_i && log_ctx == CtxIdxW'(c)) log_reset_q[c] <= 1'b0;
 
-        // A RESET entry names the last segment the port opened, and an open
-        // made just before the RESET is still on its way for up to OpenLag
-        // clocks. The entry follows the opens until then, and one clock more
-        // for the last one to reach last_seg_num_i.
+        // A RESET entry names the last segment the port opened, dropped ones
+        // included. The port still opens segments for a few clocks after the
+        // state change, so the entry follows last_seg_num_i for OpenLag clocks.
         if (log_hold_q[c]) begin
           log_seg_q[c] <= last_seg_num_i[c];
           if (leave_wait_q[c] == '0) log_hold_q[c] <= 1'b0;

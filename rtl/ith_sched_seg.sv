@@ -38,7 +38,6 @@ module ith_sched_seg
     input  logic                                 seg_flushed_valid_i,
     output logic                                 seg_flushed_ready_o,
     input  seg_flushed_t                         seg_flushed_i,
-    output logic         [NumCtx-1:0]            ctx_seg_pending_o,
 
     // vertical transform
     output logic       vdwt_job_valid_o,
@@ -74,7 +73,6 @@ module ith_sched_seg
     output logic     [NumCtx-1:0][   RecW-1:0] code_ptr_o,
     output logic     [NumCtx-1:0][   RecW-1:0] pack_ptr_o,
     output logic     [NumCtx-1:0]              ctx_empty_o,
-    output logic     [NumCtx-1:0][       23:0] last_seg_num_o,
 
     // coded-area stops
     output logic                  area_valid_o,
@@ -117,7 +115,6 @@ module ith_sched_seg
       for (int r = 0; r < Records; r++) begin
         if (rec_q[c][r].stage != SEG_FREE) ctx_empty_o[c] = 1'b0;
       end
-      last_seg_num_o[c] = rec_q[c][open_ptr_q[c]-1'b1].seg_num[23:0];
     end
   end
 
@@ -147,13 +144,6 @@ module ith_sched_seg
   assign open_fire = seg_open_valid_i && seg_open_ready_o;
   assign close_fire = seg_close_valid_i && seg_close_ready_o;
   assign flushed_fire = seg_flushed_valid_i && seg_flushed_ready_o;
-
-  // The committed set is latched by a segment at its first beat; csr keeps the
-  // pending flag and clears it on this pulse.
-  always_comb begin
-    ctx_seg_pending_o = '0;
-    if (open_fire) ctx_seg_pending_o[open_ctx] = 1'b1;
-  end
 
   // ---------------------------------------------------------------------------
   // Head progress

@@ -109,7 +109,7 @@ module ith_sched_once_formal
       .ctx_state_o        (),
       .ctx_epoch_o        (),
       .ctx_drain_done_o   (),
-      .ctx_seg_pending_o  (),
+      .last_seg_num_i     ('0),
       .slot_avail_o       (slot_avail),
       .slot_id_o          (slot_id),
       .seg_open_valid_i   (open_valid_i),

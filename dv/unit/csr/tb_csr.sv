@@ -315,7 +315,7 @@ module tb_csr;
     if (bg_events) begin
       bg_active = 1;
       for (int i = 0; i < NumCtx; i++) begin
-        ingest_evt[i] = ingest_evt_t'(4'($urandom_range(15) & $urandom_range(15)));
+        ingest_evt[i] = ingest_evt_t'(5'($urandom_range(15) & $urandom_range(15)));
         if (ingest_evt[i].segment) segments_model[i]++;
         if (ingest_evt[i].overrun_beat) overruns_model[i]++;
         if (ingest_evt[i].short_line) shorts_model[i]++;
@@ -787,6 +787,14 @@ module tb_csr;
   endtask
 
   // COMMIT copies the whole shadow set in one cycle; segment starts see old or new
+  // the open event of a segment that latched the committed set, one clock
+  task automatic latch_set(input int ctx);
+    @(negedge clk);
+    ingest_evt[ctx].cfg_latch = 1'b1;
+    @(negedge clk);
+    ingest_evt[ctx].cfg_latch = 1'b0;
+  endtask
+
   task automatic test_commit();
     segcfg_t old_set, new_set;
     int ctx = 2;
@@ -802,16 +810,18 @@ module tb_csr;
     wait_enable(ctx, 1'b1);
     old_set = shadow_set(ctx);
     if (segcfg[ctx] !== old_set) fail("enable did not commit the shadow set");
+    expect_rd(caddr(ctx, CtxStatus), 32'h100, 32'h100, "STATUS[8] after the enable");
+    latch_set(ctx);
+    expect_rd(caddr(ctx, CtxStatus), 32'h0, 32'h100, "STATUS[8] after the first segment");
 
     for (int round = 0; round < 4; round++) begin
       changes = segcfg_changes[ctx];
-      ctx_seg_pending[ctx] = 1'b1;
       shadow_random(ctx);
       new_set = shadow_set(ctx);
       if (segcfg[ctx] !== old_set || segcfg_changes[ctx] != changes) begin
         fail("a shadow write changed segcfg_o before COMMIT");
       end
-      expect_rd(caddr(ctx, CtxStatus), 32'h100, 32'h100, "STATUS[8] segment pending");
+      expect_rd(caddr(ctx, CtxStatus), 32'h0, 32'h100, "STATUS[8] after shadow writes");
       wr(caddr(ctx, CtxCommit), 32'h0);
       cycles(3);
       if (segcfg[ctx] !== old_set) fail("COMMIT written with 0 committed");
@@ -836,8 +846,25 @@ module tb_csr;
       if (segcfg_changes[ctx] != changes + 1) begin
         fail($sformatf("segcfg_o changed %0d times for one COMMIT", segcfg_changes[ctx] - changes));
       end
-      ctx_seg_pending[ctx] = 1'b0;
-      expect_rd(caddr(ctx, CtxStatus), 32'h0, 32'h100, "STATUS[8] cleared");
+      expect_rd(caddr(ctx, CtxStatus), 32'h100, 32'h100, "STATUS[8] after COMMIT");
+
+      // The port latches the committed set two clocks after the COMMIT, and
+      // its open event reaches csr a clock later. An open event up to two
+      // clocks after the COMMIT is of a segment that latched the set before.
+      fork
+        wr(caddr(ctx, CtxCommit), 32'h1);
+        begin
+          do @(negedge clk); while (!dut.commit[ctx]);
+          repeat (round) @(negedge clk);
+          ingest_evt[ctx].cfg_latch = 1'b1;
+          @(negedge clk);
+          ingest_evt[ctx].cfg_latch = 1'b0;
+        end
+      join
+      expect_rd(caddr(ctx, CtxStatus), (round < 3) ? 32'h100 : 32'h0, 32'h100,
+                $sformatf("STATUS[8] after an open %0d clocks behind COMMIT", round));
+      latch_set(ctx);
+      expect_rd(caddr(ctx, CtxStatus), 32'h0, 32'h100, "STATUS[8] cleared by the next segment");
       old_set = new_set;
     end
     wr(caddr(ctx, CtxCtrl), 32'h0);
@@ -872,9 +899,9 @@ module tb_csr;
       ctx_state[ctx] = ctx_state_e'($urandom_range(2));
       ctx_epoch[ctx] = 4'($urandom);
       ring_wait[ctx] = 1'($urandom);
-      ctx_seg_pending[ctx] = 1'($urandom);
       ring_write[ctx] = $urandom & 32'hFFFF_FFE0;
-      status = {23'b0, ctx_seg_pending[ctx], ctx_epoch[ctx], ring_wait[ctx], 1'b0, ctx_state[ctx]};
+      // the enable committed a set that no segment has latched
+      status = {23'b0, 1'b1, ctx_epoch[ctx], ring_wait[ctx], 1'b0, ctx_state[ctx]};
       cycles(2);
       expect_rd(caddr(ctx, CtxStatus), status, '1, "STATUS");
       expect_rd(caddr(ctx, CtxRingWrite), ring_write[ctx], '1, "RING_WRITE");
@@ -882,7 +909,6 @@ module tb_csr;
       expect_model(caddr(ctx, CtxRingRead));
     end
     ring_wait[ctx] = 1'b0;
-    ctx_seg_pending[ctx] = 1'b0;
     ring_write[ctx] = '0;
 
     // halted edge sets the context error bit once

@@ -17,7 +17,7 @@
   logic [31:0] line_timeout;
   ctx_state_e [NumCtx-1:0] ctx_state;
   logic [NumCtx-1:0][EpochW-1:0] ctx_epoch;
-  logic [NumCtx-1:0] ctx_drain_done, ctx_seg_pending;
+  logic [NumCtx-1:0] ctx_drain_done;
   logic [NumCtx-1:0][31:0] ring_write, ring_read;
   logic [NumCtx-1:0] ring_wait;
   ingest_evt_t [NumCtx-1:0] ingest_evt;
@@ -76,7 +76,6 @@
       .ctx_state_i      (ctx_state),
       .ctx_epoch_i      (ctx_epoch),
       .ctx_drain_done_i (ctx_drain_done),
-      .ctx_seg_pending_i(ctx_seg_pending),
       .ring_write_i     (ring_write),
       .ring_wait_i      (ring_wait),
       .ring_read_o      (ring_read),
@@ -116,7 +115,6 @@
     ctx_state = '0;
     ctx_epoch = '0;
     ctx_drain_done = '0;
-    ctx_seg_pending = '0;
     ring_write = '0;
     ring_wait = '0;
     ingest_evt = '0;

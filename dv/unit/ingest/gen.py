@@ -378,6 +378,12 @@ class Port:
         assert not self.model.open
         self.emit(f"Y {num}")
 
+    def check_last_num(self):
+        """The number of the last segment opened, dropped ones included."""
+        assert not self.model.open
+        self.idle(5)
+        self.emit(f"N {max(self.model.seg_count - 1, 0) & 0xFFFFFF:x}")
+
     def sync(self):
         """Wait until every closed segment has left the unit and freed its slot."""
         assert not self.model.open
@@ -634,6 +640,7 @@ def plan_port(port, rng, ctx, barriers):
         port.send_line([port.value() for _ in range(m.line_samples)], SOS)
         port.send_line([port.value() for _ in range(m.line_samples)], SOL)
         port.idle(5)
+        port.check_last_num()
         port.block(False)
         port.idle(5)
 
@@ -727,6 +734,7 @@ def plan_port(port, rng, ctx, barriers):
             port.send_line(vals, SOS, cut=rng.randrange(1, bpl) if bpl > 1 else None)
             # room for sched to take the open record
             port.idle(20)
+        port.check_last_num()
         port.keep_slots(False)
         port.sync()
         port.segment(opener=SOS, lines=rng.randint(1, 3))
@@ -744,6 +752,7 @@ def plan_port(port, rng, ctx, barriers):
         port.block(True)
         port.send_line([port.value() for _ in range(m.line_samples)], SOS)
         port.idle(5)
+        port.check_last_num()
         port.block(False)
         port.idle(5)
         port.last_len = 0
@@ -835,6 +844,7 @@ def plan_port(port, rng, ctx, barriers):
     bil_run()
     port.idle(50)
     port.sync()
+    port.check_last_num()
 
 
 def plan_open_window(port, rng):

@@ -39,6 +39,7 @@ module tb_ingest;
   logic out_valid, out_ready;
   smp_beat_t out;
   ingest_evt_t [NumCtx-1:0] evt;
+  logic [NumCtx-1:0][23:0] last_seg_num;
   logic err_valid, err_ready;
   err_evt_t err;
   logic stage_wr_req_valid, stage_wr_req_ready;
@@ -80,6 +81,7 @@ module tb_ingest;
       .out_ready_i          (out_ready),
       .out_o                (out),
       .evt_o                (evt),
+      .last_seg_num_o       (last_seg_num),
       .err_valid_o          (err_valid),
       .err_ready_i          (err_ready),
       .err_o                (err),
@@ -429,6 +431,12 @@ module tb_ingest;
         "P": begin
           void'($sscanf(cmd, "P %d", value));
           max_gap[p] = value;
+        end
+        "N": begin
+          void'($sscanf(cmd, "N %h", value));
+          if (last_seg_num[p] !== 24'(value))
+            fail($sformatf("ctx %0d: last segment opened %0d, expected %0d", p, last_seg_num[p],
+                           value));
         end
         "T": begin
           void'($sscanf(cmd, "T %d", value));

@@ -39,6 +39,7 @@ module tb_ingest_archive;
   logic out_valid, out_ready;
   smp_beat_t out;
   ingest_evt_t [NumCtx-1:0] evt;
+  logic [NumCtx-1:0][23:0] last_seg_num;
   logic err_valid;
   err_evt_t err;
   logic stage_wr_req_valid, stage_wr_data_valid, stage_rd_req_valid;
@@ -76,6 +77,7 @@ module tb_ingest_archive;
       .out_ready_i          (out_ready),
       .out_o                (out),
       .evt_o                (evt),
+      .last_seg_num_o       (last_seg_num),
       .err_valid_o          (err_valid),
       .err_ready_i          (1'b1),
       .err_o                (err),

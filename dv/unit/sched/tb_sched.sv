@@ -48,7 +48,8 @@ module tb_sched;
   logic [NumLanes-1:0] lane_enable;
   ctx_state_e [NumCtx-1:0] ctx_state;
   logic [NumCtx-1:0][EpochW-1:0] ctx_epoch;
-  logic [NumCtx-1:0] ctx_drain_done, ctx_seg_pending;
+  logic [NumCtx-1:0] ctx_drain_done;
+  logic [NumCtx-1:0][23:0] last_seg_num;
   logic [NumCtx-1:0] slot_avail;
   logic [NumCtx-1:0][SlotW-1:0] slot_id;
   logic [NumCtx-1:0] slot_pair;
@@ -119,7 +120,7 @@ module tb_sched;
       .ctx_epoch_o(ctx_epoch),
       .ctx_drain_done_o(ctx_drain_done),
       .ctx_draining_o(ctx_draining),
-      .ctx_seg_pending_o(ctx_seg_pending),
+      .last_seg_num_i(last_seg_num),
       .slot_avail_o(slot_avail),
       .slot_id_o(slot_id),
       .slot_pair_o(slot_pair),
@@ -189,7 +190,12 @@ module tb_sched;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (err_valid && err_ready && err.code == ERR_RESET_DRAIN) reset_entries[err.ctx]++;
+      if (err_valid && err_ready && err.code == ERR_RESET_DRAIN) begin
+        reset_entries[err.ctx]++;
+        if (err.seg_num != last_seg_num[err.ctx])
+          fail($sformatf("RESET_DRAIN of context %0d names segment %0d, last opened %0d", err.ctx,
+                         err.seg_num, last_seg_num[err.ctx]));
+      end
       if (err_valid && err_ready && err.code == ERR_CODED_AREA_FULL) begin
         int key;
         key = int'(err.seg_num);
@@ -257,6 +263,11 @@ module tb_sched;
 
   // segments opened before a mid-traffic rst_ni are dropped, since sched forgets them
   int resets = 0;
+
+  // number of the last segment ingest opened
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) last_seg_num[c] = (opened[c] > 0) ? 24'(opened[c] - 1) : '0;
+  end
 
   task automatic ingest(input int c);
     forever begin
