@@ -144,6 +144,7 @@ module ith_core
   logic        [NumCtx-1:0]             ctx_drain_done;
   logic        [NumCtx-1:0]             ctx_draining;
   logic        [NumCtx-1:0][      23:0] last_seg_num;
+  logic        [NumCtx-1:0]             layout_change;
   logic        [NumCtx-1:0]             ctx_halt_req;
   logic        [NumCtx-1:0]             ctx_mem_idle;
 
@@ -362,6 +363,7 @@ module ith_core
       .region_o         (region),
       .layout_o         (layout),
       .segcfg_o         (segcfg),
+      .layout_change_o  (layout_change),
       .share_lending_o  (share_lending),
       .lane_enable_o    (lane_enable),
       .line_timeout_o   (line_timeout),
@@ -867,6 +869,7 @@ module ith_core
       .region_i       (region),
       .layout_i       (layout),
       .queue_cfg_i    (queue_cfg),
+      .layout_change_i(layout_change),
       .rd_req_valid_i (rd_req_valid),
       .rd_req_ready_o (rd_req_ready),
       .rd_req_i       (rd_req),

@@ -38,6 +38,7 @@ module ith_csr_ctx
     output region_t [NumCtx-1:0]      region_o,
     output layout_t [NumCtx-1:0]      layout_o,
     output segcfg_t [NumCtx-1:0]      segcfg_o,
+    output logic    [NumCtx-1:0]      layout_change_o,
 
     // context control
     output logic       [NumCtx-1:0] ctx_reset_req_o,
@@ -324,6 +325,18 @@ module ith_csr_ctx
   assign job_ack_ctx_o = job_ack_ctx_q;
   assign ctx_job_start_o = ctx_job_start_q;
 
+  // the region or layout of a context changed in this cycle
+  logic [NumCtx-1:0] layout_change_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      layout_change_q <= '0;
+    end else begin
+      layout_change_q <= calc_grant | calc_finish | job_latch;
+    end
+  end
+
+  assign layout_change_o = layout_change_q;
   assign cfg_ok_o = cfg_ok_q;
   assign cfg_invalid_o = cfg_invalid_q;
   assign latch_o = calc_grant;

@@ -20,6 +20,8 @@ module ith_mem
     input  region_t    [      NumCtx-1:0] region_i,
     input  layout_t    [      NumCtx-1:0] layout_i,
     input  queue_cfg_t [      NumCtx-1:0] queue_cfg_i,
+    // the layout or region of a context changed in this cycle
+    input  logic       [      NumCtx-1:0] layout_change_i,
     // read clients
     input  logic       [NumRdClients-1:0] rd_req_valid_i,
     output logic       [NumRdClients-1:0] rd_req_ready_o,
@@ -171,7 +173,7 @@ module ith_mem
 
   // firewall limits
   logic [NumCtx-1:0][NumStores-1:0][1:0][OffsetW-1:0] limit;
-  logic limit_valid;
+  logic [NumCtx-1:0] limit_valid;
 
   ith_mem_window #(
       .NumCtx(NumCtx)
@@ -181,6 +183,7 @@ module ith_mem
       .region_i    (region_i),
       .store_base_i(store_base),
       .store_slot_i(store_slot),
+      .change_i    (layout_change_i),
       .limit_o     (limit),
       .valid_o     (limit_valid)
   );

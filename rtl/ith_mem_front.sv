@@ -14,7 +14,7 @@ module ith_mem_front
     input  logic                                                           rst_ni,
     input  logic                                                           active_i,
     input  logic     [NumCtx-1:0][NumStores-1:0][        1:0][OffsetW-1:0] limit_i,
-    input  logic                                                           limit_valid_i,
+    input  logic     [NumCtx-1:0]                                          limit_valid_i,
     input  region_t  [NumCtx-1:0]                                          region_i,
     input  logic     [NumCtx-1:0][          1:0][OffsetW-1:0]              io_limit_i,
     input  logic                                                           req_valid_i,
@@ -80,7 +80,7 @@ module ith_mem_front
   assign head_free = !head_valid_q || head_pop_i;
   assign check_move = check_valid_q && head_free;
   assign check_free = !check_valid_q || check_move;
-  assign fifo_pop = fifo_valid && limit_valid_i && check_free;
+  assign fifo_pop = fifo_valid && limit_valid_i[ctx_index] && check_free;
 
   // burst end offset and slot limit
   assign ctx_index = fifo_req.ctx[CtxIdxW-1:0];

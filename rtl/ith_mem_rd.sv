@@ -21,7 +21,7 @@ module ith_mem_rd
     input  logic       [      NumCtx-1:0][          1:0][AxiAddrW-1:0]              io_base_i,
     input  logic       [      NumCtx-1:0][          1:0][ OffsetW-1:0]              io_limit_i,
     input  logic       [      NumCtx-1:0][NumStores-1:0][         1:0][OffsetW-1:0] limit_i,
-    input  logic                                                                    limit_valid_i,
+    input  logic       [      NumCtx-1:0]                                           limit_valid_i,
     input  logic       [NumRdClients-1:0]                                           rd_req_valid_i,
     output logic       [NumRdClients-1:0]                                           rd_req_ready_o,
     input  mem_req_t   [NumRdClients-1:0]                                           rd_req_i,

@@ -1,8 +1,10 @@
 // Firewall limits of the work region stores. We visit one (context, store)
 // pair per cycle and keep, for both slots, the largest burst end offset that
 // stays inside the slot and inside the work region. A sweep takes
-// 5 * NumCtx cycles, so a region or layout change is seen within one sweep
-// plus five cycles; both only change while their context is disabled.
+// 5 * NumCtx cycles, and a context's layout and region can change while it
+// runs (a job start), so its limits are marked not valid from the cycle of a
+// change until a whole sweep has seen it, at most 5 * NumCtx + 5 cycles. Its
+// bursts wait at the fronts meanwhile and are never refused for stale limits.
 
 module ith_mem_window
   import ith_pkg::*;
@@ -15,8 +17,9 @@ module ith_mem_window
     input  region_t [NumCtx-1:0]                                          region_i,
     input  logic    [NumCtx-1:0][NumStores-1:0][OffsetW-1:0]              store_base_i,
     input  logic    [NumCtx-1:0][NumStores-1:0][OffsetW-1:0]              store_slot_i,
+    input  logic    [NumCtx-1:0]                                          change_i,
     output logic    [NumCtx-1:0][NumStores-1:0][        1:0][OffsetW-1:0] limit_o,
-    output logic                                                          valid_o
+    output logic    [NumCtx-1:0]                                          valid_o
 );
 
   `include "ith_assert.svh"
@@ -26,6 +29,11 @@ module ith_mem_window
   localparam int unsigned CtxIdxW = $clog2(NumCtx);
   localparam int unsigned StoreIdxW = $clog2(NumStores);
   localparam int unsigned StartW = OffsetW + 1;
+  // A change seen in cycle t is captured by every entry from cycle t + 1 on
+  // (the staging store follows the layout a cycle late), and the last entry
+  // of that sweep reaches the table three cycles after its capture.
+  localparam int unsigned StaleCycles = NumEntries + 4;
+  localparam int unsigned StaleW = $clog2(StaleCycles + 1);
 
   // room left in the region past a slot start, zero when the start is past it
   function automatic logic [OffsetW-1:0] room(input logic [OffsetW-1:0] size,
@@ -134,7 +142,23 @@ module ith_mem_window
     end
   end
 
-  assign valid_o = valid_q;
+  // limits of a changed context, not valid until the sweep has seen it
+  logic [NumCtx-1:0][StaleW-1:0] stale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        if (change_i[c]) stale_q[c] <= StaleW'(StaleCycles);
+        else if (stale_q[c] != '0) stale_q[c] <= stale_q[c] - 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_valid
+    assign valid_o[c] = valid_q && !change_i[c] && (stale_q[c] == '0);
+  end
 
   `ITH_ASSERT_INIT(num_ctx_range, NumCtx >= 2 && NumCtx <= MaxCtx)
   `ITH_ASSERT(valid_sticky, valid_q |=> valid_q)

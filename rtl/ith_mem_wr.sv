@@ -22,7 +22,7 @@ module ith_mem_wr
     input  logic       [      NumCtx-1:0][          1:0][AxiAddrW-1:0]              io_base_i,
     input  logic       [      NumCtx-1:0][          1:0][ OffsetW-1:0]              io_limit_i,
     input  logic       [      NumCtx-1:0][NumStores-1:0][         1:0][OffsetW-1:0] limit_i,
-    input  logic                                                                    limit_valid_i,
+    input  logic       [      NumCtx-1:0]                                           limit_valid_i,
     input  logic       [NumWrClients-1:0]                                           wr_req_valid_i,
     output logic       [NumWrClients-1:0]                                           wr_req_ready_o,
     input  mem_req_t   [NumWrClients-1:0]                                           wr_req_i,

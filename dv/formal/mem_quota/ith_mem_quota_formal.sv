@@ -83,6 +83,7 @@ module ith_mem_quota_formal
       .region_i       (region),
       .layout_i       (layout),
       .queue_cfg_i    ('0),
+      .layout_change_i('0),
       .rd_req_valid_i (rd_req_valid_i),
       .rd_req_ready_o (rd_req_ready),
       .rd_req_i       (rd_req_i),

@@ -12,6 +12,7 @@
   region_t [NumCtx-1:0] region;
   layout_t [NumCtx-1:0] layout;
   segcfg_t [NumCtx-1:0] segcfg;
+  logic [NumCtx-1:0] layout_change;
   logic share_lending;
   logic [NumLanes-1:0] lane_enable;
   logic [31:0] line_timeout;
@@ -68,6 +69,7 @@
       .region_o         (region),
       .layout_o         (layout),
       .segcfg_o         (segcfg),
+      .layout_change_o  (layout_change),
       .share_lending_o  (share_lending),
       .lane_enable_o    (lane_enable),
       .line_timeout_o   (line_timeout),

@@ -48,6 +48,7 @@ module tb_mem;
   region_t [NumCtx-1:0] region;
   layout_t [NumCtx-1:0] layout;
   queue_cfg_t [NumCtx-1:0] queue_cfg;
+  logic [NumCtx-1:0] layout_change = '0;
 
   logic [NumRd-1:0] rd_req_valid;
   logic [NumRd-1:0] rd_req_ready;
@@ -1113,8 +1114,33 @@ module tb_mem;
     region[2].work_base = region[2].work_base + 40'h1_0000_3000;
     region[2].ring_base = region[2].ring_base + 40'h1_0000_0100;
     region[2].work_size = 32'(NeededBil - 'h3000);
+    layout_change[2] = 1'b1;
+    @(negedge clk);
+    layout_change[2] = 1'b0;
     repeat (5 * NumCtx + 10) @(negedge clk);
     phase_random("after the move", 1500, 10);
+  endtask
+
+  // A job start lays out a running context anew, and its first bursts come
+  // at once. We grow the region of context 3 just after the sweep has passed
+  // its RD table, so the table is a whole sweep behind, and send a read and a
+  // write to the part that the change brought in. Both must wait for the new
+  // limits and be served, not refused.
+  task automatic phase_change_running();
+    $display("phase change while running");
+    do @(negedge clk); while (u_mem.u_window.index_q != 5'(3 * 5 + 3 + 1));
+    region[3].work_size = 32'(Needed);
+    layout_change[3] = 1'b1;
+    if (!plan(1'b1, 2, 3, STORE_RDTAB, 1'b1, 'h1F00, 8)) fail("read after the change not planned");
+    if (!plan(1'b0, 5, 3, STORE_RDTAB, 1'b1, 'h1E00, 8)) fail("write after the change not planned");
+    @(negedge clk);
+    layout_change[3] = 1'b0;
+    drain();
+    region[3].work_size = 32'(Needed - 'h1000);
+    layout_change[3] = 1'b1;
+    @(negedge clk);
+    layout_change[3] = 1'b0;
+    repeat (5 * NumCtx + 10) @(negedge clk);
   endtask
 
   // forget everything in flight; words of unfinished writes become unknown
@@ -1288,6 +1314,7 @@ module tb_mem;
     phase_quota();
     phase_throughput();
     phase_move_region();
+    phase_change_running();
     for (int round = 0; round < 3; round++) phase_reset(round);
     phase_random("after reset", 1000, 15);
     final_checks();

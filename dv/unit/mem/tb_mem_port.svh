@@ -22,6 +22,7 @@
       .region_i       (region),
       .layout_i       (layout),
       .queue_cfg_i    (queue_cfg),
+      .layout_change_i(layout_change),
       .rd_req_valid_i (rd_req_valid),
       .rd_req_ready_o (rd_req_ready),
       .rd_req_i       (rd_req),

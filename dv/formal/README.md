@@ -111,7 +111,7 @@ among them are also asserted in the RTL (`count_in_range`, `pointer_range`,
 | proof      | size                                                    | environment                                                      |
 |------------|---------------------------------------------------------|------------------------------------------------------------------|
 | mem_quota, mem_quota_wr | `NumCtx = 2`, `QuotaPerCtx = 2`            | reset in the first cycle only; clients hold a request until taken; R and B only for an accepted burst of their ID, B only after a finished W burst, B held until taken; the slave may end an R burst at any beat; one fixed region and layout per context (64 KiB work region, 4 and 8 KiB slots, 8 KiB ring) |
-| mem_window | `NumCtx = 2`, `QuotaPerCtx = 2`                         | as mem_quota, but region and layout are free and held: fields free in bits 12 to 14, window bases also in bits 36 to 39 |
+| mem_window | `NumCtx = 2`, `QuotaPerCtx = 2`                         | as mem_quota, but region and layout are free and held: fields free in bits 12 to 14, window bases also in bits 36 to 39; the layout change pulse is free, so the limits of either context may be held not valid at any clock |
 | mem_io     | `NumCtx = 2`, `QuotaPerCtx = 2`, `Io = 1`               | as mem_window, and the queue configuration is free and held: input window base and size as the work region, ring base free in bits 10 to 14 with the window's bits 36 to 39 (so a ring may start below the window or run past its end), 0 to 15 entries |
 | sched_once | `NumCtx = 2`, W8 of 1 or 2, 0, 5, 8 or 16 lines        | reset in the first cycle only; contexts enabled and never reset or halted; share mode free every clock, all lanes enabled; segments open on a free slot and close and flush in order; one vdwt block per context in flight; two lane jobs in flight that finish in any order; rda answers once every group of the slot has reported; one packet per context at a time; weights 2 and 1; lane costs of 128, 256, 512 or 1024 cycles |
 | sched_wait | `NumCtx = 2`, weights 2 and 1, quantum 4, 2 lanes, `T = J = 3` | reset in the first cycle only; strict-share mode throughout; group-ready and bucket flags free every clock; estimates free but at least one quantum, as ith_sched keeps them; treeprep loads a group in 1 to 3 clocks; a lane holds two groups from their dispatch, codes a loaded group and finishes it within 3 clocks; the treeprep handshake and the lowest-free-lane choice are copied from ith_sched into the harness |
