@@ -43,6 +43,7 @@ module ith_mutant_m06_formal
     logic                err_valid;
     err_evt_t            err;
     ingest_evt_t         evt;
+    logic [23:0]         last_seg_num;
     logic                head_valid;
     in_entry_t           head;
     logic                seg_valid;
@@ -81,6 +82,7 @@ module ith_mutant_m06_formal
       .err_ready_i    (err_ready_i),
       .err_o          (orig.err),
       .evt_o          (orig.evt),
+      .last_seg_num_o (orig.last_seg_num),
       .head_valid_o   (orig.head_valid),
       .head_ready_i   (head_ready_i),
       .head_o         (orig.head),
@@ -119,6 +121,7 @@ module ith_mutant_m06_formal
       .err_ready_i    (err_ready_i),
       .err_o          (mut.err),
       .evt_o          (mut.evt),
+      .last_seg_num_o (mut.last_seg_num),
       .head_valid_o   (mut.head_valid),
       .head_ready_i   (head_ready_i),
       .head_o         (mut.head),
@@ -224,7 +227,8 @@ module ith_mutant_m06_formal
       assert (u_orig.u_frame.sat_level_q == u_mut.u_frame.sat_level_q);
       assert (u_orig.u_frame.stuck_band_q == u_mut.u_frame.stuck_band_q);
       assert (u_orig.u_frame.ref_limit_q == u_mut.u_frame.ref_limit_q);
-      assert (u_orig.u_frame.remain_q == u_mut.u_frame.remain_q);
+      assert (u_orig.u_frame.quiet_q == u_mut.u_frame.quiet_q);
+      assert (u_orig.u_frame.expired_q == u_mut.u_frame.expired_q);
       assert (u_orig.u_frame.pending_q == u_mut.u_frame.pending_q);
       assert (u_orig.u_frame.accepted_q == u_mut.u_frame.accepted_q);
       assert (u_orig.u_frame.owed_q == u_mut.u_frame.owed_q);
@@ -234,6 +238,7 @@ module ith_mutant_m06_formal
       assert (u_orig.unit_inc_q == u_mut.unit_inc_q);
       assert (u_orig.unit_inc_o == u_mut.unit_inc_o);
       assert (u_orig.evt_o == u_mut.evt_o);
+      assert (u_orig.last_seg_num_o == u_mut.last_seg_num_o);
       assert (u_orig.err_a_valid_q == u_mut.err_a_valid_q);
       assert (u_orig.err_b_valid_q == u_mut.err_b_valid_q);
       assert (u_orig.err_a_q == u_mut.err_a_q);

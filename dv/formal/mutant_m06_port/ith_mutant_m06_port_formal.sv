@@ -57,6 +57,7 @@ module ith_mutant_m06_port_formal
       .err_ready_i    (err_ready_i),
       .err_o          (),
       .evt_o          (),
+      .last_seg_num_o (),
       .head_valid_o   (),
       .head_ready_i   (head_ready_i),
       .head_o         (),
