@@ -264,6 +264,8 @@ def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--out", required=True)
     ap.add_argument("--seed", type=int, default=1)
+    # MaxBands of the build (ITH_MAX_BANDS)
+    ap.add_argument("--max-bands", type=int, default=256)
     args = ap.parse_args()
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -313,6 +315,21 @@ def main():
         for _ in range(count):
             cases.append(dict(nb=nb, ls=min(3, nb.bit_length() - 1), lxy=3, lossless=0, prog=0,
                               profile="wavelet", capf=2.0))
+    if args.max_bands < 256:
+        # A smaller build takes the groups up to its band count, and one at it
+        # for every Ls, where a group fills the whole bank.
+        top = args.max_bands
+        head = [c for c in cases[:stream_first] if c["nb"] <= top]
+        for ls in range(min(5, top.bit_length() - 1) + 1):
+            head.append(dict(nb=top, ls=ls, lxy=ls % 4, lossless=ls % 2, prog=ls % 2,
+                             profile="wavelet", capf=2.0))
+        stream = []
+        for nb, count in ((1, 5), (8, 4), (min(32, top), 3)):
+            for _ in range(count):
+                stream.append(dict(nb=nb, ls=min(3, nb.bit_length() - 1), lxy=3, lossless=0,
+                                   prog=0, profile="wavelet", capf=2.0))
+        stream_first = len(head)
+        cases = head + stream
 
     stim = open(os.path.join(args.out, "stim.txt"), "w")
     exp_ops = open(os.path.join(args.out, "ops.txt"), "w")

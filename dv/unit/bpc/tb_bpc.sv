@@ -197,7 +197,7 @@ module tb_bpc;
   int phase;
   // groups from stream_first on are coded back to back on lane 0 in the last phase
   int stream_first, first_g;
-  int stream_bands[3] = '{1, 8, 32};
+  int stream_bands[3] = '{1, 8, (MaxBands < 32) ? MaxBands : 32};
   longint g_done_at[], g_cycles[];
   bit backpressure;
   int next_g;

@@ -1,0 +1,2 @@
+../bpc/tb_bpc.sv
+tb_bpc_bands16.sv
