@@ -143,7 +143,8 @@ module ith_core
   logic        [NumCtx-1:0][EpochW-1:0] ctx_epoch;
   logic        [NumCtx-1:0]             ctx_drain_done;
   logic        [NumCtx-1:0]             ctx_draining;
-  logic        [NumCtx-1:0]             ctx_seg_pending;
+  logic        [NumCtx-1:0][      23:0] last_seg_num;
+  logic        [NumCtx-1:0]             layout_change;
   logic        [NumCtx-1:0]             ctx_halt_req;
   logic        [NumCtx-1:0]             ctx_mem_idle;
   err_mark_t   [NumCtx-1:0]             rd_mark;
@@ -364,6 +365,7 @@ module ith_core
       .region_o         (region),
       .layout_o         (layout),
       .segcfg_o         (segcfg),
+      .layout_change_o  (layout_change),
       .share_lending_o  (share_lending),
       .lane_enable_o    (lane_enable),
       .line_timeout_o   (line_timeout),
@@ -372,7 +374,6 @@ module ith_core
       .ctx_state_i      (ctx_state),
       .ctx_epoch_i      (ctx_epoch),
       .ctx_drain_done_i (ctx_drain_done),
-      .ctx_seg_pending_i(ctx_seg_pending),
       .ring_write_i     (ring_write),
       .ring_wait_i      (ring_wait),
       .ring_read_o      (ring_read),
@@ -418,7 +419,7 @@ module ith_core
       .ctx_epoch_o        (ctx_epoch),
       .ctx_drain_done_o   (ctx_drain_done),
       .ctx_draining_o     (ctx_draining),
-      .ctx_seg_pending_o  (ctx_seg_pending),
+      .last_seg_num_i     (last_seg_num),
       .slot_avail_o       (slot_avail),
       .slot_id_o          (slot_id),
       .slot_pair_o        (slot_pair),
@@ -498,6 +499,7 @@ module ith_core
       .out_ready_i          (smp_ready),
       .out_o                (smp),
       .evt_o                (ingest_evt),
+      .last_seg_num_o       (last_seg_num),
       .err_valid_o          (err_valid[ErrIngest]),
       .err_ready_i          (err_ready[ErrIngest]),
       .err_o                (err[ErrIngest]),
@@ -871,6 +873,7 @@ module ith_core
       .region_i       (region),
       .layout_i       (layout),
       .queue_cfg_i    (queue_cfg),
+      .layout_change_i(layout_change),
       .rd_req_valid_i (rd_req_valid),
       .rd_req_ready_o (rd_req_ready),
       .rd_req_i       (rd_req),

@@ -12,12 +12,13 @@
   region_t [NumCtx-1:0] region;
   layout_t [NumCtx-1:0] layout;
   segcfg_t [NumCtx-1:0] segcfg;
+  logic [NumCtx-1:0] layout_change;
   logic share_lending;
   logic [NumLanes-1:0] lane_enable;
   logic [31:0] line_timeout;
   ctx_state_e [NumCtx-1:0] ctx_state;
   logic [NumCtx-1:0][EpochW-1:0] ctx_epoch;
-  logic [NumCtx-1:0] ctx_drain_done, ctx_seg_pending;
+  logic [NumCtx-1:0] ctx_drain_done;
   logic [NumCtx-1:0][31:0] ring_write, ring_read;
   logic [NumCtx-1:0] ring_wait;
   ingest_evt_t [NumCtx-1:0] ingest_evt;
@@ -68,6 +69,7 @@
       .region_o         (region),
       .layout_o         (layout),
       .segcfg_o         (segcfg),
+      .layout_change_o  (layout_change),
       .share_lending_o  (share_lending),
       .lane_enable_o    (lane_enable),
       .line_timeout_o   (line_timeout),
@@ -76,7 +78,6 @@
       .ctx_state_i      (ctx_state),
       .ctx_epoch_i      (ctx_epoch),
       .ctx_drain_done_i (ctx_drain_done),
-      .ctx_seg_pending_i(ctx_seg_pending),
       .ring_write_i     (ring_write),
       .ring_wait_i      (ring_wait),
       .ring_read_o      (ring_read),
@@ -116,7 +117,6 @@
     ctx_state = '0;
     ctx_epoch = '0;
     ctx_drain_done = '0;
-    ctx_seg_pending = '0;
     ring_write = '0;
     ring_wait = '0;
     ingest_evt = '0;

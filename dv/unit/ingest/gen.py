@@ -96,6 +96,9 @@ class Model:
         # lines left incomplete by an early close, filled but not short lines
         self.left_lines = 0
         self.dropouts = 0
+        # LINE_TIMEOUT and the cycles since the last beat
+        self.timeout = TIMEOUT
+        self.quiet = 0
 
     @property
     def line_samples(self):
@@ -111,10 +114,20 @@ class Model:
         self.state = state
 
     def idle(self, cycles):
-        if cycles >= TIMEOUT and self.open and self.state == RUNNING:
+        self.quiet += cycles
+        self.check_timeout()
+
+    def set_timeout(self, cycles):
+        self.timeout = cycles
+        self.check_timeout()
+
+    def check_timeout(self):
+        # LINE_TIMEOUT applies as it stands now, also to a segment already open
+        if self.timeout and self.quiet >= self.timeout and self.open and self.state == RUNNING:
             self.close("dropout")
 
     def beat(self, word, user):
+        self.quiet = 0
         s0, s1 = word & 0xFFFF, word >> 16
         sos = bool(user & 2)
         sol = bool(user & 1) or sos
@@ -306,6 +319,11 @@ class Port:
         self.emit(f"I {cycles}")
         self.model.idle(cycles)
 
+    def set_timeout(self, cycles):
+        # LINE_TIMEOUT is shared by the ports, so only one port of a case sets it
+        self.emit(f"T {cycles}")
+        self.model.set_timeout(cycles)
+
     def set_state(self, state):
         self.emit(f"S {state}")
         self.model.set_state(state)
@@ -359,6 +377,12 @@ class Port:
     def barrier(self, num):
         assert not self.model.open
         self.emit(f"Y {num}")
+
+    def check_last_num(self):
+        """The number of the last segment opened, dropped ones included."""
+        assert not self.model.open
+        self.idle(5)
+        self.emit(f"N {max(self.model.seg_count - 1, 0) & 0xFFFFFF:x}")
 
     def sync(self):
         """Wait until every closed segment has left the unit and freed its slot."""
@@ -616,6 +640,7 @@ def plan_port(port, rng, ctx, barriers):
         port.send_line([port.value() for _ in range(m.line_samples)], SOS)
         port.send_line([port.value() for _ in range(m.line_samples)], SOL)
         port.idle(5)
+        port.check_last_num()
         port.block(False)
         port.idle(5)
 
@@ -709,6 +734,7 @@ def plan_port(port, rng, ctx, barriers):
             port.send_line(vals, SOS, cut=rng.randrange(1, bpl) if bpl > 1 else None)
             # room for sched to take the open record
             port.idle(20)
+        port.check_last_num()
         port.keep_slots(False)
         port.sync()
         port.segment(opener=SOS, lines=rng.randint(1, 3))
@@ -726,6 +752,7 @@ def plan_port(port, rng, ctx, barriers):
         port.block(True)
         port.send_line([port.value() for _ in range(m.line_samples)], SOS)
         port.idle(5)
+        port.check_last_num()
         port.block(False)
         port.idle(5)
         port.last_len = 0
@@ -817,6 +844,7 @@ def plan_port(port, rng, ctx, barriers):
     bil_run()
     port.idle(50)
     port.sync()
+    port.check_last_num()
 
 
 def plan_open_window(port, rng):
@@ -865,6 +893,46 @@ def plan_slot_freed(port, rng):
         port.set_pace(port.pace)
         port.idle(TIMEOUT)
         port.keep_slots(False)
+    port.idle(50)
+    port.sync()
+
+
+def plan_timeout_write(port, rng, active):
+    # LINE_TIMEOUT written while a segment is open applies to it at once: 0
+    # keeps it open, a value below its quiet time closes it, and a value
+    # raised above the quiet time lets it go on.
+    m = port.model
+    enable(port, rng, pick_geometry(rng, 64))
+    port.idle(5)
+    if not active:
+        return
+    bpl = m.line_samples // 2
+    data = port.segment_lines(4)
+    port.set_pace(0)
+    port.send_line(data[0], SOS)
+    port.send_line(data[1], SOL)
+    port.idle(100)
+    port.set_timeout(50)
+    port.idle(60)
+    port.sync()
+
+    port.set_timeout(100000)
+    port.send_line(data[2], SOS, cut=rng.randrange(1, bpl) if bpl > 1 else None)
+    port.idle(300)
+    port.set_timeout(100)
+    port.idle(20)
+    port.sync()
+
+    port.set_timeout(300)
+    port.send_line(data[2], SOS)
+    port.idle(200)
+    port.set_timeout(1000)
+    port.idle(700)
+    port.send_line(data[3], SOL)
+    port.idle(1000)
+    port.set_pace(port.pace)
+    port.sync()
+    port.set_timeout(TIMEOUT)
     port.idle(50)
     port.sync()
 
@@ -923,6 +991,15 @@ def main():
         plan_slot_freed(port, port.rng)
         write_port(freed, port)
     write_lines(os.path.join(freed, "config.txt"), [f"T {TIMEOUT}", "END"])
+
+    timeout = os.path.join(args.out, "timeout_write")
+    os.makedirs(timeout, exist_ok=True)
+    timeout_rng = random.Random(args.seed + 3000)
+    for ctx in range(NUM_CTX):
+        port = Port(ctx, random.Random(timeout_rng.getrandbits(64)))
+        plan_timeout_write(port, port.rng, ctx == 0)
+        write_port(timeout, port)
+    write_lines(os.path.join(timeout, "config.txt"), ["T 0", "END"])
 
 
 if __name__ == "__main__":

@@ -4,7 +4,8 @@
 // halts complete, measures the fair share of lane cycles (target 2) in
 // strict-share mode, the idle share of a context without work, one context
 // alone in lending mode, the lane-enable mask, the wait bound, two opens
-// back to back on the pair offer, a RESET of a halted context, the estimate
+// back to back on the pair offer, a RESET of a halted context, a RESUME
+// written while a halt still drains, the estimate
 // after a job start and an open that arrives after its context was disabled.
 // Groups held for a lane that fits must end their hold either on such a lane
 // or after their estimate, and the bench sees both.
@@ -52,7 +53,8 @@ module tb_sched;
   logic [NumLanes-1:0] lane_enable;
   ctx_state_e [NumCtx-1:0] ctx_state;
   logic [NumCtx-1:0][EpochW-1:0] ctx_epoch;
-  logic [NumCtx-1:0] ctx_drain_done, ctx_seg_pending;
+  logic [NumCtx-1:0] ctx_drain_done;
+  logic [NumCtx-1:0][23:0] last_seg_num;
   logic [NumCtx-1:0] slot_avail;
   logic [NumCtx-1:0][SlotW-1:0] slot_id;
   logic [NumCtx-1:0] slot_pair;
@@ -124,7 +126,7 @@ module tb_sched;
       .ctx_epoch_o(ctx_epoch),
       .ctx_drain_done_o(ctx_drain_done),
       .ctx_draining_o(ctx_draining),
-      .ctx_seg_pending_o(ctx_seg_pending),
+      .last_seg_num_i(last_seg_num),
       .slot_avail_o(slot_avail),
       .slot_id_o(slot_id),
       .slot_pair_o(slot_pair),
@@ -196,7 +198,12 @@ module tb_sched;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (err_valid && err_ready && err.code == ERR_RESET_DRAIN) reset_entries[err.ctx]++;
+      if (err_valid && err_ready && err.code == ERR_RESET_DRAIN) begin
+        reset_entries[err.ctx]++;
+        if (err.seg_num != last_seg_num[err.ctx])
+          fail($sformatf("RESET_DRAIN of context %0d names segment %0d, last opened %0d", err.ctx,
+                         err.seg_num, last_seg_num[err.ctx]));
+      end
       if (err_valid && err_ready && err.code == ERR_CODED_AREA_FULL) begin
         int key;
         key = int'(err.seg_num);
@@ -221,7 +228,7 @@ module tb_sched;
     end
   end
   assign ctx_mem_idle = '1;
-  assign ctx_cfg_ok = '1;
+  initial ctx_cfg_ok = '1;
 
   // ---------------------------------------------------------------------------
   // Ingest model: one process per context, events queued onto the shared
@@ -264,6 +271,11 @@ module tb_sched;
 
   // segments opened before a mid-traffic rst_ni are dropped, since sched forgets them
   int resets = 0;
+
+  // number of the last segment ingest opened
+  always_comb begin
+    for (int c = 0; c < NumCtx; c++) last_seg_num[c] = (opened[c] > 0) ? 24'(opened[c] - 1) : '0;
+  end
 
   task automatic ingest(input int c);
     forever begin
@@ -1137,6 +1149,47 @@ module tb_sched;
     ctx_resume[1] <= 1'b0;
     wait_state(1, CTX_RUNNING, 10);
     repeat (20000) @(posedge clk);
+
+    // A RESUME written while the halt still drains takes effect once the
+    // context has settled. One held across a RESET is gone after it, and one
+    // written while the configuration is invalid is dropped.
+    for (int step = 0; step < 3; step++) begin
+      ctx_halt_req[1] <= 1'b1;
+      @(posedge clk);
+      ctx_halt_req[1] <= 1'b0;
+      wait_state(1, CTX_HALTED, 10);
+      repeat (5) @(posedge clk);
+      if (dut.u_drain.settled[1] === 1'b1) fail("context 1 settled before the RESUME under test");
+      if (step == 2) ctx_cfg_ok[1] <= 1'b0;
+      ctx_resume[1] <= 1'b1;
+      @(posedge clk);
+      ctx_resume[1] <= 1'b0;
+      if (step == 1) begin
+        repeat (5) @(posedge clk);
+        ctx_reset_req[1] <= 1'b1;
+        @(posedge clk);
+        ctx_reset_req[1] <= 1'b0;
+        wait_state(1, CTX_DRAINING, 10);
+      end
+      if (step < 2) begin
+        wait_state(1, CTX_RUNNING, 1500000);
+        $display("held resume: context 1 runs again after its drain (case %0d)", step);
+        repeat (20000) @(posedge clk);
+      end else begin
+        for (int t = 0; t < 1500000 && dut.ctx_empty[1] !== 1'b1; t++) @(posedge clk);
+        if (dut.ctx_empty[1] !== 1'b1) fail("halted context 1 did not drain");
+        repeat (100) @(posedge clk);
+        if (ctx_state[1] != CTX_HALTED) fail("RESUME with an invalid configuration took effect");
+        ctx_cfg_ok[1] <= 1'b1;
+        repeat (100) @(posedge clk);
+        if (ctx_state[1] != CTX_HALTED) fail("RESUME of an invalid configuration was kept");
+        ctx_resume[1] <= 1'b1;
+        @(posedge clk);
+        ctx_resume[1] <= 1'b0;
+        wait_state(1, CTX_RUNNING, 10);
+        repeat (20000) @(posedge clk);
+      end
+    end
 
     // RESET of a halted context drains it as it would a running one, and the
     // context runs again without a RESUME
