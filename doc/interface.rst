@@ -714,12 +714,13 @@ Isolation under a faulty stream is measured in strict-share mode on segment
 latency. A segment's latency runs from the clock its last beat is taken at the
 sensor port to the first clock at which ``irq_o`` is seen high for the
 RING_WRITE update that covers its packet. Every segment a stream sends counts.
-Under a fault in one stream, each of the other streams must keep its worst
-segment latency and its mean segment latency within 10% of the same figures in
-a run of the same streams without the fault, and every one of its packets must
-be byte-identical to that run's. The latency of a single segment against the
-same segment of the fault-free run is reported as well, but it is not the
-limit.
+Under a fault in one stream, the latency of every segment of each other stream
+must stay within 10% of the same segment's latency in a run of the same streams
+without the fault. Because strict share makes a context's latency independent
+of when other contexts' work arrives, this holds segment by segment, not only on
+average. The worst and the mean segment latency of each of those streams must
+also stay within 10% of the same figures without the fault, and every one of its
+packets must be byte-identical to that run's.
 
 A lane whose bit in CTRL[15:8] is cleared finishes the group it holds and takes
 no new one. With every bit cleared no group is dispatched and coding waits.

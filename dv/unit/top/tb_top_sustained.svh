@@ -65,10 +65,9 @@
              coded, real'(setting("load")) / 65536.0);
   endfunction
 
-  // Use case 3: each other stream's worst and mean segment latency over the run
-  // must stay within LatencyLimit of the same figure in the fault-free run. The
-  // ratio of each segment to the same segment without the fault is printed too,
-  // but it is not the limit.
+  // Use case 3: every segment of each other stream must stay within LatencyLimit
+  // of the same segment in the fault-free run, and so must the stream's worst and
+  // mean segment latency.
   function automatic void compare_every_segment();
     real worst_ratio = 0.0;
     real sum_ratio = 0.0;
@@ -80,6 +79,7 @@
       real mean[2];
       real worst_rise, mean_rise, top = 0.0;
       int at = -1;
+      int above = 0;
       int count = latency[1][c].size();
       bit whole = 1'b1;
       string text = "";
@@ -105,6 +105,7 @@
         text = {text, $sformatf(" %.3f", ratio)};
         sum_ratio += ratio;
         ratios++;
+        if (ratio > LatencyLimit) above++;
         if (ratio > top) begin
           top = ratio;
           at = k;
@@ -120,6 +121,9 @@
                c, worst[1], worst[0], worst_rise, mean[1], mean[0], mean_rise, count);
       $display("  port %0d: ratio by segment number%s; largest %.3f (segment %0d: %0d cycles with the fault, %0d without)",
                c, text, top, at, latency[1][c][at], latency[0][c][at]);
+      if (above != 0)
+        fail($sformatf("context %0d: %0d of %0d segments above 10%%, the largest segment %0d at %0d cycles against %0d without the fault (%.3f)",
+                       c, above, count, at, latency[1][c][at], latency[0][c][at], top));
       if (worst_rise > LatencyLimit)
         fail($sformatf("context %0d: worst segment latency %0d cycles against %0d without the fault, %.1f%% higher, above 10%%",
                        c, worst[1], worst[0], 100.0 * (worst_rise - 1.0)));
@@ -127,7 +131,7 @@
         fail($sformatf("context %0d: mean segment latency %.0f cycles against %.0f without the fault, %.1f%% higher, above 10%%",
                        c, mean[1], mean[0], 100.0 * (mean_rise - 1.0)));
     end
-    $display("latency: %0d other streams measured (limit %.2f on the worst and the mean of each); by segment number the largest ratio is %.3f and the mean %.3f over %0d segments",
+    $display("latency: %0d other streams measured (limit %.2f on each segment, the worst and the mean); by segment number the largest ratio is %.3f and the mean %.3f over %0d segments",
              streams, LatencyLimit, worst_ratio, ratios == 0 ? 0.0 : sum_ratio / real'(ratios),
              ratios);
     if (streams == 0) fail("no segment latency to compare");

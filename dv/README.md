@@ -188,11 +188,11 @@ The fault tests of the four-stream bench measure use case 3 on the three
 other streams against a fault-free run of the same streams. A segment's
 latency runs from the clock its last beat is taken to the clock the interrupt
 dispatcher sees `irq_o` for the RING_WRITE update that covers its packet, and
-every segment of a stream counts. For each other stream the bench prints its
-worst and its mean segment latency with and without the fault, and fails when
-either rises by more than 10%. Every packet of those streams must equal the
-model's, which is the same in both runs. The ratio of each segment to the same
-segment of the fault-free run is printed too, but it is not the limit.
+every segment of a stream counts. For each other stream the bench prints the
+ratio of each segment's latency to the same segment's in the fault-free run,
+and its worst and mean segment latency with and without the fault. It fails
+when any segment, the worst or the mean rises by more than 10%. Every packet
+of those streams must equal the model's, which is the same in both runs.
 `streams_fault_free` is that run on its own, and it writes its latencies and
 settings to `reference.txt` in its run folder. A line with
 `+reference=top.1.streams_fault_free` waits for that run and is given the path
