@@ -103,6 +103,19 @@ def plain_runs():
             if x.strip() and not x.lstrip().startswith("#")}
 
 
+def known_rows(label):
+    """(pattern, reason) of the rows of dv/known_failures.list with this label."""
+    rows = []
+    if KNOWN.exists():
+        for text in KNOWN.read_text().splitlines():
+            match = re.match(r"^(\S+) +/([^/]+)/(?: +(.*))?$", text)
+            if text.split(" ", 1)[0] == label and not text.startswith("#"):
+                if not match:
+                    raise SystemExit(f"FAIL coverage: known failure row not understood: {text}")
+                rows.append((match.group(2), match.group(3) or ""))
+    return rows
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -236,20 +249,31 @@ def main():
     met = line_pct >= TARGET and branch_pct >= TARGET and not unhit
     summary = (f"lines {line_pct:.1f}%, branches {branch_pct:.1f}%, cover points "
                f"{len(points) - len(unhit)} of {len(points)}, target {TARGET:.0f}% and every cover point")
-    reason = ""
-    if KNOWN.exists():
-        for text in KNOWN.read_text().splitlines():
-            if text.split(" ", 1)[0] == "coverage":
-                reason = text.split(" ", 1)[1] if " " in text else ""
+    # each miss must match a "coverage" row of the known failures and each row a miss
+    misses = [f"not hit: {Path(path).name}:{line} {name}" for path, line, name in unhit]
+    if line_pct < TARGET:
+        misses.append(f"lines {line_pct:.1f}% below {TARGET:.0f}%")
+    if branch_pct < TARGET:
+        misses.append(f"branches {branch_pct:.1f}% below {TARGET:.0f}%")
+    rows = known_rows("coverage")
+    patterns = [pattern for pattern, _ in rows]
+    unlisted = [m for m in misses if not any(re.search(p, m) for p in patterns)]
+    stale = [p for p in patterns if not any(re.search(p, m) for m in misses)]
+    listed = bool(rows) and not unlisted and not stale
+    reason = " ".join(r for _, r in rows if r)
     if errors:
         print(f"FAIL coverage: {summary}; {len(errors)} errors above")
     elif met:
-        print(f"PASS coverage: {summary}" + (" (listed as a known issue, now met)" if reason else ""))
-    elif reason:
+        print(f"PASS coverage: {summary}" + (" (listed as a known issue, now met)" if rows else ""))
+    elif listed:
         print(f"KNOWN ISSUE coverage: {summary}; {reason}")
     else:
         print(f"FAIL coverage: {summary}")
-    cover_rc = 0 if (met or reason) and not errors else 1
+        for miss in unlisted if rows else []:
+            print(f"  not listed: {miss}")
+        for pattern in stale:
+            print(f"  the row /{pattern}/ matches no miss")
+    cover_rc = 0 if (met or listed) and not errors else 1
     return 1 if test_rc or cover_rc else 0
 
 

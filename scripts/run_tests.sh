@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
 # Runs every bench of dv/tests.list in parallel, the model's pytest suite and the
-# register header check, and prints one "N passed, N failed" line. A bench listed
-# in dv/known_failures.list is still run; its failure is reported as a known
-# issue and does not count as failed, and its unexpected pass is reported too.
+# register header check, and prints one "N passed, N failed" line. A run listed
+# in dv/known_failures.list is still run. It counts as a known issue only when
+# its log fails exactly as its rows say, and its unexpected pass is reported too.
 set -uo pipefail
 jobs=4
 while [ $# -gt 0 ]; do
@@ -168,22 +168,60 @@ while [ ${#pending[@]} -gt 0 ] || [ ${#pids[@]} -gt 0 ]; do
 done
 cat "$out"/*.time >"$durations" 2>/dev/null
 
+# Failure lines of a run log, as the benches, Verilator and check_packets.py
+# print them. A line that only counts the errors is left out, and it must not
+# count more than the failure lines above it, since benches stop printing after
+# their first 10 to 30.
+failure_lines='^TEST FAILED|^ERROR|^MISMATCH|^[A-Z ]*MISS|%Error|%Fatal|[Aa]ssertion.* failed|^Traceback|Segmentation fault|core dumped'
+count_line='^TEST FAILED(: .*)?: [0-9]+ errors$'
+rows_of() { grep -v '^\s*#' dv/known_failures.list 2>/dev/null | awk -v t="$1" '$1 == t'; }
+
+# A listed run is a known issue when its simulation reached $finish or $stop,
+# every failure line matches the pattern of one of its rows and every row
+# matches a line. Prints what does not fit.
+known_issue() {
+  local log=$out/runs/$1/run.log patterns lines unlisted rc=0
+  if rows_of "$1" | grep -vE '^[^ ]+ +/[^/]+/( |$)'; then
+    echo "    rows not of the form LABEL /PATTERN/ REASON"
+    return 1
+  fi
+  patterns=$(rows_of "$1" | sed 's|^[^ ]* */\([^/]*\)/.*|\1|')
+  if [ ! -f "$log" ] || ! grep -qE 'Verilog \$(finish|stop)' "$log"; then
+    echo "    the simulation did not end (no build, a failed reference or a crash)"
+    return 1
+  fi
+  lines=$(grep -E "$failure_lines" "$log" | grep -vE "$count_line")
+  while read -r pattern; do
+    grep -qE -- "$pattern" <<<"$lines" || { echo "    the row /$pattern/ matches no failure line"; rc=1; }
+  done <<<"$patterns"
+  unlisted=$(grep -vE -f <(echo "$patterns") <<<"$lines" | grep .) &&
+    { sed 's/^/    not listed: /' <<<"$unlisted"; rc=1; }
+  awk -v failure="$failure_lines" -v count="$count_line" '
+    $0 ~ count { n = $0; sub(/ errors$/, "", n); sub(/.* /, "", n)
+                 if (n + 0 > seen) { print "    " n " errors, " seen " printed"; bad = 1 }; next }
+    $0 ~ failure { seen++ }
+    END { exit bad }' "$log" || rc=1
+  return $rc
+}
+
 passed=0
 failed=0
 known=0
 while read -r name seed args; do
   tag=$(label "$name" "$seed" "$args")
   result=$(cat "$out/$tag.result" 2>/dev/null || echo fail)
-  reason=$(awk -v t="$tag" '$1 == t {$1 = ""; print}' dv/known_failures.list 2>/dev/null)
+  rows=$(rows_of "$tag")
+  reason=$(sed 's|^[^ ]* */[^/]*/ *||' <<<"$rows" | paste -sd' ')
   if [ "$result" = pass ]; then
     passed=$((passed + 1))
-    echo "PASS $tag${reason:+ (listed as a known issue, now passes)}"
-  elif [ -n "$reason" ]; then
+    echo "PASS $tag${rows:+ (listed as a known issue, now passes)}"
+  elif [ -n "$rows" ] && mismatch=$(known_issue "$tag"); then
     known=$((known + 1))
-    echo "KNOWN ISSUE $tag:$reason"
+    echo "KNOWN ISSUE $tag: $reason"
   else
     failed=$((failed + 1))
-    echo "FAIL $tag"
+    echo "FAIL $tag${rows:+ (listed as a known issue, but fails otherwise)}"
+    [ -z "$rows" ] || echo "${mismatch}"
     tail -15 "$out/$tag.log" | sed 's/^/    /'
   fi
 done <"$out/list"

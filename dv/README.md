@@ -182,7 +182,10 @@ builds each bench once as a job of its own and gives the runs to the free jobs,
 longest first by the seconds each took the last time in the same build folder
 (`build/durations`). A clean clone has no times, so the list is kept in that
 order too. The model's tests take one job until they end. A run that fails and
-is listed in `known_failures.list` with its figure is reported as a known issue.
+is listed in `known_failures.list` is reported as a known issue only when every
+failure line of its log matches the pattern of one of its rows and every row
+matches a line. Any other failure of the run fails the step, as does a run
+whose simulation did not end. The list's header gives the format.
 
 The fault tests of the four-stream bench measure use case 3 on the three
 other streams against a fault-free run of the same streams. A segment's

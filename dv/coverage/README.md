@@ -24,6 +24,7 @@ The check passes when the total of lines and the total of branches are each at
 least 90% and every cover point is hit. Points that are left out are listed in
 `exclusions.list`, one range of lines a row with its reason, and an exclusion
 that matches no point fails the check. Uncovered points are written to
-`build/coverage/missed.txt`. A check that is not met fails the target unless a
-line starting with `coverage` in `dv/known_failures.list` gives the reason, in
-which case it is reported as a known issue.
+`build/coverage/missed.txt`. A check that is not met fails the target unless
+rows labelled `coverage` in `dv/known_failures.list` match each miss (a total
+below 90% or a cover point not hit) and each row matches a miss, in which case
+it is reported as a known issue.
