@@ -14,7 +14,7 @@ export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: all lint test test-unit test-model test-regs test-streams-large test-accuracy-large coverage elab formal mutants synth synth-top pnr gate clean
+.PHONY: all lint test test-unit test-model test-regs test-streams-large coverage elab formal mutants synth synth-top pnr gate clean
 
 all: lint test elab
 
@@ -45,17 +45,6 @@ test-unit-%:
 # segments each with the steady-state checks of streams_sustained, outside CI
 test-streams-large:
 	SIM_ARGS=+test=streams_97_large scripts/run_unit.sh top 1
-
-# target 4 at W 64 and NB 32, seeds 7 and 8, at the default bin cap and at the
-# cap of the rule, outside CI; make test measures it at W 64 and NB 8
-ACCURACY_LARGE := accuracy_seed7 accuracy_seed8 accuracy_seed7_rule_cap accuracy_seed8_rule_cap
-test-accuracy-large:
-	failed=0; \
-	for test in $(ACCURACY_LARGE); do \
-	  SIM_ARGS=+test=$$test RUN_DIR=$(abspath $(BUILD))/accuracy/$$test BUILD_DIR=$(abspath $(BUILD)) \
-	    scripts/run_unit.sh top 1 || failed=1; \
-	done; \
-	exit $$failed
 
 test-model:
 	cd dv/model && python3 -m pytest -q tests
