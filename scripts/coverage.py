@@ -156,8 +156,9 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     merged = out / "merged.dat"
     info = out / "merged.info"
-    for target in (["--write", str(merged)], ["--write-info", str(info)]):
-        result = subprocess.run(["verilator_coverage", *target, *map(str, data)],
+    # the .info file is written from the merged data, which reads one file, not every run's
+    for target, inputs in ((["--write", str(merged)], data), (["--write-info", str(info)], [merged])):
+        result = subprocess.run(["verilator_coverage", *target, *map(str, inputs)],
                                 capture_output=True, text=True)
         if result.returncode != 0:
             print("FAIL coverage: verilator_coverage failed")
