@@ -1,7 +1,8 @@
 // AXI4 slave memory model for testbenches
 //
-// Each burst is answered a fixed latency after its address, responses of
-// different IDs in random order and those of one ID in order. A low rst_ni
+// Each burst is answered a fixed latency after its address (or one drawn per
+// burst from a range set by set_latency), responses of different IDs in random
+// order and those of one ID in order. A low rst_ni
 // forgets every transaction in flight but keeps the memory contents, as a
 // controller port reset together with the master would.
 
@@ -112,6 +113,17 @@ module ith_axi_mem_model #(
   int unsigned max_writes = 0;
 
   err_range_t err_ranges[$];
+
+  // bursts of one ID answered with an error: the first skip pass, the next count fail
+  int id_fault = -1;
+  bit id_fault_read = 1'b1;
+  int unsigned id_fault_skip = 0;
+  int unsigned id_fault_count = 0;
+  logic [1:0] id_fault_resp = 2'b10;
+
+  // latency range drawn per burst, 0 keeps the Latency parameter
+  int unsigned latency_low = 0;
+  int unsigned latency_high = 0;
   rd_txn_t rd_q[$];
   aw_txn_t aw_q[$];
   b_txn_t b_q[$];
@@ -184,6 +196,37 @@ module ith_axi_mem_model #(
 
   function automatic void clear_error_ranges();
     err_ranges.delete();
+  endfunction
+
+  function automatic void fail_bursts(int id, bit is_read, int unsigned skip, int unsigned count,
+                                      logic [1:0] resp);
+    id_fault = id;
+    id_fault_read = is_read;
+    id_fault_skip = skip;
+    id_fault_count = count;
+    id_fault_resp = resp;
+  endfunction
+
+  function automatic void set_latency(int unsigned low, int unsigned high);
+    latency_low  = low;
+    latency_high = high < low ? low : high;
+  endfunction
+
+  function automatic longint burst_latency();
+    if (latency_low == 0) return longint'(Latency);
+    return longint'(latency_low + int'(next_random() % (latency_high - latency_low + 1)));
+  endfunction
+
+  // the response of a burst after the per-ID fault, if it names this burst
+  function automatic logic [1:0] id_response(logic [IdW-1:0] id, bit is_read, logic [1:0] resp);
+    if (id_fault < 0 || int'(id) != id_fault || is_read != id_fault_read) return resp;
+    if (id_fault_skip != 0) begin
+      id_fault_skip--;
+      return resp;
+    end
+    if (id_fault_count == 0) return resp;
+    id_fault_count--;
+    return id_fault_resp;
   endfunction
 
   function automatic void set_backpressure(int unsigned aw, int unsigned w, int unsigned ar,
@@ -282,8 +325,8 @@ module ith_axi_mem_model #(
             ));
       end
       b.id   = aw.id;
-      b.resp = response(aw.addr, 1'b0);
-      b.due  = cycle + longint'(Latency) - 1;
+      b.resp = id_response(aw.id, 1'b0, response(aw.addr, 1'b0));
+      b.due  = cycle + burst_latency() - 1;
       for (int unsigned k = 0; k < beats; k++) begin
         logic [DataW-1:0] data;
         logic [StrbW-1:0] strb;
@@ -417,8 +460,8 @@ module ith_axi_mem_model #(
         rd.addr = s_axi_araddr_i;
         rd.beats = int'(s_axi_arlen_i) + 1;
         rd.sent = 0;
-        rd.due = cycle + longint'(Latency) - 1;
-        rd.resp = response(s_axi_araddr_i, 1'b1);
+        rd.due = cycle + burst_latency() - 1;
+        rd.resp = id_response(s_axi_arid_i, 1'b1, response(s_axi_araddr_i, 1'b1));
         rd_q.push_back(rd);
         ar_bursts++;
         if (rd_q.size() > max_reads) max_reads = rd_q.size();

@@ -16,6 +16,7 @@ import numpy as np  # noqa: E402
 from ith_model import archive as ar, cube, packet as pk  # noqa: E402
 from ith_model.tree import legal_levels  # noqa: E402
 
+import control_tests  # noqa: E402
 import queue_tests  # noqa: E402
 
 CONTEXTS = 8
@@ -559,6 +560,7 @@ TESTS = {
     'registers': registers,
 }
 queue_tests.register(sys.modules[__name__], TESTS)
+control_tests.register(sys.modules[__name__], TESTS)
 
 
 def main():

@@ -426,6 +426,11 @@ module tb_archive;
           u_mem.add_error_range(40'(a), 40'(b), 2'(c), d[0], e[0]);
         end
         "noerror": u_mem.clear_error_ranges();
+        "latency": begin
+          void'($sscanf(line, "%s %h %h", command, a, b));
+          u_mem.set_latency(int'(a), int'(b));
+          $display("cycle %0d: memory latency %0d to %0d clocks", cycle, a, b);
+        end
         "wait": begin
           void'($sscanf(line, "%s %h", command, a));
           cycles(longint'(a));

@@ -13,6 +13,7 @@ import numpy as np  # noqa: E402
 from ith_model import cli, cube, group, packet as pk, rate_cap, segment  # noqa: E402
 from ith_model.tree import group_tree, legal_levels  # noqa: E402
 
+import gen_control  # noqa: E402
 import gen_random  # noqa: E402
 
 WORK_BASE = 0x01_0000_0000
@@ -825,6 +826,9 @@ def main():
     for name in DRAIN_TESTS:
         if not wanted or name in wanted:
             print(write_drain_test(os.path.join(args.out, name), name, args.seed))
+    for name in gen_control.CONTROL_TESTS:
+        if not wanted or name in wanted:
+            print(gen_control.write_control_test(os.path.join(args.out, name), name, args.seed))
     # the random run draws its settings from the seed, and is generated only when asked for
     for name in wanted:
         if name == 'random' or name in gen_random.DIRECTED:

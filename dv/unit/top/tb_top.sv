@@ -1454,6 +1454,7 @@ module tb_top;
   `include "tb_top_checks.svh"
   `include "tb_top_race.svh"
   `include "tb_top_drain.svh"
+  `include "tb_top_control.svh"
 
   // With +reference=FILE a fault test skips its own fault-free run and compares
   // against the latencies that streams_fault_free wrote, so the suite runs those
@@ -1504,6 +1505,8 @@ module tb_top;
       else if (errors == 0) test_open_race();
     end else if (settings.exists("drain")) begin
       if (errors == 0) test_drain_ring();
+    end else if (settings.exists("control")) begin
+      if (errors == 0) test_control();
     end else if (settings.exists("streams")) begin
       if (errors != 0) $finish;
       by_number = 1'b1;
