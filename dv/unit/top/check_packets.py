@@ -13,6 +13,7 @@ sys.path.insert(0, here)
 sys.path.insert(0, os.path.join(here, '..', '..', 'model'))
 
 import gen  # noqa: E402
+import gen_control  # noqa: E402
 import gen_random  # noqa: E402
 from ith_model import cli, criteria, cube, segment, transform  # noqa: E402
 from ith_model import packet as pk  # noqa: E402
@@ -522,6 +523,8 @@ def main():
             print('check_packets %s: every packet compared with the model\'s by the bench' % name)
         elif name in gen.RACE_TESTS:
             run_race(args.dir, args.seed)
+        elif name in gen_control.CONTROL_TESTS:
+            print('check_packets %s: every packet compared with the model\'s by the bench' % name)
         elif name in gen.STREAM_TESTS:
             if not run_streams(args.dir, name, args.seed):
                 return 0

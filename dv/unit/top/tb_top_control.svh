@@ -99,7 +99,7 @@ endtask
 task automatic control_resume();
   int per_segment = int'(setting("segment_beats"));
   int unsigned rate = int'(setting("rate"));
-  longint start, halted_at = -1, resumed_at, written_at = -1, running_at = -1;
+  longint start, halted_at = -1, resumed_at, written_at = -1, running_at = -1, last_beat;
   logic [31:0] status, value, segments, packets;
   logic [31:0] data0[$], data1[$];
   string stimulus, entries;
@@ -111,6 +111,7 @@ task automatic control_resume();
                        setting("fault_id"));
   u_mem.fail_bursts(int'(setting("fault_id")), 1'b1, 0, 1, RespSlverr);
   u_sensor0.pace(rate, 0, per_segment);
+  last_beat = u_sensor0.last_cycle;
   start = cycle;
   do begin
     cycles(ControlPoll);
@@ -126,7 +127,7 @@ task automatic control_resume();
   resumed_at = cycle;
   u_axil.read(ctx_reg(0, CtxRingWrite), value);
   $display("context 0: STATUS %h at cycle %0d, %0d cycles after the last beat of segment 0; RESUME written at cycle %0d, RING_WRITE %0d",
-           status, halted_at, halted_at - u_sensor0.last_cycle, resumed_at, value);
+           status, halted_at, halted_at - last_beat, resumed_at, value);
 
   // the drain ends with the packet of segment 0 in the ring
   start = cycle;
@@ -180,7 +181,7 @@ task automatic control_resume();
                             entries));
   $display("figures: %s", test_name);
   $display("  halted %0d cycles after segment 0's last beat, RESUME %0d cycles later, packet 0 written %0d cycles after the RESUME, running seen %0d cycles after it",
-           halted_at - u_sensor0.last_cycle, resumed_at - halted_at, written_at - resumed_at,
+           halted_at - last_beat, resumed_at - halted_at, written_at - resumed_at,
            running_at < 0 ? -1 : running_at - resumed_at);
 endtask
 
@@ -334,37 +335,43 @@ task automatic control_commit();
 endtask
 
 // STATUS[8] is set from a COMMIT until a segment's first beat latches the set.
+// Each segment waits for the packet of the one before, so that it finds a free
+// slot.
 task automatic control_status_commit();
   int per_segment = int'(setting("segment_beats"));
   int per_line = per_segment / 64;
-  int count = expected_length[0].size();
-  int unsigned rate = int'(setting("rate"));
-  bit taken;
+  int unsigned rate = int'(setting("rate")) / 2;
+  logic [31:0] data0[$], data1[$];
+  string entries;
 
-  u_sensor0.pace(rate / 2, 0, per_segment);
-  cycles(20);
+  u_sensor0.pace(rate, 0, per_segment);
+  control_commit_take(0);
   control_status_bit("segment 0 sent after the enable", 1'b0);
   control_commit();
   control_status_bit("COMMIT with no segment open, STATUS read after its B response", 1'b1);
-  u_sensor0.pace(rate / 2, per_segment, per_segment + per_line);
+  u_sensor0.pace(rate, per_segment, per_segment + per_line);
   cycles(20);
   control_status_bit("first line of segment 1 sent after that COMMIT", 1'b0);
   control_commit();
   control_status_bit("COMMIT with segment 1 open, STATUS read after its B response", 1'b1);
-  u_sensor0.pace(rate / 2, per_segment + per_line, 2 * per_segment);
-  cycles(20);
+  u_sensor0.pace(rate, per_segment + per_line, 2 * per_segment);
+  control_commit_take(1);
   control_status_bit("rest of segment 1 sent, which latched its set before the COMMIT", 1'b1);
-  u_sensor0.pace(rate / 2, 2 * per_segment, 3 * per_segment);
+  u_sensor0.pace(rate, 2 * per_segment, 3 * per_segment);
   cycles(20);
   control_status_bit("segment 2 sent after the COMMIT", 1'b0);
-  for (int k = 0; k < count; k++) begin
-    control_take(k, PacketLimit, $sformatf("%s, segment %0d", test_name, k), taken);
-    if (!taken) begin
-      control_error($sformatf("%s: expected packet %0d of %0d, none within %0d cycles", test_name,
-                              k, count, PacketLimit));
-      break;
-    end
-  end
+  control_commit_take(2);
+  control_log(data0, data1, entries);
+  if (data0.size() != 0)
+    control_error($sformatf("%s: expected an empty error log, seen %s", test_name, entries));
+endtask
+
+task automatic control_commit_take(int index);
+  bit taken;
+  control_take(index, PacketLimit, $sformatf("%s, segment %0d", test_name, index), taken);
+  if (!taken)
+    control_error($sformatf("%s: expected packet %0d, none within %0d cycles", test_name, index,
+                            PacketLimit));
 endtask
 
 task automatic test_control();

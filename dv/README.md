@@ -174,6 +174,42 @@ want of a slot, with one OVERRUN entry with DATA1[31] set, and no other drop.
 `streams_97_2bpppb_rate_cap_rule` is the same run at the rule's weights and
 measures target 1: no beat may be dropped on any port.
 
+The control runs of the top bench (`unit/top/tb_top_control.svh`, stimulus and
+packets from `unit/top/gen_control.py`) each drive port 0 through one register
+or framing rule, and every failing check prints a line with `ERROR` and the
+stimulus, the expected and the seen value.
+
+* `resume_in_halt_drain` (W 16, NB 4, 5/3 lossless) answers the first ID 3 read
+  with SLVERR, polls STATUS until it reads halted and writes CTRL = 0x5 at once.
+  The context must read running no later than 1,000 clocks after the packet of
+  the segment received before the error reaches the ring, and the next segment
+  must give the model's packet. That first packet's bytes are not compared,
+  because they were coded from the refused read.
+* `bil_rate_w16_nb4` and `bil_rate_w24_nb8` send two BIL segments (9/7 at 0.5
+  bpppb, BIN_CAP 0x008) at exactly the BIL rate of the specification, one
+  sample a clock and W / (W + 8), with memory at its fixed 115 clocks. No beat
+  may be dropped and both packets must be the model's.
+* `line_timeout_open_segment` opens a segment with LINE_TIMEOUT 0, sends two
+  lines, and writes LINE_TIMEOUT with 50 after 100 clocks without a beat. After
+  `rst_ni` it sends part of a line at the reset value and writes 100 after 300
+  clocks. Each segment must close as a dropout (DROPOUTS, one DROPOUT entry and
+  the model's packet) within the new LINE_TIMEOUT plus 64 clocks of the write.
+* `reset_drain_after_whole_drops` (W 8, NB 1) sends six one-beat segments back
+  to back, then a line with start of segment and one more, and then RESETs the
+  context. SEGMENTS must be 7 and the one RESET_DRAIN entry must name segment 6.
+* `status_commit_pending` (W 8, NB 2) rewrites BUDGET and writes COMMIT once
+  after a segment and once with a segment open. STATUS read after the COMMIT's
+  B response must have bit 8 set, still set at the end of the open segment, and
+  clear once the next segment's first beat is taken.
+
+The archive run `layout_back_to_back` queues three jobs of different layouts
+on queue 0 (64 entries), BIL W 16 NB 6, BIP W 8 NB 2 in quality order and BIL
+W 8 NB 4, four times over, and submits all twelve at once. The memory model
+draws each burst's latency from 2 to 30 clocks (`set_latency`), so every job
+starts soon after its predecessor's record and its first bursts meet the new
+layout at once. Every job must end DONE with the model's records and buffers,
+and the error log must stay empty.
+
 ## Running the suite
 
 `dv/tests.list` holds one run a line: the bench, the seed and any plusargs
