@@ -1,6 +1,4 @@
-"""Directed control tests of the top: RESUME during a halt's drain, the BIL rate
-of short lines, LINE_TIMEOUT written with a segment open, the RESET_DRAIN
-segment after whole-segment drops, and STATUS[8] around a COMMIT."""
+"""Stimulus and expected packets of the top's directed control tests."""
 
 import os
 

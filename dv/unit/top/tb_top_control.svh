@@ -1,6 +1,4 @@
-// Directed control tests, included in tb_top: RESUME during a halt's drain, the
-// BIL rate of short lines, LINE_TIMEOUT written with a segment open, RESET_DRAIN
-// after whole-segment drops, and STATUS[8] around a COMMIT
+// Directed control tests on port 0, included in tb_top
 
 localparam int unsigned ControlResume = 1;
 localparam int unsigned ControlBilRate = 2;
