@@ -163,10 +163,9 @@ module ith_ingest
   logic [NumCtx-1:0] stage_ready;
   logic [NumCtx-1:0] line_valid, line_ready;
   stage_line_t [NumCtx-1:0] line;
-  logic [NumCtx-1:0][1:0] written;
+  logic [NumCtx-1:0] written;
   logic release_valid;
   logic [CtxW-1:0] release_ctx;
-  logic [SlotW-1:0] release_slot;
   logic [NumCtx-1:0] bil_push, bil_room, bil_valid;
   in_entry_t bil_word;
   in_entry_t [NumCtx-1:0] bil_head;
@@ -188,7 +187,6 @@ module ith_ingest
       .written_o      (written),
       .release_valid_i(release_valid),
       .release_ctx_i  (release_ctx),
-      .release_slot_i (release_slot),
       .wr_req_valid_o (stage_wr_req_valid_o),
       .wr_req_ready_i (stage_wr_req_ready_i),
       .wr_req_o       (stage_wr_req_o),
@@ -211,7 +209,6 @@ module ith_ingest
       .written_i      (written),
       .release_valid_o(release_valid),
       .release_ctx_o  (release_ctx),
-      .release_slot_o (release_slot),
       .rd_req_valid_o (stage_rd_req_valid_o),
       .rd_req_ready_i (stage_rd_req_ready_i),
       .rd_req_o       (stage_rd_req_o),

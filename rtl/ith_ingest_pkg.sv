@@ -70,27 +70,34 @@ package ith_ingest_pkg;
     stat_ctl_t          ctl;
   } stat_op_t;
 
-  // BIL staging: a line per slot in 16-pixel tiles, read back a tile at a
-  // time into a ring of beats, then sent on in BIP order through a FIFO per
-  // context that holds at least one column block
+  // BIL staging: lines in a ring of line positions, two slots of up to 16 lines
+  // each, in 16-pixel tiles; read back a tile at a time into a ring of beats,
+  // then sent on in BIP order through a FIFO per context that holds at least
+  // one column block
   localparam int unsigned StageRingBeats = 512;
   localparam int unsigned StagePtrW = $clog2(StageRingBeats) + 1;
   localparam int unsigned StageWriteDepth = 4;
   localparam int unsigned StageTrackDepth = 64;
-  localparam int unsigned StageLineDepth = 4;
-  localparam int unsigned StageJobDepth = 4;
+  localparam int unsigned StageLineDepth = 16;
+  localparam int unsigned StageJobDepth = 16;
+  localparam int unsigned StageMaxLines = 2 << StageLinesLgMax;
+  localparam int unsigned StageInUseW = $clog2(StageMaxLines + 1);
+  localparam int unsigned StageIndexW = StageLinesLgMax;
+  // line start in a slot, in 256-byte units
+  localparam int unsigned StageBaseW = $clog2((1 << StageLinesLgMax) * ((MaxBands + 7) / 8));
   localparam int unsigned BilFifoDepth = ColBlkW * MaxBands / 2 + 32;
   localparam int unsigned BilFifoCntW = $clog2(BilFifoDepth + 3);
 
   // a staged line handed from the staging writer to the reader; a record
   // without a line carries only the close of the segment
   typedef struct packed {
-    logic             line;
-    logic [SlotW-1:0] slot;
-    logic             stopped;
-    logic [BandW-1:0] stop_band;
-    logic [ColW-1:0]  stop_col;
-    logic             close;
+    logic                  line;
+    logic [SlotW-1:0]      slot;
+    logic [StageBaseW-1:0] base;
+    logic                  stopped;
+    logic [BandW-1:0]      stop_band;
+    logic [ColW-1:0]       stop_col;
+    logic                  close;
   } stage_line_t;
 
 endpackage

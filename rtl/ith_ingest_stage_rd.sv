@@ -1,10 +1,10 @@
 // BIL staging reader. Staged lines are taken one at a time from the contexts
-// whose slot writes are all answered, and read back tile by tile with 8-beat
+// whose line writes are all answered, and read back tile by tile with 8-beat
 // bursts into a ring of beats held in two RAM banks (even and odd bands).
 // Once a tile is in, its samples go out in BIP order, two per word, to the
 // context's BIL FIFO; positions a stopped line never received are filled. The
-// slot is released as soon as the line's last read beat is in the ring, and a
-// close follows its line.
+// line's position is released as soon as its last read beat is in the ring,
+// and a close follows its line.
 
 module ith_ingest_stage_rd
   import ith_pkg::*;
@@ -18,10 +18,9 @@ module ith_ingest_stage_rd
     input  logic        [NumCtx-1:0]               line_valid_i,
     output logic        [NumCtx-1:0]               line_ready_o,
     input  stage_line_t [NumCtx-1:0]               line_i,
-    input  logic        [NumCtx-1:0][         1:0] written_i,
+    input  logic        [NumCtx-1:0]               written_i,
     output logic                                   release_valid_o,
     output logic        [  CtxW-1:0]               release_ctx_o,
-    output logic        [ SlotW-1:0]               release_slot_o,
     output logic                                   rd_req_valid_o,
     input  logic                                   rd_req_ready_i,
     output mem_req_t                               rd_req_o,
@@ -48,7 +47,6 @@ module ith_ingest_stage_rd
 
   typedef struct packed {
     logic [CtxW-1:0]      ctx;
-    logic [SlotW-1:0]     slot;
     logic [StagePtrW-1:0] end_ptr;
   } release_t;
 
@@ -61,7 +59,7 @@ module ith_ingest_stage_rd
   logic [SlotW-1:0] req_slot_q;
   logic [TileW-1:0] req_tile_q, req_tiles_m1_q;
   logic [BandBlkW-1:0] req_blk_q, req_blks_m1_q;
-  logic [OffsetW-1:0] req_offset_q;
+  logic [OffsetW-1:0] req_offset_q, req_tile_base_q, req_stride_q;
   logic [StagePtrW-1:0] reserved_q;
 
   logic [NumCtx-1:0] ready_line;
@@ -71,8 +69,21 @@ module ith_ingest_stage_rd
   logic req_fire, req_last;
   logic [StagePtrW-1:0] freed;
 
+  // lines a slot holds, per context
+  logic [NumCtx-1:0][StageLinesLgW-1:0] lines_lg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lines_lg_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        lines_lg_q[c] <= stage_lines_lg(geom_i[c].w8_m1, geom_i[c].nb_m1);
+      end
+    end
+  end
+
   for (genvar c = 0; c < NumCtx; c++) begin : g_ready_line
-    assign ready_line[c] = line_valid_i[c] && (!line_i[c].line || written_i[c][line_i[c].slot]);
+    assign ready_line[c] = line_valid_i[c] && (!line_i[c].line || written_i[c]);
   end
 
   always_comb begin
@@ -120,6 +131,8 @@ module ith_ingest_stage_rd
       req_blk_q <= '0;
       req_blks_m1_q <= '0;
       req_offset_q <= '0;
+      req_tile_base_q <= '0;
+      req_stride_q <= '0;
       reserved_q <= '0;
     end else begin
       reserved_q <= reserved_q + (req_fire ? StagePtrW'(BurstBeats) : '0) - freed;
@@ -132,14 +145,20 @@ module ith_ingest_stage_rd
         req_tiles_m1_q <= TileW'(geom_i[pick].w8_m1[7:1]);
         req_blk_q <= '0;
         req_blks_m1_q <= geom_i[pick].nb_m1[7:3];
-        req_offset_q <= '0;
+        req_offset_q <= OffsetW'({line_i[pick].base, 8'h00});
+        req_tile_base_q <= OffsetW'({line_i[pick].base, 8'h00});
+        req_stride_q <= (OffsetW'({geom_i[pick].nb_m1[7:3], 8'h00}) + OffsetW'(256)) <<
+            lines_lg_q[pick];
       end else if (req_fire) begin
-        req_offset_q <= req_offset_q + OffsetW'(BurstBeats * BeatBytes);
+        // the tiles of a slot's lines are interleaved, K lines a tile
         if (req_blk_q == req_blks_m1_q) begin
-          req_blk_q  <= '0;
+          req_blk_q <= '0;
           req_tile_q <= req_tile_q + 1'b1;
+          req_offset_q <= req_tile_base_q + req_stride_q;
+          req_tile_base_q <= req_tile_base_q + req_stride_q;
         end else begin
           req_blk_q <= req_blk_q + 1'b1;
+          req_offset_q <= req_offset_q + OffsetW'(BurstBeats * BeatBytes);
         end
         if (req_last) begin
           req_act_q <= 1'b0;
@@ -452,9 +471,8 @@ module ith_ingest_stage_rd
   // Slot release and unit counts
   // ---------------------------------------------------------------------------
 
-  // A slot is released once the last beat of its line's reads has arrived, so
-  // the writer can refill it while the line is still being sent on. Every
-  // line holds a slot until then, which bounds the records to two a context.
+  // A line position is released once the last beat of its reads has arrived,
+  // so the writer can refill it while the line is still being sent on.
   logic [StagePtrW-1:0] issued_q, landed_q;
   logic rel_valid, rel_pop, rel_in_ready;
   release_t rel_in, rel_head;
@@ -473,15 +491,12 @@ module ith_ingest_stage_rd
     end
   end
 
-  assign rel_in = '{
-          ctx: req_ctx_q,
-          slot: req_slot_q,
-          end_ptr: issued_q + StagePtrW'(BurstBeats)
-      };
+  assign rel_in = '{ctx: req_ctx_q, end_ptr: issued_q + StagePtrW'(BurstBeats)};
 
+  // every entry belongs to a job not yet sent on
   ith_fifo #(
       .Width($bits(release_t)),
-      .Depth(2 * NumCtx)
+      .Depth(StageJobDepth)
   ) u_release (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -504,11 +519,9 @@ module ith_ingest_stage_rd
     if (!rst_ni) begin
       release_valid_o <= 1'b0;
       release_ctx_o   <= '0;
-      release_slot_o  <= '0;
     end else begin
       release_valid_o <= rel_pop;
       release_ctx_o   <= rel_head.ctx;
-      release_slot_o  <= rel_head.slot;
     end
   end
 

@@ -573,6 +573,35 @@ package ith_pkg;
   // Helpers
   // ---------------------------------------------------------------------------
 
+  // Lines a BIL staging slot holds, as a power of two: 512 / P clamped to 1..16,
+  // where P is W times NB with both rounded down to powers of two.
+  localparam int unsigned StageLinesLgW = 3;
+  localparam int unsigned StageLinesLgMax = 4;
+
+  function automatic logic [StageLinesLgW-1:0] stage_lines_lg(input logic [7:0] w8_m1,
+                                                              input logic [7:0] nb_m1);
+    logic [8:0] w8, nb;
+    logic [3:0] lg_w8, lg_nb;
+    logic [4:0] lg_p;
+    w8 = {1'b0, w8_m1} + 9'd1;
+    nb = {1'b0, nb_m1} + 9'd1;
+    lg_w8 = '0;
+    lg_nb = '0;
+    for (int i = 1; i < 9; i++) begin
+      if (w8[i]) lg_w8 = 4'(i);
+      if (nb[i]) lg_nb = 4'(i);
+    end
+    // log2 P = 3 + floor(log2 W8) + floor(log2 NB)
+    lg_p = 5'd3 + 5'(lg_w8) + 5'(lg_nb);
+    if (lg_p >= 5'd9) begin
+      stage_lines_lg = '0;
+    end else if (lg_p <= 5'(9 - StageLinesLgMax)) begin
+      stage_lines_lg = StageLinesLgW'(StageLinesLgMax);
+    end else begin
+      stage_lines_lg = StageLinesLgW'(5'd9 - lg_p);
+    end
+  endfunction
+
   // number of significant bits: 0 for 0, floor(log2 x) + 1 otherwise
   function automatic logic [NbitsW-1:0] nbits(input logic [MagW-1:0] x);
     nbits = '0;

@@ -116,8 +116,15 @@ def work_needed(config, order='bip'):
              groups * coded_stride(config.bands, classes),
              groups * (-(-8 * (chunks + 1) // 256) * 256)]
     if order == 'bil':
-        slots.append(-(-config.width // 16) * nbb * 256)
+        slots.append(stage_lines(config.width, config.bands) * -(-config.width // 16) * nbb * 256)
     return sum(2 * page(size) for size in slots)
+
+
+def stage_lines(width, bands):
+    """Lines a BIL staging slot holds: 512 / P between 1 and 16, where P is W
+    times NB with both rounded down to powers of two."""
+    p = (1 << (width.bit_length() - 1)) * (1 << (bands.bit_length() - 1))
+    return min(16, max(1, 512 // p))
 
 
 def source_bytes(job):

@@ -117,8 +117,12 @@ def layout(w8m1, nbm1, ls, lxy, order=0):
         bases.append(bases[-1] + 2 * s)
     needed = bases[4]
     if order == 1:
-        # BIL staging: two slots of ceil(W / 16) tiles of NBB 256-byte units
-        needed += 2 * round_page(ceil_div(w8, 2) * nbb * 256)
+        # BIL staging: two slots of K lines of ceil(W / 16) tiles of NBB
+        # 256-byte units, K = 512 / P between 1 and 16, P = W NB with each
+        # rounded down to a power of two
+        rounded = (1 << floor_log2(8 * w8)) * (1 << floor_log2(nb))
+        lines = min(16, max(1, 512 // rounded))
+        needed += 2 * round_page(lines * ceil_div(w8, 2) * nbb * 256)
     return slots, bases[:4], needed
 
 

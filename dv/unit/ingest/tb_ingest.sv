@@ -201,7 +201,7 @@ module tb_ingest;
   // Memory behind the BIL staging clients: random readiness and latency, writes
   // answered in order, reads returned in order with gaps between beats. It
   // checks the staging store rules: single-beat writes and 8-beat reads inside
-  // the slot, no read of a slot with writes unanswered, and no write to a slot
+  // the slot, no read of a line with writes unanswered, and no write to a line
   // while a read of it is still returning. Its own generator keeps the
   // bench's random sequence as it was.
   // ---------------------------------------------------------------------------
@@ -216,8 +216,8 @@ module tb_ingest;
   mem_txn_t wr_wait_done[$];
   mem_txn_t rd_wait[$];
   int rd_beat;
-  int wr_open[NumCtx][2];
-  int rd_open[NumCtx][2];
+  int wr_open[int];
+  int rd_open[int];
   longint stage_wr_beats;
   longint stage_rd_beats;
   longint bil_samples;
@@ -236,11 +236,35 @@ module tb_ingest;
     return (longint'(r.ctx) << 40) | (longint'(r.slot) << 36) | longint'((r.offset >> 5) + beat);
   endfunction
 
-  // staging slot size of a context: ceil(W / 16) tiles of NBB 256-byte units
+  // lines a staging slot holds: 512 / P between 1 and 16, P = W NB with both
+  // rounded down to powers of two
+  function automatic int stage_lines(int c);
+    int w = 8 * (int'(geom[c].w8_m1) + 1);
+    int nb = int'(geom[c].nb_m1) + 1;
+    int p = 1;
+    while (2 * p <= w) p *= 2;
+    for (int q = 1; 2 * q <= nb; q *= 2) p *= 2;
+    if (p >= 512) return 1;
+    return (512 / p > 16) ? 16 : 512 / p;
+  endfunction
+
+  // staging slot size of a context: lines of ceil(W / 16) tiles of NBB 256-byte units
   function automatic int stage_slot_bytes(int c);
     int w8 = int'(geom[c].w8_m1) + 1;
     int nbb = int'(geom[c].nb_m1[7:3]) + 1;
-    return ((w8 + 1) / 2) * nbb * 256;
+    return stage_lines(c) * ((w8 + 1) / 2) * nbb * 256;
+  endfunction
+
+  // a line's place in the store: context, slot and line of the slot, from a
+  // burst offset; tile t of line k starts at (t K + k) NBB 256-byte units
+  function automatic int stage_line_key(mem_req_t r);
+    int nbb = int'(geom[r.ctx%NumCtx].nb_m1[7:3]) + 1;
+    int k = (int'(r.offset) / (nbb * 256)) % stage_lines(r.ctx % NumCtx);
+    return ((int'(r.ctx) % NumCtx) * 2 + int'(r.slot)) * 64 + k;
+  endfunction
+
+  function automatic int open_count(ref int counts[int], input int key);
+    return counts.exists(key) ? counts[key] : 0;
   endfunction
 
   function automatic void check_stage_req(mem_req_t r, bit is_read);
@@ -258,8 +282,8 @@ module tb_ingest;
     wr_wait_done = {};
     rd_wait = {};
     rd_beat = 0;
-    wr_open = '{default: 0};
-    rd_open = '{default: 0};
+    wr_open.delete();
+    rd_open.delete();
     stage_wr_req_ready = 1'b0;
     stage_wr_data_ready = 1'b0;
     stage_rd_req_ready = 1'b0;
@@ -272,6 +296,7 @@ module tb_ingest;
   function automatic void mem_step();
     mem_txn_t t;
     int lat;
+    int key;
     // transfers of the coming edge
     stage_wr_req_ready = (mem_rand(100) < mem_ready_pct);
     stage_wr_data_ready = (mem_rand(100) < mem_ready_pct) && (wr_wait_data.size() > 0);
@@ -279,13 +304,15 @@ module tb_ingest;
     lat = mem_latency / 2 + mem_rand(mem_latency);
     if (stage_wr_req_valid && stage_wr_req_ready) begin
       check_stage_req(stage_wr_req, 1'b0);
-      if (rd_open[stage_wr_req.ctx%NumCtx][stage_wr_req.slot] != 0)
+      key = stage_line_key(stage_wr_req);
+      if (open_count(rd_open, key) != 0)
         fail($sformatf(
-             "ctx %0d: staging write to slot %0d while it is read",
+             "ctx %0d: staging write to slot %0d at %h while its line is read",
              stage_wr_req.ctx,
-             stage_wr_req.slot
+             stage_wr_req.slot,
+             stage_wr_req.offset
              ));
-      wr_open[stage_wr_req.ctx%NumCtx][stage_wr_req.slot]++;
+      wr_open[key] = open_count(wr_open, key) + 1;
       t.req = stage_wr_req;
       t.due = 0;
       wr_wait_data.push_back(t);
@@ -308,13 +335,15 @@ module tb_ingest;
     end
     if (stage_rd_req_valid && stage_rd_req_ready) begin
       check_stage_req(stage_rd_req, 1'b1);
-      if (wr_open[stage_rd_req.ctx%NumCtx][stage_rd_req.slot] != 0)
+      key = stage_line_key(stage_rd_req);
+      if (open_count(wr_open, key) != 0)
         fail($sformatf(
-             "ctx %0d: staging read of slot %0d before its writes are answered",
+             "ctx %0d: staging read of slot %0d at %h before its line's writes are answered",
              stage_rd_req.ctx,
-             stage_rd_req.slot
+             stage_rd_req.slot,
+             stage_rd_req.offset
              ));
-      rd_open[stage_rd_req.ctx%NumCtx][stage_rd_req.slot]++;
+      rd_open[key] = open_count(rd_open, key) + 1;
       t.req = stage_rd_req;
       t.due = cycle + lat;
       if (rd_wait.size() > 0 && rd_wait[$].due > t.due) t.due = rd_wait[$].due;
@@ -325,7 +354,7 @@ module tb_ingest;
     stage_wr_err  = 1'b0;
     if (wr_wait_done.size() > 0 && wr_wait_done[0].due <= cycle) begin
       t = wr_wait_done.pop_front();
-      wr_open[t.req.ctx%NumCtx][t.req.slot]--;
+      wr_open[stage_line_key(t.req)]--;
       stage_wr_done = 1'b1;
     end
     stage_rd_data_valid = 1'b0;
@@ -337,7 +366,7 @@ module tb_ingest;
       stage_rd_data.last  = (rd_beat == int'(rd_wait[0].req.beats_m1));
       stage_rd_beats++;
       if (stage_rd_data.last) begin
-        rd_open[rd_wait[0].req.ctx%NumCtx][rd_wait[0].req.slot]--;
+        rd_open[stage_line_key(rd_wait[0].req)]--;
         void'(rd_wait.pop_front());
         rd_beat = 0;
       end else begin

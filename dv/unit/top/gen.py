@@ -41,7 +41,11 @@ def work_needed(config, order='bip'):
              groups * group.coded_stride(config.bands, classes),
              groups * rd_table]
     if order == 'bil':
-        slots.append(-(-config.width // 16) * nbb * 256)
+        # K lines a slot: 512 / P between 1 and 16, P = W NB, each rounded
+        # down to a power of two
+        rounded = (1 << (config.width.bit_length() - 1)) * (1 << (config.bands.bit_length() - 1))
+        lines = min(16, max(1, 512 // rounded))
+        slots.append(lines * -(-config.width // 16) * nbb * 256)
     return sum(2 * page(size) for size in slots)
 
 
