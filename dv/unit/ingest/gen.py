@@ -324,6 +324,15 @@ class Port:
     def set_pace(self, gap):
         self.emit(f"P {gap}")
 
+    def set_rate(self, beats, clocks):
+        # exactly `beats` beats every `clocks` clocks; 0 0 goes back to the gap
+        self.emit(f"A {beats} {clocks}")
+
+    def measure_drain(self, name, samples, least):
+        # the testbench times the next `samples` samples out of the context,
+        # and fails below `least` samples a clock
+        self.emit(f"N {name} {samples} {int(least * 1000)}")
+
     def block(self, on):
         self.emit(f"X {int(on)}")
         self.model.blocked = on
@@ -869,6 +878,51 @@ def plan_slot_freed(port, rng):
     port.sync()
 
 
+# BIL geometries at the rate the specification gives a port: one sample a clock
+# for W a multiple of 16, W / (W + 8) for an odd multiple of 8
+RATE_GEOMETRIES = [(16, 1, 3), (16, 4, 3), (24, 8, 2), (32, 8, 2), (8, 1, 3), (16, 13, 2),
+                   (48, 3, 2), (24, 1, 3), (64, 4, 2), (128, 8, 2)]
+# memory of the rate case: fixed latency and mem's quota of bursts in flight
+RATE_LATENCY = 115
+RATE_QUOTA = 12
+# beats of a full-rate burst, below the input FIFO's 2,108
+RATE_BURST_BEATS = 1900
+
+
+def plan_bil_rate(port, rng):
+    # One BIL port at the specified rate through several segments, with the
+    # memory's round trip at 115 clocks: the staging store must keep up, so
+    # no segment overruns. Then a burst at two samples a clock, which the FIFO
+    # holds whatever the drain, times the staging store's own rate.
+    m = port.model
+    for width, bands, segments in RATE_GEOMETRIES:
+        port.sync()
+        port.idle(20)
+        port.set_state(DISABLED)
+        port.idle(5)
+        enable(port, rng, (width, bands), bil=True)
+        port.idle(5)
+        rate = 1.0 if width % 16 == 0 else width / (width + 8)
+        # beats every clocks: rate / 2 beats a clock
+        beats, clocks = (1, 2) if width % 16 == 0 else (width, 2 * (width + 8))
+        port.set_rate(beats, clocks)
+        for _ in range(segments):
+            port.segment(opener=SOS)
+        port.sync()
+        data = port.segment_lines(SEG_LINES)
+        burst = min(SEG_LINES, RATE_BURST_BEATS // (m.line_samples // 2))
+        port.measure_drain(f"W{width}_NB{bands}", burst * m.line_samples, rate)
+        port.set_rate(1, 1)
+        for y in range(SEG_LINES):
+            if y == burst:
+                port.set_rate(beats, clocks)
+            port.send_line(data[y], SOS if y == 0 else SOL)
+        port.set_rate(0, 0)
+        port.idle(20)
+    port.sync()
+    port.last_len = 0
+
+
 def write_port(out, port):
     m = port.model
     ctx = port.ctx
@@ -923,6 +977,17 @@ def main():
         plan_slot_freed(port, port.rng)
         write_port(freed, port)
     write_lines(os.path.join(freed, "config.txt"), [f"T {TIMEOUT}", "END"])
+
+    rate = os.path.join(args.out, "bil_rate")
+    os.makedirs(rate, exist_ok=True)
+    rate_rng = random.Random(args.seed + 3000)
+    for ctx in range(NUM_CTX):
+        port = Port(ctx, random.Random(rate_rng.getrandbits(64)))
+        if ctx == 0:
+            plan_bil_rate(port, port.rng)
+        write_port(rate, port)
+    write_lines(os.path.join(rate, "config.txt"),
+                [f"T {TIMEOUT}", f"M {RATE_LATENCY} {RATE_QUOTA}", "END"])
 
 
 if __name__ == "__main__":

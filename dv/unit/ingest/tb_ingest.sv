@@ -224,6 +224,14 @@ module tb_ingest;
   longint unsigned mem_rng = 64'h9E37_79B9_7F4A_7C15;
   int mem_ready_pct = 70;
   int mem_latency = 40;
+  // A case may fix the latency, keep every channel ready and give each context
+  // a quota of bursts in flight per direction, as mem does.
+  bit mem_fixed = 1'b0;
+  int mem_quota = 0;
+  // and take every output beat
+  bit out_always = 1'b0;
+  int wr_flight[NumCtx];
+  int rd_flight[NumCtx];
 
   function automatic int mem_rand(int range);
     mem_rng ^= mem_rng << 13;
@@ -284,6 +292,8 @@ module tb_ingest;
     rd_beat = 0;
     wr_open.delete();
     rd_open.delete();
+    wr_flight = '{default: 0};
+    rd_flight = '{default: 0};
     stage_wr_req_ready = 1'b0;
     stage_wr_data_ready = 1'b0;
     stage_rd_req_ready = 1'b0;
@@ -302,6 +312,16 @@ module tb_ingest;
     stage_wr_data_ready = (mem_rand(100) < mem_ready_pct) && (wr_wait_data.size() > 0);
     stage_rd_req_ready = (mem_rand(100) < mem_ready_pct);
     lat = mem_latency / 2 + mem_rand(mem_latency);
+    if (mem_fixed) begin
+      stage_wr_req_ready = 1'b1;
+      stage_wr_data_ready = (wr_wait_data.size() > 0);
+      stage_rd_req_ready = 1'b1;
+      lat = mem_latency;
+    end
+    if (mem_quota > 0) begin
+      if (wr_flight[stage_wr_req.ctx%NumCtx] >= mem_quota) stage_wr_req_ready = 1'b0;
+      if (rd_flight[stage_rd_req.ctx%NumCtx] >= mem_quota) stage_rd_req_ready = 1'b0;
+    end
     if (stage_wr_req_valid && stage_wr_req_ready) begin
       check_stage_req(stage_wr_req, 1'b0);
       key = stage_line_key(stage_wr_req);
@@ -313,6 +333,7 @@ module tb_ingest;
              stage_wr_req.offset
              ));
       wr_open[key] = open_count(wr_open, key) + 1;
+      wr_flight[stage_wr_req.ctx%NumCtx]++;
       t.req = stage_wr_req;
       t.due = 0;
       wr_wait_data.push_back(t);
@@ -344,6 +365,7 @@ module tb_ingest;
              stage_rd_req.offset
              ));
       rd_open[key] = open_count(rd_open, key) + 1;
+      rd_flight[stage_rd_req.ctx%NumCtx]++;
       t.req = stage_rd_req;
       t.due = cycle + lat;
       if (rd_wait.size() > 0 && rd_wait[$].due > t.due) t.due = rd_wait[$].due;
@@ -355,10 +377,11 @@ module tb_ingest;
     if (wr_wait_done.size() > 0 && wr_wait_done[0].due <= cycle) begin
       t = wr_wait_done.pop_front();
       wr_open[stage_line_key(t.req)]--;
+      wr_flight[t.req.ctx%NumCtx]--;
       stage_wr_done = 1'b1;
     end
     stage_rd_data_valid = 1'b0;
-    if (rd_wait.size() > 0 && rd_wait[0].due <= cycle && mem_rand(100) < 85) begin
+    if (rd_wait.size() > 0 && rd_wait[0].due <= cycle && (mem_rand(100) < 85 || mem_fixed)) begin
       longint key = stage_key(rd_wait[0].req, rd_beat);
       stage_rd_data_valid = 1'b1;
       stage_rd_data.data  = stage_mem.exists(key) ? stage_mem[key] : {8{32'hDEAD_BEEF}};
@@ -367,6 +390,7 @@ module tb_ingest;
       stage_rd_beats++;
       if (stage_rd_data.last) begin
         rd_open[stage_line_key(rd_wait[0].req)]--;
+        rd_flight[rd_wait[0].req.ctx%NumCtx]--;
         void'(rd_wait.pop_front());
         rd_beat = 0;
       end else begin
@@ -385,6 +409,16 @@ module tb_ingest;
   int idle_left[NumCtx];
   bit idle_set[NumCtx];
   int max_gap[NumCtx];
+  // exact pacing: pace_num beats every pace_den clocks
+  int pace_num[NumCtx];
+  int pace_den[NumCtx];
+  int pace_credit[NumCtx];
+  // staging drain of a burst: samples sent on from its first to its last
+  string drain_name[NumCtx];
+  int drain_left[NumCtx];
+  int drain_samples[NumCtx];
+  int drain_first[NumCtx];
+  int drain_min[NumCtx];
   bit taken[NumCtx];
   bit done[NumCtx];
   int reached[NumCtx];
@@ -415,6 +449,14 @@ module tb_ingest;
       cmd = stim[p][pc[p]];
       case (cmd[0])
         "B": begin
+          if (pace_den[p] != 0) begin
+            pace_credit[p] += pace_num[p];
+            if (pace_credit[p] < pace_den[p]) return;
+            pace_credit[p] -= pace_den[p];
+            gap_set[p] = 1'b1;
+            gap_left[p] = 0;
+            first_beat[p] = 1'b0;
+          end
           if (!gap_set[p]) begin
             gap_left[p] = first_beat[p] ? 0 : $urandom_range(0, max_gap[p]);
             first_beat[p] = 1'b0;
@@ -458,6 +500,15 @@ module tb_ingest;
         "P": begin
           void'($sscanf(cmd, "P %d", value));
           max_gap[p] = value;
+        end
+        "A": begin
+          void'($sscanf(cmd, "A %d %d", pace_num[p], pace_den[p]));
+          pace_credit[p] = 0;
+        end
+        "N": begin
+          void'($sscanf(cmd, "N %s %d %d", drain_name[p], drain_left[p], drain_min[p]));
+          drain_samples[p] = 0;
+          drain_first[p] = -1;
         end
         "X": begin
           void'($sscanf(cmd, "X %d", value));
@@ -682,6 +733,19 @@ module tb_ingest;
     end
     check_data_fields(c, b, e, s0, s1);
     if (geom[c].order == ORDER_BIL) bil_samples += b.two ? 2 : 1;
+    if (drain_left[c] > 0) begin
+      if (drain_first[c] < 0) drain_first[c] = cycle;
+      drain_samples[c] += b.two ? 2 : 1;
+      drain_left[c] -= b.two ? 2 : 1;
+      if (drain_left[c] <= 0) begin
+        real rate = real'(drain_samples[c]) / real'(cycle - drain_first[c] + 1);
+        $display("staging drain %s: %0d samples in %0d cycles, %.3f samples a clock",
+                 drain_name[c], drain_samples[c], cycle - drain_first[c] + 1, rate);
+        if (rate * 1000.0 < real'(drain_min[c]))
+          fail($sformatf("staging drain %s below %.3f samples a clock", drain_name[c],
+                         real'(drain_min[c]) / 1000.0));
+      end
+    end
     if (b.smp0 != SampleW'(s0) || b.smp1 != SampleW'(s1))
       fail($sformatf("ctx %0d: samples %h %h, expected %s", c, b.smp0, b.smp1, e));
   endfunction
@@ -812,7 +876,7 @@ module tb_ingest;
     seg_open_ready = !open_hold && ($urandom_range(0, 9) < 7);
     seg_close_ready = ($urandom_range(0, 9) < 7);
     err_ready = ($urandom_range(0, 9) < 6);
-    out_ready = !hold && ((rate_left > 0) || ($urandom_range(0, 19) < 17));
+    out_ready = !hold && ((rate_left > 0) || ($urandom_range(0, 19) < 17) || out_always);
     if (rate_left > 0) begin
       // the first cycle after the release still has the stalled beat
       if (rate_left < RateCycles) rate_beats += int'(out_valid);
@@ -990,6 +1054,15 @@ module tb_ingest;
 
     load({dir, "/", "config.txt"}, cfg_lines);
     void'($sscanf(cfg_lines[0], "T %d", timeout));
+    foreach (cfg_lines[i]) begin
+      if (cfg_lines[i][0] == "M") begin
+        void'($sscanf(cfg_lines[i], "M %d %d", mem_latency, mem_quota));
+        mem_fixed = 1'b1;
+        out_always = 1'b1;
+        $display("memory: fixed latency %0d, quota %0d bursts a context each way; output always ready",
+                 mem_latency, mem_quota);
+      end
+    end
     for (int c = 0; c < NumCtx; c++) begin
       string lines[$];
       load({dir, "/", $sformatf("stim_%0d.txt", c)}, stim[c]);
