@@ -134,7 +134,7 @@ sample in the monitored band only when the line got past column ``c`` of band
 
 A BIL line is written to the context's staging store in the work region and
 read back in column blocks before the spectral transform (see Work region).
-While both line slots of a context are taken, its beats wait in the input
+While every line position of a context is taken, its beats wait in the input
 FIFO, and when that is full the overrun rule above applies.
 
 BIL rate. A BIL port takes one sample a clock on average when W is a multiple
@@ -419,8 +419,9 @@ Work region
 
 Each context's work region holds its stores, each with two slots, at offsets
 fixed at enable from the geometry. Sizes below use ``W8 = W / 8``,
-``NBB = ceil(NB / 8)``, ``G = 8 * W8`` groups, ``R`` classes and
-``K = 26 R`` chunks; every slot starts on a 4 KiB boundary.
+``NBB = ceil(NB / 8)``, ``G = 8 * W8`` groups, ``R`` classes,
+``K = 26 R`` chunks and ``NL`` staged lines a slot (see Staging store);
+every slot starts on a 4 KiB boundary.
 
 ============== ===================================================== ===========
 store          slot size (bytes)                                     order
@@ -430,7 +431,8 @@ coefficient    ``G * 256 * NB``                                      2
 coded          ``G * (256 * NB + 64 R + LT)``,                       3
                ``LT = ceil(4 (K + 1) / 256) * 256``
 RD table       ``G * RT``, ``RT = ceil(8 (K + 1) / 256) * 256``       4
-staging        ``W16 * NBB * 256``, ``W16 = ceil(W / 16)``, BIL only  5
+staging        ``NL * W16 * NBB * 256``, ``W16 = ceil(W / 16)``,      5
+               BIL only
 ============== ===================================================== ===========
 
 Store ``s`` slot ``j`` begins at ``sum of both slots of stores before s`` plus
@@ -459,10 +461,14 @@ group's top bitplane in [4:0].
 RD table. Hull points of group ``g``, 8 bytes each: [9:0] chunk index, [18:10]
 slope bin, [63:32] rate in bits.
 
-Staging store. A BIL context stages one line per slot. Pixels are grouped in
-tiles of 16 (tile ``t`` holds pixels ``16 t`` to ``16 t + 15``; when W is an
-odd multiple of 8 the last tile holds 8 pixels). Band ``b`` of tile ``t`` is
-the 32-byte unit at ``(t * 8 * NBB + b) * 32`` in the slot, and inside it the
+Staging store. A BIL context stages whole lines, ``NL`` of them in each slot.
+``NL`` is ``512 / P`` limited to 1 to 16, where ``P`` is W times NB with both
+rounded down to a power of two. For example, W 16 and NB 4 give ``NL = 8``,
+W 24 and NB 8 give 4, and lines of 512 samples or more give 1. Pixels are
+grouped in tiles of 16 (tile ``t`` holds pixels ``16 t`` to ``16 t + 15``; when
+W is an odd multiple of 8 the last tile holds 8 pixels). The tiles of a slot's
+lines are interleaved, so band ``b`` of tile ``t`` of line ``k`` is the 32-byte
+unit at ``((t * NL + k) * 8 * NBB + b) * 32`` in the slot, and inside it the
 sample of pixel ``16 t + i`` is at byte ``2 i``. A tile thus fills ``NBB`` whole
 256-byte units with its bands in order. Bands ``NB`` to ``8 NBB - 1`` are never
 written, nor is the upper half of each unit of an 8-pixel tile.
@@ -477,11 +483,15 @@ last unit with strobes on the received samples only, and is filled on the way
 out. For W a multiple of 16 the staging adds 2 bytes written and ``16 NBB / NB``
 bytes read per sample, so 4 bytes per sample when NB is a multiple of 8.
 
-Lines of a context use slots 0 and 1 in turn (slot 0 first after ``rst_ni``). A
-line is read only after the B responses of all its writes, and a slot takes its
-next line only after the last B response of its writes and the last read beat
-of the line it held. A staging burst that is refused or answered with an error
-puts the context in error like any other burst.
+The ``2 NL`` line positions of a context form a ring in which position
+``2 k + s`` is line ``k`` of slot ``s``. Lines take the positions in turn, and a
+line that starts while no line of its context is staged takes position 0. A
+line is read only after the B responses of all its writes, and a position takes
+its next line only after the last read beat of the line it held. The ring holds
+at least 512 clocks of input at the port's rate, which covers the two memory
+round trips of a line (its writes' B responses, then its reads), so short lines
+drain as fast as long ones. A staging burst that is refused or answered with an
+error puts the context in error like any other burst.
 
 Packets
 -------

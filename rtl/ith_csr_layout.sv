@@ -3,7 +3,7 @@
 // geometry terms; we form them with a shift-and-add multiplier that takes one
 // bit of W/8 per cycle, then round each slot up to 4 KiB and add up the bases
 // one per cycle. A BIL context adds its two staging slots at the end, each of
-// K lines. A run takes 20 cycles from start to done.
+// NL lines. A run takes 20 cycles from start to done.
 
 module ith_csr_layout
   import ith_pkg::*;
@@ -201,7 +201,7 @@ module ith_csr_layout
           layout_q.coef_slot <= round_page(acc_q[PrCoef] << 11);
           layout_q.coded_slot <= round_page(acc_q[PrCoded] << 3);
           layout_q.rdtab_slot <= round_page(acc_q[PrRdtab] << 3);
-          // staging: K lines of ceil(W8 / 2) tiles of NBB units of 256 bytes
+          // staging: NL lines of ceil(W8 / 2) tiles of NBB units of 256 bytes
           stage_bytes_q <= ((acc_q[PrSegbuf] + (w8[0] ? OffsetW'(nbb) : '0)) << 7) <<
               stage_lines_lg(geom_q.w8_m1, geom_q.nb_m1);
           step_q <= StCoefBase;

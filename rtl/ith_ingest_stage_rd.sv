@@ -150,7 +150,7 @@ module ith_ingest_stage_rd
         req_stride_q <= (OffsetW'({geom_i[pick].nb_m1[7:3], 8'h00}) + OffsetW'(256)) <<
             lines_lg_q[pick];
       end else if (req_fire) begin
-        // the tiles of a slot's lines are interleaved, K lines a tile
+        // the tiles of a slot's lines are interleaved, NL lines a tile
         if (req_blk_q == req_blks_m1_q) begin
           req_blk_q <= '0;
           req_tile_q <= req_tile_q + 1'b1;

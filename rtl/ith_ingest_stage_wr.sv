@@ -141,8 +141,8 @@ module ith_ingest_stage_wr
   assign row_last = (col[ColW-1:3] == w8_m1) && (col[2:0] == 3'd6);
   assign chunk_end = (word_index == 3'd7) || row_last;
   assign band_last = (band == nb_m1);
-  // a line's tile is NBB units of 256 bytes, and the tiles of the slot's lines
-  // follow one another, so tile t of line k is at (t K + k) NBB units
+  // a line's tile is NBB units of 256 bytes, and the tiles of the slot's NL
+  // lines follow one another, so tile t of line k is at (t NL + k) NBB units
   assign unit_step = StageBaseW'(nb_m1[7:3]) + 1'b1;
   assign tile_step = OffsetW'({unit_step, 8'h00});
   assign tile_stride = tile_step << lines_lg_q[pick];

@@ -264,7 +264,7 @@ module tb_ingest;
   endfunction
 
   // a line's place in the store: context, slot and line of the slot, from a
-  // burst offset; tile t of line k starts at (t K + k) NBB 256-byte units
+  // burst offset; tile t of line k starts at (t NL + k) NBB 256-byte units
   function automatic int stage_line_key(mem_req_t r);
     int nbb = int'(geom[r.ctx%NumCtx].nb_m1[7:3]) + 1;
     int k = (int'(r.offset) / (nbb * 256)) % stage_lines(r.ctx % NumCtx);
