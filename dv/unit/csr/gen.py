@@ -117,8 +117,8 @@ def layout(w8m1, nbm1, ls, lxy, order=0):
         bases.append(bases[-1] + 2 * s)
     needed = bases[4]
     if order == 1:
-        # BIL staging: two slots of K lines of ceil(W / 16) tiles of NBB
-        # 256-byte units, K = 512 / P between 1 and 16, P = W NB with each
+        # BIL staging: two slots of NL lines of ceil(W / 16) tiles of NBB
+        # 256-byte units, NL = 512 / P between 1 and 16, P = W NB with each
         # rounded down to a power of two
         rounded = (1 << floor_log2(8 * w8)) * (1 << floor_log2(nb))
         lines = min(16, max(1, 512 // rounded))
