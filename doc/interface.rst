@@ -139,13 +139,16 @@ FIFO, and when that is full the overrun rule above applies.
 
 BIL rate. A BIL port takes one sample a clock on average when W is a multiple
 of 16, half of what a BIP port takes. Every 16 samples of a band row cost a
-write burst of their own, and with the context's quota of 12 write bursts in
-flight and the memory round trips of two line slots the staging store drains
-one port at about 1.2 samples a clock (W 32, NB 8, 115 clocks of memory
-latency). When W is an odd multiple of 8 the 8-pixel tile costs a whole burst,
-so the rate is ``W / (W + 8)`` samples a clock. A port sent faster fills its
-input FIFO (2,108 beats) and then overruns. For example, a W 32, NB 8 stream
-sent at two samples a clock overruns in its 40th line.
+write burst of their own, so the staging store is bounded by the context's
+quota of 12 write bursts in flight. At 115 clocks of memory latency its bursts
+alone drain one port at about 1.65 samples a clock (W 16 and NB 4 as W 32 and
+NB 8), because the line positions of the staging store (see Work region) cover
+the two memory round trips of even the shortest line. The context's other
+write bursts share the quota and leave less. When W is an odd multiple of 8 the
+8-pixel tile costs a whole burst, so the rate is ``W / (W + 8)`` samples a clock
+(W 24 and NB 8 drain about 1.25 in the same conditions). A port sent faster
+fills its input FIFO (2,108 beats) and then overruns. For example, a W 32, NB 8
+lossless stream sent at two samples a clock overruns in its 46th line.
 
 Memory master
 -------------
