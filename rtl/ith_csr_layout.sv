@@ -81,6 +81,10 @@ module ith_csr_layout
   assign nbb = {1'b0, geom_q.nb_m1[7:3]} + 1'b1;
   assign ls_p1 = {1'b0, geom_q.ls} + 1'b1;
 
+  // lines a staging slot holds, as a power of two
+  logic [StageLinesLgW-1:0] stage_lg;
+  assign stage_lg = stage_lines_lg(geom_q.w8_m1, geom_q.nb_m1);
+
   always_comb begin
     unique case (geom_q.lxy)
       2'd0: classes = ClassCntW'(ls_p1);
@@ -202,8 +206,7 @@ module ith_csr_layout
           layout_q.coded_slot <= round_page(acc_q[PrCoded] << 3);
           layout_q.rdtab_slot <= round_page(acc_q[PrRdtab] << 3);
           // staging: NL lines of ceil(W8 / 2) tiles of NBB units of 256 bytes
-          stage_bytes_q <= ((acc_q[PrSegbuf] + (w8[0] ? OffsetW'(nbb) : '0)) << 7) <<
-              stage_lines_lg(geom_q.w8_m1, geom_q.nb_m1);
+          stage_bytes_q <= ((acc_q[PrSegbuf] + (w8[0] ? OffsetW'(nbb) : '0)) << 7) << stage_lg;
           step_q <= StCoefBase;
         end
 

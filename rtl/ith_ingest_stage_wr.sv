@@ -13,27 +13,27 @@ module ith_ingest_stage_wr
 #(
     parameter int unsigned NumCtx = 4
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic        [NumCtx-1:0]      bil_i,
-    input  geom_t       [NumCtx-1:0]      geom_i,
-    input  logic        [NumCtx-1:0]      head_valid_i,
-    output logic        [NumCtx-1:0]      head_ready_o,
-    input  in_entry_t   [NumCtx-1:0]      head_i,
-    output logic        [NumCtx-1:0]      line_valid_o,
-    input  logic        [NumCtx-1:0]      line_ready_i,
-    output stage_line_t [NumCtx-1:0]      line_o,
-    output logic        [NumCtx-1:0]      written_o,
-    input  logic                          release_valid_i,
-    input  logic        [  CtxW-1:0]      release_ctx_i,
-    output logic                          wr_req_valid_o,
-    input  logic                          wr_req_ready_i,
-    output mem_req_t                      wr_req_o,
-    output logic                          wr_data_valid_o,
-    input  logic                          wr_data_ready_i,
-    output mem_wdata_t                    wr_data_o,
-    input  logic                          wr_done_i,
-    input  logic                          wr_err_i
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic        [NumCtx-1:0] bil_i,
+    input  geom_t       [NumCtx-1:0] geom_i,
+    input  logic        [NumCtx-1:0] head_valid_i,
+    output logic        [NumCtx-1:0] head_ready_o,
+    input  in_entry_t   [NumCtx-1:0] head_i,
+    output logic        [NumCtx-1:0] line_valid_o,
+    input  logic        [NumCtx-1:0] line_ready_i,
+    output stage_line_t [NumCtx-1:0] line_o,
+    output logic        [NumCtx-1:0] written_o,
+    input  logic                     release_valid_i,
+    input  logic        [  CtxW-1:0] release_ctx_i,
+    output logic                     wr_req_valid_o,
+    input  logic                     wr_req_ready_i,
+    output mem_req_t                 wr_req_o,
+    output logic                     wr_data_valid_o,
+    input  logic                     wr_data_ready_i,
+    output mem_wdata_t               wr_data_o,
+    input  logic                     wr_done_i,
+    input  logic                     wr_err_i
 );
 
   `include "ith_assert.svh"
@@ -421,16 +421,16 @@ module ith_ingest_stage_wr
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        issued_q[c] <= '0;
+        issued_q[c]   <= '0;
         answered_q[c] <= '0;
-        in_use_q[c] <= '0;
-        written_q[c] <= 1'b0;
+        in_use_q[c]   <= '0;
+        written_q[c]  <= 1'b0;
       end else begin
-        issued_q[c] <= issued_q[c] + SeqW'(add);
+        issued_q[c]   <= issued_q[c] + SeqW'(add);
         answered_q[c] <= answered_q[c] + SeqW'(sub);
-        in_use_q[c] <= in_use_q[c] + StageInUseW'(start) - StageInUseW'(free);
+        in_use_q[c]   <= in_use_q[c] + StageInUseW'(start) - StageInUseW'(free);
         // cleared for the clock after a pop, so the next record is judged on its own
-        written_q[c] <= line_valid_o[c] && !head_pop && !head_lag[SeqW-1];
+        written_q[c]  <= line_valid_o[c] && !head_pop && !head_lag[SeqW-1];
       end
     end
 
@@ -441,8 +441,9 @@ module ith_ingest_stage_wr
     `ITH_ASSERT(release_of_used_line, free |-> (in_use_q[c] != '0))
     `ITH_ASSERT(record_within_range, line_valid_o[c] |-> !issued_lag[SeqW-1])
     `ITH_ASSERT(written_has_answers, written_o[c] && line_o[c].line |-> !head_lag[SeqW-1])
-    `ITH_ASSERT(index_in_ring,
-                (in_use_q[c] != '0) |-> {1'b0, index_q[c]} < ((StageIndexW + 1)'(1) << lines_lg_q[c]))
+    `ITH_ASSERT(
+        index_in_ring,
+        (in_use_q[c] != '0) |-> {1'b0, index_q[c]} < ((StageIndexW + 1)'(1) << lines_lg_q[c]))
   end
 
   // ---------------------------------------------------------------------------

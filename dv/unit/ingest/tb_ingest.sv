@@ -508,7 +508,7 @@ module tb_ingest;
         "N": begin
           void'($sscanf(cmd, "N %s %d %d", drain_name[p], drain_left[p], drain_min[p]));
           drain_samples[p] = 0;
-          drain_first[p] = -1;
+          drain_first[p]   = -1;
         end
         "X": begin
           void'($sscanf(cmd, "X %d", value));
@@ -742,8 +742,11 @@ module tb_ingest;
         $display("staging drain %s: %0d samples in %0d cycles, %.3f samples a clock",
                  drain_name[c], drain_samples[c], cycle - drain_first[c] + 1, rate);
         if (rate * 1000.0 < real'(drain_min[c]))
-          fail($sformatf("staging drain %s below %.3f samples a clock", drain_name[c],
-                         real'(drain_min[c]) / 1000.0));
+          fail($sformatf(
+               "staging drain %s below %.3f samples a clock",
+               drain_name[c],
+               real'(drain_min[c]) / 1000.0
+               ));
       end
     end
     if (b.smp0 != SampleW'(s0) || b.smp1 != SampleW'(s1))
@@ -1057,10 +1060,11 @@ module tb_ingest;
     foreach (cfg_lines[i]) begin
       if (cfg_lines[i][0] == "M") begin
         void'($sscanf(cfg_lines[i], "M %d %d", mem_latency, mem_quota));
-        mem_fixed = 1'b1;
+        mem_fixed  = 1'b1;
         out_always = 1'b1;
-        $display("memory: fixed latency %0d, quota %0d bursts a context each way; output always ready",
-                 mem_latency, mem_quota);
+        $display(
+            "memory: fixed latency %0d, quota %0d bursts a context each way; output always ready",
+            mem_latency, mem_quota);
       end
     end
     for (int c = 0; c < NumCtx; c++) begin
