@@ -2,8 +2,8 @@
 // enable. The slot sizes are products of the column block count with small
 // geometry terms; we form them with a shift-and-add multiplier that takes one
 // bit of W/8 per cycle, then round each slot up to 4 KiB and add up the bases
-// one per cycle. A BIL context adds its two staging slots at the end. A run
-// takes 20 cycles from start to done.
+// one per cycle. A BIL context adds its two staging slots at the end, each of
+// NL lines. A run takes 20 cycles from start to done.
 
 module ith_csr_layout
   import ith_pkg::*;
@@ -80,6 +80,10 @@ module ith_csr_layout
   assign nb = {1'b0, geom_q.nb_m1} + 1'b1;
   assign nbb = {1'b0, geom_q.nb_m1[7:3]} + 1'b1;
   assign ls_p1 = {1'b0, geom_q.ls} + 1'b1;
+
+  // lines a staging slot holds, as a power of two
+  logic [StageLinesLgW-1:0] stage_lg;
+  assign stage_lg = stage_lines_lg(geom_q.w8_m1, geom_q.nb_m1);
 
   always_comb begin
     unique case (geom_q.lxy)
@@ -201,8 +205,8 @@ module ith_csr_layout
           layout_q.coef_slot <= round_page(acc_q[PrCoef] << 11);
           layout_q.coded_slot <= round_page(acc_q[PrCoded] << 3);
           layout_q.rdtab_slot <= round_page(acc_q[PrRdtab] << 3);
-          // staging: ceil(W8 / 2) tiles of NBB units of 256 bytes
-          stage_bytes_q <= (acc_q[PrSegbuf] + (w8[0] ? OffsetW'(nbb) : '0)) << 7;
+          // staging: NL lines of ceil(W8 / 2) tiles of NBB units of 256 bytes
+          stage_bytes_q <= ((acc_q[PrSegbuf] + (w8[0] ? OffsetW'(nbb) : '0)) << 7) << stage_lg;
           step_q <= StCoefBase;
         end
 

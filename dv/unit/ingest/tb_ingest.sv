@@ -203,7 +203,7 @@ module tb_ingest;
   // Memory behind the BIL staging clients: random readiness and latency, writes
   // answered in order, reads returned in order with gaps between beats. It
   // checks the staging store rules: single-beat writes and 8-beat reads inside
-  // the slot, no read of a slot with writes unanswered, and no write to a slot
+  // the slot, no read of a line with writes unanswered, and no write to a line
   // while a read of it is still returning. Its own generator keeps the
   // bench's random sequence as it was.
   // ---------------------------------------------------------------------------
@@ -218,14 +218,22 @@ module tb_ingest;
   mem_txn_t wr_wait_done[$];
   mem_txn_t rd_wait[$];
   int rd_beat;
-  int wr_open[NumCtx][2];
-  int rd_open[NumCtx][2];
+  int wr_open[int];
+  int rd_open[int];
   longint stage_wr_beats;
   longint stage_rd_beats;
   longint bil_samples;
   longint unsigned mem_rng = 64'h9E37_79B9_7F4A_7C15;
   int mem_ready_pct = 70;
   int mem_latency = 40;
+  // A case may fix the latency, keep every channel ready and give each context
+  // a quota of bursts in flight per direction, as mem does.
+  bit mem_fixed = 1'b0;
+  int mem_quota = 0;
+  // and take every output beat
+  bit out_always = 1'b0;
+  int wr_flight[NumCtx];
+  int rd_flight[NumCtx];
 
   function automatic int mem_rand(int range);
     mem_rng ^= mem_rng << 13;
@@ -238,11 +246,35 @@ module tb_ingest;
     return (longint'(r.ctx) << 40) | (longint'(r.slot) << 36) | longint'((r.offset >> 5) + beat);
   endfunction
 
-  // staging slot size of a context: ceil(W / 16) tiles of NBB 256-byte units
+  // lines a staging slot holds: 512 / P between 1 and 16, P = W NB with both
+  // rounded down to powers of two
+  function automatic int stage_lines(int c);
+    int w = 8 * (int'(geom[c].w8_m1) + 1);
+    int nb = int'(geom[c].nb_m1) + 1;
+    int p = 1;
+    while (2 * p <= w) p *= 2;
+    for (int q = 1; 2 * q <= nb; q *= 2) p *= 2;
+    if (p >= 512) return 1;
+    return (512 / p > 16) ? 16 : 512 / p;
+  endfunction
+
+  // staging slot size of a context: lines of ceil(W / 16) tiles of NBB 256-byte units
   function automatic int stage_slot_bytes(int c);
     int w8 = int'(geom[c].w8_m1) + 1;
     int nbb = int'(geom[c].nb_m1[7:3]) + 1;
-    return ((w8 + 1) / 2) * nbb * 256;
+    return stage_lines(c) * ((w8 + 1) / 2) * nbb * 256;
+  endfunction
+
+  // a line's place in the store: context, slot and line of the slot, from a
+  // burst offset; tile t of line k starts at (t NL + k) NBB 256-byte units
+  function automatic int stage_line_key(mem_req_t r);
+    int nbb = int'(geom[r.ctx%NumCtx].nb_m1[7:3]) + 1;
+    int k = (int'(r.offset) / (nbb * 256)) % stage_lines(r.ctx % NumCtx);
+    return ((int'(r.ctx) % NumCtx) * 2 + int'(r.slot)) * 64 + k;
+  endfunction
+
+  function automatic int open_count(ref int counts[int], input int key);
+    return counts.exists(key) ? counts[key] : 0;
   endfunction
 
   function automatic void check_stage_req(mem_req_t r, bit is_read);
@@ -260,8 +292,10 @@ module tb_ingest;
     wr_wait_done = {};
     rd_wait = {};
     rd_beat = 0;
-    wr_open = '{default: 0};
-    rd_open = '{default: 0};
+    wr_open.delete();
+    rd_open.delete();
+    wr_flight = '{default: 0};
+    rd_flight = '{default: 0};
     stage_wr_req_ready = 1'b0;
     stage_wr_data_ready = 1'b0;
     stage_rd_req_ready = 1'b0;
@@ -274,20 +308,34 @@ module tb_ingest;
   function automatic void mem_step();
     mem_txn_t t;
     int lat;
+    int key;
     // transfers of the coming edge
     stage_wr_req_ready = (mem_rand(100) < mem_ready_pct);
     stage_wr_data_ready = (mem_rand(100) < mem_ready_pct) && (wr_wait_data.size() > 0);
     stage_rd_req_ready = (mem_rand(100) < mem_ready_pct);
     lat = mem_latency / 2 + mem_rand(mem_latency);
+    if (mem_fixed) begin
+      stage_wr_req_ready = 1'b1;
+      stage_wr_data_ready = (wr_wait_data.size() > 0);
+      stage_rd_req_ready = 1'b1;
+      lat = mem_latency;
+    end
+    if (mem_quota > 0) begin
+      if (wr_flight[stage_wr_req.ctx%NumCtx] >= mem_quota) stage_wr_req_ready = 1'b0;
+      if (rd_flight[stage_rd_req.ctx%NumCtx] >= mem_quota) stage_rd_req_ready = 1'b0;
+    end
     if (stage_wr_req_valid && stage_wr_req_ready) begin
       check_stage_req(stage_wr_req, 1'b0);
-      if (rd_open[stage_wr_req.ctx%NumCtx][stage_wr_req.slot] != 0)
+      key = stage_line_key(stage_wr_req);
+      if (open_count(rd_open, key) != 0)
         fail($sformatf(
-             "ctx %0d: staging write to slot %0d while it is read",
+             "ctx %0d: staging write to slot %0d at %h while its line is read",
              stage_wr_req.ctx,
-             stage_wr_req.slot
+             stage_wr_req.slot,
+             stage_wr_req.offset
              ));
-      wr_open[stage_wr_req.ctx%NumCtx][stage_wr_req.slot]++;
+      wr_open[key] = open_count(wr_open, key) + 1;
+      wr_flight[stage_wr_req.ctx%NumCtx]++;
       t.req = stage_wr_req;
       t.due = 0;
       wr_wait_data.push_back(t);
@@ -310,13 +358,16 @@ module tb_ingest;
     end
     if (stage_rd_req_valid && stage_rd_req_ready) begin
       check_stage_req(stage_rd_req, 1'b1);
-      if (wr_open[stage_rd_req.ctx%NumCtx][stage_rd_req.slot] != 0)
+      key = stage_line_key(stage_rd_req);
+      if (open_count(wr_open, key) != 0)
         fail($sformatf(
-             "ctx %0d: staging read of slot %0d before its writes are answered",
+             "ctx %0d: staging read of slot %0d at %h before its line's writes are answered",
              stage_rd_req.ctx,
-             stage_rd_req.slot
+             stage_rd_req.slot,
+             stage_rd_req.offset
              ));
-      rd_open[stage_rd_req.ctx%NumCtx][stage_rd_req.slot]++;
+      rd_open[key] = open_count(rd_open, key) + 1;
+      rd_flight[stage_rd_req.ctx%NumCtx]++;
       t.req = stage_rd_req;
       t.due = cycle + lat;
       if (rd_wait.size() > 0 && rd_wait[$].due > t.due) t.due = rd_wait[$].due;
@@ -327,11 +378,12 @@ module tb_ingest;
     stage_wr_err  = 1'b0;
     if (wr_wait_done.size() > 0 && wr_wait_done[0].due <= cycle) begin
       t = wr_wait_done.pop_front();
-      wr_open[t.req.ctx%NumCtx][t.req.slot]--;
+      wr_open[stage_line_key(t.req)]--;
+      wr_flight[t.req.ctx%NumCtx]--;
       stage_wr_done = 1'b1;
     end
     stage_rd_data_valid = 1'b0;
-    if (rd_wait.size() > 0 && rd_wait[0].due <= cycle && mem_rand(100) < 85) begin
+    if (rd_wait.size() > 0 && rd_wait[0].due <= cycle && (mem_rand(100) < 85 || mem_fixed)) begin
       longint key = stage_key(rd_wait[0].req, rd_beat);
       stage_rd_data_valid = 1'b1;
       stage_rd_data.data  = stage_mem.exists(key) ? stage_mem[key] : {8{32'hDEAD_BEEF}};
@@ -339,7 +391,8 @@ module tb_ingest;
       stage_rd_data.last  = (rd_beat == int'(rd_wait[0].req.beats_m1));
       stage_rd_beats++;
       if (stage_rd_data.last) begin
-        rd_open[rd_wait[0].req.ctx%NumCtx][rd_wait[0].req.slot]--;
+        rd_open[stage_line_key(rd_wait[0].req)]--;
+        rd_flight[rd_wait[0].req.ctx%NumCtx]--;
         void'(rd_wait.pop_front());
         rd_beat = 0;
       end else begin
@@ -358,6 +411,16 @@ module tb_ingest;
   int idle_left[NumCtx];
   bit idle_set[NumCtx];
   int max_gap[NumCtx];
+  // exact pacing: pace_num beats every pace_den clocks
+  int pace_num[NumCtx];
+  int pace_den[NumCtx];
+  int pace_credit[NumCtx];
+  // staging drain of a burst: samples sent on from its first to its last
+  string drain_name[NumCtx];
+  int drain_left[NumCtx];
+  int drain_samples[NumCtx];
+  int drain_first[NumCtx];
+  int drain_min[NumCtx];
   bit taken[NumCtx];
   bit done[NumCtx];
   int reached[NumCtx];
@@ -388,6 +451,14 @@ module tb_ingest;
       cmd = stim[p][pc[p]];
       case (cmd[0])
         "B": begin
+          if (pace_den[p] != 0) begin
+            pace_credit[p] += pace_num[p];
+            if (pace_credit[p] < pace_den[p]) return;
+            pace_credit[p] -= pace_den[p];
+            gap_set[p] = 1'b1;
+            gap_left[p] = 0;
+            first_beat[p] = 1'b0;
+          end
           if (!gap_set[p]) begin
             gap_left[p] = first_beat[p] ? 0 : $urandom_range(0, max_gap[p]);
             first_beat[p] = 1'b0;
@@ -431,6 +502,15 @@ module tb_ingest;
         "P": begin
           void'($sscanf(cmd, "P %d", value));
           max_gap[p] = value;
+        end
+        "A": begin
+          void'($sscanf(cmd, "A %d %d", pace_num[p], pace_den[p]));
+          pace_credit[p] = 0;
+        end
+        "V": begin
+          void'($sscanf(cmd, "V %s %d %d", drain_name[p], drain_left[p], drain_min[p]));
+          drain_samples[p] = 0;
+          drain_first[p]   = -1;
         end
         "N": begin
           void'($sscanf(cmd, "N %h", value));
@@ -665,6 +745,22 @@ module tb_ingest;
     end
     check_data_fields(c, b, e, s0, s1);
     if (geom[c].order == ORDER_BIL) bil_samples += b.two ? 2 : 1;
+    if (drain_left[c] > 0) begin
+      if (drain_first[c] < 0) drain_first[c] = cycle;
+      drain_samples[c] += b.two ? 2 : 1;
+      drain_left[c] -= b.two ? 2 : 1;
+      if (drain_left[c] <= 0) begin
+        real rate = real'(drain_samples[c]) / real'(cycle - drain_first[c] + 1);
+        $display("staging drain %s: %0d samples in %0d cycles, %.3f samples a clock",
+                 drain_name[c], drain_samples[c], cycle - drain_first[c] + 1, rate);
+        if (rate * 1000.0 < real'(drain_min[c]))
+          fail($sformatf(
+               "staging drain %s below %.3f samples a clock",
+               drain_name[c],
+               real'(drain_min[c]) / 1000.0
+               ));
+      end
+    end
     if (b.smp0 != SampleW'(s0) || b.smp1 != SampleW'(s1))
       fail($sformatf("ctx %0d: samples %h %h, expected %s", c, b.smp0, b.smp1, e));
   endfunction
@@ -795,7 +891,7 @@ module tb_ingest;
     seg_open_ready = !open_hold && ($urandom_range(0, 9) < 7);
     seg_close_ready = ($urandom_range(0, 9) < 7);
     err_ready = ($urandom_range(0, 9) < 6);
-    out_ready = !hold && ((rate_left > 0) || ($urandom_range(0, 19) < 17));
+    out_ready = !hold && ((rate_left > 0) || ($urandom_range(0, 19) < 17) || out_always);
     if (rate_left > 0) begin
       // the first cycle after the release still has the stalled beat
       if (rate_left < RateCycles) rate_beats += int'(out_valid);
@@ -973,6 +1069,16 @@ module tb_ingest;
 
     load({dir, "/", "config.txt"}, cfg_lines);
     void'($sscanf(cfg_lines[0], "T %d", timeout));
+    foreach (cfg_lines[i]) begin
+      if (cfg_lines[i][0] == "M") begin
+        void'($sscanf(cfg_lines[i], "M %d %d", mem_latency, mem_quota));
+        mem_fixed  = 1'b1;
+        out_always = 1'b1;
+        $display(
+            "memory: fixed latency %0d, quota %0d bursts a context each way; output always ready",
+            mem_latency, mem_quota);
+      end
+    end
     for (int c = 0; c < NumCtx; c++) begin
       string lines[$];
       load({dir, "/", $sformatf("stim_%0d.txt", c)}, stim[c]);
