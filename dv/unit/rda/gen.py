@@ -41,6 +41,10 @@ def hull(cuts):
     return stack[1:]
 
 
+# steps taken by the two fill passes, printed so that a run shows both at work
+FILL_STEPS = [0, 0]
+
+
 def allocate(groups, budget, layers, classes, prog):
     def cut_width(top):
         return (classes * (top + 1)).bit_length()
@@ -72,21 +76,28 @@ def allocate(groups, budget, layers, classes, prog):
     final, used = threshold(avail)
     layer_bins = [threshold(avail >> (nl - 1 - l))[0] for l in range(nl - 1)]
     left = avail - used
+
+    # position of each group's cut in its hull: the threshold cut, then the
+    # fill of bin final - 1 and the second pass over final - 2 and final - 3
+    taken = [sum(1 for point in g["hull"] if point[3] >= final) for g in groups]
+    for bins in ((final - 1,), (final - 2, final - 3)):
+        for gi, g in enumerate(groups):
+            points = g["hull"]
+            while taken[gi] < len(points) and points[taken[gi]][3] in bins:
+                prev = points[taken[gi] - 1][0] if taken[gi] else 0
+                step = points[taken[gi]][0] - prev
+                if step > left:
+                    break
+                left -= step
+                taken[gi] += 1
+                FILL_STEPS[len(bins) - 1] += 1
     for gi, g in enumerate(groups):
-        prev = 0
-        filling = True
         for rate, _, chunk, b in g["hull"]:
             for l in range(nl - 1):
                 if b >= layer_bins[l]:
                     cuts[gi][l] = chunk
-            if b >= final:
-                cuts[gi][nl - 1] = chunk
-            elif filling and b == final - 1 and rate - prev <= left:
-                cuts[gi][nl - 1] = chunk
-                left -= rate - prev
-            else:
-                break
-            prev = rate
+        if taken[gi]:
+            cuts[gi][nl - 1] = g["hull"][taken[gi] - 1][2]
     return cuts
 
 
@@ -230,6 +241,7 @@ def main():
         f.write("\n".join(lines_alloc) + "\n")
     with open(f"{args.out}/hull.txt", "w") as f:
         f.write("\n".join(lines_hull) + "\n")
+    print(f"fill steps: {FILL_STEPS[0]} in pass 1, {FILL_STEPS[1]} in pass 2")
 
 
 if __name__ == "__main__":
