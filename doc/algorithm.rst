@@ -452,21 +452,17 @@ plus the cut fields plus the presence bits (interface specification, group table
 (7 bits for the table's byte padding). After the segment's last group the scan
 finds the threshold ``b*``, the lowest bin for which the rate of all bins at or
 above it is at most ``A``. Every group is cut after its last hull step with a bin
-at or above ``b*``. If no bin fits, ``b*`` is 512.
-
-The rate left over is then filled in two passes, each of which walks the groups
-in index order once. In pass 1 a group takes its next hull step if the step's bin
-is ``b* - 1`` and the step fits in the rate still left. In pass 2 a group takes
-its following hull steps one by one while each has a bin of ``b* - 2`` or
-``b* - 3`` and fits. In both passes a step that does not fit ends that group's
-fill in the pass, and the walk goes on with the next group. Pass 2 starts from
-each group's cut after pass 1 and from the rate that pass 1 left. Since the bins
-of a hull fall strictly, a group gains at most one step in pass 1 and two in
-pass 2. For example, with 900 bits left and groups 0, 1 and 2 whose next steps
-are (bin ``b* - 1``, 600 bits), (``b* - 2``, 200 bits) and (``b* - 1``, 400
-bits), pass 1 takes group 0's step (300 bits left) and not group 2's, and pass 2
-takes group 1's step (100 bits left). The result is independent of completion
-order.
+at or above ``b*``. The rate left over is then filled by walking the groups in
+index order once. Each group takes its following hull steps one by one while
+each has a bin of ``b* - 1``, ``b* - 2`` or ``b* - 3`` and fits in the rate still
+left. A step that does not fit ends that group's fill, and the walk goes on with
+the next group. If no bin fits, ``b*`` is 512 and only the fill runs. Since the
+bins of a hull fall strictly, a group gains at most three steps. For example,
+with 900 bits left, a group whose following steps are (bin ``b* - 1``, 300
+bits), (``b* - 2``, 400 bits) and (``b* - 4``, 50 bits) takes the first two and
+leaves 200 bits. The next group, with (``b* - 2``, 250 bits), takes nothing, and
+the one after it, with (``b* - 3``, 150 bits), takes its step and leaves 50 bits.
+The result is independent of completion order.
 
 Quality layers
 ~~~~~~~~~~~~~~
