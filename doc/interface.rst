@@ -662,8 +662,7 @@ term                                            bound
 opens still on their way                        ``2 K_max + 4`` clocks
 transform and coding of the segments received   as for any segment, under the
 before the drain (at most four)                 share rules of Shared engines
-allocation of those segments in rda             two walks over the groups each
-                                                (one for a stub), behind the
+allocation of those segments in rda             one walk each, behind the
                                                 segments rda already holds
 pack jobs of the context (at most four), in     sizing pass, then the write of
 order behind the jobs already issued            the packet or a drop decided

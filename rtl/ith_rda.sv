@@ -4,10 +4,9 @@
 // histogram (ith_rda_hist) and writes the hull to the RD table (ith_rda_write).
 // Once every group of a segment is in, the walk stage scans the histogram for
 // the threshold and the layer thresholds, reports the segment to sched, and
-// walks the groups in index order through the RD table twice. The first walk
-// runs the fill pass of the bin below the threshold. The second repeats that
-// pass with the same starting rate, runs the second fill pass from the rate
-// the first one left, and emits one allocation record per group.
+// walks the groups in index order through the RD table to emit one allocation
+// record per group, filling the leftover rate from the three bins below the
+// threshold.
 
 module ith_rda
   import ith_pkg::*;
@@ -73,6 +72,7 @@ module ith_rda
   localparam int unsigned SegIdxW = CtxIdxW + 1;
   localparam int unsigned AvailW = 40;
   localparam int unsigned EntriesPerBurst = 32;
+  localparam int unsigned FillBins = 3;
 
   // Records and words below are read in part.
   // verilator lint_off UNUSEDSIGNAL
@@ -300,8 +300,7 @@ module ith_rda
   logic [AvailW:0] sum_q;
   logic [SlopeW:0] threshold_q;
   logic [MaxLayers-1:0][SlopeW:0] layer_threshold_q;
-  logic [AvailW:0] left_q, left_start_q, left_second_q;
-  logic second_walk_q;
+  logic [AvailW:0] left_q;
   logic [GroupW:0] walk_group_q;
   logic [OffsetW-1:0] walk_base_q;
   logic [BurstBeats-1:0][AxiDataW-1:0] burst_q;
@@ -349,7 +348,7 @@ module ith_rda
   assign rd_req_o.offset = rd_offset_q;
   assign rd_req_o.beats_m1 = BeatsW'(BurstBeats - 1);
 
-  assign alloc_valid_o = (walk_state_q == WALK_EMIT) && second_walk_q;
+  assign alloc_valid_o = (walk_state_q == WALK_EMIT);
   assign alloc_o.ctx = CtxW'(walk_seg_q[SegIdxW-1:1]);
   assign alloc_o.slot = walk_seg_q[0];
   assign alloc_o.group = GroupW'(walk_group_q);
@@ -372,10 +371,7 @@ module ith_rda
 
   logic [SlopeW:0] entry_bin;
   logic [RateW-1:0] entry_rate, entry_step;
-  logic entry_second;
-  assign entry_bin = (SlopeW + 1)'(entry[18:10]);
-  assign entry_second = (entry_bin + (SlopeW + 1)'(2) == threshold_q) ||
-      (entry_bin + (SlopeW + 1)'(3) == threshold_q);
+  assign entry_bin  = (SlopeW + 1)'(entry[18:10]);
   assign entry_rate = entry[63:32];
   assign entry_step = entry_step_q;
 
@@ -399,9 +395,6 @@ module ith_rda
       threshold_q <= '0;
       layer_threshold_q <= '0;
       left_q <= '0;
-      left_start_q <= '0;
-      left_second_q <= '0;
-      second_walk_q <= 1'b0;
       walk_group_q <= '0;
       walk_base_q <= '0;
       burst_q <= '0;
@@ -487,17 +480,11 @@ module ith_rda
           walk_state_q <= WALK_DONE;
         end
 
-        // A stub has nothing to fill, so its first walk is skipped.
         WALK_DONE: begin
           if (done_ready_i) begin
-            logic [AvailW:0] left;
-            left = (avail_q < 0) ? '0 : (AvailW + 1)'(avail_q) - sum_q;
             walk_group_q <= '0;
             walk_base_q <= '0;
-            left_q <= left;
-            left_start_q <= left;
-            left_second_q <= '0;
-            second_walk_q <= (avail_q < 0);
+            left_q <= (avail_q < 0) ? '0 : (AvailW + 1)'(avail_q) - sum_q;
             walk_state_q <= WALK_READ;
             burst_offset_q <= '0;
           end
@@ -536,7 +523,7 @@ module ith_rda
         end
 
         // one hull point per cycle: layers from their thresholds, the last
-        // layer from the threshold plus the two fill passes
+        // layer from the threshold plus the fill of the three bins below it
         WALK_POINT: begin
           if (points_seen_q == point_count_q || walk_stop_q) begin
             walk_state_q <= WALK_EMIT;
@@ -550,14 +537,10 @@ module ith_rda
             end
             if (entry_bin >= threshold_q) begin
               cut_q[layer_last] <= entry[ChunkW-1:0];
-            end else if (filling_q && entry_bin + 1'b1 == threshold_q &&
+            end else if (filling_q && entry_bin + (SlopeW + 1)'(FillBins) >= threshold_q &&
                          (AvailW + 1)'(entry_step) <= left_q) begin
               cut_q[layer_last] <= entry[ChunkW-1:0];
               left_q <= left_q - (AvailW + 1)'(entry_step);
-            end else if (filling_q && second_walk_q && entry_second &&
-                         (AvailW + 1)'(entry_step) <= left_second_q) begin
-              cut_q[layer_last] <= entry[ChunkW-1:0];
-              left_second_q <= left_second_q - (AvailW + 1)'(entry_step);
             end else begin
               walk_stop_q <= 1'b1;
             end
@@ -572,19 +555,10 @@ module ith_rda
           end
         end
 
-        // The first walk emits nothing and hands its leftover to the second.
         WALK_EMIT: begin
-          if (alloc_ready_i || !second_walk_q) begin
-            if (alloc_o.last && second_walk_q) begin
+          if (alloc_ready_i) begin
+            if (alloc_o.last) begin
               walk_state_q <= WALK_IDLE;
-            end else if (alloc_o.last) begin
-              walk_group_q <= '0;
-              walk_base_q <= '0;
-              burst_offset_q <= '0;
-              left_q <= left_start_q;
-              left_second_q <= left_q;
-              second_walk_q <= 1'b1;
-              walk_state_q <= WALK_READ;
             end else begin
               walk_group_q <= walk_group_q + 1'b1;
               walk_base_q <= walk_base_q + seg_q[walk_seg_q].group_stride;

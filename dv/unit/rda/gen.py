@@ -41,8 +41,9 @@ def hull(cuts):
     return stack[1:]
 
 
-# steps taken by the two fill passes, printed so that a run shows both at work
-FILL_STEPS = [0, 0]
+# fill steps taken from bins final - 1, final - 2 and final - 3, printed so that
+# a run shows each at work
+FILL_STEPS = [0, 0, 0]
 
 
 def allocate(groups, budget, layers, classes, prog):
@@ -78,19 +79,18 @@ def allocate(groups, budget, layers, classes, prog):
     left = avail - used
 
     # position of each group's cut in its hull: the threshold cut, then the
-    # fill of bin final - 1 and the second pass over final - 2 and final - 3
+    # fill from bins final - 1 to final - 3
     taken = [sum(1 for point in g["hull"] if point[3] >= final) for g in groups]
-    for bins in ((final - 1,), (final - 2, final - 3)):
-        for gi, g in enumerate(groups):
-            points = g["hull"]
-            while taken[gi] < len(points) and points[taken[gi]][3] in bins:
-                prev = points[taken[gi] - 1][0] if taken[gi] else 0
-                step = points[taken[gi]][0] - prev
-                if step > left:
-                    break
-                left -= step
-                taken[gi] += 1
-                FILL_STEPS[len(bins) - 1] += 1
+    for gi, g in enumerate(groups):
+        points = g["hull"]
+        while taken[gi] < len(points) and final - 3 <= points[taken[gi]][3] < final:
+            prev = points[taken[gi] - 1][0] if taken[gi] else 0
+            step = points[taken[gi]][0] - prev
+            if step > left:
+                break
+            left -= step
+            FILL_STEPS[final - 1 - points[taken[gi]][3]] += 1
+            taken[gi] += 1
     for gi, g in enumerate(groups):
         for rate, _, chunk, b in g["hull"]:
             for l in range(nl - 1):
@@ -241,7 +241,7 @@ def main():
         f.write("\n".join(lines_alloc) + "\n")
     with open(f"{args.out}/hull.txt", "w") as f:
         f.write("\n".join(lines_hull) + "\n")
-    print(f"fill steps: {FILL_STEPS[0]} in pass 1, {FILL_STEPS[1]} in pass 2")
+    print("fill steps from the three bins below the threshold: %d, %d and %d" % tuple(FILL_STEPS))
 
 
 if __name__ == "__main__":
