@@ -453,10 +453,16 @@ plus the cut fields plus the presence bits (interface specification, group table
 finds the threshold ``b*``, the lowest bin for which the rate of all bins at or
 above it is at most ``A``. Every group is cut after its last hull step with a bin
 at or above ``b*``. The rate left over is then filled by walking the groups in
-index order and adding each group's following hull steps of bin ``b* - 1`` one
-by one while each fits; a step that does not fit ends that group's fill and the
-walk goes on with the next group. If no bin fits, ``b*`` is 512 and only the fill
-runs. The result is independent of completion order.
+index order once. Each group takes its following hull steps one by one while
+each has a bin of ``b* - 1``, ``b* - 2`` or ``b* - 3`` and fits in the rate still
+left. A step that does not fit ends that group's fill, and the walk goes on with
+the next group. If no bin fits, ``b*`` is 512 and only the fill runs. Since the
+bins of a hull fall strictly, a group gains at most three steps. For example,
+with 900 bits left, a group whose following steps are (bin ``b* - 1``, 300
+bits), (``b* - 2``, 400 bits) and (``b* - 4``, 50 bits) takes the first two and
+leaves 200 bits. The next group, with (``b* - 2``, 250 bits), takes nothing, and
+the one after it, with (``b* - 3``, 150 bits), takes its step and leaves 50 bits.
+The result is independent of completion order.
 
 Quality layers
 ~~~~~~~~~~~~~~

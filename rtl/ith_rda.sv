@@ -5,7 +5,8 @@
 // Once every group of a segment is in, the walk stage scans the histogram for
 // the threshold and the layer thresholds, reports the segment to sched, and
 // walks the groups in index order through the RD table to emit one allocation
-// record per group, filling the leftover rate from the bin below the threshold.
+// record per group, filling the leftover rate from the three bins below the
+// threshold.
 
 module ith_rda
   import ith_pkg::*;
@@ -71,6 +72,7 @@ module ith_rda
   localparam int unsigned SegIdxW = CtxIdxW + 1;
   localparam int unsigned AvailW = 40;
   localparam int unsigned EntriesPerBurst = 32;
+  localparam int unsigned FillBins = 3;
 
   // Records and words below are read in part.
   // verilator lint_off UNUSEDSIGNAL
@@ -521,7 +523,7 @@ module ith_rda
         end
 
         // one hull point per cycle: layers from their thresholds, the last
-        // layer from the threshold plus the fill of the bin below it
+        // layer from the threshold plus the fill of the three bins below it
         WALK_POINT: begin
           if (points_seen_q == point_count_q || walk_stop_q) begin
             walk_state_q <= WALK_EMIT;
@@ -535,7 +537,7 @@ module ith_rda
             end
             if (entry_bin >= threshold_q) begin
               cut_q[layer_last] <= entry[ChunkW-1:0];
-            end else if (filling_q && entry_bin + 1'b1 == threshold_q &&
+            end else if (filling_q && entry_bin + (SlopeW + 1)'(FillBins) >= threshold_q &&
                          (AvailW + 1)'(entry_step) <= left_q) begin
               cut_q[layer_last] <= entry[ChunkW-1:0];
               left_q <= left_q - (AvailW + 1)'(entry_step);

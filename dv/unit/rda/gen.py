@@ -41,6 +41,11 @@ def hull(cuts):
     return stack[1:]
 
 
+# fill steps taken from bins final - 1, final - 2 and final - 3, printed so that
+# a run shows each at work
+FILL_STEPS = [0, 0, 0]
+
+
 def allocate(groups, budget, layers, classes, prog):
     def cut_width(top):
         return (classes * (top + 1)).bit_length()
@@ -72,21 +77,27 @@ def allocate(groups, budget, layers, classes, prog):
     final, used = threshold(avail)
     layer_bins = [threshold(avail >> (nl - 1 - l))[0] for l in range(nl - 1)]
     left = avail - used
+
+    # position of each group's cut in its hull: the threshold cut, then the
+    # fill from bins final - 1 to final - 3
+    taken = [sum(1 for point in g["hull"] if point[3] >= final) for g in groups]
     for gi, g in enumerate(groups):
-        prev = 0
-        filling = True
+        points = g["hull"]
+        while taken[gi] < len(points) and final - 3 <= points[taken[gi]][3] < final:
+            prev = points[taken[gi] - 1][0] if taken[gi] else 0
+            step = points[taken[gi]][0] - prev
+            if step > left:
+                break
+            left -= step
+            FILL_STEPS[final - 1 - points[taken[gi]][3]] += 1
+            taken[gi] += 1
+    for gi, g in enumerate(groups):
         for rate, _, chunk, b in g["hull"]:
             for l in range(nl - 1):
                 if b >= layer_bins[l]:
                     cuts[gi][l] = chunk
-            if b >= final:
-                cuts[gi][nl - 1] = chunk
-            elif filling and b == final - 1 and rate - prev <= left:
-                cuts[gi][nl - 1] = chunk
-                left -= rate - prev
-            else:
-                break
-            prev = rate
+        if taken[gi]:
+            cuts[gi][nl - 1] = g["hull"][taken[gi] - 1][2]
     return cuts
 
 
@@ -230,6 +241,7 @@ def main():
         f.write("\n".join(lines_alloc) + "\n")
     with open(f"{args.out}/hull.txt", "w") as f:
         f.write("\n".join(lines_hull) + "\n")
+    print("fill steps from the three bins below the threshold: %d, %d and %d" % tuple(FILL_STEPS))
 
 
 if __name__ == "__main__":
