@@ -90,6 +90,16 @@ module ith_axi_mem_model #(
     bit         writes;
   } err_range_t;
 
+  // bursts first to first + count - 1 of one ID and direction, counted from 1
+  typedef struct {
+    logic [IdW-1:0] id;
+    bit             write;
+    int unsigned    first;
+    int unsigned    count;
+    logic [1:0]     resp;
+    int unsigned    seen;
+  } err_burst_t;
+
   // memory, one entry per word index
   logic [DataW-1:0] mem[word_t];
 
@@ -112,6 +122,8 @@ module ith_axi_mem_model #(
   int unsigned max_writes = 0;
 
   err_range_t err_ranges[$];
+  err_burst_t err_bursts[$];
+  int unsigned burst_errors = 0;
   rd_txn_t rd_q[$];
   aw_txn_t aw_q[$];
   b_txn_t b_q[$];
@@ -184,6 +196,33 @@ module ith_axi_mem_model #(
 
   function automatic void clear_error_ranges();
     err_ranges.delete();
+  endfunction
+
+  function automatic void add_burst_error(logic [IdW-1:0] id, bit write, int unsigned first,
+                                          int unsigned count, logic [1:0] resp);
+    err_burst_t rule;
+    rule.id = id;
+    rule.write = write;
+    rule.first = first;
+    rule.count = count;
+    rule.resp = resp;
+    rule.seen = 0;
+    err_bursts.push_back(rule);
+  endfunction
+
+  // counts the burst against every rule of its ID and direction
+  function automatic logic [1:0] burst_response(logic [IdW-1:0] id, bit write,
+                                                logic [1:0] resp);
+    foreach (err_bursts[i]) begin
+      if (err_bursts[i].id != id || err_bursts[i].write != write) continue;
+      err_bursts[i].seen++;
+      if (err_bursts[i].seen >= err_bursts[i].first &&
+          err_bursts[i].seen < err_bursts[i].first + err_bursts[i].count) begin
+        burst_errors++;
+        resp = err_bursts[i].resp;
+      end
+    end
+    return resp;
   endfunction
 
   function automatic void set_backpressure(int unsigned aw, int unsigned w, int unsigned ar,
@@ -282,7 +321,7 @@ module ith_axi_mem_model #(
             ));
       end
       b.id   = aw.id;
-      b.resp = response(aw.addr, 1'b0);
+      b.resp = burst_response(aw.id, 1'b1, response(aw.addr, 1'b0));
       b.due  = cycle + longint'(Latency) - 1;
       for (int unsigned k = 0; k < beats; k++) begin
         logic [DataW-1:0] data;
@@ -418,7 +457,7 @@ module ith_axi_mem_model #(
         rd.beats = int'(s_axi_arlen_i) + 1;
         rd.sent = 0;
         rd.due = cycle + longint'(Latency) - 1;
-        rd.resp = response(s_axi_araddr_i, 1'b1);
+        rd.resp = burst_response(s_axi_arid_i, 1'b0, response(s_axi_araddr_i, 1'b1));
         rd_q.push_back(rd);
         ar_bursts++;
         if (rd_q.size() > max_reads) max_reads = rd_q.size();

@@ -520,6 +520,9 @@ def main():
         elif name in gen.DRAIN_TESTS:
             # port 0's ring is read once at the end, and the bench compares it
             print('check_packets %s: every packet compared with the model\'s by the bench' % name)
+        elif name in gen.ERROR_TESTS or name in gen.FILL_TESTS:
+            # a flagged packet has no content to check, and the fill is the bench's
+            print('check_packets %s: packets checked by the bench' % name)
         elif name in gen.RACE_TESTS:
             run_race(args.dir, args.seed)
         elif name in gen.STREAM_TESTS:

@@ -189,6 +189,75 @@ TESTS = {
 }
 
 
+# Error responses. One 64-line segment of W 16, NB 4, Ls 1, Lxy 1, 5/3 lossless
+# at a beat every 4 clocks, and the memory answers bursts err_first to
+# err_first + err_count - 1 of ID err_id (writes when err_write is 1) with
+# SLVERR. The segment's packet must carry the error flag, as the header-only
+# packet with the partial and error flags when the errored burst came while the
+# segment was being received (err_kind 1), as a packet of the whole segment
+# after it (2), or either (0).
+def error_test(err_id, write, kind, count=1, order='bip'):
+    return dict(lines=64, width=16, bands=4, lossless=True, ls=1, lxy=1, order=order,
+                settings=dict(err_id=err_id, err_write=int(write), err_first=1,
+                              err_count=count, err_kind=kind, rate=65536 // 4,
+                              err_wait=400_000))
+
+
+ERROR_TESTS = {
+    'axi_error_coef_read_1': error_test(3, False, 2, 1),
+    'axi_error_coef_read_2': error_test(3, False, 2, 2),
+    'axi_error_coef_read_3': error_test(3, False, 2, 3),
+    'axi_error_coef_read_4': error_test(3, False, 2, 4),
+    'axi_error_vdwt_read': error_test(1, False, 0),
+    'axi_error_vdwt_write': error_test(2, True, 0),
+    'axi_error_lane_write': error_test(4, True, 2),
+    'axi_error_rd_write': error_test(5, True, 2),
+    'axi_error_hdwt_write': error_test(0, True, 1),
+    'axi_error_staging_write': error_test(8, True, 1, order='bil'),
+}
+TESTS.update(ERROR_TESTS)
+
+
+# Fill (target 3). One segment of W 16, NB 32, Ls 3, Lxy 3, 9/7, a mixture of
+# three smooth spectra with noise of 64, at the table's cap for its budget.
+# Every segment in which the allocation cut at least one group must fill at
+# least FILL_TARGET of its budget; the bench checks it on the RTL's packets.
+FILL_TARGET = 0.97
+FILL_CUBE = dict(endmembers=3, noise=64.0)
+
+
+def fill_test(bpppb):
+    return dict(lines=64, width=16, bands=32, lossless=False, filter='97', ls=3, lxy=3,
+                bpppb=bpppb, bin_cap=rate_cap.rule_cap(bpppb), cube_args=FILL_CUBE,
+                checks=('fill',), watchdog=2_000_000)
+
+
+def cut_groups(encoded):
+    """Groups whose kept chunks stop before the last point of their hull."""
+    if not encoded.hulls:
+        return 0
+    return sum(1 for points, cut in zip(encoded.hulls, encoded.cuts)
+               if points and cut[-1] != points[-1].chunk)
+
+
+def fill_settings(data, config):
+    """fill_cut: bit k set when the model's allocation of segment k cut a group;
+    fill_floor: the smallest packet length that fills FILL_TARGET of the budget."""
+    mask = 0
+    for number, part in enumerate(segment.split_segments(data)):
+        if part.shape[0] == 64 and cut_groups(segment.encode_segment(part, config, number)):
+            mask |= 1 << number
+    return dict(fill_cut=mask, bin_cap=config.bin_cap, fill_floor=-(-int(FILL_TARGET * 1000) * config.budget // 1000))
+
+
+FILL_TESTS = {
+    'fill_w16_nb32_0p5bpppb': fill_test(0.5),
+    'fill_w16_nb32_1bpppb': fill_test(1.0),
+    'fill_w16_nb32_2bpppb': fill_test(2.0),
+}
+TESTS.update(FILL_TESTS)
+
+
 # target 4 again at the bin cap the rule gives for 1.0 bpppb
 def rule_cap_accuracy_tests():
     cap = rate_cap.rule_cap(1.0)
@@ -225,7 +294,8 @@ def stimulus_cube(spec, seed):
                                   config.filter, spec['lines'])
         return data
     data = cube.generate(spec.get('cube_seed', seed), spec['lines'], spec['width'],
-                         spec['bands'], zero=spec.get('zero', False))
+                         spec['bands'], zero=spec.get('zero', False),
+                         **spec.get('cube_args', {}))
     if spec.get('short'):
         data = fill_short_lines(data, spec['short'])
     return data
@@ -274,9 +344,12 @@ def write_test(out, name, spec, seed):
     settings = dict(packets=len(results), beats=samples // 2, samples=samples,
                     budget=config.budget, work_needed=work_needed(config, order),
                     ring_base_lo=ring & 0xFFFFFFFF, ring_base_hi=ring >> 32,
-                    ring_size=RING_SIZE, line_timeout=LINE_TIMEOUT,
+                    ring_size=RING_SIZE, line_timeout=spec.get('line_timeout', LINE_TIMEOUT),
                     gap=spec.get('gap', 0), reset=int(spec.get('reset', False)),
                     watchdog=spec.get('watchdog', 1_200_000 if spec.get('reset') else 600_000))
+    settings.update(spec.get('settings', {}))
+    if 'fill' in spec.get('checks', ()):
+        settings.update(fill_settings(data, config))
     with open(os.path.join(out, 'settings.txt'), 'w') as handle:
         for key, value in settings.items():
             handle.write('%s %x\n' % (key, value))

@@ -303,7 +303,7 @@ module tb_top;
     #20ps;
     if (!rst_n) since_release = 0;
     else since_release++;
-    if ((!rst_n || since_release <= 3) && s_tready != '0)
+    if ((!rst_n || since_release <= 3) && s_tready[NumPorts-1:0] != '0)
       fail($sformatf("TREADY %b %s", s_tready, rst_n ? $sformatf("in cycle %0d after reset",
                                                                     since_release)
                                                    : "while rst_ni is asserted"));
@@ -311,7 +311,7 @@ module tb_top;
       fail($sformatf("register port ready %s", rst_n ? $sformatf("in cycle %0d after reset",
                                                                  since_release)
                                                      : "while rst_ni is asserted"));
-    if (rst_n && since_release > 3 && s_tready != '1)
+    if (rst_n && since_release > 3 && s_tready[NumPorts-1:0] != '1)
       fail($sformatf("TREADY %b low out of reset", s_tready));
   end
 
@@ -1454,6 +1454,7 @@ module tb_top;
   `include "tb_top_checks.svh"
   `include "tb_top_race.svh"
   `include "tb_top_drain.svh"
+  `include "tb_top_errors.svh"
 
   // With +reference=FILE a fault test skips its own fault-free run and compares
   // against the latencies that streams_fault_free wrote, so the suite runs those
@@ -1533,6 +1534,9 @@ module tb_top;
     reset_block(10);
     cycles(4);
     if (test_name == "reset_mid_traffic") test_reset();
+    else if (settings.exists("err_id")) test_axi_error();
+    else if (settings.exists("reduced")) test_reduced();
+    else if (settings.exists("fill_cut")) test_fill();
     else test_stream();
   endtask
 

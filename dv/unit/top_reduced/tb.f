@@ -1,0 +1,2 @@
+-F ../top/tb.f
+tb_top_reduced.sv
