@@ -12,9 +12,10 @@
   endfunction
 
   function automatic string error_case();
-    return $sformatf("ID %0d %s bursts %0d to %0d SLVERR", setting("err_id"),
-                     setting("err_write") != 0 ? "write" : "read", setting("err_first"),
-                     setting("err_first") + setting("err_count") - 1);
+    string direction = "read";
+    if (setting("err_write") != 0) direction = "write";
+    return $sformatf("ID %0d %s bursts %0d to %0d SLVERR", setting("err_id"), direction,
+                     setting("err_first"), setting("err_first") + setting("err_count") - 1);
   endfunction
 
   // reads every packet up to RING_WRITE without comparing it

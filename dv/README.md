@@ -174,6 +174,40 @@ want of a slot, with one OVERRUN entry with DATA1[31] set, and no other drop.
 `streams_97_2bpppb_rate_cap_rule` is the same run at the rule's weights and
 measures target 1: no beat may be dropped on any port.
 
+The error-response runs (`axi_error_*`, `unit/top/tb_top_errors.svh`) send one
+64-line segment (W 16, NB 4, Ls 1, Lxy 1, 5/3 lossless, a beat every 4 clocks),
+and the memory model answers the first bursts of one ID with SLVERR
+(`add_burst_error`): one to four coefficient-store reads (ID 3), or the first
+vdwt read (1), vdwt write (2), lane write (4), RD-table write (5), hdwt write
+(0) or, for a BIL context, staging write (8). Exactly one packet must come, for
+segment 0, with the error flag. An error on an hdwt or staging write comes while
+the segment is being received, so its packet must be the 32-byte header-only
+packet with flags 0x21. After a coefficient-store, lane or RD-table error the
+segment was received whole, and its packet must have 64 lines, no partial flag
+and a length that agrees with its table and the budget. A vdwt error may give
+either. The rest of a flagged packet is not compared. The log must hold exactly
+one AXI_RESPONSE entry (SLVERR, with DATA1[4] for a write), the context must be
+halted, and SEGMENTS, PACKETS, ERRORS and LAST_BYTES must agree. A run whose
+memory did not give the planned error responses fails.
+
+The fill runs (`fill_w16_nb32_0p5bpppb`, `_1bpppb` and `_2bpppb`) code one
+segment of W 16, NB 32, Ls 3, Lxy 3, 9/7 from a mixture of three smooth spectra
+with noise of 64, at the table's cap for each budget. Every packet must equal
+the model's, and every segment in which the model's allocation cut at least one
+group must fill at least 97% of its budget on the RTL's packet. A stimulus with
+no such segment fails. `model/tests/test_fill.py` checks the same fill on the
+model over four cubes and six shapes.
+
+`unit/top_reduced` builds the same bench with the sizes of the reduced top
+(`gate/README.md`) in its `verilator.args`, and its `gen.py` takes the top
+bench's generator. `reduced_w8_nb16_h1` sends one line of W 8 and NB 16 with
+start of segment, and its packet must be the model's with no assertion fired.
+The `reduced_bil_*` runs send eight BIL lines (NB 12 to 15, W 8 or 16) at a
+sixteenth of a sample a clock with a line timeout of 400, so no beat may be
+dropped, and the timeout closes the segment, whose packet must be the model's.
+The reduced top has another CONFIG value, so these runs do not check the
+identity registers.
+
 ## Running the suite
 
 `dv/tests.list` holds one run a line: the bench, the seed and any plusargs
