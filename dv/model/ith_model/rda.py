@@ -80,16 +80,25 @@ def cut_at(points, level):
     return chosen
 
 
+# bins each fill pass takes, below the threshold b*
+FILL_PASSES = ((1,), (2, 3))
+
+
 def allocate(hulls, available, fill=True):
     """Per group the index of its last chosen hull point (-1 for none), and the rate."""
     counts = histogram(hulls)
     level = threshold(counts, available)
     chosen = [cut_at(points, level) for points in hulls]
     used = sum(points[i].rate if i >= 0 else 0 for points, i in zip(hulls, chosen))
-    if fill and level > 0:
+    if not fill:
+        return chosen, used, level
+    # each pass walks the groups in index order once, a step that does not fit
+    # ending that group's fill in the pass
+    for below in FILL_PASSES:
+        bins = {level - d for d in below}
         for g, points in enumerate(hulls):
             i = chosen[g] + 1
-            while i < len(points) and points[i].bin == level - 1:
+            while i < len(points) and points[i].bin in bins:
                 if used + points[i].step > available:
                     break
                 used += points[i].step

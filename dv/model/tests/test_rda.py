@@ -62,7 +62,7 @@ def test_threshold_and_fill():
         assert used <= available
         assert used == sum(h[i].rate if i >= 0 else 0 for h, i in zip(hulls, chosen))
         for h, i in zip(hulls, chosen):
-            assert all(p.bin >= level - 1 for p in h[:i + 1])
+            assert all(p.bin >= level - 3 for p in h[:i + 1])
         if available >= total:
             assert used == total
 
@@ -78,6 +78,29 @@ def test_fill_walks_groups_in_order():
     chosen, used, level = rda.allocate(hulls, 60)
     assert level == 100
     assert chosen == [0, -1, 0, 0] and used == 55
+
+
+def test_fill_second_pass():
+    # the example of the specification: 900 bits left, next steps (b* - 1, 600),
+    # (b* - 2, 200) and (b* - 1, 400); pass 1 takes group 0, pass 2 group 1
+    def point(chunk, rate, slope, step):
+        return rda.HullPoint(chunk, rate, 1, slope, step)
+    top = [point(0, 1000, 100, 1000)]
+    hulls = [top + [point(1, 1600, 99, 600)], top + [point(1, 1200, 98, 200)],
+             top + [point(1, 1400, 99, 400)]]
+    chosen, used, level = rda.allocate(hulls, 3900)
+    assert level == 100
+    assert chosen == [1, 1, 0] and used == 3800
+    # pass 2 takes bins b* - 2 and b* - 3 in a row, and not b* - 4
+    hulls = [top + [point(1, 1010, 98, 10), point(2, 1020, 97, 10), point(3, 1030, 96, 10)],
+             [point(0, 3000, 100, 3000)], [point(0, 1000, 99, 1000)]]
+    chosen, used, level = rda.allocate(hulls, 4100)
+    assert level == 100 and chosen == [2, 0, -1] and used == 4020
+    # a b* - 1 step that does not fit in pass 1 holds the group in pass 2
+    hulls = [top + [point(1, 1500, 99, 500), point(2, 1510, 98, 10)],
+             [point(0, 3000, 100, 3000)]]
+    chosen, used, level = rda.allocate(hulls, 4100)
+    assert chosen == [0, 0] and used == 4000
 
 
 def test_layers_nested():
