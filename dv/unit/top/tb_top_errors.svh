@@ -171,23 +171,53 @@
   endtask
 
   // The reduced top has another CONFIG value, so the identity is not checked.
-  // A segment closed by the line timeout must not follow an overrun.
+  // Each packet must come within ReducedWait cycles of the last beat, and no
+  // beat may be dropped.
+  localparam longint ReducedWait = 200_000;
+
+  function automatic string reduced_case();
+    return $sformatf("%0d beats at %0d/65536 beats a clock, line timeout %0d",
+                     setting("beats"), settings.exists("rate") ? setting("rate") : 65536,
+                     setting("line_timeout"));
+  endfunction
+
   task automatic test_reduced();
-    logic [31:0] value;
+    logic [31:0] value, status, data0, data1;
+    longint done;
     configure(0);
     reader_stop[0] = 1'b0;
     fork
-      if (settings.exists("rate")) u_sensor0.pace(int'(setting("rate")));
-      else u_sensor0.play(int'(setting("gap")));
+      begin
+        if (settings.exists("rate")) u_sensor0.pace(int'(setting("rate")));
+        else u_sensor0.play(int'(setting("gap")));
+        done = cycle;
+        while (received[0] < expected_length[0].size() && cycle - done < ReducedWait)
+          cycles(100);
+        if (received[0] < expected_length[0].size()) begin
+          u_axil.read(ctx_reg(0, CtxStatus), status);
+          u_axil.read(ctx_reg(0, CtxOverrunBeats), value);
+          error_line($sformatf("%s: expected %0d packets, %0d read %0d cycles after the last beat (STATUS %h, OVERRUN_BEATS %0d)",
+                               reduced_case(), expected_length[0].size(), received[0], ReducedWait,
+                               status, value));
+          reader_stop[0] = 1'b1;
+        end
+      end
       ring_reader(0);
     join
-    final_checks(0);
     u_axil.read(ctx_reg(0, CtxOverrunBeats), value);
     if (value != 0)
-      error_line($sformatf("%0d beats at %0d/65536 beats a clock, line timeout %0d: OVERRUN_BEATS %0d, expected 0",
-                           setting("beats"), settings.exists("rate") ? setting("rate") : 65536,
-                           setting("line_timeout"), value));
-    dump_error_log();
+      error_line($sformatf("%s: OVERRUN_BEATS %0d, expected 0", reduced_case(), value));
+    u_axil.read(RegErrlogStatus, status);
+    for (int i = 0; i < int'(status[5:0]); i++) begin
+      u_axil.read(RegErrlogData0, data0);
+      u_axil.read(RegErrlogData1, data1);
+      $display("  error log: code %0d context %0d segment %0d detail %h", data0[31:28],
+               data0[26:24], data0[23:0], data1);
+      if (data0[31:28] == ErrOverrun)
+        error_line($sformatf("%s: an OVERRUN entry, segment %0d closed at line %0d", reduced_case(),
+                             data0[23:0], data1[6:0]));
+    end
+    if (errors == 0) final_checks(0);
   endtask
 
   // Every segment whose allocation cut a group must fill the target share of its budget.
