@@ -194,12 +194,13 @@
         while (received[0] < expected_length[0].size() && cycle - done < ReducedWait)
           cycles(100);
         if (received[0] < expected_length[0].size()) begin
+          // the reader polls back to back while irq_o is high, so it stops first
+          reader_stop[0] = 1'b1;
           u_axil.read(ctx_reg(0, CtxStatus), status);
           u_axil.read(ctx_reg(0, CtxOverrunBeats), value);
           error_line($sformatf("%s: expected %0d packets, %0d read %0d cycles after the last beat (STATUS %h, OVERRUN_BEATS %0d)",
                                reduced_case(), expected_length[0].size(), received[0], ReducedWait,
                                status, value));
-          reader_stop[0] = 1'b1;
         end
       end
       ring_reader(0);
