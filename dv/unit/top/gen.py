@@ -254,6 +254,8 @@ FILL_TESTS = {
     'fill_w16_nb32_0p5bpppb': fill_test(0.5),
     'fill_w16_nb32_1bpppb': fill_test(1.0),
     'fill_w16_nb32_2bpppb': fill_test(2.0),
+    # a cube whose cut segment a fill of bin b* - 1 alone leaves at 96.4%
+    'fill_w16_nb11_0p5bpppb': dict(fill_test(0.5), bands=11, cube_seed=2),
 }
 TESTS.update(FILL_TESTS)
 
