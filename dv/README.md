@@ -194,7 +194,7 @@ The fill runs (`fill_w16_nb32_0p5bpppb`, `_1bpppb` and `_2bpppb`) code one
 segment of W 16, NB 32, Ls 3, Lxy 3, 9/7 from a mixture of three smooth spectra
 with noise of 64, at the table's cap for each budget, and
 `fill_w16_nb11_0p5bpppb` one of NB 11 at 0.5 bpppb whose cut segment a fill of
-bin ``b* - 1`` alone leaves at 96.4%. Every packet must equal
+bin `b* - 1` alone leaves at 96.4%. Every packet must equal
 the model's, and every segment in which the model's allocation cut at least one
 group must fill at least 97% of its budget on the RTL's packet. A stimulus with
 no such segment fails. `model/tests/test_fill.py` checks the same fill on the
