@@ -225,7 +225,18 @@
   task automatic test_fill();
     longint cut = setting("fill_cut");
     longint floor = setting("fill_floor");
+    int before = errors;
+    int lengths = 0;
     test_stream();
+    for (int i = 0; i < packet_bytes[0].size() && i < expected_length[0].size(); i++)
+      if (packet_bytes[0][i] != expected_length[0][i]) begin
+        lengths++;
+        error_line($sformatf("segment %0d, budget %0d bytes at BIN_CAP %03h: expected the model's packet of %0d bytes, seen %0d",
+                             i, setting("budget"), setting("bin_cap"), expected_length[0][i],
+                             packet_bytes[0][i]));
+      end
+    if (errors != before && lengths == 0)
+      error_line("the packets differ from the model's, see the first mismatch above");
     if (cut == 0)
       error_line("no segment of the stimulus has a group cut by the allocation, so the fill cannot be checked");
     for (int i = 0; i < packet_bytes[0].size(); i++) begin
