@@ -80,8 +80,8 @@ def cut_at(points, level):
     return chosen
 
 
-# bins each fill pass takes, below the threshold b*
-FILL_PASSES = ((1,), (2, 3))
+# bins below the threshold b* that the fill takes
+FILL_BINS = (1, 2, 3)
 
 
 def allocate(hulls, available, fill=True):
@@ -92,18 +92,16 @@ def allocate(hulls, available, fill=True):
     used = sum(points[i].rate if i >= 0 else 0 for points, i in zip(hulls, chosen))
     if not fill:
         return chosen, used, level
-    # each pass walks the groups in index order once, a step that does not fit
-    # ending that group's fill in the pass
-    for below in FILL_PASSES:
-        bins = {level - d for d in below}
-        for g, points in enumerate(hulls):
-            i = chosen[g] + 1
-            while i < len(points) and points[i].bin in bins:
-                if used + points[i].step > available:
-                    break
-                used += points[i].step
-                chosen[g] = i
-                i += 1
+    # one walk in index order, a step that does not fit ending that group's fill
+    bins = {level - below for below in FILL_BINS}
+    for g, points in enumerate(hulls):
+        i = chosen[g] + 1
+        while i < len(points) and points[i].bin in bins:
+            if used + points[i].step > available:
+                break
+            used += points[i].step
+            chosen[g] = i
+            i += 1
     return chosen, used, level
 
 

@@ -80,27 +80,27 @@ def test_fill_walks_groups_in_order():
     assert chosen == [0, -1, 0, 0] and used == 55
 
 
-def test_fill_second_pass():
-    # the example of the specification: 900 bits left, next steps (b* - 1, 600),
-    # (b* - 2, 200) and (b* - 1, 400); pass 1 takes group 0, pass 2 group 1
+def test_fill_bins_below_threshold():
+    # the example of the specification: 900 bits left; group 0 takes its steps of
+    # b* - 1 and b* - 2 and stops at b* - 4, group 1's b* - 2 step of 250 bits does
+    # not fit, group 2 takes its b* - 3 step; group 3 holds the bin b* - 1 rate
+    # that keeps b* at 100
     def point(chunk, rate, slope, step):
         return rda.HullPoint(chunk, rate, 1, slope, step)
     top = [point(0, 1000, 100, 1000)]
-    hulls = [top + [point(1, 1600, 99, 600)], top + [point(1, 1200, 98, 200)],
-             top + [point(1, 1400, 99, 400)]]
+    hulls = [top + [point(1, 1300, 99, 300), point(2, 1700, 98, 400),
+                    point(3, 1750, 96, 50)],
+             top + [point(1, 1250, 98, 250)],
+             top + [point(1, 1150, 97, 150)],
+             [point(0, 1000, 99, 1000)]]
     chosen, used, level = rda.allocate(hulls, 3900)
     assert level == 100
-    assert chosen == [1, 1, 0] and used == 3800
-    # pass 2 takes bins b* - 2 and b* - 3 in a row, and not b* - 4
-    hulls = [top + [point(1, 1010, 98, 10), point(2, 1020, 97, 10), point(3, 1030, 96, 10)],
-             [point(0, 3000, 100, 3000)], [point(0, 1000, 99, 1000)]]
-    chosen, used, level = rda.allocate(hulls, 4100)
-    assert level == 100 and chosen == [2, 0, -1] and used == 4020
-    # a b* - 1 step that does not fit in pass 1 holds the group in pass 2
+    assert chosen == [2, 0, 1, -1] and used == 3850
+    # a step that does not fit ends the group's fill, also before a smaller one
     hulls = [top + [point(1, 1500, 99, 500), point(2, 1510, 98, 10)],
              [point(0, 3000, 100, 3000)]]
     chosen, used, level = rda.allocate(hulls, 4100)
-    assert chosen == [0, 0] and used == 4000
+    assert level == 100 and chosen == [0, 0] and used == 4000
 
 
 def test_layers_nested():
