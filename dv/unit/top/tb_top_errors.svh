@@ -225,7 +225,7 @@
   task automatic test_fill();
     longint cut = setting("fill_cut");
     longint floor = setting("fill_floor");
-    int before = errors;
+    int errors_before = errors;
     int lengths = 0;
     test_stream();
     for (int i = 0; i < packet_bytes[0].size() && i < expected_length[0].size(); i++)
@@ -235,7 +235,7 @@
                              i, setting("budget"), setting("bin_cap"), expected_length[0][i],
                              packet_bytes[0][i]));
       end
-    if (errors != before && lengths == 0)
+    if (errors != errors_before && lengths == 0)
       error_line("the packets differ from the model's, see the first mismatch above");
     if (cut == 0)
       error_line("no segment of the stimulus has a group cut by the allocation, so the fill cannot be checked");
