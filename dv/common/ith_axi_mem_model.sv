@@ -3,7 +3,8 @@
 // Each burst is answered a fixed latency after its address, responses of
 // different IDs in random order and those of one ID in order. A low rst_ni
 // forgets every transaction in flight but keeps the memory contents, as a
-// controller port reset together with the master would.
+// controller port reset together with the master would. Error responses come
+// from address ranges or from counted bursts of one ID, both off by default.
 
 module ith_axi_mem_model #(
     parameter int unsigned IdW            = 6,
