@@ -4,7 +4,8 @@
 // burst from a range set by set_latency), responses of different IDs in random
 // order and those of one ID in order. A low rst_ni
 // forgets every transaction in flight but keeps the memory contents, as a
-// controller port reset together with the master would.
+// controller port reset together with the master would. Error responses come
+// from address ranges or from counted bursts of one ID, both off by default.
 
 module ith_axi_mem_model #(
     parameter int unsigned IdW            = 6,
@@ -91,6 +92,16 @@ module ith_axi_mem_model #(
     bit         writes;
   } err_range_t;
 
+  // bursts first to first + count - 1 of one ID and direction, counted from 1
+  typedef struct {
+    logic [IdW-1:0] id;
+    bit             write;
+    int unsigned    first;
+    int unsigned    count;
+    logic [1:0]     resp;
+    int unsigned    seen;
+  } err_burst_t;
+
   // memory, one entry per word index
   logic [DataW-1:0] mem[word_t];
 
@@ -113,13 +124,8 @@ module ith_axi_mem_model #(
   int unsigned max_writes = 0;
 
   err_range_t err_ranges[$];
-
-  // bursts of one ID answered with an error: the first skip pass, the next count fail
-  int id_fault = -1;
-  bit id_fault_read = 1'b1;
-  int unsigned id_fault_skip = 0;
-  int unsigned id_fault_count = 0;
-  logic [1:0] id_fault_resp = 2'b10;
+  err_burst_t err_bursts[$];
+  int unsigned burst_errors = 0;
 
   // latency range drawn per burst, 0 keeps the Latency parameter
   int unsigned latency_low = 0;
@@ -198,15 +204,6 @@ module ith_axi_mem_model #(
     err_ranges.delete();
   endfunction
 
-  function automatic void fail_bursts(int id, bit is_read, int unsigned skip, int unsigned count,
-                                      logic [1:0] resp);
-    id_fault = id;
-    id_fault_read = is_read;
-    id_fault_skip = skip;
-    id_fault_count = count;
-    id_fault_resp = resp;
-  endfunction
-
   function automatic void set_latency(int unsigned low, int unsigned high);
     latency_low  = low;
     latency_high = high < low ? low : high;
@@ -217,16 +214,35 @@ module ith_axi_mem_model #(
     return longint'(latency_low + int'(next_random() % (latency_high - latency_low + 1)));
   endfunction
 
-  // the response of a burst after the per-ID fault, if it names this burst
-  function automatic logic [1:0] id_response(logic [IdW-1:0] id, bit is_read, logic [1:0] resp);
-    if (id_fault < 0 || int'(id) != id_fault || is_read != id_fault_read) return resp;
-    if (id_fault_skip != 0) begin
-      id_fault_skip--;
-      return resp;
+  function automatic void clear_burst_errors();
+    err_bursts.delete();
+  endfunction
+
+  function automatic void add_burst_error(logic [IdW-1:0] id, bit write, int unsigned first,
+                                          int unsigned count, logic [1:0] resp);
+    err_burst_t rule;
+    rule.id = id;
+    rule.write = write;
+    rule.first = first;
+    rule.count = count;
+    rule.resp = resp;
+    rule.seen = 0;
+    err_bursts.push_back(rule);
+  endfunction
+
+  // counts the burst against every rule of its ID and direction
+  function automatic logic [1:0] burst_response(logic [IdW-1:0] id, bit write,
+                                                logic [1:0] resp);
+    foreach (err_bursts[i]) begin
+      if (err_bursts[i].id != id || err_bursts[i].write != write) continue;
+      err_bursts[i].seen++;
+      if (err_bursts[i].seen >= err_bursts[i].first &&
+          err_bursts[i].seen < err_bursts[i].first + err_bursts[i].count) begin
+        burst_errors++;
+        resp = err_bursts[i].resp;
+      end
     end
-    if (id_fault_count == 0) return resp;
-    id_fault_count--;
-    return id_fault_resp;
+    return resp;
   endfunction
 
   function automatic void set_backpressure(int unsigned aw, int unsigned w, int unsigned ar,
@@ -325,7 +341,7 @@ module ith_axi_mem_model #(
             ));
       end
       b.id   = aw.id;
-      b.resp = id_response(aw.id, 1'b0, response(aw.addr, 1'b0));
+      b.resp = burst_response(aw.id, 1'b1, response(aw.addr, 1'b0));
       b.due  = cycle + burst_latency() - 1;
       for (int unsigned k = 0; k < beats; k++) begin
         logic [DataW-1:0] data;
@@ -461,7 +477,7 @@ module ith_axi_mem_model #(
         rd.beats = int'(s_axi_arlen_i) + 1;
         rd.sent = 0;
         rd.due = cycle + burst_latency() - 1;
-        rd.resp = id_response(s_axi_arid_i, 1'b1, response(s_axi_araddr_i, 1'b1));
+        rd.resp = burst_response(s_axi_arid_i, 1'b0, response(s_axi_araddr_i, 1'b1));
         rd_q.push_back(rd);
         ar_bursts++;
         if (rd_q.size() > max_reads) max_reads = rd_q.size();

@@ -80,21 +80,28 @@ def cut_at(points, level):
     return chosen
 
 
+# bins below the threshold b* that the fill takes
+FILL_BINS = (1, 2, 3)
+
+
 def allocate(hulls, available, fill=True):
     """Per group the index of its last chosen hull point (-1 for none), and the rate."""
     counts = histogram(hulls)
     level = threshold(counts, available)
     chosen = [cut_at(points, level) for points in hulls]
     used = sum(points[i].rate if i >= 0 else 0 for points, i in zip(hulls, chosen))
-    if fill and level > 0:
-        for g, points in enumerate(hulls):
-            i = chosen[g] + 1
-            while i < len(points) and points[i].bin == level - 1:
-                if used + points[i].step > available:
-                    break
-                used += points[i].step
-                chosen[g] = i
-                i += 1
+    if not fill:
+        return chosen, used, level
+    # one walk in index order, a step that does not fit ending that group's fill
+    bins = {level - below for below in FILL_BINS}
+    for g, points in enumerate(hulls):
+        i = chosen[g] + 1
+        while i < len(points) and points[i].bin in bins:
+            if used + points[i].step > available:
+                break
+            used += points[i].step
+            chosen[g] = i
+            i += 1
     return chosen, used, level
 
 

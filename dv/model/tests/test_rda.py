@@ -62,7 +62,7 @@ def test_threshold_and_fill():
         assert used <= available
         assert used == sum(h[i].rate if i >= 0 else 0 for h, i in zip(hulls, chosen))
         for h, i in zip(hulls, chosen):
-            assert all(p.bin >= level - 1 for p in h[:i + 1])
+            assert all(p.bin >= level - 3 for p in h[:i + 1])
         if available >= total:
             assert used == total
 
@@ -78,6 +78,29 @@ def test_fill_walks_groups_in_order():
     chosen, used, level = rda.allocate(hulls, 60)
     assert level == 100
     assert chosen == [0, -1, 0, 0] and used == 55
+
+
+def test_fill_bins_below_threshold():
+    # the example of the specification: 900 bits left; group 0 takes its steps of
+    # b* - 1 and b* - 2 and stops at b* - 4, group 1's b* - 2 step of 250 bits does
+    # not fit, group 2 takes its b* - 3 step; group 3 holds the bin b* - 1 rate
+    # that keeps b* at 100
+    def point(chunk, rate, slope, step):
+        return rda.HullPoint(chunk, rate, 1, slope, step)
+    top = [point(0, 1000, 100, 1000)]
+    hulls = [top + [point(1, 1300, 99, 300), point(2, 1700, 98, 400),
+                    point(3, 1750, 96, 50)],
+             top + [point(1, 1250, 98, 250)],
+             top + [point(1, 1150, 97, 150)],
+             [point(0, 1000, 99, 1000)]]
+    chosen, used, level = rda.allocate(hulls, 3900)
+    assert level == 100
+    assert chosen == [2, 0, 1, -1] and used == 3850
+    # a step that does not fit ends the group's fill, also before a smaller one
+    hulls = [top + [point(1, 1500, 99, 500), point(2, 1510, 98, 10)],
+             [point(0, 3000, 100, 3000)]]
+    chosen, used, level = rda.allocate(hulls, 4100)
+    assert level == 100 and chosen == [0, 0] and used == 4000
 
 
 def test_layers_nested():

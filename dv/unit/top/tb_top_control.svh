@@ -107,7 +107,7 @@ task automatic control_resume();
 
   stimulus = $sformatf("first ID %0d read answered SLVERR, CTRL = 0x5 written once STATUS read halted",
                        setting("fault_id"));
-  u_mem.fail_bursts(int'(setting("fault_id")), 1'b1, 0, 1, RespSlverr);
+  u_mem.add_burst_error(AxiIdW'(setting("fault_id")), 1'b0, 1, 1, RespSlverr);
   u_sensor0.pace(rate, 0, per_segment);
   last_beat = u_sensor0.last_cycle;
   start = cycle;
@@ -162,7 +162,7 @@ task automatic control_resume();
   end
 
   // a later segment opens and is coded as the model codes it
-  u_mem.fail_bursts(-1, 1'b1, 0, 0, RespSlverr);
+  u_mem.clear_burst_errors();
   u_sensor0.pace(rate, per_segment, 2 * per_segment);
   control_take(1, PacketLimit, {stimulus, ", then segment 1"}, taken);
   u_axil.read(ctx_reg(0, CtxSegments), segments);
