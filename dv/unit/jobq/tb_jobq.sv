@@ -69,6 +69,21 @@ module tb_jobq;
   region_t [NumCtx-1:0] region;
   layout_t [NumCtx-1:0] layout;
   queue_cfg_t [NumCtx-1:0] queue_cfg;
+
+  // csr's change pulse: set in the first clock a context's new region or
+  // layout is seen, so that mem holds its bursts until the firewall follows
+  region_t [NumCtx-1:0] region_seen;
+  layout_t [NumCtx-1:0] layout_seen;
+  logic [NumCtx-1:0] layout_change;
+
+  always @(posedge clk) begin
+    region_seen <= region;
+    layout_seen <= layout;
+  end
+  for (genvar c = 0; c < NumCtx; c++) begin : g_change
+    assign layout_change[c] = (region[c] != region_seen[c]) || (layout[c] != layout_seen[c]);
+  end
+
   logic [NumCtx-1:0][QueueIdxW-1:0] queue_tail;
   logic [NumCtx-1:0][QueueIdxW-1:0] queue_entries;
   logic [NumCtx-1:0] queue_abort;

@@ -2,8 +2,6 @@
   // Error responses, the reduced top and the fill of lossy segments
   // ---------------------------------------------------------------------------
 
-  localparam logic [3:0] ErrAxiResponse = 4'd4;
-  localparam logic [1:0] RespSlverr = 2'b10;
   localparam int unsigned ErrSettle = 20_000;
 
   function automatic void error_line(string what);
