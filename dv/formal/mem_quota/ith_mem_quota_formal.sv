@@ -239,6 +239,10 @@ module ith_mem_quota_formal
   localparam int unsigned RdClientW = $clog2(NumRdClients);
   localparam int unsigned WrClientW = $clog2(NumWrClients);
   localparam int unsigned ClientLow = 8;
+  // context field of a tracker entry: ctx, store, slot, then quiet and the beat
+  // count on the read side
+  localparam int unsigned WrTrackCtxLow = $bits(store_e) + SlotW;
+  localparam int unsigned RdTrackCtxLow = WrTrackCtxLow + 1 + BeatsW;
   localparam int unsigned SumW = 9;
 
   // distance from the read pointer, modulo the queue depth
@@ -276,7 +280,7 @@ module ith_mem_quota_formal
 
     for (genvar k = 0; k < MaxOutstanding; k++) begin : g_slot
       assign live[k] = CntW'(track_dist(k, rd_ptr)) < count;
-      assign ctx[k]  = u_dut.u_rd.g_track[i].u_track.mem_q[k][6:4];
+      assign ctx[k]  = u_dut.u_rd.g_track[i].u_track.mem_q[k][RdTrackCtxLow+:CtxW];
     end
 
     always_comb begin
@@ -356,7 +360,7 @@ module ith_mem_quota_formal
 
     for (genvar k = 0; k < MaxOutstanding; k++) begin : g_slot
       assign live[k] = CntW'(track_dist(k, rd_ptr)) < count;
-      assign ctx[k]  = u_dut.u_wr.g_track[i].u_track.mem_q[k];
+      assign ctx[k]  = u_dut.u_wr.g_track[i].u_track.mem_q[k][WrTrackCtxLow+:CtxW];
     end
 
     always_comb begin
