@@ -312,8 +312,8 @@ Bin cap and weights for one sample a clock
 In lossy mode the bin cap sets how much lane work a group may take, and the
 budget then decides how much of it reaches the packet. The lanes keep up with
 one sample a clock only when the cap is close to what the budget needs, so we
-set BIN_CAP from the budget with the table below. Each row is the smallest cap
-at which every segment of the test cube generator fills at least 98% of its
+set BIN_CAP from the budget with the table below. Each row is a cap at which
+every segment of the test cube generator fills at least 98% of its
 budget (target 3 asks for 97%), over seeds 1 to 3 and the shapes W x NB of
 64 x 1, 32 x 4, 16 x 32 and 32 x 16 (9/7, Lxy 3, Ls up to 3). A budget between
 two rows takes the row above it, and one above 4.0 bpppb takes 16.0 (0x100).
@@ -321,8 +321,8 @@ two rows takes the row above it, and one above 4.0 bpppb takes 16.0 (0x100).
 ============== ========= ===================== ======================
 budget (bpppb) BIN_CAP   bins a coefficient    fill at the cap
 ============== ========= ===================== ======================
-0.5            0x008     0.5                   98.4% to 99.9%
-1.0            0x00F     0.9375                99.0% to 99.9%
+0.5            0x008     0.5                   99.2% to 100.0%
+1.0            0x00F     0.9375                99.2% to 99.9%
 2.0            0x01F     1.9375                99.1% to 100.0%
 4.0            0x03F     3.9375                98.6% to 100.0%
 ============== ========= ===================== ======================

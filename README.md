@@ -108,8 +108,9 @@ the test step every bench is built once, and the runs of `dv/tests.list` go
 longest first. The long four-stream and archive share runs of
 `dv/coverage/plain.list` run on a second build without coverage, because they
 reach no point that the other runs miss. A failing run listed in
-`dv/known_failures.list` is reported as a known issue and does not fail the
-step.
+`dv/known_failures.list` is reported as a known issue only when every failure
+line of its log matches a row of that run and every row matches a line. Any
+other failure fails the step.
 
 | target | what it does |
 | --- | --- |
@@ -149,7 +150,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | segment size against budget, model | 99.34% to 99.98% over 10 cases | 97% to 100% (target 3) | `make test-model` (`test_rate_fill`) |
 | RRMSE ratio to the float64 model at 1.0 bpppb | 0.9999 (W 32, NB 8), 1.0024 and 1.0091 (W 64, NB 8, seeds 8 and 7), 1.0010 (W 64, NB 32, seed 7) | within 2% (target 4) | `top 1 +test=lossy_97_1bpppb`, `accuracy_w64_seed8`, `accuracy_w64_seed7`, `accuracy_seed7` |
 | MAD ratio to the float64 model, the same runs | 1.0017, 0.9625, 1.150 and 1.627 | within 2% (target 4) | as above |
-| prefixes of the RTL's packets | every class prefix decodes the coarser classes exactly; quality layers at 684, 1,115, 2,107 and 4,091 bytes give sample MSE 3,367,228, 550,160, 56,948 and 4,817; the ROI tier decodes whole from the first 1,001 of 2,044 bytes | use case 5 | `top 1 +test=resolution_prefix`, `quality_layers`, `roi_tier`, `roi_tier_quality` |
+| prefixes of the RTL's packets | every class prefix of the lossless runs decodes the coarser classes exactly; quality layers at 684, 1,115, 2,107 and 4,091 bytes give sample MSE 3,367,228, 550,160, 56,948 and 4,817; the ROI tier decodes whole from the first 1,001 of 2,044 bytes | use case 5 | `top 1 +test=resolution_prefix`, `quality_layers`, `roi_tier`, `roi_tier_quality` |
 | one lane against eight (CTRL[15:8] = 0x01) | same packets; 215,799 against 65,182 cycles from the first beat to the packet | same packets | `top 1 +test=one_lane` |
 | four streams, 9/7 at 2.0 bpppb, W/NB 64/1, 32/4, 16/32, 32/16, lending | 311,296 samples in 311,374 cycles (1.000 a clock), no beat dropped, every packet equal; 0.603 samples a clock end to end | one sample a clock, no drop (target 1) | `top 1 +test=streams_97_2bpppb`, `streams_97_2bpppb_nb3` |
 | four streams sent without end, 9/7 at 2.0 bpppb at the bin cap rule (BIN_CAP 0x01F), W/NB 32/1, 16/4, 8/16, 8/32, strict share 12:18:33:64 | 1.002 samples a clock coded with 1.000 offered, no beat dropped, every packet equal, packets at 0.990 to 1.005 of the input's segment period, latency of the last four segments 0.974 to 1.023 of segments 3 to 6; lending 1.009 a clock with every stream within 0.977 to 0.994 | one sample a clock sustained (target 1) | `top 1 +test=streams_sustained`, `streams_sustained_lending` |
@@ -159,7 +160,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | four streams, 9/7 at 2.0 bpppb, BIN_CAP 2.0 bins a coefficient, lending | 1.000 samples a clock taken, every packet equal; 0.796 end to end | one sample a clock, no drop (target 1) | `top 1 +test=streams_97_2bpppb_rate_cap_lending` |
 | four streams, two of them BIL, 9/7 at 2.0 bpppb | 1.000 samples a clock taken, no beat dropped, every packet equal, 0.605 end to end; staging adds 2.0 B written and 2.0 B read per BIL sample | target 1; 4 B a sample (NB a multiple of 8) | `top 1 +test=streams_97_2bpppb_bil` |
 | one BIL stream against BIP | 8 of 8 packets equal to the model's BIP packets at one sample a clock | all | `top 1 +test=bil_53_nb8`, `bil_97_nb8`, `bil_53_nb13`, `bil_97_nb13`, `bil_53_w24_nb13`, `bil_dropout_mid_row`, `bil_short_lines`, `bil_w24_short_dropout` |
-| bin cap for a lossy budget, model | smallest cap with every segment at 98% of its budget or more: 0x008 at 0.5, 0x00F at 1.0, 0x01F at 2.0 and 0x03F at 4.0 bpppb (fill 98.4% to 100%) | target 3 with margin | `make test-model` (`test_rate_cap`) |
+| bin cap for a lossy budget, model | every segment at 98% of its budget or more at the table's caps, 0x008 at 0.5, 0x00F at 1.0, 0x01F at 2.0 and 0x03F at 4.0 bpppb; fill 99.2% to 100.0%, 99.2% to 99.9%, 99.1% to 100.0% and 98.6% to 100.0% | target 3 with margin | `make test-model` (`test_rate_cap`) checks the 98%; the fill figures are from a local run of the model's `rate_cap.fill` over the table's shapes and seeds |
 | fair share of lane cycles at the top, strict share, weights 4:2:1:1 | worst 1.1%, 1.5%, 2.0% and 2.4% | 5% (target 2) | `top 1 +test=streams_fair_share` |
 | fair share of lane cycles, modelled lanes, the same weights | worst 3.5% and 3.7% (seeds 1 and 2); lending gives one context 0.999 of the lanes | 5% (target 2) | `sched 1`, `sched 2` |
 | longest wait for a lane in strict share | 6,509 cycles at the top (weight 1, bound 146,857); 4,702 with modelled lanes against bounds of 19,368 to 26,628 (weight 2, bound 24,208) | the bound of `doc/interface.rst` | `top 1 +test=streams_fair_share`, `sched 1`, `sched 2` |
