@@ -144,12 +144,13 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 
 | figure | value | target | measured by |
 | --- | --- | --- | --- |
-| packets equal to the model, one stream | 47 of 50 tests pass; the 3 known failures are two target 4 misses (packets equal) and one BIL overrun | all | `make test`, the single-stream runs of bench `top` |
+| packets equal to the model, one stream | 73 of 76 runs pass; the 3 known failures are two target 4 misses (packets equal) and one BIL port sent at twice its rate | all | `make test`, the single-stream runs of bench `top` |
 | lossless round trip of the RTL's packets decoded by the model | every sample exact in every passing lossless test, NB 1 to 242, Ls 0 to 5, Lxy 0 to 3, H 0 to 8 and 63 | bit exact (use case 2) | `make test`, bench `top` (`check_packets.py`) |
-| 9/7 segment size, W 32, NB 8 | 4,094 of 4,096 bytes (99.95%) at 2.0 bpppb, 2,044 of 2,048 (99.80%) at 1.0 bpppb | 97% to 100% (target 3) | `top 1 +test=lossy_97_2bpppb`, `top 1 +test=lossy_97_1bpppb` |
+| 9/7 segment size, W 32, NB 8 | 4,095 of 4,096 bytes (99.98%) at 2.0 bpppb, 2,047 of 2,048 (99.95%) at 1.0 bpppb | 97% to 100% (target 3) | `top 1 +test=lossy_97_2bpppb`, `top 1 +test=lossy_97_1bpppb` |
 | segment size against budget, model | 99.34% to 99.98% over 10 cases | 97% to 100% (target 3) | `make test-model` (`test_rate_fill`) |
-| RRMSE ratio to the float64 model at 1.0 bpppb | 0.9999 (W 32, NB 8), 1.0024 and 1.0091 (W 64, NB 8, seeds 8 and 7), 1.0010 (W 64, NB 32, seed 7) | within 2% (target 4) | `top 1 +test=lossy_97_1bpppb`, `accuracy_w64_seed8`, `accuracy_w64_seed7`, `accuracy_seed7` |
-| MAD ratio to the float64 model, the same runs | 1.0017, 0.9625, 1.150 and 1.627 | within 2% (target 4) | as above |
+| segment size against budget where the allocation cut a group, RTL | W 16, NB 32, Ls 3, Lxy 3 at the table's caps: 2,043 of 2,048 (99.8%) at 0.5, 4,084 of 4,096 (99.7%) at 1.0, 8,184 of 8,192 (99.9%) at 2.0 bpppb; W 16, NB 11 at 0.5 bpppb 704 of 704 | 97% to 100% (target 3) | `top 1 +test=fill_w16_nb32_0p5bpppb`, `fill_w16_nb32_1bpppb`, `fill_w16_nb32_2bpppb`, `fill_w16_nb11_0p5bpppb`; the model over six shapes and four cubes in `make test-model` (`test_fill`) |
+| RRMSE ratio to the float64 model at 1.0 bpppb | 1.0046 (W 32, NB 8), 0.9977 and 1.0032 (W 64, NB 8, seeds 8 and 7), 0.9869 and 0.9995 (W 64, NB 32, seeds 8 and 7) | within 2% (target 4) | `top 1 +test=lossy_97_1bpppb`, `accuracy_w64_seed8`, `accuracy_w64_seed7`, `accuracy_seed8`, `accuracy_seed7` |
+| MAD ratio to the float64 model, the same runs | 1.0047, 0.9479, 1.150, 0.870 and 1.671 | within 2% (target 4) | as above |
 | prefixes of the RTL's packets | every class prefix of the lossless runs decodes the coarser classes exactly; quality layers at 684, 1,115, 2,107 and 4,091 bytes give sample MSE 3,367,228, 550,160, 56,948 and 4,817; the ROI tier decodes whole from the first 1,001 of 2,044 bytes | use case 5 | `top 1 +test=resolution_prefix`, `quality_layers`, `roi_tier`, `roi_tier_quality` |
 | one lane against eight (CTRL[15:8] = 0x01) | same packets; 215,799 against 65,182 cycles from the first beat to the packet | same packets | `top 1 +test=one_lane` |
 | four streams, 9/7 at 2.0 bpppb, W/NB 64/1, 32/4, 16/32, 32/16, lending | 311,296 samples in 311,374 cycles (1.000 a clock), no beat dropped, every packet equal; 0.603 samples a clock end to end | one sample a clock, no drop (target 1) | `top 1 +test=streams_97_2bpppb`, `streams_97_2bpppb_nb3` |
@@ -160,19 +161,22 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | four streams, 9/7 at 2.0 bpppb, BIN_CAP 2.0 bins a coefficient, lending | 1.000 samples a clock taken, every packet equal; 0.796 end to end | one sample a clock, no drop (target 1) | `top 1 +test=streams_97_2bpppb_rate_cap_lending` |
 | four streams, two of them BIL, 9/7 at 2.0 bpppb | 1.000 samples a clock taken, no beat dropped, every packet equal, 0.605 end to end; staging adds 2.0 B written and 2.0 B read per BIL sample | target 1; 4 B a sample (NB a multiple of 8) | `top 1 +test=streams_97_2bpppb_bil` |
 | one BIL stream against BIP | 8 of 8 packets equal to the model's BIP packets at one sample a clock | all | `top 1 +test=bil_53_nb8`, `bil_97_nb8`, `bil_53_nb13`, `bil_97_nb13`, `bil_53_w24_nb13`, `bil_dropout_mid_row`, `bil_short_lines`, `bil_w24_short_dropout` |
+| BIL rate at the specification's figure, memory at a fixed 115 clocks | W 16, NB 4 at one sample a clock and W 24, NB 8 at W / (W + 8) with no beat dropped and packets equal; staging alone drains W 16 NB 4 at 1.651, W 24 NB 8 at 1.256 and W 32 NB 8 at 1.668 samples a clock | one sample a clock for W a multiple of 16 | `top 1 +test=bil_rate_w16_nb4`, `bil_rate_w24_nb8`, `ingest 1 +test=bil_rate` |
+| error responses and refused bursts | the packet of the segment whose burst was answered SLVERR carries the error flag for IDs 0 to 5 and 8, one AXI_RESPONSE entry, the context halts; a RESUME written during the halt's drain returns the context to running 55 cycles after the drain's packet | every packet of a damaged segment flagged | `top 1 +test=axi_error_*` (10 runs), `resume_in_halt_drain` |
 | bin cap for a lossy budget, model | every segment at 98% of its budget or more at the table's caps, 0x008 at 0.5, 0x00F at 1.0, 0x01F at 2.0 and 0x03F at 4.0 bpppb; fill 99.2% to 100.0%, 99.2% to 99.9%, 99.1% to 100.0% and 98.6% to 100.0% | target 3 with margin | `make test-model` (`test_rate_cap`) checks the 98%; the fill figures are from a local run of the model's `rate_cap.fill` over the table's shapes and seeds |
 | fair share of lane cycles at the top, strict share, weights 4:2:1:1 | worst 1.1%, 1.5%, 2.0% and 2.4% | 5% (target 2) | `top 1 +test=streams_fair_share` |
 | fair share of lane cycles, modelled lanes, the same weights | worst 3.5% and 3.7% (seeds 1 and 2); lending gives one context 0.999 of the lanes | 5% (target 2) | `sched 1`, `sched 2` |
 | longest wait for a lane in strict share | 6,509 cycles at the top (weight 1, bound 146,857); 4,702 with modelled lanes against bounds of 19,368 to 26,628 (weight 2, bound 24,208) | the bound of `doc/interface.rst` | `top 1 +test=streams_fair_share`, `sched 1`, `sched 2` |
 | share of vdwt cycles, weights 4:2:1:1 | worst 0.7%; a lone context at a share of 0.5 draws 0.4995 (strict) and 0.966 (lending) | 5% | `vdwt 1`, `vdwt 2` |
-| other streams' segment latency under a fault, 24 segments against the fault-free run | worst all-saturated 1.055, dropout 1.304, context reset 1.197, one-line segments 1.203, noise 1.003, unread ring 1.035; mean 0.967 to 1.015; every packet of the other streams byte-identical | at most 1.10 (use case 3) | `top 1 +test=streams_fault_*` |
+| other streams' segment latency under a fault, each of 24 segments against the same segment of the fault-free run | largest segment ratio all-saturated 1.055, dropout 1.303, context reset 1.202, one-line segments 1.204, noise 1.013, unread ring 1.022; worst-latency ratios 0.937 to 1.065 and mean-latency ratios 0.951 to 1.054; every packet of the other streams byte-identical | each segment, and each stream's worst and mean, at most 1.10 (use case 3) | `top 1 +test=streams_fault_*` |
 | archive, eight queues, 19 jobs | every job buffer and completion record equal to the model's; with queue 5 aborted mid-job the other 15 entries byte-identical, 2 entries skipped | use case 6 | `archive 1 +test=use_case_6` |
 | archive faults on one queue | records equal to the model's, the other queues byte-identical | all | `archive 1 +test=truncated`, `refused`, `axi_error` |
 | archive queue protocol | 13 of 13 runs pass; `random_mix` and `random_abort` on seeds 3 to 10 pass in local runs | use case 6 | `archive 1 +test=queue_tail`, `abort_restart`, `abort_disabled`, `queue_enable`, `write_error`, `disable_mid_job`, `reset_mid_job`, `random_mix`, `random_abort`, `tail_race` (seeds 1 and 2 for the last three) |
-| archive requests forced in their exact cycle, and faults found by reading | every case passes; `write_error` records 3,488 bytes and 1 packet as the model; all 21 `archive` runs pass | use case 6 | `jobq 1`, `jobq 2` and every `jobq 1 +test=` run; `csr 1 +test=archive`; `archive 1 +test=queue_shrink` |
+| archive requests forced in their exact cycle, and faults found by reading | every case passes; `write_error` records 3,488 bytes and 1 packet as the model; all 23 `archive` runs pass, among them three job layouts back to back at 2 to 30 cycles of memory latency with every job DONE and no firewall entry | use case 6 | `jobq 1`, `jobq 2` and every `jobq 1 +test=` run; `csr 1 +test=archive`; `archive 1 +test=queue_shrink`, `archive 2 +test=layout_back_to_back`, `archive 3 +test=layout_back_to_back` |
 | fair share of lane cycles, archive, weights 1:1:1:1:2:2:3:3 | worst 2.9%, 1.6%, 2.6% and 2.5% (weight 1), 2.0% and 1.4% (weight 2), 0.6% and 1.3% (weight 3) | 5% (target 2) | `archive 1 +test=fair_share` |
 | archive cube source | one queue 0.656 beats a clock (1.31 samples), four queues 4.92 samples a clock | one sample a clock in aggregate | `jobq 1`, `jobq 2` |
-| seeded random runs at the top | 13 of 13 listed seeds pass; seeds 41 to 64 were run once locally, 23 passed and seed 45 passed after a bench fix and joined the list | all | `top N +test=random` (13 seeds), `top 1 +test=bil_overrun_last_segment` |
+| seeded random runs at the top | 14 of 14 listed runs pass, `top 45 +test=random +unread_in_drain` among them; seeds 41 to 64 were run once locally on an earlier version, 23 passed and seed 45 passed after a bench fix and joined the list | all | `top N +test=random` (13 seeds and the unread-ring run), `top 1 +test=bil_overrun_last_segment` |
+| register and framing rules at the ports | LINE_TIMEOUT written while a segment is open closes it 5 cycles after the write in both cases; RESET_DRAIN names segment 6 after five whole drops; STATUS[8] set from COMMIT until a segment's first beat; the reduced top runs W 8 NB 16 and BIL NB 12 to 15 at its own FIFO depths with packets equal | all | `top 1 +test=line_timeout_open_segment`, `reset_drain_after_whole_drops`, `status_commit_pending`, `top_reduced 1 +test=reduced_*` (5 runs) |
 | spectral transform rate | 2.0 samples a cycle for even NB, one beat a cycle always | 2 | `specdwt 1`, `specdwt 2` |
 | level-1 horizontal rate | 2.000 coefficients a cycle for even NB (NB 8 and 256), 1.998 with four contexts at NB 241 to 256 | 2 | `hdwt 1` |
 | vertical transform rate | V1 at 2.000 coefficients a cycle in all 12 rate runs; one context with two jobs back to back 1.998, 1.994 and 1.983 (Lxy 1, 2, 3); end to end 1.996, 1.989 and 1.967 (9/7) and 1.996, 1.993 and 1.988 (5/3) for one context, 1.992 to 1.999 with four; reads at 2.006 | 2 (V1) | `vdwt 1`, `vdwt 2`, `vdwt 1 +test=jobs_back_to_back` |
@@ -186,8 +190,8 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | line and branch coverage, cover points | 98.9% of lines, 98.8% of branches, 33 of 33 cover points | 90% and every cover point | `make test COVERAGE=1` (local `.ci/run`) |
 | proofs | 11 proofs, every one unbounded, pass | proved invariants | `make formal` |
 | mutants | 27 killed, 2 proved equivalent (M06, M12), 2 waived as equivalent (M03, M09) | all killed or waived | `make mutants` |
-| worst setup slack per unit, slow corner, ideal clock, no wires | csr +602, ingest +66, mem +294, mqc +453, specdwt +597, treeprep +377, sched +141, rda +71, pack +144, hdwt +237, vdwt +194, bpc +194, jobq +393 ps | 0 at 1,739 ps | `make synth-ith_UNIT` |
-| ith_payload_top synthesized whole | 2,384,164 cells with 1,629 RAM macros; worst setup slack +33.5 ps, +41.5 ps after sizing, no failing endpoint | 0 at 1,739 ps | `make synth-top` (its `ith_payload_top` half) |
+| worst setup slack per unit, slow corner, ideal clock, no wires | csr +583, ingest +44, mem +350, mqc +453, specdwt +597, treeprep +377, sched +190, rda +1, pack +144, hdwt +237, vdwt +194, bpc +194, jobq +393 ps; csr, ingest, mem, sched and rda come from each unit's run on its own change before the changes were merged, and were not run again on the merged RTL | 0 at 1,739 ps | `make synth-ith_UNIT` |
+| ith_payload_top synthesized whole, on the RTL before the fault mends of ith_csr, ith_ingest, ith_mem, ith_rda and ith_sched | 2,384,164 cells with 1,629 RAM macros; worst setup slack +33.5 ps, +41.5 ps after sizing, no failing endpoint | 0 at 1,739 ps | `make synth-top` (its `ith_payload_top` half) |
 | layout of ith_csr and of one ith_mqc coder at 12 codewords | every net routed, no DRC violation; WC setup +6.0 and +6.7 ps, BC hold +28.8 and +19.6 ps | setup and hold met at both corners | the flow settings of `make pnr`, local runs in two steps |
 | gate-level check | reduced top of 1,242,933 cells synthesized in 25 minutes, both packet cases equal to the model's, reset X checks of ith_csr, ith_ingest and ith_mem pass; 57 minutes in all | pass | `make gate` |
 | CI time | 1,578 s wall, 12,111 s CPU (test step 1,578 s with 454 runs passed and 8 failed as listed, the model's tests 350 s, 31 mutant rows) | half an hour | local `.ci/run` |
@@ -206,19 +210,26 @@ feature not built, or a weakness found by reading or by a probe.
 | `top 1 +test=streams_sustained` passes its band with little margin | port 1's latency swings between about 24,000 and 36,000 cycles from segment to segment | the same lane choice, so a small change of timing anywhere can move a four-segment mean by more than 5% | `make test` |
 | `top 1 +test=streams_97_2bpppb_rate_cap` drops a segment by design | port 0 (NB 1) drops segment 3 in strict share at BIN_CAP 2.0, and the lending twin passes at 0.796 end to end | this is not a target 1 miss. Its weights 4:8:32:32 lie outside the weight rule (12:17:63:64), and the test expects the drop as the specified outcome of strict share. The twin at the rule's weights (`streams_97_2bpppb_rate_cap_rule`) measures target 1 and drops nothing | `make test` |
 | four streams end to end at BIN_CAP 8.0 | 0.603 samples a clock from the first beat to the last packet (`streams_97_2bpppb`) | the lanes are bin-bound at that cap, as the specification allows | `make test` |
-| `top 1 +test=streams_fault_dropout` (use case 3) | worst 1.304 (port 1 segment 3, 41,762 against 32,021 cycles), mean 1.001 | the rise is in the waits for rda and pack, which take one segment at a time, so a segment that completes then can wait for two packets of other streams | `make test` |
-| `top 1 +test=streams_fault_reset` (use case 3) | worst 1.197 (segment 7, 37,096 against 30,996 cycles), mean 1.015 | the rise is in the transform, which for port 1 ends either about 8,000 or 14,000 cycles after its last beat, and the fault changes which segments get the long one | `make test` |
-| `top 1 +test=streams_fault_line_segments` (use case 3) | worst 1.203 (port 1 segment 3, 38,507 against 32,021 cycles), mean 0.975 | as the reset fault, and port 1's latency alternates between about 0.8 and 1.2 times the fault-free run | `make test` |
+| `top 1 +test=streams_fault_dropout` (use case 3) | port 1's segment 3 at 1.303 of its fault-free latency (41,688 against 31,995 cycles), 1 of its 8 segments above 1.10; worst 1.065, mean 1.054 | the rise is in the waits for rda and pack, which take one segment at a time, so a segment that completes then can wait for two packets of other streams | `make test` |
+| `top 1 +test=streams_fault_reset` (use case 3) | port 1's segment 7 at 1.202 (37,315 against 31,051 cycles), 3 of 8 above 1.10; worst 1.013, mean 1.041 | the rise is in the transform, which for port 1 ends either about 8,000 or 14,000 cycles after its last beat, and the fault changes which segments get the long one | `make test` |
+| `top 1 +test=streams_fault_line_segments` (use case 3) | port 1's segment 3 at 1.204 (38,518 against 31,995 cycles), 3 of 8 above 1.10; worst 0.981, mean 0.986 | as the reset fault, and port 1's latency alternates between about 0.8 and 1.2 times the fault-free run | `make test` |
 | target 2 in the archive variant passes within one group of the limit | weight-1 queues at up to 2.9% | a weight-1 queue gets about 18 of 256 dispatches, so one group is about 5.4% of its share and another seed or cost mix can go over 5%. The sched bench prints a miss above 5% without failing | `make test` |
-| `top 1 +test=accuracy_seed7` (target 4 on MAD) | MAD ratio 1.627 (275 against 169) at W 64, NB 32, RRMSE ratio 1.0010 | the fill of the allocation, taken from the specification, moves one bitplane of one group when a slope bin differs by one, and MAD follows that group. At the rule's cap the model meets target 4 on the same cubes (MAD ratios 0.992 and 0.993, `top 1 +test=accuracy_seed7_rule_cap` and `accuracy_w64_seed7_rule_cap`) with MAD about three times larger | `make test` |
-| `top 1 +test=accuracy_w64_seed7` (target 4 on MAD) | MAD ratio 1.150 (1834 against 1595) at W 64, NB 8, RRMSE ratio 1.0091 | as above | `make test` |
+| `top 1 +test=accuracy_seed7` (target 4 on MAD) | MAD ratio 1.671 (264 against 158) at W 64, NB 32, RRMSE ratio 0.9995 | the fill of the allocation, taken from the specification, moves one bitplane of one group when a slope bin differs by one, and MAD follows that group. At the rule's cap the model meets target 4 on the same cubes (MAD ratios 0.992 and 0.993, `top 1 +test=accuracy_seed7_rule_cap` and `accuracy_w64_seed7_rule_cap`) with MAD about three times larger | `make test` |
+| `top 1 +test=accuracy_w64_seed7` (target 4 on MAD) | MAD ratio 1.150 (1834 against 1595) at W 64, NB 8, RRMSE ratio 1.0032 | as above | `make test` |
 | `vdwt 1 +test=jobs_back_to_back` | V1 at 1.998, 1.994 and 1.983 at Lxy 1, 2 and 3 (119, 377 and 1,095 idle clocks), while four contexts keep 2.000 | a context holds one job and gets the next only after the B response of the last burst, and the strip engine of ith_hdwt keeps one job's lifting state per context | `make test` |
-| `top 1 +test=bil_53_nb8_full_rate` | one BIL port sent at 2.0 samples a clock overruns at line 39, because staging drains about 1.2 (W 32, NB 8, 115 cycles of latency) | every 16 samples of a band row is a single-beat write burst, and the context's 12 write bursts in flight are full. The specification's BIL rate per port is one sample a clock | `make test` |
+| `top 1 +test=bil_53_nb8_full_rate` | one BIL port sent at 2.0 samples a clock overruns at line 45 (W 32, NB 8, 115 cycles of latency) | the run sends twice the BIL rate of the specification, one sample a clock, and staging drains this shape at about 1.67 samples a clock | `make test` |
 | a lane's next group waits for the previous one | not measured on its own | the mqc takes the next start only once the flush is resolved, and the next group's first cutoff waits for the close stage. Detail chunks at Ls 1 and 2 and LL chunks past band 0 wait for the chunk before them to leave the walker's read stage | read from the RTL |
 | on-chip RAM above the planned sizes | 1.24 Mbit in ith_hdwt, 2.65 Mbit in ith_vdwt, 1.52 Mbit per lane in ith_bpc, 0.41 Mbit in ith_rda, about 0.28 Mbit of BIL staging in ith_ingest | the arrays are sized for the largest geometry at four contexts and eight lanes, each with its reason in `syn/README.md` (RAM inventory) | local Yosys elaboration (`syn/README.md`, RAM inventory) |
 | whole payload top timing margin before layout | +33.5 ps (+41.5 ps after sizing) against the 174 ps that wires will take | the worst path runs from an ith_bpc lane into its coder, after sizing in the hull of ith_rda, and the top has not been laid out | `make synth-top` |
 | `ith_archive_top` fails setup | -689.7 ps after sizing with 29 failing endpoints (-4,619.8 ps and 2,549 before), 2,844,151 cells | the room compare of ith_sched takes the free space of all eight contexts' job buffers in one clock and needs a register stage (`syn/README.md`) | `make synth-top` |
-| four units pass alone inside the wire margin | ith_pack +143.9 ps, ith_ingest +66.1 ps (+440.9 ps after sizing), ith_sched +141.2 ps, ith_rda +71.1 ps | each margin is less than the 10% of the period (174 ps) that wires will take | `make synth-ith_UNIT` |
+| segments dropped for want of a segment slot at legal rates (target 1) | 8 to 16 BIL segments of W 16 at NB 1 to 4 at one sample a clock lose whole segments while every packet that arrives is complete | a segment holds one of its context's two segment-buffer slots from its first beat until vdwt has read it, and one of two coding slots until its packet is written; a short segment's transform, coding and packing outlast two segment periods. The specification does not yet say what a free slot is in time. Not mended | local runs of the top bench |
+| a lossy resolution prefix does not decode the coarser classes as the whole packet does (use case 5) | not measured here | the bin cap ends coding inside a chunk at a point that depends on the bins of every class in earlier bitplanes, which a decoder of classes 0 to r cannot count. Lossless prefixes have no cap and decode exactly (`resolution_prefix`). The format or the cap rule must change, and has not | read from the specification |
+| a faulty stream's segments wait for rda and pack (use case 3) | the three fault runs above | rda and pack take one segment at a time and a stream's transform ends early or late, so a fault moves other streams' segments behind its work. Not mended | `make test` |
+| the error flag of a staging error is conservative | every segment of the context that has opened and is not yet in the segment buffer is flagged, and every segment opened after it until the drain starts | staging lines carry no segment number, so an error on a staging burst (ID 8) cannot be tied to one segment. The specification states the rule | read from the RTL and the specification |
+| the mem_window proof leaves out a layout change with bursts in flight | the proof holds the configuration constant and lets the hold window run free | a burst of the old layout still in flight when a job start changes the layout is kept out by the job sequencing, which no proof covers | `make formal`, and a reading of the harness |
+| target 3 margin at large caps | W 16, NB 32 with noise of 64 at 2.0 bpppb and caps of 0x03F and above fill 97.73% in the model | every group's next hull step there is larger than the rate left, so a fill of whole hull steps cannot do better | a local run of the model |
+| layout of the units changed by the fault mends | ith_csr, ith_ingest, ith_mem, ith_rda and ith_sched changed after their last layout runs | the new port budgets were laid out on ith_mqc only (`syn/README.md`); the changed units need new runs, and the whole top has not been synthesized on this RTL | `make pnr`, not run on these units |
+| units that pass alone inside the wire margin | ith_pack +143.9 ps, ith_ingest +44.0 ps (+254.8 ps after sizing) with its staging ring, ith_rda +1.1 ps with the new fill | each margin is less than the 10% of the period (174 ps) that wires will take. Each figure is from the unit's own run on its change before the merge, and the merged units were not synthesized again | `make synth-ith_UNIT` |
 | ith_rda flat synthesis on this version | -22.9 ps at 18 endpoints in its hull | abc results swing by about 40 ps from run to run, more than the +71.1 ps of the unit's own run | `make synth-ith_rda` |
 | ith_bpc alone not synthesized after its close stage | last figure +194 ps, from before the close stage | the unit run was not repeated after that change, and the whole top that includes it meets setup | `make synth-ith_bpc`, not run |
 | layout covers ith_csr and ith_mqc whole | nine sub-unit runs pass to the end (ith_mem's firewall limits, four stages of ith_pack, two of ith_rda, one of ith_treeprep, one level of ith_specdwt) | larger blocks are laid out by sub-unit, so no block past ith_csr and ith_mqc is covered whole and the logic each block keeps in its own module is in no run | local runs of `scripts/pnr.sh` with the settings of `make pnr` |
@@ -229,7 +240,7 @@ feature not built, or a weakness found by reading or by a probe.
 | `rst_ni` misses recovery at WC after global routing | ith_ingest -16.0 ps, ith_jobq -3.3 ps | the port delays of those runs were referred to the ideal clock edge. They are now referred to a virtual clock with the tree's latency, `rst_ni` included, and no layout run has been made on these constraints | as above |
 | no layout run on the current constraints | every layout figure above is from the earlier constraints | the runs were made from copies of the repository with the flow's targets in two steps. `make pnr` now takes a subset (`PNR_RUNS`) and its list holds one run per unit or sub-unit, and none of it has been run yet | `make pnr`, not run |
 | gate-level check on a reduced top only | `make gate` passes with two ports, two lanes, W up to 32 and NB up to 16 | the full-size netlist has not been simulated, and even the reduced one runs with each gate as a primitive from its Liberty function, because the vendor cell models would need about 14 GB | `make gate` |
-| `top 1 +test=drain_ring_unread`, `drain_ring_header_room`, `drain_ring_short`, `open_race_reset` and `reset_at_segment_start` | port 0 drains within its bound (2,070, 6,510 and 6,650 cycles against 10,241 and 10,136) with correct packets, but port 1 drops its segment 4 whole while port 0 drains (OVERRUN, DATA1 0x80000000) | an isolation fault between a draining context and a running one, whose cause is not yet found | `make test` |
+| `top 1 +test=drain_ring_unread`, `drain_ring_header_room`, `drain_ring_short`, `open_race_reset` and `reset_at_segment_start` | port 0 drains within its bound with correct packets (2,070 cycles against 10,241 in `drain_ring_unread`), but port 1 (W 8, NB 4, lossless) drops its segment 4 whole for want of a segment slot (OVERRUN, DATA1 0x80000000) | port 1 runs at the edge of its slot capacity. A segment holds a coding slot from the start of its transform until its packet is written, 17,000 to 19,000 cycles here (pack alone takes 4,100 to 4,400 cycles for a 3.2 KB packet), against a segment every 6,900 cycles and two slots, so segments 2 and 3 still hold both segment-buffer slots when segment 4 starts. No run sends port 1 alone, so the share of the delay that port 0's drain adds is not measured | `make test`, and a local run of `drain_ring_unread` with a probe of the segment records |
 | order of CODED_AREA_FULL and BUDGET_STUB in an archive record not compared | no test has a job whose first two entries come from one such segment | the specification leaves the order open and the model's records always put CODED_AREA_FULL first | read from the specification and the model |
 | the CODED_AREA_FULL check is never exercised at the top | the costliest cubes tried take 17.6 to 18.5 bits a coefficient, the worst codeword 0.53 of its area | an area holds 32 bits a coefficient plus 64 bytes and no legal stimulus was found that fills it. The model's tests reach it only with shrunken areas | local runs of the model |
 | proof harnesses leave parts out | every proof unbounded | sched_once drives no drain, context reset or epoch and cuts the outputs that only choose a context or a lane. mem_window and mem_io fix the region and layout fields above bit 14, so an address carry past bit 20 is never exercised (`dv/formal/README.md`) | `make formal`, and a reading of the harnesses |
