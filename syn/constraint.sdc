@@ -7,8 +7,8 @@ set clk_period 1739
 create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 
 # Port delays are referred to a virtual clock that stands for the clock at a
-# neighbouring unit's registers, so an input launched by a neighbour's flop
-# needs no hold buffers in front of our flops. Its latency is the insertion
+# neighbouring unit's registers, so a path to or from a neighbour's flop sees
+# that flop's clock delay as it does in the chip. Its latency is the insertion
 # delay that a unit of about 25,000 cells showed at WC (270 to 350 ps). It is
 # source latency because the flow propagates every clock after clock tree
 # synthesis and a propagated clock drops its other latency. Until the tree is
@@ -20,12 +20,13 @@ set_clock_latency -source $tree_latency [get_clocks $io_clk_name]
 set_clock_latency $tree_latency [get_clocks $clk_name]
 
 # Port budgets in ps. The maximum delays leave 80 % of the period to the
-# unit, and a neighbour's output changes no earlier than 50 ps after its clock.
-# The minimum output delay is positive because the latency above is a WC
-# figure. At BC both trees reach their flops about 100 ps sooner (190 to 240
-# ps), and the neighbour's flop closes its hold window that much earlier.
+# unit. The minimum delays meet at 200 ps after the edge, where an output may
+# change at the earliest and an input is assumed to change at the earliest,
+# so a path between two units keeps the hold slack of both checks. The latency
+# above is a WC figure. At BC both trees reach their flops 187 to 236 ps after
+# clk_i, and a flop clocked at 187 ps changes its output from about 200 ps.
 set input_max [expr {0.2 * $clk_period}]
-set input_min 50
+set input_min -100
 set output_max [expr {0.2 * $clk_period}]
 set output_min 100
 
