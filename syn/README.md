@@ -23,11 +23,10 @@ virtual clock, `core_clock_io`, which stands for the clock as the registers
 of a neighbouring unit see it. It has the same period and a source latency of
 300 ps, the insertion delay that the tree of `ith_jobq_ctx2` (25,095 cells,
 12 RAM macros) had at WC, 271 ps at its macros and up to 351 ps at its flops.
-An input launched by a neighbour's flop then arrives after that flop's own
-clock delay, as it does in the chip, and needs no hold buffers in front of
-our flops. The latency must be source latency, because the flow propagates
-every clock after clock tree synthesis and a propagated clock drops its
-network latency. Until the tree is built, our own clock carries the same
+A path to or from a neighbour's flop then sees that flop's own clock delay,
+as it does in the chip. The latency must be source latency, because the flow
+propagates every clock after clock tree synthesis and a propagated clock
+drops its network latency. Until the tree is built, our own clock carries the same
 300 ps as ideal latency, so a port path sees the same latency at both ends in
 synthesis, placement and the flow's repair before clock tree synthesis.
 
@@ -35,23 +34,31 @@ synthesis, placement and the flow's repair before clock tree synthesis.
 | --- | --- |
 | clock | `core_clock` on `clk_i`, 1,739 ps, 300 ps ideal latency until the tree is built |
 | virtual clock | `core_clock_io`, 1,739 ps, 300 ps source latency |
-| input delay | max 347.8 ps (20 % of the period), min 50 ps, on every input including `rst_ni` |
+| input delay | max 347.8 ps (20 % of the period), min -100 ps, on every input including `rst_ni` |
 | output delay | max 347.8 ps, min 100 ps |
 | corners | WC: SS, 0.63 V, 100 C. BC: FF, 0.77 V, 25 C (`CORNER = WC`, `CORNERS = WC BC`) |
 
-The minimum input delay is a neighbour's clock-to-output time. The minimum
-output delay is positive because the virtual clock's latency is a WC figure
-and OpenSTA has one latency for both corners. At BC the same tree reached the
-flops of ith_jobq 187 to 236 ps after `clk_i`, so a neighbour's flop closes
-its hold window about 100 ps before the virtual clock says. `rst_ni` is
-constrained like any other input, since the parent drives it from a reset
-copy of its own for each unit, a flop on the same tree.
+The minimum delays put the earliest change of an output and the earliest
+arrival that an input assumes at the same time, 200 ps after the edge of
+`clk_i`. A path from one unit's flop to a neighbour's flop then has at least
+the hold slack of the output check plus that of the input check, so two units
+that each meet hold also meet it when joined. The time is set for BC, where
+the latency above, a WC figure, is too late. At BC the tree of ith_jobq
+reached its flops 187 to 236 ps after `clk_i`, and a flop clocked at 187 ps
+changes its output from about 200 ps. An output then needs a hold buffer only
+behind a flop early in its tree, and an input needs delay in front of a flop
+clocked later than about 190 ps. OpenSTA has one latency for both corners, so
+at WC, where the trees reach 270 to 350 ps, the same budgets ask an input for
+up to about 150 ps of delay, and the repairs add it. `rst_ni` is constrained
+like any other input, since the parent drives it from a reset copy of its own
+for each unit, a flop on the same tree.
 
-A unit whose tree is much shorter or longer than 300 ps still gets hold
-buffers at its ports. A short tree (a small unit) needs them on outputs at
-BC, and a long one on inputs at WC. With 175 ps, the figure of earlier and
-smaller runs, ith_jobq had 1,114 endpoints short of hold plus margin after
-clock tree synthesis, up to 115 ps at WC, and took 2,185 hold buffers.
+`sta -exit syn/port_hold.tcl` checks this at BC with two DFFHQNx1 flops
+(`port_hold.v`) clocked at 190 and 236 ps. Alone against `constraint.sdc`,
+the output of the first has +17.1 ps of hold slack and the input of the second
+-45.2 ps, which that unit's hold repair must mend. Joined without port
+budgets, the path has -24.3 ps, no less than the sum. The script fails when
+the joined slack is below the sum.
 
 There is one timing exception. Recovery and removal checks on the
 asynchronous reset pins are cut until placement is done, because the reset is
