@@ -386,7 +386,9 @@ of `5_route_drc.rpt`, and the time and peak memory are those of the run
 (`seconds.txt`, `peak_kb.txt`), on a machine shared with simulation builds and
 the whole-top synthesis.
 
-RESULTS_TABLE
+| run | threads | cells after layout | nets unrouted | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | wall time | peak memory | result |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| `ith_mqc_cw12` | 4 | | | | | | | | 25 min 10 s | 8.1 GB | failed, the detailed router was killed by the kernel for want of memory at 20 % of its first iteration, with 0 violations so far |
 
 ### Units laid out by sub-unit
 
