@@ -388,7 +388,16 @@ the whole-top synthesis.
 
 | run | threads | cells after layout | nets unrouted | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | wall time | peak memory | result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| `ith_mqc_cw12` | 4 | | | | | | | | 25 min 10 s | 8.1 GB | failed, the detailed router was killed by the kernel for want of memory at 20 % of its first iteration, with 0 violations so far |
+| `ith_mqc_cw12` | 4 | 35,914 | 0 of 35,760 | 0 | +76.0 | +74.2 | +595.5 | +12.3 | 40 min 21 s | 12.3 GB | passed |
+
+The ith_mqc_cw12 layout took 14 min 9 s to the end of global routing and
+26 min 12 s from there, of which detailed routing took 24 min 39 s at its
+peak of 12.3 GB. Clock tree synthesis found 264 hold endpoints and inserted
+151 hold buffers. Its tree reached the flops 217 to 277 ps after `clk_i` at WC.
+Two earlier attempts of the same run had their detailed router killed by the
+kernel for want of memory on the shared machine, at 8.1 GB and 10.9 GB, and
+the run above finished the second from its global route by the flow's own
+make with the same settings.
 
 ### Units laid out by sub-unit
 
