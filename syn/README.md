@@ -393,7 +393,8 @@ the whole-top synthesis.
 The ith_mqc_cw12 layout took 14 min 9 s to the end of global routing and
 26 min 12 s from there, of which detailed routing took 24 min 39 s at its
 peak of 12.3 GB. Clock tree synthesis found 264 hold endpoints and inserted
-151 hold buffers. Its tree reached the flops 217 to 277 ps after `clk_i` at WC.
+151 hold buffers. Its tree reached the flops and RAM clocks 217 to 277 ps
+after `clk_i` at WC and 129 to 167 ps at BC.
 Two earlier attempts of the same run had their detailed router killed by the
 kernel for want of memory on the shared machine, at 8.1 GB and 10.9 GB, and
 the run above finished the second from its global route by the flow's own
