@@ -11,10 +11,10 @@ export PLACE_DENSITY ?= 0.60
 # The reset cut of the SDC is lifted before clock tree synthesis
 export PRE_CTS_TCL = $(SYN_DIR)/pnr_cts.tcl
 
-# Hold is repaired to 20 ps above zero after clock tree synthesis and after
-# global routing, because the extracted wires of the final report are slower
-# than the estimates that those repairs see
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired to 40 ps above zero after clock tree synthesis and after
+# global routing, because the extracted layout of the final report has up to
+# about 22 ps less hold slack than the estimates that those repairs see
+export HOLD_SLACK_MARGIN = 40
 
 # Slack per corner on the extracted layout
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_corners.tcl

@@ -315,7 +315,7 @@ that no legal size brings to about 60,000 cells is laid out by sub-units.
 | placement density | 0.60 |
 | macro halo | 4 um left and right, 2 um above and below (`MACRO_PLACE_HALO`, in `config.mk`), placed by the flow's macro placer |
 | corners | WC and BC in every step, so repair sees both |
-| hold margin | 20 ps (`HOLD_SLACK_MARGIN`) in the repairs after clock tree synthesis and after global routing |
+| hold margin | 40 ps (`HOLD_SLACK_MARGIN`) in the repairs after clock tree synthesis and after global routing |
 | hold buffers | the resizer's own cap of 20 % of the instances |
 | `PRE_CTS_TCL` | `pnr_cts.tcl` runs `pnr_reset.tcl`, which removes the reset recovery and removal cut |
 | `POST_FINAL_REPORT_TCL` | `pnr_corners.tcl` writes `6_summary.rpt` and `6_clock_latency.rpt` |
@@ -334,10 +334,11 @@ routing and the final report all see them. The hook prints the worst recovery
 endpoint into the CTS log.
 
 The hold repairs after clock tree synthesis and global routing work on
-estimated wires, and the extracted wires of the final report are slower. A
-run on the earlier setup (`ith_pack_read`) met hold in both repairs and then
-failed it at BC by 6.1 ps on the extracted layout, so both repairs now aim
-20 ps above zero.
+estimated wires, and the extracted layout of the final report has less hold
+slack than they saw. With a margin of 20 ps, ith_treeprep_issue and
+ith_specdwt_level lost 12.7 and 22.0 ps at BC between the repair after
+global routing and the final report, and the second failed hold by 1.8 ps,
+so both repairs aim 40 ps above zero.
 
 `6_summary.rpt` is written on the extracted layout of the final report. It
 holds the worst setup and hold slack of each corner, the cells without fillers
@@ -388,7 +389,9 @@ the whole-top synthesis.
 
 | run | threads | cells after layout | nets unrouted | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | wall time | peak memory | result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| `ith_mqc_cw12` | 4 | 35,914 | 0 of 35,760 | 0 | +76.0 | +74.2 | +595.5 | +12.3 | 40 min 21 s | 12.3 GB | passed |
+| `ith_mqc_cw12` | 4 | 35,914 | 0 of 35,760 | 0 | +76.0 | +74.2 | +595.5 | +12.3 | 40 min 21 s | 12.3 GB | passed, hold margin 20 ps |
+| `ith_specdwt_level` | 4 | 12,827 | 0 of 12,835 | 0 | +454.4 | +50.2 | +807.3 | -1.8 | 7 min 11 s | 4.7 GB | failed hold at BC, hold margin 20 ps |
+| `ith_treeprep_issue` | 4 | 2,020 | 0 of 2,156 | 0 | +461.3 | +104.8 | +810.6 | +7.3 | 1 min 54 s | 1.8 GB | passed, hold margin 20 ps |
 
 The ith_mqc_cw12 layout took 14 min 9 s to the end of global routing and
 26 min 12 s from there, of which detailed routing took 24 min 39 s at its
@@ -399,6 +402,12 @@ Two earlier attempts of the same run had their detailed router killed by the
 kernel for want of memory on the shared machine, at 8.1 GB and 10.9 GB, and
 the run above finished the second from its global route by the flow's own
 make with the same settings.
+
+The hold failure of ith_specdwt_level is at the output `h_o[4]`, whose flop
+is clocked 90.7 ps after `clk_i` at BC (the tree reached its flops 81 to
+104 ps after `clk_i` at BC and 145 to 189 ps at WC). The repair after global
+routing had put four hold buffers behind it and estimated +20.2 ps, and the
+extracted path arrives at 198.2 ps against the 200 ps of the output budget.
 
 ### Units laid out by sub-unit
 
