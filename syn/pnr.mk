@@ -16,5 +16,8 @@ export PRE_CTS_TCL = $(SYN_DIR)/pnr_cts.tcl
 # about 22 ps less hold slack than the estimates that those repairs see
 export HOLD_SLACK_MARGIN = 40
 
+# Neither hold repair stops at the resizer's cap on inserted buffers
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr_hold_cap.tcl
+
 # Slack per corner on the extracted layout
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_corners.tcl

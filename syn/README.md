@@ -316,8 +316,9 @@ that no legal size brings to about 60,000 cells is laid out by sub-units.
 | macro halo | 4 um left and right, 2 um above and below (`MACRO_PLACE_HALO`, in `config.mk`), placed by the flow's macro placer |
 | corners | WC and BC in every step, so repair sees both |
 | hold margin | 40 ps (`HOLD_SLACK_MARGIN`) in the repairs after clock tree synthesis and after global routing |
-| hold buffers | the resizer's own cap of 20 % of the instances |
-| `PRE_CTS_TCL` | `pnr_cts.tcl` runs `pnr_reset.tcl`, which removes the reset recovery and removal cut |
+| hold buffers | no cap (`pnr_hold_cap.tcl` sets `-max_buffer_percent 100` in both repairs) |
+| `PRE_CTS_TCL` | `pnr_cts.tcl` runs `pnr_reset.tcl`, which removes the reset recovery and removal cut, and `pnr_hold_cap.tcl` |
+| `PRE_GLOBAL_ROUTE_TCL` | `pnr_hold_cap.tcl` |
 | `POST_FINAL_REPORT_TCL` | `pnr_corners.tcl` writes `6_summary.rpt` and `6_clock_latency.rpt` |
 
 Every fakeram has all its pins, the clocks included, on one of its long sides,
@@ -339,6 +340,13 @@ slack than they saw. With a margin of 20 ps, ith_treeprep_issue and
 ith_specdwt_level lost 12.7 and 22.0 ps at BC between the repair after
 global routing and the final report, and the second failed hold by 1.8 ps,
 so both repairs aim 40 ps above zero.
+
+A small unit has a short tree (43 to 52 ps at BC in ith_treeprep_issue), so
+its outputs leave long before the 200 ps of the output budget and each needs
+more than 100 ps of hold buffers at BC. With a 40 ps margin, ith_treeprep_issue
+reached the resizer's cap of 20 % of the instances after 383 buffers and the
+repair after global routing stopped the flow (`RSZ-0060`). Both repairs
+therefore run without the cap.
 
 `6_summary.rpt` is written on the extracted layout of the final report. It
 holds the worst setup and hold slack of each corner, the cells without fillers
@@ -390,8 +398,8 @@ the whole-top synthesis.
 | run | threads | cells after layout | nets unrouted | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | wall time | peak memory | result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
 | `ith_mqc_cw12` | 4 | 35,914 | 0 of 35,760 | 0 | +76.0 | +74.2 | +595.5 | +12.3 | 40 min 21 s | 12.3 GB | passed, hold margin 20 ps |
-| `ith_specdwt_level` | 4 | 12,827 | 0 of 12,835 | 0 | +454.4 | +50.2 | +807.3 | -1.8 | 7 min 11 s | 4.7 GB | failed hold at BC, hold margin 20 ps |
-| `ith_treeprep_issue` | 4 | 2,020 | 0 of 2,156 | 0 | +461.3 | +104.8 | +810.6 | +7.3 | 1 min 54 s | 1.8 GB | passed, hold margin 20 ps |
+| `ith_specdwt_level` | 4 | 13,325 | 0 of 13,333 | 0 | +428.8 | +74.2 | +795.8 | +19.0 | 6 min 39 s | 4.7 GB | passed, hold margin 40 ps |
+| `ith_treeprep_issue` | 4 | 2,156 | 0 of 2,292 | 0 | +463.5 | +104.5 | +812.1 | +31.1 | 2 min 3 s | 1.8 GB | passed |
 
 The ith_mqc_cw12 layout took 14 min 9 s to the end of global routing and
 26 min 12 s from there, of which detailed routing took 24 min 39 s at its
@@ -403,11 +411,12 @@ kernel for want of memory on the shared machine, at 8.1 GB and 10.9 GB, and
 the run above finished the second from its global route by the flow's own
 make with the same settings.
 
-The hold failure of ith_specdwt_level is at the output `h_o[4]`, whose flop
-is clocked 90.7 ps after `clk_i` at BC (the tree reached its flops 81 to
-104 ps after `clk_i` at BC and 145 to 189 ps at WC). The repair after global
-routing had put four hold buffers behind it and estimated +20.2 ps, and the
-extracted path arrives at 198.2 ps against the 200 ps of the output budget.
+Rows without a remark ran on the settings of this version. ith_mqc_cw12
+ran with a hold margin of 20 ps, and ith_specdwt_level before the hold buffer
+cap was lifted, which it did not reach (79 hold buffers after global
+routing). At 20 ps ith_specdwt_level failed hold at BC by 1.8 ps at the
+output `h_o[4]`, whose flop is clocked 90.7 ps after `clk_i` at BC. Its tree
+reached the flops 81 to 104 ps after `clk_i` at BC and 145 to 189 ps at WC.
 
 ### Units laid out by sub-unit
 
