@@ -12,8 +12,8 @@ export PLACE_DENSITY ?= 0.60
 export PRE_CTS_TCL = $(SYN_DIR)/pnr_cts.tcl
 
 # Hold is repaired to 40 ps above zero after clock tree synthesis and after
-# global routing, because the extracted layout of the final report has up to
-# about 22 ps less hold slack than the estimates that those repairs see
+# global routing, because the extracted layout of the final report has 13 to
+# 28 ps less hold slack than the estimates that those repairs see
 export HOLD_SLACK_MARGIN = 40
 
 # Neither hold repair stops at the resizer's cap on inserted buffers

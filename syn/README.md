@@ -339,7 +339,8 @@ estimated wires, and the extracted layout of the final report has less hold
 slack than they saw. With a margin of 20 ps, ith_treeprep_issue and
 ith_specdwt_level lost 12.7 and 22.0 ps at BC between the repair after
 global routing and the final report, and the second failed hold by 1.8 ps,
-so both repairs aim 40 ps above zero.
+so both repairs aim 40 ps above zero. At 40 ps, ith_mqc_cw12 still lost
+28.4 ps and ends at +11.9 ps.
 
 A small unit has a short tree (43 to 52 ps at BC in ith_treeprep_issue), so
 its outputs leave long before the 200 ps of the output budget and each needs
@@ -397,24 +398,20 @@ the whole-top synthesis.
 
 | run | threads | cells after layout | nets unrouted | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | wall time | peak memory | result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| `ith_mqc_cw12` | 4 | 35,914 | 0 of 35,760 | 0 | +76.0 | +74.2 | +595.5 | +12.3 | 40 min 21 s | 12.3 GB | passed, hold margin 20 ps |
+| `ith_mqc_cw12` | 4 | 37,440 | 0 of 37,286 | 0 | +91.8 | +82.6 | +592.2 | +11.9 | 30 min 13 s | 12.5 GB | passed |
 | `ith_specdwt_level` | 4 | 13,325 | 0 of 13,333 | 0 | +428.8 | +74.2 | +795.8 | +19.0 | 6 min 39 s | 4.7 GB | passed, hold margin 40 ps |
 | `ith_treeprep_issue` | 4 | 2,156 | 0 of 2,292 | 0 | +463.5 | +104.5 | +812.1 | +31.1 | 2 min 3 s | 1.8 GB | passed |
 
-The ith_mqc_cw12 layout took 14 min 9 s to the end of global routing and
-26 min 12 s from there, of which detailed routing took 24 min 39 s at its
-peak of 12.3 GB. Clock tree synthesis found 264 hold endpoints and inserted
-151 hold buffers. Its tree reached the flops and RAM clocks 217 to 277 ps
-after `clk_i` at WC and 129 to 167 ps at BC.
-Two earlier attempts of the same run had their detailed router killed by the
-kernel for want of memory on the shared machine, at 8.1 GB and 10.9 GB, and
-the run above finished the second from its global route by the flow's own
-make with the same settings.
+Detailed routing took 20 min 56 s of the ith_mqc_cw12 run and set its peak
+memory. Clock tree synthesis inserted 1,672 hold buffers for 1,781 endpoints.
+Its tree reached the flops and RAM clocks 217 to 277 ps after `clk_i` at WC
+and 128 to 167 ps at BC. Its worst hold path at BC is the output
+`flush_done_o`, which the repair after global routing had left with at least
+40 ps.
 
-Rows without a remark ran on the settings of this version. ith_mqc_cw12
-ran with a hold margin of 20 ps, and ith_specdwt_level before the hold buffer
-cap was lifted, which it did not reach (79 hold buffers after global
-routing). At 20 ps ith_specdwt_level failed hold at BC by 1.8 ps at the
+Rows without a remark ran on the settings of this version. ith_specdwt_level
+ran before the hold buffer cap was lifted, which it did not reach (79 hold
+buffers after global routing). At 20 ps ith_specdwt_level failed hold at BC by 1.8 ps at the
 output `h_o[4]`, whose flop is clocked 90.7 ps after `clk_i` at BC. Its tree
 reached the flops 81 to 104 ps after `clk_i` at BC and 145 to 189 ps at WC.
 
