@@ -41,17 +41,18 @@ synthesis, placement and the flow's repair before clock tree synthesis.
 The minimum delays put the earliest change of an output and the earliest
 arrival that an input assumes at the same time, 200 ps after the edge of
 `clk_i`. A path from one unit's flop to a neighbour's flop then has at least
-the hold slack of the output check plus that of the input check, so two units
-that each meet hold also meet it when joined. The time is set for BC, where
-the latency above, a WC figure, is too late. At BC the tree of ith_jobq
-reached its flops 187 to 236 ps after `clk_i`, and a flop clocked at 187 ps
-changes its output from about 200 ps. An output then needs a hold buffer only
-behind a flop early in its tree, and an input needs delay in front of a flop
-clocked later than about 190 ps. OpenSTA has one latency for both corners, so
-at WC, where the trees reach 270 to 350 ps, the same budgets ask an input for
-up to about 150 ps of delay, and the repairs add it. `rst_ni` is constrained
-like any other input, since the parent drives it from a reset copy of its own
-for each unit, a flop on the same tree.
+the hold slack of the output check plus that of the input check, so two
+units that each meet hold also meet it when joined. The time is set for BC,
+where the latency above, a WC figure, is too late. At BC the tree of
+ith_jobq reached its flops 187 to 236 ps after `clk_i`, and a flop clocked
+at 187 ps changes its output from about 200 ps. An output then needs hold
+delay only behind a flop clocked earlier than that, which is every flop of a
+small unit with a short tree, and an input needs it in front of a flop
+clocked later than about 190 ps. OpenSTA has one latency for both corners,
+so at WC, where the trees reach 270 to 350 ps, the same budgets ask an input
+for up to about 150 ps of delay, and the repairs add it. `rst_ni` is
+constrained like any other input, since the parent drives it from a reset
+copy of its own for each unit, a flop on the same tree.
 
 `sta -exit syn/port_hold.tcl` checks this at BC with two DFFHQNx1 flops
 (`port_hold.v`) clocked at 190 and 236 ps. Alone against `constraint.sdc`,
