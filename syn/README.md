@@ -400,7 +400,7 @@ the whole-top synthesis.
 | run | threads | cells after layout | nets unrouted | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | wall time | peak memory | result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
 | `ith_mqc_cw12` | 4 | 37,440 | 0 of 37,286 | 0 | +91.8 | +82.6 | +592.2 | +11.9 | 30 min 13 s | 12.5 GB | passed |
-| `ith_specdwt_level` | 4 | 13,325 | 0 of 13,333 | 0 | +428.8 | +74.2 | +795.8 | +19.0 | 6 min 39 s | 4.7 GB | passed, hold margin 40 ps |
+| `ith_specdwt_level` | 4 | 13,325 | 0 of 13,333 | 0 | +428.8 | +74.2 | +795.8 | +19.0 | 7 min 45 s | 4.8 GB | passed |
 | `ith_treeprep_issue` | 4 | 2,156 | 0 of 2,292 | 0 | +463.5 | +104.5 | +812.1 | +31.1 | 2 min 3 s | 1.8 GB | passed |
 
 Detailed routing took 20 min 56 s of the ith_mqc_cw12 run and set its peak
@@ -410,9 +410,7 @@ and 128 to 167 ps at BC. Its worst hold path at BC is the output
 `flush_done_o`, which the repair after global routing had left with at least
 40 ps.
 
-Rows without a remark ran on the settings of this version. ith_specdwt_level
-ran before the hold buffer cap was lifted, which it did not reach (79 hold
-buffers after global routing). At 20 ps ith_specdwt_level failed hold at BC by 1.8 ps at the
+At a 20 ps hold margin, ith_specdwt_level failed hold at BC by 1.8 ps at the
 output `h_o[4]`, whose flop is clocked 90.7 ps after `clk_i` at BC. Its tree
 reached the flops 81 to 104 ps after `clk_i` at BC and 145 to 189 ps at WC.
 
