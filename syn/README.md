@@ -23,11 +23,10 @@ virtual clock, `core_clock_io`, which stands for the clock as the registers
 of a neighbouring unit see it. It has the same period and a source latency of
 300 ps, the insertion delay that the tree of `ith_jobq_ctx2` (25,095 cells,
 12 RAM macros) had at WC, 271 ps at its macros and up to 351 ps at its flops.
-An input launched by a neighbour's flop then arrives after that flop's own
-clock delay, as it does in the chip, and needs no hold buffers in front of
-our flops. The latency must be source latency, because the flow propagates
-every clock after clock tree synthesis and a propagated clock drops its
-network latency. Until the tree is built, our own clock carries the same
+A path to or from a neighbour's flop then sees that flop's own clock delay,
+as it does in the chip. The latency must be source latency, because the flow
+propagates every clock after clock tree synthesis and a propagated clock
+drops its network latency. Until the tree is built, our own clock carries the same
 300 ps as ideal latency, so a port path sees the same latency at both ends in
 synthesis, placement and the flow's repair before clock tree synthesis.
 
@@ -35,23 +34,32 @@ synthesis, placement and the flow's repair before clock tree synthesis.
 | --- | --- |
 | clock | `core_clock` on `clk_i`, 1,739 ps, 300 ps ideal latency until the tree is built |
 | virtual clock | `core_clock_io`, 1,739 ps, 300 ps source latency |
-| input delay | max 347.8 ps (20 % of the period), min 50 ps, on every input including `rst_ni` |
+| input delay | max 347.8 ps (20 % of the period), min -100 ps, on every input including `rst_ni` |
 | output delay | max 347.8 ps, min 100 ps |
 | corners | WC: SS, 0.63 V, 100 C. BC: FF, 0.77 V, 25 C (`CORNER = WC`, `CORNERS = WC BC`) |
 
-The minimum input delay is a neighbour's clock-to-output time. The minimum
-output delay is positive because the virtual clock's latency is a WC figure
-and OpenSTA has one latency for both corners. At BC the same tree reached the
-flops of ith_jobq 187 to 236 ps after `clk_i`, so a neighbour's flop closes
-its hold window about 100 ps before the virtual clock says. `rst_ni` is
+The minimum delays put the earliest change of an output and the earliest
+arrival that an input assumes at the same time, 200 ps after the edge of
+`clk_i`. A path from one unit's flop to a neighbour's flop then has at least
+the hold slack of the output check plus that of the input check, so two
+units that each meet hold also meet it when joined. The time is set for BC,
+where the latency above, a WC figure, is too late. At BC the tree of
+ith_jobq reached its flops 187 to 236 ps after `clk_i`, and a flop clocked
+at 187 ps changes its output from about 200 ps. An output then needs hold
+delay only behind a flop clocked earlier than that, which is every flop of a
+small unit with a short tree, and an input needs it in front of a flop
+clocked later than about 190 ps. OpenSTA has one latency for both corners,
+so at WC, where the trees reach 270 to 350 ps, the same budgets ask an input
+for up to about 150 ps of delay, and the repairs add it. `rst_ni` is
 constrained like any other input, since the parent drives it from a reset
 copy of its own for each unit, a flop on the same tree.
 
-A unit whose tree is much shorter or longer than 300 ps still gets hold
-buffers at its ports. A short tree (a small unit) needs them on outputs at
-BC, and a long one on inputs at WC. With 175 ps, the figure of earlier and
-smaller runs, ith_jobq had 1,114 endpoints short of hold plus margin after
-clock tree synthesis, up to 115 ps at WC, and took 2,185 hold buffers.
+`sta -exit syn/port_hold.tcl` checks this at BC with two DFFHQNx1 flops
+(`port_hold.v`) clocked at 190 and 236 ps. Alone against `constraint.sdc`,
+the output of the first has +17.1 ps of hold slack and the input of the second
+-45.2 ps, which that unit's hold repair must mend. Joined without port
+budgets, the path has -24.3 ps, no less than the sum. The script fails when
+the joined slack is below the sum.
 
 There is one timing exception. Recovery and removal checks on the
 asynchronous reset pins are cut until placement is done, because the reset is
@@ -308,9 +316,10 @@ that no legal size brings to about 60,000 cells is laid out by sub-units.
 | placement density | 0.60 |
 | macro halo | 4 um left and right, 2 um above and below (`MACRO_PLACE_HALO`, in `config.mk`), placed by the flow's macro placer |
 | corners | WC and BC in every step, so repair sees both |
-| hold margin | 20 ps (`HOLD_SLACK_MARGIN`) in the repairs after clock tree synthesis and after global routing |
-| hold buffers | the resizer's own cap of 20 % of the instances |
-| `PRE_CTS_TCL` | `pnr_cts.tcl` runs `pnr_reset.tcl`, which removes the reset recovery and removal cut |
+| hold margin | 40 ps (`HOLD_SLACK_MARGIN`) in the repairs after clock tree synthesis and after global routing |
+| hold buffers | no cap (`pnr_hold_cap.tcl` sets `-max_buffer_percent 100` in both repairs) |
+| `PRE_CTS_TCL` | `pnr_cts.tcl` runs `pnr_reset.tcl`, which removes the reset recovery and removal cut, and `pnr_hold_cap.tcl` |
+| `PRE_GLOBAL_ROUTE_TCL` | `pnr_hold_cap.tcl` |
 | `POST_FINAL_REPORT_TCL` | `pnr_corners.tcl` writes `6_summary.rpt` and `6_clock_latency.rpt` |
 
 Every fakeram has all its pins, the clocks included, on one of its long sides,
@@ -327,10 +336,19 @@ routing and the final report all see them. The hook prints the worst recovery
 endpoint into the CTS log.
 
 The hold repairs after clock tree synthesis and global routing work on
-estimated wires, and the extracted wires of the final report are slower. A
-run on the earlier setup (`ith_pack_read`) met hold in both repairs and then
-failed it at BC by 6.1 ps on the extracted layout, so both repairs now aim
-20 ps above zero.
+estimated wires, and the extracted layout of the final report has less hold
+slack than they saw. With a margin of 20 ps, ith_treeprep_issue and
+ith_specdwt_level lost 12.7 and 22.0 ps at BC between the repair after
+global routing and the final report, and the second failed hold by 1.8 ps,
+so both repairs aim 40 ps above zero. At 40 ps, ith_mqc_cw12 still lost
+28.4 ps and ends at +11.9 ps.
+
+A small unit has a short tree (43 to 52 ps at BC in ith_treeprep_issue), so
+its outputs leave long before the 200 ps of the output budget and each needs
+more than 100 ps of hold buffers at BC. With a 40 ps margin, ith_treeprep_issue
+reached the resizer's cap of 20 % of the instances after 383 buffers and the
+repair after global routing stopped the flow (`RSZ-0060`). Both repairs
+therefore run without the cap.
 
 `6_summary.rpt` is written on the extracted layout of the final report. It
 holds the worst setup and hold slack of each corner, the cells without fillers
@@ -379,7 +397,22 @@ of `5_route_drc.rpt`, and the time and peak memory are those of the run
 (`seconds.txt`, `peak_kb.txt`), on a machine shared with simulation builds and
 the whole-top synthesis.
 
-RESULTS_TABLE
+| run | threads | cells after layout | nets unrouted | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | wall time | peak memory | result |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| `ith_mqc_cw12` | 4 | 37,440 | 0 of 37,286 | 0 | +91.8 | +82.6 | +592.2 | +11.9 | 30 min 13 s | 12.5 GB | passed |
+| `ith_specdwt_level` | 4 | 13,325 | 0 of 13,333 | 0 | +428.8 | +74.2 | +795.8 | +19.0 | 7 min 45 s | 4.8 GB | passed |
+| `ith_treeprep_issue` | 4 | 2,156 | 0 of 2,292 | 0 | +463.5 | +104.5 | +812.1 | +31.1 | 2 min 3 s | 1.8 GB | passed |
+
+Detailed routing took 20 min 56 s of the ith_mqc_cw12 run and set its peak
+memory. Clock tree synthesis inserted 1,672 hold buffers for 1,781 endpoints.
+Its tree reached the flops and RAM clocks 217 to 277 ps after `clk_i` at WC
+and 128 to 167 ps at BC. Its worst hold path at BC is the output
+`flush_done_o`, which the repair after global routing had left with at least
+40 ps.
+
+At a 20 ps hold margin, ith_specdwt_level failed hold at BC by 1.8 ps at the
+output `h_o[4]`, whose flop is clocked 90.7 ps after `clk_i` at BC. Its tree
+reached the flops 81 to 104 ps after `clk_i` at BC and 145 to 189 ps at WC.
 
 ### Units laid out by sub-unit
 
