@@ -126,7 +126,7 @@ other failure fails the step.
 | `make test-streams-large` | the four-stream throughput test at W up to 256 and NB up to 64, outside CI |
 | `make synth`, `make synth-ith_UNIT` | ASAP7 synthesis and slow-corner timing of every unit or of one, outside CI (`syn/README.md`) |
 | `make synth-top` | `ith_payload_top` and `ith_archive_top` synthesized whole, hierarchical, one after the other, outside CI (about two hours and 9 GB each) |
-| `make pnr` | layout of `ith_csr` and of one `ith_mqc` coder at 12 codewords, outside CI (`syn/README.md`) |
+| `make pnr` | layout runs of the list in `scripts/pnr.sh`, one per unit or sub-unit, `PNR_RUNS` for a subset, outside CI (`syn/README.md`) |
 | `make gate` | the reset X check of the synthesized units that drive the top's control outputs, and the packet test of a reduced top, outside CI (`dv/gate/README.md`) |
 
 Every four-stream run of the top bench prints an occupancy table and the
@@ -192,7 +192,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | mutants | 27 killed, 2 proved equivalent (M06, M12), 2 waived as equivalent (M03, M09) | all killed or waived | `make mutants` |
 | worst setup slack per unit, slow corner, ideal clock, no wires | csr +583, ingest +44, mem +350, mqc +453, specdwt +597, treeprep +377, sched +190, rda +1, pack +144, hdwt +237, vdwt +194, bpc +194, jobq +393 ps; csr, ingest, mem, sched and rda come from each unit's run on its own change before the changes were merged, and were not run again on the merged RTL | 0 at 1,739 ps | `make synth-ith_UNIT` |
 | ith_payload_top synthesized whole, on the RTL before the fault mends of ith_csr, ith_ingest, ith_mem, ith_rda and ith_sched | 2,384,164 cells with 1,629 RAM macros; worst setup slack +33.5 ps, +41.5 ps after sizing, no failing endpoint | 0 at 1,739 ps | `make synth-top` (its `ith_payload_top` half) |
-| layout of ith_csr and of one ith_mqc coder at 12 codewords | every net routed, no DRC violation; WC setup +6.0 and +6.7 ps, BC hold +28.8 and +19.6 ps | setup and hold met at both corners | the flow settings of `make pnr`, local runs in two steps |
+| layout on the current port budgets and settings | every net routed and no router DRC violation in all three runs; WC setup +91.8, +428.8 and +463.5 ps, BC hold +11.9, +19.0 and +31.1 ps for ith_mqc at 12 codewords (37,440 cells), ith_specdwt_level (13,325) and ith_treeprep_issue (2,156) | setup and hold met at both corners | `make pnr PNR_RUNS=ith_mqc_cw12`, `ith_specdwt_level`, `ith_treeprep_issue` |
 | gate-level check | reduced top of 1,242,933 cells synthesized in 25 minutes, both packet cases equal to the model's, reset X checks of ith_csr, ith_ingest and ith_mem pass; 57 minutes in all | pass | `make gate` |
 | CI time | 1,578 s wall, 12,111 s CPU (test step 1,578 s with 454 runs passed and 8 failed as listed, the model's tests 350 s, 31 mutant rows) | half an hour | local `.ci/run` |
 
@@ -233,12 +233,12 @@ feature not built, or a weakness found by reading or by a probe.
 | ith_rda flat synthesis on this version | -22.9 ps at 18 endpoints in its hull | abc results swing by about 40 ps from run to run, more than the +71.1 ps of the unit's own run | `make synth-ith_rda` |
 | ith_bpc alone not synthesized after its close stage | last figure +194 ps, from before the close stage | the unit run was not repeated after that change, and the whole top that includes it meets setup | `make synth-ith_bpc`, not run |
 | layout covers ith_csr and ith_mqc whole | nine sub-unit runs pass to the end (ith_mem's firewall limits, four stages of ith_pack, two of ith_rda, one of ith_treeprep, one level of ith_specdwt) | larger blocks are laid out by sub-unit, so no block past ith_csr and ith_mqc is covered whole and the logic each block keeps in its own module is in no run | local runs of `scripts/pnr.sh` with the settings of `make pnr` |
-| `ith_pack_read` fails hold | -6.1 ps at BC | the extracted wires of the final report are slower than the estimates the hold repair saw. The repairs now aim 20 ps above zero (`HOLD_SLACK_MARGIN`), and no run has been made with it | as above |
+| `ith_pack_read` fails hold | -6.1 ps at BC on the earlier port budgets | the extracted wires of the final report are slower than the estimates the hold repair saw. The repairs now aim 40 ps above zero (`HOLD_SLACK_MARGIN`), and the unit has not been laid out again | as above |
 | `ith_pack_walk` fails in clock tree synthesis | 248 cells not placed after 3,705 hold buffers | laid out with the old 2 um macro halo, and detailed placement could not legalize the hold buffers among its 48 macros | as above |
 | `ith_rda_fin` and `ith_pack_plan` fail setup after global routing | -239.3 ps and -40.8 ps | each path crosses a boundary that the block joins without a register, so the 20% port budget on each side does not hold | as above |
 | ith_treeprep_map, ith_rda_hull and ith_vdwt_write have no legal layout size | 63,068, 48,822 and 74,485 cells against 40,000 | their RTL needs to be split | as above |
-| `rst_ni` misses recovery at WC after global routing | ith_ingest -16.0 ps, ith_jobq -3.3 ps | the port delays of those runs were referred to the ideal clock edge. They are now referred to a virtual clock with the tree's latency, `rst_ni` included, and no layout run has been made on these constraints | as above |
-| no layout run on the current constraints | every layout figure above is from the earlier constraints | the runs were made from copies of the repository with the flow's targets in two steps. `make pnr` now takes a subset (`PNR_RUNS`) and its list holds one run per unit or sub-unit, and none of it has been run yet | `make pnr`, not run |
+| `rst_ni` misses recovery at WC after global routing | ith_ingest -16.0 ps, ith_jobq -3.3 ps | the port delays of those runs were referred to the ideal clock edge. They are now referred to a virtual clock with the tree's latency, `rst_ni` included, and neither unit has been laid out on the current constraints | as above |
+| most units have no layout run on the current port budgets | only ith_mqc at 12 codewords, ith_specdwt_level and ith_treeprep_issue were laid out on them; every other layout figure above is from the earlier budgets. The runs lose 12.7 to 28.4 ps of BC hold slack between the global-route repair and the extracted layout, so ith_mqc ends at +11.9 ps with a 40 ps margin | the runs take 2 to 30 minutes each on four threads and up to 12.5 GB, and ran one at a time | `make pnr`, the rest not run |
 | gate-level check on a reduced top only | `make gate` passes with two ports, two lanes, W up to 32 and NB up to 16 | the full-size netlist has not been simulated, and even the reduced one runs with each gate as a primitive from its Liberty function, because the vendor cell models would need about 14 GB | `make gate` |
 | `top 1 +test=drain_ring_unread`, `drain_ring_header_room`, `drain_ring_short`, `open_race_reset` and `reset_at_segment_start` | port 0 drains within its bound with correct packets (2,070 cycles against 10,241 in `drain_ring_unread`), but port 1 (W 8, NB 4, lossless) drops its segment 4 whole for want of a segment slot (OVERRUN, DATA1 0x80000000) | port 1 runs at the edge of its slot capacity. A segment holds a coding slot from the start of its transform until its packet is written, 17,000 to 19,000 cycles here (pack alone takes 4,100 to 4,400 cycles for a 3.2 KB packet), against a segment every 6,900 cycles and two slots, so segments 2 and 3 still hold both segment-buffer slots when segment 4 starts. No run sends port 1 alone, so the share of the delay that port 0's drain adds is not measured | `make test`, and a local run of `drain_ring_unread` with a probe of the segment records |
 | order of CODED_AREA_FULL and BUDGET_STUB in an archive record not compared | no test has a job whose first two entries come from one such segment | the specification leaves the order open and the model's records always put CODED_AREA_FULL first | read from the specification and the model |
