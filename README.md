@@ -228,7 +228,7 @@ feature not built, or a weakness found by reading or by a probe.
 | the error flag of a staging error is conservative | every segment of the context that has opened and is not yet in the segment buffer is flagged, and every segment opened after it until the drain starts | staging lines carry no segment number, so an error on a staging burst (ID 8) cannot be tied to one segment. The specification states the rule | read from the RTL and the specification |
 | the mem_window proof leaves out a layout change with bursts in flight | the proof holds the configuration constant and lets the hold window run free | a burst of the old layout still in flight when a job start changes the layout is kept out by the job sequencing, which no proof covers | `make formal`, and a reading of the harness |
 | target 3 margin at large caps | W 16, NB 32 with noise of 64 at 2.0 bpppb and caps of 0x03F and above fill 97.73% in the model | every group's next hull step there is larger than the rate left, so a fill of whole hull steps cannot do better | a local run of the model |
-| layout of the units changed by the fault mends | ith_csr, ith_ingest, ith_mem, ith_rda and ith_sched changed after their last layout runs | the new port budgets were laid out on ith_mqc only (`syn/README.md`); the changed units need new runs, and the whole top has not been synthesized on this RTL | `make pnr`, not run on these units |
+| layout of the units changed by the fault mends | ith_csr, ith_ingest, ith_mem, ith_rda and ith_sched changed after their last layout runs | the new port budgets were laid out on ith_mqc, ith_specdwt_level and ith_treeprep_issue only (`syn/README.md`); the changed units need new runs, and the whole top has not been synthesized on this RTL | `make pnr`, not run on these units |
 | units that pass alone inside the wire margin | ith_pack +143.9 ps, ith_ingest +44.0 ps (+254.8 ps after sizing) with its staging ring, ith_rda +1.1 ps with the new fill | each margin is less than the 10% of the period (174 ps) that wires will take. Each figure is from the unit's own run on its change before the merge, and the merged units were not synthesized again | `make synth-ith_UNIT` |
 | ith_rda flat synthesis on this version | -22.9 ps at 18 endpoints in its hull | abc results swing by about 40 ps from run to run, more than the +71.1 ps of the unit's own run | `make synth-ith_rda` |
 | ith_bpc alone not synthesized after its close stage | last figure +194 ps, from before the close stage | the unit run was not repeated after that change, and the whole top that includes it meets setup | `make synth-ith_bpc`, not run |
