@@ -194,7 +194,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | ith_payload_top synthesized whole, on the RTL before the fault mends of ith_csr, ith_ingest, ith_mem, ith_rda and ith_sched | 2,384,164 cells with 1,629 RAM macros; worst setup slack +33.5 ps, +41.5 ps after sizing, no failing endpoint | 0 at 1,739 ps | `make synth-top` (its `ith_payload_top` half) |
 | layout on the current port budgets and settings | every net routed and no router DRC violation in all three runs; WC setup +91.8, +428.8 and +463.5 ps, BC hold +11.9, +19.0 and +31.1 ps for ith_mqc at 12 codewords (37,440 cells), ith_specdwt_level (13,325) and ith_treeprep_issue (2,156) | setup and hold met at both corners | `make pnr PNR_RUNS=ith_mqc_cw12`, `ith_specdwt_level`, `ith_treeprep_issue` |
 | gate-level check | reduced top of 1,242,933 cells synthesized in 25 minutes, both packet cases equal to the model's, reset X checks of ith_csr, ith_ingest and ith_mem pass; 57 minutes in all | pass | `make gate` |
-| CI time | 1,578 s wall, 12,111 s CPU (test step 1,578 s with 454 runs passed and 8 failed as listed, the model's tests 350 s, 31 mutant rows) | half an hour | local `.ci/run` |
+| CI time | 1,882 s wall, 12,008 s CPU (test step 1,882 s with 504 runs passed, 13 failed as listed and matched, the model's 313 tests; formal 11 proofs in 261 s; 31 mutant rows in 650 s) | half an hour | local `.ci/run` on a clean clone, before the last README and `syn/` commits |
 
 We read target 4 as "at most 2% worse than the float64 model". The fixed-point
 path lands below the float64 MAD in most seeds, which a two-sided reading would
