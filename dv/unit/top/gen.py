@@ -460,6 +460,41 @@ STREAM_TESTS = {
 }
 
 
+# Slot runs: streams at legal rates and weights that must not drop a segment.
+# One stream of short segments at one sample a clock, and a small stream beside
+# a wide one in strict share, each at its exact rate, with memory answering in
+# 100 to 115 clocks. They check drops and packets, not the fill, so the W 8
+# stream keeps BIN_CAP 0x01F although its packets fill only about 93% of the budget.
+SLOT_CAP = 0x01F
+SLOT_MEMORY = (100, 115)
+STREAM_TESTS.update({
+    'streams_w16_nb2_full_rate': dict(
+        streams=[dict(shape(16, 2, segments=5), ls=1, lxy=3, bin_cap=SLOT_CAP, rate=1.0)],
+        load=1.0, memory=SLOT_MEMORY),
+    'streams_w8_beside_w64': dict(
+        streams=[dict(shape(64, 8, segments=2, weight=64), ls=2, lxy=3, bin_cap=SLOT_CAP,
+                      rate=0.875),
+                 dict(shape(8, 1, segments=18, weight=13), ls=0, lxy=3, bin_cap=SLOT_CAP,
+                      rate=0.125)],
+        load=1.0, memory=SLOT_MEMORY, fill_gate=False),
+})
+
+# Use case 3 on four equal streams of W 16 and NB 2 at an eighth of a sample a
+# clock each, strict share, memory at a fixed 100 clocks. Port 2 cuts its input
+# into segments of three lines, or port 1 is RESET 8,000 clocks after the first
+# beat (beat 500 of its segment 0).
+ISOLATION_STREAMS = [dict(shape(16, 2, segments=2), ls=1, lxy=2, bin_cap=SLOT_CAP)] * 4
+STREAM_TESTS.update({
+    'streams_isolation_free': dict(streams=ISOLATION_STREAMS, load=0.5, memory=(100, 100)),
+    'streams_isolation_three_line_segments': dict(
+        streams=ISOLATION_STREAMS, load=0.5, memory=(100, 100),
+        fault=dict(ctx=2, kind='line_segments', lines=3)),
+    'streams_isolation_reset': dict(
+        streams=ISOLATION_STREAMS, load=0.5, memory=(100, 100),
+        fault=dict(ctx=1, kind='reset', segment=0, beat=500)),
+})
+
+
 # Sustained runs: four streams of NB 1, 4, 16 and 32 that send for twelve
 # segments each at their share of the load, lossy ones at the bin cap of the
 # rule for their budget and every weight by the weight rule. The bench checks
@@ -522,17 +557,18 @@ def stream_config(spec, ctx, ring_size):
         budget = 4 * 64 * width * bands
     else:
         budget = int(spec['bpppb'] * 64 * width * bands / 8)
-    return pk.Config(width=width, bands=bands, ls=min(3, legal_levels(bands)), lxy=3,
-                     filter=spec['filter'], lossless=spec['lossless'], budget=budget,
+    return pk.Config(width=width, bands=bands, ls=spec.get('ls', min(3, legal_levels(bands))),
+                     lxy=spec.get('lxy', 3), filter=spec['filter'], lossless=spec['lossless'],
+                     budget=budget,
                      bin_cap=spec.get('bin_cap') or (0x100 if spec['lossless'] else 0x080),
                      sat_level=65535, stuck_band=0, context=ctx, ring_size=ring_size)
 
 
-def beats_of(data, line_segments=False):
+def beats_of(data, segment_lines=0):
     beats = cli.sensor_beats(data)
-    if line_segments:
-        per_line = data.shape[1] * data.shape[2] // 2
-        beats = [(3 if i % per_line == 0 else tuser, tdata)
+    if segment_lines:
+        per_segment = segment_lines * data.shape[1] * data.shape[2] // 2
+        beats = [(3 if i % per_segment == 0 else tuser, tdata)
                  for i, (tuser, tdata) in enumerate(beats)]
     return beats
 
@@ -590,16 +626,17 @@ def fault_stream(kind, fault, data, config, seed):
         packets = [r.packet for r in cli.encode_cube(data, config)]
         return beats_of(data), packets, pause, loose
     if kind == 'line_segments':
-        packets = [segment.encode_segment(data[y:y + 1], config, y, pk.FLAG_DROPOUT).packet
-                   for y in range(lines)]
-        return beats_of(data, line_segments=True), packets, pause, True
+        step = fault.get('lines', 1)
+        packets = [segment.encode_segment(data[y:y + step], config, y // step,
+                                          pk.FLAG_DROPOUT).packet
+                   for y in range(0, lines, step)]
+        return beats_of(data, segment_lines=step), packets, pause, True
 
     # dropout and reset: the rest of one segment never arrives
     first = 64 * fault['segment']
-    cut = first + fault['line']
+    pause = first * per_line + (fault['beat'] if 'beat' in fault else fault['line'] * per_line)
     beats = beats_of(data)
-    beats = beats[:cut * per_line] + beats[(first + 64) * per_line:]
-    pause = cut * per_line
+    beats = beats[:pause] + beats[(first + 64) * per_line:]
     packets = []
     for number, part in enumerate(segment.split_segments(data)):
         if number == fault['segment']:
@@ -640,6 +677,10 @@ def write_stream_test(out, name, test, seed):
     if test.get('backlog'):
         settings['backlog_groups'] = test['backlog'] * 8 * streams[0]['width'] // 8
         settings['backlog_settle'] = 70_000
+    if test.get('memory'):
+        settings['mem_latency_low'], settings['mem_latency_high'] = test['memory']
+    for c in range(len(streams), 4):
+        settings['active_%d' % c] = 0
     cubes = stream_cubes(test, seed)
     total = sum(data.size for data in cubes)
     longest = 0
@@ -659,7 +700,7 @@ def write_stream_test(out, name, test, seed):
         write_beats(os.path.join(out, 'sensor_%d.hex' % c), stream_beats(spec, data))
         write_packets(os.path.join(out, 'packets_%d.hex' % c), packets)
         fill = min(len(p) for p in packets) / config.budget
-        if spec.get('bin_cap') and fill < RATE_FILL:
+        if spec.get('bin_cap') and test.get('fill_gate', True) and fill < RATE_FILL:
             sys.exit('%s port %d: BIN_CAP %03x fills %.2f%% of the budget, below %.0f%%' % (
                 name, c, config.bin_cap, 100 * fill, 100 * RATE_FILL))
 
@@ -683,7 +724,7 @@ def write_stream_test(out, name, test, seed):
             for offset, value in writes:
                 handle.write('%04x %08x\n' % (0x100 * (c + 1) + offset, value))
 
-        rate = load * data.size / total / 2
+        rate = spec['rate'] / 2 if 'rate' in spec else load * data.size / total / 2
         longest = max(longest, data.size / 2 / rate)
         settings.update({
             'rate_%d' % c: int(rate * 65536), 'samples_%d' % c: data.size,
@@ -717,8 +758,8 @@ def write_stream_test(out, name, test, seed):
     with open(os.path.join(out, 'settings.txt'), 'w') as handle:
         for key, value in settings.items():
             handle.write('%s %x\n' % (key, value))
-    return '%s: four streams at %.2f samples per clock%s\n%s' % (
-        name, load, ', fault %s on port %d' % (kind, fault['ctx']) if fault else '',
+    return '%s: %d streams at %.2f samples per clock%s\n%s' % (
+        name, len(streams), load, ', fault %s on port %d' % (kind, fault['ctx']) if fault else '',
         '\n'.join(text))
 
 

@@ -1315,6 +1315,8 @@ module tb_top;
     if (setting("backlog") != 0) u_axil.write(RegCtrl, 32'h0000_0001);
     else if (setting("lending") != 0) u_axil.write(RegCtrl, 32'h0000_FF01);
     set_memory_stalls();
+    if (settings.exists("mem_latency_low"))
+      u_mem.set_latency(int'(setting("mem_latency_low")), int'(setting("mem_latency_high")));
     for (int c = 0; c < Ports; c++) if (port_active(c)) configure_port(c);
     if (random_run())
       for (int c = 0; c < Ports; c++) if (port_active(c)) check_budget_refused(c);
