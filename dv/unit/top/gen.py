@@ -567,8 +567,9 @@ def stream_config(spec, ctx, ring_size):
 def beats_of(data, segment_lines=0):
     beats = cli.sensor_beats(data)
     if segment_lines:
+        # a start of segment every segment_lines lines and on no other line
         per_segment = segment_lines * data.shape[1] * data.shape[2] // 2
-        beats = [(3 if i % per_segment == 0 else tuser, tdata)
+        beats = [(3 if i % per_segment == 0 else tuser & 1, tdata)
                  for i, (tuser, tdata) in enumerate(beats)]
     return beats
 
