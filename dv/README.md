@@ -174,6 +174,19 @@ want of a slot, with one OVERRUN entry with DATA1[31] set, and no other drop.
 `streams_97_2bpppb_rate_cap_rule` is the same run at the rule's weights and
 measures target 1: no beat may be dropped on any port.
 
+Two runs check that a segment slot is free in time at legal rates. Memory
+answers every burst in 100 to 115 clocks, every stream is coded with 9/7 at
+2.0 bpppb and BIN_CAP 0x01F, and no port may drop a segment or a beat. Every
+segment must have its packet, equal to the model's, with no OVERRUN entry and
+OVERRUN_BEATS 0. `streams_w16_nb2_full_rate` sends five segments of W 16, NB 2
+(Ls 1, Lxy 3) on port 0 alone at one sample a clock, a segment every 2,048
+clocks. `streams_w8_beside_w64` runs strict share with the weights of the
+weight rule: port 0 sends two segments of W 64, NB 8 (Ls 2, Lxy 3) at 0.875
+samples a clock with weight 64, and port 1 eighteen of W 8, NB 1 (Ls 0, Lxy 3)
+at 0.125 with weight 13. Each beat is offered at the port's exact average rate.
+The W 8 packets fill only about 93% of their 128-byte budget at this cap, so
+the generator's fill gate of the rate-cap runs is off for this run.
+
 The control runs of the top bench (`unit/top/tb_top_control.svh`, stimulus and
 packets from `unit/top/gen_control.py`) each drive port 0 through one register
 or framing rule, and every failing check prints a line with `ERROR` and the
@@ -277,6 +290,14 @@ the fault-free run depends on differs from its own. Without `+reference` a
 fault test runs both itself, the fault-free run first. The unread ring test
 does so in the suite, because its small ring on port 1 gives it a fault-free
 run of its own.
+
+The isolation runs apply the same check to four equal streams of W 16, NB 2
+(Ls 1, Lxy 2, 9/7 at 2.0 bpppb, BIN_CAP 0x01F, weight 1) in strict share, two
+segments each at an eighth of a sample a clock, with memory at a fixed 100
+clocks. `streams_isolation_free` is their fault-free run. In
+`streams_isolation_three_line_segments` port 2 starts a segment every three
+lines, and in `streams_isolation_reset` port 1 is RESET after beat 500 of its
+segment 0, 8,000 clocks after its first beat.
 
 With `COVERAGE=1` the runs of `coverage/plain.list` run on a second build of
 their bench without coverage (`obj` beside `obj_cov`).
