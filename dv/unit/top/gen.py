@@ -460,11 +460,8 @@ STREAM_TESTS = {
 }
 
 
-# Slot runs: streams at legal rates and weights that must not drop a segment.
-# One stream of short segments at one sample a clock, and a small stream beside
-# a wide one in strict share, each at its exact rate, with memory answering in
-# 100 to 115 clocks. They check drops and packets, not the fill, so the W 8
-# stream keeps BIN_CAP 0x01F although its packets fill only about 93% of the budget.
+# Slot runs: legal rates and weights at which no segment may be dropped. They
+# check drops and packets, not the fill, so the fill gate is off.
 SLOT_CAP = 0x01F
 SLOT_MEMORY = (100, 115)
 STREAM_TESTS.update({
@@ -481,8 +478,8 @@ STREAM_TESTS.update({
 
 # Use case 3 on four equal streams of W 16 and NB 2 at an eighth of a sample a
 # clock each, strict share, memory at a fixed 100 clocks. Port 2 cuts its input
-# into segments of three lines, or port 1 is RESET 8,000 clocks after the first
-# beat (beat 500 of its segment 0).
+# into segments of three lines, or port 1 is RESET after beat 500 of its
+# segment 0, about 8,000 clocks after its first beat.
 ISOLATION_STREAMS = [dict(shape(16, 2, segments=2), ls=1, lxy=2, bin_cap=SLOT_CAP)] * 4
 STREAM_TESTS.update({
     'streams_isolation_free': dict(streams=ISOLATION_STREAMS, load=0.5, memory=(100, 100)),

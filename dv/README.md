@@ -297,7 +297,7 @@ segments each at an eighth of a sample a clock, with memory at a fixed 100
 clocks. `streams_isolation_free` is their fault-free run. In
 `streams_isolation_three_line_segments` port 2 starts a segment every three
 lines, and in `streams_isolation_reset` port 1 is RESET after beat 500 of its
-segment 0, 8,000 clocks after its first beat.
+segment 0, about 8,000 clocks after its first beat.
 
 With `COVERAGE=1` the runs of `coverage/plain.list` run on a second build of
 their bench without coverage (`obj` beside `obj_cov`).
