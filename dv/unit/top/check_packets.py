@@ -186,30 +186,49 @@ def check_accuracy(number, packet, original, config, decoded, at_target_rate):
 
 
 def check_resolution_prefix(number, packet, original, config):
+    """Every prefix that ends after the portions of classes 0..r of a tier, cut
+    from the header and group table alone, must decode the earlier tiers whole and
+    classes 0..r of its tier: exactly in lossless mode, and as the whole packet
+    decodes them in lossy mode. Coefficients of the other classes must be absent
+    or equal to those."""
     header, config, tree, _, parts = layout(packet)
     count = (transform.coded_rows(header.lines) // 8) * (config.width // 8)
-    want = group_view(expected_values(original, config), config.lxy, count)
+    if config.lossless:
+        want = group_view(expected_values(original, config), config.lxy, count)
+    else:
+        _, whole, _ = segment.decode_packet(packet)
+        want = group_view(whole, config.lxy, count)
+    groups_of_tier = pk.tiers(config, count)
+    tier_of = np.zeros((count, 1), dtype=int)
+    for tier, members in enumerate(groups_of_tier):
+        tier_of[members] = tier
     klass = tree.klass[None, :]
-    for r in range(tree.classes):
-        end = prefix_end(header, parts, lambda tier, key: key <= r)
-        _, mallat, decoded = segment.decode_packet(packet[:end])
-        values = group_view(mallat, config.lxy, count)
-        coarse = np.broadcast_to(klass <= r, values.shape)
-        if not np.array_equal(values[coarse], want[coarse]):
-            raise Failed('packet %d: prefix of classes 0 to %d (%d bytes) decodes %d '
-                         'coefficients of those classes wrongly' % (
-                             number, r, end, int(np.count_nonzero(values[coarse] !=
-                                                                  want[coarse]))))
-        finer = ~coarse
-        stray = finer & (values != 0) & (values != want)
-        if stray.any():
-            raise Failed('packet %d: prefix of classes 0 to %d decodes %d finer coefficients '
-                         'to values that are neither absent nor exact' % (
-                             number, r, int(np.count_nonzero(stray))))
-        present = int(np.count_nonzero(finer & (values != 0)))
-        print('  packet %d: classes 0 to %2d, %6d of %d bytes: coarser classes exact, %d finer '
-              'coefficients present, sample MSE %.1f' % (
-                  number, r, end, len(packet), present, mse(original, decoded)))
+    wrong = []
+    for tier in range(len(groups_of_tier)):
+        for r in range(tree.classes):
+            end = prefix_end(header, parts,
+                             lambda t, key: t < tier or (t == tier and key <= r))
+            _, mallat, decoded = segment.decode_packet(packet[:end])
+            values = group_view(mallat, config.lxy, count)
+            held = (tier_of < tier) | ((tier_of == tier) & (klass <= r))
+            differ = int(np.count_nonzero(held & (values != want)))
+            stray = int(np.count_nonzero(~held & (values != 0) & (values != want)))
+            present = int(np.count_nonzero(~held & (values != 0)))
+            where = 'tier %d, ' % tier if len(groups_of_tier) > 1 else ''
+            print('  packet %d: %sclasses 0 to %2d, %6d of %d bytes: %d coefficients of the held '
+                  'classes differ, %d other coefficients present (%d stray), sample MSE %.1f' % (
+                      number, where, r, end, len(packet), differ, present, stray,
+                      mse(original, decoded)))
+            if differ or stray:
+                wrong.append((where, r, end, differ, stray))
+    if wrong:
+        where, r, end, differ, stray = wrong[0]
+        raise Failed('packet %d: %d of %d prefixes do not decode %s, the first at %sclasses 0 '
+                     'to %d (%d bytes) with %d wrong coefficients of those classes and %d '
+                     'stray ones, at most %d wrong' % (
+                         number, len(wrong), len(groups_of_tier) * tree.classes,
+                         'exactly' if config.lossless else 'as the whole packet', where, r, end,
+                         differ, stray, max(w[3] for w in wrong)))
 
 
 def check_quality_prefix(number, packet, original, config):
