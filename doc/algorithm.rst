@@ -275,17 +275,28 @@ In lossless mode a group is coded to bitplane 0. In lossy mode the context's bin
 cap ``C`` (bins per coefficient, 8 integer and 4 fraction bits) limits the group
 to ``cap = (C * 8 * h * NB) >> 4`` bins, where ``h`` is the number of real lines
 in the group row (8, or ``H - 8 gr`` in the last row of a partial segment). Coding
-stops right after the bin that reaches the cap, and that point closes the current
-chunk as the group's last cutoff. A decoder counts bins and stops at the same
-point. A cap of 0 codes no bin: the group has one cutoff, chunk 0, with nothing
-in it.
+stops right after the bin that reaches the cap, and the group's last cutoff is
+the end of the chunk before the one that holds that bin, also when that bin is
+the last of its chunk. The bins coded in the chunk that holds it are not part of
+any portion. Every kept chunk is therefore whole, and a decoder decodes exactly
+the chunks that the cut field gives, of all classes or of the coarser classes
+of a resolution prefix, without counting bins. For example, with a cap of 100
+bins and chunks of 40, 0, 50 and 30 bins, bin 100 is the tenth bin of chunk 3,
+so coding stops there and chunks 0 to 2 are the group's cutoffs.
 
 Each codeword has an area in the coded store (``4 n_r + 64`` bytes for class
 ``r`` with ``n_r`` coefficients, and the whole group area of ``256 NB + 64 R``
-bytes for the one codeword of quality order). When the bytes a codeword has emitted plus 3 exceed its area,
-coding stops after that bin, and the group's last cutoff is the end of the last
-whole chunk before it. The bins coded after that cutoff are not part of any
-portion. The header flags the segment as truncated.
+bytes for the one codeword of quality order). When the bytes a codeword has
+emitted plus 3 exceed its area, coding stops after that bin, and the group's
+last cutoff is the end of the last whole chunk before it, which is the chunk of
+that bin when the bin ends it and the bin has not reached the cap. The bins
+coded after that cutoff are not part of any portion. The header flags the
+segment as truncated. The cap sets no flag.
+
+A stop on the cap or a full area that comes before the end of chunk 0 leaves
+the group one cutoff, chunk 0, with nothing in it: its length, rate and
+distortion are 0 although bins were coded, so the hull drops it and the group
+keeps no chunk. A cap of 0 codes no bin and gives the same cutoff.
 
 Distortion decrement
 ~~~~~~~~~~~~~~~~~~~~

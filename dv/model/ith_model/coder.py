@@ -81,14 +81,12 @@ def chunk_bins(tree, magnitude, sign, dmax, gmax, r, t):
 class GroupDecoder:
     """Rebuilds sign and magnitude of a group from its codewords.
 
-    last_chunk is the chunk index of the cut (inclusive, -1 for none); bin_limit
-    stops after that many bins of the whole group; max_class skips the codewords
-    of finer classes (resolution order only); last_chunk_bins limits the bins
-    read in the last chunk when the bins of skipped classes cannot be counted.
+    last_chunk is the chunk index of the cut (inclusive, -1 for none), and every
+    chunk up to it is whole; max_class skips the codewords of finer classes
+    (resolution order only).
     """
 
-    def __init__(self, tree, top, codewords, resolution, last_chunk, bin_limit=None,
-                 max_class=None, last_chunk_bins=None):
+    def __init__(self, tree, top, codewords, resolution, last_chunk, max_class=None):
         self.tree = tree
         size = tree.size
         classes = tree.classes
@@ -127,19 +125,11 @@ class GroupDecoder:
                 cw = r if resolution else 0
                 decode = decoders[cw].decode
                 contexts = states[cw]
-                limit = None
-                if bin_limit is not None:
-                    limit = bin_limit - total
-                if k == last_chunk and last_chunk_bins is not None:
-                    limit = last_chunk_bins if limit is None else min(limit, last_chunk_bins)
                 count = 0
                 for n in class_nodes[r]:
                     p = parent[n]
                     if not (root[n] or dsig[p]):
                         continue
-                    if limit is not None and count >= limit:
-                        stopped = True
-                        break
 
                     # significance or refinement
                     if significant[n]:
@@ -154,33 +144,21 @@ class GroupDecoder:
                             significant[n] = True
                             low[n] = t
                     count += 1
-                    if limit is not None and count >= limit:
-                        stopped = True
-                        break
 
                     # sign
                     if fresh:
                         negative[n] = bool(decode(contexts[SIGN_CONTEXT]))
                         count += 1
-                        if limit is not None and count >= limit:
-                            stopped = True
-                            break
 
                     # descendant and grand-descendant sets
                     if has_children[n] and (root[n] or gsig[p]) and not dsig[n]:
                         dsig[n] = bool(decode(contexts[desc_context[n]]))
                         count += 1
-                        if limit is not None and count >= limit:
-                            stopped = True
-                            break
                     if has_grand[n] and dsig[n] and not gsig[n]:
                         gsig[n] = bool(decode(contexts[grand_context[n]]))
                         count += 1
-                        if limit is not None and count >= limit:
-                            stopped = True
-                            break
                 total += count
-                if stopped or k == last_chunk:
+                if k == last_chunk:
                     stopped = True
                     break
             t -= 1

@@ -16,7 +16,8 @@ class GroupCode:
     """Result of coding one group.
 
     chunks[k] = (r, t, codeword); lengths[k] is the vector of L_c(k) over the
-    codewords; rate[k] and distortion[k] are R_k and D_k.
+    codewords; rate[k] and distortion[k] are R_k and D_k. A hollow group stopped
+    before the end of chunk 0 and keeps chunk 0 with nothing in it.
     """
 
     def __init__(self):
@@ -32,6 +33,7 @@ class GroupCode:
         self.area_full = False
         self.dropped_bins = 0
         self.capped = False
+        self.hollow = False
         self.events = []
 
     @property
@@ -107,13 +109,17 @@ def code_group(tree, sign, magnitude, resolution=True, lossless=True, cap=None, 
             encoder, contexts = encoders[cw], states[cw]
             decrement = 0
             coded = 0
+            whole = True
+            capped = False
             if not stop:
                 context, value, delta, _ = chunk_bins(tree, magnitude, sign, dmax, gmax, r, t)
                 size = len(context)
-                if limit is not None and total + size >= limit:
+                # the chunk that holds the bin reaching the cap is never kept
+                if limit is not None and size and total + size >= limit:
                     size = limit - total
                     stop = True
-                    out.capped = True
+                    whole = False
+                    capped = True
                 context, value = context[:size].tolist(), value[:size].tolist()
                 delta = delta[:size]
                 for i in range(size):
@@ -125,14 +131,14 @@ def code_group(tree, sign, magnitude, resolution=True, lossless=True, cap=None, 
                         coded = i + 1
                         stop = True
                         out.area_full = True
-                        out.capped = False
+                        whole = whole and coded == size
                         break
                 else:
                     coded = size
+                out.capped = out.capped or (capped and coded == size)
                 decrement = int(delta[:coded].sum())
                 total += coded
-            # a chunk left unfinished by a full area is no cutoff
-            if out.area_full and coded < size:
+            if not whole:
                 out.dropped_bins = coded
                 break
             encoder.cut(k)
@@ -147,6 +153,14 @@ def code_group(tree, sign, magnitude, resolution=True, lossless=True, cap=None, 
             break
     out.bins = total
 
+    # A stop before the end of chunk 0 leaves chunk 0 as the one cutoff, with
+    # nothing in it, as a cap of 0 does.
+    out.hollow = not out.chunks
+    if out.hollow:
+        out.chunks.append((0, out.top, 0))
+        out.chunk_bins.append(0)
+        decrements.append(0)
+
     for cw, encoder in enumerate(encoders):
         encoder.flush()
         if events:
@@ -159,7 +173,7 @@ def code_group(tree, sign, magnitude, resolution=True, lossless=True, cap=None, 
     distortion = 0
     widths = tree.class_width if resolution else [tree.quality_width * layers]
     for k, (r, t, cw) in enumerate(out.chunks):
-        length = encoders[cw].cutoffs[position[cw]].length
+        length = 0 if out.hollow else encoders[cw].cutoffs[position[cw]].length
         position[cw] += 1
         current[cw] = length
         out.chunk_length.append(length)

@@ -171,7 +171,6 @@ def decode_packet(data, layer=None, max_class=None, mode='fixed'):
     if tree is None:
         return header, None, None
     config = header.config()
-    per_row = config.width // 8
     values = np.zeros((len(tops), tree.size), dtype=np.int64)
     for g, top in enumerate(tops):
         if top == EMPTY_TOP:
@@ -187,17 +186,8 @@ def decode_packet(data, layer=None, max_class=None, mode='fixed'):
         last = kept[g][group_layer] - 1 if group_layer >= 0 else -1
         if group_class is not None and group_class < 0:
             last = -1
-        bin_limit = None
-        if not config.lossless:
-            if group_class is None:
-                bin_limit = bin_cap(config.bin_cap, group_lines(header.lines, per_row, g),
-                                    config.bands)
-            elif last >= 0:
-                # The bins of the skipped classes cannot be counted, so a chunk closed by
-                # the bin cap cannot be told from a whole one: leave the cut chunk out.
-                last -= 1
         decoder = GroupDecoder(tree, top, [bytes(b) for b in received[g]], config.resolution,
-                               last, bin_limit, group_class)
+                               last, group_class)
         values[g] = decoder.values()
     coded = transform.coded_rows(header.lines)
     mallat = transform.ungroup(values.reshape(-1, config.bands, 8, 8), config.lxy, coded,

@@ -62,21 +62,77 @@ def test_rates():
     assert all(b >= a for a, b in zip(quality.rate, quality.rate[1:]))
 
 
+def holding_chunk(chunk_bins, cap):
+    """Index of the chunk that holds bin number cap, counted from 1."""
+    return int(np.searchsorted(np.cumsum(chunk_bins), cap))
+
+
+@pytest.mark.parametrize('resolution', [True, False])
 @pytest.mark.parametrize('cap_register', [0x001, 0x010, 0x028, 0x0F0])
-def test_bin_cap(cap_register):
+def test_bin_cap(cap_register, resolution):
+    """The cap keeps the whole chunks before the one that holds its last bin."""
     bands, ls, lxy = 6, 2, 3
     tree = group_tree(bands, ls, lxy)
     negative, magnitude = group_of(bands, ls, lxy, '97', seed=5)
     cap = bin_cap(cap_register, 8, bands)
-    code = code_group(tree, negative, magnitude, True, lossless=False, cap=cap)
-    full = code_group(tree, negative, magnitude, True)
-    if full.bins > cap:
-        assert code.bins == cap and code.capped
+    code = code_group(tree, negative, magnitude, resolution, lossless=False, cap=cap)
+    full = code_group(tree, negative, magnitude, resolution)
+    if full.bins >= cap:
+        assert code.bins == cap and code.capped and not code.area_full
+        kept = holding_chunk(full.chunk_bins, cap)
+        assert kept >= 1
+    else:
+        assert code.bins == full.bins and not code.capped
+        kept = len(full.chunks)
+    assert code.chunks == full.chunks[:kept]
+    assert code.chunk_bins == full.chunk_bins[:kept]
+    assert code.distortion == full.distortion[:kept]
+
     last = len(code.chunks) - 1
-    decoder = decode(tree, code, True, last, bin_limit=cap)
-    assert decoder.bins == code.bins
+    decoder = decode(tree, code, resolution, last)
+    assert decoder.bins == sum(code.chunk_bins) < cap
     energy = int(np.sum(magnitude.astype(object) ** 2))
     assert squared_error(magnitude, decoder.magnitudes()) == energy - code.distortion[-1]
+
+
+@pytest.mark.parametrize('resolution', [True, False])
+def test_cap_on_last_bin_of_a_chunk(resolution):
+    """A cap that falls on the last bin of a chunk drops that chunk too."""
+    bands, ls, lxy = 6, 2, 3
+    tree = group_tree(bands, ls, lxy)
+    negative, magnitude = group_of(bands, ls, lxy, '97', seed=5)
+    full = code_group(tree, negative, magnitude, resolution)
+    ends = np.cumsum(full.chunk_bins)
+    for k in (1, 3, len(ends) // 2):
+        if full.chunk_bins[k] == 0:
+            continue
+        cap = int(ends[k])
+        code = code_group(tree, negative, magnitude, resolution, lossless=False, cap=cap)
+        assert code.bins == cap and code.capped
+        assert len(code.chunks) == holding_chunk(full.chunk_bins, cap) == k
+        assert code.chunk_length[-1] > 0
+
+
+@pytest.mark.parametrize('resolution', [True, False])
+def test_cap_inside_chunk_zero(resolution):
+    """A cap reached in chunk 0 leaves chunk 0 as the one cutoff, with nothing in
+    it, as a cap of 0 does, although its bins were coded."""
+    bands, ls, lxy = 6, 2, 3
+    tree = group_tree(bands, ls, lxy)
+    negative, magnitude = group_of(bands, ls, lxy, '97', seed=5)
+    full = code_group(tree, negative, magnitude, resolution)
+    assert full.chunk_bins[0] >= 2
+    zero = code_group(tree, negative, magnitude, resolution, lossless=False, cap=0)
+    for cap in (1, full.chunk_bins[0] - 1, full.chunk_bins[0]):
+        code = code_group(tree, negative, magnitude, resolution, lossless=False, cap=cap)
+        assert code.bins == cap and code.capped
+        assert code.chunks == [(0, code.top, 0)] == zero.chunks
+        assert code.chunk_length == [0] == zero.chunk_length
+        assert code.rate == [0] == zero.rate
+        assert code.distortion == [0] == zero.distortion
+        assert code.length_table() == [1 << 31] == zero.length_table()
+        assert len(code.codewords[0]) > 0
+    assert zero.bins == 0
 
 
 def test_cap_scales_with_group_lines():

@@ -153,8 +153,7 @@ def test_truncation_at_every_cutoff(progression):
     for k in range(len(code.chunks)):
         lengths = code.lengths[k]
         parts = [cw[:n] for cw, n in zip(code.codewords, lengths)]
-        limit = code.bins if k == len(code.chunks) - 1 else None
-        decoder = GroupDecoder(tree, code.top, parts, config.resolution, k, bin_limit=limit)
+        decoder = GroupDecoder(tree, code.top, parts, config.resolution, k)
         error = int(np.sum((magnitude.astype(object) - decoder.magnitudes()) ** 2))
         assert error == energy - code.distortion[k], k
 
