@@ -209,6 +209,7 @@ module ith_bpc_close
     logic [BitplaneW-1:0]       top;
     logic                       empty;
     logic [ChunkW-1:0]          last_chunk;
+    logic                       hollow;
     logic [ClassW-1:0]          num_classes;
     logic [MaxClasses-1:0][4:0] widths;
     logic [4:0]                 width_quality;
@@ -243,8 +244,9 @@ module ith_bpc_close
       tail_q.layers_m1     <= rec_q.job.layers_m1;
       tail_q.top           <= rec_q.top;
       tail_q.empty         <= rec_q.empty;
-      // the last cutoff sent, none only for an empty group
-      tail_q.last_chunk    <= ChunkW'(rec_q.cuts - 1'b1);
+      // the last cutoff sent, chunk 0 for a hollow group
+      tail_q.last_chunk    <= rec_q.hollow ? '0 : ChunkW'(rec_q.cuts - 1'b1);
+      tail_q.hollow        <= rec_q.hollow;
       tail_q.num_classes   <= rec_q.num_classes;
       tail_q.widths        <= widths;
       tail_q.width_quality <= width_quality;
@@ -304,6 +306,7 @@ module ith_bpc_close
       .read_bank_i    (tail_q.bank),
       .start_i        (tail_go_q),
       .empty_i        (tail_q.empty),
+      .hollow_i       (tail_q.hollow),
       .last_chunk_i   (tail_q.last_chunk),
       .num_classes_i  (tail_q.num_classes),
       .prog_i         (tail_q.prog),
@@ -471,7 +474,8 @@ module ith_bpc_close
   `ITH_ASSERT(len_of_closing_group,
               len_fire && state_q != C_IDLE |-> (ChunkW + 1)'(mq_len_i.chunk) < rec_q.cuts)
   `ITH_ASSERT(lengths_bounded, state_q != C_IDLE |-> lens_q <= rec_q.cuts)
-  `ITH_ASSERT(cut_before_close, take_i |-> take_rec_i.empty || take_rec_i.cuts != '0)
+  `ITH_ASSERT(cut_before_close,
+              take_i |-> take_rec_i.empty || ((take_rec_i.cuts != '0) != take_rec_i.hollow))
   `ITH_ASSERT(outstanding_bounded, outstanding_q <= OutstandingW'(MaxOutstanding))
   `ITH_ASSERT(no_done_without_write, wr_done_i |-> outstanding_q != '0)
   `ITH_ASSERT(last_request_of_stage, last_req_fire |-> tail_busy_q && !tail_sent_q)

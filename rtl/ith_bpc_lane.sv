@@ -310,9 +310,11 @@ module ith_bpc_lane
   end
 
   // A stop on the cap or a full area empties the pipeline, but never while a
-  // bin is offered and not yet taken, so the op handshake is kept. A cap
-  // closes the current chunk. A full area keeps its chunk only if that chunk's
-  // cut was already sent.
+  // bin is offered and not yet taken, so the op handshake is kept. The cap
+  // drops the chunk that holds its last bin, whose cut the emitter never
+  // offers. A full area keeps its chunk only if that chunk's cut was already
+  // sent. Either way the group closes on the last cut sent, and a group with
+  // none goes to the close stage hollow.
   logic stop_now, stopping;
   assign stopping = cap_hit || area_stop;
   assign stop_now = stopping && (!mq_op_valid_o || mq_op_ready_i);
@@ -385,10 +387,8 @@ module ith_bpc_lane
                 if (e_r_q == num_classes_q - 1'b1) e_t_q <= e_t_q - 1'b1;
               end
             end
-          end else if (area_stop) begin
+          end else if (area_stop || (cap_hit && stop_now)) begin
             state_q <= L_FLUSH;
-          end else if (cap_hit && stop_now) begin
-            state_q <= L_CUT;
           end
         end
         L_CUT:   if (op_fire) state_q <= L_FLUSH;
@@ -547,8 +547,9 @@ module ith_bpc_lane
         mq_op_o.cw = cw;
         mq_op_o.chunk = chunk_q;
       end
+      // a group capped before its first cut can get here ahead of the close stage
       L_FLUSH: begin
-        mq_op_valid_o = !hold_ops && tables_ready;
+        mq_op_valid_o = back_cur_q && !hold_ops && tables_ready;
         mq_op_o.op = MQ_FLUSH;
         mq_op_o.chunk = chunk_q;
       end
@@ -582,6 +583,7 @@ module ith_bpc_lane
     close_rec.empty       = empty_q;
     close_rec.num_classes = num_classes_q;
     close_rec.cuts        = cuts_q;
+    close_rec.hollow      = !empty_q && (cuts_q == '0);
     close_rec.area_full   = area_full_q;
     close_rec.cycles      = hold_cycles;
   end
@@ -638,7 +640,11 @@ module ith_bpc_lane
       read_in_group,
       bank_req |-> (GaddrW + 1)'(bank_addr) < (GaddrW + 1)'({job_q.nb_m1, 6'd0}) + (GaddrW + 1)'(64))
   `ITH_ASSERT(ops_only_coding, mq_op_valid_o |-> state_q inside {L_START, L_RUN, L_CUT, L_FLUSH})
-  `ITH_ASSERT(cut_before_full_area, close_take && !empty_q |-> cuts_q != '0)
+  // a capped group ends on the cut of the chunk before the one it stopped in
+  `ITH_ASSERT(no_cut_after_cap, cap_hit |-> !cut_fire)
+  `ITH_ASSERT(capped_group_ends_at_chunk_end,
+              close_take && cap_hit |-> cuts_q == (ChunkW + 1)'(chunk_q))
+  `ITH_ASSERT(cut_state_only_for_zero_cap, state_q == L_CUT |-> zero_cap && (chunk_q == '0))
   // a codeword reaches its area only through a bin sent one at a time
   `ITH_ASSERT(
       area_reached_carefully,
@@ -650,7 +656,7 @@ module ith_bpc_lane
   `ITH_ASSERT(group_starts_idle, group_init |-> !walk_busy && !emit_busy)
   `ITH_ASSERT(take_when_closed, close_take |-> close_idle && back_cur_q)
   // tables_ready leaves out the table start, which never falls where it is read
-  `ITH_ASSERT(flush_after_table_start, state_q == L_FLUSH |-> back_cur_q && !back_init)
+  `ITH_ASSERT(flush_after_table_start, (state_q == L_FLUSH) && back_cur_q |-> !back_init)
   `ITH_ASSERT(empty_after_table_start, (state_q == L_EMPTY) && back_cur_q |-> !back_init)
   `ITH_ASSERT(
       bank_held_to_walk_end,

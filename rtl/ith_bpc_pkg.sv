@@ -82,6 +82,7 @@ package ith_bpc_pkg;
     logic                 empty;
     logic [ClassW-1:0]    num_classes;
     logic [ChunkW:0]      cuts;
+    logic                 hollow;
     logic                 area_full;
     logic [CycleW-1:0]    cycles;
   } close_rec_t;

@@ -130,16 +130,18 @@ def decrement(kind, t, mag, bit):
 
 
 def code_group(grp, lossless, cap, prog):
-    """Bins, cuts and per-chunk distortion of one group, as the spec defines."""
+    """Bins, cuts and per-chunk distortion of one group, as the spec defines, and
+    whether the group is hollow (stopped by the cap inside chunk 0)."""
     ops = []
     cuts = []
     if grp.top == 31:
-        return ops, cuts
+        return ops, cuts, False
     ops.append((0, 0, 0, 0, 0))
     R = grp.R
     count = 0
     dist = 0
     stop = (not lossless) and cap == 0
+    capped = False
     for t in range(grp.top, -1, -1):
         B = 1 << t
         for r in range(R):
@@ -176,18 +178,24 @@ def code_group(grp, lossless, cap, prog):
                             dist += decrement("ref", t, mag, b)
                     count += 1
                     if not lossless and count == cap:
-                        stop = True
+                        capped = True
                         break
-                if stop:
+                if capped:
                     break
+            # the chunk that holds the cap's last bin gets no cutoff
+            if capped:
+                break
             ops.append((2, cw, 0, 0, k))
             cuts.append((k, cw, dist))
             if stop:
                 break
-        if stop:
+        if stop or capped:
             break
-    ops.append((3, 0, 0, 0, cuts[-1][0]))
-    return ops, cuts
+    hollow = not cuts
+    if hollow:
+        cuts = [(0, 0, 0)]
+    ops.append((3, 0, 0, 0, k))
+    return ops, cuts, hollow
 
 
 def stub_lengths(ops, cuts):
@@ -282,6 +290,9 @@ def main():
     cases.append(dict(nb=2, ls=1, lxy=0, lossless=1, prog=1, profile="single"))
     cases.append(dict(nb=7, ls=2, lxy=1, lossless=0, prog=0, profile="wavelet", capf=0.0))
     cases.append(dict(nb=16, ls=4, lxy=3, lossless=0, prog=1, profile="sparse", capf=1.0))
+    # caps of 1 and 2 bins, which stop inside chunk 0
+    cases.append(dict(nb=1, ls=0, lxy=3, lossless=0, prog=1, profile="wavelet", capf=0.02))
+    cases.append(dict(nb=4, ls=2, lxy=2, lossless=0, prog=0, profile="wavelet", capf=0.01))
     # every level pair, small band counts
     sweep_nb = [1, 3, 5, 11, 17, 35]
     for ls in range(6):
@@ -342,8 +353,8 @@ def main():
         grp = Group(nb, ls, lxy, mags, signs)
         cap = 0 if c["lossless"] else int(c.get("capf", 2.0) * 64 * nb)
         cap = min(cap, (1 << 24) - 1)
-        ops, cuts = code_group(grp, c["lossless"], cap, c["prog"])
-        lens = stub_lengths(ops, cuts)
+        ops, cuts, hollow = code_group(grp, c["lossless"], cap, c["prog"])
+        lens = [(0, 0, 0)] if hollow else stub_lengths(ops, cuts)
         rt = rates(grp, cuts, lens, c["prog"])
         lane = int(rng.integers(0, NUM_LANES))
         group = (idx * 37 + args.seed) % 2048
@@ -364,7 +375,7 @@ def main():
         for op in ops:
             exp_ops.write(f"{op[0]} {op[1]} {op[2]} {op[3]} {op[4]}\n")
             total_bins += op[0] == 1
-        exp_cut.write(f"{max(len(cuts), 1)}\n")
+        exp_cut.write(f"{max(len(cuts), 1)} {int(hollow)}\n")
         if not cuts:
             exp_cut.write("0 0 0 0 0 1\n")
         for j, ((k, cw, d), (lcw, lk, ln), r) in enumerate(zip(cuts, lens, rt)):

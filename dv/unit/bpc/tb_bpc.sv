@@ -75,6 +75,8 @@ module tb_bpc;
   int g_lane[], g_group[], g_slot[], g_ctx[], g_epoch[], g_nbm1[], g_ls[], g_lxy[];
   int g_lossless[], g_prog[], g_cap[], g_top[], g_filter[], g_lt[];
   int g_node_base[], g_class_base[], g_op_base[], g_op_cnt[], g_cut_base[], g_cut_cnt[];
+  // a hollow group stopped inside chunk 0 and sends its one cutoff without the coder
+  int g_hollow[];
   int n_sign[$], n_mag[$], n_dnb[$], n_gnb[$], class_size[$];
   int op_kind[$], op_cw[$], op_cx[$], op_bin[$], op_chunk[$];
   int cut_k[$], cut_cw[$], cut_len[$], cut_rate[$], cut_last[$];
@@ -119,6 +121,7 @@ module tb_bpc;
     g_op_cnt = new[ng];
     g_cut_base = new[ng];
     g_cut_cnt = new[ng];
+    g_hollow = new[ng];
     for (int g = 0; g < ng; g++) begin
       r = $fscanf(
           fd,
@@ -162,9 +165,10 @@ module tb_bpc;
         op_bin.push_back(v3);
         op_chunk.push_back(v4);
       end
-      r = $fscanf(fc, "%d", n);
+      r = $fscanf(fc, "%d %d", n, v0);
       g_cut_base[g] = cut_k.size();
       g_cut_cnt[g] = n;
+      g_hollow[g] = v0;
       for (int i = 0; i < n; i++) begin
         r = $fscanf(fc, "%d %d %d %d %h %d", v0, v1, v2, v3, d, v4);
         cut_k.push_back(v0);
@@ -248,7 +252,7 @@ module tb_bpc;
   task automatic compute_rates(int g);
     int cur[MaxClasses], total, width;
     int nb = g_nbm1[g] + 1;
-    if (mqc_mode && g_top[g] != 31) begin
+    if (mqc_mode && g_top[g] != 31 && !g_hollow[g]) begin
       // a cutoff past its area ends the group one chunk earlier
       exp_cnt[g] = (trunc_k[g] >= 0) ? trunc_k[g] + 1 : g_cut_cnt[g];
       for (int i = 0; i < exp_cnt[g]; i++) begin
@@ -264,7 +268,7 @@ module tb_bpc;
     for (int c = 0; c < MaxClasses; c++) cur[c] = 0;
     for (int i = 0; i < exp_cnt[g] && g_top[g] != 31; i++) begin
       int j = g_cut_base[g] + i;
-      if (mqc_mode) exp_len[j] = seen_len[longint'(j)];
+      if (mqc_mode && !g_hollow[g]) exp_len[j] = seen_len[longint'(j)];
       if (g_prog[g] == 1) begin
         width = $clog2(64 * nb) + 8;
         total = 8 * exp_len[j] + ((exp_len[j] > 0) ? 4 * width : 0);
@@ -570,7 +574,7 @@ module tb_bpc;
           end
         end else if (stub_state[l] == 2) begin
           automatic int g = stub_groups[l][0];
-          if (stub_cut[l] == g_cut_cnt[g]) begin
+          if (stub_cut[l] == g_cut_cnt[g] || g_hollow[g]) begin
             sl_valid[l] <= 1'b0;
             stub_state[l] = 3;
           end else if (!(sl_valid[l] && !mq_len_ready_o[l]) && $urandom % 2 == 0 &&
@@ -598,7 +602,7 @@ module tb_bpc;
         end
         if (mqc_mode && mq_len_valid_i[l] && mq_len_ready_o[l]) begin
           automatic int g = mq_group[l];
-          if (int'(mq_len_i[l].chunk) >= g_cut_cnt[g]) begin
+          if (int'(mq_len_i[l].chunk) >= g_cut_cnt[g] || g_hollow[g]) begin
             fail($sformatf(
                  "lane %0d group %0d: length of chunk %0d past the last cutoff",
                  l,

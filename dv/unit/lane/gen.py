@@ -29,9 +29,9 @@ DECODE_BUDGET = 600_000
 class Case:
 
     def __init__(self, name, bands, ls, lxy, filt='53', lossless=True, progression='resolution',
-                 layers=1, cap=0x010, rows=8, source='segment', batch=1, rate=None):
+                 layers=1, cap=0x010, rows=8, source='segment', batch=1, rate=None, stop=None):
         self.name, self.bands, self.ls, self.lxy = name, bands, ls, lxy
-        self.rate = rate
+        self.rate, self.stop = rate, stop
         self.filter, self.lossless = filt, lossless
         self.progression, self.layers = progression, layers
         self.cap_register, self.rows = cap, rows
@@ -91,6 +91,14 @@ def case_list(rng):
             cases.append(Case('rate2_nb%d_%d' % (bands, index), bands, min(3, legal_levels(bands)),
                               3, '97', False, batch=2, rate=2.0))
 
+    # caps that stop inside chunk 0, on its last bin, and on the last bin of a
+    # later chunk, which is dropped too
+    for stop in ('chunk0_middle', 'chunk0_end', 'chunk_end'):
+        cases += [
+            Case('cap_%s_res' % stop, 8, 3, 2, '97', False, 'resolution', 1, stop=stop),
+            Case('cap_%s_quality' % stop, 8, 3, 2, '97', False, 'quality', 2, stop=stop),
+        ]
+
     # groups that fill the area of a level-3 detail codeword
     cases += [
         Case('area_full_res', 64, 0, 3, source='area'),
@@ -121,6 +129,21 @@ def rate_cap(case, tree, negative, magnitude):
             break
     register = min(0xFFF, -(-16 * bins // (8 * case.rows * case.bands)))
     return model_group.bin_cap(register, case.rows, case.bands)
+
+
+def stop_cap(case, tree, negative, magnitude):
+    """A cap that ends in the middle of chunk 0, on its last bin, or on the last
+    bin of the chunk in the middle of the group."""
+    full = model_group.code_group(tree, negative, magnitude, case.resolution, True)
+    ends = np.cumsum(full.chunk_bins)
+    if case.stop == 'chunk0_middle':
+        return max(1, int(ends[0]) // 2)
+    if case.stop == 'chunk0_end':
+        return int(ends[0])
+    middle = len(ends) // 2
+    while full.chunk_bins[middle] == 0:
+        middle += 1
+    return int(ends[middle])
 
 
 def segment_group(case, seed, rng):
@@ -243,6 +266,8 @@ def generate(out, seed):
         cap = model_group.bin_cap(case.cap_register, case.rows, case.bands)
         if case.rate is not None:
             cap = rate_cap(case, tree, negative, magnitude)
+        if case.stop is not None:
+            cap = stop_cap(case, tree, negative, magnitude)
         layers = case.layers if not case.resolution else 1
         code = model_group.code_group(tree, negative, magnitude, case.resolution, case.lossless,
                                       cap, layers, events=True)
@@ -424,9 +449,13 @@ def check_image(saved, images, label, references):
         count = tree.classes if expected['resolution'] else 1
         problems = []
 
-        # lengths from the table
+        # lengths from the table; the mqc gives none for a hollow group, whose
+        # only word the report stage writes
         lengths = []
         for k in range(len(code.chunks)):
+            if code.hollow and label == 'coder stream':
+                lengths.append(0)
+                continue
             raw = image[expected['table'] + 4 * k:expected['table'] + 4 * k + 4]
             if None in raw:
                 problems.append('length table word %d missing' % k)
@@ -466,17 +495,17 @@ def check_image(saved, images, label, references):
         total = len(code.chunks)
         picks = max(1, min(total, DECODE_BUDGET // max(1, 2 * code.bins)))
         chosen = sorted({total - 1} | {int(round(i * (total - 1) / picks)) for i in range(picks)})
-        limit = None if expected['lossless'] else expected['cap']
         for k in chosen:
             current = [0] * count
             for j in range(k + 1):
                 current[code.chunks[j][2]] = lengths[j]
             prefixes = [stored[cw][:current[cw]] for cw in range(count)]
-            seen = GroupDecoder(tree, code.top, prefixes, expected['resolution'], k,
-                                limit).values()
+            # a hollow group's chunk 0 holds nothing, so it decodes as no chunk
+            last = -1 if code.hollow else k
+            seen = GroupDecoder(tree, code.top, prefixes, expected['resolution'], last).values()
             if (job, k) not in references:
                 references[job, k] = GroupDecoder(tree, code.top, code.codewords,
-                                                  expected['resolution'], k, limit).values()
+                                                  expected['resolution'], last).values()
             model = references[job, k]
             rebuilt += 1
             if not np.array_equal(seen, model):

@@ -4,7 +4,7 @@ module tb_lane;
   import ith_pkg::*;
 
   localparam int unsigned NumCtx = 4;
-  localparam int unsigned MaxJobs = 80;
+  localparam int unsigned MaxJobs = 96;
   localparam int unsigned CoefBeats = 1 << 15;
   localparam int unsigned MaxReports = 3;
   localparam int unsigned ReadLatency = 40;
