@@ -147,12 +147,7 @@ module ith_bpc_report
   logic signed [SumW-1:0] sum_q;
   logic signed [WSumW-1:0] wsum_q;
 
-  // a hollow group's chunk 0 was never cut, so its entries are stale
-  logic [CwLenW-1:0] len_read, old_len;
-  logic [DistW-1:0] dist_read;
-  assign len_read  = hollow_i ? '0 : len_rdata;
-  assign dist_read = hollow_i ? '0 : dist_rdata;
-
+  logic [CwLenW-1:0] old_len;
   logic cw_sel_quality;
   assign cw_sel_quality = (prog_i == PROG_QUAL);
   assign old_len = cur_len_q[cw_sel_quality?'0 : r1_q];
@@ -227,23 +222,28 @@ module ith_bpc_report
       k2_q    <= k1_q;
       last2_q <= last1_q;
       if (v1_q) begin
-        len2_q  <= len_read;
-        dist2_q <= dist_read;
-        diff2_q <= signed'({1'b0, len_read}) - signed'({1'b0, old_len});
-        if ((len_read != '0) && (old_len == '0)) begin
+        len2_q  <= len_rdata;
+        dist2_q <= dist_rdata;
+        diff2_q <= signed'({1'b0, len_rdata}) - signed'({1'b0, old_len});
+        if ((len_rdata != '0) && (old_len == '0)) begin
           wdelta2_q <= signed'(7'(width_i[r1_q]));
-        end else if ((len_read == '0) && (old_len != '0)) begin
+        end else if ((len_rdata == '0) && (old_len != '0)) begin
           wdelta2_q <= -signed'(7'(width_i[r1_q]));
         end else begin
           wdelta2_q <= '0;
         end
-        cur_len_q[cw_sel_quality?'0 : r1_q] <= len_read;
+        cur_len_q[cw_sel_quality?'0 : r1_q] <= len_rdata;
       end
 
       v3_q    <= v2_q;
       k3_q    <= k2_q;
       last3_q <= last2_q;
-      if (v2_q) begin
+      // A hollow group's chunk 0 was never cut, so its entries are stale. They
+      // are dropped here rather than at the RAM outputs, which feed the adders.
+      if (v2_q && hollow_i) begin
+        len3_q  <= '0;
+        dist3_q <= '0;
+      end else if (v2_q) begin
         len3_q  <= len2_q;
         dist3_q <= dist2_q;
         sum_q   <= sum_q + SumW'(diff2_q);
@@ -342,7 +342,7 @@ module ith_bpc_report
   `ITH_ASSERT(cut_fifo_room, cut_push |-> cut_in_ready)
   `ITH_ASSERT(word_fifo_room, word_push |-> word_in_ready)
   `ITH_ASSERT(start_when_idle, start_i |-> (state_q == W_IDLE) || (state_q == W_DONE))
-  `ITH_ASSERT(lengths_grow, v1_q |-> len_read >= old_len)
+  `ITH_ASSERT(lengths_grow, v1_q |-> len_rdata >= old_len)
   `ITH_ASSERT(hollow_only_chunk_zero, start_i && hollow_i |-> !empty_i && (last_chunk_i == '0))
   `ITH_ASSERT(writes_off_read_bank,
               len_valid_i || dist_valid_i |-> state_q != W_CHUNKS || write_bank_i != read_bank_i)
