@@ -322,9 +322,9 @@ two rows takes the row above it, and one above 4.0 bpppb takes 16.0 (0x100).
 budget (bpppb) BIN_CAP   bins a coefficient    fill at the cap
 ============== ========= ===================== ======================
 0.5            0x008     0.5                   99.2% to 100.0%
-1.0            0x00F     0.9375                99.2% to 99.9%
-2.0            0x01F     1.9375                99.1% to 100.0%
-4.0            0x03F     3.9375                98.6% to 100.0%
+1.0            0x00F     0.9375                98.4% to 100.0%
+2.0            0x01F     1.9375                98.2% to 100.0%
+4.0            0x041     4.0625                98.9% to 100.0%
 ============== ========= ===================== ======================
 
 Note that the fill does not grow steadily with the cap above these values.
@@ -332,7 +332,7 @@ It moves between about 97% and 100% as the last steps of the allocation fall,
 so a larger cap gives no more margin on target 3. A cap this close to the
 budget also costs quality, because every group stops near the same bin count
 and the allocation can no longer move rate between groups. For example, at
-1.0 bpppb on a 64 x 64 x 32 cube, MAD rises from 275 at 0x080 to 855 at
+1.0 bpppb on a 64 x 64 x 32 cube, MAD rises from 275 at 0x080 to 853 at
 0x00F.
 
 A lane spends about one cycle a bin and about 64 cycles at the end of every

@@ -15,7 +15,7 @@ GROUP_END = 64
 
 # BIN_CAP (8.4) for each budget in bits a sample, from cap_table() with
 # MARGIN_FILL over SHAPES and SEEDS
-RULE = {0.5: 0x008, 1.0: 0x00F, 2.0: 0x01F, 4.0: 0x03F}
+RULE = {0.5: 0x008, 1.0: 0x00F, 2.0: 0x01F, 4.0: 0x041}
 
 
 def rule_cap(bpppb):

@@ -70,17 +70,15 @@ SEGMENTS count. The top bench matches packets to the model by that number.
 
 The decoder needs the packet alone. The group table gives each group its top
 bitplane, the number of chunks it keeps (per layer in quality order) and its
-portion lengths, so the decoder walks exactly the kept chunks. In lossy mode it
-also counts bins against the group's bin cap, which closes a chunk in the middle.
-A chunk left unfinished by a full coded area is never kept, so it needs no count.
+portion lengths, so the decoder walks exactly the kept chunks. Every kept chunk
+is whole, because neither the bin cap nor a full coded area keeps the chunk it
+stops in, so the decoder never counts bins.
 
 Prefixes decode without extra arguments. A group decodes the classes before its
 first incomplete portion in resolution order, and the layers before its first
 incomplete layer in quality order, so a resolution-order prefix gives a reduced
-resolution and an ROI-tier prefix gives the ROI groups in full. At reduced
-resolution a lossy group leaves out its cut chunk, because the bins of the classes
-it skips cannot be counted, so a chunk closed by the bin cap cannot be told from
-a whole one.
+resolution and an ROI-tier prefix gives the ROI groups in full. The coarser
+classes of a prefix decode exactly as in the whole packet, lossy or not.
 
 ## Testbench files
 
@@ -146,23 +144,24 @@ Bin cap rule (`caps`, the table of BIN_CAP per budget in the interface
 specification). We bisected each case (W x NB 64 x 1, 32 x 4, 16 x 32 and
 32 x 16, seeds 1 to 3) for the cap where its segment first fills 98% of the
 budget, then scanned up from there one step of 1/16 bin at a time until every
-case filled 98%. The fill is not monotonic past the knee: W 64, NB 1 at 1.0
-bpppb, seed 1 fills 99.4% at 0x006 and 97.1% at 0x020, and W 16, NB 32 at
-2.0 bpppb, seed 3 fills 97.9% at every cap from 0x030 up.
+case filled 98%. The fill is not monotonic past the knee: W 16, NB 32 at 4.0
+bpppb, seed 2 fills 97.06% at 0x03F, 98.91% at 0x041, 99.85% at 0x042 and
+99.36% at 0x048, and the same shape at 2.0 bpppb, seed 3 fills 97.95% at every
+cap from 0x030 up.
 
 | bpppb | BIN_CAP | fill over the 12 cases |
 | --- | --- | --- |
-| 0.5 | 0x008 | 98.39% to 99.95% (0x007 gives 97.66%) |
-| 1.0 | 0x00F | 99.00% to 99.90% |
-| 2.0 | 0x01F | 99.12% to 99.98% |
-| 4.0 | 0x03F | 98.58% to 99.99% |
+| 0.5 | 0x008 | 99.22% to 99.95% (0x007 gives 96.88%) |
+| 1.0 | 0x00F | 98.44% to 100.00% |
+| 2.0 | 0x01F | 98.18% to 99.98% |
+| 4.0 | 0x041 | 98.91% to 99.96% |
 
 The cap costs quality. With every group stopped near the same bin count, the
 allocation can no longer move rate between groups: at 1.0 bpppb on the
-64 x 64 x 32 accuracy cube of seed 7, MAD is 855 at 0x00F against 275 at
+64 x 64 x 32 accuracy cube of seed 7, MAD is 853 at 0x00F against 275 at
 0x080, while target 4 holds at both caps against the float64 model at the
-same cap (MAD 855 against 862, RRMSE ratio 1.0025 at 0x00F; seed 8: 848
-against 854, 1.0010; W 64, NB 8, seed 7: 5,660 against 5,655, 1.0002).
+same cap (MAD 853 against 860, RRMSE ratio 1.0022 at 0x00F; seed 8: 1,061
+against 1,070, 1.0013; W 64, NB 8, seed 7: 5,609 against 5,604, 1.0002).
 
 Accuracy (target 4) from `accuracy`, 64 x 64 x 32 cubes, Ls = 4, Lxy = 3,
 1.0 bpppb, resolution order, fixed point against the float64 model:
@@ -207,12 +206,10 @@ expected failure, and target 4 is left as it is.
 
 * The carry path of byteout clears C[27] before taking the next byte, on both
   branches, so B stays a byte.
-* When the stopping bin of a full coded area is the last bin of its chunk, that
-  chunk counts as whole and stays the group's last cutoff.
-* The bins coded after the last cutoff of a full area stay in the codeword and its
-  flush, but no stored length reaches them. The flushed codeword can pass its area
-  by a byte, while the terminated lengths stay inside it.
-* A bin cap of 0 gives a single empty cutoff at chunk 0.
+* The bins coded after the group's last cutoff, on a full area or the bin cap,
+  stay in the codeword and its flush, but no stored length reaches them. The
+  flushed codeword can pass its area by a byte, while the terminated lengths stay
+  inside it.
 * A hull step with no rate increase gets slope bin 511.
 * The layer budgets are `A >> 3`, `A >> 2` and `A >> 1`. Layers apply to quality
   order only.
