@@ -288,10 +288,10 @@ Each codeword has an area in the coded store (``4 n_r + 64`` bytes for class
 ``r`` with ``n_r`` coefficients, and the whole group area of ``256 NB + 64 R``
 bytes for the one codeword of quality order). When the bytes a codeword has
 emitted plus 3 exceed its area, coding stops after that bin, and the group's
-last cutoff is the end of the last whole chunk before it, which is the chunk of
-that bin when the bin ends it and the bin has not reached the cap. The bins
-coded after that cutoff are not part of any portion. The header flags the
-segment as truncated. The cap sets no flag.
+last cutoff is the end of the last whole chunk. That is the chunk of the bin
+when the bin is its last and has not reached the cap, and otherwise the chunk
+before it. The bins coded after that cutoff are not part of any portion. The
+header flags the segment as truncated. The cap sets no flag.
 
 A stop on the cap or a full area that comes before the end of chunk 0 leaves
 the group one cutoff, chunk 0, with nothing in it: its length, rate and
