@@ -4,7 +4,8 @@
 // word for the coded store. The rate in resolution order keeps the latest
 // length of every codeword and updates a running sum, one chunk per clock. The
 // chunk memories hold two groups, so the next group is coded into one bank
-// while the walk reads the other.
+// while the walk reads the other. A hollow group, stopped before the end of
+// chunk 0, reports chunk 0 with length and distortion 0.
 
 module ith_bpc_report
   import ith_pkg::*;
@@ -24,6 +25,7 @@ module ith_bpc_report
     input  logic                          read_bank_i,
     input  logic                          start_i,
     input  logic                          empty_i,
+    input  logic                          hollow_i,
     input  logic    [    ChunkW-1:0]      last_chunk_i,
     input  logic    [    ClassW-1:0]      num_classes_i,
     input  prog_e                         prog_i,
@@ -236,7 +238,12 @@ module ith_bpc_report
       v3_q    <= v2_q;
       k3_q    <= k2_q;
       last3_q <= last2_q;
-      if (v2_q) begin
+      // A hollow group's chunk 0 was never cut, so its entries are stale. They
+      // are dropped here rather than at the RAM outputs, which feed the adders.
+      if (v2_q && hollow_i) begin
+        len3_q  <= '0;
+        dist3_q <= '0;
+      end else if (v2_q) begin
         len3_q  <= len2_q;
         dist3_q <= dist2_q;
         sum_q   <= sum_q + SumW'(diff2_q);
@@ -336,6 +343,7 @@ module ith_bpc_report
   `ITH_ASSERT(word_fifo_room, word_push |-> word_in_ready)
   `ITH_ASSERT(start_when_idle, start_i |-> (state_q == W_IDLE) || (state_q == W_DONE))
   `ITH_ASSERT(lengths_grow, v1_q |-> len_rdata >= old_len)
+  `ITH_ASSERT(hollow_only_chunk_zero, start_i && hollow_i |-> !empty_i && (last_chunk_i == '0))
   `ITH_ASSERT(writes_off_read_bank,
               len_valid_i || dist_valid_i |-> state_q != W_CHUNKS || write_bank_i != read_bank_i)
   `ITH_ASSERT(rate_fits, v3_q |-> sum_q >= 0 && wsum_q >= 0)
