@@ -1002,21 +1002,28 @@ event                            effect on ``T_c``
 ================================ ==============================================
 every clock while ``c`` holds a  ``T_c`` gains ``w_c`` if it is below
 vdwt job                         ``4096 * S``
+every clock while ``c`` holds no ``T_c`` gains ``w_c`` if it is below 0
+vdwt job
 a strip of ``c`` starts          ``T_c`` loses ``C * S`` if it is above
                                  ``-4096 * S``
 reset                            ``T_c`` is 0
 ================================ ==============================================
 
-A context without a job earns nothing, so it cannot save up idle time and then
-hold vdwt for a long burst.
+A context without a job pays off its debt but saves nothing, so it cannot save
+up idle time and then hold vdwt for a long burst. It also does not carry the
+debt of its last strip into its next job. A context that uses less than its
+share therefore finds ``T_c`` at zero or more when a job of one strip arrives,
+as long as the job comes at least ``C * S / w_c`` clocks after its previous
+strip started.
 
 ``S`` here counts every context that is enabled or still holds a vdwt job, so a
 draining context keeps its weight until its last job is done. A context is
 eligible when it has a strip ready to start and ``T_c`` is zero or more.
 Eligible contexts are served round robin from the one after the context served
-last. With every context backlogged each one draws ``w_c / S`` of the vdwt
-cycles, because the buckets fill at ``S`` in total, which is exactly what one
-busy engine spends.
+last, so an eligible context waits for at most one strip of each other
+context, the one being read included. With every context backlogged each one
+draws ``w_c / S`` of the vdwt cycles, because the buckets fill at ``S`` in
+total, which is exactly what one busy engine spends.
 
 In strict-share mode vdwt starts a strip only for an eligible context and
 otherwise stays idle, so a lone context gets ``w_c / S`` of the cycles and no
@@ -1028,6 +1035,13 @@ context can run up by borrowing stays below three full strips.
 For example, with weights 4, 2, 1 and 1 (``S = 8``) and full strips, context 0
 pays 16,384 tokens a strip and earns them back in 4,096 clocks, during which the
 other three contexts run the remaining 2,048 of every 4,096 cycles.
+
+In a second example, a backlogged context of weight 64 with full strips shares
+vdwt with a context of weight 13 (``S = 77``) that sends one segment of W 8 and
+NB 1 every 4,096 clocks. Each such segment is one strip of 512 cycles, which
+costs 39,424 tokens and is earned back in 3,033 clocks, mostly while the
+context waits for its next segment. Each strip therefore starts once the wide
+context's strip being read is done, at most 2,048 cycles after its job arrives.
 
 Archive variant
 ---------------

@@ -1,8 +1,9 @@
 // Strip scheduler of vdwt. Each context holds a token bucket in vdwt cycles
 // times S (the sum of the enabled weights); it earns its weight every cycle
-// while it has a job and pays a strip's cost when the strip starts. A start
-// goes to the next eligible context in round-robin order, or in lending mode to
-// any context with a strip ready when none is eligible.
+// while it has a job, or without a job only while it is in debt, and pays a
+// strip's cost when the strip starts. A start goes to the next eligible context
+// in round-robin order, or in lending mode to any context with a strip ready
+// when none is eligible.
 module ith_vdwt_share #(
     parameter  int unsigned NumCtx  = 4,
     localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1
@@ -77,16 +78,19 @@ module ith_vdwt_share #(
     end
   end
 
-  // A context earns while it holds a job, below the cap, and pays at its
-  // strip's start. A borrowed strip is charged only above the floor.
+  // A context earns below the cap while it holds a job, and pays at its
+  // strip's start. Without a job it earns only back up to zero, so it pays off
+  // its debt while idle but saves nothing. A borrowed strip is charged only
+  // above the floor.
   for (genvar c = 0; c < int'(NumCtx); c++) begin : g_bucket
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         bucket_q[c] <= '0;
       end else begin
+        logic earn;
         logic signed [BucketW-1:0] gain, pay;
-        gain = (active_i[c] && (bucket_q[c] < $signed(cap_q))) ? $signed(BucketW'(weight_i[c])) :
-            '0;
+        earn = active_i[c] ? (bucket_q[c] < $signed(cap_q)) : bucket_q[c][BucketW-1];
+        gain = earn ? $signed(BucketW'(weight_i[c])) : '0;
         pay = (charge1_q && charge1_ctx_q == CtxIdxW'(c) && (bucket_q[c] > -$signed(cap_q))) ?
             $signed(charge_amount_q) : '0;
         bucket_q[c] <= bucket_q[c] + gain - pay;

@@ -84,9 +84,12 @@ def main():
     # Bench checks of a run: 0 results only, 1 rate, 2 small contexts ahead of a
     # wide block, 3 shares of backlogged contexts, 4 a lone context held to its
     # share, 5 a lone context given the idle cycles, 6 the rate of one context's
-    # jobs back to back (appended below). Every context with work is
-    # enabled at weight 1 unless the run names weights. The two-context rate run
-    # lends, so that it measures the engine and not the strict shares.
+    # jobs back to back, 7 the strip start of a context below its share (6 and 7
+    # appended below). Every context with work is enabled at weight 1 unless the
+    # run names weights, and a context of weight 0 is disabled. A context's job
+    # k is offered no earlier than k periods into the run, where its period is
+    # not 0. The two-context rate run lends, so that it measures the engine and
+    # not the strict shares.
     kinds = [0] * 5 + [1, 1, 1, 2]
     lending = [0] * 5 + [0, 0, 1, 0]
     weights = [None] * len(runs)
@@ -119,6 +122,20 @@ def main():
         lending.append(0)
         weights.append(None)
 
+    # A wide stream (2,048 cycles a strip) and a narrow one (512) at the weights
+    # 64 and 13, first with the narrow one sending a job every 4,096 clocks,
+    # below its share (7: its strips must start at once), then both backlogged.
+    wide = (64, 8, 3)
+    narrow = (8, 1, 3)
+    runs += [
+        [wide + (4, 64, 1), narrow + (14, 64, 1), None, None],
+        [wide + (6, 64, 1), narrow + (40, 64, 1), None, None],
+    ]
+    kinds += [7, 3]
+    lending += [0, 0]
+    weights += [[64, 13, 0, 0]] * 2
+    periods = [None] * (len(runs) - 2) + [[0, 4096, 0, 0], None]
+
     with open(os.path.join(args.out, "runs.txt"), "w") as f:
         f.write(f"{len(runs)}\n")
 
@@ -132,15 +149,16 @@ def main():
         epoch = 0
         for ctx in range(NUM_CTX):
             spec = run[ctx]
+            period = periods[ri][ctx] if periods[ri] else 0
             if spec is None:
-                if weights[ri]:
-                    cfg.append(f"{ctx} 0 0 0 {weights[ri][ctx]} 1")
+                if weights[ri] and weights[ri][ctx]:
+                    cfg.append(f"{ctx} 0 0 0 {weights[ri][ctx]} 1 0")
                 else:
-                    cfg.append(f"{ctx} 0 0 0 0 0")
+                    cfg.append(f"{ctx} 0 0 0 0 0 0")
                 continue
             w, nb, lxy, nseg = spec[:4]
             weight = weights[ri][ctx] if weights[ri] else 1
-            cfg.append(f"{ctx} {w // 8 - 1} {nb - 1} {lxy} {weight} 1")
+            cfg.append(f"{ctx} {w // 8 - 1} {nb - 1} {lxy} {weight} 1 {period}")
             w8 = w // 8
             nbb = (nb + 7) // 8
             for s in range(nseg):

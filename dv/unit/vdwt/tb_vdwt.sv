@@ -8,6 +8,10 @@ module tb_vdwt;
 
   localparam int unsigned NumCtx = 4;
   localparam longint Watchdog = 3_000_000;
+  // Clocks from taking a job to its first read request with no strip in
+  // progress: the job register, the two clocks of the charge pipeline and the
+  // reader's three stages and request queue, with room to spare.
+  localparam longint StartSlack = 16;
   localparam logic [31:0] Poison = 32'hDEAD_BEEF;
   // V1 rate of the specification, coefficients a clock
   localparam real V1Rate = 2.0;
@@ -131,6 +135,9 @@ module tb_vdwt;
 
   job_rec_t jobs[NumCtx][$];
   exp_t exps[NumCtx][$];
+  // job k of a context with a period is offered k periods into the run at the
+  // earliest
+  int period[NumCtx];
   logic [31:0] segbuf[longint];
   string dir;
   int seed;
@@ -145,7 +152,7 @@ module tb_vdwt;
   endfunction
 
   task automatic load_run(input int r);
-    int fd, code, n, c, w8m1, nbm1, lxy, wt, en, lend;
+    int fd, code, n, c, w8m1, nbm1, lxy, wt, en, lend, per;
     string tag;
     for (int i = 0; i < int'(NumCtx); i++) begin
       jobs[i].delete();
@@ -157,11 +164,12 @@ module tb_vdwt;
     code = $fscanf(fd, "%d %d", kind, lend);
     lending = lend[0];
     for (int i = 0; i < int'(NumCtx); i++) begin
-      code = $fscanf(fd, "%d %d %d %d %d %d", c, w8m1, nbm1, lxy, wt, en);
-      if (code != 6) $fatal(1, "run%0d.cfg: bad context line", r);
+      code = $fscanf(fd, "%d %d %d %d %d %d %d", c, w8m1, nbm1, lxy, wt, en, per);
+      if (code != 7) $fatal(1, "run%0d.cfg: bad context line", r);
       geom[c] = make_geom(w8m1, nbm1, lxy);
       weight[c] = 8'(wt);
       ctx_enable[c] = en[0];
+      period[c] = per;
     end
     $fclose(fd);
     fd   = $fopen($sformatf("%s/run%0d.jobs", dir, r), "r");
@@ -256,6 +264,13 @@ module tb_vdwt;
   longint play_start;
   longint coefs_done;
 
+  // clocks from taking a job of a context with a period to its first read
+  // request
+  longint taken_at[NumCtx];
+  bit start_wait[NumCtx];
+  longint start_max[NumCtx];
+  int start_late[NumCtx];
+
   // coefficients read from the segment buffer, and the clocks from the first
   // read request to the last
   longint coefs_read, first_read, last_read;
@@ -316,6 +331,27 @@ module tb_vdwt;
       if (jobs[i].size() > 0 && next_job[i] == jobs[i].size()) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // A context whose bucket is zero or more when its job comes waits at most for
+  // one strip of every other context, 8 Hc P cycles each, before its own starts.
+  function automatic longint start_bound(input int c);
+    longint bound;
+    bound = StartSlack;
+    for (int j = 0; j < int'(NumCtx); j++) begin
+      int strip, bands;
+      if (j == c || jobs[j].size() == 0) continue;
+      bands = int'(geom[j].nb_m1) + 1;
+      if (bands > 8) bands = 8;
+      strip = 0;
+      foreach (jobs[j][k]) begin
+        int cost;
+        cost = 8 * ((jobs[j][k].lines + 7) / 8 * 8) * ((bands + 1) / 2);
+        if (cost > strip) strip = cost;
+      end
+      bound += strip;
+    end
+    return bound;
   endfunction
 
   task automatic fail(input string msg);
@@ -407,6 +443,8 @@ module tb_vdwt;
     // jobs
     if (job_valid && job_ready) begin
       if (first_job < 0) first_job = cycle;
+      taken_at[cur]   = cycle;
+      start_wait[cur] = 1'b1;
       next_job[cur]++;
       cur = -1;
     end
@@ -416,7 +454,8 @@ module tb_vdwt;
       // jobs of a context wait for the done of the one before, as sched sends
       // them, except in the back-to-back runs
       for (int i = 0; i < int'(NumCtx); i++) begin
-        if (next_job[i] < jobs[i].size() && (next_job[i] == done_cnt[i] || kind == 6)) begin
+        if (next_job[i] < jobs[i].size() && (next_job[i] == done_cnt[i] || kind == 6) &&
+            cycle - play_start >= longint'(next_job[i]) * period[i]) begin
           cand.push_back(i);
         end
       end
@@ -439,6 +478,20 @@ module tb_vdwt;
       end
       if (first_read < 0) first_read = cycle;
       last_read = cycle;
+      if (start_wait[rd_req.ctx]) begin
+        int c;
+        longint wait_clocks, bound;
+        c = int'(rd_req.ctx);
+        wait_clocks = cycle - taken_at[c];
+        bound = start_bound(c);
+        start_wait[c] = 1'b0;
+        if (wait_clocks > start_max[c]) start_max[c] = wait_clocks;
+        if (period[c] != 0 && wait_clocks > bound) begin
+          $display("ctx %0d job %0d: first read %0d clocks after the job was taken, bound %0d", c,
+                   next_job[c] - 1, wait_clocks, bound);
+          start_late[c]++;
+        end
+      end
       coefs_read += longint'(rd_req.beats_m1 + 1) * job_bands(int'(rd_req.ctx));
       if (rd_req.store != STORE_SEGBUF) fail("read of a store other than STORE_SEGBUF");
       if (rd_req.offset % ((int'(rd_req.beats_m1) + 1) * 32) != 0) begin
@@ -564,8 +617,11 @@ module tb_vdwt;
     first_job = -1;
     play_start = cycle;
     for (int i = 0; i < int'(NumCtx); i++) begin
-      ctx_done_at[i]  = 0;
+      ctx_done_at[i] = 0;
       share_cycles[i] = 0;
+      start_wait[i] = 1'b0;
+      start_max[i] = 0;
+      start_late[i] = 0;
     end
     window_start = -1;
     window_end = -1;
@@ -617,7 +673,9 @@ module tb_vdwt;
 
   // Shares are checked against w / S of the enabled contexts, within 5% of
   // the share. A lone context is held to its share in strict mode and must get
-  // nine tenths of the window in lending mode.
+  // nine tenths of the window in lending mode. Beside a context that sends a
+  // job a period, a backlogged context must still draw its share of the window,
+  // and every strip of the periodic context must start within its bound.
   task automatic check_share(input int r);
     int sum_w;
     longint total, span;
@@ -650,6 +708,29 @@ module tb_vdwt;
       end
       if (kind == 5 && seen < 0.9) begin
         fail($sformatf("run %0d: lone ctx %0d drew %0.4f in lending mode", r, i, seen));
+      end
+      if (kind == 7 && period[i] == 0 && (seen > want * 1.05 || seen < want * 0.95)) begin
+        fail($sformatf(
+             "run %0d: backlogged ctx %0d share %0.4f, not within 5%% of %0.4f", r, i, seen, want));
+      end
+    end
+    if (kind != 7) return;
+    for (int i = 0; i < int'(NumCtx); i++) begin
+      longint bound;
+      if (period[i] == 0 || jobs[i].size() == 0) continue;
+      bound = start_bound(i);
+      $display(
+          "run %0d: ctx %0d, %0d jobs every %0d clocks, first read at most %0d clocks after taking a job, bound %0d",
+          r, i, jobs[i].size(), period[i], start_max[i], bound);
+      if (start_late[i] != 0) begin
+        fail($sformatf(
+             "run %0d: ctx %0d: %0d of %0d strips started later than %0d clocks",
+             r,
+             i,
+             start_late[i],
+             jobs[i].size(),
+             bound
+             ));
       end
     end
   endtask
