@@ -997,17 +997,15 @@ rows it makes vdwt transform and cannot take more than its share that way.
 Each context has a token bucket ``T_c`` in vdwt cycles scaled by ``S``, so that
 no divider is needed. The buckets work as follows:
 
-================================ ==============================================
-event                            effect on ``T_c``
-================================ ==============================================
-every clock while ``c`` holds a  ``T_c`` gains ``w_c`` if it is below
-vdwt job                         ``4096 * S``
-every clock while ``c`` holds no ``T_c`` gains ``w_c`` if it is below 0
-vdwt job
-a strip of ``c`` starts          ``T_c`` loses ``C * S`` if it is above
-                                 ``-4096 * S``
-reset                            ``T_c`` is 0
-================================ ==============================================
+=================================== ========================================
+event                               effect on ``T_c``
+=================================== ========================================
+a clock in which ``c`` holds a job  gains ``w_c`` if it is below ``4096 * S``
+a clock in which ``c`` holds no job gains ``w_c`` if it is below 0
+a strip of ``c`` starts             loses ``C * S`` if it is above
+                                    ``-4096 * S``
+reset                               set to 0
+=================================== ========================================
 
 A context without a job pays off its debt but saves nothing, so it cannot save
 up idle time and then hold vdwt for a long burst. It also does not carry the
@@ -1036,7 +1034,7 @@ For example, with weights 4, 2, 1 and 1 (``S = 8``) and full strips, context 0
 pays 16,384 tokens a strip and earns them back in 4,096 clocks, during which the
 other three contexts run the remaining 2,048 of every 4,096 cycles.
 
-In a second example, a backlogged context of weight 64 with full strips shares
+As a second example, a backlogged context of weight 64 with full strips shares
 vdwt with a context of weight 13 (``S = 77``) that sends one segment of W 8 and
 NB 1 every 4,096 clocks. Each such segment is one strip of 512 cycles, which
 costs 39,424 tokens and is earned back in 3,033 clocks, mostly while the
