@@ -91,6 +91,16 @@ start of segment while a segment is open      the open one is closed as partial 
 (early SOS)                                   complete line (dropout), a new one opens
 ============================================= ==============================================
 
+A free segment slot is a slot of the context's segment buffer (it has two)
+that no segment holds, together with a free record of the scheduler, which
+keeps four a context. A segment takes its buffer slot at its first beat and
+gives it back once vdwt's last read of the segment has returned, which is before
+vdwt's coefficient writes are answered. It holds its record from its first beat
+until its packet is written, so a context has at most four segments between
+its input and its ring. For example, a segment whose transform waits for a
+coding slot keeps its buffer slot all that time, and two such segments leave
+no free slot for the next one.
+
 Every segment that opens takes the next segment number of its context, also
 one that is dropped whole for want of a free slot. A lost segment thus leaves a
 gap in the numbers of the context's packets, and its OVERRUN entry carries the

@@ -265,6 +265,7 @@ module ith_core
   vdwt_job_t vdwt_job;
   logic vdwt_done_valid, vdwt_done_ready;
   vdwt_done_t vdwt_done;
+  logic [NumCtx-1:0] vdwt_read_done;
 
   logic prep_job_valid, prep_job_ready;
   lane_job_t             prep_job;
@@ -438,6 +439,7 @@ module ith_core
       .vdwt_done_valid_i  (vdwt_done_valid),
       .vdwt_done_ready_o  (vdwt_done_ready),
       .vdwt_done_i        (vdwt_done),
+      .vdwt_read_done_i   (vdwt_read_done),
       .prep_job_valid_o   (prep_job_valid),
       .prep_job_ready_i   (prep_job_ready),
       .prep_job_o         (prep_job),
@@ -585,6 +587,7 @@ module ith_core
       .done_valid_o   (vdwt_done_valid),
       .done_ready_i   (vdwt_done_ready),
       .done_o         (vdwt_done),
+      .read_done_o    (vdwt_read_done),
       .rd_req_valid_o (rd_req_valid[RC_VDWT]),
       .rd_req_ready_i (rd_req_ready[RC_VDWT]),
       .rd_req_o       (rd_req[RC_VDWT]),

@@ -53,12 +53,13 @@ module ith_sched
     input  seg_flushed_t                         seg_flushed_i,
 
     // vertical transform
-    output logic       vdwt_job_valid_o,
-    input  logic       vdwt_job_ready_i,
-    output vdwt_job_t  vdwt_job_o,
-    input  logic       vdwt_done_valid_i,
-    output logic       vdwt_done_ready_o,
-    input  vdwt_done_t vdwt_done_i,
+    output logic                    vdwt_job_valid_o,
+    input  logic                    vdwt_job_ready_i,
+    output vdwt_job_t               vdwt_job_o,
+    input  logic                    vdwt_done_valid_i,
+    output logic                    vdwt_done_ready_o,
+    input  vdwt_done_t              vdwt_done_i,
+    input  logic       [NumCtx-1:0] vdwt_read_done_i,
 
     // lanes
     output logic                      prep_job_valid_o,
@@ -188,6 +189,7 @@ module ith_sched
       .vdwt_done_valid_i  (vdwt_done_valid_i),
       .vdwt_done_ready_o  (vdwt_done_ready_o),
       .vdwt_done_i        (vdwt_done_i),
+      .vdwt_read_done_i   (vdwt_read_done_i),
       .code_ready_i       (code_ready),
       .code_done_i        (code_done),
       .slot_coded_i       (slot_coded),

@@ -1,8 +1,9 @@
 // Segment lifecycle. Each context keeps a ring of four segment records that
 // move, in order, through reception, the vertical transform, coding,
 // allocation and packing, each stage with its own head pointer. A segment
-// holds one of two segment-buffer slots until vdwt has read it, and one of two
-// coding slots until its packet is written. vdwt band-block jobs are handed
+// holds one of two segment-buffer slots from its open until the last read of
+// its last band block has returned to vdwt, and one of two coding slots from
+// its transform start until its packet is written. vdwt band-block jobs are handed
 // out here, round robin over the contexts' transform heads. A segment whose
 // lanes reported coded-area stops gets the truncated flag and one
 // CODED_AREA_FULL entry once all its groups are in, and its pack job waits
@@ -41,12 +42,13 @@ module ith_sched_seg
     input  seg_flushed_t                         seg_flushed_i,
 
     // vertical transform
-    output logic       vdwt_job_valid_o,
-    input  logic       vdwt_job_ready_i,
-    output vdwt_job_t  vdwt_job_o,
-    input  logic       vdwt_done_valid_i,
-    output logic       vdwt_done_ready_o,
-    input  vdwt_done_t vdwt_done_i,
+    output logic                    vdwt_job_valid_o,
+    input  logic                    vdwt_job_ready_i,
+    output vdwt_job_t               vdwt_job_o,
+    input  logic                    vdwt_done_valid_i,
+    output logic                    vdwt_done_ready_o,
+    input  vdwt_done_t              vdwt_done_i,
+    input  logic       [NumCtx-1:0] vdwt_read_done_i,
 
     // coding and allocation
     input  logic         [NumCtx-1:0]      code_ready_i,
@@ -80,9 +82,9 @@ module ith_sched_seg
     output logic     [NumCtx-1:0]              ctx_empty_o,
 
     // coded-area stops
-    output logic                  area_valid_o,
-    input  logic                  area_ready_i,
-    output err_evt_t              area_o
+    output logic     area_valid_o,
+    input  logic     area_ready_i,
+    output err_evt_t area_o
 );
 
   `include "ith_assert.svh"
@@ -154,13 +156,15 @@ module ith_sched_seg
   // Head progress
   // ---------------------------------------------------------------------------
 
-  logic [NumCtx-1:0] xform_start, xform_finish, code_start, code_finish, alloc_finish;
+  logic [NumCtx-1:0] xform_start, xform_finish, xform_read, code_start, code_finish, alloc_finish;
   logic [NumCtx-1:0] pack_finish, empty_skip, code_skip;
 
   // transform progress of each context's xform head
   logic [NumCtx-1:0][BandBlkW:0] blk_next_q, blk_done_q;
   logic [NumCtx-1:0] vdwt_busy_q;
   logic [NumCtx-1:0][BandBlkW:0] band_blocks;
+  // segment-buffer slot of the xform head already given back
+  logic [NumCtx-1:0] buf_free_q;
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
@@ -176,6 +180,12 @@ module ith_sched_seg
       xform_start[c] = (xrec.stage == SEG_FLUSHED) && (xrec.lines != '0) && (code_busy_q[c] != 2'b11);
       empty_skip[c] = (xrec.stage == SEG_FLUSHED) && (xrec.lines == '0);
       xform_finish[c] = (xrec.stage == SEG_XFORM) && (blk_done_q[c] == band_blocks[c]);
+      // The last band block is in vdwt and its reads have all returned, so we
+      // give the segment-buffer slot back before vdwt's writes are answered.
+      // The flag is read only while the block's job is counted as busy here,
+      // because vdwt raises it for the job it holds.
+      xform_read[c] = (xrec.stage == SEG_XFORM) && !buf_free_q[c] && vdwt_busy_q[c] &&
+          (blk_next_q[c] == band_blocks[c]) && vdwt_read_done_i[c] && !xform_finish[c];
       code_start[c] = (crec.stage == SEG_XFORMED) && (crec.lines != '0) && code_ready_i[c];
       code_skip[c] = (crec.stage == SEG_XFORMED) && (crec.lines == '0);
       code_finish[c] = (crec.stage == SEG_CODE) && code_done_i[c];
@@ -251,7 +261,8 @@ module ith_sched_seg
         seg_rec_t rec;
         rec = rec_q[c][r];
         hit_segbuf[c][r] = mark[c].segbuf[rec.buf_slot] &&
-            (rec.stage inside {SEG_RECV, SEG_CLOSED, SEG_FLUSHED, SEG_XFORM});
+            (rec.stage inside {SEG_RECV, SEG_CLOSED, SEG_FLUSHED} ||
+             (rec.stage == SEG_XFORM && !buf_free_q[c]));
         hit_code[c][r] = mark[c].code[rec.code_slot] && rec.has_code_slot &&
             (rec.stage inside {SEG_XFORM, SEG_XFORMED, SEG_CODE, SEG_CODE_WAIT, SEG_ALLOC,
                                SEG_PACK_READY, SEG_PACKING});
@@ -280,6 +291,7 @@ module ith_sched_seg
       code_ptr_q <= '0;
       pack_ptr_q <= '0;
       buf_busy_q <= '0;
+      buf_free_q <= '0;
       code_busy_q <= '0;
       area_count_q <= '0;
       area_wait_q <= '0;
@@ -341,9 +353,14 @@ module ith_sched_seg
           buf_busy_q[c][rec_q[c][xform_ptr_q[c]].buf_slot] <= 1'b0;
           xform_ptr_q[c] <= xform_ptr_q[c] + 1'b1;
         end
+        if (xform_read[c]) begin
+          buf_busy_q[c][rec_q[c][xform_ptr_q[c]].buf_slot] <= 1'b0;
+          buf_free_q[c] <= 1'b1;
+        end
         if (xform_finish[c]) begin
           rec_q[c][xform_ptr_q[c]].stage <= SEG_XFORMED;
-          buf_busy_q[c][rec_q[c][xform_ptr_q[c]].buf_slot] <= 1'b0;
+          if (!buf_free_q[c]) buf_busy_q[c][rec_q[c][xform_ptr_q[c]].buf_slot] <= 1'b0;
+          buf_free_q[c]  <= 1'b0;
           xform_ptr_q[c] <= xform_ptr_q[c] + 1'b1;
         end
 

@@ -27,6 +27,7 @@ module ith_vdwt
     output logic                          done_valid_o,
     input  logic                          done_ready_i,
     output vdwt_done_t                    done_o,
+    output logic        [NumCtx-1:0]      read_done_o,
     output logic                          rd_req_valid_o,
     input  logic                          rd_req_ready_i,
     output mem_req_t                      rd_req_o,
@@ -159,7 +160,7 @@ module ith_vdwt
   logic [NumCtx-1:0][5:0] units_q;
   logic [NumCtx-1:0] can_start;
   logic [CtxIdxW-1:0] pick;
-  logic rd_busy, start;
+  logic rd_busy, rd_idle, start;
 
   // a slot holds at most its older column and one newer one
   for (genvar c = 0; c < int'(NumCtx); c++) begin : g_can
@@ -208,6 +209,7 @@ module ith_vdwt
       .seg_slot_i     (seg_slot_q),
       .ctx_i          (ctx_q),
       .busy_o         (rd_busy),
+      .idle_o         (rd_idle),
       .rd_req_valid_o (rd_req_valid_o),
       .rd_req_ready_i (rd_req_ready_i),
       .rd_req_o       (rd_req_o),
@@ -220,6 +222,12 @@ module ith_vdwt
       .data_o         (data_head),
       .data_pop_i     (data_pop)
   );
+
+  // Every strip of the job started and every beat the reader asked for
+  // returned, so ingest may refill the segment-buffer slot.
+  for (genvar c = 0; c < int'(NumCtx); c++) begin : g_read_done
+    assign read_done_o[c] = active_q[c] && (next_gc_q[c] == w8_q[c]) && rd_idle;
+  end
 
   // ---------------------------------------------------------------------------
   // V1

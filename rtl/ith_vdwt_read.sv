@@ -25,6 +25,7 @@ module ith_vdwt_read
     input  logic       [ NumCtx-1:0][SlotW-1:0] seg_slot_i,
     input  logic       [ NumCtx-1:0][ CtxW-1:0] ctx_i,
     output logic                                busy_o,
+    output logic                                idle_o,
     output logic                                rd_req_valid_o,
     input  logic                                rd_req_ready_i,
     output mem_req_t                            rd_req_o,
@@ -233,6 +234,7 @@ module ith_vdwt_read
   );
 
   assign busy_o = rd_active_q;
+  assign idle_o = !rd_active_q && (rd_outstanding_q == '0);
 
   `ITH_ASSERT(start_idle, start_i |-> !rd_active_q)
   `ITH_ASSERT(rd_fifos_room, rd_pipe_q[2] |-> rq_in_ready && tag_in_ready)

@@ -14,6 +14,9 @@
 // logged before its pack job, and no other segment either. The lanes report
 // their cutoffs to rda before their results to sched, as the real ones do
 // while the store drains, and rda must be able to start a segment in between.
+// A segment-buffer slot comes back when vdwt's reads of the segment's last
+// band block have returned, and no segment may open in a slot with reads
+// still out; some must open in a slot given back before vdwt was done.
 // Bursts answered with an error are marked now and then on a segment-buffer
 // slot during reception and on a coding slot at a lane result, and once on
 // staging as context 1 halts: exactly the segments holding those slots, and
@@ -71,6 +74,7 @@ module tb_sched;
   logic vdwt_job_valid, vdwt_job_ready, vdwt_done_valid, vdwt_done_ready;
   vdwt_job_t  vdwt_job;
   vdwt_done_t vdwt_done;
+  logic [NumCtx-1:0] vdwt_read_done;
   logic prep_job_valid, prep_job_ready;
   lane_job_t prep_job;
   logic [NumLanes-1:0] bank_free;
@@ -145,6 +149,7 @@ module tb_sched;
       .vdwt_done_valid_i(vdwt_done_valid),
       .vdwt_done_ready_o(vdwt_done_ready),
       .vdwt_done_i(vdwt_done),
+      .vdwt_read_done_i(vdwt_read_done),
       .prep_job_valid_o(prep_job_valid),
       .prep_job_ready_i(prep_job_ready),
       .prep_job_o(prep_job),
@@ -418,13 +423,33 @@ module tb_sched;
   vdwt_done_t vdwt_pending[$];
   longint vdwt_due[$];
   int blocks_seen[NumCtx];
+  // The reads of a job return 10 to 50 clocks after it starts, and its done
+  // comes 60 to 120 clocks after it starts; the read flag stays up in between.
+  // A segment-buffer slot whose reads are still out must never be opened.
+  bit job_live[NumCtx];
+  longint read_due[NumCtx];
+  bit reads_out[NumCtx][2];
+  bit reads_back[NumCtx][2];
+  int early_opens;
 
   always @(posedge clk) begin
     vdwt_done_valid <= 1'b0;
     if (!rst_n) begin
       vdwt_pending.delete();
       vdwt_due.delete();
+      vdwt_read_done <= '0;
+      for (int c = 0; c < NumCtx; c++) begin
+        job_live[c] = 1'b0;
+        reads_out[c] = '{0, 0};
+        reads_back[c] = '{0, 0};
+      end
     end else begin
+      if (seg_open_valid && seg_open_ready) begin
+        if (reads_out[seg_open.ctx][seg_open.slot])
+          fail($sformatf("context %0d opened segment %0d in buffer slot %0d with vdwt reads out",
+                         seg_open.ctx, seg_open.seg_num, seg_open.slot));
+        if (reads_back[seg_open.ctx][seg_open.slot]) early_opens++;
+      end
       if (vdwt_job_valid && vdwt_job_ready) begin
         vdwt_done_t d;
         if (vdwt_job.lines == '0) fail("vdwt job for an empty segment");
@@ -435,10 +460,25 @@ module tb_sched;
         d.last_blk = vdwt_job.last_blk;
         vdwt_pending.push_back(d);
         vdwt_due.push_back(cycle + 60 + $urandom_range(0, 60));
+        job_live[vdwt_job.ctx] = 1'b1;
+        read_due[vdwt_job.ctx] = cycle + 10 + $urandom_range(0, 40);
+        reads_out[vdwt_job.ctx][vdwt_job.seg_slot] = 1'b1;
+      end
+      for (int c = 0; c < NumCtx; c++) begin
+        if (job_live[c] && read_due[c] <= cycle && !vdwt_read_done[c]) begin
+          vdwt_read_done[c] <= 1'b1;
+          reads_out[c] = '{0, 0};
+          if (dut.u_seg.blk_next_q[c] == dut.u_seg.band_blocks[c])
+            reads_back[c][dut.u_seg.rec_q[c][dut.u_seg.xform_ptr_q[c]].buf_slot] = 1'b1;
+        end
       end
       if (vdwt_pending.size() > 0 && vdwt_due[0] <= cycle) begin
         vdwt_done_valid <= 1'b1;
-        vdwt_done <= vdwt_pending.pop_front();
+        vdwt_done <= vdwt_pending[0];
+        job_live[vdwt_pending[0].ctx] = 1'b0;
+        vdwt_read_done[vdwt_pending[0].ctx] <= 1'b0;
+        reads_back[vdwt_pending[0].ctx] = '{0, 0};
+        void'(vdwt_pending.pop_front());
         void'(vdwt_due.pop_front());
       end
     end
@@ -1445,6 +1485,10 @@ module tb_sched;
         fail("the open in flight at the disable of context 1 got no packet");
       $display("late open: context 1 packed segment %0d after its disable", first_seg);
     end
+
+    $display("buffer slots: %0d segments opened in a slot whose reads were back before vdwt was done",
+             early_opens);
+    if (early_opens == 0) fail("no segment opened in a slot given back at its last vdwt read");
 
     $display("error marks: %0d on segment-buffer slots, %0d on coding slots, %0d packets flagged",
              segbuf_marks, lane_marks, flagged_packets);
