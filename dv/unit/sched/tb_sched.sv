@@ -423,8 +423,8 @@ module tb_sched;
   vdwt_done_t vdwt_pending[$];
   longint vdwt_due[$];
   int blocks_seen[NumCtx];
-  // The reads of a job return 10 to 50 clocks after it starts, and its done
-  // comes 60 to 120 clocks after it starts; the read flag stays up in between.
+  // The reads of a job are back halfway between its start and its done, which
+  // comes 60 to 120 clocks after the start; the read flag stays up in between.
   // A segment-buffer slot whose reads are still out must never be opened.
   bit job_live[NumCtx];
   longint read_due[NumCtx];
@@ -439,8 +439,8 @@ module tb_sched;
       vdwt_due.delete();
       vdwt_read_done <= '0;
       for (int c = 0; c < NumCtx; c++) begin
-        job_live[c] = 1'b0;
-        reads_out[c] = '{0, 0};
+        job_live[c]   = 1'b0;
+        reads_out[c]  = '{0, 0};
         reads_back[c] = '{0, 0};
       end
     end else begin
@@ -461,7 +461,7 @@ module tb_sched;
         vdwt_pending.push_back(d);
         vdwt_due.push_back(cycle + 60 + $urandom_range(0, 60));
         job_live[vdwt_job.ctx] = 1'b1;
-        read_due[vdwt_job.ctx] = cycle + 10 + $urandom_range(0, 40);
+        read_due[vdwt_job.ctx] = (cycle + vdwt_due[$]) / 2;
         reads_out[vdwt_job.ctx][vdwt_job.seg_slot] = 1'b1;
       end
       for (int c = 0; c < NumCtx; c++) begin
@@ -1487,7 +1487,7 @@ module tb_sched;
     end
 
     $display("buffer slots: %0d segments opened in a slot whose reads were back before vdwt was done",
-             early_opens);
+        early_opens);
     if (early_opens == 0) fail("no segment opened in a slot given back at its last vdwt read");
 
     $display("error marks: %0d on segment-buffer slots, %0d on coding slots, %0d packets flagged",
