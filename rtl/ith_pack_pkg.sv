@@ -10,10 +10,15 @@ package ith_pack_pkg;
   localparam int unsigned SpanBytesW = 6;
   localparam int unsigned MaxTops = MaxBitplanes;
   localparam int unsigned WordsPerBeat = AxiDataW / 32;
-  localparam int unsigned LenBeats = 32;
-  localparam int unsigned DataBeats = 32;
-  localparam int unsigned CreditW = 6;
-  localparam int unsigned CachedLens = MaxLayers;
+  // Read buffers hold more beats than a memory round trip delivers at one
+  // beat a cycle, so the credits never stop a burst while memory keeps up.
+  localparam int unsigned LenBeats = 64;
+  localparam int unsigned DataBeats = 128;
+  localparam int unsigned CreditW = 8;
+  // length store: the words of the sizing pass, one after another
+  localparam int unsigned LenSlots = MaxGroups * MaxLayers;
+  localparam int unsigned LenAddrW = $clog2(LenSlots);
+  localparam int unsigned LenRowWords = LenSlots / (SegLines / 8);
 
   // per-group record kept between the two passes
   typedef struct packed {
@@ -22,6 +27,7 @@ package ith_pack_pkg;
     logic [MaxLayers-1:0][ChunkW-1:0] cut_count;
     logic [ChunkW-1:0]                base_chunk;
     logic [ClassW-1:0]                cut_class;
+    logic [LenAddrW-1:0]              len_base;
   } group_rec_t;
 
   typedef enum logic [1:0] {

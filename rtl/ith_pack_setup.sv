@@ -57,6 +57,8 @@ module ith_pack_setup
   logic [AreaW-1:0] offset_q;
 
   logic [ClassW-1:0] classes;
+  logic [13:0] row_words;
+  assign row_words = (14'(param_q.w8_m1) + 14'd1) * 14'(param_q.classes);
   logic [LsW:0] ls_plus;
   assign ls_plus = {1'b0, geom_i.ls} + 1'b1;
 
@@ -125,7 +127,6 @@ module ith_pack_setup
         offset_q <= '0;
         param_q <= '0;
         param_q.prog <= geom_i.prog;
-        param_q.cached <= (geom_i.prog == PROG_QUAL) || (classes <= ClassW'(CachedLens));
         param_q.layers_m1 <= (geom_i.prog == PROG_QUAL) ? cfg_i.layers_m1 : '0;
         param_q.classes <= classes;
         param_q.w8_m1 <= geom_i.w8_m1;
@@ -142,9 +143,13 @@ module ith_pack_setup
         // slot layout, one add a cycle: the length table holds 26 R + 1
         // words and is rounded up to 256 bytes
         unique case (step_q)
-          StepW'(0):
-          table_words_q <= 16'({param_q.classes, 4'b0}) + 16'({param_q.classes, 3'b0}) +
-              16'({param_q.classes, 1'b0}) + 16'd1;
+          StepW'(0): begin
+            table_words_q <= 16'({param_q.classes, 4'b0}) + 16'({param_q.classes, 3'b0}) +
+                16'({param_q.classes, 1'b0}) + 16'd1;
+            // A group row of at most four layers always fits the length store.
+            param_q.cached <= (param_q.prog == PROG_QUAL) ||
+                (row_words <= 14'(LenRowWords));
+          end
           StepW'(1): table_bytes_q <= ({table_words_q, 2'b0} + 18'd255) & ~18'd255;
           StepW'(2):
           param_q.table_offset <= OffsetW'({bands_q, 8'b0}) + OffsetW'({param_q.classes, 6'b0});

@@ -49,6 +49,8 @@ module ith_pack_stream
   `include "ith_assert.svh"
 
   localparam int unsigned ItemDepth = 32;
+  // every portion holds at least one beat of the data buffer, and one more
+  // waits for room
   localparam int unsigned PortionDepth = DataBeats + 1;
 
   // ---------------------------------------------------------------------------
@@ -57,8 +59,8 @@ module ith_pack_stream
 
   logic walk_busy;
   logic len_we;
-  logic [GroupW-1:0] len_waddr;
-  logic [CachedLens-1:0][CwLenW-1:0] len_wdata;
+  logic [LenAddrW-1:0] len_waddr;
+  logic [CwLenW-1:0] len_wdata;
   logic walk_item_valid, walk_item_ready;
   item_t walk_item;
   logic fetch_req_valid, fetch_req_ready;
@@ -276,9 +278,9 @@ module ith_pack_stream
   );
 
   // portions wait here until the aligner has taken their bytes
-  logic [$clog2(PortionDepth+1)-1:0] portion_count;
+  logic [$clog2(PortionDepth+3)-1:0] portion_count;
 
-  ith_fifo #(
+  ith_fifo_ram #(
       .Width($bits(portion_t)),
       .Depth(PortionDepth)
   ) u_portions (

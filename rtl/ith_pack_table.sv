@@ -1,7 +1,7 @@
 // Group table fields. For each table item we turn the group record and its
 // length words into the fields of the group table, one field a cycle. In the
 // sizing pass the fields are only counted (table bits, fixed bits and portion
-// bytes) and the lengths of small groups are kept for the walker; in the
+// bytes) and every length word goes to the walker's length store; in the
 // writing pass the fields go to the bit packer, and a final field flushes it.
 
 module ith_pack_table
@@ -33,10 +33,10 @@ module ith_pack_table
     input  logic   field_ready_i,
     output field_t field_o,
 
-    // lengths kept for the writing pass when they fit
-    output logic                              len_we_o,
-    output logic [    GroupW-1:0]             len_waddr_o,
-    output logic [CachedLens-1:0][CwLenW-1:0] len_wdata_o,
+    // length words kept for the writing pass when they fit
+    output logic                len_we_o,
+    output logic [LenAddrW-1:0] len_waddr_o,
+    output logic [  CwLenW-1:0] len_wdata_o,
 
     output logic        done_o,
     output logic [31:0] table_bits_o,
@@ -62,7 +62,7 @@ module ith_pack_table
   logic [MaxLayers-1:0][CwLenW-1:0] layer_len_q;
   logic [31:0] table_bits_q, fixed_bits_q, portion_bytes_q;
   logic done_q;
-  logic [GroupW-1:0] group_q;
+  logic [LenAddrW:0] len_addr_q;
 
   logic is_table;
   assign is_table = item_valid_i && (item_i.kind == ITEM_TABLE);
@@ -160,7 +160,7 @@ module ith_pack_table
       fixed_bits_q <= '0;
       portion_bytes_q <= '0;
       done_q <= 1'b0;
-      group_q <= '0;
+      len_addr_q <= '0;
     end else begin
       done_q <= 1'b0;
       if (take) begin
@@ -171,7 +171,7 @@ module ith_pack_table
         T_IDLE: begin
           if (start_i) begin
             state_q <= T_TOP;
-            group_q <= '0;
+            len_addr_q <= '0;
             table_bits_q <= '0;
             fixed_bits_q <= '0;
             portion_bytes_q <= '0;
@@ -196,7 +196,7 @@ module ith_pack_table
         T_RES: begin
           if (take) begin
             index_q <= index_q + 1'b1;
-            for (int l = 0; l < int'(CachedLens); l++) begin
+            for (int l = 0; l < int'(MaxLayers); l++) begin
               if (index_q == ClassW'(l)) layer_len_q[l] <= word_i;
             end
             portion_bytes_q <= portion_bytes_q + 32'(word_i);
@@ -232,23 +232,16 @@ module ith_pack_table
         end
         default: state_q <= T_IDLE;
       endcase
-      if (group_end) begin
-        state_q <= after_group;
-        group_q <= group_q + 1'b1;
-      end
+      if (group_end) state_q <= after_group;
+      if (len_we_o) len_addr_q <= len_addr_q + 1'b1;
     end
   end
 
-  always_comb begin
-    len_wdata_o = layer_len_q;
-    if (state_q == T_RES) begin
-      for (int l = 0; l < int'(CachedLens); l++) begin
-        if (index_q == ClassW'(l)) len_wdata_o[l] = word_i;
-      end
-    end
-  end
-  assign len_we_o = group_end && !writing_i && param_i.cached;
-  assign len_waddr_o = group_q;
+  // every word of the sizing pass, in the order the walker asked for them
+  assign len_we_o = !writing_i && param_i.cached &&
+      (((state_q == T_RES) && take) || ((state_q == T_QLOAD) && word_valid_i));
+  assign len_waddr_o = len_addr_q[LenAddrW-1:0];
+  assign len_wdata_o = word_i;
 
   assign done_o = done_q;
   assign table_bits_o = table_bits_q;
@@ -258,5 +251,6 @@ module ith_pack_table
   `ITH_ASSERT_HANDSHAKE(field, field_valid_o, field_ready_i, field_o)
   `ITH_ASSERT(words_only_for_table_items, word_ready_o |-> is_table)
   `ITH_ASSERT(no_start_while_busy, start_i |-> state_q == T_IDLE)
+  `ITH_ASSERT(length_store_fits, len_we_o |-> !len_addr_q[LenAddrW])
 
 endmodule

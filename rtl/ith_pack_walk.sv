@@ -3,8 +3,9 @@
 // the record in a RAM and asks for the length words of the group table. In the
 // writing pass it replays the table from the RAM, then walks the portions tier
 // by tier, class or layer, group by group. Each item goes out with its length
-// requests: table reads, or the lengths kept from the sizing pass when they
-// fit (quality order, or at most four classes).
+// requests: table reads, or the words of the sizing pass from the length
+// store when a group row of them fits, so the writing pass then reads only
+// portion data.
 
 module ith_pack_walk
   import ith_pkg::*;
@@ -27,9 +28,9 @@ module ith_pack_walk
     input  alloc_t alloc_i,
     // verilator lint_on UNUSEDSIGNAL
 
-    input logic                              len_we_i,
-    input logic [    GroupW-1:0]             len_waddr_i,
-    input logic [CachedLens-1:0][CwLenW-1:0] len_wdata_i,
+    input logic                len_we_i,
+    input logic [LenAddrW-1:0] len_waddr_i,
+    input logic [  CwLenW-1:0] len_wdata_i,
 
     output logic  item_valid_o,
     input  logic  item_ready_i,
@@ -56,7 +57,8 @@ module ith_pack_walk
     W_RAMRD = 4'd5,
     W_ITEM  = 4'd6,
     W_REQ   = 4'd7,
-    W_END   = 4'd8
+    W_END   = 4'd8,
+    W_CACHE = 4'd9
   } walk_state_e;
 
   // Job constants, copied at the start of the sizing pass so that the setup
@@ -73,10 +75,8 @@ module ith_pack_walk
   logic [GroupW:0] group_q;
   logic [GroupW:0] groups_q;
   logic last_group_q;
-  // RAM addresses, copies of the group index that drive the RAMs alone. The
-  // lengths are read in the writing pass only, so their copy moves only then.
+  // record RAM address, a copy of the group index that drives the RAM alone
   logic [GroupW-1:0] ram_addr_q;
-  logic [GroupW-1:0] len_addr_q;
   logic store_q;
   logic [2:0] row_q;
   logic [7:0] col_q;
@@ -97,6 +97,13 @@ module ith_pack_walk
   fetch_req_t [MaxReqs-1:0] reqs_q;
   logic [2:0] req_count_q;
   logic [1:0] req_index_q;
+
+  // length store: the next group's first word in the sizing pass, the run
+  // being sent in the writing pass
+  logic [LenAddrW-1:0] len_next_q;
+  logic [LenAddrW-1:0] cache_addr_q;
+  logic [ClassW-1:0] cache_left_q;
+  logic cache_zero_q;
 
   // record RAM
   logic ram_we, ram_re;
@@ -119,20 +126,22 @@ module ith_pack_walk
 
   assign ram_rdata = group_rec_t'(ram_rdata_raw);
 
-  // lengths of the sizing pass, read with the record
-  logic [CachedLens-1:0][CwLenW-1:0] lens_rdata, lens_q;
+  // length words of the sizing pass
+  logic cache_re;
+  logic [LenAddrW-1:0] cache_raddr;
+  logic [CwLenW-1:0] cache_rdata;
 
   ith_ram_1r1w #(
-      .Depth(MaxGroups),
-      .Width(CachedLens * CwLenW)
+      .Depth(LenSlots),
+      .Width(CwLenW)
   ) u_lengths (
       .clk_i  (clk_i),
       .we_i   (len_we_i),
       .waddr_i(len_waddr_i),
       .wdata_i(len_wdata_i),
-      .re_i   (ram_re),
-      .raddr_i(len_addr_q),
-      .rdata_o(lens_rdata)
+      .re_i   (cache_re),
+      .raddr_i(cache_raddr),
+      .rdata_o(cache_rdata)
   );
   assign ram_raddr = ram_addr_q;
 
@@ -162,19 +171,12 @@ module ith_pack_walk
   assign resolution = (param_q.prog == PROG_RES);
   assign classes_chunk = ChunkW'(param_q.classes);
 
-  logic [CwLenW-1:0] len_cur, len_prev;
-  assign len_cur  = lens_rdata[index_q[1:0]];
-  assign len_prev = (index_q[1:0] == 2'd0) ? '0 : lens_rdata[index_q[1:0]-2'd1];
-
   always_comb begin
     layer_count = ram_rdata.cut_count[index_q[1:0]];
     layer_prev = (index_q[1:0] == 2'd0) ? '0 : ram_rdata.cut_count[index_q[1:0]-2'd1];
     portion_keep = 1'b0;
     portion_chunk = '0;
-    if (param_q.cached) begin
-      portion_keep = (ram_rdata.top != TopEmpty) &&
-          (resolution ? (len_cur != '0) : (len_cur > len_prev));
-    end else if (ram_rdata.top != TopEmpty) begin
+    if (ram_rdata.top != TopEmpty) begin
       if (resolution) begin
         if (ram_rdata.cut_count[0] != '0) begin
           if (index_q <= ram_rdata.cut_class) begin
@@ -197,6 +199,32 @@ module ith_pack_walk
   logic [2:0] req_count;
   assign table_base = base_q + param_q.table_offset;
 
+  // Runs of the length store. A group keeps one word per class or layer, and
+  // a layer portion takes the layer before it too, or a zero for the first.
+  logic cache_mode;
+  logic [ClassW-1:0] group_words;
+  logic [ClassW-1:0] cache_count;
+  logic [LenAddrW-1:0] cache_first;
+  logic cache_zero;
+  assign cache_mode = param_q.cached && writing_q;
+  assign group_words = resolution ? param_q.classes : ClassW'(param_q.layers_m1) + 1'b1;
+
+  always_comb begin
+    cache_count = '0;
+    cache_first = rec_q.len_base;
+    cache_zero  = 1'b0;
+    if (!portions_q) begin
+      if (rec_q.top != TopEmpty) cache_count = group_words;
+    end else if (resolution) begin
+      cache_count = ClassW'(1);
+      cache_first = rec_q.len_base + LenAddrW'(index_q);
+    end else begin
+      cache_count = ClassW'(2);
+      cache_zero  = (index_q == '0);
+      if (index_q != '0) cache_first = rec_q.len_base + LenAddrW'(index_q) - 1'b1;
+    end
+  end
+
   always_comb begin
     logic [ClassW-1:0] upper;
     reqs = '0;
@@ -205,22 +233,9 @@ module ith_pack_walk
       reqs[i].table_offset = table_base;
     end
     upper = param_q.classes - ClassW'(2) - rec_q.cut_class;
-    if (param_q.cached && writing_q) begin
-      // lengths from the sizing pass
-      for (int i = 0; i < int'(MaxReqs); i++) begin
-        reqs[i].literal = 1'b1;
-        reqs[i].value   = lens_q[i];
-      end
-      if (!portions_q) begin
-        if (rec_q.top != TopEmpty) begin
-          req_count = resolution ? 3'(param_q.classes) : 3'(param_q.layers_m1) + 3'd1;
-        end
-      end else begin
-        reqs[0].value = resolution ? lens_q[index_q[1:0]] :
-            ((index_q[1:0] == 2'd0) ? '0 : lens_q[index_q[1:0]-2'd1]);
-        reqs[1].value = lens_q[index_q[1:0]];
-        req_count = resolution ? 3'd1 : 3'd2;
-      end
+    if (cache_mode) begin
+      // the length store's run stands for the requests
+      req_count = (cache_count != '0) ? 3'd1 : 3'd0;
     end else if (!portions_q) begin
       if (rec_q.top == TopEmpty) begin
         req_count = '0;
@@ -275,6 +290,7 @@ module ith_pack_walk
       W_RAMRD: advance = portions_q && !portion_keep;
       W_ITEM:  advance = item_ready_i && (req_count == '0);
       W_REQ:   advance = req_ready_i && (3'(req_index_q) + 3'd1 == req_count_q);
+      W_CACHE: advance = req_ready_i && (cache_left_q == '0);
       default: advance = 1'b0;
     endcase
   end
@@ -290,7 +306,6 @@ module ith_pack_walk
       groups_q <= '0;
       last_group_q <= 1'b0;
       ram_addr_q <= '0;
-      len_addr_q <= '0;
       store_q <= 1'b0;
       param_q <= '0;
       divisor_q <= '0;
@@ -299,7 +314,6 @@ module ith_pack_walk
       base_q <= '0;
       last_q <= 1'b0;
       rec_q <= '0;
-      lens_q <= '0;
       cut_q <= '0;
       rem_q <= '0;
       bit_q <= '0;
@@ -308,6 +322,10 @@ module ith_pack_walk
       reqs_q <= '0;
       req_count_q <= '0;
       req_index_q <= '0;
+      len_next_q <= '0;
+      cache_addr_q <= '0;
+      cache_left_q <= '0;
+      cache_zero_q <= 1'b0;
     end else begin
       store_q <= 1'b0;
       unique case (state_q)
@@ -325,11 +343,11 @@ module ith_pack_walk
             writing_q  <= 1'b0;
             groups_q   <= '0;
             ram_addr_q <= '0;
+            len_next_q <= '0;
             state_q    <= W_TAKE;
           end else if (start_write_i) begin
             writing_q  <= 1'b1;
             ram_addr_q <= '0;
-            len_addr_q <= '0;
             state_q    <= W_SCAN;
           end
         end
@@ -365,6 +383,8 @@ module ith_pack_walk
           rec_q.cut_width <= (32'(rec_q.top) >= MaxTops) ? '0 : param_q.cut_width[rec_q.top];
           rec_q.cut_class <= ClassW'(rem_q);
           rec_q.base_chunk <= cut_q - rem_q;
+          rec_q.len_base <= len_next_q;
+          if (rec_q.top != TopEmpty) len_next_q <= len_next_q + LenAddrW'(group_words);
           groups_q <= group_q + 1'b1;
           store_q <= 1'b1;
           state_q <= W_ITEM;
@@ -376,7 +396,6 @@ module ith_pack_walk
 
         W_RAMRD: begin
           rec_q   <= ram_rdata;
-          lens_q  <= lens_rdata;
           chunk_q <= resolution ? portion_chunk : layer_count;
           prev_q  <= layer_prev;
           last_q  <= at_last_group;
@@ -388,12 +407,23 @@ module ith_pack_walk
             reqs_q <= reqs;
             req_count_q <= req_count;
             req_index_q <= '0;
-            if (req_count != '0) state_q <= W_REQ;
+            cache_addr_q <= cache_first + 1'b1;
+            cache_left_q <= cache_count - 1'b1;
+            cache_zero_q <= cache_zero;
+            if (req_count != '0) state_q <= cache_mode ? W_CACHE : W_REQ;
           end
         end
 
         W_REQ: begin
           if (req_ready_i) req_index_q <= req_index_q + 1'b1;
+        end
+
+        W_CACHE: begin
+          if (req_ready_i && cache_left_q != '0) begin
+            cache_left_q <= cache_left_q - 1'b1;
+            cache_zero_q <= 1'b0;
+            if (!cache_zero_q) cache_addr_q <= cache_addr_q + 1'b1;
+          end
         end
 
         W_END: begin
@@ -412,7 +442,6 @@ module ith_pack_walk
         end else if (!at_last_group) begin
           group_q <= group_q + 1'b1;
           ram_addr_q <= group_q[GroupW-1:0] + 1'b1;
-          len_addr_q <= group_q[GroupW-1:0] + 1'b1;
           last_group_q <= (group_q + (GroupW + 1)'(2) == groups_q);
           base_q <= base_q + param_q.stride;
           if (col_q == param_q.w8_m1) begin
@@ -425,7 +454,6 @@ module ith_pack_walk
         end else begin
           group_q <= '0;
           ram_addr_q <= '0;
-          len_addr_q <= '0;
           last_group_q <= (groups_q == (GroupW + 1)'(1));
           base_q <= '0;
           row_q <= '0;
@@ -461,8 +489,21 @@ module ith_pack_walk
   end
   assign item_valid_o = (state_q == W_ITEM) || (state_q == W_END);
 
-  assign req_valid_o = (state_q == W_REQ);
-  assign req_o = reqs_q[req_index_q];
+  // A run is read one word ahead: the first word when the item goes out,
+  // each next one as a word is taken. The zero of a first layer needs no read.
+  assign cache_re = ((state_q == W_ITEM) && item_ready_i && cache_mode && cache_count != '0) ||
+      ((state_q == W_CACHE) && req_ready_i && cache_left_q != '0 && !cache_zero_q);
+  assign cache_raddr = (state_q == W_ITEM) ? cache_first : cache_addr_q;
+
+  always_comb begin
+    req_o = reqs_q[req_index_q];
+    if (state_q == W_CACHE) begin
+      req_o = '0;
+      req_o.literal = 1'b1;
+      req_o.value = cache_zero_q ? '0 : cache_rdata;
+    end
+  end
+  assign req_valid_o = (state_q == W_REQ) || (state_q == W_CACHE);
 
   assign busy_o = (state_q != W_IDLE);
 
@@ -471,8 +512,13 @@ module ith_pack_walk
   `ITH_ASSERT(alloc_in_group_order,
               alloc_valid_i && alloc_ready_o |-> alloc_i.group == group_q[GroupW-1:0])
   `ITH_ASSERT(groups_in_range, group_q <= (GroupW + 1)'(MaxGroups))
-  `ITH_ASSERT(read_address_of_group,
-              state_q == W_SCAN |-> ram_addr_q == group_q[GroupW-1:0] && len_addr_q == ram_addr_q)
+  `ITH_ASSERT(read_address_of_group, state_q == W_SCAN |-> ram_addr_q == group_q[GroupW-1:0])
+  // the sizing pass never places a group's words past the length store
+  `ITH_ASSERT(
+      length_store_fits,
+      store_q && param_q.cached && rec_q.top != TopEmpty |-> 32'(rec_q.len_base) + 32'(group_words) <= LenSlots)
+  `ITH_ASSERT(length_run_inside,
+              state_q == W_CACHE && resolution |-> cache_left_q < group_words && !cache_zero_q)
   `ITH_ASSERT(write_address_of_group, store_q |-> ram_addr_q == group_q[GroupW-1:0])
   `ITH_ASSERT(last_group_flag,
               writing_q && state_q != W_IDLE |-> last_group_q == (group_q + 1'b1 == groups_q))
