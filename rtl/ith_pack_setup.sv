@@ -147,8 +147,7 @@ module ith_pack_setup
             table_words_q <= 16'({param_q.classes, 4'b0}) + 16'({param_q.classes, 3'b0}) +
                 16'({param_q.classes, 1'b0}) + 16'd1;
             // A group row of at most four layers always fits the length store.
-            param_q.cached <= (param_q.prog == PROG_QUAL) ||
-                (row_words <= 14'(LenRowWords));
+            param_q.cached <= (param_q.prog == PROG_QUAL) || (row_words <= 14'(LenRowWords));
           end
           StepW'(1): table_bytes_q <= ({table_words_q, 2'b0} + 18'd255) & ~18'd255;
           StepW'(2):

@@ -27,8 +27,8 @@ module ith_pack_stream
     output logic [31:0] fixed_bits_o,
     output logic [31:0] portion_bytes_o,
 
-    input  logic [ CtxW-1:0] ctx_i,
-    input  logic [SlotW-1:0] slot_i,
+    input logic [ CtxW-1:0] ctx_i,
+    input logic [SlotW-1:0] slot_i,
 
     output logic       rd_req_valid_o,
     input  logic       rd_req_ready_i,

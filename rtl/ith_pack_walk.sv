@@ -206,7 +206,7 @@ module ith_pack_walk
   logic [ClassW-1:0] cache_count;
   logic [LenAddrW-1:0] cache_first;
   logic cache_zero;
-  assign cache_mode = param_q.cached && writing_q;
+  assign cache_mode  = param_q.cached && writing_q;
   assign group_words = resolution ? param_q.classes : ClassW'(param_q.layers_m1) + 1'b1;
 
   always_comb begin
@@ -380,14 +380,14 @@ module ith_pack_walk
         end
 
         W_STORE: begin
-          rec_q.cut_width <= (32'(rec_q.top) >= MaxTops) ? '0 : param_q.cut_width[rec_q.top];
-          rec_q.cut_class <= ClassW'(rem_q);
+          rec_q.cut_width  <= (32'(rec_q.top) >= MaxTops) ? '0 : param_q.cut_width[rec_q.top];
+          rec_q.cut_class  <= ClassW'(rem_q);
           rec_q.base_chunk <= cut_q - rem_q;
-          rec_q.len_base <= len_next_q;
+          rec_q.len_base   <= len_next_q;
           if (rec_q.top != TopEmpty) len_next_q <= len_next_q + LenAddrW'(group_words);
           groups_q <= group_q + 1'b1;
-          store_q <= 1'b1;
-          state_q <= W_ITEM;
+          store_q  <= 1'b1;
+          state_q  <= W_ITEM;
         end
 
         W_SCAN: begin

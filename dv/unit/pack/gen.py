@@ -417,6 +417,9 @@ def main():
     # the archive run, +test=archive
     import gen_archive
     gen_archive.write(args.out, args.seed)
+    # the throughput run, +test=throughput
+    import gen_throughput
+    gen_throughput.write(args.out, args.seed)
 
 
 if __name__ == '__main__':

@@ -5,7 +5,9 @@
 // leaves one ring unread until the other context has finished. With
 // +test=drain contexts 2 and 3 drain throughout and their rings are never read
 // (that of context 3 starts full): each of their packets is written if it
-// fits, else dropped with its entries.
+// fits, else dropped with its entries. With +test=throughput memory answers
+// every read in 100 to 115 cycles and never stalls, and each job must finish
+// within its write beats plus RoundTrips round trips of 115 cycles.
 
 module tb_pack;
   import ith_pkg::*;
@@ -23,6 +25,11 @@ module tb_pack;
   localparam int unsigned FStride = 30, FTable = 31;
   // contexts of the ring-room run, as in gen.py
   localparam int RoomStalled = 2, RoomFlowing = 1;
+  // Throughput bound: one round trip for the length reads of the sizing
+  // pass, one for the first portion data, one for the B response of the
+  // last ring write, and one for the job's own steps.
+  localparam int unsigned RoundTrips = 4;
+  localparam int unsigned RoundTrip = 115;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -53,6 +60,7 @@ module tb_pack;
   string test;
   logic room_test;
   logic drain_test;
+  logic perf_test;
 
   `include "tb_pack_records.svh"
 
@@ -63,13 +71,15 @@ module tb_pack;
     if (!$value$plusargs("test=%s", test)) test = "";
     room_test  = (test == "ring_room");
     drain_test = (test == "drain");
-    if (test != "" && !room_test && !drain_test) fail({"unknown test ", test});
-    fd = $fopen({dir, room_test ? "/jobs_room.txt" : "/jobs.txt"}, "r");
-    if (fd == 0) fail("cannot open jobs.txt");
+    perf_test  = (test == "throughput");
+    if (test != "" && !room_test && !drain_test && !perf_test) fail({"unknown test ", test});
+    fd = $fopen({dir, room_test ? "/jobs_room.txt" : perf_test ? "/jobs_throughput.txt" :
+                 "/jobs.txt"}, "r");
+    if (fd == 0) fail("cannot open the job file");
     r = $fscanf(fd, "%d %d %d", num_jobs, n_coded, n_expect);
     if (n_coded > int'(MaxCoded) || n_expect > int'(MaxExpect)) fail("vectors too large");
     for (int c = 0; c < int'(NumCtx); c++) r = $fscanf(fd, "%h", ring_size[c]);
-    load_rest(fd, "", n_coded, n_expect);
+    load_rest(fd, perf_test ? "_throughput" : "", n_coded, n_expect);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -268,6 +278,8 @@ module tb_pack;
   int stalled_written = 0;
 
   int pads_seen = 0, drops_seen = 0;
+  // read bursts of the current job, and jobs over the throughput bound
+  int perf_bursts = 0, perf_over = 0;
   longint unsigned full_cycles = 0, full_groups = 0, full_bytes = 0, job_wait = 0;
   logic debug;
   initial debug = $test$plusargs("debug");
@@ -314,7 +326,7 @@ module tb_pack;
     // pass of one packet (resolution order, 20 classes, so the lengths are
     // read again), so that it reads back shorter (even seeds) or longer (odd
     // seeds) than it was sized.
-    error_job = room_test ? -1 : num_jobs / 2;
+    error_job = (room_test || perf_test) ? -1 : num_jobs / 2;
     error_armed = 1'b1;
     error_burst = 1'b0;
     writes_started = 1'b0;
@@ -326,9 +338,9 @@ module tb_pack;
     if (drain_test) ring_read[3] = 32;
     // one reset while a packet is written, one at a random point of a job
     // no rst_ni in the drain run, so that the undrained rings fill up
-    reset_job[0] = (room_test || drain_test) ? -1 : num_jobs / 3;
+    reset_job[0] = (room_test || drain_test || perf_test) ? -1 : num_jobs / 3;
     reset_delay[0] = -1;
-    reset_job[1] = (room_test || drain_test) ? -1 : (2 * num_jobs) / 3;
+    reset_job[1] = (room_test || drain_test || perf_test) ? -1 : (2 * num_jobs) / 3;
     reset_delay[1] = 20 + int'(urand(3000));
     reset_at = 0;
 
@@ -408,7 +420,9 @@ module tb_pack;
         r.offset = rd_req_q.offset;
         r.beats = rd_req_q.beats_m1 + 1;
         r.sent = 0;
-        r.due = cycle + 100 + longint'(urand(30));
+        r.due = cycle + (perf_test ? RoundTrip - 15 + longint'(urand(16)) :
+                         100 + longint'(urand(30)));
+        perf_bursts++;
         reads.push_back(r);
       end
 
@@ -474,7 +488,8 @@ module tb_pack;
           fail("write last flag misplaced");
         if (writes[0].sent == writes[0].beats) begin
           void'(writes.pop_front());
-          b_due.push_back(cycle + 10 + longint'(urand(100)));
+          b_due.push_back(cycle + (perf_test ? RoundTrip - 15 + longint'(urand(16)) :
+                                   10 + longint'(urand(100))));
         end
         if (resets_done < 2 && j == reset_job[resets_done] && reset_delay[resets_done] < 0 &&
             reset_at == 0)
@@ -531,6 +546,17 @@ module tb_pack;
           full_groups += jobs[j][FGroups];
           full_bytes += jobs[j][FBytes];
         end
+        if (perf_test) begin
+          longint unsigned taken, bound;
+          taken = cycle - job_start;
+          bound = longint'(jobs[j][FExpectBeats]) + RoundTrips * RoundTrip;
+          $display(
+              "throughput job %0d: W %0d NB %0d %s, %0d groups, %0d bytes, %0d write beats, %0d read bursts, %0d cycles from accept to done, bound %0d",
+              j, 8 * jobs[j][FW8], jobs[j][FNb], jobs[j][FProg] != 0 ? "quality" : "resolution",
+              jobs[j][FGroups], jobs[j][FBytes], jobs[j][FExpectBeats], perf_bursts, taken, bound);
+          if (taken > bound) perf_over++;
+          perf_bursts = 0;
+        end
         if (room_test && int'(jobs[j][FCtx]) == RoomFlowing && stalled_held) flowed_while_held++;
         if (room_test && int'(jobs[j][FCtx]) == RoomStalled && stalled) stalled_written++;
         jobs_done++;
@@ -582,6 +608,7 @@ module tb_pack;
           read_due[c] = cycle +
               (urand(3) == 0 || c == 2 ? 1000 + longint'(urand(8000)) : longint'(urand(200)));
           if (room_test) read_due[c] = cycle + longint'(urand(200));
+          if (perf_test) read_due[c] = cycle;
           if (room_test && c == RoomStalled && stalled) read_due[c] = '1;
           if (ctx_draining[c]) read_due[c] = '1;
         end
@@ -657,26 +684,27 @@ module tb_pack;
           if (read_pending[RoomStalled]) read_due[RoomStalled] = cycle;
         end
       end
-      if (!room_test && !job_valid && next_job < num_jobs && cur_job < 0 && (urand(
-              4
-          ) == 0 || just_released)) begin
+      if (!room_test && !job_valid && next_job < num_jobs && cur_job < 0 &&
+          (urand(4) == 0 || just_released || perf_test)) begin
         job_valid = 1'b1;
         job = job_record(next_job);
       end
-      if (!room_test && !job_valid && next_job < num_jobs && cur_job >= 0 && urand(8) == 0) begin
+      if (!room_test && !perf_test && !job_valid && next_job < num_jobs && cur_job >= 0 &&
+          urand(8) == 0) begin
         // the next job may wait at the port while this one is packed
         job_valid = 1'b1;
         job = job_record(next_job);
       end
-      if (!alloc_valid && cur_job >= 0 && alloc_next < alloc_end && urand(3) != 0) begin
+      if (!alloc_valid && cur_job >= 0 && alloc_next < alloc_end && (perf_test || urand(3) != 0))
+      begin
         alloc_valid = 1'b1;
         alloc = alloc_record(alloc_next);
       end
 
       just_released = 1'b0;
-      rd_req_ready  = urand(4) != 0;
+      rd_req_ready  = perf_test || urand(4) != 0;
       rd_data_valid = 1'b0;
-      if (reads.size() != 0 && cycle >= reads[0].due && urand(10) != 0) begin
+      if (reads.size() != 0 && cycle >= reads[0].due && (perf_test || urand(10) != 0)) begin
         int j;
         int unsigned beat;
         j = cur_job;
@@ -702,22 +730,31 @@ module tb_pack;
         end
       end
 
-      wr_req_ready = urand(4) != 0;
-      wr_data_ready = writes.size() != 0 && urand(5) != 0;
+      wr_req_ready = perf_test || urand(4) != 0;
+      wr_data_ready = writes.size() != 0 && (perf_test || urand(5) != 0);
       wr_done = 1'b0;
       if (b_due.size() != 0 && cycle >= b_due[0]) begin
         wr_done = 1'b1;
         void'(b_due.pop_front());
         b_outstanding--;
       end
-      done_ready = urand(3) != 0;
-      err_ready  = urand(3) != 0;
+      done_ready = perf_test || urand(3) != 0;
+      err_ready  = perf_test || urand(3) != 0;
 
       if (room_test && jobs_done == num_jobs && cur_job < 0 && !job_valid) begin
         $display("jobs %0d, ring bytes checked %0d, waits inside pack %0d", jobs_done,
                  ring_bytes_checked, waits_seen);
         $display("TEST PASSED");
         $finish;
+      end
+      if (perf_test && next_job == num_jobs && cur_job < 0 && !job_valid) begin
+        if (perf_over != 0) begin
+          fail($sformatf("%0d of %0d jobs took longer than their write beats and %0d round trips",
+                         perf_over, jobs_done, RoundTrips));
+        end else begin
+          $display("TEST PASSED");
+          $finish;
+        end
       end
       if (!room_test && next_job == num_jobs && cur_job < 0 && !job_valid) begin
         if (waits_seen == 0 && !drain_test) fail("no packet ever waited for ring space");
