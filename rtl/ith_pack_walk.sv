@@ -143,7 +143,6 @@ module ith_pack_walk
       .raddr_i(cache_raddr),
       .rdata_o(cache_rdata)
   );
-  assign ram_raddr = ram_addr_q;
 
   // division step
   logic [ChunkW-1:0] rem_next;
@@ -160,7 +159,13 @@ module ith_pack_walk
   assign selected = !portions_q || (tier_q ? !in_roi : in_roi);
   // A group that is skipped is read anyway, which keeps the tier decision off
   // the RAM enables. Only the read of a selected group is used.
-  assign ram_re = (state_q == W_SCAN);
+  // The writing pass reads the next record as an item's requests finish, so
+  // the next group is decided in the cycle after.
+  logic read_ahead;
+  logic [GroupW-1:0] next_addr;
+  assign next_addr = last_group_q ? '0 : ram_addr_q + 1'b1;
+  assign ram_re = (state_q == W_SCAN) || read_ahead;
+  assign ram_raddr = read_ahead ? next_addr : ram_addr_q;
 
   // portion decision on the record read back
   logic resolution;
@@ -287,13 +292,15 @@ module ith_pack_walk
     advance = 1'b0;
     unique case (state_q)
       W_SCAN:  advance = !selected;
-      W_RAMRD: advance = portions_q && !portion_keep;
+      W_RAMRD: advance = !selected || (portions_q && !portion_keep);
       W_ITEM:  advance = item_ready_i && (req_count == '0);
       W_REQ:   advance = req_ready_i && (3'(req_index_q) + 3'd1 == req_count_q);
       W_CACHE: advance = req_ready_i && (cache_left_q == '0);
       default: advance = 1'b0;
     endcase
   end
+  assign read_ahead = advance && writing_q &&
+      ((state_q == W_ITEM) || (state_q == W_REQ) || (state_q == W_CACHE));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -365,7 +372,8 @@ module ith_pack_walk
             divisor_q <= (ChunkW + 5)'(param_q.classes) << 4;
             bit_q <= 3'd4;
             last_q <= alloc_i.last;
-            state_q <= W_MOD;
+            // only resolution order uses the cut class
+            state_q <= resolution ? W_MOD : W_STORE;
           end
         end
 
@@ -399,7 +407,7 @@ module ith_pack_walk
           chunk_q <= resolution ? portion_chunk : layer_count;
           prev_q  <= layer_prev;
           last_q  <= at_last_group;
-          if (!portions_q || portion_keep) state_q <= W_ITEM;
+          if (selected && (!portions_q || portion_keep)) state_q <= W_ITEM;
         end
 
         W_ITEM: begin
@@ -450,7 +458,7 @@ module ith_pack_walk
           end else begin
             col_q <= col_q + 1'b1;
           end
-          state_q <= W_SCAN;
+          state_q <= read_ahead ? W_RAMRD : W_SCAN;
         end else begin
           group_q <= '0;
           ram_addr_q <= '0;
@@ -458,7 +466,7 @@ module ith_pack_walk
           base_q <= '0;
           row_q <= '0;
           col_q <= '0;
-          state_q <= W_SCAN;
+          state_q <= read_ahead ? W_RAMRD : W_SCAN;
           if (!portions_q) begin
             portions_q <= 1'b1;
             index_q <= '0;
@@ -513,6 +521,9 @@ module ith_pack_walk
               alloc_valid_i && alloc_ready_o |-> alloc_i.group == group_q[GroupW-1:0])
   `ITH_ASSERT(groups_in_range, group_q <= (GroupW + 1)'(MaxGroups))
   `ITH_ASSERT(read_address_of_group, state_q == W_SCAN |-> ram_addr_q == group_q[GroupW-1:0])
+  `ITH_ASSERT(
+      read_ahead_of_next_group,
+      read_ahead |-> ram_addr_q == group_q[GroupW-1:0] && next_addr == (at_last_group ? '0 : group_q[GroupW-1:0] + 1'b1))
   // the sizing pass never places a group's words past the length store
   `ITH_ASSERT(
       length_store_fits,

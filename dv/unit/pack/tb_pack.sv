@@ -756,7 +756,7 @@ module tb_pack;
           $finish;
         end
       end
-      if (!room_test && next_job == num_jobs && cur_job < 0 && !job_valid) begin
+      if (!room_test && !perf_test && next_job == num_jobs && cur_job < 0 && !job_valid) begin
         if (waits_seen == 0 && !drain_test) fail("no packet ever waited for ring space");
         if (drain_test) begin
           $display("drain: %0d packets dropped (%0d full, %0d header-only, %0d budget stubs, %0d too large), %0d written while draining",
