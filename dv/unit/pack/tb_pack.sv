@@ -280,6 +280,7 @@ module tb_pack;
   int pads_seen = 0, drops_seen = 0;
   // read bursts of the current job, and jobs over the throughput bound
   int perf_bursts = 0, perf_over = 0;
+  string perf_misses = "";
   longint unsigned full_cycles = 0, full_groups = 0, full_bytes = 0, job_wait = 0;
   logic debug;
   initial debug = $test$plusargs("debug");
@@ -554,7 +555,10 @@ module tb_pack;
               "throughput job %0d: W %0d NB %0d %s, %0d groups, %0d bytes, %0d write beats, %0d read bursts, %0d cycles from accept to done, bound %0d",
               j, 8 * jobs[j][FW8], jobs[j][FNb], jobs[j][FProg] != 0 ? "quality" : "resolution",
               jobs[j][FGroups], jobs[j][FBytes], jobs[j][FExpectBeats], perf_bursts, taken, bound);
-          if (taken > bound) perf_over++;
+          if (taken > bound) begin
+            perf_over++;
+            perf_misses = {perf_misses, $sformatf(" job %0d %0d > %0d", j, taken, bound)};
+          end
           perf_bursts = 0;
         end
         if (room_test && int'(jobs[j][FCtx]) == RoomFlowing && stalled_held) flowed_while_held++;
@@ -749,8 +753,8 @@ module tb_pack;
       end
       if (perf_test && next_job == num_jobs && cur_job < 0 && !job_valid) begin
         if (perf_over != 0) begin
-          fail($sformatf("%0d of %0d jobs took longer than their write beats and %0d round trips",
-                         perf_over, jobs_done, RoundTrips));
+          fail($sformatf("%0d of %0d jobs took longer than their write beats and %0d round trips:%s",
+                         perf_over, jobs_done, RoundTrips, perf_misses));
         end else begin
           $display("TEST PASSED");
           $finish;
