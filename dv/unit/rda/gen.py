@@ -139,12 +139,14 @@ def deep_group(rng, k_max):
     return {"empty": False, "top": int(rng.integers(0, 26)), "cuts": cuts[:k_max]}
 
 
-def model_groups(seed, width, bands, ls):
-    """Cutoffs of one 9/7 segment at 2.0 bpppb as the reference model codes them."""
+def model_groups(seed, width, bands, ls, lxy=3, lossless=False, bpppb=2.0, bin_cap=0x080):
+    """Cutoffs of one segment as the reference model codes them, 9/7 at bpppb or
+    5/3 lossless."""
     from ith_model import cube, segment, packet as pk
     data = cube.generate(seed, 64, width, bands)
-    config = pk.Config(width=width, bands=bands, ls=ls, lxy=3, filter='97', lossless=False,
-                       budget=int(2.0 * 64 * width * bands / 8), bin_cap=0x080)
+    budget = 64 * width * bands * 4 if lossless else int(bpppb * 64 * width * bands / 8)
+    config = pk.Config(width=width, bands=bands, ls=ls, lxy=lxy, filter='53' if lossless else '97',
+                       lossless=lossless, budget=budget, bin_cap=bin_cap)
     codes = segment.encode_segment(data[:64], config).codes
     groups = []
     for code in codes:
@@ -155,6 +157,12 @@ def model_groups(seed, width, bands, ls):
                            "cuts": [(int(r), int(d), k) for k, (r, d)
                                     in enumerate(zip(code.rate, code.distortion))]})
     return groups, config.budget
+
+
+# the geometries of the speed case: name, W, NB, Ls, Lxy, lossless, bpppb, BIN_CAP
+PERF_SETS = [("w8_lossless", 8, 4, 1, 1, True, 0.0, 0x100),
+             ("w16_2bpppb", 16, 2, 1, 3, False, 2.0, 0x01F),
+             ("w64_1bpppb", 64, 8, 2, 3, False, 1.0, 0x00F)]
 
 
 def hull_lines(index, groups):
@@ -232,6 +240,16 @@ def main():
     block, block_budget = model_groups(args.seed + 1, 32, 8, 3)
     write_set(args.out, "_model", [(0, 0, 0, 3, 0, 0, camera, camera_budget),
                                    (1, 1, 3, 3, 0, 0, block, block_budget)], rng)
+
+    # Allocation speed: eight segments of one geometry, one per context and
+    # slot, from cubes of their own
+    for name, width, bands, ls, lxy, lossless, bpppb, cap in PERF_SETS:
+        segments = []
+        for index in range(8):
+            groups, budget = model_groups(args.seed * 8 + index, width, bands, ls, lxy, lossless,
+                                          bpppb, cap)
+            segments.append((index // 2, index % 2, ls, lxy, 0, 0, groups, budget))
+        write_set(args.out, "_" + name, segments, rng)
 
     with open(f"{args.out}/segments.txt", "w") as f:
         f.write(f"{len(lines_seg)}\n" + "\n".join(lines_seg) + "\n")

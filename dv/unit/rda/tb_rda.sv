@@ -5,7 +5,8 @@ module tb_rda;
   import ith_pkg::*;
 
   localparam longint unsigned Watchdog = 4_000_000;
-  localparam int unsigned Latency = 30;
+  // memory latency of each burst, drawn from the range, bursts in order
+  int latency_min = 30, latency_max = 30;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -27,11 +28,12 @@ module tb_rda;
   mem_wdata_t wr_data;
   logic err_valid;
   err_evt_t err;
+  logic [3:0] pack_room = '1;
 
   ith_rda dut (
       .clk_i(clk),
       .rst_ni(rst_n),
-      .pack_room_i('1),
+      .pack_room_i(pack_room),
       .cut_valid_i(cut_valid),
       .cut_ready_o(cut_ready),
       .cut_i(cut),
@@ -169,10 +171,12 @@ module tb_rda;
   typedef struct {
     longint due;
     longint key;
+    int beats;
   } read_t;
   read_t reads[$];
   int read_beat;
   int writes_pending;
+  longint read_bursts, read_beats, write_beats;
   longint write_done_due[$];
   mem_req_t wr_held[$];
 
@@ -194,19 +198,23 @@ module tb_rda;
     end else begin
       if (rd_req_valid && rd_req_ready) begin
         read_t x;
-        if (rd_req.store != STORE_RDTAB || rd_req.beats_m1 != 3'd7) fail("bad RD table read");
-        x.due = cycle + Latency;
+        if (rd_req.store != STORE_RDTAB) fail("bad RD table read");
+        x.due = cycle + longint'($urandom_range(latency_max, latency_min));
+        if (reads.size() > 0 && x.due < reads[$].due) x.due = reads[$].due;
         x.key = mem_key(rd_req, 0);
+        x.beats = int'(rd_req.beats_m1) + 1;
         reads.push_back(x);
+        read_bursts++;
+        read_beats += x.beats;
       end
       if (reads.size() > 0 && reads[0].due <= cycle) begin
         rd_data_valid <= 1'b1;
         rd_data.data <= memory.exists(
             reads[0].key + read_beat
         ) ? memory[reads[0].key+read_beat] : '0;
-        rd_data.last <= (read_beat == 7);
+        rd_data.last <= (read_beat == reads[0].beats - 1);
         rd_data.err <= 1'b0;
-        if (read_beat == 7) begin
+        if (read_beat == reads[0].beats - 1) begin
           read_beat <= 0;
           void'(reads.pop_front());
         end else begin
@@ -222,7 +230,13 @@ module tb_rda;
         if (wr_held.size() == 0) fail("write data before its request");
         req = wr_held.pop_front();
         memory[mem_key(req, 0)] = wr_data.data;
-        write_done_due.push_back(cycle + Latency);
+        begin
+          longint due;
+          due = cycle + longint'($urandom_range(latency_max, latency_min));
+          if (write_done_due.size() > 0 && due < write_done_due[$]) due = write_done_due[$];
+          write_done_due.push_back(due);
+        end
+        write_beats++;
       end
       if (write_done_due.size() > 0 && write_done_due[0] <= cycle) begin
         wr_done <= 1'b1;
@@ -254,6 +268,7 @@ module tb_rda;
   int next_group[16];
   int done_seen[16];
   int allocs_seen;
+  longint last_alloc_cycle[16];
 
   always @(posedge clk) begin
     alloc_ready <= ($urandom_range(0, 3) != 0);
@@ -286,6 +301,7 @@ module tb_rda;
                ));
       end
       if (alloc.last != (g == seg_groups[s] - 1)) fail("last flag");
+      if (alloc.last) last_alloc_cycle[s] = cycle;
       next_group[s]++;
       allocs_seen++;
     end
@@ -437,6 +453,50 @@ module tb_rda;
              waited_clocks);
   endtask
 
+  // Allocation speed of one geometry. The cutoffs of eight segments are taken
+  // while pack_room_i holds every allocation back, and the clocks from its
+  // release to the last allocation record of the last segment give the clocks
+  // per segment. A segment may take no more than one histogram scan, two
+  // clocks per group and per hull point, and a fixed 256 clocks for the memory
+  // round trips that start it, so no step may wait for one round trip per
+  // group.
+  task automatic alloc_speed(input string name);
+    longint start, first_done, finish, points, groups, bound;
+    real per_segment;
+    restart();
+    load({"_", name});
+    read_bursts = 0;
+    read_beats  = 0;
+    write_beats = 0;
+    pack_room   = '0;
+    send_jobs();
+    send_cuts(1 << 30, 1'b0);
+    // every hull finalized and written
+    repeat (2000) @(posedge clk);
+    start = cycle;
+    pack_room = '1;
+    wait_allocations();
+    first_done = last_alloc_cycle[0];
+    finish = 0;
+    for (int s = 0; s < num_segs; s++) begin
+      if (last_alloc_cycle[s] > finish) finish = last_alloc_cycle[s];
+      if (last_alloc_cycle[s] < first_done) first_done = last_alloc_cycle[s];
+    end
+    points = 0;
+    groups = 0;
+    foreach (hull_lines[i]) points += hull_lines[i].points;
+    for (int s = 0; s < num_segs; s++) groups += seg_groups[s];
+    per_segment = real'(finish - start) / real'(num_segs);
+    bound = SlopeBins + (2 * (groups + points) / num_segs) + 256;
+    $display(
+        "%s: %0d segments of %0d groups and %0.1f hull points: first %0d clocks, %0.1f clocks a segment (bound %0d), %0d RD table reads of %0d beats, %0d beats written",
+        name, num_segs, groups / num_segs, real'(points) / real'(num_segs), first_done - start,
+        per_segment, bound, read_bursts, read_beats, write_beats);
+    if (per_segment > real'(bound))
+      fail($sformatf("%s: %0.1f clocks a segment, above the bound of %0d", name, per_segment,
+                     bound));
+  endtask
+
   initial begin
     cut_valid   = 1'b0;
     job_valid   = 1'b0;
@@ -463,6 +523,16 @@ module tb_rda;
       if (waited_clocks != 0)
         fail($sformatf("%0d clocks waited for the cutoff input", waited_clocks));
       $display("TEST PASSED: %0d cutoffs of the model taken one a clock", cut_lines.size());
+      $finish;
+    end
+
+    if ($test$plusargs("test=alloc_speed")) begin
+      latency_min = 100;
+      latency_max = 115;
+      alloc_speed("w8_lossless");
+      alloc_speed("w16_2bpppb");
+      alloc_speed("w64_1bpppb");
+      $display("TEST PASSED: allocation speed within its bound in every geometry");
       $finish;
     end
 
