@@ -7,4 +7,6 @@ ith_rda_hull.sv
 ith_rda_fin.sv
 ith_rda_hist.sv
 ith_rda_write.sv
+ith_rda_fetch.sv
+ith_rda_walk.sv
 ith_rda.sv

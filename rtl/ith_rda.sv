@@ -2,11 +2,11 @@
 // group arrive together) one a clock and keeps the upper convex hull on a
 // stack, and the finalize stage adds its steps to the segment's slope
 // histogram (ith_rda_hist) and writes the hull to the RD table (ith_rda_write).
-// Once every group of a segment is in, the walk stage scans the histogram for
-// the threshold and the layer thresholds, reports the segment to sched, and
-// walks the groups in index order through the RD table to emit one allocation
-// record per group, filling the leftover rate from the three bins below the
-// threshold.
+// Once every group of a segment is in, the scan stage finds the threshold and
+// the layer thresholds in the histogram and reports the segment to sched. The
+// fetch stage (ith_rda_fetch) then reads the RD table ahead and the walk stage
+// (ith_rda_walk) emits one allocation record per group in index order, while
+// the scan goes on to the next segment.
 
 module ith_rda
   import ith_pkg::*;
@@ -70,9 +70,6 @@ module ith_rda
   localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
   localparam int unsigned Segs = 2 * NumCtx;
   localparam int unsigned SegIdxW = CtxIdxW + 1;
-  localparam int unsigned AvailW = 40;
-  localparam int unsigned EntriesPerBurst = 32;
-  localparam int unsigned FillBins = 3;
 
   // Records and words below are read in part.
   // verilator lint_off UNUSEDSIGNAL
@@ -264,31 +261,34 @@ module ith_rda
   end
 
   // ---------------------------------------------------------------------------
-  // Walk stage
+  // Scan stage
   // ---------------------------------------------------------------------------
 
   typedef enum logic [3:0] {
-    WALK_IDLE,
-    WALK_LOAD,
-    WALK_AVAIL,
-    WALK_TARGET,
-    WALK_SCAN,
-    WALK_SCAN_LAST,
-    WALK_SCAN_END,
-    WALK_DONE,
-    WALK_READ,
-    WALK_WAIT,
-    WALK_POINT,
-    WALK_EMIT
-  } walk_state_e;
+    SCAN_IDLE,
+    SCAN_LOAD,
+    SCAN_AVAIL,
+    SCAN_TARGET,
+    SCAN_RUN,
+    SCAN_LAST,
+    SCAN_END,
+    SCAN_DONE,
+    SCAN_SETTLE
+  } scan_state_e;
 
-  walk_state_e walk_state_q;
-  logic [SegIdxW-1:0] walk_seg_q;
+  // sched's allocation room follows a done within a few clocks, so the next
+  // segment is taken only after it has settled
+  localparam int unsigned SettleClocks = 4;
+
+  scan_state_e scan_state_q;
+  logic [SegIdxW-1:0] scan_seg_q;
+  logic stub_log_q;
+  err_evt_t stub_err_q;
   logic [SlopeW:0] scan_bin_q;
   logic scan_read_q;
   logic [SlopeW:0] scan_data_bin;
   logic [RateW-1:0] scan_count;
-  logic [Segs-1:0] writes_idle;
+  logic [1:0] settle_q;
 
   // The count of a bin is registered before it is summed, because the macro
   // read data and the 41-bit sum and compares do not fit in one cycle.
@@ -300,88 +300,48 @@ module ith_rda
   logic [AvailW:0] sum_q;
   logic [SlopeW:0] threshold_q;
   logic [MaxLayers-1:0][SlopeW:0] layer_threshold_q;
-  logic [AvailW:0] left_q;
-  logic [GroupW:0] walk_group_q;
-  logic [OffsetW-1:0] walk_base_q;
-  logic [BurstBeats-1:0][AxiDataW-1:0] burst_q;
-  logic [BeatsW:0] burst_beats_q;
-  logic [OffsetW-1:0] burst_offset_q;
-  logic [5:0] entry_q;
-  logic [9:0] point_count_q;
-  logic [9:0] points_seen_q;
-  logic [RateW-1:0] walk_prev_rate_q;
-  logic filling_q;
-  logic [MaxLayers-1:0][ChunkW-1:0] cut_q;
-  logic [BitplaneW-1:0] walk_top_q;
-  logic walk_stop_q;
+  logic fetch_job_ready, walk_job_ready;
+  walk_job_t walk_job;
 
   // the bin whose count arrives in this cycle
-  assign scan_data_bin = scan_bin_q + ((walk_state_q == WALK_SCAN_LAST) ? (SlopeW + 1)'(0) :
+  assign scan_data_bin = scan_bin_q + ((scan_state_q == SCAN_LAST) ? (SlopeW + 1)'(0) :
                                        (SlopeW + 1)'(1));
 
-  // completion: every group in and every write answered
+  // completion: every group in and the ring room of its context
   always_comb begin
     seg_complete = 1'b0;
     seg_complete_index = '0;
     for (int s = Segs - 1; s >= 0; s--) begin
       if (seg_q[s].valid && seg_q[s].groups_done == seg_q[s].groups && seg_q[s].groups != '0 &&
-          pack_room_i[s/2] &&
-          writes_idle[s] && walk_state_q == WALK_IDLE) begin
+          pack_room_i[s/2] && scan_state_q == SCAN_IDLE && !stub_log_q) begin
         seg_complete = 1'b1;
         seg_complete_index = SegIdxW'(s);
       end
     end
   end
 
-  assign done_valid_o = (walk_state_q == WALK_DONE);
-  assign done_o.ctx   = CtxW'(walk_seg_q[SegIdxW-1:1]);
-  assign done_o.slot  = walk_seg_q[0];
+  // The done goes out with the segment's hand-over to the fetch and walk
+  // stages, so it waits for room in both.
+  assign done_valid_o = (scan_state_q == SCAN_DONE) && fetch_job_ready && walk_job_ready;
+  assign done_o.ctx   = CtxW'(scan_seg_q[SegIdxW-1:1]);
+  assign done_o.slot  = scan_seg_q[0];
 
-  // The read offset is registered, so a request waits its first clock in
-  // WALK_READ.
-  logic read_armed_q;
-  logic [OffsetW-1:0] rd_offset_q;
-  assign rd_req_valid_o = (walk_state_q == WALK_READ) && read_armed_q;
-  assign rd_req_o.ctx = CtxW'(walk_seg_q[SegIdxW-1:1]);
-  assign rd_req_o.store = STORE_RDTAB;
-  assign rd_req_o.slot = walk_seg_q[0];
-  assign rd_req_o.offset = rd_offset_q;
-  assign rd_req_o.beats_m1 = BeatsW'(BurstBeats - 1);
-
-  assign alloc_valid_o = (walk_state_q == WALK_EMIT);
-  assign alloc_o.ctx = CtxW'(walk_seg_q[SegIdxW-1:1]);
-  assign alloc_o.slot = walk_seg_q[0];
-  assign alloc_o.group = GroupW'(walk_group_q);
-  assign alloc_o.top = walk_top_q;
-  assign alloc_o.layer_cut = cut_q;
-  // the same decision raises the BUDGET_STUB entry below
-  assign alloc_o.stub = (avail_q < 0);
-  assign alloc_o.last = (walk_group_q + 1'b1 == seg_q[walk_seg_q].groups);
-
-  // The RD entry in use and its rate step are registered a clock ahead, so
-  // that the fill compare does not start from the burst's entry mux.
-  function automatic logic [63:0] entry_at(input logic [4:0] index);
-    return burst_q[index[4:2]][64*index[1:0]+:64];
-  endfunction
-
-  logic [63:0] entry, entry_word_q, entry_next;
-  logic [RateW-1:0] entry_step_q;
-  assign entry = entry_word_q;
-  assign entry_next = entry_at(entry_q[4:0] + 1'b1);
-
-  logic [SlopeW:0] entry_bin;
-  logic [RateW-1:0] entry_rate, entry_step;
-  assign entry_bin  = (SlopeW + 1)'(entry[18:10]);
-  assign entry_rate = entry[63:32];
-  assign entry_step = entry_step_q;
-
-  logic [1:0] layer_last;
-  assign layer_last = seg_q[walk_seg_q].layers_m1;
+  always_comb begin
+    walk_job.ctx = CtxW'(scan_seg_q[SegIdxW-1:1]);
+    walk_job.slot = scan_seg_q[0];
+    walk_job.groups = seg_q[scan_seg_q].groups;
+    walk_job.stride = seg_q[scan_seg_q].group_stride;
+    walk_job.stub = (avail_q < 0);
+    walk_job.threshold = threshold_q;
+    walk_job.layer_threshold = layer_threshold_q;
+    walk_job.left = (avail_q < 0) ? '0 : (AvailW + 1)'(avail_q) - sum_q;
+    walk_job.layer_last = seg_q[scan_seg_q].layers_m1;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      walk_state_q <= WALK_IDLE;
-      walk_seg_q <= '0;
+      scan_state_q <= SCAN_IDLE;
+      scan_seg_q <= '0;
       scan_bin_q <= '0;
       scan_read_q <= 1'b0;
       scan_take_q <= 1'b0;
@@ -394,187 +354,87 @@ module ith_rda
       sum_q <= '0;
       threshold_q <= '0;
       layer_threshold_q <= '0;
-      left_q <= '0;
-      walk_group_q <= '0;
-      walk_base_q <= '0;
-      burst_q <= '0;
-      burst_beats_q <= '0;
-      burst_offset_q <= '0;
-      entry_q <= '0;
-      entry_word_q <= '0;
-      entry_step_q <= '0;
-      point_count_q <= '0;
-      points_seen_q <= '0;
-      walk_prev_rate_q <= '0;
-      filling_q <= 1'b0;
-      cut_q <= '0;
-      walk_top_q <= '0;
-      walk_stop_q <= 1'b0;
-      read_armed_q <= 1'b0;
-      rd_offset_q <= '0;
+      settle_q <= '0;
     end else begin
-      read_armed_q <= (walk_state_q == WALK_READ) && !(rd_req_valid_o && rd_req_ready_i);
-      rd_offset_q <= walk_base_q + burst_offset_q;
       scan_read_q <= 1'b0;
       scan_take_q <= scan_read_q;
       scan_count_q <= scan_count;
       scan_take_bin_q <= scan_data_bin;
-      unique case (walk_state_q)
+      unique case (scan_state_q)
         // The segment is taken in one cycle, its budget and fixed bits read in
         // the next, its available rate computed in the one after and the layer
         // targets last, so that the room gate of the ring and the budget sums
         // sit in different cycles.
-        WALK_IDLE: begin
+        SCAN_IDLE: begin
           if (seg_complete) begin
-            walk_seg_q   <= seg_complete_index;
-            walk_state_q <= WALK_LOAD;
+            scan_seg_q   <= seg_complete_index;
+            scan_state_q <= SCAN_LOAD;
           end
         end
 
-        WALK_LOAD: begin
+        SCAN_LOAD: begin
           logic signed [AvailW:0] budget_bits;
-          budget_bits = $signed({1'b0, AvailW'(seg_q[walk_seg_q].budget) << 3});
+          budget_bits = $signed({1'b0, AvailW'(seg_q[scan_seg_q].budget) << 3});
           budget_bits_q <= budget_bits - $signed((AvailW + 1)'(8 * HeaderBytes + 7));
-          fixed_bits_q  <= $signed({1'b0, seg_q[walk_seg_q].fixed_bits});
-          walk_state_q  <= WALK_AVAIL;
+          fixed_bits_q  <= $signed({1'b0, seg_q[scan_seg_q].fixed_bits});
+          scan_state_q  <= SCAN_AVAIL;
         end
 
-        WALK_AVAIL: begin
+        SCAN_AVAIL: begin
           avail_q <= budget_bits_q - fixed_bits_q;
-          walk_state_q <= WALK_TARGET;
+          scan_state_q <= SCAN_TARGET;
         end
 
-        WALK_TARGET: begin
+        SCAN_TARGET: begin
           logic [AvailW:0] positive;
           positive = (avail_q < 0) ? '0 : (AvailW + 1)'(avail_q);
           for (int l = 0; l < MaxLayers; l++) begin
             target_q[l] <= '0;
             // layer l of NL uses fraction 1 / 2^(NL-1-l)
-            if (l <= int'(seg_q[walk_seg_q].layers_m1)) begin
-              target_q[l] <= positive >> (int'(seg_q[walk_seg_q].layers_m1) - l);
+            if (l <= int'(seg_q[scan_seg_q].layers_m1)) begin
+              target_q[l] <= positive >> (int'(seg_q[scan_seg_q].layers_m1) - l);
             end
           end
           sum_q <= '0;
           scan_bin_q <= (SlopeW + 1)'(SlopeBins - 1);
           threshold_q <= (SlopeW + 1)'(SlopeBins);
           layer_threshold_q <= {MaxLayers{(SlopeW + 1)'(SlopeBins)}};
-          walk_state_q <= WALK_SCAN;
+          scan_state_q <= SCAN_RUN;
         end
 
         // one bin per cycle from the top, reading and clearing the bank
-        WALK_SCAN: begin
+        SCAN_RUN: begin
           scan_read_q <= 1'b1;
           if (scan_bin_q == '0) begin
-            walk_state_q <= WALK_SCAN_LAST;
+            scan_state_q <= SCAN_LAST;
           end else begin
             scan_bin_q <= scan_bin_q - 1'b1;
           end
         end
 
-        WALK_SCAN_LAST: begin
-          walk_state_q <= WALK_SCAN_END;
+        SCAN_LAST: begin
+          scan_state_q <= SCAN_END;
         end
 
         // the count of bin 0 is summed here
-        WALK_SCAN_END: begin
-          walk_state_q <= WALK_DONE;
+        SCAN_END: begin
+          scan_state_q <= SCAN_DONE;
         end
 
-        WALK_DONE: begin
-          if (done_ready_i) begin
-            walk_group_q <= '0;
-            walk_base_q <= '0;
-            left_q <= (avail_q < 0) ? '0 : (AvailW + 1)'(avail_q) - sum_q;
-            walk_state_q <= WALK_READ;
-            burst_offset_q <= '0;
+        SCAN_DONE: begin
+          if (done_valid_o && done_ready_i) begin
+            settle_q <= 2'(SettleClocks - 1);
+            scan_state_q <= SCAN_SETTLE;
           end
         end
 
-        WALK_READ: begin
-          if (rd_req_valid_o && rd_req_ready_i) begin
-            burst_beats_q <= '0;
-            walk_state_q  <= WALK_WAIT;
-          end
+        SCAN_SETTLE: begin
+          settle_q <= settle_q - 1'b1;
+          if (settle_q == '0) scan_state_q <= SCAN_IDLE;
         end
 
-        WALK_WAIT: begin
-          logic [63:0] after_header, first_entry;
-          after_header = entry_at(5'd1);
-          first_entry  = entry_at(5'd0);
-          if (burst_beats_q == (BeatsW + 1)'(BurstBeats)) begin
-            walk_state_q <= WALK_POINT;
-            if (burst_offset_q == '0) begin
-              entry_q <= 6'd1;
-              entry_word_q <= after_header;
-              entry_step_q <= after_header[63:32];
-              point_count_q <= burst_q[0][9:0];
-              walk_top_q <= burst_q[0][14:10];
-              points_seen_q <= '0;
-              walk_prev_rate_q <= '0;
-              filling_q <= (avail_q >= 0);
-              cut_q <= {MaxLayers{ChunkNone}};
-              walk_stop_q <= (avail_q < 0);
-            end else begin
-              entry_q <= '0;
-              entry_word_q <= first_entry;
-              entry_step_q <= first_entry[63:32] - walk_prev_rate_q;
-            end
-          end
-        end
-
-        // one hull point per cycle: layers from their thresholds, the last
-        // layer from the threshold plus the fill of the three bins below it
-        WALK_POINT: begin
-          if (points_seen_q == point_count_q || walk_stop_q) begin
-            walk_state_q <= WALK_EMIT;
-          end else begin
-            points_seen_q <= points_seen_q + 1'b1;
-            walk_prev_rate_q <= entry_rate;
-            for (int l = 0; l < MaxLayers; l++) begin
-              if (l < int'(layer_last) && entry_bin >= layer_threshold_q[l]) begin
-                cut_q[l] <= entry[ChunkW-1:0];
-              end
-            end
-            if (entry_bin >= threshold_q) begin
-              cut_q[layer_last] <= entry[ChunkW-1:0];
-            end else if (filling_q && entry_bin + (SlopeW + 1)'(FillBins) >= threshold_q &&
-                         (AvailW + 1)'(entry_step) <= left_q) begin
-              cut_q[layer_last] <= entry[ChunkW-1:0];
-              left_q <= left_q - (AvailW + 1)'(entry_step);
-            end else begin
-              walk_stop_q <= 1'b1;
-            end
-            if (entry_q == 6'(EntriesPerBurst - 1) && points_seen_q + 1'b1 != point_count_q) begin
-              burst_offset_q <= burst_offset_q + OffsetW'(EntriesPerBurst * 8);
-              walk_state_q   <= WALK_READ;
-            end else begin
-              entry_q <= entry_q + 1'b1;
-              entry_word_q <= entry_next;
-              entry_step_q <= entry_next[63:32] - entry_rate;
-            end
-          end
-        end
-
-        WALK_EMIT: begin
-          if (alloc_ready_i) begin
-            if (alloc_o.last) begin
-              walk_state_q <= WALK_IDLE;
-            end else begin
-              walk_group_q <= walk_group_q + 1'b1;
-              walk_base_q <= walk_base_q + seg_q[walk_seg_q].group_stride;
-              burst_offset_q <= '0;
-              walk_state_q <= WALK_READ;
-            end
-          end
-        end
-
-        default: walk_state_q <= WALK_IDLE;
+        default: scan_state_q <= SCAN_IDLE;
       endcase
-
-      if (rd_data_valid_i) begin
-        burst_q[burst_beats_q[BeatsW-1:0]] <= rd_data_i.data;
-        burst_beats_q <= burst_beats_q + 1'b1;
-      end
 
       // scan: the count of bin b is summed two cycles after its read
       if (scan_take_q) begin
@@ -596,6 +456,73 @@ module ith_rda
   end
 
   // ---------------------------------------------------------------------------
+  // RD table reads and the walk
+  // ---------------------------------------------------------------------------
+
+  logic [Segs-1:0] writes_idle;
+  logic rd_grp_valid, rd_grp_ready;
+  rd_group_t rd_grp;
+  logic ext_valid, ext_ready;
+  logic [BufSlotW-1:0] ext_slot;
+  logic [BufSlots-1:0] arrived;
+  logic buf_re;
+  logic [BufAddrW-1:0] buf_raddr;
+  logic [AxiDataW-1:0] buf_rdata;
+  logic buf_release;
+  logic [BufSlotW-1:0] buf_release_slot;
+
+  ith_rda_fetch #(
+      .Segs   (Segs),
+      .SegIdxW(SegIdxW)
+  ) u_fetch (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .job_valid_i    (done_valid_o && done_ready_i),
+      .job_ready_o    (fetch_job_ready),
+      .job_i          (walk_job),
+      .writes_idle_i  (writes_idle),
+      .rd_req_valid_o (rd_req_valid_o),
+      .rd_req_ready_i (rd_req_ready_i),
+      .rd_req_o       (rd_req_o),
+      .rd_data_valid_i(rd_data_valid_i),
+      .rd_data_i      (rd_data_i),
+      .grp_valid_o    (rd_grp_valid),
+      .grp_ready_i    (rd_grp_ready),
+      .grp_o          (rd_grp),
+      .ext_valid_o    (ext_valid),
+      .ext_ready_i    (ext_ready),
+      .ext_slot_o     (ext_slot),
+      .arrived_o      (arrived),
+      .buf_re_i       (buf_re),
+      .buf_raddr_i    (buf_raddr),
+      .buf_rdata_o    (buf_rdata),
+      .release_i      (buf_release),
+      .release_slot_i (buf_release_slot)
+  );
+
+  ith_rda_walk u_walk (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .job_valid_i   (done_valid_o && done_ready_i),
+      .job_ready_o   (walk_job_ready),
+      .job_i         (walk_job),
+      .grp_valid_i   (rd_grp_valid),
+      .grp_ready_o   (rd_grp_ready),
+      .grp_i         (rd_grp),
+      .ext_valid_i   (ext_valid),
+      .ext_ready_o   (ext_ready),
+      .ext_slot_i    (ext_slot),
+      .arrived_i     (arrived),
+      .buf_re_o      (buf_re),
+      .buf_raddr_o   (buf_raddr),
+      .buf_rdata_i   (buf_rdata),
+      .release_o     (buf_release),
+      .release_slot_o(buf_release_slot),
+      .alloc_valid_o (alloc_valid_o),
+      .alloc_ready_i (alloc_ready_i),
+      .alloc_o       (alloc_o)
+  );
+  // ---------------------------------------------------------------------------
   // Histograms and RD table writes
   // ---------------------------------------------------------------------------
 
@@ -610,8 +537,8 @@ module ith_rda
       .add_seg_i       (add_seg),
       .add_bin_i       (add_bin),
       .add_step_i      (add_step),
-      .scan_seg_i      (walk_seg_q),
-      .scan_re_i       (walk_state_q == WALK_SCAN),
+      .scan_seg_i      (scan_seg_q),
+      .scan_re_i       (scan_state_q == SCAN_RUN),
       .scan_bin_i      (scan_bin_q[SlopeW-1:0]),
       .scan_clear_i    (scan_read_q),
       .scan_clear_bin_i(scan_data_bin[SlopeW-1:0]),
@@ -645,39 +572,38 @@ module ith_rda
   // Budget below the headers
   // ---------------------------------------------------------------------------
 
-  logic stub_log_q;
+  // The entry keeps its own copy of the segment's fields, and no segment is
+  // taken while it waits, so that a later stub cannot overwrite it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stub_log_q <= 1'b0;
-    end else if (walk_state_q == WALK_SCAN_LAST && avail_q < 0) begin
+      stub_err_q <= '0;
+    end else if (scan_state_q == SCAN_LAST && avail_q < 0) begin
       stub_log_q <= 1'b1;
+      stub_err_q.code <= ERR_BUDGET_STUB;
+      stub_err_q.ctx <= CtxW'(scan_seg_q[SegIdxW-1:1]);
+      stub_err_q.seg_num <= seg_q[scan_seg_q].seg_num;
+      stub_err_q.detail <= seg_q[scan_seg_q].budget;
     end else if (err_ready_i) begin
       stub_log_q <= 1'b0;
     end
   end
 
   assign err_valid_o = stub_log_q;
-  assign err_o.code = ERR_BUDGET_STUB;
-  assign err_o.ctx = CtxW'(walk_seg_q[SegIdxW-1:1]);
-  assign err_o.seg_num = seg_q[walk_seg_q].seg_num;
-  assign err_o.detail = seg_q[walk_seg_q].budget;
+  assign err_o = stub_err_q;
 
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
 
   `ITH_ASSERT_HANDSHAKE(done, done_valid_o, done_ready_i, done_o)
-  `ITH_ASSERT_HANDSHAKE(alloc, alloc_valid_o, alloc_ready_i, alloc_o)
-  `ITH_ASSERT_HANDSHAKE(rd_req, rd_req_valid_o, rd_req_ready_i, rd_req_o)
+  `ITH_ASSERT_HANDSHAKE(err, err_valid_o, err_ready_i, err_o)
   `ITH_ASSERT(cut_for_known_segment, cut_valid_i |-> seg_q[cut_seg].valid)
   `ITH_ASSERT(no_segment_before_init, hist_init |-> !seg_complete)
   `ITH_ASSERT(
       groups_done_in_range,
       fin_done |-> seg_q[fin_done_seg].valid && seg_q[fin_done_seg].groups_done < seg_q[fin_done_seg].groups)
-  `ITH_ASSERT(
-      burst_ends_on_eighth_beat,
-      rd_data_valid_i |-> (rd_data_i.last == (burst_beats_q == (BeatsW + 1)'(BurstBeats - 1))))
-  `ITH_ASSERT(read_only_when_waiting, rd_data_valid_i |-> (walk_state_q == WALK_WAIT))
+  `ITH_ASSERT(one_scan_at_a_time, seg_complete |-> scan_state_q == SCAN_IDLE)
 
   // verilator lint_on UNUSEDSIGNAL
 

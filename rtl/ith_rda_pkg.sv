@@ -15,6 +15,42 @@ package ith_rda_pkg;
   localparam int unsigned HullWindow = 6;
   localparam int unsigned HeldW = $clog2(HullWindow + 1);
 
+  // available rate and the sums against it, in bits
+  localparam int unsigned AvailW = 40;
+
+  // RD table entries: 64 bits each, four a beat, 32 a burst
+  localparam int unsigned EntriesPerBurst = 32;
+  localparam int unsigned PointW = 10;
+  localparam int unsigned ExtW = PointW - 5;
+  localparam int unsigned FillBins = 3;
+
+  // read buffer of the walk: burst slots of eight beats
+  localparam int unsigned BufSlots = 16;
+  localparam int unsigned BufSlotW = $clog2(BufSlots);
+  localparam int unsigned BufAddrW = BufSlotW + BeatsW;
+
+  // A segment handed from the scan to the fetch and walk stages.
+  typedef struct packed {
+    logic [CtxW-1:0]                ctx;
+    logic [SlotW-1:0]               slot;
+    logic [GroupW:0]                groups;
+    logic [OffsetW-1:0]             stride;
+    logic                           stub;
+    logic [SlopeW:0]                threshold;
+    logic [MaxLayers-1:0][SlopeW:0] layer_threshold;
+    logic [AvailW:0]                left;
+    logic [LayerW-1:0]              layer_last;
+  } walk_job_t;
+
+  // A group whose first burst has arrived: its buffer slot, top bitplane,
+  // point count and the points read for the walk (the rest cannot be taken).
+  typedef struct packed {
+    logic [BufSlotW-1:0]  buf_slot;
+    logic [BitplaneW-1:0] top;
+    logic [PointW-1:0]    count;
+    logic [PointW-1:0]    points;
+  } rd_group_t;
+
   typedef struct packed {
     logic [RateW-1:0]  rate;
     logic [DistW-1:0]  distortion;

@@ -139,6 +139,47 @@ def deep_group(rng, k_max):
     return {"empty": False, "top": int(rng.integers(0, 26)), "cuts": cuts[:k_max]}
 
 
+def long_group(rng, k_max):
+    """Long hulls whose slopes fall a bin or two a point, so that a group's
+    hull spans several RD table bursts."""
+    k = int(rng.integers(32, k_max + 1))
+    gain = float(2.0 ** rng.uniform(40, 50))
+    factor = float(rng.uniform(0.80, 0.90))
+    rate, dist, cuts = 0, 0, []
+    for chunk in range(k):
+        rate += int(rng.integers(8, 65))
+        dist += max(1, int(gain))
+        gain *= factor
+        cuts.append((rate, dist, chunk))
+    return {"empty": False, "top": int(rng.integers(0, 26)), "cuts": cuts}
+
+
+def lq_inverse(value):
+    """Smallest x with lq(x) = value, for value >= 24."""
+    return (8 + value % 8) << (value // 8 - 3)
+
+
+def stair_segment(ngroups, ls, lxy):
+    """Equal groups whose hull bins fall exactly one a point from bin 400, and a
+    budget that puts the threshold at the 29th point and leaves 100 bits to
+    fill, so that the fill runs out at points 30 and 31 while the walk could
+    still reach point 33 in the second burst."""
+    step = 64
+    groups = []
+    for _ in range(ngroups):
+        rate, dist, cuts = 0, 0, []
+        for chunk in range(60):
+            rate += step
+            dist += lq_inverse(400 - chunk - 64 + lq(step))
+            cuts.append((rate, dist, chunk))
+        groups.append({"empty": False, "top": 20, "cuts": cuts})
+    classes = (ls + 1) * (lxy + 1)
+    fixed = ngroups * (5 + (classes * 21).bit_length() + classes)
+    avail = ngroups * step * 29 + 100
+    budget = -(-(avail + 8 * HEADER_BYTES + fixed + 7) // 8)
+    return groups, budget
+
+
 def model_groups(seed, width, bands, ls, lxy=3, lossless=False, bpppb=2.0, bin_cap=0x080):
     """Cutoffs of one segment as the reference model codes them, 9/7 at bpppb or
     5/3 lossless."""
@@ -210,11 +251,14 @@ def main():
     lines_seg, lines_cut, lines_alloc, lines_hull = [], [], [], []
     segments = [(0, 0, 12, 2, 1, 1, 3, 60), (1, 1, 30, 1, 2, 0, 0, 200), (2, 0, 7, 3, 3, 1, 1, 700),
                 (3, 1, 25, 0, 0, 1, 2, 40), (0, 1, 40, 2, 3, 0, 0, 30), (1, 0, 9, 1, 1, 1, 3, 90),
-                (2, 1, 8, 3, 3, 0, 0, 300)]
+                (2, 1, 8, 3, 3, 0, 0, 300), (3, 0, 24, 3, 3, 1, 2, 400)]
     for index, (ctx, slot, ngroups, ls, lxy, prog, layers_m1, k_max) in enumerate(segments):
         classes = (ls + 1) * (lxy + 1)
         make = deep_group if index == 6 else random_group
         groups = [make(rng, min(k_max, 26 * classes)) for _ in range(ngroups)]
+        if index == 7:
+            groups = [long_group(rng, k_max) if g % 3 else random_group(rng, 60)
+                      for g in range(ngroups)]
         for g in groups:
             g["hull"] = hull(g["cuts"])
         total = sum(g["hull"][-1][0] if g["hull"] else 0 for g in groups) // 8
@@ -238,8 +282,10 @@ def main():
     # and an eight-band block
     camera, camera_budget = model_groups(args.seed, 64, 1, 0)
     block, block_budget = model_groups(args.seed + 1, 32, 8, 3)
+    stairs, stairs_budget = stair_segment(12, 3, 3)
     write_set(args.out, "_model", [(0, 0, 0, 3, 0, 0, camera, camera_budget),
-                                   (1, 1, 3, 3, 0, 0, block, block_budget)], rng)
+                                   (1, 1, 3, 3, 0, 0, block, block_budget),
+                                   (2, 0, 3, 3, 0, 0, stairs, stairs_budget)], rng)
 
     # Allocation speed: eight segments of one geometry, one per context and
     # slot, from cubes of their own

@@ -201,7 +201,7 @@ module tb_rda;
         if (rd_req.store != STORE_RDTAB) fail("bad RD table read");
         x.due = cycle + longint'($urandom_range(latency_max, latency_min));
         if (reads.size() > 0 && x.due < reads[$].due) x.due = reads[$].due;
-        x.key = mem_key(rd_req, 0);
+        x.key   = mem_key(rd_req, 0);
         x.beats = int'(rd_req.beats_m1) + 1;
         reads.push_back(x);
         read_bursts++;
@@ -493,8 +493,8 @@ module tb_rda;
         name, num_segs, groups / num_segs, real'(points) / real'(num_segs), first_done - start,
         per_segment, bound, read_bursts, read_beats, write_beats);
     if (per_segment > real'(bound))
-      fail($sformatf("%s: %0.1f clocks a segment, above the bound of %0d", name, per_segment,
-                     bound));
+      fail($sformatf("%s: %0.1f clocks a segment, above the bound of %0d", name, per_segment, bound
+           ));
   endtask
 
   initial begin
