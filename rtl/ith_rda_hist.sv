@@ -154,6 +154,10 @@ module ith_rda_hist
   `ITH_ASSERT(
       hist_no_read_of_pending_bin,
       hist_write_q && hist_re[hist_write_seg_q] |-> hist_raddr[hist_write_seg_q] != hist_write_bin_q)
+  // the scan starts only after the last add of its segment is written
+  `ITH_ASSERT(
+      scan_after_adds,
+      scan_re_i |-> !(add_valid_i && add_seg_i == scan_seg_i) && !(hist_add_q && hist_seg_q == scan_seg_i) && !(hist_write_q && hist_write_seg_q == scan_seg_i))
   `ITH_ASSERT(hist_no_read_of_bin_in_add,
               hist_add_q && hist_re[hist_seg_q] |-> hist_raddr[hist_seg_q] != hist_bin_q)
 

@@ -161,9 +161,10 @@ def lq_inverse(value):
 
 def stair_segment(ngroups, ls, lxy):
     """Equal groups whose hull bins fall exactly one a point from bin 400, and a
-    budget that puts the threshold at the 29th point and leaves 100 bits to
-    fill, so that the fill runs out at points 30 and 31 while the walk could
-    still reach point 33 in the second burst."""
+    budget that puts the threshold at the 29th point and leaves 292 bits to
+    fill. The first group fills points 30 to 32 and stops at point 33, the
+    last one its walk can reach, and every later group stops at point 30
+    while its second burst is still to come."""
     step = 64
     groups = []
     for _ in range(ngroups):
@@ -175,7 +176,7 @@ def stair_segment(ngroups, ls, lxy):
         groups.append({"empty": False, "top": 20, "cuts": cuts})
     classes = (ls + 1) * (lxy + 1)
     fixed = ngroups * (5 + (classes * 21).bit_length() + classes)
-    avail = ngroups * step * 29 + 100
+    avail = ngroups * step * 29 + 3 * step + 100
     budget = -(-(avail + 8 * HEADER_BYTES + fixed + 7) // 8)
     return groups, budget
 

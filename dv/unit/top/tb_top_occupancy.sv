@@ -78,11 +78,13 @@ module tb_top_occupancy
 
   // rda and pack
   logic rda_valid, rda_ready;
-  logic [3:0] rda_walk;
+  logic rda_scan, rda_walk, rda_walk_items;
   logic [2:0] pack_state;
-  assign rda_valid  = tb_top.u_dut.u_core.u_rda.cut_valid_i;
-  assign rda_ready  = tb_top.u_dut.u_core.u_rda.cut_ready_o;
-  assign rda_walk   = tb_top.u_dut.u_core.u_rda.walk_state_q;
+  assign rda_valid = tb_top.u_dut.u_core.u_rda.cut_valid_i;
+  assign rda_ready = tb_top.u_dut.u_core.u_rda.cut_ready_o;
+  assign rda_scan = tb_top.u_dut.u_core.u_rda.scan_state_q != '0;
+  assign rda_walk = tb_top.u_dut.u_core.u_rda.u_walk.dec_job_valid;
+  assign rda_walk_items = tb_top.u_dut.u_core.u_rda.u_walk.item_valid;
   assign pack_state = tb_top.u_dut.u_core.u_pack.state_q;
 
   // AXI data channels at the top ports
@@ -121,9 +123,9 @@ module tb_top_occupancy
     end
     if (rda_valid && rda_ready) total[RdaTake]++;
     if (rda_valid && !rda_ready) total[RdaHeld]++;
-    if (rda_walk != '0) total[RdaAllocate]++;
-    // WALK_READ and WALK_WAIT
-    if (rda_walk inside {4'd8, 4'd9}) total[RdaMemory]++;
+    if (rda_scan || rda_walk) total[RdaAllocate]++;
+    // a segment to walk and no hull point read yet
+    if (rda_walk && !rda_walk_items) total[RdaMemory]++;
     // S_WRITE, S_ROOM, and the other states but S_IDLE
     if (pack_state == 3'd5) total[PackWrite]++;
     else if (pack_state == 3'd4) total[PackRoom]++;
