@@ -3,6 +3,12 @@
 include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
 # Floorplan
+ifeq ($(DESIGN_NICKNAME),ith_mem_window_ctx2)
+# Each of its 640 limit outputs needs about 100 ps of hold buffers at BC,
+# which add 44 % to its area after clock tree synthesis. In a 40 % core the
+# global router found no room for them beside the output pins.
+export CORE_UTILIZATION ?= 25
+endif
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
