@@ -312,7 +312,7 @@ that no legal size brings to about 60,000 cells is laid out by sub-units.
 
 | setting | value |
 | --- | --- |
-| core utilization | 40 % (`CORE_UTILIZATION`), square core, 2 um margin |
+| core utilization | 40 % (`CORE_UTILIZATION`), 25 % for `ith_mem_window_ctx2`, square core, 2 um margin |
 | placement density | 0.60 |
 | macro halo | 4 um left and right, 2 um above and below (`MACRO_PLACE_HALO`, in `config.mk`), placed by the flow's macro placer |
 | corners | WC and BC in every step, so repair sees both |
@@ -368,11 +368,11 @@ units listed further below. The cells are those of the synth step of the run
 | run | unit and sizes | cells |
 | --- | --- | ---: |
 | `ith_csr` | ith_csr as it stands | 34,011 |
-| `ith_ingest_ctx1` | ith_ingest, `NumCtx=1` (one port, 58 `fakeregfile_128x64`) | 28,126 |
+| `ith_ingest_ctx1` | ith_ingest, `NumCtx=1` (one port, 58 `fakeregfile_128x64`) | 34,528 |
 | `ith_jobq_ctx2` | ith_jobq, `NumCtx=2` (two of its eight queues, 12 `fakeregfile_32x46`) | 25,095 |
 | `ith_mqc_cw12` | ith_mqc, `NumCw=12` (12 of its 24 codewords) | 32,248 |
 | `ith_sched_ctx1` | ith_sched, `NumCtx=1` | 24,986 |
-| `ith_mem_rd_ctx2`, `ith_mem_window_ctx2`, `ith_mem_wr_ctx2` | the read side, firewall limits and write side of ith_mem at `NumCtx=2` | 28,485, 5,582, 36,255 |
+| `ith_mem_rd_ctx2`, `ith_mem_window_ctx2`, `ith_mem_wr_ctx2` | the read side, firewall limits and write side of ith_mem at `NumCtx=2` | 32,750, 5,598, 41,173 |
 | `ith_rda_fin`, `ith_rda_hist`, `ith_rda_write` | stages of ith_rda | 11,391, 4,301, 2,320 |
 | `ith_pack_setup`, `ith_pack_stream`, `ith_pack_ring` | the three stages of ith_pack | 6,862, 58,608, 26,496 |
 | `ith_treeprep_issue` | stage of ith_treeprep | 1,141 |
@@ -391,17 +391,21 @@ tables fall under the flop limit. ith_ingest has 43,332 cells at two ports.
 ### Results
 
 Each row is one run of `make pnr PNR_RUNS=<run> NUM_CORES=<threads>`, from a
-copy of the repository at the version of this file. Setup and hold are the
-worst slacks of `6_summary.rpt` on the extracted layout, the DRC count is that
-of `5_route_drc.rpt`, and the time and peak memory are those of the run
-(`seconds.txt`, `peak_kb.txt`), on a machine shared with simulation builds and
-the whole-top synthesis.
+copy of the repository at the version of this file. The rows of ith_csr,
+ith_ingest, ith_mem and ith_sched were run on the RTL of commit cd4cf97. Setup
+and hold are the worst slacks of `6_summary.rpt` on the extracted layout, the
+DRC count is that of `5_route_drc.rpt`, and the time and peak memory are those
+of the run (`seconds.txt`, `peak_kb.txt`), on a machine shared with simulation
+builds and the whole-top synthesis.
 
 | run | threads | cells after layout | nets unrouted | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | wall time | peak memory | result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
 | `ith_mqc_cw12` | 4 | 37,440 | 0 of 37,286 | 0 | +91.8 | +82.6 | +592.2 | +11.9 | 30 min 13 s | 12.5 GB | passed |
 | `ith_specdwt_level` | 4 | 13,325 | 0 of 13,333 | 0 | +428.8 | +74.2 | +795.8 | +19.0 | 7 min 45 s | 4.8 GB | passed |
 | `ith_treeprep_issue` | 4 | 2,156 | 0 of 2,292 | 0 | +463.5 | +104.5 | +812.1 | +31.1 | 2 min 3 s | 1.8 GB | passed |
+| `ith_mem_window_ctx2` | 2 | 13,332 | 0 of 13,988 | 0 | +411.3 | +66.1 | +762.7 | +18.0 | 12 min 30 s | 4.0 GB | passed |
+| `ith_ingest_ctx1` | 4 | | | | | | | | 39 min 4 s | 22.5 GB | killed for memory in detailed routing |
+| `ith_mem_rd_ctx2` | 4 | | | | | | | | 20 min 34 s | 10.2 GB | killed for memory in detailed routing |
 
 Detailed routing took 20 min 56 s of the ith_mqc_cw12 run and set its peak
 memory. Clock tree synthesis inserted 1,672 hold buffers for 1,781 endpoints.
@@ -413,6 +417,26 @@ and 128 to 167 ps at BC. Its worst hold path at BC is the output
 At a 20 ps hold margin, ith_specdwt_level failed hold at BC by 1.8 ps at the
 output `h_o[4]`, whose flop is clocked 90.7 ps after `clk_i` at BC. Its tree
 reached the flops 81 to 104 ps after `clk_i` at BC and 145 to 189 ps at WC.
+
+At the default 40 % core, ith_mem_window_ctx2 stopped in global routing
+(`GRT-0116`) with four gcells of M2 and M3 one track over, next to the output
+pins. Its 640 limit outputs come from flops and missed hold by up to 61.3 ps
+before the repair after clock tree synthesis, which delayed each of them by
+about 100 ps and took the core from 48 % to 71 % utilization. In the 25 %
+core the same repair ends at 44 %. Its tree reached the flops 118 to 155 ps
+after `clk_i` at WC and 62 to 89 ps at BC, and its worst hold path at BC is
+the output `limit_o[126]`.
+
+ith_ingest_ctx1 and ith_mem_rd_ctx2 were stopped by the kernel's
+out-of-memory killer in detailed routing, on four threads beside simulation
+builds on a machine of 23 GB. The router of ith_ingest_ctx1 held 20.8 GB
+after its first iteration (12,501 violations) and was killed in its third,
+with 906 violations left. ith_mem_rd_ctx2 was killed at 10.2 GB during the
+first. Global routing had finished in both, with hold repaired to 40 ps on
+the estimated wires and a WC setup slack of +168.4 ps in ith_mem_rd_ctx2 but
+only +2.7 ps in ith_ingest_ctx1, which the extracted layout may not keep. The
+router's memory grows with its threads, so both need fewer threads or a
+machine with more free memory.
 
 ### Units laid out by sub-unit
 
@@ -427,10 +451,10 @@ out.
 
 | unit | smallest size found | sub-unit and parameters | instances | cells | run |
 | --- | --- | --- | ---: | ---: | --- |
-| ith_mem | 74,937 cells at `NumCtx=2`, the same with the gate-level package sizes | ith_mem_rd, `NumCtx=2` | 1 | 28,485 | `ith_mem_rd_ctx2` |
-| | | ith_mem_window, `NumCtx=2` | 1 | 5,582 | `ith_mem_window_ctx2` |
-| | | ith_mem_wr, `NumCtx=2` | 1 | 36,255 | `ith_mem_wr_ctx2` |
-| | | left out: store bases, job-queue windows, port checks and the error merge | | about 4,600 | |
+| ith_mem | more than the 79,521 cells of its three sides at `NumCtx=2` | ith_mem_rd, `NumCtx=2` | 1 | 32,750 | `ith_mem_rd_ctx2` |
+| | | ith_mem_window, `NumCtx=2` | 1 | 5,598 | `ith_mem_window_ctx2` |
+| | | ith_mem_wr, `NumCtx=2` | 1 | 41,173 | `ith_mem_wr_ctx2` |
+| | | left out: store bases, job-queue windows, port checks and the error merge | | | |
 | ith_rda | 77,423 cells at `NumCtx=2`, 81,573 with the gate-level package sizes | ith_rda_hull | 1 | 48,822 | none |
 | | | ith_rda_fin | 1 | 11,391 | `ith_rda_fin` |
 | | | ith_rda_hist | 1 | 4,301 | `ith_rda_hist` |
