@@ -341,7 +341,8 @@ slack than they saw. With a margin of 20 ps, ith_treeprep_issue and
 ith_specdwt_level lost 12.7 and 22.0 ps at BC between the repair after
 global routing and the final report, and the second failed hold by 1.8 ps,
 so both repairs aim 40 ps above zero. At 40 ps, ith_mqc_cw12 still lost
-28.4 ps and ends at +11.9 ps.
+28.4 ps and ends at +11.9 ps, and ith_mem_wr_ctx2 lost at least 35.8 ps and
+ends at +4.2 ps, at the output `m_axi_wvalid_o`.
 
 A small unit has a short tree (43 to 52 ps at BC in ith_treeprep_issue), so
 its outputs leave long before the 200 ps of the output budget and each needs
@@ -406,6 +407,7 @@ builds and the whole-top synthesis.
 | `ith_mem_window_ctx2` | 2 | 13,332 | 0 of 13,988 | 0 | +411.3 | +66.1 | +762.7 | +18.0 | 12 min 30 s | 4.0 GB | passed |
 | `ith_ingest_ctx1` | 4 | | | | | | | | 39 min 4 s | 22.5 GB | killed for memory in detailed routing |
 | `ith_mem_rd_ctx2` | 4 | | | | | | | | 20 min 34 s | 10.2 GB | killed for memory in detailed routing |
+| `ith_mem_wr_ctx2` | 4 | 47,491 | 0 of 51,359 | 0 | +151.9 | +88.0 | +755.3 | +4.2 | 36 min 38 s | 14.2 GB | passed |
 
 Detailed routing took 20 min 56 s of the ith_mqc_cw12 run and set its peak
 memory. Clock tree synthesis inserted 1,672 hold buffers for 1,781 endpoints.
@@ -427,6 +429,13 @@ core the same repair ends at 44 %. Its tree reached the flops 118 to 155 ps
 after `clk_i` at WC and 62 to 89 ps at BC, and its worst hold path at BC is
 the output `limit_o[126]`.
 
+Detailed routing took 24 min 59 s of the ith_mem_wr_ctx2 run and set its peak
+memory. Its tree reached the flops 214 to 258 ps after `clk_i` at WC and 130
+to 159 ps at BC. The worst setup path at WC runs from `u_addr.occupancy_q` to
+`g_front[1].u_front.check_limit_q`, and the worst hold path at BC is the
+output `m_axi_wvalid_o` from `u_wbeat.count_o`, which the repair after
+global routing had left with at least 40 ps.
+
 ith_ingest_ctx1 and ith_mem_rd_ctx2 were stopped by the kernel's
 out-of-memory killer in detailed routing, on four threads beside simulation
 builds on a machine of 23 GB. The router of ith_ingest_ctx1 held 20.8 GB
@@ -434,7 +443,9 @@ after its first iteration (12,501 violations) and was killed in its third,
 with 906 violations left. ith_mem_rd_ctx2 was killed at 10.2 GB during the
 first. Global routing had finished in both, with hold repaired to 40 ps on
 the estimated wires and a WC setup slack of +168.4 ps in ith_mem_rd_ctx2 but
-only +2.7 ps in ith_ingest_ctx1, which the extracted layout may not keep. The
+only +2.7 ps in ith_ingest_ctx1, which the extracted layout may not keep. That
+path runs from the input `geom_i[13]` to the read enable of a staging RAM of
+`u_stage_rd`. The
 router's memory grows with its threads, so both need fewer threads or a
 machine with more free memory.
 
