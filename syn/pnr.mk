@@ -19,7 +19,7 @@ export PRE_CTS_TCL = $(SYN_DIR)/pnr_cts.tcl
 
 # Hold is repaired to 40 ps above zero after clock tree synthesis and after
 # global routing, because the extracted layout of the final report has 13 to
-# over 35 ps less hold slack than the estimates that those repairs see
+# over 42 ps less hold slack than the estimates that those repairs see
 export HOLD_SLACK_MARGIN = 40
 
 # Neither hold repair stops at the resizer's cap on inserted buffers

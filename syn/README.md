@@ -341,8 +341,9 @@ slack than they saw. With a margin of 20 ps, ith_treeprep_issue and
 ith_specdwt_level lost 12.7 and 22.0 ps at BC between the repair after
 global routing and the final report, and the second failed hold by 1.8 ps,
 so both repairs aim 40 ps above zero. At 40 ps, ith_mqc_cw12 still lost
-28.4 ps and ends at +11.9 ps, and ith_mem_wr_ctx2 lost at least 35.8 ps and
-ends at +4.2 ps, at the output `m_axi_wvalid_o`.
+28.4 ps and ends at +11.9 ps, ith_mem_wr_ctx2 lost at least 35.8 ps and ends
+at +4.2 ps, at the output `m_axi_wvalid_o`, and ith_sched_ctx1 lost at least
+42.2 ps and fails by 2.2 ps, at the output `vdwt_job_o[16]`.
 
 A small unit has a short tree (43 to 52 ps at BC in ith_treeprep_issue), so
 its outputs leave long before the 200 ps of the output budget and each needs
@@ -372,7 +373,7 @@ units listed further below. The cells are those of the synth step of the run
 | `ith_ingest_ctx1` | ith_ingest, `NumCtx=1` (one port, 58 `fakeregfile_128x64`) | 34,528 |
 | `ith_jobq_ctx2` | ith_jobq, `NumCtx=2` (two of its eight queues, 12 `fakeregfile_32x46`) | 25,095 |
 | `ith_mqc_cw12` | ith_mqc, `NumCw=12` (12 of its 24 codewords) | 32,248 |
-| `ith_sched_ctx1` | ith_sched, `NumCtx=1` | 24,986 |
+| `ith_sched_ctx1` | ith_sched, `NumCtx=1` | 27,711 |
 | `ith_mem_rd_ctx2`, `ith_mem_window_ctx2`, `ith_mem_wr_ctx2` | the read side, firewall limits and write side of ith_mem at `NumCtx=2` | 32,750, 5,598, 41,173 |
 | `ith_rda_fin`, `ith_rda_hist`, `ith_rda_write` | stages of ith_rda | 11,391, 4,301, 2,320 |
 | `ith_pack_setup`, `ith_pack_stream`, `ith_pack_ring` | the three stages of ith_pack | 6,862, 58,608, 26,496 |
@@ -408,6 +409,7 @@ builds and the whole-top synthesis.
 | `ith_ingest_ctx1` | 4 | | | | | | | | 39 min 4 s | 22.5 GB | killed for memory in detailed routing |
 | `ith_mem_rd_ctx2` | 4 | | | | | | | | 20 min 34 s | 10.2 GB | killed for memory in detailed routing |
 | `ith_mem_wr_ctx2` | 4 | 47,491 | 0 of 51,359 | 0 | +151.9 | +88.0 | +755.3 | +4.2 | 36 min 38 s | 14.2 GB | passed |
+| `ith_sched_ctx1` | 4 | 33,600 | 0 of 33,815 | 0 | +54.9 | +76.9 | +605.9 | -2.2 | 25 min 55 s | 9.5 GB | failed, BC hold |
 
 Detailed routing took 20 min 56 s of the ith_mqc_cw12 run and set its peak
 memory. Clock tree synthesis inserted 1,672 hold buffers for 1,781 endpoints.
@@ -435,6 +437,16 @@ to 159 ps at BC. The worst setup path at WC runs from `u_addr.occupancy_q` to
 `g_front[1].u_front.check_limit_q`, and the worst hold path at BC is the
 output `m_axi_wvalid_o` from `u_wbeat.count_o`, which the repair after
 global routing had left with at least 40 ps.
+
+ith_sched_ctx1 fails hold at BC by 2.2 ps at the output `vdwt_job_o[16]`. Its
+flop `u_seg.vdwt_job_o[16]` is clocked 112.4 ps after `clk_i` at BC and drives
+the port through one hold buffer, an inverter and the output buffer. The
+repair after global routing added 1,330 hold buffers and left every endpoint
+with at least 40 ps on the estimated wires, so this output lost at least 42.2
+ps to extraction, more than the margin. Setup is met at both corners, with
++54.9 ps at WC from the input `lane_enable_i[2]` to
+`u_dispatch.least_node_q[106]`. Its tree reached the flops 175 to 214 ps after
+`clk_i` at WC and 105 to 131 ps at BC.
 
 ith_ingest_ctx1 and ith_mem_rd_ctx2 were stopped by the kernel's
 out-of-memory killer in detailed routing, on four threads beside simulation
