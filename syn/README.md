@@ -533,7 +533,10 @@ to 100 % (60 % for ith_vdwt_read). None of them reached the cap. Each was
 taken to the flow's `grt` target from a copy of the repository and finished by
 its default target later, with the same flow settings as `make pnr` (four
 threads). Their figures are from `6_summary.rpt` and `5_route_drc.rpt` as
-above, and the RTL of each is that of this version.
+above. The RTL of ith_csr and ith_mem_window has changed since.
+`ith_mem_window_ctx2` was run again on the current setup and the RTL of commit
+cd4cf97 (see Results), and `ith_csr` has not finished a run on them yet. The
+RTL of every other run is that of this version.
 
 | run | cells after layout | nets unrouted | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | detailed routing | peak memory |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
@@ -561,7 +564,9 @@ flop's through a leaf buffer that drives four macro clock pins over a long
 wire. The hold margin of the current setup is meant for that case.
 
 These runs reached the end of global routing on the earlier setup and were
-not taken further. The two failing paths of ith_rda_fin and ith_pack_plan
+not taken further there. ith_ingest and ith_sched have changed since, and
+`ith_ingest_ctx1` and `ith_sched_ctx1` were run again on the current setup
+(see Results). The two failing paths of ith_rda_fin and ith_pack_plan
 run between ports that their blocks join without a register, so the 20 %
 budget at each end does not hold inside the block. ith_pack_walk, with the
 2 um halo, stopped in clock tree synthesis, where detailed placement could not
@@ -584,7 +589,9 @@ The recovery failures of ith_ingest and ith_jobq came from the old reference
 of `rst_ni` to the ideal edge. Its 50 ps minimum delay against flops clocked
 150 to 200 ps later (and RAMs up to 543 ps later, in ith_ingest) needed a
 chain of hold buffers for removal, and at WC that chain and the reset tree no
-longer fit after the 348 ps maximum delay.
+longer fit after the 348 ps maximum delay. On the current setup, global
+routing of ith_ingest_ctx1 ends with +13.8 ps on its worst recovery check, at
+`g_port[0].u_port.last_seg_num_o[13]`.
 
 ## Gate-level check
 
