@@ -369,7 +369,7 @@ units listed further below. The cells are those of the synth step of the run
 
 | run | unit and sizes | cells |
 | --- | --- | ---: |
-| `ith_csr` | ith_csr as it stands | 34,011 |
+| `ith_csr` | ith_csr as it stands | 34,223 |
 | `ith_ingest_ctx1` | ith_ingest, `NumCtx=1` (one port, 58 `fakeregfile_128x64`) | 34,528 |
 | `ith_jobq_ctx2` | ith_jobq, `NumCtx=2` (two of its eight queues, 12 `fakeregfile_32x46`) | 25,095 |
 | `ith_mqc_cw12` | ith_mqc, `NumCw=12` (12 of its 24 codewords) | 32,248 |
