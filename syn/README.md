@@ -341,9 +341,9 @@ slack than they saw. With a margin of 20 ps, ith_treeprep_issue and
 ith_specdwt_level lost 12.7 and 22.0 ps at BC between the repair after
 global routing and the final report, and the second failed hold by 1.8 ps,
 so both repairs aim 40 ps above zero. At 40 ps, ith_mqc_cw12 still lost
-28.4 ps and ends at +11.9 ps, ith_mem_wr_ctx2 lost at least 35.8 ps and ends
-at +4.2 ps, at the output `m_axi_wvalid_o`, and ith_sched_ctx1 lost at least
-42.2 ps and fails by 2.2 ps, at the output `vdwt_job_o[16]`.
+28.4 ps and ends at +11.9 ps. At outputs, ith_mem_wr_ctx2 lost at least 35.8
+ps and ends at +4.2 ps, ith_csr lost at least 37.7 ps and ends at +2.3 ps, and
+ith_sched_ctx1 lost at least 42.2 ps and fails by 2.2 ps.
 
 A small unit has a short tree (43 to 52 ps at BC in ith_treeprep_issue), so
 its outputs leave long before the 200 ps of the output budget and each needs
@@ -410,6 +410,7 @@ builds and the whole-top synthesis.
 | `ith_mem_rd_ctx2` | 4 | | | | | | | | 20 min 34 s | 10.2 GB | killed for memory in detailed routing |
 | `ith_mem_wr_ctx2` | 4 | 47,491 | 0 of 51,359 | 0 | +151.9 | +88.0 | +755.3 | +4.2 | 36 min 38 s | 14.2 GB | passed |
 | `ith_sched_ctx1` | 4 | 33,600 | 0 of 33,815 | 0 | +54.9 | +76.9 | +605.9 | -2.2 | 25 min 55 s | 9.5 GB | failed, BC hold |
+| `ith_csr` | 4 | 44,053 | 0 of 44,263 | 0 | +29.0 | +84.5 | +588.7 | +2.3 | 30 min 35 s | 12.9 GB | passed |
 
 Detailed routing took 20 min 56 s of the ith_mqc_cw12 run and set its peak
 memory. Clock tree synthesis inserted 1,672 hold buffers for 1,781 endpoints.
@@ -447,6 +448,13 @@ ps to extraction, more than the margin. Setup is met at both corners, with
 +54.9 ps at WC from the input `lane_enable_i[2]` to
 `u_dispatch.least_node_q[106]`. Its tree reached the flops 175 to 214 ps after
 `clk_i` at WC and 105 to 131 ps at BC.
+
+Detailed routing took 19 min 49 s of the ith_csr run and set its peak memory.
+Its worst setup check at WC is the recovery of `words_q[1336]` from `rst_ni`
+(+29.0 ps). Its worst hold path at BC is the output `layout_o[307]`, whose
+flop is clocked 134.6 ps after `clk_i`, and the repair after global routing
+had left it with at least 40 ps. Its tree reached the flops 211 to 255 ps
+after `clk_i` at WC and 126 to 157 ps at BC.
 
 ith_ingest_ctx1 and ith_mem_rd_ctx2 were stopped by the kernel's
 out-of-memory killer in detailed routing, on four threads beside simulation
@@ -534,10 +542,10 @@ to 100 % (60 % for ith_vdwt_read). None of them reached the cap. Each was
 taken to the flow's `grt` target from a copy of the repository and finished by
 its default target later, with the same flow settings as `make pnr` (four
 threads). Their figures are from `6_summary.rpt` and `5_route_drc.rpt` as
-above. The RTL of ith_csr and ith_mem_window has changed since.
-`ith_mem_window_ctx2` was run again on the current setup and the RTL of commit
-cd4cf97 (see Results), and `ith_csr` has not finished a run on them yet. The
-RTL of every other run is that of this version.
+above. The RTL of ith_csr and ith_mem_window has changed since, and
+`ith_csr` and `ith_mem_window_ctx2` were run again on the current setup and
+the RTL of commit cd4cf97 (see Results). The RTL of every other run is that
+of this version.
 
 | run | cells after layout | nets unrouted | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | detailed routing | peak memory |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
