@@ -466,7 +466,7 @@ the estimated wires and a WC setup slack of +168.4 ps in ith_mem_rd_ctx2 but
 only +2.7 ps in ith_ingest_ctx1, which the extracted layout may not keep. That
 path runs from the input `geom_i[13]` to the read enable of a staging RAM of
 `u_stage_rd`. Finished from its global routing on two threads, the router of
-ith_mem_rd_ctx2 still held 8.7 GB halfway through the first iteration, so
+ith_mem_rd_ctx2 held 10.5 GB in its second iteration, as much as on four, so
 both runs need more free memory than the simulation builds leave, not just
 fewer threads.
 
