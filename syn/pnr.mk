@@ -22,6 +22,11 @@ export PRE_CTS_TCL = $(SYN_DIR)/pnr_cts.tcl
 # over 42 ps less hold slack than the estimates that those repairs see
 export HOLD_SLACK_MARGIN = 40
 
+# An output of ith_sched_ctx1 lost 42.2 ps to extraction and failed by 2.2 ps
+ifeq ($(DESIGN_NICKNAME),ith_sched_ctx1)
+export HOLD_SLACK_MARGIN = 60
+endif
+
 # Neither hold repair stops at the resizer's cap on inserted buffers
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr_hold_cap.tcl
 

@@ -316,7 +316,7 @@ that no legal size brings to about 60,000 cells is laid out by sub-units.
 | placement density | 0.60 |
 | macro halo | 4 um left and right, 2 um above and below (`MACRO_PLACE_HALO`, in `config.mk`), placed by the flow's macro placer |
 | corners | WC and BC in every step, so repair sees both |
-| hold margin | 40 ps (`HOLD_SLACK_MARGIN`) in the repairs after clock tree synthesis and after global routing |
+| hold margin | 40 ps (`HOLD_SLACK_MARGIN`), 60 ps for `ith_sched_ctx1`, in the repairs after clock tree synthesis and after global routing |
 | hold buffers | no cap (`pnr_hold_cap.tcl` sets `-max_buffer_percent 100` in both repairs) |
 | `PRE_CTS_TCL` | `pnr_cts.tcl` runs `pnr_reset.tcl`, which removes the reset recovery and removal cut, and `pnr_hold_cap.tcl` |
 | `PRE_GLOBAL_ROUTE_TCL` | `pnr_hold_cap.tcl` |
@@ -410,6 +410,7 @@ builds and the whole-top synthesis.
 | `ith_mem_rd_ctx2` | 4 | | | | | | | | 20 min 34 s | 10.2 GB | killed for memory in detailed routing |
 | `ith_mem_wr_ctx2` | 4 | 47,491 | 0 of 51,359 | 0 | +151.9 | +88.0 | +755.3 | +4.2 | 36 min 38 s | 14.2 GB | passed |
 | `ith_sched_ctx1` | 4 | 33,600 | 0 of 33,815 | 0 | +54.9 | +76.9 | +605.9 | -2.2 | 25 min 55 s | 9.5 GB | failed, BC hold |
+| `ith_sched_ctx1`, 60 ps hold margin | 2 | 36,018 | 0 of 36,233 | 0 | +56.4 | +112.0 | +579.3 | +24.0 | 30 min 47 s from placement | 9.3 GB | passed |
 | `ith_csr` | 4 | 44,053 | 0 of 44,263 | 0 | +29.0 | +84.5 | +588.7 | +2.3 | 30 min 35 s | 12.9 GB | passed |
 
 Detailed routing took 20 min 56 s of the ith_mqc_cw12 run and set its peak
@@ -447,7 +448,9 @@ with at least 40 ps on the estimated wires, so this output lost at least 42.2
 ps to extraction, more than the margin. Setup is met at both corners, with
 +54.9 ps at WC from the input `lane_enable_i[2]` to
 `u_dispatch.least_node_q[106]`. Its tree reached the flops 175 to 214 ps after
-`clk_i` at WC and 105 to 131 ps at BC.
+`clk_i` at WC and 105 to 131 ps at BC. With a 60 ps hold margin, taken on
+from the placement of that run, it passes, with +24.0 ps at BC at the output
+`vdwt_job_o[8]`.
 
 Detailed routing took 19 min 49 s of the ith_csr run and set its peak memory.
 Its worst setup check at WC is the recovery of `words_q[1336]` from `rst_ni`
