@@ -408,6 +408,7 @@ builds and the whole-top synthesis.
 | `ith_mem_window_ctx2` | 2 | 13,332 | 0 of 13,988 | 0 | +411.3 | +66.1 | +762.7 | +18.0 | 12 min 30 s | 4.0 GB | passed |
 | `ith_ingest_ctx1` | 4 | | | | | | | | 39 min 4 s | 22.5 GB | killed for memory in detailed routing |
 | `ith_mem_rd_ctx2` | 4 | | | | | | | | 20 min 34 s | 10.2 GB | killed for memory in detailed routing |
+| `ith_mem_rd_ctx2`, from the global routing above | 2 | 37,050 | 0 of 39,147 | 0 | +200.5 | +84.5 | +683.0 | +3.3 | 33 min 39 s from global routing | 10.6 GB | passed |
 | `ith_mem_wr_ctx2` | 4 | 47,491 | 0 of 51,359 | 0 | +151.9 | +88.0 | +755.3 | +4.2 | 36 min 38 s | 14.2 GB | passed |
 | `ith_sched_ctx1` | 4 | 33,600 | 0 of 33,815 | 0 | +54.9 | +76.9 | +605.9 | -2.2 | 25 min 55 s | 9.5 GB | failed, BC hold |
 | `ith_sched_ctx1`, 60 ps hold margin | 2 | 36,018 | 0 of 36,233 | 0 | +56.4 | +112.0 | +579.3 | +24.0 | 30 min 47 s from placement | 9.3 GB | passed |
