@@ -3,6 +3,12 @@
 include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
 # Floorplan
+ifeq ($(DESIGN_NICKNAME),ith_mem_window_ctx2)
+# Each of its 640 limit outputs needs about 100 ps of hold buffers at BC,
+# which add 44 % to its area after clock tree synthesis. In a 40 % core the
+# global router found no room for them beside the output pins.
+export CORE_UTILIZATION ?= 25
+endif
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
@@ -13,8 +19,13 @@ export PRE_CTS_TCL = $(SYN_DIR)/pnr_cts.tcl
 
 # Hold is repaired to 40 ps above zero after clock tree synthesis and after
 # global routing, because the extracted layout of the final report has 13 to
-# 28 ps less hold slack than the estimates that those repairs see
+# over 42 ps less hold slack than the estimates that those repairs see
 export HOLD_SLACK_MARGIN = 40
+
+# An output of ith_sched_ctx1 lost 42.2 ps to extraction and failed by 2.2 ps
+ifeq ($(DESIGN_NICKNAME),ith_sched_ctx1)
+export HOLD_SLACK_MARGIN = 60
+endif
 
 # Neither hold repair stops at the resizer's cap on inserted buffers
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr_hold_cap.tcl

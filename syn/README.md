@@ -312,11 +312,11 @@ that no legal size brings to about 60,000 cells is laid out by sub-units.
 
 | setting | value |
 | --- | --- |
-| core utilization | 40 % (`CORE_UTILIZATION`), square core, 2 um margin |
+| core utilization | 40 % (`CORE_UTILIZATION`), 25 % for `ith_mem_window_ctx2`, square core, 2 um margin |
 | placement density | 0.60 |
 | macro halo | 4 um left and right, 2 um above and below (`MACRO_PLACE_HALO`, in `config.mk`), placed by the flow's macro placer |
 | corners | WC and BC in every step, so repair sees both |
-| hold margin | 40 ps (`HOLD_SLACK_MARGIN`) in the repairs after clock tree synthesis and after global routing |
+| hold margin | 40 ps (`HOLD_SLACK_MARGIN`), 60 ps for `ith_sched_ctx1`, in the repairs after clock tree synthesis and after global routing |
 | hold buffers | no cap (`pnr_hold_cap.tcl` sets `-max_buffer_percent 100` in both repairs) |
 | `PRE_CTS_TCL` | `pnr_cts.tcl` runs `pnr_reset.tcl`, which removes the reset recovery and removal cut, and `pnr_hold_cap.tcl` |
 | `PRE_GLOBAL_ROUTE_TCL` | `pnr_hold_cap.tcl` |
@@ -341,7 +341,9 @@ slack than they saw. With a margin of 20 ps, ith_treeprep_issue and
 ith_specdwt_level lost 12.7 and 22.0 ps at BC between the repair after
 global routing and the final report, and the second failed hold by 1.8 ps,
 so both repairs aim 40 ps above zero. At 40 ps, ith_mqc_cw12 still lost
-28.4 ps and ends at +11.9 ps.
+28.4 ps and ends at +11.9 ps. At outputs, ith_mem_wr_ctx2 lost at least 35.8
+ps and ends at +4.2 ps, ith_csr lost at least 37.7 ps and ends at +2.3 ps, and
+ith_sched_ctx1 lost at least 42.2 ps and fails by 2.2 ps.
 
 A small unit has a short tree (43 to 52 ps at BC in ith_treeprep_issue), so
 its outputs leave long before the 200 ps of the output budget and each needs
@@ -367,12 +369,12 @@ units listed further below. The cells are those of the synth step of the run
 
 | run | unit and sizes | cells |
 | --- | --- | ---: |
-| `ith_csr` | ith_csr as it stands | 34,011 |
-| `ith_ingest_ctx1` | ith_ingest, `NumCtx=1` (one port, 58 `fakeregfile_128x64`) | 28,126 |
+| `ith_csr` | ith_csr as it stands | 34,223 |
+| `ith_ingest_ctx1` | ith_ingest, `NumCtx=1` (one port, 58 `fakeregfile_128x64`) | 34,528 |
 | `ith_jobq_ctx2` | ith_jobq, `NumCtx=2` (two of its eight queues, 12 `fakeregfile_32x46`) | 25,095 |
 | `ith_mqc_cw12` | ith_mqc, `NumCw=12` (12 of its 24 codewords) | 32,248 |
-| `ith_sched_ctx1` | ith_sched, `NumCtx=1` | 24,986 |
-| `ith_mem_rd_ctx2`, `ith_mem_window_ctx2`, `ith_mem_wr_ctx2` | the read side, firewall limits and write side of ith_mem at `NumCtx=2` | 28,485, 5,582, 36,255 |
+| `ith_sched_ctx1` | ith_sched, `NumCtx=1` | 27,711 |
+| `ith_mem_rd_ctx2`, `ith_mem_window_ctx2`, `ith_mem_wr_ctx2` | the read side, firewall limits and write side of ith_mem at `NumCtx=2` | 32,750, 5,598, 41,173 |
 | `ith_rda_fin`, `ith_rda_hist`, `ith_rda_write` | stages of ith_rda | 11,391, 4,301, 2,320 |
 | `ith_pack_setup`, `ith_pack_stream`, `ith_pack_ring` | the three stages of ith_pack | 6,862, 58,608, 26,496 |
 | `ith_treeprep_issue` | stage of ith_treeprep | 1,141 |
@@ -391,17 +393,26 @@ tables fall under the flop limit. ith_ingest has 43,332 cells at two ports.
 ### Results
 
 Each row is one run of `make pnr PNR_RUNS=<run> NUM_CORES=<threads>`, from a
-copy of the repository at the version of this file. Setup and hold are the
-worst slacks of `6_summary.rpt` on the extracted layout, the DRC count is that
-of `5_route_drc.rpt`, and the time and peak memory are those of the run
-(`seconds.txt`, `peak_kb.txt`), on a machine shared with simulation builds and
-the whole-top synthesis.
+copy of the repository at the version of this file. The rows of ith_csr,
+ith_ingest, ith_mem and ith_sched were run on the RTL of commit cd4cf97. Setup
+and hold are the worst slacks of `6_summary.rpt` on the extracted layout, the
+DRC count is that of `5_route_drc.rpt`, and the time and peak memory are those
+of the run (`seconds.txt`, `peak_kb.txt`), on a machine shared with simulation
+builds and the whole-top synthesis.
 
 | run | threads | cells after layout | nets unrouted | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | wall time | peak memory | result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
 | `ith_mqc_cw12` | 4 | 37,440 | 0 of 37,286 | 0 | +91.8 | +82.6 | +592.2 | +11.9 | 30 min 13 s | 12.5 GB | passed |
 | `ith_specdwt_level` | 4 | 13,325 | 0 of 13,333 | 0 | +428.8 | +74.2 | +795.8 | +19.0 | 7 min 45 s | 4.8 GB | passed |
 | `ith_treeprep_issue` | 4 | 2,156 | 0 of 2,292 | 0 | +463.5 | +104.5 | +812.1 | +31.1 | 2 min 3 s | 1.8 GB | passed |
+| `ith_mem_window_ctx2` | 2 | 13,332 | 0 of 13,988 | 0 | +411.3 | +66.1 | +762.7 | +18.0 | 12 min 30 s | 4.0 GB | passed |
+| `ith_ingest_ctx1` | 4 | | | | | | | | 39 min 4 s | 22.5 GB | killed for memory in detailed routing |
+| `ith_mem_rd_ctx2` | 4 | | | | | | | | 20 min 34 s | 10.2 GB | killed for memory in detailed routing |
+| `ith_mem_rd_ctx2`, from the global routing above | 2 | 37,050 | 0 of 39,147 | 0 | +200.5 | +84.5 | +683.0 | +3.3 | 33 min 39 s from global routing | 10.6 GB | passed |
+| `ith_mem_wr_ctx2` | 4 | 47,491 | 0 of 51,359 | 0 | +151.9 | +88.0 | +755.3 | +4.2 | 36 min 38 s | 14.2 GB | passed |
+| `ith_sched_ctx1` | 4 | 33,600 | 0 of 33,815 | 0 | +54.9 | +76.9 | +605.9 | -2.2 | 25 min 55 s | 9.5 GB | failed, BC hold |
+| `ith_sched_ctx1`, 60 ps hold margin | 2 | 36,018 | 0 of 36,233 | 0 | +56.4 | +112.0 | +579.3 | +24.0 | 30 min 47 s from placement | 9.3 GB | passed |
+| `ith_csr` | 4 | 44,053 | 0 of 44,263 | 0 | +29.0 | +84.5 | +588.7 | +2.3 | 30 min 35 s | 12.9 GB | passed |
 
 Detailed routing took 20 min 56 s of the ith_mqc_cw12 run and set its peak
 memory. Clock tree synthesis inserted 1,672 hold buffers for 1,781 endpoints.
@@ -413,6 +424,55 @@ and 128 to 167 ps at BC. Its worst hold path at BC is the output
 At a 20 ps hold margin, ith_specdwt_level failed hold at BC by 1.8 ps at the
 output `h_o[4]`, whose flop is clocked 90.7 ps after `clk_i` at BC. Its tree
 reached the flops 81 to 104 ps after `clk_i` at BC and 145 to 189 ps at WC.
+
+At the default 40 % core, ith_mem_window_ctx2 stopped in global routing
+(`GRT-0116`) with four gcells of M2 and M3 one track over, next to the output
+pins. Its 640 limit outputs come from flops and missed hold by up to 61.3 ps
+before the repair after clock tree synthesis, which delayed each of them by
+about 100 ps and took the core from 48 % to 71 % utilization. In the 25 %
+core the same repair ends at 44 %. Its tree reached the flops 118 to 155 ps
+after `clk_i` at WC and 62 to 89 ps at BC, and its worst hold path at BC is
+the output `limit_o[126]`.
+
+Detailed routing took 24 min 59 s of the ith_mem_wr_ctx2 run and set its peak
+memory. Its tree reached the flops 214 to 258 ps after `clk_i` at WC and 130
+to 159 ps at BC. The worst setup path at WC runs from `u_addr.occupancy_q` to
+`g_front[1].u_front.check_limit_q`, and the worst hold path at BC is the
+output `m_axi_wvalid_o` from `u_wbeat.count_o`, which the repair after
+global routing had left with at least 40 ps.
+
+ith_sched_ctx1 fails hold at BC by 2.2 ps at the output `vdwt_job_o[16]`. Its
+flop `u_seg.vdwt_job_o[16]` is clocked 112.4 ps after `clk_i` at BC and drives
+the port through one hold buffer, an inverter and the output buffer. The
+repair after global routing added 1,330 hold buffers and left every endpoint
+with at least 40 ps on the estimated wires, so this output lost at least 42.2
+ps to extraction, more than the margin. Setup is met at both corners, with
++54.9 ps at WC from the input `lane_enable_i[2]` to
+`u_dispatch.least_node_q[106]`. Its tree reached the flops 175 to 214 ps after
+`clk_i` at WC and 105 to 131 ps at BC. With a 60 ps hold margin, taken on
+from the placement of that run, it passes, with +24.0 ps at BC at the output
+`vdwt_job_o[8]`.
+
+Detailed routing took 19 min 49 s of the ith_csr run and set its peak memory.
+Its worst setup check at WC is the recovery of `words_q[1336]` from `rst_ni`
+(+29.0 ps). Its worst hold path at BC is the output `layout_o[307]`, whose
+flop is clocked 134.6 ps after `clk_i`, and the repair after global routing
+had left it with at least 40 ps. Its tree reached the flops 211 to 255 ps
+after `clk_i` at WC and 126 to 157 ps at BC.
+
+ith_ingest_ctx1 and ith_mem_rd_ctx2 were stopped by the kernel's
+out-of-memory killer in detailed routing, on four threads beside simulation
+builds on a machine of 23 GB. The router of ith_ingest_ctx1 held 20.8 GB
+after its first iteration (12,501 violations) and was killed in its third,
+with 906 violations left. ith_mem_rd_ctx2 was killed at 10.2 GB during the
+first. Global routing had finished in both, with hold repaired to 40 ps on
+the estimated wires and a WC setup slack of +168.4 ps in ith_mem_rd_ctx2 but
+only +2.7 ps in ith_ingest_ctx1, which the extracted layout may not keep. That
+path runs from the input `geom_i[13]` to the read enable of a staging RAM of
+`u_stage_rd`. Finished from its global routing on two threads, the router of
+ith_mem_rd_ctx2 held 10.5 GB in its second iteration, as much as on four, so
+both runs need more free memory than the simulation builds leave, not just
+fewer threads.
 
 ### Units laid out by sub-unit
 
@@ -427,10 +487,10 @@ out.
 
 | unit | smallest size found | sub-unit and parameters | instances | cells | run |
 | --- | --- | --- | ---: | ---: | --- |
-| ith_mem | 74,937 cells at `NumCtx=2`, the same with the gate-level package sizes | ith_mem_rd, `NumCtx=2` | 1 | 28,485 | `ith_mem_rd_ctx2` |
-| | | ith_mem_window, `NumCtx=2` | 1 | 5,582 | `ith_mem_window_ctx2` |
-| | | ith_mem_wr, `NumCtx=2` | 1 | 36,255 | `ith_mem_wr_ctx2` |
-| | | left out: store bases, job-queue windows, port checks and the error merge | | about 4,600 | |
+| ith_mem | more than the 79,521 cells of its three sides at `NumCtx=2` | ith_mem_rd, `NumCtx=2` | 1 | 32,750 | `ith_mem_rd_ctx2` |
+| | | ith_mem_window, `NumCtx=2` | 1 | 5,598 | `ith_mem_window_ctx2` |
+| | | ith_mem_wr, `NumCtx=2` | 1 | 41,173 | `ith_mem_wr_ctx2` |
+| | | left out: store bases, job-queue windows, port checks and the error merge | | | |
 | ith_rda | 77,423 cells at `NumCtx=2`, 81,573 with the gate-level package sizes | ith_rda_hull | 1 | 48,822 | none |
 | | | ith_rda_fin | 1 | 11,391 | `ith_rda_fin` |
 | | | ith_rda_hist | 1 | 4,301 | `ith_rda_hist` |
@@ -486,7 +546,10 @@ to 100 % (60 % for ith_vdwt_read). None of them reached the cap. Each was
 taken to the flow's `grt` target from a copy of the repository and finished by
 its default target later, with the same flow settings as `make pnr` (four
 threads). Their figures are from `6_summary.rpt` and `5_route_drc.rpt` as
-above, and the RTL of each is that of this version.
+above. The RTL of ith_csr and ith_mem_window has changed since, and
+`ith_csr` and `ith_mem_window_ctx2` were run again on the current setup and
+the RTL of commit cd4cf97 (see Results). The RTL of every other run is that
+of this version.
 
 | run | cells after layout | nets unrouted | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | detailed routing | peak memory |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
@@ -514,7 +577,9 @@ flop's through a leaf buffer that drives four macro clock pins over a long
 wire. The hold margin of the current setup is meant for that case.
 
 These runs reached the end of global routing on the earlier setup and were
-not taken further. The two failing paths of ith_rda_fin and ith_pack_plan
+not taken further there. ith_ingest and ith_sched have changed since, and
+`ith_ingest_ctx1` and `ith_sched_ctx1` were run again on the current setup
+(see Results). The two failing paths of ith_rda_fin and ith_pack_plan
 run between ports that their blocks join without a register, so the 20 %
 budget at each end does not hold inside the block. ith_pack_walk, with the
 2 um halo, stopped in clock tree synthesis, where detailed placement could not
@@ -537,7 +602,9 @@ The recovery failures of ith_ingest and ith_jobq came from the old reference
 of `rst_ni` to the ideal edge. Its 50 ps minimum delay against flops clocked
 150 to 200 ps later (and RAMs up to 543 ps later, in ith_ingest) needed a
 chain of hold buffers for removal, and at WC that chain and the reset tree no
-longer fit after the 348 ps maximum delay.
+longer fit after the 348 ps maximum delay. On the current setup, global
+routing of ith_ingest_ctx1 ends with +13.8 ps on its worst recovery check, at
+`g_port[0].u_port.last_seg_num_o[13]`.
 
 ## Gate-level check
 
