@@ -469,10 +469,11 @@ first. Global routing had finished in both, with hold repaired to 40 ps on
 the estimated wires and a WC setup slack of +168.4 ps in ith_mem_rd_ctx2 but
 only +2.7 ps in ith_ingest_ctx1, which the extracted layout may not keep. That
 path runs from the input `geom_i[13]` to the read enable of a staging RAM of
-`u_stage_rd`. Finished from its global routing on two threads, the router of
-ith_mem_rd_ctx2 held 10.5 GB in its second iteration, as much as on four, so
-both runs need more free memory than the simulation builds leave, not just
-fewer threads.
+`u_stage_rd`. Finished from its global routing on two threads, ith_mem_rd_ctx2 passed
+(row above), and its router held 10.5 GB in its second iteration, as much as
+on four. Fewer threads therefore do not help, and ith_ingest_ctx1, whose
+router needs about 21 GB, must run with the machine to itself. It has not
+been run again.
 
 ### Units laid out by sub-unit
 
