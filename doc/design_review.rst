@@ -91,12 +91,13 @@ First review
      - high
      - Strict-share mode with token buckets on lanes and vdwt, and each group
        given to the open lane with the least estimated work ahead.
-     - Partial. ``top 1 +test=streams_fault_saturated`` (worst 1.055),
-       ``streams_fault_noise`` (1.003) and ``streams_fault_unread_ring``
-       (1.035) pass. ``streams_fault_dropout`` (1.304), ``streams_fault_reset``
-       (1.197) and ``streams_fault_line_segments`` (1.203) fail the 1.10 limit
-       in single segments, with every packet of the other streams equal to the
-       model's (known issues)
+     - Partial. ``top 1 +test=streams_fault_dropout`` (largest segment ratio
+       1.008), ``streams_fault_reset`` (1.029), ``streams_fault_line_segments``
+       (1.002), ``streams_fault_noise`` (1.052), ``streams_fault_unread_ring``
+       (1.013), ``streams_fault_saturated`` and
+       ``streams_isolation_three_line_segments`` (1.087) pass.
+       ``streams_isolation_reset`` fails the 1.10 limit at 1.126, with every
+       packet of the other streams equal to the model's (known issue)
    * - L4
      - A segment with no complete line had no groups and never freed its slot; at
        H = 3 a single reflection read row -1.
@@ -126,8 +127,8 @@ First review
        ``vdwt 1`` and ``vdwt 2`` (a context sending H = 1 segments leaves the
        others within 0.7% of their share);
        ``top 1 +test=streams_fault_line_segments`` runs to the end with every
-       drop numbered and logged, but fails the latency limit (1.203, known
-       issue)
+       drop numbered and logged and the other streams within the latency limit
+       (1.002)
    * - B2
      - A two-stage interval loop in the arithmetic coder halves lane throughput.
      - medium

@@ -151,7 +151,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | segment size against budget where the allocation cut a group, RTL | W 16, NB 32, Ls 3, Lxy 3 at the table's caps: 2,043 of 2,048 (99.8%) at 0.5, 4,084 of 4,096 (99.7%) at 1.0, 8,184 of 8,192 (99.9%) at 2.0 bpppb; W 16, NB 11 at 0.5 bpppb 704 of 704 | 97% to 100% (target 3) | `top 1 +test=fill_w16_nb32_0p5bpppb`, `fill_w16_nb32_1bpppb`, `fill_w16_nb32_2bpppb`, `fill_w16_nb11_0p5bpppb`; the model over six shapes and four cubes in `make test-model` (`test_fill`) |
 | RRMSE ratio to the float64 model at 1.0 bpppb | 1.0046 (W 32, NB 8), 0.9977 and 1.0032 (W 64, NB 8, seeds 8 and 7), 0.9869 and 0.9995 (W 64, NB 32, seeds 8 and 7) | within 2% (target 4) | `top 1 +test=lossy_97_1bpppb`, `accuracy_w64_seed8`, `accuracy_w64_seed7`, `accuracy_seed8`, `accuracy_seed7` |
 | MAD ratio to the float64 model, the same runs | 1.0047, 0.9479, 1.150, 0.870 and 1.671 | within 2% (target 4) | as above |
-| prefixes of the RTL's packets | every class prefix of the lossless runs decodes the coarser classes exactly; quality layers at 684, 1,115, 2,107 and 4,091 bytes give sample MSE 3,367,228, 550,160, 56,948 and 4,817; the ROI tier decodes whole from the first 1,001 of 2,044 bytes | use case 5 | `top 1 +test=resolution_prefix`, `quality_layers`, `roi_tier`, `roi_tier_quality` |
+| prefixes of the RTL's packets | every class prefix of the lossless runs and of four lossy runs at the bin cap (W 16 NB 8, W 24 NB 13, H 37 at a small cap, and ROI tiers) decodes the coarser classes exactly; quality layers at 684, 1,115, 2,107 and 4,091 bytes give sample MSE 3,367,228, 550,160, 56,948 and 4,817; the ROI tier decodes whole from the first 1,001 of 2,044 bytes | use case 5 | `top 1 +test=resolution_prefix`, `w16_ls2_lxy2_prefix`, `lossy_prefix_*` (4 runs), `quality_layers`, `roi_tier`, `roi_tier_quality`; the model over 74 cases in `make test-model` (`test_prefix`, `test_bin_cap`) |
 | one lane against eight (CTRL[15:8] = 0x01) | same packets; 215,799 against 65,182 cycles from the first beat to the packet | same packets | `top 1 +test=one_lane` |
 | four streams, 9/7 at 2.0 bpppb, W/NB 64/1, 32/4, 16/32, 32/16, lending | 311,296 samples in 311,374 cycles (1.000 a clock), no beat dropped, every packet equal; 0.603 samples a clock end to end | one sample a clock, no drop (target 1) | `top 1 +test=streams_97_2bpppb`, `streams_97_2bpppb_nb3` |
 | four streams sent without end, 9/7 at 2.0 bpppb at the bin cap rule (BIN_CAP 0x01F), W/NB 32/1, 16/4, 8/16, 8/32, strict share 12:18:33:64 | 1.002 samples a clock coded with 1.000 offered, no beat dropped, every packet equal, packets at 0.990 to 1.005 of the input's segment period, latency of the last four segments 0.974 to 1.023 of segments 3 to 6; lending 1.009 a clock with every stream within 0.977 to 0.994 | one sample a clock sustained (target 1) | `top 1 +test=streams_sustained`, `streams_sustained_lending` |
@@ -163,12 +163,12 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | one BIL stream against BIP | 8 of 8 packets equal to the model's BIP packets at one sample a clock | all | `top 1 +test=bil_53_nb8`, `bil_97_nb8`, `bil_53_nb13`, `bil_97_nb13`, `bil_53_w24_nb13`, `bil_dropout_mid_row`, `bil_short_lines`, `bil_w24_short_dropout` |
 | BIL rate at the specification's figure, memory at a fixed 115 clocks | W 16, NB 4 at one sample a clock and W 24, NB 8 at W / (W + 8) with no beat dropped and packets equal; staging alone drains W 16 NB 4 at 1.651, W 24 NB 8 at 1.256 and W 32 NB 8 at 1.668 samples a clock | one sample a clock for W a multiple of 16 | `top 1 +test=bil_rate_w16_nb4`, `bil_rate_w24_nb8`, `ingest 1 +test=bil_rate` |
 | error responses and refused bursts | the packet of the segment whose burst was answered SLVERR carries the error flag for IDs 0 to 5 and 8, one AXI_RESPONSE entry, the context halts; a RESUME written during the halt's drain returns the context to running 55 cycles after the drain's packet | every packet of a damaged segment flagged | `top 1 +test=axi_error_*` (10 runs), `resume_in_halt_drain` |
-| bin cap for a lossy budget, model | every segment at 98% of its budget or more at the table's caps, 0x008 at 0.5, 0x00F at 1.0, 0x01F at 2.0 and 0x03F at 4.0 bpppb; fill 99.2% to 100.0%, 99.2% to 99.9%, 99.1% to 100.0% and 98.6% to 100.0% | target 3 with margin | `make test-model` (`test_rate_cap`) checks the 98%; the fill figures are from a local run of the model's `rate_cap.fill` over the table's shapes and seeds |
+| bin cap for a lossy budget, model | every segment at 98% of its budget or more at the table's caps, 0x008 at 0.5, 0x00F at 1.0, 0x01F at 2.0 and 0x041 at 4.0 bpppb; fill 99.22% to 99.95%, 98.44% to 100%, 98.18% to 99.98% and 98.91% to 99.96% | target 3 with margin | `make test-model` (`test_rate_cap`) checks the 98%; the fill figures are from a local run of the model's `rate_cap.fill` over the table's shapes and seeds |
 | fair share of lane cycles at the top, strict share, weights 4:2:1:1 | worst 1.1%, 1.5%, 2.0% and 2.4% | 5% (target 2) | `top 1 +test=streams_fair_share` |
 | fair share of lane cycles, modelled lanes, the same weights | worst 3.5% and 3.7% (seeds 1 and 2); lending gives one context 0.999 of the lanes | 5% (target 2) | `sched 1`, `sched 2` |
 | longest wait for a lane in strict share | 6,509 cycles at the top (weight 1, bound 146,857); 4,702 with modelled lanes against bounds of 19,368 to 26,628 (weight 2, bound 24,208) | the bound of `doc/interface.rst` | `top 1 +test=streams_fair_share`, `sched 1`, `sched 2` |
-| share of vdwt cycles, weights 4:2:1:1 | worst 0.7%; a lone context at a share of 0.5 draws 0.4995 (strict) and 0.966 (lending) | 5% | `vdwt 1`, `vdwt 2` |
-| other streams' segment latency under a fault, each of 24 segments against the same segment of the fault-free run | largest segment ratio all-saturated 1.055, dropout 1.303, context reset 1.202, one-line segments 1.204, noise 1.013, unread ring 1.022; worst-latency ratios 0.937 to 1.065 and mean-latency ratios 0.951 to 1.054; every packet of the other streams byte-identical | each segment, and each stream's worst and mean, at most 1.10 (use case 3) | `top 1 +test=streams_fault_*` |
+| share of vdwt cycles, weights 4:2:1:1 | worst 0.7%; a lone context at a share of 0.5 draws 0.4995 (strict) and 0.966 (lending); at weights 64 and 13 a narrow context sending below its share starts each strip within 1,961 cycles (bound 2,064), and backlogged the two draw 0.8247 and 0.1753 against 0.8312 and 0.1688 | 5% | `vdwt 1`, `vdwt 2` |
+| other streams' segment latency under a fault, each of 24 segments against the same segment of the fault-free run | largest segment ratio dropout 1.008, context reset 1.029, one-line segments 1.002, noise 1.052, unread ring 1.013; at W 16, NB 2 with three-line segments 1.087; every packet of the other streams byte-identical | each segment, and each stream's worst and mean, at most 1.10 (use case 3) | `top 1 +test=streams_fault_*`, `streams_isolation_three_line_segments` |
 | archive, eight queues, 19 jobs | every job buffer and completion record equal to the model's; with queue 5 aborted mid-job the other 15 entries byte-identical, 2 entries skipped | use case 6 | `archive 1 +test=use_case_6` |
 | archive faults on one queue | records equal to the model's, the other queues byte-identical | all | `archive 1 +test=truncated`, `refused`, `axi_error` |
 | archive queue protocol | 13 of 13 runs pass; `random_mix` and `random_abort` on seeds 3 to 10 pass in local runs | use case 6 | `archive 1 +test=queue_tail`, `abort_restart`, `abort_disabled`, `queue_enable`, `write_error`, `disable_mid_job`, `reset_mid_job`, `random_mix`, `random_abort`, `tail_race` (seeds 1 and 2 for the last three) |
@@ -183,7 +183,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | arithmetic coder rate | 1.000 bins a cycle, back to back | 1 | `mqc 1`, `mqc 2` |
 | lane cost | 1.010 cycles a bin; a group capped at 2.0 bpppb holds its bank for at most 132, 1,196 and 4,601 cycles at NB 1, 8 and 32; one lane codes 6.39, 0.82 and 0.22 such groups per 1,000 clocks | within the lane's share of one sample a clock (480, 3,840 and 15,360 cycles) | `bpc 1`, `bpc 2`, `lane 1`, `lane 2` |
 | treeprep, groups back to back at 115 cycles of memory latency | 2.000 coefficients a clock at NB 1, 4 and 32 from a set's first node (1.69 to 1.97 from its first job) | 1.9 | `treeprep 1`, `treeprep 2` |
-| rda cutoff acceptance | the model's 9/7 cutoffs at 1.000 a clock with no clock waited (13,387 to 13,812 records, seeds 1 to 3), random cutoffs at 0.749 to 0.786 a clock (seeds 1 to 3), 1.000 without the segment built to pop 32 hull points at once (seeds 1 to 5) | one a clock | `rda 1`, `rda 2`, `rda 1 +test=back_to_back`, and local runs of seeds 3 to 5 |
+| rda cutoff acceptance and allocation time | the model's 9/7 cutoffs at 1.000 a clock with no clock waited (13,387 to 13,812 records, seeds 1 to 3), random cutoffs at 0.749 to 0.786 a clock (seeds 1 to 3); 559, 556 and 928 cycles a segment from the allocation's start to its last record at W 8 NB 4, W 16 NB 2 and W 64 NB 8 with memory at 100 to 115 cycles | one a clock | `rda 1`, `rda 2`, `rda 1 +test=back_to_back`, `rda 1 +test=alloc_speed` |
 | memory channels at 115 cycles of latency | 1.0 read and 1.0 write beat a cycle, 32 bursts in flight | 32 bursts | `mem 1`, `mem 2` |
 | word growth, worst 3D gain | 21.3 (5/3), 100.4 (9/7) | fits the 32-bit word | `python3 -m ith_model bounds` in `dv/model` |
 | fixed-point 9/7 against float64, per coefficient | rounding alone max 0.41, RMS 0.048; with the constants max 406, RMS 7.0 on coefficients up to 1.1e6 | stated in `doc/algorithm.rst` | `python3 -m ith_model error` in `dv/model` |
@@ -192,7 +192,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | mutants | 27 killed, 2 proved equivalent (M06, M12), 2 waived as equivalent (M03, M09) | all killed or waived | `make mutants` |
 | worst setup slack per unit, slow corner, ideal clock, no wires | csr +583, ingest +44, mem +350, mqc +453, specdwt +597, treeprep +377, sched +190, rda +1, pack +144, hdwt +237, vdwt +194, bpc +194, jobq +393 ps; csr, ingest, mem, sched and rda come from each unit's run on its own change before the changes were merged, and were not run again on the merged RTL | 0 at 1,739 ps | `make synth-ith_UNIT` |
 | ith_payload_top synthesized whole, on the RTL before the fault mends of ith_csr, ith_ingest, ith_mem, ith_rda and ith_sched | 2,384,164 cells with 1,629 RAM macros; worst setup slack +33.5 ps, +41.5 ps after sizing, no failing endpoint | 0 at 1,739 ps | `make synth-top` (its `ith_payload_top` half) |
-| layout on the current port budgets and settings | every net routed and no router DRC violation in all three runs; WC setup +91.8, +428.8 and +463.5 ps, BC hold +11.9, +19.0 and +31.1 ps for ith_mqc at 12 codewords (37,440 cells), ith_specdwt_level (13,325) and ith_treeprep_issue (2,156) | setup and hold met at both corners | `make pnr PNR_RUNS=ith_mqc_cw12`, `ith_specdwt_level`, `ith_treeprep_issue` |
+| layout on the current port budgets and settings | every net routed and no router DRC violation in all seven runs that finished; WC setup +91.8, +428.8, +463.5, +411.3, +200.5, +151.9 and +29.0 ps, BC hold +11.9, +19.0, +31.1, +18.0, +3.3, +4.2 and +2.3 ps for ith_mqc at 12 codewords, ith_specdwt_level, ith_treeprep_issue, ith_mem_window_ctx2, ith_mem_rd_ctx2, ith_mem_wr_ctx2 and ith_csr; ith_sched_ctx1 +56.4 and +24.0 ps with a 60 ps hold margin | setup and hold met at both corners | `make pnr PNR_RUNS=<run>` (`syn/README.md`, Results) |
 | gate-level check | reduced top of 1,242,933 cells synthesized in 25 minutes, both packet cases equal to the model's, reset X checks of ith_csr, ith_ingest and ith_mem pass; 57 minutes in all | pass | `make gate` |
 | CI time | 1,882 s wall, 12,008 s CPU (test step 1,882 s with 504 runs passed, 13 failed as listed and matched, the model's 313 tests; formal 11 proofs in 261 s; 31 mutant rows in 650 s) | half an hour | local `.ci/run` on a clean clone, before the last README and `syn/` commits |
 
@@ -210,9 +210,6 @@ feature not built, or a weakness found by reading or by a probe.
 | `top 1 +test=streams_sustained` passes its band with little margin | port 1's latency swings between about 24,000 and 36,000 cycles from segment to segment | the same lane choice, so a small change of timing anywhere can move a four-segment mean by more than 5% | `make test` |
 | `top 1 +test=streams_97_2bpppb_rate_cap` drops a segment by design | port 0 (NB 1) drops segment 3 in strict share at BIN_CAP 2.0, and the lending twin passes at 0.796 end to end | this is not a target 1 miss. Its weights 4:8:32:32 lie outside the weight rule (12:17:63:64), and the test expects the drop as the specified outcome of strict share. The twin at the rule's weights (`streams_97_2bpppb_rate_cap_rule`) measures target 1 and drops nothing | `make test` |
 | four streams end to end at BIN_CAP 8.0 | 0.603 samples a clock from the first beat to the last packet (`streams_97_2bpppb`) | the lanes are bin-bound at that cap, as the specification allows | `make test` |
-| `top 1 +test=streams_fault_dropout` (use case 3) | port 1's segment 3 at 1.303 of its fault-free latency (41,688 against 31,995 cycles), 1 of its 8 segments above 1.10; worst 1.065, mean 1.054 | the rise is in the waits for rda and pack, which take one segment at a time, so a segment that completes then can wait for two packets of other streams | `make test` |
-| `top 1 +test=streams_fault_reset` (use case 3) | port 1's segment 7 at 1.202 (37,315 against 31,051 cycles), 3 of 8 above 1.10; worst 1.013, mean 1.041 | the rise is in the transform, which for port 1 ends either about 8,000 or 14,000 cycles after its last beat, and the fault changes which segments get the long one | `make test` |
-| `top 1 +test=streams_fault_line_segments` (use case 3) | port 1's segment 3 at 1.204 (38,518 against 31,995 cycles), 3 of 8 above 1.10; worst 0.981, mean 0.986 | as the reset fault, and port 1's latency alternates between about 0.8 and 1.2 times the fault-free run | `make test` |
 | target 2 in the archive variant passes within one group of the limit | weight-1 queues at up to 2.9% | a weight-1 queue gets about 18 of 256 dispatches, so one group is about 5.4% of its share and another seed or cost mix can go over 5%. The sched bench prints a miss above 5% without failing | `make test` |
 | `top 1 +test=accuracy_seed7` (target 4 on MAD) | MAD ratio 1.671 (264 against 158) at W 64, NB 32, RRMSE ratio 0.9995 | the fill of the allocation, taken from the specification, moves one bitplane of one group when a slope bin differs by one, and MAD follows that group. At the rule's cap the model meets target 4 on the same cubes (MAD ratios 0.992 and 0.993, `top 1 +test=accuracy_seed7_rule_cap` and `accuracy_w64_seed7_rule_cap`) with MAD about three times larger | `make test` |
 | `top 1 +test=accuracy_w64_seed7` (target 4 on MAD) | MAD ratio 1.150 (1834 against 1595) at W 64, NB 8, RRMSE ratio 1.0032 | as above | `make test` |
@@ -222,14 +219,16 @@ feature not built, or a weakness found by reading or by a probe.
 | on-chip RAM above the planned sizes | 1.24 Mbit in ith_hdwt, 2.65 Mbit in ith_vdwt, 1.52 Mbit per lane in ith_bpc, 0.41 Mbit in ith_rda, about 0.28 Mbit of BIL staging in ith_ingest | the arrays are sized for the largest geometry at four contexts and eight lanes, each with its reason in `syn/README.md` (RAM inventory) | local Yosys elaboration (`syn/README.md`, RAM inventory) |
 | whole payload top timing margin before layout | +33.5 ps (+41.5 ps after sizing) against the 174 ps that wires will take | the worst path runs from an ith_bpc lane into its coder, after sizing in the hull of ith_rda, and the top has not been laid out | `make synth-top` |
 | `ith_archive_top` fails setup | -689.7 ps after sizing with 29 failing endpoints (-4,619.8 ps and 2,549 before), 2,844,151 cells | the room compare of ith_sched takes the free space of all eight contexts' job buffers in one clock and needs a register stage (`syn/README.md`) | `make synth-top` |
-| segments dropped for want of a segment slot at legal rates (target 1) | 8 to 16 BIL segments of W 16 at NB 1 to 4 at one sample a clock lose whole segments while every packet that arrives is complete | a segment holds one of its context's two segment-buffer slots from its first beat until vdwt has read it, and one of two coding slots until its packet is written; a short segment's transform, coding and packing outlast two segment periods. The specification does not yet say what a free slot is in time. Not mended | local runs of the top bench |
-| a lossy resolution prefix does not decode the coarser classes as the whole packet does (use case 5) | not measured here | the bin cap ends coding inside a chunk at a point that depends on the bins of every class in earlier bitplanes, which a decoder of classes 0 to r cannot count. Lossless prefixes have no cap and decode exactly (`resolution_prefix`). The format or the cap rule must change, and has not | read from the specification |
-| a faulty stream's segments wait for rda and pack (use case 3) | the three fault runs above | rda and pack take one segment at a time and a stream's transform ends early or late, so a fault moves other streams' segments behind its work. Not mended | `make test` |
+| `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segments 2 and 4 of five whole for want of a segment slot | vdwt reads 512 beats a strip because NB 2 is padded to a block of 8 bands, with 64 beats in flight, so a segment's reads take about 2,850 cycles against a segment every 2,048. A segment then holds its coding slot from its transform to its packet for about 15,000 cycles against the 4,096 that two slots allow, of which the lanes take about 4,200 from the last dispatch to the last report and pack about 3,000 | `make test`, and a local probe of the segment records |
+| `top 1 +test=streams_97_2bpppb_rate_cap` expects a drop that no longer happens | port 0 (NB 1, weights 4:8:32:32, outside the weight rule) drops nothing, and the run expects its segment 3 dropped whole | the expected drop was taken from an earlier version's timing and is not a rule of the specification. It has not been rewritten | `make test` |
+| `top 1 +test=streams_isolation_reset` (use case 3) | after a RESET of port 1, port 0's segments take 1.126 and about 1.10 of their fault-free latency (16,043 against 14,247 cycles), mean 1.120 (W 16, NB 2, four streams at an eighth of a sample a clock) | pack takes one segment at a time, so a packet of another stream that the reset moves ahead of port 0's packet delays it by a whole pack job | `make test` |
 | the error flag of a staging error is conservative | every segment of the context that has opened and is not yet in the segment buffer is flagged, and every segment opened after it until the drain starts | staging lines carry no segment number, so an error on a staging burst (ID 8) cannot be tied to one segment. The specification states the rule | read from the RTL and the specification |
 | the mem_window proof leaves out a layout change with bursts in flight | the proof holds the configuration constant and lets the hold window run free | a burst of the old layout still in flight when a job start changes the layout is kept out by the job sequencing, which no proof covers | `make formal`, and a reading of the harness |
-| target 3 margin at large caps | W 16, NB 32 with noise of 64 at 2.0 bpppb and caps of 0x03F and above fill 97.73% in the model | every group's next hull step there is larger than the rate left, so a fill of whole hull steps cannot do better | a local run of the model |
-| layout of the units changed by the fault mends | ith_csr, ith_ingest, ith_mem, ith_rda and ith_sched changed after their last layout runs | the new port budgets were laid out on ith_mqc, ith_specdwt_level and ith_treeprep_issue only (`syn/README.md`); the changed units need new runs, and the whole top has not been synthesized on this RTL | `make pnr`, not run on these units |
-| units that pass alone inside the wire margin | ith_pack +143.9 ps, ith_ingest +44.0 ps (+254.8 ps after sizing) with its staging ring, ith_rda +1.1 ps with the new fill | each margin is less than the 10% of the period (174 ps) that wires will take. Each figure is from the unit's own run on its change before the merge, and the merged units were not synthesized again | `make synth-ith_UNIT` |
+| target 3 at W 8, NB 24 and 1.0 bpppb in the model | seed 3 fills 1,482 of 1,536 bytes (96.5%) with 6 groups cut | a group's next fill step at bin b* - 1 is 438 bits with 431 left. With 8 groups the fill of whole hull steps cannot come closer, and keeping whole chunks under the cap removed the finer steps that used to fill it | `make test-model` (`test_fill`, an expected failure) |
+| `top 1 +test=fill_w16_nb32_2bpppb` cannot check the fill | no group of its cube is cut by the allocation at 2.0 bpppb and BIN_CAP 0x01F (the packet equals the model's and fills 8,134 of 8,192 bytes) | the check needs a cut group, and no cube with one has been chosen for the whole-chunk cap rule | `make test` |
+| `pack 1 +test=throughput`, `pack 2 +test=throughput` | 924, 1,118 and 3,030 cycles for packets whose write beats and four round trips take 536, 481 and 714 (seed 1) | pack keeps reads in flight and takes the lengths from its own store in the writing pass, but its walker and portion planner spend 3 to 4 cycles on every portion and the table replay sends one field a cycle. In the top its reads also share the context's 12 bursts in flight with the other units | `make test` |
+| layout of changed units | ith_ingest_ctx1 has no result, because its detailed router needs about 21 GB and was killed on the shared machine. ith_sched_ctx1 passed on the RTL before its segment-buffer slot was freed at vdwt's last read, and ith_rda, ith_pack, ith_bpc and ith_vdwt changed after their last runs | the layouts ran beside the simulations of the same changes (`syn/README.md`, Results), and the whole top has not been synthesized on this RTL | `make pnr` |
+| units that pass alone inside the wire margin | ith_pack +143.9 ps, ith_ingest +44.0 ps (+254.8 ps after sizing) with its staging ring, ith_rda +1.1 ps before its fetch and walk stages (ith_rda_walk +720.5 ps and ith_rda_fetch +222.6 ps alone) | each margin is less than the 10% of the period (174 ps) that wires will take. ith_rda and ith_pack have not been synthesized whole since their read paths changed | `make synth-ith_UNIT` |
 | ith_rda flat synthesis on this version | -22.9 ps at 18 endpoints in its hull | abc results swing by about 40 ps from run to run, more than the +71.1 ps of the unit's own run | `make synth-ith_rda` |
 | ith_bpc alone not synthesized after its close stage | last figure +194 ps, from before the close stage | the unit run was not repeated after that change, and the whole top that includes it meets setup | `make synth-ith_bpc`, not run |
 | layout covers ith_csr and ith_mqc whole | nine sub-unit runs pass to the end (ith_mem's firewall limits, four stages of ith_pack, two of ith_rda, one of ith_treeprep, one level of ith_specdwt) | larger blocks are laid out by sub-unit, so no block past ith_csr and ith_mqc is covered whole and the logic each block keeps in its own module is in no run | local runs of `scripts/pnr.sh` with the settings of `make pnr` |
@@ -238,9 +237,8 @@ feature not built, or a weakness found by reading or by a probe.
 | `ith_rda_fin` and `ith_pack_plan` fail setup after global routing | -239.3 ps and -40.8 ps | each path crosses a boundary that the block joins without a register, so the 20% port budget on each side does not hold | as above |
 | ith_treeprep_map, ith_rda_hull and ith_vdwt_write have no legal layout size | 63,068, 48,822 and 74,485 cells against 40,000 | their RTL needs to be split | as above |
 | `rst_ni` misses recovery at WC after global routing | ith_ingest -16.0 ps, ith_jobq -3.3 ps | the port delays of those runs were referred to the ideal clock edge. They are now referred to a virtual clock with the tree's latency, `rst_ni` included, and neither unit has been laid out on the current constraints | as above |
-| most units have no layout run on the current port budgets | only ith_mqc at 12 codewords, ith_specdwt_level and ith_treeprep_issue were laid out on them; every other layout figure above is from the earlier budgets. The runs lose 12.7 to 28.4 ps of BC hold slack between the global-route repair and the extracted layout, so ith_mqc ends at +11.9 ps with a 40 ps margin | the runs take 2 to 30 minutes each on four threads and up to 12.5 GB, and ran one at a time | `make pnr`, the rest not run |
+| BC hold margin of the layouts | ith_csr ends at +2.3 ps, ith_mem_rd_ctx2 at +3.3 ps and ith_mem_wr_ctx2 at +4.2 ps after repairs that aimed at 40 ps, and ith_sched_ctx1 needed 60 ps | the extracted layout has 13 to more than 42 ps less hold slack than the repair after global routing saw. A margin of 60 ps for every run would need the passing runs again | `make pnr` |
 | gate-level check on a reduced top only | `make gate` passes with two ports, two lanes, W up to 32 and NB up to 16 | the full-size netlist has not been simulated, and even the reduced one runs with each gate as a primitive from its Liberty function, because the vendor cell models would need about 14 GB | `make gate` |
-| `top 1 +test=drain_ring_unread`, `drain_ring_header_room`, `drain_ring_short`, `open_race_reset` and `reset_at_segment_start` | port 0 drains within its bound with correct packets (2,070 cycles against 10,241 in `drain_ring_unread`), but port 1 (W 8, NB 4, lossless) drops its segment 4 whole for want of a segment slot (OVERRUN, DATA1 0x80000000) | port 1 runs at the edge of its slot capacity. A segment holds a coding slot from the start of its transform until its packet is written, 17,000 to 19,000 cycles here (pack alone takes 4,100 to 4,400 cycles for a 3.2 KB packet), against a segment every 6,900 cycles and two slots, so segments 2 and 3 still hold both segment-buffer slots when segment 4 starts. No run sends port 1 alone, so the share of the delay that port 0's drain adds is not measured | `make test`, and a local run of `drain_ring_unread` with a probe of the segment records |
 | order of CODED_AREA_FULL and BUDGET_STUB in an archive record not compared | no test has a job whose first two entries come from one such segment | the specification leaves the order open and the model's records always put CODED_AREA_FULL first | read from the specification and the model |
 | the CODED_AREA_FULL check is never exercised at the top | the costliest cubes tried take 17.6 to 18.5 bits a coefficient, the worst codeword 0.53 of its area | an area holds 32 bits a coefficient plus 64 bytes and no legal stimulus was found that fills it. The model's tests reach it only with shrunken areas | local runs of the model |
 | proof harnesses leave parts out | every proof unbounded | sched_once drives no drain, context reset or epoch and cuts the outputs that only choose a context or a lane. mem_window and mem_io fix the region and layout fields above bit 14, so an address carry past bit 20 is never exercised (`dv/formal/README.md`) | `make formal`, and a reading of the harnesses |
