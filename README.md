@@ -187,14 +187,14 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | memory channels at 115 cycles of latency | 1.0 read and 1.0 write beat a cycle, 32 bursts in flight | 32 bursts | `mem 1`, `mem 2` |
 | word growth, worst 3D gain | 21.3 (5/3), 100.4 (9/7) | fits the 32-bit word | `python3 -m ith_model bounds` in `dv/model` |
 | fixed-point 9/7 against float64, per coefficient | rounding alone max 0.41, RMS 0.048; with the constants max 406, RMS 7.0 on coefficients up to 1.1e6 | stated in `doc/algorithm.rst` | `python3 -m ith_model error` in `dv/model` |
-| line and branch coverage, cover points | 98.9% of lines, 98.8% of branches, 40 of 40 cover points | 90% and every cover point | `make test COVERAGE=1` (local `.ci/run`) |
+| line and branch coverage, cover points | 98.9% of lines, 98.7% of branches, 43 of 46 cover points | 90% and every cover point | `make test COVERAGE=1` (local `.ci/run`) |
 | proofs | 11 proofs, every one unbounded, pass | proved invariants | `make formal` |
-| mutants | 27 killed, 2 proved equivalent (M06, M12), 2 waived as equivalent (M03, M09) | all killed or waived | `make mutants` |
+| mutants | 29 killed, 2 proved equivalent (M06, M12), 2 waived as equivalent (M03, M09) | all killed or waived | `make mutants` |
 | worst setup slack per unit, slow corner, ideal clock, no wires | csr +583, ingest +44, mem +350, mqc +453, specdwt +597, treeprep +377, sched +190, rda +1, pack +144, hdwt +237, vdwt +194, bpc +194, jobq +393 ps; csr, ingest, mem, sched and rda come from each unit's run on its own change before the changes were merged, and were not run again on the merged RTL | 0 at 1,739 ps | `make synth-ith_UNIT` |
 | ith_payload_top synthesized whole, on the RTL before the fault mends of ith_csr, ith_ingest, ith_mem, ith_rda and ith_sched | 2,384,164 cells with 1,629 RAM macros; worst setup slack +33.5 ps, +41.5 ps after sizing, no failing endpoint | 0 at 1,739 ps | `make synth-top` (its `ith_payload_top` half) |
 | layout on the current port budgets and settings | every net routed and no router DRC violation in all seven runs that finished; WC setup +91.8, +428.8, +463.5, +411.3, +200.5, +151.9 and +29.0 ps, BC hold +11.9, +19.0, +31.1, +18.0, +3.3, +4.2 and +2.3 ps for ith_mqc at 12 codewords, ith_specdwt_level, ith_treeprep_issue, ith_mem_window_ctx2, ith_mem_rd_ctx2, ith_mem_wr_ctx2 and ith_csr; ith_sched_ctx1 +56.4 and +24.0 ps with a 60 ps hold margin | setup and hold met at both corners | `make pnr PNR_RUNS=<run>` (`syn/README.md`, Results) |
 | gate-level check | reduced top of 1,242,933 cells synthesized in 25 minutes, both packet cases equal to the model's, reset X checks of ith_csr, ith_ingest and ith_mem pass; 57 minutes in all | pass | `make gate` |
-| CI time | 1,882 s wall, 12,008 s CPU (test step 1,882 s with 504 runs passed, 13 failed as listed and matched, the model's 313 tests; formal 11 proofs in 261 s; 31 mutant rows in 650 s) | half an hour | local `.ci/run` on a clean clone, before the last README and `syn/` commits |
+| CI time | 1,383 s wall, 8,880 s CPU on the version before the last known-failure rows (test step 1,383 s with 609 runs passed and the model's tests; formal 11 proofs; 33 mutant rows in 591 s) | half an hour | local `.ci/run` on a clean clone |
 
 We read target 4 as "at most 2% worse than the float64 model". The fixed-point
 path lands below the float64 MAD in most seeds, which a two-sided reading would
@@ -243,3 +243,4 @@ feature not built, or a weakness found by reading or by a probe.
 | the CODED_AREA_FULL check is never exercised at the top | the costliest cubes tried take 17.6 to 18.5 bits a coefficient, the worst codeword 0.53 of its area | an area holds 32 bits a coefficient plus 64 bytes and no legal stimulus was found that fills it. The model's tests reach it only with shrunken areas | local runs of the model |
 | proof harnesses leave parts out | every proof unbounded | sched_once drives no drain, context reset or epoch and cuts the outputs that only choose a context or a lane. mem_window and mem_io fix the region and layout fields above bit 14, so an address carry past bit 20 is never exercised (`dv/formal/README.md`) | `make formal`, and a reading of the harnesses |
 | shared modules below 90% coverage | 61.8% of lines and 64.2% of branches | no run reaches 101 points of `ith_lift_step` (which holds the carry-save tree of ith_specdwt) and 9 of the flush of `ith_fifo_ram`, while the totals still meet 90% | `make test COVERAGE=1` (local `.ci/run`) |
+| three cover points not reached | `surplus_dropped` and `shortfall_padded` of ith_pack_ring, `discard_of_further_bursts` of ith_rda_walk | no run sends pack's ring writer more or fewer beats than the packet was sized for, which the previous version's suite did, and the rda bench's stair segment never has a group's second burst requested before its walk stops. Neither cause was found | `make test COVERAGE=1` (local `.ci/run`) |
