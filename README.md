@@ -194,7 +194,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | ith_payload_top synthesized whole, on the RTL before the fault mends of ith_csr, ith_ingest, ith_mem, ith_rda and ith_sched | 2,384,164 cells with 1,629 RAM macros; worst setup slack +33.5 ps, +41.5 ps after sizing, no failing endpoint | 0 at 1,739 ps | `make synth-top` (its `ith_payload_top` half) |
 | layout on the current port budgets and settings | every net routed and no router DRC violation in all seven runs that finished; WC setup +91.8, +428.8, +463.5, +411.3, +200.5, +151.9 and +29.0 ps, BC hold +11.9, +19.0, +31.1, +18.0, +3.3, +4.2 and +2.3 ps for ith_mqc at 12 codewords, ith_specdwt_level, ith_treeprep_issue, ith_mem_window_ctx2, ith_mem_rd_ctx2, ith_mem_wr_ctx2 and ith_csr; ith_sched_ctx1 +56.4 and +24.0 ps with a 60 ps hold margin | setup and hold met at both corners | `make pnr PNR_RUNS=<run>` (`syn/README.md`, Results) |
 | gate-level check | reduced top of 1,242,933 cells synthesized in 25 minutes, both packet cases equal to the model's, reset X checks of ith_csr, ith_ingest and ith_mem pass; 57 minutes in all | pass | `make gate` |
-| CI time | 1,383 s wall, 8,880 s CPU on the version before the last known-failure rows (test step 1,383 s with 609 runs passed and the model's tests; formal 11 proofs; 33 mutant rows in 591 s) | half an hour | local `.ci/run` on a clean clone |
+| CI time | 1,453 s wall, 9,384 s CPU (test step 1,453 s with 609 runs passed, 10 failed as listed and matched, and the model's tests; formal 11 proofs in 222 s; 33 mutant rows in 651 s) | half an hour | local `.ci/run` on a clean clone, before the commit of this row |
 
 We read target 4 as "at most 2% worse than the float64 model". The fixed-point
 path lands below the float64 MAD in most seeds, which a two-sided reading would
