@@ -148,7 +148,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | lossless round trip of the RTL's packets decoded by the model | every sample exact in every passing lossless test, NB 1 to 242, Ls 0 to 5, Lxy 0 to 3, H 0 to 8 and 63 | bit exact (use case 2) | `make test`, bench `top` (`check_packets.py`) |
 | 9/7 segment size, W 32, NB 8 | 4,095 of 4,096 bytes (99.98%) at 2.0 bpppb, 2,047 of 2,048 (99.95%) at 1.0 bpppb | 97% to 100% (target 3) | `top 1 +test=lossy_97_2bpppb`, `top 1 +test=lossy_97_1bpppb` |
 | segment size against budget, model | 99.34% to 99.98% over 10 cases | 97% to 100% (target 3) | `make test-model` (`test_rate_fill`) |
-| segment size against budget where the allocation cut a group, RTL | W 16, NB 32, Ls 3, Lxy 3 at the table's caps: 2,043 of 2,048 (99.8%) at 0.5, 4,084 of 4,096 (99.7%) at 1.0, 8,184 of 8,192 (99.9%) at 2.0 bpppb; W 16, NB 11 at 0.5 bpppb 704 of 704 | 97% to 100% (target 3) | `top 1 +test=fill_w16_nb32_0p5bpppb`, `fill_w16_nb32_1bpppb`, `fill_w16_nb32_2bpppb`, `fill_w16_nb11_0p5bpppb`; the model over six shapes and four cubes in `make test-model` (`test_fill`) |
+| segment size against budget where the allocation cut a group, RTL | W 16, NB 32, Ls 3, Lxy 3 at the table's caps: 2,043 of 2,048 (99.8%) at 0.5 and 4,084 of 4,096 (99.7%) at 1.0 bpppb; W 16, NB 11 at 0.5 bpppb 704 of 704. At 2.0 bpppb no group is cut (Known issues) | 97% to 100% (target 3) | `top 1 +test=fill_w16_nb32_0p5bpppb`, `fill_w16_nb32_1bpppb`, `fill_w16_nb11_0p5bpppb`; the model over six shapes and four cubes in `make test-model` (`test_fill`) |
 | RRMSE ratio to the float64 model at 1.0 bpppb | 1.0046 (W 32, NB 8), 0.9977 and 1.0032 (W 64, NB 8, seeds 8 and 7), 0.9869 and 0.9995 (W 64, NB 32, seeds 8 and 7) | within 2% (target 4) | `top 1 +test=lossy_97_1bpppb`, `accuracy_w64_seed8`, `accuracy_w64_seed7`, `accuracy_seed8`, `accuracy_seed7` |
 | MAD ratio to the float64 model, the same runs | 1.0047, 0.9479, 1.150, 0.870 and 1.671 | within 2% (target 4) | as above |
 | prefixes of the RTL's packets | every class prefix of the lossless runs and of four lossy runs at the bin cap (W 16 NB 8, W 24 NB 13, H 37 at a small cap, and ROI tiers) decodes the coarser classes exactly; quality layers at 684, 1,115, 2,107 and 4,091 bytes give sample MSE 3,367,228, 550,160, 56,948 and 4,817; the ROI tier decodes whole from the first 1,001 of 2,044 bytes | use case 5 | `top 1 +test=resolution_prefix`, `w16_ls2_lxy2_prefix`, `lossy_prefix_*` (4 runs), `quality_layers`, `roi_tier`, `roi_tier_quality`; the model over 74 cases in `make test-model` (`test_prefix`, `test_bin_cap`) |
@@ -208,7 +208,6 @@ feature not built, or a weakness found by reading or by a probe.
 | issue | figure | reason | measured by |
 | --- | --- | --- | --- |
 | `top 1 +test=streams_sustained` passes its band with little margin | port 1's latency swings between about 24,000 and 36,000 cycles from segment to segment | the same lane choice, so a small change of timing anywhere can move a four-segment mean by more than 5% | `make test` |
-| `top 1 +test=streams_97_2bpppb_rate_cap` drops a segment by design | port 0 (NB 1) drops segment 3 in strict share at BIN_CAP 2.0, and the lending twin passes at 0.796 end to end | this is not a target 1 miss. Its weights 4:8:32:32 lie outside the weight rule (12:17:63:64), and the test expects the drop as the specified outcome of strict share. The twin at the rule's weights (`streams_97_2bpppb_rate_cap_rule`) measures target 1 and drops nothing | `make test` |
 | four streams end to end at BIN_CAP 8.0 | 0.603 samples a clock from the first beat to the last packet (`streams_97_2bpppb`) | the lanes are bin-bound at that cap, as the specification allows | `make test` |
 | target 2 in the archive variant passes within one group of the limit | weight-1 queues at up to 2.9% | a weight-1 queue gets about 18 of 256 dispatches, so one group is about 5.4% of its share and another seed or cost mix can go over 5%. The sched bench prints a miss above 5% without failing | `make test` |
 | `top 1 +test=accuracy_seed7` (target 4 on MAD) | MAD ratio 1.671 (264 against 158) at W 64, NB 32, RRMSE ratio 0.9995 | the fill of the allocation, taken from the specification, moves one bitplane of one group when a slope bin differs by one, and MAD follows that group. At the rule's cap the model meets target 4 on the same cubes (MAD ratios 0.992 and 0.993, `top 1 +test=accuracy_seed7_rule_cap` and `accuracy_w64_seed7_rule_cap`) with MAD about three times larger | `make test` |
