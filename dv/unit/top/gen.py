@@ -503,6 +503,9 @@ STREAM_TESTS.update({
     'streams_isolation_reset': dict(
         streams=ISOLATION_STREAMS, load=0.5, memory=(100, 100),
         fault=dict(ctx=1, kind='reset', segment=0, beat=500)),
+    'streams_isolation_three_line_ctx1': dict(
+        streams=ISOLATION_STREAMS, load=0.5, memory=(100, 100),
+        fault=dict(ctx=1, kind='line_segments', lines=3)),
 })
 
 
