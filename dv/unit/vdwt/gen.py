@@ -84,12 +84,13 @@ def main():
     # Bench checks of a run: 0 results only, 1 rate, 2 small contexts ahead of a
     # wide block, 3 shares of backlogged contexts, 4 a lone context held to its
     # share, 5 a lone context given the idle cycles, 6 the rate of one context's
-    # jobs back to back, 7 the strip start of a context below its share (6 and 7
-    # appended below). Every context with work is enabled at weight 1 unless the
-    # run names weights, and a context of weight 0 is disabled. A context's job
-    # k is offered no earlier than k periods into the run, where its period is
-    # not 0. The two-context rate run lends, so that it measures the engine and
-    # not the strict shares.
+    # jobs back to back, 7 the strip start of a context below its share, 8 the
+    # read time of a job at the memory latency of the top (6 to 8 appended
+    # below). Every context with work is enabled at weight 1 unless the run
+    # names weights, and a context of weight 0 is disabled. A context's job k is
+    # offered no earlier than k periods into the run, where its period is not 0.
+    # The two-context rate run lends, so that it measures the engine and not the
+    # strict shares.
     kinds = [0] * 5 + [1, 1, 1, 2]
     lending = [0] * 5 + [0, 0, 1, 0]
     weights = [None] * len(runs)
@@ -135,6 +136,14 @@ def main():
     lending += [0, 0]
     weights += [[64, 13, 0, 0]] * 2
     periods = [None] * (len(runs) - 2) + [[0, 4096, 0, 0], None]
+
+    # 8: the read time of full segments of W 16 and NB 2 against memory at 100 to
+    # 115 clocks, run only by the bench's segment_read_nb2 test
+    runs.append([(16, 2, 3, 5, 64, 1), None, None, None])
+    kinds.append(8)
+    lending.append(0)
+    weights.append(None)
+    periods.append(None)
 
     with open(os.path.join(args.out, "runs.txt"), "w") as f:
         f.write(f"{len(runs)}\n")

@@ -15,6 +15,11 @@ module tb_vdwt;
   localparam logic [31:0] Poison = 32'hDEAD_BEEF;
   // V1 rate of the specification, coefficients a clock
   localparam real V1Rate = 2.0;
+  // Memory of the top bench's slot runs, and the read bursts one context may
+  // have in flight there (the quota of ith_mem)
+  localparam int MemLatencyMin = 100;
+  localparam int MemLatencyMax = 115;
+  localparam int ReadQuota = 12;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -239,6 +244,7 @@ module tb_vdwt;
 
   typedef struct {
     longint due;
+    int ctx;
     mem_rdata_t beat;
   } rbeat_t;
 
@@ -274,6 +280,15 @@ module tb_vdwt;
   // coefficients read from the segment buffer, and the clocks from the first
   // read request to the last
   longint coefs_read, first_read, last_read;
+
+  // Read time of a job: from its first read request to its last beat back,
+  // when the job could give its segment-buffer slot back. With slow_reads
+  // memory answers in MemLatencyMin to MemLatencyMax clocks and takes at most
+  // ReadQuota bursts at a time.
+  bit slow_reads;
+  int reads_in_flight;
+  longint job_first_read[NumCtx], job_last_beat[NumCtx];
+  int read_misses;
 
   // Clocks from the first V1 operation of a run to its last. V1 takes one band
   // pair of one column a clock, so at two coefficients a clock it never idles
@@ -371,7 +386,10 @@ module tb_vdwt;
       next_job[i] = 0;
       done_cnt[i] = 0;
       coef_count[i] = 0;
+      job_first_read[i] = -1;
+      job_last_beat[i] = -1;
     end
+    reads_in_flight = 0;
     cur = -1;
   endtask
 
@@ -439,6 +457,25 @@ module tb_vdwt;
 
   int rd_lat;
 
+  // A job's reads must keep V1 at its rate: they may take its V1 cycles,
+  // 8 Hc P a strip, and two memory round trips.
+  task automatic check_read_time(input int c);
+    job_rec_t jr;
+    longint span, v1_cycles, bound;
+    int bands;
+    jr = jobs[c][done_cnt[c]];
+    bands = int'(geom[c].nb_m1) + 1 - 8 * int'(jr.job.band_blk);
+    if (bands > 8) bands = 8;
+    v1_cycles = longint'(geom[c].w8_m1 + 1) * 8 * ((jr.lines + 7) / 8 * 8) * ((bands + 1) / 2);
+    bound = v1_cycles + 2 * MemLatencyMax;
+    span = job_last_beat[c] - job_first_read[c] + 1;
+    $display("%sctx %0d seg %0d (W %0d NB %0d Lxy %0d H %0d): reads took %0d clocks, bound %0d",
+             span > bound ? "READ MISS: " : "", c, jr.seg, (geom[c].w8_m1 + 1) * 8,
+             geom[c].nb_m1 + 1, geom[c].lxy, jr.lines, span, bound);
+    if (span > bound) read_misses++;
+    job_first_read[c] = -1;
+  endtask
+
   task automatic env_step();
     // jobs
     if (job_valid && job_ready) begin
@@ -478,6 +515,8 @@ module tb_vdwt;
       end
       if (first_read < 0) first_read = cycle;
       last_read = cycle;
+      if (job_first_read[rd_req.ctx] < 0) job_first_read[rd_req.ctx] = cycle;
+      reads_in_flight++;
       if (start_wait[rd_req.ctx]) begin
         int c;
         longint wait_clocks, bound;
@@ -501,11 +540,13 @@ module tb_vdwt;
           rd_req.slot != jobs[rd_req.ctx][next_job[rd_req.ctx]-1].job.seg_slot) begin
         fail($sformatf("ctx %0d read of a segment buffer slot it holds no job for", rd_req.ctx));
       end
-      due = cycle + (gaps ? $urandom_range(2, rd_lat) : 2);
+      if (slow_reads) due = cycle + $urandom_range(MemLatencyMin, MemLatencyMax);
+      else due = cycle + (gaps ? $urandom_range(2, rd_lat) : 2);
       if (rbeats.size() > 0 && rbeats[$].due >= due) due = rbeats[$].due + 1;
       for (int b = 0; b <= int'(rd_req.beats_m1); b++) begin
         rbeat_t rb;
         rb.due = due + b;
+        rb.ctx = int'(rd_req.ctx);
         rb.beat = '0;
         rb.beat.last = (b == int'(rd_req.beats_m1));
         for (int i = 0; i < 8; i++) begin
@@ -533,9 +574,12 @@ module tb_vdwt;
     if (rbeats.size() > 0 && rbeats[0].due <= cycle) begin
       rd_data_valid <= 1'b1;
       rd_data <= rbeats[0].beat;
+      job_last_beat[rbeats[0].ctx] = cycle;
+      if (rbeats[0].beat.last) reads_in_flight--;
       void'(rbeats.pop_front());
     end
-    rd_req_ready <= !gaps || ($urandom_range(0, 99) < 70);
+    if (slow_reads) rd_req_ready <= reads_in_flight < ReadQuota;
+    else rd_req_ready <= !gaps || ($urandom_range(0, 99) < 70);
 
     // writes
     if (wr_req_valid && wr_req_ready) begin
@@ -598,6 +642,7 @@ module tb_vdwt;
         fail($sformatf("unexpected done of ctx %0d", c));
       end else begin
         check_job(c);
+        if (slow_reads) check_read_time(c);
         coefs_done += 64 * (((jobs[c][done_cnt[c]].lines + 7) / 8) * (geom[c].w8_m1 + 1)) *
             ((geom[c].nb_m1 + 1 - 8 * int'(done.band_blk)) >= 8 ? 8 :
              (geom[c].nb_m1 + 1 - 8 * int'(done.band_blk)));
@@ -757,7 +802,7 @@ module tb_vdwt;
 
   initial begin
     int nruns, fd, code;
-    bit jobs_test;
+    bit jobs_test, read_test;
     rst_n = 1'b0;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -783,6 +828,9 @@ module tb_vdwt;
     $fclose(fd);
     rate_misses = 0;
     jobs_test = $test$plusargs("test=jobs_back_to_back");
+    read_test = $test$plusargs("test=segment_read_nb2");
+    slow_reads = 1'b0;
+    read_misses = 0;
     clocks = 0;
 
     // one context's jobs back to back
@@ -809,6 +857,28 @@ module tb_vdwt;
       $finish;
     end
 
+    // segments of W 16 and NB 2 at the memory latency of the top
+    if (read_test) begin
+      int played, jobs_played;
+      played = 0;
+      jobs_played = 0;
+      slow_reads = 1'b1;
+      repeat (3) @(posedge clk);
+      for (int r = 1; r < nruns; r++) begin
+        peek_kind(r);
+        if (kind != 8) continue;
+        apply_reset(2);
+        play(r, 1'b0, 0);
+        played++;
+        jobs_played += jobs[0].size();
+      end
+      if (played == 0) fail("no read time run in runs.txt");
+      if (read_misses != 0)
+        fail($sformatf("%0d of %0d jobs read slower than V1 takes them", read_misses, jobs_played));
+      if (!failed) $display("TEST PASSED");
+      $finish;
+    end
+
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     // reset in mid-traffic, then the same run from its start
@@ -820,7 +890,7 @@ module tb_vdwt;
     for (int r = 1; r < nruns; r++) begin
       bit timed;
       peek_kind(r);
-      if (kind == 6) continue;
+      if (kind == 6 || kind == 8) continue;
       apply_reset(2);
       timed = (kind != 0);
       play(r, !timed, 0);

@@ -219,7 +219,8 @@ feature not built, or a weakness found by reading or by a probe.
 | on-chip RAM above the planned sizes | 1.24 Mbit in ith_hdwt, 2.65 Mbit in ith_vdwt, 1.52 Mbit per lane in ith_bpc, 0.41 Mbit in ith_rda, about 0.28 Mbit of BIL staging in ith_ingest | the arrays are sized for the largest geometry at four contexts and eight lanes, each with its reason in `syn/README.md` (RAM inventory) | local Yosys elaboration (`syn/README.md`, RAM inventory) |
 | whole payload top timing margin before layout | +33.5 ps (+41.5 ps after sizing) against the 174 ps that wires will take | the worst path runs from an ith_bpc lane into its coder, after sizing in the hull of ith_rda, and the top has not been laid out | `make synth-top` |
 | `ith_archive_top` fails setup | -689.7 ps after sizing with 29 failing endpoints (-4,619.8 ps and 2,549 before), 2,844,151 cells | the room compare of ith_sched takes the free space of all eight contexts' job buffers in one clock and needs a register stage (`syn/README.md`) | `make synth-top` |
-| `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segments 2 and 4 of five whole for want of a segment slot | vdwt reads 512 beats a strip because NB 2 is padded to a block of 8 bands, with 64 beats in flight, so a segment's reads take about 2,850 cycles against a segment every 2,048. A segment then holds its coding slot from its transform to its packet for about 15,000 cycles against the 4,096 that two slots allow, of which the lanes take about 4,200 from the last dispatch to the last report and pack about 3,000 | `make test`, and a local probe of the segment records |
+| `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segments 2 and 4 of five whole for want of a segment slot | the context's reads come to about 450 bursts a segment, 256 of them vdwt's and the rest from treeprep, rda and pack, while its quota of 12 read bursts in flight carries about 165 in a segment period at 100 to 115 clocks of memory. vdwt then takes 3,241 to 4,194 cycles a segment and pack 2,070 to 4,216 a packet, and a segment holds its coding slot from its transform to its packet for 11,600 to 12,600 cycles against the 4,096 that two slots allow | `make test`, and the milestones and group trace of the run |
+| `vdwt 1 +test=segment_read_nb2` | the reads of a W 16, NB 2, Lxy 3 segment take 2,599 to 2,667 clocks against a bound of 1,254 (the 1,024 V1 cycles of its two strips and two round trips) | with memory at 100 to 115 clocks and 12 read bursts in flight, the 256 four-beat bursts of a segment set the time. A segment buffer beat holds one column of 8 bands, so at NB 2 three quarters of every beat read are padding | `make test` |
 | `top 1 +test=streams_97_2bpppb_rate_cap` expects a drop that no longer happens | port 0 (NB 1, weights 4:8:32:32, outside the weight rule) drops nothing, and the run expects its segment 3 dropped whole | the expected drop was taken from an earlier version's timing and is not a rule of the specification. It has not been rewritten | `make test` |
 | `top 1 +test=streams_isolation_reset` (use case 3) | after a RESET of port 1, port 0's segments take 1.126 and about 1.10 of their fault-free latency (16,043 against 14,247 cycles), mean 1.120 (W 16, NB 2, four streams at an eighth of a sample a clock) | pack takes one segment at a time, so a packet of another stream that the reset moves ahead of port 0's packet delays it by a whole pack job | `make test` |
 | the error flag of a staging error is conservative | every segment of the context that has opened and is not yet in the segment buffer is flagged, and every segment opened after it until the drain starts | staging lines carry no segment number, so an error on a staging burst (ID 8) cannot be tied to one segment. The specification states the rule | read from the RTL and the specification |
