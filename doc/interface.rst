@@ -489,8 +489,10 @@ the group's codeword starts at the area's first byte. The length table holds one
 codeword at that cutoff, [31] last cutoff of the group. Word ``K = 26 R`` holds the
 group's top bitplane in [4:0].
 
-RD table. Hull points of group ``g``, 8 bytes each: [9:0] chunk index, [18:10]
-slope bin, [63:32] rate in bits.
+RD table. Group ``g`` holds 8-byte entries at ``g * RT``. Entry 0 holds the
+group's hull point count in [9:0] and its top bitplane in [14:10], and entry
+``k`` (1 to the count) holds hull point ``k``: [9:0] chunk index, [18:10] slope
+bin, [63:32] rate in bits.
 
 Staging store. A BIL context stages whole lines, ``NL`` of them in each slot.
 ``NL`` is ``512 / P`` limited to 1 to 16, where ``P`` is W times NB with both
@@ -671,6 +673,14 @@ reach no segment. The segment of that word then never completes, and it
 becomes the header-only packet of the halt (it has no packet when it had not
 opened). A failed ring or job-buffer write (ID 7) cannot change the
 packet it carries and flags nothing.
+
+An RD table write answered with an error can leave the group's table holding
+anything, such as the points of an earlier segment or random bits. The walk
+still reads only that group's own area and ends the group at the first point
+whose bin does not fall or whose chunk does not rise or lies outside the group
+(a header with a top bitplane above 25 makes the group empty). Its allocation
+records therefore name only chunks of their own groups. The packet's content
+is then free, but it carries the error flag, and no other segment changes.
 
 A drain (context reset, or halt) is not a clear. The context stops drawing new
 work and its port drops beats. Segments that were received completely before the

@@ -331,6 +331,7 @@ module ith_rda
     walk_job.slot = scan_seg_q[0];
     walk_job.groups = seg_q[scan_seg_q].groups;
     walk_job.stride = seg_q[scan_seg_q].group_stride;
+    walk_job.classes = seg_q[scan_seg_q].classes;
     walk_job.stub = (avail_q < 0);
     walk_job.threshold = threshold_q;
     walk_job.layer_threshold = layer_threshold_q;

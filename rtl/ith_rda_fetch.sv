@@ -231,6 +231,17 @@ module ith_rda_fetch
   assign arrive_last = rd_data_valid_i && rd_data_i.last;
   assign flight_pop  = arrive_last;
 
+  // Header of a first burst. A table that a failed write left as it was can
+  // hold any header, so a count is cut to the points the group's area holds,
+  // and a group whose top bitplane is out of range is taken as empty.
+  logic [PointW:0] capacity;
+  logic [PointW-1:0] header_count;
+  logic [BitplaneW-1:0] header_top;
+
+  assign capacity = (PointW + 1)'({flight.stride_bursts, 5'd0}) - 1'b1;
+  assign header_count = rd_data_i.data[PointW-1:0];
+  assign header_top = rd_data_i.data[PointW+:BitplaneW];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q  <= '0;
@@ -239,18 +250,22 @@ module ith_rda_fetch
     end else if (rd_data_valid_i) begin
       beat_q <= rd_data_i.last ? '0 : beat_q + 1'b1;
       if (flight.first && beat_q == '0) begin
-        count_q <= rd_data_i.data[PointW-1:0];
-        top_q   <= rd_data_i.data[PointW+:BitplaneW];
+        count_q <= ((PointW + 1)'(header_count) > capacity) ? PointW'(capacity) : header_count;
+        top_q   <= header_top;
+        if (32'(header_top) >= MaxBitplanes) begin
+          count_q <= '0;
+          top_q   <= TopEmpty;
+        end
       end
     end
   end
 
   // Points the walk can reach. Bins fall by at least one a point along a
   // hull, so past point 31 every point beyond bin_31 - threshold + 34 lies
-  // below the fill bins and ends the walk of its group.
+  // below the fill bins and ends the walk of its group. The walk ends a group
+  // at a point whose bin does not fall as well, so this holds for any table.
   logic [SlopeW-1:0] bin_31;
   logic signed [PointW+1:0] reach;
-  logic [PointW:0] capacity;
   logic [PointW-1:0] points;
   localparam logic signed [PointW+1:0] FirstLast = (PointW + 2)'(EntriesPerBurst - 1);
 
@@ -259,12 +274,10 @@ module ith_rda_fetch
   always_comb begin
     reach = $signed({3'b000, bin_31}) + $signed((PointW + 2)'(FillBins + 32)) -
         $signed({2'b00, flight.threshold});
-    capacity = (PointW + 1)'({flight.stride_bursts, 5'd0}) - 1'b1;
     points = count_q;
     if (count_q > PointW'(EntriesPerBurst - 1) && reach < $signed({2'b00, count_q})) begin
       points = (reach < FirstLast) ? PointW'(EntriesPerBurst - 1) : PointW'(reach);
     end
-    if ((PointW + 1)'(points) > capacity) points = PointW'(capacity);
     if (flight.stub) points = '0;
   end
 
@@ -393,6 +406,9 @@ module ith_rda_fetch
       32'(flight_count) <= BufSlots && 32'(grp_count) <= BufSlots && 32'(ext_count) <= BufSlots && 32'(ext_work_count) <= BufSlots + 1)
   `ITH_ASSERT(first_bursts_whole, rd_data_valid_i && flight.first |-> flight.beats_m1 == 3'd7)
   `ITH_ASSERT(points_within_count, grp_push |-> points <= count_q)
+  `ITH_ASSERT(points_within_area, grp_push |-> (PointW + 1)'(points) <= capacity)
+  `ITH_ASSERT(top_in_range,
+              grp_push |-> 32'(top_q) < MaxBitplanes || top_q == TopEmpty && count_q == '0)
   `ITH_COVER(further_bursts_read, load && load_ext)
   `ITH_COVER(walk_bounded_by_threshold, grp_push && points < count_q && points != '0)
   `ITH_COVER(every_slot_busy, busy_q == '1)

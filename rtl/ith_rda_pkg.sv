@@ -35,6 +35,7 @@ package ith_rda_pkg;
     logic [SlotW-1:0]               slot;
     logic [GroupW:0]                groups;
     logic [OffsetW-1:0]             stride;
+    logic [ClassW-1:0]              classes;
     logic                           stub;
     logic [SlopeW:0]                threshold;
     logic [MaxLayers-1:0][SlopeW:0] layer_threshold;

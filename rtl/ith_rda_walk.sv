@@ -1,9 +1,10 @@
 // Walk of the allocated segments in group order. The supply side streams each
 // group's head and its hull points out of the read buffer, one a clock and
 // ahead of the decision, and the decision cuts every layer at its threshold
-// and fills the last layer from the three bins below the threshold. When the
-// decision ends a group early, it tells the supply to skip the group's
-// remaining points and drops those already on their way.
+// and fills the last layer from the three bins below the threshold. A point
+// off the hull ends its group too. When the decision ends a group early, it
+// tells the supply to skip the group's remaining points and drops those
+// already on their way.
 
 module ith_rda_walk
   import ith_pkg::*;
@@ -48,6 +49,7 @@ module ith_rda_walk
     logic                 last;
     logic                 bounded;
     logic [BitplaneW-1:0] top;
+    logic [ChunkW-1:0]    chunks;
     logic [1:0]           lane;
   } meta_t;
 
@@ -56,6 +58,7 @@ module ith_rda_walk
     logic                 last;
     logic                 bounded;
     logic [BitplaneW-1:0] top;
+    logic                 on_hull;
     logic [ChunkW-1:0]    chunk;
     logic [SlopeW-1:0]    bin;
     logic [RateW-1:0]     step;
@@ -166,6 +169,7 @@ module ith_rda_walk
         last: point_last,
         bounded: bounded_q,
         top: '0,
+        chunks: '0,
         lane: point_q[1:0]
     };
     unique case (supply_state_q)
@@ -179,6 +183,7 @@ module ith_rda_walk
               last: (grp_i.points == '0),
               bounded: (grp_i.points != grp_i.count),
               top: grp_i.top,
+              chunks: ChunkW'(supply_job.classes * (ChunkW'(grp_i.top) + 1'b1)),
               lane: '0
           };
           // a group without points to read gives its slot back at once
@@ -268,7 +273,14 @@ module ith_rda_walk
   // Read and lane stages
   // ---------------------------------------------------------------------------
 
+  // A point is on the hull when its bin is below the one before and its chunk
+  // above the one before and inside the group. A table that a failed write
+  // left as it was can hold anything, so the decision ends the group at the
+  // first point off the hull. The reach of the fetch and the chunk ranges of
+  // the records then hold for any table.
   logic [RateW-1:0] prev_rate_q;
+  logic [ SlopeW:0] prev_bin_q;
+  logic [ChunkW-1:0] next_chunk_q, chunks_q;
   item_t item_in;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -279,6 +291,9 @@ module ith_rda_walk
       lane_meta_q  <= '0;
       lane_entry_q <= '0;
       prev_rate_q  <= '0;
+      prev_bin_q   <= '0;
+      next_chunk_q <= '0;
+      chunks_q     <= '0;
     end else begin
       read_valid_q <= issue;
       read_meta_q  <= issue_meta;
@@ -288,7 +303,10 @@ module ith_rda_walk
         lane_entry_q <= buf_rdata_i[64*read_meta_q.lane+:64];
       end
       if (lane_valid_q) begin
-        prev_rate_q <= lane_meta_q.head ? '0 : lane_entry_q[63:32];
+        prev_rate_q  <= lane_meta_q.head ? '0 : lane_entry_q[63:32];
+        prev_bin_q   <= lane_meta_q.head ? (SlopeW + 1)'(SlopeBins) : {1'b0, item_in.bin};
+        next_chunk_q <= lane_meta_q.head ? '0 : item_in.chunk + 1'b1;
+        if (lane_meta_q.head) chunks_q <= lane_meta_q.chunks;
       end
     end
   end
@@ -301,6 +319,8 @@ module ith_rda_walk
     item_in.chunk = lane_entry_q[ChunkW-1:0];
     item_in.bin = lane_entry_q[10+:SlopeW];
     item_in.step = lane_entry_q[63:32] - prev_rate_q;
+    item_in.on_hull = ({1'b0, item_in.bin} < prev_bin_q) && (item_in.chunk >= next_chunk_q) &&
+        (item_in.chunk < chunks_q);
   end
 
   logic item_valid, item_ready, item_in_ready;
@@ -347,7 +367,9 @@ module ith_rda_walk
     cut_next = item.head ? {MaxLayers{ChunkNone}} : cut_q;
     left_next = left_q;
     stop_now = 1'b0;
-    if (point_take) begin
+    if (point_take && !item.on_hull) begin
+      stop_now = 1'b1;
+    end else if (point_take) begin
       for (int l = 0; l < MaxLayers; l++) begin
         if (l < int'(dec_job.layer_last) && bin >= dec_job.layer_threshold[l]) begin
           cut_next[l] = item.chunk;
@@ -418,6 +440,34 @@ module ith_rda_walk
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Every record names chunks of its own group, with the layer cuts nested,
+  // whatever the table held.
+  logic [BitplaneW-1:0] record_top;
+  logic record_in_range;
+
+  always_comb begin
+    logic [ChunkW-1:0] chunks;
+    record_top = item.head ? item.top : top_q;
+    chunks = ChunkW'(dec_job.classes * (ChunkW'(record_top) + 1'b1));
+    record_in_range = 32'(record_top) < MaxBitplanes || record_top == TopEmpty;
+    for (int l = 0; l < MaxLayers; l++) begin
+      if (cut_next[l] != ChunkNone &&
+          (record_top == TopEmpty || cut_next[l] >= chunks || l > int'(dec_job.layer_last))) begin
+        record_in_range = 1'b0;
+      end
+    end
+    for (int l = 0; l + 1 < MaxLayers; l++) begin
+      if (cut_next[l] != ChunkNone && l < int'(dec_job.layer_last) &&
+          (cut_next[l+1] == ChunkNone || cut_next[l] > cut_next[l+1])) begin
+        record_in_range = 1'b0;
+      end
+    end
+  end
+
+  `ITH_ASSERT(records_in_range, finish |-> record_in_range)
+`endif
 
   `ITH_ASSERT_HANDSHAKE(alloc, alloc_valid_o, alloc_ready_i, alloc_o)
   `ITH_ASSERT(items_never_refused, lane_valid_q |-> item_in_ready)

@@ -261,6 +261,9 @@ def main():
             groups = [long_group(rng, k_max) if g % 3 else random_group(rng, 60)
                       for g in range(ngroups)]
         for g in groups:
+            # chunk k of a group exists only below R (T + 1)
+            if not g["empty"]:
+                g["top"] = max(g["top"], -(-len(g["cuts"]) // classes) - 1)
             g["hull"] = hull(g["cuts"])
         total = sum(g["hull"][-1][0] if g["hull"] else 0 for g in groups) // 8
         budget = int(total * rng.uniform(0.2, 0.9)) + 40

@@ -85,6 +85,7 @@ module tb_rda;
     longint rate, distortion;
   } cut_line_t;
   cut_line_t cut_lines[$];
+  int seg_of[8];
   int exp_top[16][$];
   int exp_cut[16][$][4];
   // hull points of each group in order: chunk, bin and rate
@@ -95,6 +96,7 @@ module tb_rda;
     longint rate[$];
   } hull_line_t;
   hull_line_t hull_lines[$];
+  int hull_points[16][int];
 
   task automatic load(input string suffix);
     int fd, s, g, t, e, c, l, c0, c1, c2, c3;
@@ -138,6 +140,7 @@ module tb_rda;
     end
     $fclose(fd);
     hull_lines.delete();
+    foreach (hull_points[i]) hull_points[i].delete();
     fd = $fopen({dir, "/hull", suffix, ".txt"}, "r");
     if (fd == 0) fail({"no hull", suffix, ".txt"});
     while ($fscanf(
@@ -154,6 +157,7 @@ module tb_rda;
         h.rate.push_back(r);
       end
       hull_lines.push_back(h);
+      hull_points[s][g] = c;
     end
     $fclose(fd);
     fd = $fopen({dir, "/alloc", suffix, ".txt"}, "r");
@@ -184,6 +188,24 @@ module tb_rda;
     return (longint'(req.ctx) << 40) | (longint'(req.slot) << 36) | longint'((req.offset >> 5) + beat);
   endfunction
 
+  function automatic int table_stride(input int s);
+    int classes;
+    classes = (seg_ls[s] + 1) * (seg_lxy[s] + 1);
+    return ((classes * 208 + 8 + 255) / 256) * 256;
+  endfunction
+
+  // Groups whose RD table writes fail: memory is left as it was, as after a
+  // SLVERR or DECERR answer. rda itself never sees the response.
+  bit failing;
+  bit spoiled [16][int];
+
+  function automatic bit write_fails(input mem_req_t req);
+    int s;
+    if (!failing) return 1'b0;
+    s = seg_of[{req.ctx[1:0], req.slot}];
+    return spoiled[s].exists(int'(req.offset) / table_stride(s));
+  endfunction
+
   always @(posedge clk) begin
     rd_req_ready <= ($urandom_range(0, 2) != 0);
     wr_req_ready <= ($urandom_range(0, 2) != 0);
@@ -199,6 +221,20 @@ module tb_rda;
       if (rd_req_valid && rd_req_ready) begin
         read_t x;
         if (rd_req.store != STORE_RDTAB) fail("bad RD table read");
+        begin
+          int s, stride, first, last;
+          s = seg_of[{rd_req.ctx[1:0], rd_req.slot}];
+          stride = table_stride(s);
+          first = int'(rd_req.offset) / stride;
+          last = (int'(rd_req.offset) + 32 * (int'(rd_req.beats_m1) + 1) - 1) / stride;
+          if (first != last || first >= seg_groups[s])
+            fail($sformatf(
+                 "segment %0d: RD table read of %0d beats at %0h outside a group's area",
+                 s,
+                 int'(rd_req.beats_m1) + 1,
+                 rd_req.offset
+                 ));
+        end
         x.due = cycle + longint'($urandom_range(latency_max, latency_min));
         if (reads.size() > 0 && x.due < reads[$].due) x.due = reads[$].due;
         x.key   = mem_key(rd_req, 0);
@@ -229,7 +265,7 @@ module tb_rda;
         mem_req_t req;
         if (wr_held.size() == 0) fail("write data before its request");
         req = wr_held.pop_front();
-        memory[mem_key(req, 0)] = wr_data.data;
+        if (!write_fails(req)) memory[mem_key(req, 0)] = wr_data.data;
         begin
           longint due;
           due = cycle + longint'($urandom_range(latency_max, latency_min));
@@ -263,8 +299,34 @@ module tb_rda;
           dut.target_q[1],
           dut.target_q[2]
       );
+  // The record of a segment whose table may hold anything: a top bitplane in
+  // range or empty, chunks of the group only, and nested layer cuts.
+  task automatic check_range(input int s, input int g, input alloc_t a);
+    int chunks, layer_last;
+    string what;
+    chunks = (seg_ls[s] + 1) * (seg_lxy[s] + 1) * (int'(a.top) + 1);
+    layer_last = (seg_prog[s] == int'(PROG_QUAL)) ? seg_layers[s] : 0;
+    what = $sformatf(
+        "segment %0d group %0d: top %0d cuts %0d %0d %0d %0d",
+        s,
+        g,
+        a.top,
+        a.layer_cut[0],
+        a.layer_cut[1],
+        a.layer_cut[2],
+        a.layer_cut[3]
+    );
+    if (a.top >= BitplaneW'(MaxBitplanes) && a.top != TopEmpty) fail({what, ", top out of range"});
+    for (int l = 0; l < 4; l++) begin
+      if (a.layer_cut[l] == ChunkNone) continue;
+      if (a.top == TopEmpty || int'(a.layer_cut[l]) >= chunks || l > layer_last)
+        fail({what, $sformatf(", cut %0d not a chunk of the group", l)});
+      if (l < layer_last && (a.layer_cut[l+1] == ChunkNone || a.layer_cut[l] > a.layer_cut[l+1]))
+        fail({what, $sformatf(", cuts %0d and %0d not nested", l, l + 1)});
+    end
+  endtask
+
   // allocation checks
-  int seg_of[8];
   int next_group[16];
   int done_seen[16];
   int allocs_seen;
@@ -286,10 +348,13 @@ module tb_rda;
       if (!done_seen[s]) fail("allocation before done");
       if (alloc.group != GroupW'(g))
         fail($sformatf("segment %0d: group %0d out of order (expected %0d)", s, alloc.group, g));
-      if (alloc.top != BitplaneW'(exp_top[s][g]))
+      if (spoiled[s].size() != 0) begin
+        check_range(s, g, alloc);
+      end else if (alloc.top != BitplaneW'(exp_top[s][g])) begin
         fail($sformatf(
              "segment %0d group %0d: top %0d, expected %0d", s, g, alloc.top, exp_top[s][g]));
-      for (int l = 0; l < 4; l++) begin
+      end
+      for (int l = 0; l < 4 && spoiled[s].size() == 0; l++) begin
         if (alloc.layer_cut[l] != ChunkW'(exp_cut[s][g][l]))
           fail($sformatf(
                "segment %0d group %0d layer %0d: cut %0d, expected %0d",
@@ -369,32 +434,34 @@ module tb_rda;
     cut_valid = 1'b0;
   endtask
 
-  task automatic wait_allocations();
+  task automatic wait_allocations(input longint deadline = Watchdog, input bit check_table = 1'b1);
     int total = 0;
     for (int s = 0; s < num_segs; s++) total += seg_groups[s];
     while (allocs_seen < total) begin
       @(posedge clk);
-      if (cycle > Watchdog)
-        fail($sformatf("only %0d of %0d allocation records", allocs_seen, total));
+      if (cycle > deadline)
+        fail($sformatf(
+             "only %0d of %0d allocation records by cycle %0d", allocs_seen, total, deadline));
     end
-    check_rd_table();
+    if (check_table) check_rd_table();
   endtask
 
   // Every group's RD table in memory against gen.py's hull: entry 0 holds the
   // point count and the top bitplane, entry k the chunk, bin and rate of
   // point k.
-  function automatic logic [63:0] rd_entry(input int s, input int g, input int k);
+  function automatic longint table_key(input int s, input int g, input int k);
     mem_req_t req;
-    int classes, stride;
-    logic [AxiDataW-1:0] beat;
-    longint key;
-    classes = (seg_ls[s] + 1) * (seg_lxy[s] + 1);
-    stride = ((classes * 208 + 8 + 255) / 256) * 256;
     req = '0;
     req.ctx = CtxW'(seg_ctx[s]);
     req.slot = SlotW'(seg_slot[s]);
-    req.offset = OffsetW'(g * stride + (k / 4) * 32);
-    key = mem_key(req, 0);
+    req.offset = OffsetW'(g * table_stride(s) + (k / 4) * 32);
+    return mem_key(req, 0);
+  endfunction
+
+  function automatic logic [63:0] rd_entry(input int s, input int g, input int k);
+    logic [AxiDataW-1:0] beat;
+    longint key;
+    key  = table_key(s, g, k);
     beat = memory.exists(key) ? memory[key] : 'x;
     return beat[64*(k%4)+:64];
   endfunction
@@ -431,6 +498,80 @@ module tb_rda;
       end
     end
   endtask
+
+  // What a failed write leaves in a group's table area
+  typedef enum int {
+    SPOIL_STALE,
+    SPOIL_RANDOM,
+    SPOIL_COUNT,
+    SPOIL_FLAT,
+    SPOIL_CHUNKS
+  } spoil_e;
+
+  int spoil_kinds[5];
+
+  function automatic void put_entry(input int s, input int g, input int k,
+                                    input logic [63:0] value);
+    longint key;
+    logic [AxiDataW-1:0] beat;
+    key = table_key(s, g, k);
+    beat = memory.exists(key) ? memory[key] : '0;
+    beat[64*(k%4)+:64] = value;
+    memory[key] = beat;
+  endfunction
+
+  function automatic logic [63:0] point_entry(input int chunk, input int bin, input int rate);
+    return {32'(rate), 13'd0, 9'(bin), 10'(chunk)};
+  endfunction
+
+  // About half the groups of each listed segment get a table that their own
+  // writes will not replace: the stale one, random bits, random points under a
+  // count above the real one, bins that never fall, or falling bins whose
+  // chunks run past the group's own.
+  task automatic spoil_tables(input int segments[$]);
+    foreach (segments[i]) begin
+      int s, entries, chunks;
+      s = segments[i];
+      entries = table_stride(s) / 8;
+      for (int g = 0; g < seg_groups[s]; g++) begin
+        spoil_e kind;
+        int count, top;
+        if ($urandom_range(1, 0) == 0) continue;
+        kind = spoil_e'($urandom_range(4, 0));
+        spoiled[s][g] = 1'b1;
+        spoil_kinds[kind]++;
+        count = $urandom_range(1023, (hull_points[s].exists(g) ? hull_points[s][g] : 0) + 1);
+        top = $urandom_range(25, 0);
+        chunks = (seg_ls[s] + 1) * (seg_lxy[s] + 1) * (top + 1);
+        unique case (kind)
+          SPOIL_STALE: ;
+          SPOIL_RANDOM, SPOIL_COUNT: begin
+            for (int k = 0; k < entries; k++) put_entry(s, g, k, {$urandom, $urandom});
+            if (kind == SPOIL_COUNT) put_entry(s, g, 0, 64'({5'(top), 10'(count)}));
+          end
+          SPOIL_FLAT: begin
+            put_entry(s, g, 0, 64'({5'(top), 10'(count)}));
+            for (int k = 1; k < entries; k++) begin
+              put_entry(s, g, k, point_entry((k - 1) % chunks, SlopeBins - 1, 16 * k));
+            end
+          end
+          SPOIL_CHUNKS: begin
+            put_entry(s, g, 0, 64'({5'(top), 10'(count)}));
+            for (int k = 1; k < entries; k++) begin
+              put_entry(s, g, k, point_entry(k - 1, (k < SlopeBins) ? SlopeBins - k : 0, 8 * k));
+            end
+          end
+        endcase
+      end
+    end
+  endtask
+
+  // groups whose walk dropped further bursts not yet handed to it
+  longint discards;
+  always @(posedge clk)
+    if (rst_n && dut.u_walk.supply_state_q.name() == "SUPPLY_DISCARD" && dut.u_walk.ext_valid_i &&
+        dut.u_walk.ext_left_q == 1)
+      discards++;
 
   task automatic restart();
     rst_n <= 1'b0;
@@ -523,6 +664,51 @@ module tb_rda;
       if (waited_clocks != 0)
         fail($sformatf("%0d clocks waited for the cutoff input", waited_clocks));
       $display("TEST PASSED: %0d cutoffs of the model taken one a clock", cut_lines.size());
+      $finish;
+    end
+
+    if ($test$plusargs("test=table_garbage")) begin
+      // Tables of the model's segments first, so that stale areas hold points
+      // of other segments in another layout. Then the random set with failed
+      // writes in contexts 0 and 3, and the random set again as the next
+      // segments, which must be exact. A walk may take at most two clocks per
+      // entry of every table area, plus a scan and 256 clocks a segment.
+      int spoil_segments[$] = '{0, 4, 7};
+      longint start, deadline, took;
+      latency_min = 2;
+      latency_max = 115;
+      load("_model");
+      send_jobs();
+      send_cuts(1 << 30, 1'b0);
+      wait_allocations();
+
+      load("");
+      spoil_tables(spoil_segments);
+      deadline = 0;
+      for (int s = 0; s < num_segs; s++) begin
+        deadline += SlopeBins + 256 + 2 * seg_groups[s] * table_stride(s) / 8;
+      end
+      failing = 1'b1;
+      allocs_seen = 0;
+      send_jobs();
+      send_cuts(1 << 30, 1'b0);
+      start = cycle;
+      wait_allocations(start + deadline, 1'b0);
+      took = cycle - start;
+      failing = 1'b0;
+      foreach (spoiled[s]) spoiled[s].delete();
+
+      allocs_seen = 0;
+      send_jobs();
+      send_cuts(1 << 30, 1'b0);
+      wait_allocations();
+      $display(
+          "spoiled tables: %0d stale, %0d random, %0d with a count above the real one, %0d with flat bins, %0d with chunks past the group; last record %0d clocks after the last cutoff (bound %0d); further bursts dropped in %0d groups",
+          spoil_kinds[SPOIL_STALE], spoil_kinds[SPOIL_RANDOM], spoil_kinds[SPOIL_COUNT],
+          spoil_kinds[SPOIL_FLAT], spoil_kinds[SPOIL_CHUNKS], took, deadline, discards);
+      if (discards == 0) fail("no walk dropped a further burst");
+      $display(
+          "TEST PASSED: records of the spoiled segments in range, the other segments and the next ones equal to gen.py's");
       $finish;
     end
 

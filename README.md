@@ -184,6 +184,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | lane cost | 1.010 cycles a bin; a group capped at 2.0 bpppb holds its bank for at most 132, 1,196 and 4,601 cycles at NB 1, 8 and 32; one lane codes 6.39, 0.82 and 0.22 such groups per 1,000 clocks | within the lane's share of one sample a clock (480, 3,840 and 15,360 cycles) | `bpc 1`, `bpc 2`, `lane 1`, `lane 2` |
 | treeprep, groups back to back at 115 cycles of memory latency | 2.000 coefficients a clock at NB 1, 4 and 32 from a set's first node (1.69 to 1.97 from its first job) | 1.9 | `treeprep 1`, `treeprep 2` |
 | rda cutoff acceptance and allocation time | the model's 9/7 cutoffs at 1.000 a clock with no clock waited (13,387 to 13,812 records, seeds 1 to 3), random cutoffs at 0.749 to 0.786 a clock (seeds 1 to 3); 559, 556 and 928 cycles a segment from the allocation's start to its last record at W 8 NB 4, W 16 NB 2 and W 64 NB 8 with memory at 100 to 115 cycles | one a clock | `rda 1`, `rda 2`, `rda 1 +test=back_to_back`, `rda 1 +test=alloc_speed` |
+| rda on RD tables left unwritten by failed writes | about half the groups of three segments spoiled (stale tables, random bits, counts above the real ones, bins that do not fall, chunks past the group), every record of those segments in range, the other five segments and the eight after them equal to gen.py's, the last record 2,025 and 2,884 clocks after the last cutoff against a bound of 84,032 (seeds 1 and 2) | no assertion, records in range, at most two clocks per table entry | `rda 1 +test=table_garbage`, `rda 2 +test=table_garbage` |
 | memory channels at 115 cycles of latency | 1.0 read and 1.0 write beat a cycle, 32 bursts in flight | 32 bursts | `mem 1`, `mem 2` |
 | word growth, worst 3D gain | 21.3 (5/3), 100.4 (9/7) | fits the 32-bit word | `python3 -m ith_model bounds` in `dv/model` |
 | fixed-point 9/7 against float64, per coefficient | rounding alone max 0.41, RMS 0.048; with the constants max 406, RMS 7.0 on coefficients up to 1.1e6 | stated in `doc/algorithm.rst` | `python3 -m ith_model error` in `dv/model` |
@@ -243,4 +244,4 @@ feature not built, or a weakness found by reading or by a probe.
 | the CODED_AREA_FULL check is never exercised at the top | the costliest cubes tried take 17.6 to 18.5 bits a coefficient, the worst codeword 0.53 of its area | an area holds 32 bits a coefficient plus 64 bytes and no legal stimulus was found that fills it. The model's tests reach it only with shrunken areas | local runs of the model |
 | proof harnesses leave parts out | every proof unbounded | sched_once drives no drain, context reset or epoch and cuts the outputs that only choose a context or a lane. mem_window and mem_io fix the region and layout fields above bit 14, so an address carry past bit 20 is never exercised (`dv/formal/README.md`) | `make formal`, and a reading of the harnesses |
 | shared modules below 90% coverage | 61.8% of lines and 64.2% of branches | no run reaches 101 points of `ith_lift_step` (which holds the carry-save tree of ith_specdwt) and 9 of the flush of `ith_fifo_ram`, while the totals still meet 90% | `make test COVERAGE=1` (local `.ci/run`) |
-| three cover points not reached | `surplus_dropped` and `shortfall_padded` of ith_pack_ring, `discard_of_further_bursts` of ith_rda_walk | no run sends pack's ring writer more or fewer beats than the packet was sized for, which the previous version's suite did, and the rda bench's stair segment never has a group's second burst requested before its walk stops. Neither cause was found | `make test COVERAGE=1` (local `.ci/run`) |
+| two cover points not reached | `surplus_dropped` and `shortfall_padded` of ith_pack_ring | no run sends pack's ring writer more or fewer beats than the packet was sized for, which the previous version's suite did. The cause was not found | `make test COVERAGE=1` (local `.ci/run`) |
