@@ -218,7 +218,7 @@ empty). A decoder rebuilds the same knowledge from the bins it has read.
 Chunks and order
 ~~~~~~~~~~~~~~~~
 
-A group is coded bitplane by bitplane from ``T`` down to 0 (or until the bin cap
+A group is coded bitplane by bitplane from ``T`` down to 0 (or until a cap
 stops it), and inside a bitplane class by class from 0 to ``R - 1``. The bins of
 class ``r`` at bitplane ``t`` form chunk ``(r, t)``, with chunk number
 ``k = (T - t) R + r`` counted from 0. The end of every chunk is a cutoff.
@@ -268,35 +268,53 @@ and its own 19 contexts); in quality order the group has one codeword. Contexts
 start at state 0 with MPS 0 at the start of every group and are carried across
 bitplanes.
 
-Bin cap
-~~~~~~~
+Caps
+~~~~
 
-In lossless mode a group is coded to bitplane 0. In lossy mode the context's bin
-cap ``C`` (bins per coefficient, 8 integer and 4 fraction bits) limits the group
-to ``cap = (C * 8 * h * NB) >> 4`` bins, where ``h`` is the number of real lines
-in the group row (8, or ``H - 8 gr`` in the last row of a partial segment). Coding
-stops right after the bin that reaches the cap, and the group's last cutoff is
-the end of the chunk before the one that holds that bin, also when that bin is
-the last of its chunk. The bins coded in the chunk that holds it are not part of
-any portion. Every kept chunk is therefore whole, and a decoder decodes exactly
-the chunks that the cut field gives, of all classes or of the coarser classes
-of a resolution prefix, without counting bins. For example, with a cap of 100
-bins and chunks of 40, 0, 50 and 30 bins, bin 100 is the tenth bin of chunk 3,
-so coding stops there and chunks 0 to 2 are the group's cutoffs.
+In lossless mode a group is coded to bitplane 0. In lossy mode the context's
+bin cap ``C`` (bins per coefficient, 8 integer and 4 fraction bits) sets two
+limits for a group, where ``h`` is the number of real lines in its group row (8,
+or ``H - 8 gr`` in the last row of a partial segment):
+
+* the rate cap of ``(C * 8 * h * NB) >> 5`` coded bits, which is half the bin cap
+  in bits, and
+* the bin cap of ``(C * 8 * h * NB) >> 4`` bins.
+
+The coded bits of a group are the renormalization shifts of all its codewords
+(each left shift of ``A`` in the arithmetic coder counts one bit). At the end of
+every chunk but the last, the coded bits are compared with the rate cap, and
+coding stops after the first chunk at whose end they reach it. That chunk is
+the group's last cutoff. The rate cap is what normally ends a lossy group. It
+follows the cost of the data, so every group codes about as many bits as the
+cap allows whether its bins are cheap or dear.
+
+The bin cap bounds the lane time of a group and only stops groups whose bins
+cost less than half a bit on average. Coding stops right after the bin that
+reaches it, and the group's last cutoff is the end of the chunk before the one
+that holds that bin, also when that bin is the last of its chunk. The bins coded
+in the chunk that holds it are not part of any portion. For example, with a bin
+cap of 100 bins and chunks of 40, 0, 50 and 30 bins, bin 100 is the tenth bin of
+chunk 3, so coding stops there and chunks 0 to 2 are the group's cutoffs. If the
+coded bits had reached the rate cap of 50 at the end of chunk 2, chunk 2 would
+have been the last and chunk 3 would not have been started.
+
+Either way every kept chunk is whole, and a decoder decodes exactly the chunks
+that the cut field gives, of all classes or of the coarser classes of a
+resolution prefix, without counting bins.
 
 Each codeword has an area in the coded store (``4 n_r + 64`` bytes for class
 ``r`` with ``n_r`` coefficients, and the whole group area of ``256 NB + 64 R``
 bytes for the one codeword of quality order). When the bytes a codeword has
 emitted plus 3 exceed its area, coding stops after that bin, and the group's
 last cutoff is the end of the last whole chunk. That is the chunk of the bin
-when the bin is its last and has not reached the cap, and otherwise the chunk
-before it. The bins coded after that cutoff are not part of any portion. The
-header flags the segment as truncated. The cap sets no flag.
+when the bin is its last and has not reached the bin cap, and otherwise the
+chunk before it. The bins coded after that cutoff are not part of any portion.
+The header flags the segment as truncated. Neither cap sets a flag.
 
-A stop on the cap or a full area that comes before the end of chunk 0 leaves
+A stop on the bin cap or a full area that comes before the end of chunk 0 leaves
 the group one cutoff, chunk 0, with nothing in it: its length, rate and
 distortion are 0 although bins were coded, so the hull drops it and the group
-keeps no chunk. A cap of 0 codes no bin and gives the same cutoff.
+keeps no chunk. A bin cap of 0 codes no bin and gives the same cutoff.
 
 Distortion decrement
 ~~~~~~~~~~~~~~~~~~~~

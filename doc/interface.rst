@@ -319,51 +319,55 @@ draining takes effect once it is disabled.
 Bin cap and weights for one sample a clock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In lossy mode the bin cap sets how much lane work a group may take, and the
-budget then decides how much of it reaches the packet. The lanes keep up with
-one sample a clock only when the cap is close to what the budget needs, so we
-set BIN_CAP from the budget with the table below. Each row is a cap at which
-every segment of the test cube generator fills at least 98% of its
-budget (target 3 asks for 97%), over seeds 1 to 3 and the shapes W x NB of
-64 x 1, 32 x 4, 16 x 32 and 32 x 16 (9/7, Lxy 3, Ls up to 3). A budget between
-two rows takes the row above it, and one above 4.0 bpppb takes 16.0 (0x100).
+In lossy mode BIN_CAP sets both caps of a group (``algorithm.rst``, Caps). The
+rate cap of ``C / 2`` coded bits a coefficient normally ends a group, and the
+bin cap of ``C`` bins a coefficient bounds its lane time. We set BIN_CAP from the
+budget with the table below, so that the rate cap equals the budget in bits a
+sample. Every group then codes at least its share of the budget, the allocation
+always has steps to cut, and the lanes do little more work than the budget needs.
+A budget between two rows takes the row above it, and one above 4.0 bpppb takes
+64.0 (0x400).
 
-============== ========= ===================== ======================
-budget (bpppb) BIN_CAP   bins a coefficient    fill at the cap
-============== ========= ===================== ======================
-0.5            0x008     0.5                   99.2% to 100.0%
-1.0            0x00F     0.9375                98.4% to 100.0%
-2.0            0x01F     1.9375                98.2% to 100.0%
-4.0            0x041     4.0625                98.9% to 100.0%
-============== ========= ===================== ======================
+The table was checked with the model (``python3 -m ith_model caps`` in
+``dv/model``) on one 64-line segment of 9/7, Lxy 3 and Ls up to 3, for each of
+the shapes W x NB of 64 x 1, 32 x 4, 16 x 32 and 32 x 16 and each of nine cubes:
+the test cube generator with seeds 1 to 3, the sine mixture with its reference
+constants and seeds 1 to 3, and the sine mixture with the constants of variants
+1 to 3 and seed 1 (``cube.sine_mixture``). The knee is the smallest cap at which
+every one of these 36 segments fills 98% of its budget. The table's caps sit 7%
+to 23% above it, which keeps target 3 on cubes outside this set.
 
-Note that the fill does not grow steadily with the cap above these values.
-It moves between about 97% and 100% as the last steps of the allocation fall,
-so a larger cap gives no more margin on target 3. A cap this close to the
-budget also costs quality, because every group stops near the same bin count
-and the allocation can no longer move rate between groups. For example, at
-1.0 bpppb on a 64 x 64 x 32 cube, MAD rises from 275 at 0x080 to 853 at
-0x00F.
+============== ========= ====== ==================== ====================
+budget (bpppb) BIN_CAP   knee   fill at BIN_CAP      bins a coefficient
+============== ========= ====== ==================== ====================
+0.5            0x010     0x00D  98.6% to 100.0%      0.49 to 0.62
+1.0            0x020     0x01B  99.2% to 100.0%      0.99 to 1.21
+2.0            0x040     0x03A  99.4% to 100.0%      2.01 to 2.33
+4.0            0x080     0x077  99.4% to 100.0%      3.98 to 4.42
+============== ========= ====== ==================== ====================
+
+Note that segments of width 8 have only eight groups, and the allocation's
+steps are then too coarse for 97% on some cubes (README, Known issues).
 
 A lane spends about one cycle a bin and about 64 cycles at the end of every
 group (flush, lengths and the store drain). At one sample a clock the eight
-lanes have eight lane cycles a sample between them. A cap of 8.0 (0x080) lets
-the NB 16 to NB 32 streams take 8.3 to 8.8 lane cycles a sample and the NB 1
-stream 11.3, so the lanes are bin-bound and fall behind the input. BIN_CAP 8.0
-is therefore not a setting for one sample a clock.
+lanes have eight lane cycles a sample between them. At 2.0 bpppb and BIN_CAP
+0x040 a stream takes 2.0 to 2.5 bins a coefficient, and never more than 4.0,
+plus ``1 / NB`` for the end of its groups, so the lanes keep up with room to
+spare. A larger cap only adds lane work whose bits the allocation cuts again.
 
 Weights. In strict-share mode a stream gets only its weight's share of the
 lanes, so a mix of streams must be weighted by the lane work each one brings.
 WEIGHT is set in proportion to the stream's lane cycles a second at its rate,
-that is its samples a second times its lane cycles a sample. A stream costs
-its bins a sample (close to the cap in bins a coefficient in lossy mode at the
-table's cap, and the coded bins of the data in lossless mode) plus ``1 / NB``
+that is its samples a second times its lane cycles a sample. A stream costs its
+bins a sample (in lossy mode at the table's cap, 1.0 to 1.25 times the budget in
+bits a sample, and in lossless mode the coded bins of the data) plus ``1 / NB``
 for the end of its groups. The weights are scaled so that the largest is about
 64, which keeps the smallest share exact to a few percent. For example, four
 streams of W x NB 32 x 1, 16 x 4, 8 x 16 and 8 x 32 at 2.0 bpppb and BIN_CAP
-0x01F, each sending a segment in the same period, take 0.20, 0.29, 0.53 and
-1.05 lane cycles a clock when they send one sample a clock together, and get
-the weights 12, 18, 33 and 64.
+0x040, each sending a segment in the same period, take 0.19, 0.30, 0.56 and
+1.13 lane cycles a clock when they send one sample a clock together, and get
+the weights 11, 17, 32 and 64.
 
 Error log
 ~~~~~~~~~
@@ -423,7 +427,7 @@ code name                action
                          of ring room
 ==== =================== ==============================================
 
-A codeword that reaches its coded-store area (``algorithm.rst``, Bin cap)
+A codeword that reaches its coded-store area (``algorithm.rst``, Caps)
 sets the truncated flag in the header of its segment's packet, also when the
 packet is a stub, and the segment raises exactly one CODED_AREA_FULL entry,
 however many of its groups stopped. The scheduler raises the entry once every

@@ -150,6 +150,7 @@ module ith_bpc_lane
   chunk_cfg_t cfg_q;
   logic group_init, chunk_load, kill, zero_cap;
   logic walk_busy, emit_busy, emit_cut, dist_busy, cap_hit, area_stop;
+  logic rate_open, rate_reached, cut_held_q;
   logic tables_ready, close_idle, close_take, back_init, walk_done;
   logic back_cur_q, back_pending_q, byte_held;
   logic last_chunk;
@@ -253,10 +254,13 @@ module ith_bpc_lane
 
   logic op_fire, cut_offer, cut_fire, cut_open, hold_ops;
   logic [ClassW-1:0] cw;
-  assign op_fire   = mq_op_valid_o && mq_op_ready_i;
+  assign op_fire = mq_op_valid_o && mq_op_ready_i;
   // Cutoffs wait for the close stage to pass the previous group on, because
   // the report tables and the distortion of the chunk are written from then.
-  assign cut_offer = (state_q == L_RUN) && emit_cut && cut_open && back_cur_q;
+  // Near the rate cap a cut also waits for the coded bits of its chunk, and
+  // once offered it is held until taken.
+  assign cut_offer = (state_q == L_RUN) && emit_cut && cut_open && back_cur_q &&
+      (rate_open || cut_held_q);
 
   // Full codeword areas. Once a codeword is near its area, each of its bins
   // waits until the coder has been quiet for SettleCycles, and so does every
@@ -288,6 +292,7 @@ module ith_bpc_lane
       careful_chunk_q <= '0;
       area_full_q     <= 1'b0;
       cuts_q          <= '0;
+      cut_held_q      <= 1'b0;
     end else if (state_q == L_INIT0) begin
       quiet_q     <= '0;
       careful_q   <= 1'b0;
@@ -306,6 +311,7 @@ module ith_bpc_lane
       end
       if (area_stop && (state_q inside {L_RUN, L_CUT, L_FLUSH})) area_full_q <= 1'b1;
       if (cut_fire) cuts_q <= cuts_q + 1'b1;
+      cut_held_q <= cut_offer && !cut_fire;
     end
   end
 
@@ -379,7 +385,7 @@ module ith_bpc_lane
         L_RUN: begin
           if (cut_offer) begin
             if (cut_fire) begin
-              if (e_last || stopping) begin
+              if (e_last || stopping || rate_reached) begin
                 state_q <= L_FLUSH;
               end else begin
                 chunk_q <= chunk_q + 1'b1;
@@ -504,6 +510,17 @@ module ith_bpc_lane
       .dist_u_o    (dist_u),
       .busy_o      (emit_busy),
       .cap_hit_o   (cap_hit)
+  );
+
+  ith_bpc_rate u_rate (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .lossless_i(job_q.lossless),
+      .cap_i     (job_q.bin_cap),
+      .op_fire_i (op_fire),
+      .op_i      (mq_op_o),
+      .open_o    (rate_open),
+      .reached_o (rate_reached)
   );
 
   logic dist_out_valid;
@@ -642,6 +659,10 @@ module ith_bpc_lane
   `ITH_ASSERT(ops_only_coding, mq_op_valid_o |-> state_q inside {L_START, L_RUN, L_CUT, L_FLUSH})
   // a capped group ends on the cut of the chunk before the one it stopped in
   `ITH_ASSERT(no_cut_after_cap, cap_hit |-> !cut_fire)
+  `ITH_ASSERT(rate_stop_lossy_only, rate_reached |-> !job_q.lossless)
+  `ITH_COVER(group_ends_on_rate_cap, cut_fire && (state_q == L_RUN) && rate_reached && !e_last)
+  `ITH_COVER(cut_waits_for_coded_bits,
+             (state_q == L_RUN) && emit_cut && cut_open && back_cur_q && !rate_open && !cut_held_q)
   `ITH_ASSERT(capped_group_ends_at_chunk_end,
               close_take && cap_hit |-> cuts_q == (ChunkW + 1)'(chunk_q))
   `ITH_ASSERT(cut_state_only_for_zero_cap, state_q == L_CUT |-> zero_cap && (chunk_q == '0))

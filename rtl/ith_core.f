@@ -80,6 +80,7 @@ ith_bpc_store.sv
 ith_bpc_banks.sv
 ith_bpc_burst.sv
 ith_bpc_close.sv
+ith_bpc_rate.sv
 ith_bpc_lane.sv
 ith_bpc.sv
 ith_mqc_table.sv

@@ -183,7 +183,10 @@ def register_writes(config):
 
 
 def command_generate(args):
-    data = cube.generate(args.seed, args.lines, args.width, args.bands)
+    if args.mixture is None:
+        data = cube.generate(args.seed, args.lines, args.width, args.bands)
+    else:
+        data = cube.sine_mixture(args.seed, args.lines, args.width, args.bands, args.mixture)
     np.save(args.out, data)
 
 
@@ -242,6 +245,8 @@ def main(argv=None):
     commands = parser.add_subparsers(dest='command', required=True)
 
     p = commands.add_parser('generate', help='write a test cube (.npy)')
+    p.add_argument('--mixture', type=int, metavar='VARIANT',
+                   help='the sine mixture with the constants of VARIANT (0: reference)')
     p.add_argument('--seed', type=int, default=1)
     p.add_argument('--lines', type=int, default=64)
     p.add_argument('--width', type=int, default=32)

@@ -58,6 +58,57 @@ def generate(seed, lines, width, bands, endmembers=4, level=(2000, 30000), noise
     return cube
 
 
+# (amp, per, ph, fx, px, fy, py) of the three endmembers of the reference
+# sine mixture
+SINE_BASE = 6774
+SINE_ENDMEMBERS = (
+    (11678, 115.072, 4.6875, 0.075, 5.74, 0.2325, 4.50),
+    (11329, 133.12, 2.90625, 0.23, 1.06, 0.135, 0.91),
+    (9772, 121.024, 3.8875, 0.155, 4.38, 0.2275, 0.68),
+)
+
+
+def sine_constants(variant):
+    """Base and endmember constants: the reference set for variant 0, and a
+    seeded draw around it for any other."""
+    if variant == 0:
+        return SINE_BASE, SINE_ENDMEMBERS
+    rng = np.random.default_rng([variant, 7])
+    base = int(rng.integers(2000, 12000))
+    endmembers = tuple(
+        (int(rng.integers(6000, 14000)), float(rng.uniform(60.0, 160.0)),
+         float(rng.uniform(0.0, 2 * np.pi)), float(rng.uniform(0.05, 0.25)),
+         float(rng.uniform(0.0, 2 * np.pi)), float(rng.uniform(0.05, 0.25)),
+         float(rng.uniform(0.0, 2 * np.pi)))
+        for _ in range(3))
+    return base, endmembers
+
+
+def sine_mixture(seed, lines, width, bands, variant=0, noise=8, defects=True, first_line=0):
+    """Mixture of three sinusoidal spectra with smoothly varying abundances,
+    uniform integer noise in [-noise, noise], then one stuck column in one band
+    and three saturated pixels. The constants come from sine_constants(variant),
+    the noise and defect positions from seed."""
+    base, endmembers = sine_constants(variant)
+    rng = np.random.default_rng([seed, variant])
+    y = np.arange(first_line, first_line + lines, dtype=np.float64)[:, None, None]
+    x = np.arange(width, dtype=np.float64)[None, :, None]
+    b = np.arange(bands, dtype=np.float64)[None, None, :]
+    abundance = [1.2 + np.sin(fx * x + px) * np.cos(fy * y + py)
+                 for _, _, _, fx, px, fy, py in endmembers]
+    total = sum(abundance)
+    cube = np.full((lines, width, bands), float(base))
+    for a, (amp, per, ph, _, _, _, _) in zip(abundance, endmembers):
+        cube = cube + a / total * amp * (1 + np.sin(2 * np.pi * b / per + ph))
+    cube = np.floor(cube) + rng.integers(-noise, noise + 1, cube.shape)
+    cube = np.clip(cube, 0, 65535).astype(np.uint16)
+    if defects and lines:
+        cube[:, rng.integers(width), rng.integers(bands)] = rng.integers(0, 65536)
+        for _ in range(3):
+            cube[rng.integers(lines), rng.integers(width), :] = 65535
+    return cube
+
+
 def full_scale(lines, width, bands, seed=0):
     """Alternating 0 and 65535 samples, the largest coefficient magnitudes."""
     rng = np.random.default_rng(seed)

@@ -16,7 +16,8 @@ class GroupCode:
     """Result of coding one group.
 
     chunks[k] = (r, t, codeword); lengths[k] is the vector of L_c(k) over the
-    codewords; rate[k] and distortion[k] are R_k and D_k. A hollow group stopped
+    codewords; rate[k] and distortion[k] are R_k and D_k; coded_bits[k] counts the
+    renormalization shifts of all codewords up to cutoff k. A hollow group stopped
     before the end of chunk 0 and keeps chunk 0 with nothing in it.
     """
 
@@ -29,10 +30,12 @@ class GroupCode:
         self.rate = []
         self.distortion = []
         self.chunk_bins = []
+        self.coded_bits = []
         self.bins = 0
         self.area_full = False
         self.dropped_bins = 0
         self.capped = False
+        self.rate_capped = False
         self.hollow = False
         self.events = []
 
@@ -79,6 +82,11 @@ def bin_cap(cap_register, group_lines, bands):
     return (cap_register * 8 * group_lines * bands) >> 4
 
 
+def rate_cap(cap):
+    """Coded bits allowed to a lossy group with a bin cap of `cap` bins."""
+    return cap >> 1
+
+
 def code_group(tree, sign, magnitude, resolution=True, lossless=True, cap=None, layers=1,
                events=False):
     """Code one group. sign and magnitude are [64 NB] in group address order."""
@@ -96,10 +104,12 @@ def code_group(tree, sign, magnitude, resolution=True, lossless=True, cap=None, 
     areas = coded_areas(tree, resolution)
     dmax, gmax = tree.max_maps(magnitude)
     limit = None if lossless else cap
+    rate_limit = None if limit is None else rate_cap(limit)
     if events:
         out.events += [('start', cw, 0, 0, 0) for cw in range(count)]
 
     total = 0
+    last = (out.top + 1) * classes - 1
     stop = limit is not None and limit <= 0
     decrements = []
     for t in range(out.top, -1, -1):
@@ -146,7 +156,13 @@ def code_group(tree, sign, magnitude, resolution=True, lossless=True, cap=None, 
                 out.events.append(('cut', cw, 0, 0, k))
             out.chunks.append((r, t, cw))
             out.chunk_bins.append(coded)
+            out.coded_bits.append(sum(coder.shifts for coder in encoders))
             decrements.append(decrement)
+            # the chunk that reaches the rate cap is kept
+            if (not stop and rate_limit is not None and k != last
+                    and out.coded_bits[-1] >= rate_limit):
+                stop = True
+                out.rate_capped = True
             if stop:
                 break
         if stop:
@@ -159,6 +175,7 @@ def code_group(tree, sign, magnitude, resolution=True, lossless=True, cap=None, 
     if out.hollow:
         out.chunks.append((0, out.top, 0))
         out.chunk_bins.append(0)
+        out.coded_bits.append(0)
         decrements.append(0)
 
     for cw, encoder in enumerate(encoders):

@@ -45,6 +45,7 @@ class Encoder:
         self.bits = []
         self.cutoffs = []
         self.bins = 0
+        self.shifts = 0
         self.flushed = False
 
     def _emit(self):
@@ -76,6 +77,7 @@ class Encoder:
             a <<= 1
             c <<= 1
             ct -= 1
+            self.shifts += 1
             if ct == 0:
                 self.c = c
                 self._byteout()

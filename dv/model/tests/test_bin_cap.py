@@ -22,8 +22,8 @@ def class_prefix(packet, tree, config, last_class):
     return packet[:end]
 
 
-# the first case is the one in which a cap closing a chunk in the middle broke
-# the prefixes
+# the first case is the one in which a bin cap closing a chunk in the middle
+# broke the prefixes
 @pytest.mark.parametrize('seed,width,bands,ls,lxy,cap,bpppb', [
     (1, 16, 8, 2, 2, 0x01F, 2.0),
     (2, 16, 8, 2, 2, 0x01F, 2.0),
@@ -37,7 +37,7 @@ def test_every_class_prefix_decodes_as_the_whole_packet(seed, width, bands, ls, 
     config = lossy_config(width, bands, ls, lxy, cap, bpppb)
     encoded = S.encode_segment(data, config)
     assert not encoded.header.flags & (pk.FLAG_STUB | pk.FLAG_TRUNCATED)
-    assert any(code.capped for code in encoded.codes)
+    assert any(code.capped or code.rate_capped for code in encoded.codes)
     tree = group_tree(bands, ls, lxy)
     _, whole, _ = S.decode_packet(encoded.packet)
     whole = T.groups(whole, lxy).reshape(-1, tree.size)
@@ -60,7 +60,7 @@ def test_capped_cut_decodes_to_its_distortion(progression):
     tree = group_tree(8, 2, 2)
     words = T.groups(encoded.words, 2).reshape(-1, tree.size)
     layers = config.layer_count()
-    assert any(code.capped for code in encoded.codes)
+    assert any(code.capped or code.rate_capped for code in encoded.codes)
     for layer in range(layers):
         _, mallat, _ = S.decode_packet(encoded.packet, layer=layer)
         decoded = T.groups(mallat, 2).reshape(-1, tree.size)

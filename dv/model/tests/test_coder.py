@@ -2,7 +2,7 @@ import numpy as np
 import pytest
 
 from ith_model import coder, cube, transform as T
-from ith_model.group import bin_cap, code_group
+from ith_model.group import bin_cap, code_group, rate_cap
 from ith_model.tree import group_tree
 
 
@@ -10,6 +10,14 @@ def group_of(bands, ls, lxy, filter_name='53', seed=1, index=0, width=16):
     data = cube.generate(seed, 16, width, bands)
     words = T.groups(T.forward(data, ls, lxy, filter_name), lxy).reshape(-1, 64 * bands)
     return T.sign_magnitude(words[index], filter_name)
+
+
+def cheap_group(tree):
+    """Magnitudes of 1 under one large root, all positive. Its last bitplane costs
+    far less than half a bit a bin, so the bin cap stops it before the rate cap."""
+    magnitude = np.ones(tree.size, dtype=np.int64)
+    magnitude[0] = 1 << 12
+    return np.zeros(tree.size, dtype=np.int64), magnitude
 
 
 def decode(tree, code, resolution, chunk, **kwargs):
@@ -68,17 +76,17 @@ def holding_chunk(chunk_bins, cap):
 
 
 @pytest.mark.parametrize('resolution', [True, False])
-@pytest.mark.parametrize('cap_register', [0x001, 0x010, 0x028, 0x0F0])
-def test_bin_cap(cap_register, resolution):
+@pytest.mark.parametrize('cap', [384, 500, 700, 935, 936, 5760])
+def test_bin_cap(cap, resolution):
     """The cap keeps the whole chunks before the one that holds its last bin."""
     bands, ls, lxy = 6, 2, 3
     tree = group_tree(bands, ls, lxy)
-    negative, magnitude = group_of(bands, ls, lxy, '97', seed=5)
-    cap = bin_cap(cap_register, 8, bands)
+    negative, magnitude = cheap_group(tree)
     code = code_group(tree, negative, magnitude, resolution, lossless=False, cap=cap)
     full = code_group(tree, negative, magnitude, resolution)
     if full.bins >= cap:
         assert code.bins == cap and code.capped and not code.area_full
+        assert not code.rate_capped
         kept = holding_chunk(full.chunk_bins, cap)
         assert kept >= 1
     else:
@@ -100,10 +108,10 @@ def test_cap_on_last_bin_of_a_chunk(resolution):
     """A cap that falls on the last bin of a chunk drops that chunk too."""
     bands, ls, lxy = 6, 2, 3
     tree = group_tree(bands, ls, lxy)
-    negative, magnitude = group_of(bands, ls, lxy, '97', seed=5)
+    negative, magnitude = cheap_group(tree)
     full = code_group(tree, negative, magnitude, resolution)
     ends = np.cumsum(full.chunk_bins)
-    for k in (1, 3, len(ends) // 2):
+    for k in range(len(ends) - 6, len(ends) - 1):
         if full.chunk_bins[k] == 0:
             continue
         cap = int(ends[k])
@@ -111,6 +119,35 @@ def test_cap_on_last_bin_of_a_chunk(resolution):
         assert code.bins == cap and code.capped
         assert len(code.chunks) == holding_chunk(full.chunk_bins, cap) == k
         assert code.chunk_length[-1] > 0
+
+
+@pytest.mark.parametrize('resolution', [True, False])
+@pytest.mark.parametrize('cap_register', [0x001, 0x010, 0x028, 0x0F0])
+def test_rate_cap(cap_register, resolution):
+    """The rate cap keeps the chunk at whose end the coded bits reach it, and
+    codes nothing after it."""
+    bands, ls, lxy = 6, 2, 3
+    tree = group_tree(bands, ls, lxy)
+    negative, magnitude = group_of(bands, ls, lxy, '97', seed=5)
+    cap = bin_cap(cap_register, 8, bands)
+    code = code_group(tree, negative, magnitude, resolution, lossless=False, cap=cap, events=True)
+    full = code_group(tree, negative, magnitude, resolution)
+    reached = [k for k, bits in enumerate(full.coded_bits) if bits >= rate_cap(cap)]
+    kept = reached[0] + 1 if reached and reached[0] + 1 < len(full.chunks) else len(full.chunks)
+    assert code.chunks == full.chunks[:kept]
+    assert code.coded_bits == full.coded_bits[:kept]
+    assert code.bins == sum(full.chunk_bins[:kept])
+    assert code.rate_capped == (kept < len(full.chunks))
+    assert not code.capped
+    assert code.events[-1 - count_of(code)][0] == 'cut'
+
+    decoder = decode(tree, code, resolution, kept - 1)
+    energy = int(np.sum(magnitude.astype(object) ** 2))
+    assert squared_error(magnitude, decoder.magnitudes()) == energy - code.distortion[-1]
+
+
+def count_of(code):
+    return len(code.codewords)
 
 
 @pytest.mark.parametrize('resolution', [True, False])

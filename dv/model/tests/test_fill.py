@@ -10,7 +10,11 @@ from ith_model.tree import legal_levels
 SHAPES = ((16, 32), (32, 16), (32, 4), (16, 11), (64, 1), (8, 24))
 SEEDS = (1, 2, 3, 4)
 RATES = (0.5, 1.0, 2.0)
-FILL_MISS = (1.0, 8, 24)
+# W, NB and rate of the sine mixture cases, and those that miss the target
+MIXTURE_CASES = ((16, 32, 2.0), (16, 32, 1.0), (16, 32, 4.0), (8, 24, 1.0), (8, 16, 0.5))
+MIXTURE_SEEDS = (1, 2, 3)
+MIXTURE_MISS = {(8, 16, 0.5): 'seed 3 fills 472 of 512 bytes (92.2%): with eight groups the '
+                              'fill of whole hull steps cannot come closer (README, known issues)'}
 
 
 def cut_groups(encoded):
@@ -21,8 +25,11 @@ def cut_groups(encoded):
                if points and cut[-1] != points[-1].chunk)
 
 
-def fill_case(width, bands, rate, seed):
-    data = cube.generate(seed, 64, width, bands, endmembers=3, noise=64.0)
+def fill_case(width, bands, rate, seed, mixture=False):
+    if mixture:
+        data = cube.sine_mixture(seed, 64, width, bands)
+    else:
+        data = cube.generate(seed, 64, width, bands, endmembers=3, noise=64.0)
     config = pk.Config(width=width, bands=bands, ls=min(3, legal_levels(bands)), lxy=3,
                        filter='97', lossless=False, budget=int(rate * 64 * width * bands / 8),
                        bin_cap=rate_cap.rule_cap(rate))
@@ -32,12 +39,7 @@ def fill_case(width, bands, rate, seed):
 
 @pytest.mark.parametrize('width,bands', SHAPES)
 @pytest.mark.parametrize('rate', RATES)
-def test_fill_of_cut_segments(rate, width, bands, request):
-    if (rate, width, bands) == FILL_MISS:
-        request.applymarker(pytest.mark.xfail(strict=True, reason=(
-            'target 3 missed: seed 3 fills 1,482 of 1,536 bytes (96.5%) because the fill '
-            'step of group 4 at bin b* - 1 takes 438 bits and only 431 are left (README, '
-            'known issues)')))
+def test_fill_of_cut_segments(rate, width, bands):
     checked, short = 0, []
     for seed in SEEDS:
         size, budget, cut = fill_case(width, bands, rate, seed)
@@ -56,3 +58,21 @@ def test_fill_cases_cut():
     """The cases above must include cut segments, or the fill goes unchecked."""
     cuts = sum(bool(fill_case(16, 32, rate, seed)[2]) for rate in RATES for seed in SEEDS)
     assert cuts >= len(RATES) * len(SEEDS) // 2, cuts
+
+
+@pytest.mark.parametrize('width,bands,rate', MIXTURE_CASES)
+def test_fill_of_sine_mixture(width, bands, rate, request):
+    """The sine mixture at the table's cap: every group has more to code than the
+    budget allows, so every segment must fill at least 97%."""
+    if (width, bands, rate) in MIXTURE_MISS:
+        request.applymarker(pytest.mark.xfail(strict=True, reason='target 3 missed: ' +
+                                              MIXTURE_MISS[(width, bands, rate)]))
+    short = []
+    for seed in MIXTURE_SEEDS:
+        size, budget, cut = fill_case(width, bands, rate, seed, mixture=True)
+        assert size <= budget, (seed, size, budget)
+        if size < rate_cap.TARGET_FILL * budget or not cut:
+            short.append('seed %d: %d of %d bytes (%.1f%%), %d groups cut' % (
+                seed, size, budget, 100 * size / budget, cut))
+    assert not short, 'W %d NB %d at %.1f bpppb, BIN_CAP %03x: %s' % (
+        width, bands, rate, rate_cap.rule_cap(rate), '; '.join(short))

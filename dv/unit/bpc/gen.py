@@ -129,6 +129,53 @@ def decrement(kind, t, mag, bit):
     return 3 * (1 << (2 * t - 2)) - (1 << t) * u
 
 
+QE = [0x5601, 0x3401, 0x1801, 0x0AC1, 0x0521, 0x0221, 0x5601, 0x5401, 0x4801, 0x3801,
+      0x3001, 0x2401, 0x1C01, 0x1601, 0x5601, 0x5401, 0x5101, 0x4801, 0x3801, 0x3401,
+      0x3001, 0x2801, 0x2401, 0x2201, 0x1C01, 0x1801, 0x1601, 0x1401, 0x1201, 0x1101,
+      0x0AC1, 0x09C1, 0x08A1, 0x0521, 0x0441, 0x02A1, 0x0221, 0x0141, 0x0111, 0x0085,
+      0x0049, 0x0025, 0x0015, 0x0009, 0x0005, 0x0001, 0x5601]
+NMPS = [1, 2, 3, 4, 5, 38, 7, 8, 9, 10, 11, 12, 13, 29, 15, 16, 17, 18, 19, 20, 21, 22,
+        23, 24, 25, 26, 27, 28, 29, 30, 31, 32, 33, 34, 35, 36, 37, 38, 39, 40, 41, 42,
+        43, 44, 45, 45, 46]
+NLPS = [1, 6, 9, 12, 29, 33, 6, 14, 14, 14, 17, 18, 20, 21, 14, 14, 15, 16, 17, 18, 19,
+        19, 20, 21, 22, 23, 24, 25, 26, 27, 28, 29, 30, 31, 32, 33, 34, 35, 36, 37, 38,
+        39, 40, 41, 42, 43, 46]
+
+
+class Interval:
+    """Interval registers of the group's codewords, counting the renormalization
+    shifts: the coded bits that the rate cap compares."""
+
+    def __init__(self):
+        self.a = {}
+        self.states = {}
+        self.shifts = 0
+
+    def code(self, cw, cx, bit):
+        a = self.a.get(cw, 0x8000)
+        index, mps = self.states.get((cw, cx), (0, 0))
+        q = QE[index]
+        a -= q
+        if bit == mps:
+            if a & 0x8000:
+                self.a[cw] = a
+                return
+            if a < q:
+                a = q
+            index = NMPS[index]
+        else:
+            if a >= q:
+                a = q
+            if index in (0, 6, 14):
+                mps = 1 - mps
+            index = NLPS[index]
+        while not a & 0x8000:
+            a <<= 1
+            self.shifts += 1
+        self.a[cw] = a
+        self.states[(cw, cx)] = (index, mps)
+
+
 def code_group(grp, lossless, cap, prog):
     """Bins, cuts and per-chunk distortion of one group, as the spec defines, and
     whether the group is hollow (stopped by the cap inside chunk 0)."""
@@ -142,6 +189,8 @@ def code_group(grp, lossless, cap, prog):
     dist = 0
     stop = (not lossless) and cap == 0
     capped = False
+    interval = Interval()
+    last = (grp.top + 1) * R - 1
     for t in range(grp.top, -1, -1):
         B = 1 << t
         for r in range(R):
@@ -170,6 +219,7 @@ def code_group(grp, lossless, cap, prog):
                     bins.append((15 + min(q, 3), 1 if grp.gmax[a] >= B else 0, None))
                 for (cx, bit, dk) in bins:
                     ops.append((1, cw, cx, bit, 0))
+                    interval.code(cw, cx, bit)
                     if dk is not None:
                         kind, b = dk
                         if kind == "sig" and b:
@@ -187,6 +237,9 @@ def code_group(grp, lossless, cap, prog):
                 break
             ops.append((2, cw, 0, 0, k))
             cuts.append((k, cw, dist))
+            # the chunk whose coded bits reach half the cap is the last
+            if not lossless and k != last and interval.shifts >= cap >> 1:
+                stop = True
             if stop:
                 break
         if stop or capped:

@@ -163,7 +163,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | one BIL stream against BIP | 8 of 8 packets equal to the model's BIP packets at one sample a clock | all | `top 1 +test=bil_53_nb8`, `bil_97_nb8`, `bil_53_nb13`, `bil_97_nb13`, `bil_53_w24_nb13`, `bil_dropout_mid_row`, `bil_short_lines`, `bil_w24_short_dropout` |
 | BIL rate at the specification's figure, memory at a fixed 115 clocks | W 16, NB 4 at one sample a clock and W 24, NB 8 at W / (W + 8) with no beat dropped and packets equal; staging alone drains W 16 NB 4 at 1.651, W 24 NB 8 at 1.256 and W 32 NB 8 at 1.668 samples a clock | one sample a clock for W a multiple of 16 | `top 1 +test=bil_rate_w16_nb4`, `bil_rate_w24_nb8`, `ingest 1 +test=bil_rate` |
 | error responses and refused bursts | the packet of the segment whose burst was answered SLVERR carries the error flag for IDs 0 to 5 and 8, one AXI_RESPONSE entry, the context halts; a RESUME written during the halt's drain returns the context to running 55 cycles after the drain's packet | every packet of a damaged segment flagged | `top 1 +test=axi_error_*` (10 runs), `resume_in_halt_drain` |
-| bin cap for a lossy budget, model | every segment at 98% of its budget or more at the table's caps, 0x008 at 0.5, 0x00F at 1.0, 0x01F at 2.0 and 0x041 at 4.0 bpppb; fill 99.22% to 99.95%, 98.44% to 100%, 98.18% to 99.98% and 98.91% to 99.96% | target 3 with margin | `make test-model` (`test_rate_cap`) checks the 98%; the fill figures are from a local run of the model's `rate_cap.fill` over the table's shapes and seeds |
+| caps for a lossy budget, model | every segment at 98% of its budget or more at the table's caps, 0x010 at 0.5, 0x020 at 1.0, 0x040 at 2.0 and 0x080 at 4.0 bpppb (rate cap equal to the budget); fill 98.63% to 100%, 99.17% to 100%, 99.35% to 100% and 99.37% to 100% over 36 segments of the generator and the sine mixture; 98.3% or more over 896 segments of widths 16 to 64 | target 3 with margin | `make test-model` (`test_rate_cap`, `test_fill`); `python3 -m ith_model caps` and a local run of the model over the wider set |
 | fair share of lane cycles at the top, strict share, weights 4:2:1:1 | worst 1.1%, 1.5%, 2.0% and 2.4% | 5% (target 2) | `top 1 +test=streams_fair_share` |
 | fair share of lane cycles, modelled lanes, the same weights | worst 3.5% and 3.7% (seeds 1 and 2); lending gives one context 0.999 of the lanes | 5% (target 2) | `sched 1`, `sched 2` |
 | longest wait for a lane in strict share | 6,509 cycles at the top (weight 1, bound 146,857); 4,702 with modelled lanes against bounds of 19,368 to 26,628 (weight 2, bound 24,208) | the bound of `doc/interface.rst` | `top 1 +test=streams_fair_share`, `sched 1`, `sched 2` |
@@ -223,7 +223,7 @@ feature not built, or a weakness found by reading or by a probe.
 | `top 1 +test=streams_isolation_reset` (use case 3) | after a RESET of port 1, port 0's segments take 1.126 and about 1.10 of their fault-free latency (16,043 against 14,247 cycles), mean 1.120 (W 16, NB 2, four streams at an eighth of a sample a clock) | pack takes one segment at a time, so a packet of another stream that the reset moves ahead of port 0's packet delays it by a whole pack job | `make test` |
 | the error flag of a staging error is conservative | every segment of the context that has opened and is not yet in the segment buffer is flagged, and every segment opened after it until the drain starts | staging lines carry no segment number, so an error on a staging burst (ID 8) cannot be tied to one segment. The specification states the rule | read from the RTL and the specification |
 | the mem_window proof leaves out a layout change with bursts in flight | the proof holds the configuration constant and lets the hold window run free | a burst of the old layout still in flight when a job start changes the layout is kept out by the job sequencing, which no proof covers | `make formal`, and a reading of the harness |
-| target 3 at W 8, NB 24 and 1.0 bpppb in the model | seed 3 fills 1,482 of 1,536 bytes (96.5%) with 6 groups cut | a group's next fill step at bin b* - 1 is 438 bits with 431 left. With 8 groups the fill of whole hull steps cannot come closer, and keeping whole chunks under the cap removed the finer steps that used to fill it | `make test-model` (`test_fill`, an expected failure) |
+| target 3 at width 8 in the model | 7 of 224 segments of width 8 fill less than 97% at the table's caps, the worst the sine mixture of seed 3 at W 8, NB 16 and 0.5 bpppb with 472 of 512 bytes (92.2%) | a segment of width 8 has eight groups, and the fill takes whole hull steps, none of which is small enough. A fill that may stop at any chunk end after a group's cut reaches 99.6% on every case tried, but needs the RD table to hold the cutoffs between hull points | `make test-model` (`test_fill_of_sine_mixture[8-16-0.5]`, an expected failure) |
 | `top 1 +test=fill_w16_nb32_2bpppb` cannot check the fill | no group of its cube is cut by the allocation at 2.0 bpppb and BIN_CAP 0x01F (the packet equals the model's and fills 8,134 of 8,192 bytes) | the check needs a cut group, and no cube with one has been chosen for the whole-chunk cap rule | `make test` |
 | `pack 1 +test=throughput`, `pack 2 +test=throughput` | 924, 1,118 and 3,030 cycles for packets whose write beats and four round trips take 536, 481 and 714 (seed 1) | pack keeps reads in flight and takes the lengths from its own store in the writing pass, but its walker and portion planner spend 3 to 4 cycles on every portion and the table replay sends one field a cycle. In the top its reads also share the context's 12 bursts in flight with the other units | `make test` |
 | layout of changed units | ith_ingest_ctx1 has no result, because its detailed router needs about 21 GB and was killed on the shared machine. ith_sched_ctx1 passed on the RTL before its segment-buffer slot was freed at vdwt's last read, and ith_rda, ith_pack, ith_bpc and ith_vdwt changed after their last runs | the layouts ran beside the simulations of the same changes (`syn/README.md`, Results), and the whole top has not been synthesized on this RTL | `make pnr` |

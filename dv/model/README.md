@@ -9,7 +9,7 @@ pytest for its own tests.
 
 | module | contents |
 | --- | --- |
-| `cube.py` | seeded test cubes: endmember mixtures with smooth spectra, noise, stuck columns, saturated pixels |
+| `cube.py` | seeded test cubes: endmember mixtures with smooth spectra, noise, stuck columns, saturated pixels, and the sine mixture of three endmembers |
 | `transform.py` | level shift, 5/3 and 9/7 lifting (fixed point and float64), row fold, Mallat order, group layout, segment buffer and coefficient store images |
 | `tree.py` | band sizes, resolution classes, parents and children, dmax and gmax maps, lane node records |
 | `coder.py` | bins of a chunk (context, bin, distortion decrement) and the group decoder |
@@ -29,7 +29,7 @@ the command line, also run from this folder.
 
 | command | what it does |
 | --- | --- |
-| `python3 -m ith_model generate --out cube.npy --seed 1 --lines 64 --width 32 --bands 16` | writes a test cube `[lines, W, NB]` as uint16 |
+| `python3 -m ith_model generate --out cube.npy --seed 1 --lines 64 --width 32 --bands 16` | writes a test cube `[lines, W, NB]` as uint16 (`--mixture 0` for the sine mixture with its reference constants) |
 | `python3 -m ith_model encode --cube cube.npy --out packets.hex [config]` | one packet per 64-line segment |
 | `python3 -m ith_model decode --packets packets.hex --out decoded.npy --cube cube.npy` | decodes and prints the five criteria against the original |
 | `python3 -m ith_model testbench --out DIR --ports 4 --lines 130 [config]` | sensor stimulus and expected packets for the top-level testbench |
@@ -71,8 +71,9 @@ SEGMENTS count. The top bench matches packets to the model by that number.
 The decoder needs the packet alone. The group table gives each group its top
 bitplane, the number of chunks it keeps (per layer in quality order) and its
 portion lengths, so the decoder walks exactly the kept chunks. Every kept chunk
-is whole, because neither the bin cap nor a full coded area keeps the chunk it
-stops in, so the decoder never counts bins.
+is whole, because the rate cap stops a group at the end of a chunk and neither
+the bin cap nor a full coded area keeps the chunk it stops in, so the decoder
+never counts bins.
 
 Prefixes decode without extra arguments. A group decodes the classes before its
 first incomplete portion in resolution order, and the layers before its first
@@ -130,38 +131,39 @@ Fixed-point 9/7 error from `error`, per coefficient in sample units, on three
 The rounding error is far below one coder step. The rest comes from the
 constants, whose error grows with the signal.
 
-Rate fill (target 3), 9/7, Lxy = 3, bin cap 8.0, one 64-line segment:
+Caps and fill (`caps`, the BIN_CAP table of the interface specification). A
+lossy group stops after the chunk whose coded bits reach half the bin cap, so
+the table sets BIN_CAP to twice the budget in bits a sample and the rate cap is
+the budget itself. For each budget we bisected every case (W x NB 64 x 1,
+32 x 4, 16 x 32 and 32 x 16, each on the generator with seeds 1 to 3, the sine
+mixture with seeds 1 to 3, and mixture variants 1 to 3 with seed 1) for the cap
+where it first fills 98%, then scanned up from the median one step of 1/16 bin at
+a time to the knee, where all 36 cases fill 98%. The fill past the knee moves
+between about 98% and 100% as the allocation's last steps fall.
 
-| W x NB, order | 2.0 bpppb | 1.0 bpppb |
-| --- | --- | --- |
-| 32 x 16, resolution | 99.93% | 99.95% |
-| 32 x 16, quality | 99.84% | 99.98% |
-| 64 x 1, resolution | 99.90% | 99.80% |
-| 64 x 3, resolution | 99.90% | 99.54% |
-| 64 x 3, quality | 99.97% | 99.80% |
+| bpppb | knee | BIN_CAP | fill over the 36 cases at BIN_CAP | bins a coefficient |
+| --- | --- | --- | --- | --- |
+| 0.5 | 0x00D | 0x010 | 98.63% to 100.00% | 0.49 to 0.62 |
+| 1.0 | 0x01B | 0x020 | 99.17% to 100.00% | 0.99 to 1.21 |
+| 2.0 | 0x03A | 0x040 | 99.35% to 100.00% | 2.01 to 2.33 |
+| 4.0 | 0x077 | 0x080 | 99.37% to 100.00% | 3.98 to 4.42 |
 
-Bin cap rule (`caps`, the table of BIN_CAP per budget in the interface
-specification). We bisected each case (W x NB 64 x 1, 32 x 4, 16 x 32 and
-32 x 16, seeds 1 to 3) for the cap where its segment first fills 98% of the
-budget, then scanned up from there one step of 1/16 bin at a time until every
-case filled 98%. The fill is not monotonic past the knee: W 16, NB 32 at 4.0
-bpppb, seed 2 fills 97.06% at 0x03F, 98.91% at 0x041, 99.85% at 0x042 and
-99.36% at 0x048, and the same shape at 2.0 bpppb, seed 3 fills 97.95% at every
-cap from 0x030 up.
+A wider set of 896 segments at the table's caps (shapes 8 x 16, 8 x 24,
+16 x 11, 16 x 32, 32 x 4, 32 x 16 and 64 x 1 at 0.5 to 4.0 bpppb; the generator,
+the `test_fill` mixtures of three spectra with noise 64, and the sine mixture
+with its reference and twelve seeded sets of constants) fills 98.3% or more at
+every width from 16 up. No group stopped on the bin cap: bins cost 0.68 bits or
+more on every cube tried. At width 8 the segment has eight groups and 7 of the
+224 such cases fill less than 97%, the worst 92.2%. The allocation's fill takes
+whole hull steps, and with eight groups none of them is small enough. A fill
+that may stop at any chunk end after the group's cut fills 99.6% or more in every
+case, but the RD table holds only hull points.
 
-| bpppb | BIN_CAP | fill over the 12 cases |
-| --- | --- | --- |
-| 0.5 | 0x008 | 99.22% to 99.95% (0x007 gives 96.88%) |
-| 1.0 | 0x00F | 98.44% to 100.00% |
-| 2.0 | 0x01F | 98.18% to 99.98% |
-| 4.0 | 0x041 | 98.91% to 99.96% |
-
-The cap costs quality. With every group stopped near the same bin count, the
-allocation can no longer move rate between groups: at 1.0 bpppb on the
-64 x 64 x 32 accuracy cube of seed 7, MAD is 853 at 0x00F against 275 at
-0x080, while target 4 holds at both caps against the float64 model at the
-same cap (MAD 853 against 860, RRMSE ratio 1.0022 at 0x00F; seed 8: 1,061
-against 1,070, 1.0013; W 64, NB 8, seed 7: 5,609 against 5,604, 1.0002).
+The rate cap also gives the allocation room to move rate between groups, which
+the bin cap alone took away: at 1.0 bpppb on the 64 x 64 x 32 accuracy cube of
+seed 7 MAD is 772 at 0x020 against 853 at the former 0x00F, and target 4 holds
+against the float64 model at the same cap (MAD 772 against 774, seed 8 726
+against 731, W 64 NB 8 seed 7 3,086 against 3,083).
 
 Accuracy (target 4) from `accuracy`, 64 x 64 x 32 cubes, Ls = 4, Lxy = 3,
 1.0 bpppb, resolution order, fixed point against the float64 model:
