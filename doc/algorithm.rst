@@ -271,14 +271,11 @@ bitplanes.
 Caps
 ~~~~
 
-In lossless mode a group is coded to bitplane 0. In lossy mode the context's
-bin cap ``C`` (bins per coefficient, 8 integer and 4 fraction bits) sets two
-limits for a group, where ``h`` is the number of real lines in its group row (8,
-or ``H - 8 gr`` in the last row of a partial segment):
-
-* the rate cap of ``(C * 8 * h * NB) >> 5`` coded bits, which is half the bin cap
-  in bits, and
-* the bin cap of ``(C * 8 * h * NB) >> 4`` bins.
+In lossy mode the context's cap ``C`` (BIN_CAP, 8 integer and 4 fraction bits)
+limits a group to a rate cap of ``cap = (C * 8 * h * NB) >> 4`` coded bits and to
+``2 * cap`` bins, where ``h`` is the number of real lines in its group row (8, or
+``H - 8 gr`` in the last row of a partial segment). In lossless mode a group is
+coded to bitplane 0.
 
 The coded bits of a group are the renormalization shifts of all its codewords
 (each left shift of ``A`` in the arithmetic coder counts one bit). At the end of
@@ -292,11 +289,11 @@ The bin cap bounds the lane time of a group and only stops groups whose bins
 cost less than half a bit on average. Coding stops right after the bin that
 reaches it, and the group's last cutoff is the end of the chunk before the one
 that holds that bin, also when that bin is the last of its chunk. The bins coded
-in the chunk that holds it are not part of any portion. For example, with a bin
-cap of 100 bins and chunks of 40, 0, 50 and 30 bins, bin 100 is the tenth bin of
+in the chunk that holds it are not part of any portion. For example, with a cap
+of 50 (100 bins) and chunks of 40, 0, 50 and 30 bins, bin 100 is the tenth bin of
 chunk 3, so coding stops there and chunks 0 to 2 are the group's cutoffs. If the
-coded bits had reached the rate cap of 50 at the end of chunk 2, chunk 2 would
-have been the last and chunk 3 would not have been started.
+coded bits had reached 50 at the end of chunk 2, chunk 2 would have been the
+last and chunk 3 would not have been started.
 
 Either way every kept chunk is whole, and a decoder decodes exactly the chunks
 that the cut field gives, of all classes or of the coarser classes of a
@@ -314,7 +311,7 @@ The header flags the segment as truncated. Neither cap sets a flag.
 A stop on the bin cap or a full area that comes before the end of chunk 0 leaves
 the group one cutoff, chunk 0, with nothing in it: its length, rate and
 distortion are 0 although bins were coded, so the hull drops it and the group
-keeps no chunk. A bin cap of 0 codes no bin and gives the same cutoff.
+keeps no chunk. A cap of 0 codes no bin and gives the same cutoff.
 
 Distortion decrement
 ~~~~~~~~~~~~~~~~~~~~

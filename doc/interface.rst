@@ -271,7 +271,8 @@ offset name            type fields
                             [3:2] layers - 1, [4] ROI enable
 0x34   BUDGET          RW   shadow: segment budget in bytes; a write below 8 is
                             refused with SLVERR and leaves the register unchanged
-0x38   BIN_CAP         RW   shadow: [11:0] bins per coefficient, 8.4 fixed point
+0x38   BIN_CAP         RW   shadow: [11:0] rate cap in bits per coefficient, 8.4
+                            fixed point (the bin cap is twice it)
 0x3C   ROI_COLS        RW   shadow: [7:0] first group column, [15:8] last
 0x40   ROI_ROWS        RW   shadow: [2:0] first group row, [10:8] last
 0x44   SAT_LEVEL       RW   shadow: [15:0] saturation level
@@ -320,13 +321,13 @@ Bin cap and weights for one sample a clock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 In lossy mode BIN_CAP sets both caps of a group (``algorithm.rst``, Caps). The
-rate cap of ``C / 2`` coded bits a coefficient normally ends a group, and the
-bin cap of ``C`` bins a coefficient bounds its lane time. We set BIN_CAP from the
+rate cap of ``C`` coded bits a coefficient normally ends a group, and the bin cap
+of ``2 C`` bins a coefficient bounds its lane time. We set BIN_CAP from the
 budget with the table below, so that the rate cap equals the budget in bits a
-sample. Every group then codes at least its share of the budget, the allocation
-always has steps to cut, and the lanes do little more work than the budget needs.
-A budget between two rows takes the row above it, and one above 4.0 bpppb takes
-64.0 (0x400).
+sample. A group that is not coded to bitplane 0 first then codes at least its
+share of the budget, the allocation always has steps to cut, and the lanes do
+little more work than the budget needs. A budget between two rows takes the row
+above it, and one above 4.0 bpppb takes 32.0 (0x200).
 
 The table was checked with the model (``python3 -m ith_model caps`` in
 ``dv/model``) on one 64-line segment of 9/7, Lxy 3 and Ls up to 3, for each of
@@ -335,15 +336,15 @@ the test cube generator with seeds 1 to 3, the sine mixture with its reference
 constants and seeds 1 to 3, and the sine mixture with the constants of variants
 1 to 3 and seed 1 (``cube.sine_mixture``). The knee is the smallest cap at which
 every one of these 36 segments fills 98% of its budget. The table's caps sit 7%
-to 23% above it, which keeps target 3 on cubes outside this set.
+to 14% above it, which keeps target 3 on cubes outside this set.
 
 ============== ========= ====== ==================== ====================
 budget (bpppb) BIN_CAP   knee   fill at BIN_CAP      bins a coefficient
 ============== ========= ====== ==================== ====================
-0.5            0x010     0x00D  98.6% to 100.0%      0.49 to 0.62
-1.0            0x020     0x01B  99.2% to 100.0%      0.99 to 1.21
-2.0            0x040     0x03A  99.4% to 100.0%      2.01 to 2.33
-4.0            0x080     0x077  99.4% to 100.0%      3.98 to 4.42
+0.5            0x008     0x007  98.6% to 100.0%      0.49 to 0.62
+1.0            0x010     0x00E  99.2% to 100.0%      0.99 to 1.21
+2.0            0x020     0x01D  99.4% to 100.0%      2.01 to 2.33
+4.0            0x040     0x03C  99.4% to 100.0%      3.98 to 4.42
 ============== ========= ====== ==================== ====================
 
 Note that segments of width 8 have only eight groups, and the allocation's
@@ -352,7 +353,7 @@ steps are then too coarse for 97% on some cubes (README, Known issues).
 A lane spends about one cycle a bin and about 64 cycles at the end of every
 group (flush, lengths and the store drain). At one sample a clock the eight
 lanes have eight lane cycles a sample between them. At 2.0 bpppb and BIN_CAP
-0x040 a stream takes 2.0 to 2.5 bins a coefficient, and never more than 4.0,
+0x020 a stream takes 2.0 to 2.5 bins a coefficient, and never more than 4.0,
 plus ``1 / NB`` for the end of its groups, so the lanes keep up with room to
 spare. A larger cap only adds lane work whose bits the allocation cuts again.
 
@@ -365,7 +366,7 @@ bits a sample, and in lossless mode the coded bins of the data) plus ``1 / NB``
 for the end of its groups. The weights are scaled so that the largest is about
 64, which keeps the smallest share exact to a few percent. For example, four
 streams of W x NB 32 x 1, 16 x 4, 8 x 16 and 8 x 32 at 2.0 bpppb and BIN_CAP
-0x040, each sending a segment in the same period, take 0.19, 0.30, 0.56 and
+0x020, each sending a segment in the same period, take 0.19, 0.30, 0.56 and
 1.13 lane cycles a clock when they send one sample a clock together, and get
 the weights 11, 17, 32 and 64.
 
@@ -865,7 +866,7 @@ term        value
 ``W_c``     worst case, set when a segment starts coding from the latched NB
             and the segment's bin cap register ``C`` (8.4 fixed point):
             ``4096 NB`` in lossless mode, ``min(4096 NB, 8 C NB)`` in lossy
-            mode (twice the bins of a full group row), never below ``Q``
+            mode (the bin cap of a full group row), never below ``Q``
 ``e_c``     estimate of a group's cost: ``W_c`` until the context's first
             report after reset, an enable or (in the archive variant) a job
             start, then that report's cost, then an eighth of the way

@@ -489,13 +489,17 @@ module ith_bpc_lane
       .node_o      (node)
   );
 
+  // The cap is the group's rate cap in bits, and it may code twice as many bins.
+  logic [BinCountW-1:0] bin_limit;
+  assign bin_limit = job_q.bin_cap << 1;
+
   ith_bpc_emit u_emit (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .group_init_i(group_init),
       .kill_i      (kill),
       .lossless_i  (job_q.lossless),
-      .cap_i       (job_q.bin_cap),
+      .cap_i       (bin_limit),
       .node_valid_i(node_valid),
       .node_ready_o(node_ready),
       .node_i      (node),

@@ -1,21 +1,21 @@
 // Rate cap of one lane. A copy of the coder's interval stage takes every op
 // the lane hands its mqc and counts the renormalization shifts of the group,
 // which are its coded bits. A lossy group stops after the first chunk at whose
-// end they reach half the bin cap. The count lags the ops by the two stages of
+// end they reach the group's cap. The count lags the ops by the two stages of
 // the copy, so near the cap a cut is offered only once the copy has settled.
 
 module ith_bpc_rate
   import ith_pkg::*;
   import ith_mqc_pkg::*;
 (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic                  lossless_i,
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   lossless_i,
     input  logic   [BinCountW-1:0] cap_i,
-    input  logic                  op_fire_i,
-    input  mq_op_t                op_i,
-    output logic                  open_o,
-    output logic                  reached_o
+    input  logic                   op_fire_i,
+    input  mq_op_t                 op_i,
+    output logic                   open_o,
+    output logic                   reached_o
 );
 
   `include "ith_assert.svh"
@@ -61,7 +61,7 @@ module ith_bpc_rate
   logic [BitsW-1:0] bits_q, limit;
   logic far, settled;
 
-  assign limit = BitsW'(cap_i >> 1);
+  assign limit = BitsW'(cap_i);
   assign far = (bits_q + BitsW'(Margin)) < limit;
   assign settled = !busy;
 

@@ -78,13 +78,13 @@ def coded_stride(bands, classes):
 
 
 def bin_cap(cap_register, group_lines, bands):
-    """Bins allowed to a lossy group: (C * 8 * h * NB) >> 4."""
+    """Cap of a lossy group, (C * 8 * h * NB) >> 4: its rate cap in coded bits."""
     return (cap_register * 8 * group_lines * bands) >> 4
 
 
-def rate_cap(cap):
-    """Coded bits allowed to a lossy group with a bin cap of `cap` bins."""
-    return cap >> 1
+def bin_limit(cap):
+    """Bins allowed to a lossy group with a cap of `cap`: twice the rate cap."""
+    return 2 * cap
 
 
 def code_group(tree, sign, magnitude, resolution=True, lossless=True, cap=None, layers=1,
@@ -103,8 +103,8 @@ def code_group(tree, sign, magnitude, resolution=True, lossless=True, cap=None, 
     states = [mq.new_contexts() for _ in range(count)]
     areas = coded_areas(tree, resolution)
     dmax, gmax = tree.max_maps(magnitude)
-    limit = None if lossless else cap
-    rate_limit = None if limit is None else rate_cap(limit)
+    limit = None if lossless else bin_limit(cap)
+    rate_limit = None if lossless else cap
     if events:
         out.events += [('start', cw, 0, 0, 0) for cw in range(count)]
 

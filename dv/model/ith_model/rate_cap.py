@@ -15,12 +15,12 @@ CUBES = tuple(('generator', 0, seed) for seed in SEEDS) + \
     tuple(('mixture', variant, 1) for variant in (1, 2, 3))
 MARGIN_FILL = 0.98
 TARGET_FILL = 0.97
-LARGEST_CAP = 0x400
+LARGEST_CAP = 0x200
 GROUP_END = 64
 
 # BIN_CAP (8.4) for each budget in bits a sample: a rate cap of the budget
 # itself, which sits above every knee of knee_table() over SHAPES and CUBES
-RULE = {0.5: 0x010, 1.0: 0x020, 2.0: 0x040, 4.0: 0x080}
+RULE = {0.5: 0x008, 1.0: 0x010, 2.0: 0x020, 4.0: 0x040}
 
 
 def rule_cap(bpppb):

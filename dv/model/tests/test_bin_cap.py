@@ -2,7 +2,7 @@ import numpy as np
 import pytest
 
 from ith_model import cube, packet as pk, segment as S, transform as T
-from ith_model.group import bin_cap
+from ith_model.group import bin_cap, bin_limit
 from ith_model.tree import group_tree
 
 
@@ -47,7 +47,10 @@ def test_every_class_prefix_decodes_as_the_whole_packet(seed, width, bands, ls, 
         part = T.groups(mallat, lxy).reshape(-1, tree.size)
         coarse = tree.klass <= last_class
         assert np.array_equal(part[:, coarse], whole[:, coarse]), last_class
-        assert not part[:, ~coarse].any()
+        # A finer class whose portion is empty has arrived whole and decodes
+        # from no bytes at all, so it may already be there.
+        fine = part[:, ~coarse]
+        assert ((fine == 0) | (fine == whole[:, ~coarse])).all()
 
 
 @pytest.mark.parametrize('progression', ['resolution', 'quality'])
@@ -75,15 +78,15 @@ def test_capped_cut_decodes_to_its_distortion(progression):
 
 @pytest.mark.parametrize('progression', ['resolution', 'quality'])
 def test_cap_inside_chunk_zero_keeps_nothing(progression):
-    """One line of one band at a cap of 1 bin: every group stops inside chunk 0
-    and is left with chunk 0, empty, as its one cutoff."""
+    """One line of one band at a cap of 1, which allows 2 bins: every group stops
+    inside chunk 0 and is left with chunk 0, empty, as its one cutoff."""
     data = cube.generate(9, 1, 16, 1)
     config = lossy_config(16, 1, 0, 3, 0x002, bpppb=256.0, lines=1, progression=progression)
     assert bin_cap(config.bin_cap, 1, 1) == 1
     encoded = S.encode_segment(data, config)
     assert not encoded.header.flags & pk.FLAG_TRUNCATED
     for code, cut in zip(encoded.codes, encoded.cuts):
-        assert code.bins == 1 and code.capped
+        assert code.bins == bin_limit(1) and code.capped
         assert code.chunks == [(0, code.top, 0)]
         assert code.rate == [0] and code.distortion == [0]
         assert code.length_table() == [1 << 31]

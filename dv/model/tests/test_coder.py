@@ -2,7 +2,7 @@ import numpy as np
 import pytest
 
 from ith_model import coder, cube, transform as T
-from ith_model.group import bin_cap, code_group, rate_cap
+from ith_model.group import bin_cap, bin_limit, code_group
 from ith_model.tree import group_tree
 
 
@@ -76,18 +76,20 @@ def holding_chunk(chunk_bins, cap):
 
 
 @pytest.mark.parametrize('resolution', [True, False])
-@pytest.mark.parametrize('cap', [384, 500, 700, 935, 936, 5760])
-def test_bin_cap(cap, resolution):
-    """The cap keeps the whole chunks before the one that holds its last bin."""
+@pytest.mark.parametrize('bins', [384, 500, 700, 934, 936, 5760])
+def test_bin_cap(bins, resolution):
+    """The bin cap keeps the whole chunks before the one that holds its last bin."""
     bands, ls, lxy = 6, 2, 3
     tree = group_tree(bands, ls, lxy)
     negative, magnitude = cheap_group(tree)
+    cap = bins // 2
+    assert bin_limit(cap) == bins
     code = code_group(tree, negative, magnitude, resolution, lossless=False, cap=cap)
     full = code_group(tree, negative, magnitude, resolution)
-    if full.bins >= cap:
-        assert code.bins == cap and code.capped and not code.area_full
+    if full.bins >= bins:
+        assert code.bins == bins and code.capped and not code.area_full
         assert not code.rate_capped
-        kept = holding_chunk(full.chunk_bins, cap)
+        kept = holding_chunk(full.chunk_bins, bins)
         assert kept >= 1
     else:
         assert code.bins == full.bins and not code.capped
@@ -98,7 +100,7 @@ def test_bin_cap(cap, resolution):
 
     last = len(code.chunks) - 1
     decoder = decode(tree, code, resolution, last)
-    assert decoder.bins == sum(code.chunk_bins) < cap
+    assert decoder.bins == sum(code.chunk_bins) < bins
     energy = int(np.sum(magnitude.astype(object) ** 2))
     assert squared_error(magnitude, decoder.magnitudes()) == energy - code.distortion[-1]
 
@@ -112,12 +114,12 @@ def test_cap_on_last_bin_of_a_chunk(resolution):
     full = code_group(tree, negative, magnitude, resolution)
     ends = np.cumsum(full.chunk_bins)
     for k in range(len(ends) - 6, len(ends) - 1):
-        if full.chunk_bins[k] == 0:
+        if full.chunk_bins[k] == 0 or ends[k] % 2:
             continue
-        cap = int(ends[k])
+        cap = int(ends[k]) // 2
         code = code_group(tree, negative, magnitude, resolution, lossless=False, cap=cap)
-        assert code.bins == cap and code.capped
-        assert len(code.chunks) == holding_chunk(full.chunk_bins, cap) == k
+        assert code.bins == bin_limit(cap) and code.capped
+        assert len(code.chunks) == holding_chunk(full.chunk_bins, bin_limit(cap)) == k
         assert code.chunk_length[-1] > 0
 
 
@@ -132,7 +134,7 @@ def test_rate_cap(cap_register, resolution):
     cap = bin_cap(cap_register, 8, bands)
     code = code_group(tree, negative, magnitude, resolution, lossless=False, cap=cap, events=True)
     full = code_group(tree, negative, magnitude, resolution)
-    reached = [k for k, bits in enumerate(full.coded_bits) if bits >= rate_cap(cap)]
+    reached = [k for k, bits in enumerate(full.coded_bits) if bits >= cap]
     kept = reached[0] + 1 if reached and reached[0] + 1 < len(full.chunks) else len(full.chunks)
     assert code.chunks == full.chunks[:kept]
     assert code.coded_bits == full.coded_bits[:kept]
@@ -158,11 +160,11 @@ def test_cap_inside_chunk_zero(resolution):
     tree = group_tree(bands, ls, lxy)
     negative, magnitude = group_of(bands, ls, lxy, '97', seed=5)
     full = code_group(tree, negative, magnitude, resolution)
-    assert full.chunk_bins[0] >= 2
+    assert full.chunk_bins[0] >= 4
     zero = code_group(tree, negative, magnitude, resolution, lossless=False, cap=0)
-    for cap in (1, full.chunk_bins[0] - 1, full.chunk_bins[0]):
+    for cap in (1, full.chunk_bins[0] // 2 - 1, full.chunk_bins[0] // 2):
         code = code_group(tree, negative, magnitude, resolution, lossless=False, cap=cap)
-        assert code.bins == cap and code.capped
+        assert code.bins == bin_limit(cap) and code.capped
         assert code.chunks == [(0, code.top, 0)] == zero.chunks
         assert code.chunk_length == [0] == zero.chunk_length
         assert code.rate == [0] == zero.rate

@@ -23,4 +23,4 @@ def test_rule_lookup():
 def test_rule_rate_cap_is_the_budget():
     """The rate cap of each row is the row's own budget in bits a coefficient."""
     for rate, cap in rate_cap.RULE.items():
-        assert cap == int(2 * 16 * rate)
+        assert cap == int(16 * rate)

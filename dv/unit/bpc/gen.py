@@ -227,7 +227,7 @@ def code_group(grp, lossless, cap, prog):
                         elif kind == "ref":
                             dist += decrement("ref", t, mag, b)
                     count += 1
-                    if not lossless and count == cap:
+                    if not lossless and count == 2 * cap:
                         capped = True
                         break
                 if capped:
@@ -237,8 +237,8 @@ def code_group(grp, lossless, cap, prog):
                 break
             ops.append((2, cw, 0, 0, k))
             cuts.append((k, cw, dist))
-            # the chunk whose coded bits reach half the cap is the last
-            if not lossless and k != last and interval.shifts >= cap >> 1:
+            # the chunk whose coded bits reach the cap is the last
+            if not lossless and k != last and interval.shifts >= cap:
                 stop = True
             if stop:
                 break
@@ -343,7 +343,7 @@ def main():
     cases.append(dict(nb=2, ls=1, lxy=0, lossless=1, prog=1, profile="single"))
     cases.append(dict(nb=7, ls=2, lxy=1, lossless=0, prog=0, profile="wavelet", capf=0.0))
     cases.append(dict(nb=16, ls=4, lxy=3, lossless=0, prog=1, profile="sparse", capf=1.0))
-    # caps of 1 and 2 bins, which stop inside chunk 0
+    # caps of 2 and 4 bins, which stop inside chunk 0
     cases.append(dict(nb=1, ls=0, lxy=3, lossless=0, prog=1, profile="wavelet", capf=0.02))
     cases.append(dict(nb=4, ls=2, lxy=2, lossless=0, prog=0, profile="wavelet", capf=0.01))
     # every level pair, small band counts

@@ -84,19 +84,22 @@ def case_list(rng):
         Case('nb3_lossless', 3, 1, 1, progression='quality', layers=4),
     ]
 
-    # Lane time at the lossy rate: each group is capped where its rate reaches
-    # 2.0 bits per sample and coded alone (batch 2), so its cycles are the lane's.
+    # Lane time at the lossy rate: each group has the rate cap of 2.0 bits a
+    # sample and is coded alone (batch 2), so its cycles are the lane's.
     for bands in (1, 8, 32):
         for index in range(3):
             cases.append(Case('rate2_nb%d_%d' % (bands, index), bands, min(3, legal_levels(bands)),
                               3, '97', False, batch=2, rate=2.0))
 
-    # caps that stop inside chunk 0, on its last bin, and on the last bin of a
+    # bin caps that stop inside chunk 0, on its last bin, and on the last bin of a
     # later chunk, which is dropped too
     for stop in ('chunk0_middle', 'chunk0_end', 'chunk_end'):
+        source = 'cheap' if stop == 'chunk_end' else 'segment'
         cases += [
-            Case('cap_%s_res' % stop, 8, 3, 2, '97', False, 'resolution', 1, stop=stop),
-            Case('cap_%s_quality' % stop, 8, 3, 2, '97', False, 'quality', 2, stop=stop),
+            Case('cap_%s_res' % stop, 8, 3, 2, '97', False, 'resolution', 1, stop=stop,
+                 source=source),
+            Case('cap_%s_quality' % stop, 8, 3, 2, '97', False, 'quality', 2, stop=stop,
+                 source=source),
         ]
 
     # groups that fill the area of a level-3 detail codeword
@@ -116,34 +119,29 @@ def case_list(rng):
     return cases
 
 
-def rate_cap(case, tree, negative, magnitude):
-    """Bins up to the first cutoff whose rate reaches the case's bits per sample."""
-    full = model_group.code_group(tree, negative, magnitude, case.resolution, True)
-    if full.empty:
-        return 0
-    target = case.rate * 8 * case.rows * case.bands
-    bins = 0
-    for k, rate in enumerate(full.rate):
-        bins += full.chunk_bins[k]
-        if rate >= target:
-            break
-    register = min(0xFFF, -(-16 * bins // (8 * case.rows * case.bands)))
-    return model_group.bin_cap(register, case.rows, case.bands)
+def rate_cap(case):
+    """The group's cap at a rate cap of the case's bits per sample."""
+    return model_group.bin_cap(int(16 * case.rate), case.rows, case.bands)
 
 
 def stop_cap(case, tree, negative, magnitude):
-    """A cap that ends in the middle of chunk 0, on its last bin, or on the last
-    bin of the chunk in the middle of the group."""
+    """A cap whose bins end in the middle of chunk 0, on its last bin, or on the
+    last bin of a chunk of the last bitplane, or None when the group has no such
+    chunk. The bins allowed are twice the cap, so the chunk must end on an even
+    bin."""
     full = model_group.code_group(tree, negative, magnitude, case.resolution, True)
-    ends = np.cumsum(full.chunk_bins)
+    ends = [int(end) for end in np.cumsum(full.chunk_bins)]
+    if full.empty or ends[0] < 4:
+        return None
     if case.stop == 'chunk0_middle':
-        return max(1, int(ends[0]) // 2)
+        return ends[0] // 4
     if case.stop == 'chunk0_end':
-        return int(ends[0])
-    middle = len(ends) // 2
-    while full.chunk_bins[middle] == 0:
-        middle += 1
-    return int(ends[middle])
+        return ends[0] // 2 if ends[0] % 2 == 0 else None
+    last_plane = range(len(ends) - tree.classes, len(ends) - 1)
+    for k in last_plane:
+        if full.chunk_bins[k] and ends[k] % 2 == 0 and ends[k] > ends[0]:
+            return ends[k] // 2
+    return None
 
 
 def segment_group(case, seed, rng):
@@ -207,10 +205,21 @@ def area_group(case, rng):
     return magnitude * sign
 
 
+def cheap_group(case):
+    """Magnitudes of 1 under one large root, all positive. The last bitplane
+    costs far less than half a bit a bin, so the bin cap stops the group before
+    its rate cap."""
+    magnitude = np.ones(64 * case.bands, dtype=np.int64)
+    magnitude[0] = 1 << 12
+    return magnitude * 32 if case.filter == '97' else magnitude
+
+
 def group_words(case, seed, rng):
     size = 64 * case.bands
     if case.source == 'area':
         return area_group(case, rng)
+    if case.source == 'cheap':
+        return cheap_group(case)
     if case.source == 'segment':
         return segment_group(case, seed, rng)
     if case.source == 'zero':
@@ -265,9 +274,14 @@ def generate(out, seed):
         negative, magnitude = transform.sign_magnitude(words, case.filter)
         cap = model_group.bin_cap(case.cap_register, case.rows, case.bands)
         if case.rate is not None:
-            cap = rate_cap(case, tree, negative, magnitude)
+            cap = rate_cap(case)
         if case.stop is not None:
+            # draw groups until one has the chunk that the stop needs
             cap = stop_cap(case, tree, negative, magnitude)
+            while cap is None:
+                words = group_words(case, seed * 1000 + index, rng)
+                negative, magnitude = transform.sign_magnitude(words, case.filter)
+                cap = stop_cap(case, tree, negative, magnitude)
         layers = case.layers if not case.resolution else 1
         code = model_group.code_group(tree, negative, magnitude, case.resolution, case.lossless,
                                       cap, layers, events=True)

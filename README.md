@@ -163,7 +163,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | one BIL stream against BIP | 8 of 8 packets equal to the model's BIP packets at one sample a clock | all | `top 1 +test=bil_53_nb8`, `bil_97_nb8`, `bil_53_nb13`, `bil_97_nb13`, `bil_53_w24_nb13`, `bil_dropout_mid_row`, `bil_short_lines`, `bil_w24_short_dropout` |
 | BIL rate at the specification's figure, memory at a fixed 115 clocks | W 16, NB 4 at one sample a clock and W 24, NB 8 at W / (W + 8) with no beat dropped and packets equal; staging alone drains W 16 NB 4 at 1.651, W 24 NB 8 at 1.256 and W 32 NB 8 at 1.668 samples a clock | one sample a clock for W a multiple of 16 | `top 1 +test=bil_rate_w16_nb4`, `bil_rate_w24_nb8`, `ingest 1 +test=bil_rate` |
 | error responses and refused bursts | the packet of the segment whose burst was answered SLVERR carries the error flag for IDs 0 to 5 and 8, one AXI_RESPONSE entry, the context halts; a RESUME written during the halt's drain returns the context to running 55 cycles after the drain's packet | every packet of a damaged segment flagged | `top 1 +test=axi_error_*` (10 runs), `resume_in_halt_drain` |
-| caps for a lossy budget, model | every segment at 98% of its budget or more at the table's caps, 0x010 at 0.5, 0x020 at 1.0, 0x040 at 2.0 and 0x080 at 4.0 bpppb (rate cap equal to the budget); fill 98.63% to 100%, 99.17% to 100%, 99.35% to 100% and 99.37% to 100% over 36 segments of the generator and the sine mixture; 98.3% or more over 896 segments of widths 16 to 64 | target 3 with margin | `make test-model` (`test_rate_cap`, `test_fill`); `python3 -m ith_model caps` and a local run of the model over the wider set |
+| caps for a lossy budget, model | every segment at 98% of its budget or more at the table's caps, 0x008 at 0.5, 0x010 at 1.0, 0x020 at 2.0 and 0x040 at 4.0 bpppb (rate cap equal to the budget); fill 98.63% to 100%, 99.17% to 100%, 99.35% to 100% and 99.37% to 100% over 36 segments of the generator and the sine mixture; 98.3% or more over 896 segments of widths 16 to 64 | target 3 with margin | `make test-model` (`test_rate_cap`, `test_fill`); `python3 -m ith_model caps` and a local run of the model over the wider set |
 | fair share of lane cycles at the top, strict share, weights 4:2:1:1 | worst 1.1%, 1.5%, 2.0% and 2.4% | 5% (target 2) | `top 1 +test=streams_fair_share` |
 | fair share of lane cycles, modelled lanes, the same weights | worst 3.5% and 3.7% (seeds 1 and 2); lending gives one context 0.999 of the lanes | 5% (target 2) | `sched 1`, `sched 2` |
 | longest wait for a lane in strict share | 6,509 cycles at the top (weight 1, bound 146,857); 4,702 with modelled lanes against bounds of 19,368 to 26,628 (weight 2, bound 24,208) | the bound of `doc/interface.rst` | `top 1 +test=streams_fair_share`, `sched 1`, `sched 2` |

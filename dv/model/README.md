@@ -132,9 +132,9 @@ The rounding error is far below one coder step. The rest comes from the
 constants, whose error grows with the signal.
 
 Caps and fill (`caps`, the BIN_CAP table of the interface specification). A
-lossy group stops after the chunk whose coded bits reach half the bin cap, so
-the table sets BIN_CAP to twice the budget in bits a sample and the rate cap is
-the budget itself. For each budget we bisected every case (W x NB 64 x 1,
+lossy group stops after the chunk whose coded bits reach its rate cap of BIN_CAP
+bits a coefficient (or on twice as many bins), and the table sets BIN_CAP to the
+budget in bits a sample. For each budget we bisected every case (W x NB 64 x 1,
 32 x 4, 16 x 32 and 32 x 16, each on the generator with seeds 1 to 3, the sine
 mixture with seeds 1 to 3, and mixture variants 1 to 3 with seed 1) for the cap
 where it first fills 98%, then scanned up from the median one step of 1/16 bin at
@@ -143,10 +143,10 @@ between about 98% and 100% as the allocation's last steps fall.
 
 | bpppb | knee | BIN_CAP | fill over the 36 cases at BIN_CAP | bins a coefficient |
 | --- | --- | --- | --- | --- |
-| 0.5 | 0x00D | 0x010 | 98.63% to 100.00% | 0.49 to 0.62 |
-| 1.0 | 0x01B | 0x020 | 99.17% to 100.00% | 0.99 to 1.21 |
-| 2.0 | 0x03A | 0x040 | 99.35% to 100.00% | 2.01 to 2.33 |
-| 4.0 | 0x077 | 0x080 | 99.37% to 100.00% | 3.98 to 4.42 |
+| 0.5 | 0x007 | 0x008 | 98.63% to 100.00% | 0.49 to 0.62 |
+| 1.0 | 0x00E | 0x010 | 99.17% to 100.00% | 0.99 to 1.21 |
+| 2.0 | 0x01D | 0x020 | 99.35% to 100.00% | 2.01 to 2.33 |
+| 4.0 | 0x03C | 0x040 | 99.37% to 100.00% | 3.98 to 4.42 |
 
 A wider set of 896 segments at the table's caps (shapes 8 x 16, 8 x 24,
 16 x 11, 16 x 32, 32 x 4, 32 x 16 and 64 x 1 at 0.5 to 4.0 bpppb; the generator,
@@ -160,10 +160,11 @@ that may stop at any chunk end after the group's cut fills 99.6% or more in ever
 case, but the RD table holds only hull points.
 
 The rate cap also gives the allocation room to move rate between groups, which
-the bin cap alone took away: at 1.0 bpppb on the 64 x 64 x 32 accuracy cube of
-seed 7 MAD is 772 at 0x020 against 853 at the former 0x00F, and target 4 holds
-against the float64 model at the same cap (MAD 772 against 774, seed 8 726
-against 731, W 64 NB 8 seed 7 3,086 against 3,083).
+a cap on bins alone took away: at 1.0 bpppb on the 64 x 64 x 32 accuracy cube of
+seed 7 MAD is 772 at the table's 0x010 against 853 when groups stopped at 0.94
+bins a coefficient, and target 4 holds against the float64 model at the same cap
+(MAD 772 against 774, seed 8 726 against 731, W 64 NB 8 seed 7 3,086 against
+3,083). At 0x080 the figures are those of the accuracy table below.
 
 Accuracy (target 4) from `accuracy`, 64 x 64 x 32 cubes, Ls = 4, Lxy = 3,
 1.0 bpppb, resolution order, fixed point against the float64 model:
