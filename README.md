@@ -154,7 +154,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | prefixes of the RTL's packets | every class prefix of the lossless runs and of four lossy runs at the bin cap (W 16 NB 8, W 24 NB 13, H 37 at a small cap, and ROI tiers) decodes the coarser classes exactly; quality layers at 684, 1,115, 2,107 and 4,091 bytes give sample MSE 3,367,228, 550,160, 56,948 and 4,817; the ROI tier decodes whole from the first 1,001 of 2,044 bytes | use case 5 | `top 1 +test=resolution_prefix`, `w16_ls2_lxy2_prefix`, `lossy_prefix_*` (4 runs), `quality_layers`, `roi_tier`, `roi_tier_quality`; the model over 74 cases in `make test-model` (`test_prefix`, `test_bin_cap`) |
 | one lane against eight (CTRL[15:8] = 0x01) | same packets; 215,799 against 65,182 cycles from the first beat to the packet | same packets | `top 1 +test=one_lane` |
 | four streams, 9/7 at 2.0 bpppb, W/NB 64/1, 32/4, 16/32, 32/16, lending | 311,296 samples in 311,374 cycles (1.000 a clock), no beat dropped, every packet equal; 0.603 samples a clock end to end | one sample a clock, no drop (target 1) | `top 1 +test=streams_97_2bpppb`, `streams_97_2bpppb_nb3` |
-| four streams sent without end, 9/7 at 2.0 bpppb at the bin cap rule (BIN_CAP 0x01F), W/NB 32/1, 16/4, 8/16, 8/32, strict share 12:18:33:64 | 1.002 samples a clock coded with 1.000 offered, no beat dropped, every packet equal, packets at 0.990 to 1.005 of the input's segment period, latency of the last four segments 0.974 to 1.023 of segments 3 to 6; lending 1.009 a clock with every stream within 0.977 to 0.994 | one sample a clock sustained (target 1) | `top 1 +test=streams_sustained`, `streams_sustained_lending` |
+| four streams sent without end, 9/7 at 2.0 bpppb at the cap rule (BIN_CAP 0x020), W/NB 32/1, 16/4, 8/16, 8/32, strict share 11:17:32:64 | 1.003 samples a clock coded with 1.000 offered, no beat dropped, every packet equal, packets at 0.994 to 0.999 of the input's segment period, latency of the last four segments 0.991 to 0.997 of segments 3 to 6; lending 1.004 a clock with every stream within 0.988 to 0.999 | one sample a clock sustained (target 1) | `top 1 +test=streams_sustained`, `streams_sustained_lending` |
 | the same shapes, 5/3 lossless at half a sample a clock | 0.496 samples a clock coded with 0.500 offered, every packet equal; latency of the last four segments up to 1.151 (port 1) and 1.246 (port 2) of segments 3 to 6 | half a sample a clock sustained (target 1) | `top 1 +test=streams_sustained_lossless` |
 | four streams sent without end, 9/7 at 2.0 bpppb at the bin cap rule, W/NB 256/1, 128/4, 32/16, 16/64, strict share 24:36:33:64 | 1,769,472 samples at one sample a clock, no beat dropped, every packet equal; 1.015 samples a clock coded, packets at 0.982 to 0.987 of the input's segment period, latency 0.966 to 0.974; 0.862 end to end | one sample a clock sustained (target 1) | `make test-streams-large` |
 | four streams, 5/3 lossless, the same shapes with NB 3 | 0.500 samples a clock taken, no beat dropped; 0.390 end to end | half a sample a clock (target 1) | `top 1 +test=streams_53_lossless` |
@@ -224,7 +224,6 @@ feature not built, or a weakness found by reading or by a probe.
 | the error flag of a staging error is conservative | every segment of the context that has opened and is not yet in the segment buffer is flagged, and every segment opened after it until the drain starts | staging lines carry no segment number, so an error on a staging burst (ID 8) cannot be tied to one segment. The specification states the rule | read from the RTL and the specification |
 | the mem_window proof leaves out a layout change with bursts in flight | the proof holds the configuration constant and lets the hold window run free | a burst of the old layout still in flight when a job start changes the layout is kept out by the job sequencing, which no proof covers | `make formal`, and a reading of the harness |
 | target 3 at width 8 in the model | 7 of 224 segments of width 8 fill less than 97% at the table's caps, the worst the sine mixture of seed 3 at W 8, NB 16 and 0.5 bpppb with 472 of 512 bytes (92.2%) | a segment of width 8 has eight groups, and the fill takes whole hull steps, none of which is small enough. A fill that may stop at any chunk end after a group's cut reaches 99.6% on every case tried, but needs the RD table to hold the cutoffs between hull points | `make test-model` (`test_fill_of_sine_mixture[8-16-0.5]`, an expected failure) |
-| `top 1 +test=fill_w16_nb32_2bpppb` cannot check the fill | no group of its cube is cut by the allocation at 2.0 bpppb and BIN_CAP 0x01F (the packet equals the model's and fills 8,134 of 8,192 bytes) | the check needs a cut group, and no cube with one has been chosen for the whole-chunk cap rule | `make test` |
 | `pack 1 +test=throughput`, `pack 2 +test=throughput` | 924, 1,118 and 3,030 cycles for packets whose write beats and four round trips take 536, 481 and 714 (seed 1) | pack keeps reads in flight and takes the lengths from its own store in the writing pass, but its walker and portion planner spend 3 to 4 cycles on every portion and the table replay sends one field a cycle. In the top its reads also share the context's 12 bursts in flight with the other units | `make test` |
 | layout of changed units | ith_ingest_ctx1 has no result, because its detailed router needs about 21 GB and was killed on the shared machine. ith_sched_ctx1 passed on the RTL before its segment-buffer slot was freed at vdwt's last read, and ith_rda, ith_pack, ith_bpc and ith_vdwt changed after their last runs | the layouts ran beside the simulations of the same changes (`syn/README.md`, Results), and the whole top has not been synthesized on this RTL | `make pnr` |
 | units that pass alone inside the wire margin | ith_pack +143.9 ps, ith_ingest +44.0 ps (+254.8 ps after sizing) with its staging ring, ith_rda +1.1 ps before its fetch and walk stages (ith_rda_walk +720.5 ps and ith_rda_fetch +222.6 ps alone) | each margin is less than the 10% of the period (174 ps) that wires will take. ith_rda and ith_pack have not been synthesized whole since their read paths changed | `make synth-ith_UNIT` |
