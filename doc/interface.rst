@@ -148,17 +148,28 @@ While every line position of a context is taken, its beats wait in the input
 FIFO, and when that is full the overrun rule above applies.
 
 BIL rate. A BIL port takes one sample a clock on average when W is a multiple
-of 16, half of what a BIP port takes. Every 16 samples of a band row cost a
-write burst of their own, so the staging store is bounded by the context's
-quota of 12 write bursts in flight. At 115 clocks of memory latency its bursts
-alone drain one port at about 1.65 samples a clock (W 16 and NB 4 as W 32 and
-NB 8), because the line positions of the staging store (see Work region) cover
-the two memory round trips of even the shortest line. The context's other
-write bursts share the quota and leave less. When W is an odd multiple of 8 the
-8-pixel tile costs a whole burst, so the rate is ``W / (W + 8)`` samples a clock
-(W 24 and NB 8 drain about 1.25 in the same conditions). A port sent faster
-fills its input FIFO (2,108 beats) and then overruns. For example, a W 32, NB 8
-lossless stream sent at two samples a clock overruns in its 46th line.
+of 16, half of what a BIP port takes. The staging store sets this rate. Every
+16 samples of a band row are written as a burst of their own, and a tile is
+read back with ``NBB`` 8-beat bursts, so at one sample a clock a port makes a
+staging write every 16 clocks and a staging read at most as often (at NB 1).
+At 115 clocks of memory latency a staging burst is in flight for about 130
+clocks, so the port keeps about 8 bursts of each direction in flight. These
+counts depend neither on W nor on how long the context's other units keep
+writing the previous segment, which grows with W times NB. The staging has a
+part of the context's memory quota that no other unit can take, 12 bursts per
+direction (see Memory master). With it the staging alone drains a port at about
+1.65 samples a clock (W 16 and NB 4 as W 32 and NB 8), because the line
+positions of the staging store (see Work region) cover the two memory round
+trips of even the shortest line. When W is an odd multiple of 8 the 8-pixel
+tile costs a whole burst, so the rate is ``W / (W + 8)`` samples a clock (W 24
+and NB 8 drain about 1.25 in the same conditions). A port sent faster fills its
+input FIFO (2,108 beats) and then overruns. For example, a W 32, NB 8 lossless
+stream sent at two samples a clock overruns in its 46th line.
+
+The rate holds for every BIL port whatever the other units of its context do,
+as long as the block's 32 outstanding bursts per direction are not all taken.
+Four BIL ports at one sample a clock need about 32 staging write bursts in
+flight between them at 115 clocks, so for them the rate is not assured.
 
 Memory master
 -------------
@@ -185,6 +196,14 @@ ID  client                                    dir
 9   archive job queues: descriptors and cube  R, W
     (R), completion records (W)
 === ========================================= ====
+
+Every context has a quota of 24 outstanding bursts per direction. Half of it,
+12 bursts, can be taken only by the context's BIL staging (ID 8), and the
+other units of the context share the other 12. A BIP context thus has 12
+bursts per direction in use at most. The staging writes come one burst every
+16 samples and wait for their B responses before the line is read, so without
+their own part they fall behind while the context's other units keep the
+quota full (see BIL rate).
 
 A read or write response of SLVERR or DECERR puts the context of the burst in
 error (below). The block never issues an access outside a context's work

@@ -10,7 +10,9 @@ module ith_mem
   import ith_pkg::*;
 #(
     parameter int unsigned NumCtx = 4,
-    parameter int unsigned QuotaPerCtx = 12,
+    parameter int unsigned QuotaPerCtx = 24,
+    // part of each context's quota that only its BIL staging can take
+    parameter int unsigned StageQuota = QuotaPerCtx / 2,
     // read weights in bursts, from jobq down to vdwt
     parameter logic [NumRdClients-1:0][3:0] RdWeight = {4'd2, 4'd1, 4'd2, 4'd1, 4'd4, 4'd4},
     // write weights in bursts, from jobq down to hdwt
@@ -201,6 +203,7 @@ module ith_mem
   ith_mem_rd #(
       .NumCtx     (NumCtx),
       .QuotaPerCtx(QuotaPerCtx),
+      .StageQuota (StageQuota),
       .Weight     (RdWeight)
   ) u_rd (
       .clk_i          (clk_i),
@@ -245,6 +248,7 @@ module ith_mem
   ith_mem_wr #(
       .NumCtx     (NumCtx),
       .QuotaPerCtx(QuotaPerCtx),
+      .StageQuota (StageQuota),
       .Weight     (WrWeight)
   ) u_wr (
       .clk_i          (clk_i),

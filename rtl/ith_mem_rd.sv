@@ -1,5 +1,6 @@
 // Read side of the memory front end. Checked client requests are granted by a
-// weighted round robin under the per-context quota, turned into AR bursts, and
+// weighted round robin under the per-context quota, of which the staging
+// client has a part of its own, turned into AR bursts, and
 // the R beats are routed back to the client that owns their ID. A refused
 // request is answered with error beats once every earlier burst of its client
 // has returned, in cycles where no R beat is delivered.
@@ -8,7 +9,8 @@ module ith_mem_rd
   import ith_pkg::*;
 #(
     parameter  int unsigned                         NumCtx      = 4,
-    parameter  int unsigned                         QuotaPerCtx = 12,
+    parameter  int unsigned                         QuotaPerCtx = 24,
+    parameter  int unsigned                         StageQuota  = QuotaPerCtx / 2,
     parameter  logic        [NumRdClients-1:0][3:0] Weight      = '1,
     localparam int unsigned                         NumStores   = 5
 ) (
@@ -53,6 +55,7 @@ module ith_mem_rd
   localparam int unsigned PendW = 8;
   localparam int unsigned StarveW = 6;
   localparam int unsigned CtxIdxW = $clog2(NumCtx);
+  localparam int unsigned StageClient = int'(RC_STAGE);
 
   typedef struct packed {
     logic [CtxW-1:0]   ctx;
@@ -93,17 +96,28 @@ module ith_mem_rd
 
   // quota and total outstanding
   logic [NumCtx-1:0][CntW-1:0] issued_q;
+  logic [NumCtx-1:0][CntW-1:0] stage_q;
   logic [CntW-1:0] total_q;
   logic [MaxCtx-1:0] ctx_full;
+  logic [MaxCtx-1:0] stage_full;
+  logic [MaxCtx-1:0] other_full;
   logic total_full;
   logic throttle;
   logic credit;
 
+  // The staging reads get a part of the quota of their own, as on the write
+  // side. The check against the whole quota keeps the bound inductive.
   for (genvar c = 0; c < MaxCtx; c++) begin : g_full
     if (c < NumCtx) begin : g_used
+      logic [CntW-1:0] other;
+      assign other = issued_q[c] - stage_q[c];
       assign ctx_full[c] = (issued_q[c] >= CntW'(QuotaPerCtx));
+      assign stage_full[c] = (stage_q[c] >= CntW'(StageQuota));
+      assign other_full[c] = (other >= CntW'(QuotaPerCtx - StageQuota));
     end else begin : g_unused
-      assign ctx_full[c] = 1'b1;
+      assign ctx_full[c]   = 1'b1;
+      assign stage_full[c] = 1'b1;
+      assign other_full[c] = 1'b1;
     end
   end
   assign total_full = (total_q >= CntW'(MaxOutstanding));
@@ -116,7 +130,13 @@ module ith_mem_rd
   mem_req_t grant_req;
 
   for (genvar i = 0; i < NumClients; i++) begin : g_eligible
-    assign eligible[i] = head_valid[i] && head_ok[i] && !ctx_full[head[i].ctx] &&
+    logic part_full;
+    if (i == StageClient) begin : g_stage
+      assign part_full = stage_full[head[i].ctx];
+    end else begin : g_other
+      assign part_full = other_full[head[i].ctx];
+    end
+    assign eligible[i] = head_valid[i] && head_ok[i] && !ctx_full[head[i].ctx] && !part_full &&
         !total_full && credit && !throttle;
   end
 
@@ -512,11 +532,15 @@ module ith_mem_rd
   for (genvar c = 0; c < NumCtx; c++) begin : g_count
     logic issue;
     logic retire;
+    logic stage_issue;
+    logic stage_retire;
     logic [PendW-1:0] accepted;
     logic local_done;
 
     assign issue = grant_valid && (32'(grant_req.ctx) == c);
     assign retire = r_done && (32'(r_track.ctx) == c);
+    assign stage_issue = issue && (32'(grant_index) == StageClient);
+    assign stage_retire = retire && (32'(r_client) == StageClient);
     assign local_done = local_beat && beat_last && (32'(head[beat_client].ctx) == c);
 
     always_comb begin
@@ -530,9 +554,11 @@ module ith_mem_rd
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         issued_q[c]  <= '0;
+        stage_q[c]   <= '0;
         pending_q[c] <= '0;
       end else begin
         issued_q[c]  <= issued_q[c] + CntW'(issue) - CntW'(retire);
+        stage_q[c]   <= stage_q[c] + CntW'(stage_issue) - CntW'(stage_retire);
         pending_q[c] <= pending_q[c] + accepted - PendW'(retire) - PendW'(local_done);
       end
     end
@@ -540,6 +566,9 @@ module ith_mem_rd
     assign busy_o[c] = (pending_q[c] != '0);
 
     `ITH_ASSERT(quota_bound, issued_q[c] <= CntW'(QuotaPerCtx))
+    `ITH_ASSERT(stage_quota_bound, stage_q[c] <= CntW'(StageQuota))
+    `ITH_ASSERT(stage_within_issued, stage_q[c] <= issued_q[c])
+    `ITH_ASSERT(other_quota_bound, issued_q[c] - stage_q[c] <= CntW'(QuotaPerCtx - StageQuota))
     `ITH_ASSERT(issued_no_underflow, !(retire && !issue && issued_q[c] == '0))
     `ITH_ASSERT(pending_no_underflow, !((retire || local_done) && pending_q[c] == '0))
     `ITH_ASSERT(issued_within_pending, PendW'(issued_q[c]) <= pending_q[c])
@@ -591,5 +620,7 @@ module ith_mem_rd
       r_beat && r_error && !r_reported_q[r_client] && !r_track.quiet && r_mute_q[r_track.ctx[CtxIdxW-1:0]])
   `ITH_COVER(throttled, throttle)
   `ITH_COVER(quota_reached, ctx_full[0] && head_valid[0] && head_ok[0])
+  `ITH_COVER(stage_beside_full_others, grant[StageClient] && other_full[grant_req.ctx])
+  `ITH_ASSERT_INIT(stage_part_of_quota, StageQuota > 0 && StageQuota < QuotaPerCtx)
 
 endmodule

@@ -1,5 +1,6 @@
 // Write side of the memory front end. Checked client requests are granted by a
-// weighted round robin under the per-context quota and become AW bursts. The
+// weighted round robin under the per-context quota, of which the staging
+// client has a part of its own, and become AW bursts. The
 // grant order is also the W order, so W beats are taken from the client of the
 // oldest burst whose data is still due. B responses retire bursts per client
 // in issue order. A refused request has its data beats consumed once its
@@ -9,7 +10,8 @@ module ith_mem_wr
   import ith_pkg::*;
 #(
     parameter  int unsigned                         NumCtx      = 4,
-    parameter  int unsigned                         QuotaPerCtx = 12,
+    parameter  int unsigned                         QuotaPerCtx = 24,
+    parameter  int unsigned                         StageQuota  = QuotaPerCtx / 2,
     parameter  logic        [NumWrClients-1:0][3:0] Weight      = '1,
     localparam int unsigned                         NumStores   = 5
 ) (
@@ -58,6 +60,7 @@ module ith_mem_wr
   localparam int unsigned ClientW = $clog2(NumClients);
   localparam int unsigned CntW = $clog2(MaxOutstanding + 1);
   localparam int unsigned PendW = 8;
+  localparam int unsigned StageClient = int'(WC_STAGE);
 
   typedef struct packed {
     logic [ClientW-1:0] client;
@@ -112,16 +115,28 @@ module ith_mem_wr
 
   // quota and total outstanding
   logic [NumCtx-1:0][CntW-1:0] issued_q;
+  logic [NumCtx-1:0][CntW-1:0] stage_q;
   logic [CntW-1:0] total_q;
   logic [MaxCtx-1:0] ctx_full;
+  logic [MaxCtx-1:0] stage_full;
+  logic [MaxCtx-1:0] other_full;
   logic total_full;
   logic credit;
 
+  // Staging bursts of a BIL line come one every 16 samples, so they get a
+  // part of the quota that the other clients cannot take. The check against
+  // the whole quota stays for every client and keeps the bound inductive.
   for (genvar c = 0; c < MaxCtx; c++) begin : g_full
     if (c < NumCtx) begin : g_used
+      logic [CntW-1:0] other;
+      assign other = issued_q[c] - stage_q[c];
       assign ctx_full[c] = (issued_q[c] >= CntW'(QuotaPerCtx));
+      assign stage_full[c] = (stage_q[c] >= CntW'(StageQuota));
+      assign other_full[c] = (other >= CntW'(QuotaPerCtx - StageQuota));
     end else begin : g_unused
-      assign ctx_full[c] = 1'b1;
+      assign ctx_full[c]   = 1'b1;
+      assign stage_full[c] = 1'b1;
+      assign other_full[c] = 1'b1;
     end
   end
   assign total_full = (total_q >= CntW'(MaxOutstanding));
@@ -134,7 +149,13 @@ module ith_mem_wr
   mem_req_t grant_req;
 
   for (genvar i = 0; i < NumClients; i++) begin : g_eligible
-    assign eligible[i] = head_valid[i] && head_ok[i] && !ctx_full[head[i].ctx] &&
+    logic part_full;
+    if (i == StageClient) begin : g_stage
+      assign part_full = stage_full[head[i].ctx];
+    end else begin : g_other
+      assign part_full = other_full[head[i].ctx];
+    end
+    assign eligible[i] = head_valid[i] && head_ok[i] && !ctx_full[head[i].ctx] && !part_full &&
         !total_full && credit;
   end
 
@@ -528,11 +549,15 @@ module ith_mem_wr
   for (genvar c = 0; c < NumCtx; c++) begin : g_count
     logic issue;
     logic retire;
+    logic stage_issue;
+    logic stage_retire;
     logic [PendW-1:0] accepted;
     logic [PendW-1:0] answered;
 
-    assign issue  = grant_valid && (32'(grant_req.ctx) == c);
+    assign issue = grant_valid && (32'(grant_req.ctx) == c);
     assign retire = b_go && b_known && (32'(b_ctx) == c);
+    assign stage_issue = issue && (32'(grant_index) == StageClient);
+    assign stage_retire = retire && (32'(b_client) == StageClient);
 
     always_comb begin
       accepted = '0;
@@ -547,9 +572,11 @@ module ith_mem_wr
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         issued_q[c]  <= '0;
+        stage_q[c]   <= '0;
         pending_q[c] <= '0;
       end else begin
         issued_q[c]  <= issued_q[c] + CntW'(issue) - CntW'(retire);
+        stage_q[c]   <= stage_q[c] + CntW'(stage_issue) - CntW'(stage_retire);
         pending_q[c] <= pending_q[c] + accepted - PendW'(retire) - answered;
       end
     end
@@ -557,6 +584,9 @@ module ith_mem_wr
     assign busy_o[c] = (pending_q[c] != '0);
 
     `ITH_ASSERT(quota_bound, issued_q[c] <= CntW'(QuotaPerCtx))
+    `ITH_ASSERT(stage_quota_bound, stage_q[c] <= CntW'(StageQuota))
+    `ITH_ASSERT(stage_within_issued, stage_q[c] <= issued_q[c])
+    `ITH_ASSERT(other_quota_bound, issued_q[c] - stage_q[c] <= CntW'(QuotaPerCtx - StageQuota))
     `ITH_ASSERT(issued_no_underflow, !(retire && !issue && issued_q[c] == '0))
     `ITH_ASSERT(pending_no_underflow, pending_q[c] >= PendW'(retire) + answered)
     `ITH_ASSERT(issued_within_pending, PendW'(issued_q[c]) <= pending_q[c])
@@ -648,5 +678,7 @@ module ith_mem_wr
       aw_no_4k_cross,
       m_axi_awvalid_o |-> (13'(m_axi_awaddr_o[11:0]) + 13'({aw_beats_m1, 5'd0}) + 13'(BeatBytes)) <= 13'd4096)
   `ITH_COVER(w_burst_open, (w_beats_q != '0) && !m_axi_wvalid_o)
+  `ITH_COVER(stage_beside_full_others, grant[StageClient] && other_full[grant_req.ctx])
+  `ITH_ASSERT_INIT(stage_part_of_quota, StageQuota > 0 && StageQuota < QuotaPerCtx)
 
 endmodule

@@ -6,7 +6,11 @@ module tb_mem;
   timeunit 1ns; timeprecision 1ps;
 
   localparam int unsigned NumCtx = 4;
-  localparam int unsigned Quota = 12;
+  // bursts in flight per context and direction, and the part of them that
+  // only the staging client can take (the defaults of ith_mem)
+  localparam int unsigned Quota = 24;
+  localparam int unsigned StageQuota = Quota / 2;
+  localparam int unsigned OtherQuota = Quota - StageQuota;
   localparam int unsigned Latency = 115;
   localparam string MemName = "ddr";
   localparam longint WatchdogCycles = 600_000;
@@ -374,10 +378,16 @@ module tb_mem;
   // statistics
   int rd_out_ctx[NumCtx];
   int wr_out_ctx[NumCtx];
+  int rd_stage_ctx[NumCtx];
+  int wr_stage_ctx[NumCtx];
   int rd_out_total = 0;
   int wr_out_total = 0;
   int max_rd_ctx = 0;
   int max_wr_ctx = 0;
+  int max_rd_other = 0;
+  int max_wr_other = 0;
+  int max_rd_stage = 0;
+  int max_wr_stage = 0;
   int max_rd_total = 0;
   int max_wr_total = 0;
   longint r_beats = 0;
@@ -401,6 +411,11 @@ module tb_mem;
   int unsigned io_aw[2] = '{0, 0};
   int unsigned io_refused = 0;
   int unsigned quiet_errors = 0;
+  // accept to answer of the staging client's bursts
+  longint stage_accept[2][$];
+  longint stage_trip_sum[2] = '{0, 0};
+  int stage_trip_max[2] = '{0, 0};
+  int stage_trips[2] = '{0, 0};
 
   function automatic string counts(int unsigned values[]);
     string text = "";
@@ -531,8 +546,16 @@ module tb_mem;
   bit [NumRd-1:0] rd_active = '0;
   bit [NumWr-1:0] wr_active = '0;
 
+  function automatic void stage_answered(bit is_read);
+    int trip = int'(cycle - stage_accept[is_read].pop_front());
+    stage_trip_sum[is_read] += trip;
+    stage_trips[is_read]++;
+    if (trip > stage_trip_max[is_read]) stage_trip_max[is_read] = trip;
+  endfunction
+
   function automatic void on_read_accept(int k);
     txn_t t = rd_plan[k].pop_front();
+    if (k == RC_STAGE) stage_accept[1].push_back(cycle);
     if (t.allowed) rd_axi[k].push_back(t);
     else expected_events.push_back('{ERR_FIREWALL, t.req.ctx, t.req.offset});
     if (!t.allowed && t.req.store == STORE_STAGE) stage_refused++;
@@ -546,6 +569,7 @@ module tb_mem;
 
   function automatic void on_write_accept(int k);
     txn_t t = wr_plan[k].pop_front();
+    if (k == WC_STAGE) stage_accept[0].push_back(cycle);
     if (t.allowed) wr_axi[k].push_back(t);
     else expected_events.push_back('{ERR_FIREWALL, t.req.ctx, t.req.offset});
     if (!t.allowed && t.req.store == STORE_STAGE) stage_refused++;
@@ -603,6 +627,7 @@ module tb_mem;
            ));
     end
     if (rd_data.last) begin
+      if (k == RC_STAGE) stage_answered(1'b1);
       rd_wait[k].pop_front();
       rd_beat[k] = 0;
       release_words(t, 1'b1);
@@ -623,6 +648,7 @@ module tb_mem;
       return;
     end
     t = wr_wait[k].pop_front();
+    if (k == WC_STAGE) stage_answered(1'b0);
     if (wr_err[k] != (!t.allowed || t.axi_err)) begin
       fail($sformatf("write client %0d %s: done err %0b", k, describe(t), wr_err[k]));
     end
@@ -714,16 +740,26 @@ module tb_mem;
            ));
     end
     if (is_read) begin
-      rd_axi_ctx[k].push_back(int'(t.req.ctx));
-      rd_out_ctx[t.req.ctx]++;
+      int c = int'(t.req.ctx);
+      rd_axi_ctx[k].push_back(c);
+      rd_out_ctx[c]++;
       rd_out_total++;
-      if (rd_out_ctx[t.req.ctx] > max_rd_ctx) max_rd_ctx = rd_out_ctx[t.req.ctx];
+      if (k == RC_STAGE) rd_stage_ctx[c]++;
+      if (rd_out_ctx[c] > max_rd_ctx) max_rd_ctx = rd_out_ctx[c];
+      if (rd_out_ctx[c] - rd_stage_ctx[c] > max_rd_other)
+        max_rd_other = rd_out_ctx[c] - rd_stage_ctx[c];
+      if (rd_stage_ctx[c] > max_rd_stage) max_rd_stage = rd_stage_ctx[c];
       if (rd_out_total > max_rd_total) max_rd_total = rd_out_total;
     end else begin
-      wr_axi_ctx[k].push_back(int'(t.req.ctx));
-      wr_out_ctx[t.req.ctx]++;
+      int c = int'(t.req.ctx);
+      wr_axi_ctx[k].push_back(c);
+      wr_out_ctx[c]++;
       wr_out_total++;
-      if (wr_out_ctx[t.req.ctx] > max_wr_ctx) max_wr_ctx = wr_out_ctx[t.req.ctx];
+      if (k == WC_STAGE) wr_stage_ctx[c]++;
+      if (wr_out_ctx[c] > max_wr_ctx) max_wr_ctx = wr_out_ctx[c];
+      if (wr_out_ctx[c] - wr_stage_ctx[c] > max_wr_other)
+        max_wr_other = wr_out_ctx[c] - wr_stage_ctx[c];
+      if (wr_stage_ctx[c] > max_wr_stage) max_wr_stage = wr_stage_ctx[c];
       if (wr_out_total > max_wr_total) max_wr_total = wr_out_total;
     end
     if (addr_ctx(addr) != int'(t.req.ctx)) fail($sformatf("burst at %h outside its context", addr));
@@ -760,6 +796,7 @@ module tb_mem;
           c = rd_axi_ctx[k].pop_front();
           rd_out_ctx[c]--;
           rd_out_total--;
+          if (k == RC_STAGE) rd_stage_ctx[c]--;
         end
       end
       if (wvalid && wready) w_beats++;
@@ -770,6 +807,7 @@ module tb_mem;
           c = wr_axi_ctx[k].pop_front();
           wr_out_ctx[c]--;
           wr_out_total--;
+          if (k == WC_STAGE) wr_stage_ctx[c]--;
         end
       end
       // ready outputs rise one cycle after the release
@@ -779,16 +817,26 @@ module tb_mem;
         fail("more than 32 bursts outstanding");
       end
       for (int c = 0; c < NumCtx; c++) begin
-        if (rd_out_ctx[c] > int'(Quota) || wr_out_ctx[c] > int'(Quota)) begin
+        if (rd_out_ctx[c] > int'(Quota) || wr_out_ctx[c] > int'(Quota) ||
+            rd_stage_ctx[c] > int'(StageQuota) || wr_stage_ctx[c] > int'(StageQuota) ||
+            rd_out_ctx[c] - rd_stage_ctx[c] > int'(OtherQuota) ||
+            wr_out_ctx[c] - wr_stage_ctx[c] > int'(OtherQuota)) begin
           fail($sformatf(
-               "context %0d above its quota: %0d reads %0d writes", c, rd_out_ctx[c], wr_out_ctx[c]
+               "context %0d above its quota: %0d reads %0d writes, %0d and %0d of them staging",
+               c,
+               rd_out_ctx[c],
+               wr_out_ctx[c],
+               rd_stage_ctx[c],
+               wr_stage_ctx[c]
                ));
         end
         if ((rd_out_ctx[c] + wr_out_ctx[c]) > 0 && ctx_mem_idle[c]) begin
           fail($sformatf("context %0d idle with bursts outstanding", c));
         end
       end
-      if (rd_out_ctx[0] == int'(Quota) && rd_out_ctx[1] > 0) quota_isolation_seen = 1'b1;
+      if (rd_out_ctx[0] - rd_stage_ctx[0] == int'(OtherQuota) && rd_out_ctx[1] > 0) begin
+        quota_isolation_seen = 1'b1;
+      end
       if (u_mem.u_rd.throttle) throttle_cycles++;
 
       // read clients
@@ -1067,6 +1115,9 @@ module tb_mem;
     plan_pct = 100;
     max_rd_ctx = 0;
     max_wr_ctx = 0;
+    max_rd_other = 0;
+    max_wr_other = 0;
+    max_wr_stage = 0;
     rd_done_client = '{default: 0};
     ctx_mask = 4'b0001;
     rd_active = '1;
@@ -1089,8 +1140,13 @@ module tb_mem;
     drain();
     $display("quota: most bursts of one context outstanding %0d reads %0d writes (quota %0d)",
              max_rd_ctx, max_wr_ctx, Quota);
+    $display("quota: of the other clients %0d reads %0d writes (%0d), of staging %0d writes (%0d)",
+             max_rd_other, max_wr_other, OtherQuota, max_wr_stage, StageQuota);
     $display("quota: context 1 reads completed by client 4 meanwhile %0d", rd_done_client[4]);
-    if (max_rd_ctx != int'(Quota) || max_wr_ctx != int'(Quota)) fail("quota never reached");
+    if (max_rd_other != int'(OtherQuota) || max_wr_other != int'(OtherQuota) ||
+        max_wr_stage != int'(StageQuota)) begin
+      fail("quota never reached");
+    end
     if (!quota_isolation_seen) fail("context 1 never had a read out while context 0 was at quota");
   endtask
 
@@ -1135,6 +1191,95 @@ module tb_mem;
     if (ar_client_count[RC_VDWT] < 2 * ar_client_count[RC_RDA] ||
         aw_client_count[WC_HDWT] < 2 * aw_client_count[WC_RDA]) begin
       fail("arbitration shares do not follow the weights");
+    end
+  endtask
+
+  // A BIL line at one sample a clock makes a single-beat staging write every
+  // 16 clocks, and at NB 1 an 8-beat staging read as often. Every other client
+  // floods the same context, so its part of the quota stays full, and the
+  // staging requests must still be taken as they come.
+  task automatic phase_stage_rate();
+    localparam int unsigned Period = 16;
+    localparam int unsigned Window = 16_384;
+    int unsigned rd_backlog = 0, wr_backlog = 0;
+    int unsigned rd_issued = 0, wr_issued = 0;
+    int unsigned rd_taken, wr_taken;
+    real rd_trip, wr_trip;
+    $display("phase stage rate");
+    u_model.set_backpressure(0, 0, 0, 0, 0);
+    u_model.interleave = 1'b0;
+    req_gap_pct = 0;
+    data_gap_pct = 0;
+    err_ready_pct = 100;
+    refuse_pct = 0;
+    ring_pct = 0;
+    stage_pct = 0;
+    io_pct = 0;
+    min_beats = 2;
+    max_beats = 2;
+    ctx_mask = 4'b0001;
+    plan_pct = 100;
+    rd_active = '1;
+    wr_active = '1;
+    rd_active[RC_STAGE] = 1'b0;
+    wr_active[WC_STAGE] = 1'b0;
+    max_rd_other = 0;
+    max_wr_other = 0;
+    max_rd_stage = 0;
+    max_wr_stage = 0;
+    plan_left = 1_000_000;
+    last_progress = cycle;
+    repeat (2000) @(negedge clk);
+
+    stage_trip_sum = '{0, 0};
+    stage_trip_max = '{0, 0};
+    stage_trips = '{0, 0};
+    for (int unsigned n = 0; n < Window / Period; n++) begin
+      if (!plan(1'b0, WC_STAGE, 0, STORE_STAGE, 1'b0, 32'((n * 32) % StageSlot), 1)) begin
+        fail("staging write not planned");
+      end
+      if (!plan(1'b1, RC_STAGE, 0, STORE_STAGE, 1'b1, 32'((n * 256) % StageSlot), 8)) begin
+        fail("staging read not planned");
+      end
+      wr_issued++;
+      rd_issued++;
+      repeat (Period) begin
+        @(negedge clk);
+        if (rd_plan[RC_STAGE].size() > rd_backlog) rd_backlog = rd_plan[RC_STAGE].size();
+        if (wr_plan[WC_STAGE].size() > wr_backlog) wr_backlog = wr_plan[WC_STAGE].size();
+      end
+      if (wr_backlog > 2 || rd_backlog > 2) begin
+        fail($sformatf(
+             "staging requests wait behind the other clients: %0d writes and %0d reads queued after %0d periods, staging has %0d writes and %0d reads in flight",
+             wr_plan[WC_STAGE].size(),
+             rd_plan[RC_STAGE].size(),
+             n + 1,
+             wr_stage_ctx[0],
+             rd_stage_ctx[0]
+             ));
+      end
+    end
+    rd_taken = rd_issued - rd_plan[RC_STAGE].size();
+    wr_taken = wr_issued - wr_plan[WC_STAGE].size();
+    rd_trip  = real'(stage_trip_sum[1]) / real'(stage_trips[1] > 0 ? stage_trips[1] : 1);
+    wr_trip  = real'(stage_trip_sum[0]) / real'(stage_trips[0] > 0 ? stage_trips[0] : 1);
+    drain();
+
+    $display("stage rate: %0d of %0d staging writes and %0d of %0d reads taken in %0d cycles",
+             wr_taken, wr_issued, rd_taken, rd_issued, Window);
+    $display("stage rate: most staging requests waiting %0d writes %0d reads", wr_backlog,
+             rd_backlog);
+    $display(
+        "stage rate: most bursts of the context in flight, other clients %0d reads %0d writes, staging %0d reads %0d writes",
+        max_rd_other, max_wr_other, max_rd_stage, max_wr_stage);
+    $display(
+        "stage rate: staging round trip %.1f cycles mean %0d most for writes, %.1f and %0d for reads",
+        wr_trip, stage_trip_max[0], rd_trip, stage_trip_max[1]);
+    $display(
+        "stage rate: at that trip the staging part alone covers %.2f write and %.2f read bursts per 16 cycles",
+        real'(StageQuota) * 16.0 / wr_trip, real'(StageQuota) * 16.0 / rd_trip);
+    if (max_rd_other != int'(OtherQuota) || max_wr_other != int'(OtherQuota)) begin
+      fail("the other clients never filled their part of the quota");
     end
   endtask
 
@@ -1201,11 +1346,15 @@ module tb_mem;
     reading.delete();
     writing.delete();
     wr_fed.delete();
+    stage_accept[0].delete();
+    stage_accept[1].delete();
     expected_events.delete();
     rd_errors_expected = '{default: 0};
     rd_errors_seen = '{default: 0};
     rd_out_ctx = '{default: 0};
     wr_out_ctx = '{default: 0};
+    rd_stage_ctx = '{default: 0};
+    wr_stage_ctx = '{default: 0};
     rd_out_total = 0;
     wr_out_total = 0;
   endfunction
@@ -1247,7 +1396,7 @@ module tb_mem;
     run_random(400);
   endtask
 
-  task automatic final_checks();
+  task automatic check_memory();
     int unsigned compared = 0;
     foreach (shadow[w]) begin
       if (!unknown.exists(w)) begin
@@ -1272,6 +1421,10 @@ module tb_mem;
     if (u_model.protocol_errors != 0) fail("the memory model saw protocol errors");
     $display("memory: %0d words compared, %0d requests completed, %0d refused, %0d AXI errors",
              compared, completed, refused_seen, axi_err_seen);
+  endtask
+
+  task automatic final_checks();
+    check_memory();
     $display("error marks: %0d clocks with a store slot marked", marks_seen);
     if (marks_seen == 0) fail("no error mark seen");
     $display(
@@ -1309,6 +1462,8 @@ module tb_mem;
     mem_err_ready = 1'b0;
     rd_out_ctx = '{default: 0};
     wr_out_ctx = '{default: 0};
+    rd_stage_ctx = '{default: 0};
+    wr_stage_ctx = '{default: 0};
     rd_errors_expected = '{default: 0};
     rd_errors_seen = '{default: 0};
     rd_beat = '{default: 0};
@@ -1338,19 +1493,24 @@ module tb_mem;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    phase_directed();
-    phase_job_queues();
-    phase_read_errors();
-    phase_random("random", 3000, 0);
-    phase_random("backpressure", 3000, 35);
-    phase_random("slow error log", 1500, 10, 8, 10);
-    phase_quota();
-    phase_throughput();
-    phase_move_region();
-    phase_change_running();
-    for (int round = 0; round < 3; round++) phase_reset(round);
-    phase_random("after reset", 1000, 15);
-    final_checks();
+    if ($test$plusargs("test=stage_rate")) begin
+      phase_stage_rate();
+      check_memory();
+    end else begin
+      phase_directed();
+      phase_job_queues();
+      phase_read_errors();
+      phase_random("random", 3000, 0);
+      phase_random("backpressure", 3000, 35);
+      phase_random("slow error log", 1500, 10, 8, 10);
+      phase_quota();
+      phase_throughput();
+      phase_move_region();
+      phase_change_running();
+      for (int round = 0; round < 3; round++) phase_reset(round);
+      phase_random("after reset", 1000, 15);
+      final_checks();
+    end
     if (!failed) $display("TEST PASSED");
     $finish;
   end

@@ -1,6 +1,6 @@
 // ith_mem with its AXI wires and the AXI memory model, shared by the mem and
-// jobq benches; the including module sets NumCtx, Quota, Latency and MemName
-// and declares the client ports
+// jobq benches; the including module sets NumCtx, Latency and MemName and
+// declares the client ports. The quota is the unit's own default.
 
   logic [AxiIdW-1:0] awid, bid, arid, rid;
   logic [AxiAddrW-1:0] awaddr, araddr;
@@ -15,8 +15,7 @@
   err_mark_t [NumCtx-1:0] rd_mark, wr_mark;
 
   ith_mem #(
-      .NumCtx     (NumCtx),
-      .QuotaPerCtx(Quota)
+      .NumCtx(NumCtx)
   ) u_mem (
       .clk_i          (clk),
       .rst_ni         (rst_n),
