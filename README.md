@@ -184,6 +184,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | lane cost | 1.010 cycles a bin; a group capped at 2.0 bpppb holds its bank for at most 132, 1,196 and 4,601 cycles at NB 1, 8 and 32; one lane codes 6.39, 0.82 and 0.22 such groups per 1,000 clocks | within the lane's share of one sample a clock (480, 3,840 and 15,360 cycles) | `bpc 1`, `bpc 2`, `lane 1`, `lane 2` |
 | treeprep, groups back to back at 115 cycles of memory latency | 2.000 coefficients a clock at NB 1, 4 and 32 from a set's first node (1.69 to 1.97 from its first job) | 1.9 | `treeprep 1`, `treeprep 2` |
 | rda cutoff acceptance and allocation time | the model's 9/7 cutoffs at 1.000 a clock with no clock waited (13,387 to 13,812 records, seeds 1 to 3), random cutoffs at 0.749 to 0.786 a clock (seeds 1 to 3); 559, 556 and 928 cycles a segment from the allocation's start to its last record at W 8 NB 4, W 16 NB 2 and W 64 NB 8 with memory at 100 to 115 cycles | one a clock | `rda 1`, `rda 2`, `rda 1 +test=back_to_back`, `rda 1 +test=alloc_speed` |
+| rda on RD tables left unwritten by failed writes | about half the groups of three segments spoiled (stale tables, random bits, counts above the real ones, bins that do not fall, chunks past the group), every record of those segments in range, the other five segments and the eight after them equal to gen.py's, the last record 2,025 and 2,884 clocks after the last cutoff against a bound of 84,032 (seeds 1 and 2) | no assertion, records in range, at most two clocks per table entry | `rda 1 +test=table_garbage`, `rda 2 +test=table_garbage` |
 | memory channels at 115 cycles of latency | 1.0 read and 1.0 write beat a cycle, 32 bursts in flight | 32 bursts | `mem 1`, `mem 2` |
 | word growth, worst 3D gain | 21.3 (5/3), 100.4 (9/7) | fits the 32-bit word | `python3 -m ith_model bounds` in `dv/model` |
 | fixed-point 9/7 against float64, per coefficient | rounding alone max 0.41, RMS 0.048; with the constants max 406, RMS 7.0 on coefficients up to 1.1e6 | stated in `doc/algorithm.rst` | `python3 -m ith_model error` in `dv/model` |
@@ -218,7 +219,8 @@ feature not built, or a weakness found by reading or by a probe.
 | on-chip RAM above the planned sizes | 1.24 Mbit in ith_hdwt, 2.65 Mbit in ith_vdwt, 1.52 Mbit per lane in ith_bpc, 0.41 Mbit in ith_rda, about 0.28 Mbit of BIL staging in ith_ingest | the arrays are sized for the largest geometry at four contexts and eight lanes, each with its reason in `syn/README.md` (RAM inventory) | local Yosys elaboration (`syn/README.md`, RAM inventory) |
 | whole payload top timing margin before layout | +33.5 ps (+41.5 ps after sizing) against the 174 ps that wires will take | the worst path runs from an ith_bpc lane into its coder, after sizing in the hull of ith_rda, and the top has not been laid out | `make synth-top` |
 | `ith_archive_top` fails setup | -689.7 ps after sizing with 29 failing endpoints (-4,619.8 ps and 2,549 before), 2,844,151 cells | the room compare of ith_sched takes the free space of all eight contexts' job buffers in one clock and needs a register stage (`syn/README.md`) | `make synth-top` |
-| `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segments 2 and 4 of five whole for want of a segment slot | vdwt reads 512 beats a strip because NB 2 is padded to a block of 8 bands, with 64 beats in flight, so a segment's reads take about 2,850 cycles against a segment every 2,048. A segment then holds its coding slot from its transform to its packet for about 15,000 cycles against the 4,096 that two slots allow, of which the lanes take about 4,200 from the last dispatch to the last report and pack about 3,000 | `make test`, and a local probe of the segment records |
+| `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segments 2 and 4 of five whole for want of a segment slot | the context's reads come to about 450 bursts a segment, 256 of them vdwt's and the rest from treeprep, rda and pack, while its quota of 12 read bursts in flight carries about 165 in a segment period at 100 to 115 clocks of memory. vdwt then takes 3,241 to 4,194 cycles a segment and pack 2,070 to 4,216 a packet, and a segment holds its coding slot from its transform to its packet for 11,600 to 12,600 cycles against the 4,096 that two slots allow | `make test`, and the milestones and group trace of the run |
+| `vdwt 1 +test=segment_read_nb2` | the reads of a W 16, NB 2, Lxy 3 segment take 2,599 to 2,667 clocks against a bound of 1,254 (the 1,024 V1 cycles of its two strips and two round trips) | with memory at 100 to 115 clocks and 12 read bursts in flight, the 256 four-beat bursts of a segment set the time. A segment buffer beat holds one column of 8 bands, so at NB 2 three quarters of every beat read are padding | `make test` |
 | `top 1 +test=streams_97_2bpppb_rate_cap` expects a drop that no longer happens | port 0 (NB 1, weights 4:8:32:32, outside the weight rule) drops nothing, and the run expects its segment 3 dropped whole | the expected drop was taken from an earlier version's timing and is not a rule of the specification. It has not been rewritten | `make test` |
 | `top 1 +test=streams_isolation_reset` (use case 3) | after a RESET of port 1, port 0's segments take 1.126 and about 1.10 of their fault-free latency (16,043 against 14,247 cycles), mean 1.120 (W 16, NB 2, four streams at an eighth of a sample a clock) | pack takes one segment at a time, so a packet of another stream that the reset moves ahead of port 0's packet delays it by a whole pack job | `make test` |
 | the error flag of a staging error is conservative | every segment of the context that has opened and is not yet in the segment buffer is flagged, and every segment opened after it until the drain starts | staging lines carry no segment number, so an error on a staging burst (ID 8) cannot be tied to one segment. The specification states the rule | read from the RTL and the specification |
@@ -242,4 +244,4 @@ feature not built, or a weakness found by reading or by a probe.
 | the CODED_AREA_FULL check is never exercised at the top | the costliest cubes tried take 17.6 to 18.5 bits a coefficient, the worst codeword 0.53 of its area | an area holds 32 bits a coefficient plus 64 bytes and no legal stimulus was found that fills it. The model's tests reach it only with shrunken areas | local runs of the model |
 | proof harnesses leave parts out | every proof unbounded | sched_once drives no drain, context reset or epoch and cuts the outputs that only choose a context or a lane. mem_window and mem_io fix the region and layout fields above bit 14, so an address carry past bit 20 is never exercised (`dv/formal/README.md`) | `make formal`, and a reading of the harnesses |
 | shared modules below 90% coverage | 61.8% of lines and 64.2% of branches | no run reaches 101 points of `ith_lift_step` (which holds the carry-save tree of ith_specdwt) and 9 of the flush of `ith_fifo_ram`, while the totals still meet 90% | `make test COVERAGE=1` (local `.ci/run`) |
-| three cover points not reached | `surplus_dropped` and `shortfall_padded` of ith_pack_ring, `discard_of_further_bursts` of ith_rda_walk | no run sends pack's ring writer more or fewer beats than the packet was sized for, which the previous version's suite did, and the rda bench's stair segment never has a group's second burst requested before its walk stops. Neither cause was found | `make test COVERAGE=1` (local `.ci/run`) |
+| two cover points not reached | `surplus_dropped` and `shortfall_padded` of ith_pack_ring | no run sends pack's ring writer more or fewer beats than the packet was sized for, which the previous version's suite did. The cause was not found | `make test COVERAGE=1` (local `.ci/run`) |
