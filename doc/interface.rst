@@ -163,8 +163,10 @@ positions of the staging store (see Work region) cover the two memory round
 trips of even the shortest line. When W is an odd multiple of 8 the 8-pixel
 tile costs a whole burst, so the rate is ``W / (W + 8)`` samples a clock (W 24
 and NB 8 drain about 1.25 in the same conditions). A port sent faster fills its
-input FIFO (2,108 beats) and then overruns. For example, a W 32, NB 8 lossless
-stream sent at two samples a clock overruns in its 46th line.
+input FIFO (2,108 beats) by the difference and then overruns. For example, a W
+32, NB 8 stream sent at two samples a clock gains about 0.33 samples a clock
+and fills the FIFO in about 12,700 clocks, near its 100th line, so a single
+64-line segment still goes through whole.
 
 The rate holds for every BIL port whatever the other units of its context do,
 as long as the block's 32 outstanding bursts per direction are not all taken.

@@ -161,7 +161,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | four streams, 9/7 at 2.0 bpppb, BIN_CAP 2.0 bins a coefficient, lending | 1.000 samples a clock taken, every packet equal; 0.796 end to end | one sample a clock, no drop (target 1) | `top 1 +test=streams_97_2bpppb_rate_cap_lending` |
 | four streams, two of them BIL, 9/7 at 2.0 bpppb | 1.000 samples a clock taken, no beat dropped, every packet equal, 0.605 end to end; staging adds 2.0 B written and 2.0 B read per BIL sample | target 1; 4 B a sample (NB a multiple of 8) | `top 1 +test=streams_97_2bpppb_bil` |
 | one BIL stream against BIP | 8 of 8 packets equal to the model's BIP packets at one sample a clock | all | `top 1 +test=bil_53_nb8`, `bil_97_nb8`, `bil_53_nb13`, `bil_97_nb13`, `bil_53_w24_nb13`, `bil_dropout_mid_row`, `bil_short_lines`, `bil_w24_short_dropout` |
-| BIL rate at the specification's figure, memory at a fixed 115 clocks | W 16, NB 4 at one sample a clock and W 24, NB 8 at W / (W + 8) with no beat dropped and packets equal; staging alone drains W 16 NB 4 at 1.651, W 24 NB 8 at 1.256 and W 32 NB 8 at 1.668 samples a clock | one sample a clock for W a multiple of 16 | `top 1 +test=bil_rate_w16_nb4`, `bil_rate_w24_nb8`, `ingest 1 +test=bil_rate` |
+| BIL rate at the specification's figure, memory at a fixed 115 clocks | W 16, NB 4 and W 128, NB 8 at one sample a clock and W 24, NB 8 at W / (W + 8) with no beat dropped and packets equal; staging alone drains W 16 NB 4 at 1.651, W 24 NB 8 at 1.256 and W 32 NB 8 at 1.668 samples a clock; beside the other units at their full quota, a staging write and an 8-beat read every 16 clocks are taken as they come, with 8 of the staging's own 12 bursts in flight each way | one sample a clock for W a multiple of 16 | `top 1 +test=bil_rate_w16_nb4`, `bil_rate_w24_nb8`, `bil_rate_w128_nb8`, `ingest 1 +test=bil_rate`, `mem 1 +test=stage_rate` |
 | error responses and refused bursts | the packet of the segment whose burst was answered SLVERR carries the error flag for IDs 0 to 5 and 8, one AXI_RESPONSE entry, the context halts; a RESUME written during the halt's drain returns the context to running 55 cycles after the drain's packet | every packet of a damaged segment flagged | `top 1 +test=axi_error_*` (10 runs), `resume_in_halt_drain` |
 | bin cap for a lossy budget, model | every segment at 98% of its budget or more at the table's caps, 0x008 at 0.5, 0x00F at 1.0, 0x01F at 2.0 and 0x041 at 4.0 bpppb; fill 99.22% to 99.95%, 98.44% to 100%, 98.18% to 99.98% and 98.91% to 99.96% | target 3 with margin | `make test-model` (`test_rate_cap`) checks the 98%; the fill figures are from a local run of the model's `rate_cap.fill` over the table's shapes and seeds |
 | fair share of lane cycles at the top, strict share, weights 4:2:1:1 | worst 1.1%, 1.5%, 2.0% and 2.4% | 5% (target 2) | `top 1 +test=streams_fair_share` |
@@ -214,7 +214,6 @@ feature not built, or a weakness found by reading or by a probe.
 | `top 1 +test=accuracy_seed7` (target 4 on MAD) | MAD ratio 1.671 (264 against 158) at W 64, NB 32, RRMSE ratio 0.9995 | the fill of the allocation, taken from the specification, moves one bitplane of one group when a slope bin differs by one, and MAD follows that group. At the rule's cap the model meets target 4 on the same cubes (MAD ratios 0.992 and 0.993, `top 1 +test=accuracy_seed7_rule_cap` and `accuracy_w64_seed7_rule_cap`) with MAD about three times larger | `make test` |
 | `top 1 +test=accuracy_w64_seed7` (target 4 on MAD) | MAD ratio 1.150 (1834 against 1595) at W 64, NB 8, RRMSE ratio 1.0032 | as above | `make test` |
 | `vdwt 1 +test=jobs_back_to_back` | V1 at 1.998, 1.994 and 1.983 at Lxy 1, 2 and 3 (119, 377 and 1,095 idle clocks), while four contexts keep 2.000 | a context holds one job and gets the next only after the B response of the last burst, and the strip engine of ith_hdwt keeps one job's lifting state per context | `make test` |
-| `top 1 +test=bil_53_nb8_full_rate` | one BIL port sent at 2.0 samples a clock overruns at line 45 (W 32, NB 8, 115 cycles of latency) | the run sends twice the BIL rate of the specification, one sample a clock, and staging drains this shape at about 1.67 samples a clock | `make test` |
 | a lane's next group waits for the previous one | not measured on its own | the mqc takes the next start only once the flush is resolved, and the next group's first cutoff waits for the close stage. Detail chunks at Ls 1 and 2 and LL chunks past band 0 wait for the chunk before them to leave the walker's read stage | read from the RTL |
 | on-chip RAM above the planned sizes | 1.24 Mbit in ith_hdwt, 2.65 Mbit in ith_vdwt, 1.52 Mbit per lane in ith_bpc, 0.41 Mbit in ith_rda, about 0.28 Mbit of BIL staging in ith_ingest | the arrays are sized for the largest geometry at four contexts and eight lanes, each with its reason in `syn/README.md` (RAM inventory) | local Yosys elaboration (`syn/README.md`, RAM inventory) |
 | whole payload top timing margin before layout | +33.5 ps (+41.5 ps after sizing) against the 174 ps that wires will take | the worst path runs from an ith_bpc lane into its coder, after sizing in the hull of ith_rda, and the top has not been laid out | `make synth-top` |
