@@ -2,6 +2,7 @@
 """Stimulus, register setup and expected packets of every top-level test."""
 
 import argparse
+import dataclasses
 import os
 import sys
 
@@ -279,6 +280,67 @@ FILL_TESTS = {
 TESTS.update(FILL_TESTS)
 
 
+# Three endmembers with sine spectra, mixed by abundances that vary smoothly over
+# the scene: (amplitude, period in bands, phase, then x and y frequency and phase
+# of the abundance).
+MIXTURE_BASE = 6774
+MIXTURE_ENDMEMBERS = ((11678, 115.072, 4.6875, 0.075, 5.74, 0.2325, 4.50),
+                      (11329, 133.12, 2.90625, 0.23, 1.06, 0.135, 0.91),
+                      (9772, 121.024, 3.8875, 0.155, 4.38, 0.2275, 0.68))
+MIXTURE_NOISE = 8
+MIXTURE_SATURATED = 3
+
+
+def mixture_cube(seed, lines, width, bands):
+    """The mixture with uniform noise in [-8, 8], one column of one band stuck at
+    a constant and three pixels at 65535 in every band, placed from the seed."""
+    rng = np.random.default_rng(seed)
+    y, x, b = np.meshgrid(np.arange(lines), np.arange(width), np.arange(bands), indexing='ij')
+    abundances = [1.2 + np.sin(fx * x + px) * np.cos(fy * y + py)
+                  for _, _, _, fx, px, fy, py in MIXTURE_ENDMEMBERS]
+    total = sum(abundances)
+    data = np.full(y.shape, float(MIXTURE_BASE))
+    for a, (amp, period, phase, *_) in zip(abundances, MIXTURE_ENDMEMBERS):
+        data += a / total * amp * (1 + np.sin(2 * np.pi * b / period + phase))
+    data += rng.integers(-MIXTURE_NOISE, MIXTURE_NOISE + 1, data.shape)
+    data = np.clip(np.rint(data), 0, 65535).astype(np.uint16)
+
+    column, band = rng.integers(width), rng.integers(bands)
+    data[:, column, band] = rng.integers(MIXTURE_BASE, 65535)
+    for _ in range(MIXTURE_SATURATED):
+        data[rng.integers(lines), rng.integers(width), :] = 65535
+    return data
+
+
+# Fill on the mixture, at the table's cap for the budget. These segments stop on
+# their caps without a group cut by the allocation, so the fill is checked on
+# every segment whose whole code, at the largest cap, is above its budget.
+def mixture_fill_test(width, bands, bpppb):
+    return dict(fill_test(bpppb), width=width, bands=bands, cube='mixture', fill_rule='over')
+
+
+def over_budget(data, config):
+    """Bit k set when segment k coded at the largest cap exceeds the budget."""
+    whole = dataclasses.replace(config, bin_cap=rate_cap.LARGEST_CAP, budget=1 << 24,
+                                ring_size=None)
+    mask = 0
+    for number, part in enumerate(segment.split_segments(data)):
+        if len(segment.encode_segment(part, whole, number).packet) > config.budget:
+            mask |= 1 << number
+    return mask
+
+
+# The W 8 runs take the first cube seed whose segment misses 97% in the model,
+# because at seed 1 both fill more than 98%.
+MIXTURE_FILL_TESTS = {
+    'fill_mixture_w16_nb32_2bpppb': mixture_fill_test(16, 32, 2.0),
+    'fill_mixture_w16_nb32_1bpppb': mixture_fill_test(16, 32, 1.0),
+    'fill_mixture_w8_nb16_0p5bpppb': dict(mixture_fill_test(8, 16, 0.5), cube_seed=4),
+    'fill_mixture_w8_nb24_1bpppb': dict(mixture_fill_test(8, 24, 1.0), cube_seed=7),
+}
+TESTS.update(MIXTURE_FILL_TESTS)
+
+
 # target 4 again at the bin cap the rule gives for 1.0 bpppb
 def rule_cap_accuracy_tests():
     cap = rate_cap.rule_cap(1.0)
@@ -310,6 +372,9 @@ def make_config(spec):
 
 def stimulus_cube(spec, seed):
     config = make_config(spec)
+    if spec.get('cube') == 'mixture':
+        return mixture_cube(spec.get('cube_seed', seed), spec['lines'], spec['width'],
+                            spec['bands'])
     if spec.get('cube') == 'worst':
         data, _ = cube.worst_case(config.width, config.bands, config.ls, config.lxy,
                                   config.filter, spec['lines'])
@@ -371,6 +436,8 @@ def write_test(out, name, spec, seed):
     settings.update(spec.get('settings', {}))
     if 'fill' in spec.get('checks', ()):
         settings.update(fill_settings(data, config))
+        if spec.get('fill_rule') == 'over':
+            settings.update(fill_cut=over_budget(data, config), fill_over=1)
     with open(os.path.join(out, 'settings.txt'), 'w') as handle:
         for key, value in settings.items():
             handle.write('%s %x\n' % (key, value))

@@ -235,7 +235,9 @@
       end
     if (errors != errors_before && lengths == 0)
       error_line("the packets differ from the model's, see the first mismatch above");
-    if (cut == 0)
+    if (cut == 0 && settings.exists("fill_over"))
+      error_line("no segment of the stimulus codes above its budget at the largest cap, so the fill cannot be checked");
+    else if (cut == 0)
       error_line("no segment of the stimulus has a group cut by the allocation, so the fill cannot be checked");
     for (int i = 0; i < packet_bytes[0].size(); i++) begin
       if (!cut[i]) continue;
