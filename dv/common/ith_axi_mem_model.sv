@@ -6,6 +6,8 @@
 // forgets every transaction in flight but keeps the memory contents, as a
 // controller port reset together with the master would. Error responses come
 // from address ranges or from counted bursts of one ID, both off by default.
+// A write answered with an error writes nothing. Memory never written reads as
+// zero, or with set_stale as data of its own, fixed per address.
 
 module ith_axi_mem_model #(
     parameter int unsigned IdW            = 6,
@@ -127,6 +129,10 @@ module ith_axi_mem_model #(
   err_burst_t err_bursts[$];
   int unsigned burst_errors = 0;
 
+  // unwritten words read as a hash of their index and this salt
+  bit stale = 1'b0;
+  longint unsigned stale_salt = 0;
+
   // latency range drawn per burst, 0 keeps the Latency parameter
   int unsigned latency_low = 0;
   int unsigned latency_high = 0;
@@ -180,9 +186,31 @@ module ith_axi_mem_model #(
     mem[word_index(addr)] = data;
   endfunction
 
+  function automatic logic [DataW-1:0] stale_word(word_t index);
+    logic [DataW-1:0] word;
+    longint unsigned value;
+    for (int part = 0; part < (DataW + 63) / 64; part++) begin
+      value = (index * 64'd8 + longint'(part)) ^ stale_salt;
+      value = (value ^ (value >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+      value = (value ^ (value >> 27)) * 64'h94D0_49BB_1331_11EB;
+      value ^= value >> 31;
+      for (int bit_index = 0; bit_index < 64 && part * 64 + bit_index < DataW; bit_index++)
+      word[part*64+bit_index] = value[bit_index];
+    end
+    return word;
+  endfunction
+
   function automatic logic [DataW-1:0] peek(addr_t addr);
     if (mem.exists(word_index(addr))) return mem[word_index(addr)];
+    if (stale) return stale_word(word_index(addr));
     return '0;
+  endfunction
+
+  // Unwritten words then read as data a real memory would hold from earlier
+  // use, so that nothing relies on a zeroed work region.
+  function automatic void set_stale(bit on);
+    stale = on;
+    stale_salt = rng_state;
   endfunction
 
   function automatic bit written(addr_t addr);
@@ -352,7 +380,7 @@ module ith_axi_mem_model #(
           word_t index;
           logic [DataW-1:0] word;
           index = word_index(aw.addr) + k;
-          word  = mem.exists(index) ? mem[index] : '0;
+          word  = mem.exists(index) ? mem[index] : (stale ? stale_word(index) : '0);
           for (int unsigned byte_index = 0; byte_index < StrbW; byte_index++) begin
             if (strb[byte_index]) word[byte_index*8+:8] = data[byte_index*8+:8];
           end

@@ -223,6 +223,25 @@ def error_test(err_id, write, kind, count=1, order='bip'):
                               err_wait=400_000))
 
 
+# The same with DECERR or SLVERR (err_resp), memory latencies drawn from 2 to
+# 115 clocks, and a second segment: after the checks the context is RESET and
+# segment 1 must be the model's packet. Memory never written reads as data of
+# its own (err_stale), so the refused burst leaves other data where it was
+# headed. err_exact also holds the flags of the flagged packet to those the
+# specification allows for the error alone.
+RESP_SLVERR = 2
+RESP_DECERR = 3
+
+
+def error_reset_test(err_id, write, kind, resp):
+    spec = error_test(err_id, write, kind)
+    spec['lines'] = 128
+    spec['settings'].update(err_resp=resp, err_reset=1, err_exact=1, err_stale=1,
+                            segment_beats=64 * spec['width'] * spec['bands'] // 2,
+                            mem_latency_low=2, mem_latency_high=115)
+    return spec
+
+
 ERROR_TESTS = {
     'axi_error_coef_read_1': error_test(3, False, 2, 1),
     'axi_error_coef_read_2': error_test(3, False, 2, 2),
@@ -234,6 +253,8 @@ ERROR_TESTS = {
     'axi_error_rd_write': error_test(5, True, 2),
     'axi_error_hdwt_write': error_test(0, True, 1),
     'axi_error_staging_write': error_test(8, True, 1, order='bil'),
+    'axi_error_rd_write_decerr': error_reset_test(5, True, 2, RESP_DECERR),
+    'axi_error_rd_write_slverr_unwritten': error_reset_test(5, True, 2, RESP_SLVERR),
 }
 TESTS.update(ERROR_TESTS)
 

@@ -109,7 +109,8 @@ def write_control_test(out, name, seed):
                     watchdog=spec.get('watchdog', 1_000_000),
                     work_needed_0=gen.work_needed(config, order),
                     ring_base_lo_0=ring & 0xFFFFFFFF, ring_base_hi_0=ring >> 32,
-                    ring_size_0=gen.RING_SIZE, budget=config.budget, **extra)
+                    ring_size_0=gen.RING_SIZE, budget=config.budget, **extra,
+                    **spec.get('settings', {}))
     with open(os.path.join(out, 'settings.txt'), 'w') as handle:
         for key, value in settings.items():
             handle.write('%s %x\n' % (key, value))

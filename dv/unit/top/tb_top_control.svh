@@ -8,6 +8,7 @@ localparam int unsigned ControlCommit = 5;
 localparam logic [15:0] CtxCommit = 16'h4C;
 localparam logic [3:0] ErrAxiResponse = 4'd4;
 localparam logic [1:0] RespSlverr = 2'b10;
+localparam logic [1:0] RespDecerr = 2'b11;
 localparam longint ControlPoll = 50;
 localparam longint HaltLimit = 200_000;
 localparam longint ResumeLimit = 300_000;

@@ -9,11 +9,20 @@
     $display("ERROR: %s: %s", test_name, what);
   endfunction
 
+  function automatic logic [1:0] error_response();
+    return settings.exists("err_resp") ? 2'(setting("err_resp")) : RespSlverr;
+  endfunction
+
+  function automatic string response_name(logic [1:0] resp);
+    return resp == RespDecerr ? "DECERR" : "SLVERR";
+  endfunction
+
   function automatic string error_case();
     string direction = "read";
     if (setting("err_write") != 0) direction = "write";
-    return $sformatf("ID %0d %s bursts %0d to %0d SLVERR", setting("err_id"), direction,
-                     setting("err_first"), setting("err_first") + setting("err_count") - 1);
+    return $sformatf("ID %0d %s bursts %0d to %0d %s", setting("err_id"), direction,
+                     setting("err_first"), setting("err_first") + setting("err_count") - 1,
+                     response_name(error_response()));
   endfunction
 
   // reads every packet up to RING_WRITE without comparing it
@@ -75,6 +84,12 @@
                                setting("budget")));
       end
     end
+    // The error flag, and a stub, are the only flags that the error adds to
+    // those of the model's packet. A truncated flag needs its own entry.
+    if (settings.exists("err_exact") && seen.size() >= 3 && want.size() >= 3 &&
+        (seen[2] & ~(want[2] | 8'h30)) != 0)
+      error_line($sformatf("%s: expected the flags of the model's packet (%02h) with the error flag and at most the stub flag, seen flags %02h (%s)",
+                           error_case(), want[2], seen[2], header_text(seen)));
     // context, geometry and mode as the model's header
     if (seen.size() >= 16 && want.size() >= 16)
       for (int i = 8; i < 16; i++)
@@ -93,14 +108,19 @@
     int other_entries = 0;
     int count = int'(setting("err_count"));
     bit write = setting("err_write") != 0;
+    logic [1:0] resp = error_response();
+    int to = settings.exists("err_reset") ? int'(setting("segment_beats")) : -1;
 
     u_mem.add_burst_error(AxiIdW'(setting("err_id")), write, int'(setting("err_first")),
-                          count, RespSlverr);
+                          count, resp);
+    if (settings.exists("mem_latency_low"))
+      u_mem.set_latency(int'(setting("mem_latency_low")), int'(setting("mem_latency_high")));
+    if (settings.exists("err_stale")) u_mem.set_stale(1'b1);
     check_identity();
     configure(0);
     start = cycle;
     fork
-      u_sensor0.pace(int'(setting("rate")));
+      u_sensor0.pace(int'(setting("rate")), 0, to);
       begin
         while (packets.size() == 0 && cycle - start < setting("err_wait")) begin
           cycles(PollCycles);
@@ -121,8 +141,8 @@
              u_mem.burst_errors, packets.size());
 
     if (u_mem.burst_errors != count)
-      error_line($sformatf("%s: the memory answered %0d bursts with SLVERR, the test needs %0d",
-                           error_case(), u_mem.burst_errors, count));
+      error_line($sformatf("%s: the memory answered %0d bursts with %s, the test needs %0d",
+                           error_case(), u_mem.burst_errors, response_name(resp), count));
     if (packets.size() != 1)
       error_line($sformatf("%s: expected exactly 1 packet (segment 0), seen %0d", error_case(),
                            packets.size()));
@@ -137,14 +157,14 @@
       u_axil.read(RegErrlogData1, data1);
       $display("  error log: code %0d context %0d segment %0d detail %h", data0[31:28],
                data0[26:24], data0[23:0], data1);
-      if (data0[31:28] == ErrAxiResponse && data0[26:24] == 3'd0 && data1[1:0] == RespSlverr &&
+      if (data0[31:28] == ErrAxiResponse && data0[26:24] == 3'd0 && data1[1:0] == resp &&
           data1[4] == write)
         axi_entries++;
       else other_entries++;
     end
     if (axi_entries != 1 || other_entries != 0)
-      error_line($sformatf("%s: expected one AXI_RESPONSE entry (context 0, DATA1[1:0] 2, [4] %0d) and no other, seen %0d and %0d others",
-                           error_case(), write, axi_entries, other_entries));
+      error_line($sformatf("%s: expected one AXI_RESPONSE entry (context 0, DATA1[1:0] %0d, [4] %0d) and no other, seen %0d and %0d others",
+                           error_case(), resp, write, axi_entries, other_entries));
 
     u_axil.read(ctx_reg(0, CtxStatus), status);
     if (status[1:0] != 2'd3 || status[2])
@@ -164,8 +184,59 @@
         error_line($sformatf("%s: LAST_BYTES %0d, the last packet has %0d bytes", error_case(),
                              value, packets[$].size()));
     end
+    if (settings.exists("err_reset")) error_reset_next(packets.size());
     if (u_mem.protocol_errors != 0)
       error_line($sformatf("%0d AXI protocol errors in the memory model", u_mem.protocol_errors));
+  endtask
+
+  // A RESET with ENABLE kept takes the halted context back to running, and the
+  // next segment is coded as the model codes it.
+  task automatic error_reset_next(int read);
+    int per_segment = int'(setting("segment_beats"));
+    logic [31:0] value, status, segments, packets, data0[$], data1[$];
+    string stimulus, entries;
+    longint start = cycle;
+    bit taken;
+    int drains = 0;
+
+    stimulus = $sformatf("%s, then a RESET and segment 1", error_case());
+    u_mem.clear_burst_errors();
+    u_axil.write(ctx_reg(0, CtxCtrl), 32'h3);
+    do begin
+      cycles(ControlPoll);
+      u_axil.read(ctx_reg(0, CtxCtrl), value);
+    end while (value[1] && cycle - start < DrainLimit);
+    u_axil.read(ctx_reg(0, CtxStatus), status);
+    $display("context 0: RESET at cycle %0d, drain complete after %0d cycles, STATUS %h", start,
+             cycle - start, status);
+    if (value[1] || status[1:0] != 2'd1) begin
+      error_line($sformatf("%s: expected the context running after the drain, seen CTRL %h STATUS %h after %0d cycles",
+                           stimulus, value, status, cycle - start));
+      return;
+    end
+
+    u_sensor0.pace(int'(setting("rate")), per_segment, 2 * per_segment);
+    control_take(1, PacketLimit, stimulus, taken);
+    if (!taken)
+      error_line($sformatf("%s: expected the packet of segment 1, none within %0d cycles",
+                           stimulus, PacketLimit));
+
+    u_axil.read(ctx_reg(0, CtxSegments), segments);
+    u_axil.read(ctx_reg(0, CtxPackets), packets);
+    u_axil.read(ctx_reg(0, CtxStatus), status);
+    control_log(data0, data1, entries);
+    $display("  context 0: SEGMENTS %0d PACKETS %0d STATUS %h; error log: %s", segments,
+             packets, status, entries);
+    foreach (data0[i])
+      if (data0[i][31:28] == ErrResetDrain && data0[i][26:24] == 3'd0 &&
+          data1[i] == 32'(status[7:4]))
+        drains++;
+    if (drains != 1 || data0.size() != 1)
+      error_line($sformatf("%s: expected one RESET_DRAIN entry with epoch %0d and no other, seen %s",
+                           stimulus, status[7:4], entries));
+    if (segments != 2 || packets != 32'(read + int'(taken)))
+      error_line($sformatf("%s: expected SEGMENTS 2 and PACKETS %0d, seen %0d and %0d", stimulus,
+                           read + int'(taken), segments, packets));
   endtask
 
   // The reduced top has another CONFIG value, so the identity is not checked.
