@@ -9,6 +9,7 @@ here = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(here, '..', 'top'))
 
 import gen  # noqa: E402
+import gen_control  # noqa: E402
 
 # The top bench's single-stream runs at the reduced sizes (W up to 32, NB up to
 # 16, two ports and two lanes). reduced_w8_nb16_h1 is one line with start of
@@ -35,7 +36,15 @@ TESTS = {
     'reduced_bil_w8_nb12': bil_eighth(8, 12),
     'reduced_bil_w16_nb13': bil_eighth(16, 13),
     'reduced_bil_w8_nb14': bil_eighth(8, 14),
+    'reduced_axi_error_rd_write': reduced(**gen.error_reset_test(5, True, 2, gen.RESP_DECERR)),
 }
+
+# the top bench's BIL rate run at the reduced input FIFO
+CONTROL_TESTS = {
+    'reduced_bil_rate_w16_nb4': dict(gen_control.CONTROL_TESTS['bil_rate_w16_nb4'],
+                                     settings=dict(reduced=1)),
+}
+gen_control.CONTROL_TESTS.update(CONTROL_TESTS)
 
 
 def main():
@@ -48,6 +57,9 @@ def main():
     for name, spec in TESTS.items():
         if not wanted or name in wanted:
             print(gen.write_test(os.path.join(args.out, name), name, spec, args.seed))
+    for name in CONTROL_TESTS:
+        if not wanted or name in wanted:
+            print(gen_control.write_control_test(os.path.join(args.out, name), name, args.seed))
 
 
 if __name__ == '__main__':
