@@ -1037,17 +1037,28 @@ strip started.
 ``S`` here counts every context that is enabled or still holds a vdwt job, so a
 draining context keeps its weight until its last job is done. A context is
 eligible when it has a strip ready to start and ``T_c`` is zero or more.
-Eligible contexts are served round robin from the one after the context served
-last, so an eligible context waits for at most one strip of each other
-context, the one being read included. With every context backlogged each one
-draws ``w_c / S`` of the vdwt cycles, because the buckets fill at ``S`` in
-total, which is exactly what one busy engine spends.
+Eligible contexts are served in the order in which they began to wait, and
+contexts that began in the same clock by index, lowest first. A context begins
+to wait when it takes a job, and again when the last read of its strip has
+been issued. The order of two contexts therefore follows only from their own
+jobs and strips, and what a third context did before cannot move one ahead of
+the other. For example, when contexts 0 and 2 take jobs in that order while a
+strip of context 1 is being read, the next strips go to 0 and then 2, and they
+would start in the same clocks if the strip being read were context 3's.
+
+A context that takes a job while a strip is being read is served before the
+context being read, so an eligible context waits for at most one strip of
+each other context, the one being read included. With ``N`` contexts that is
+at most ``N - 1`` strips. With every context backlogged the order goes round
+all of them in turn, and each one draws ``w_c / S`` of the vdwt cycles,
+because the buckets fill at ``S`` in total, which is exactly what one busy
+engine spends.
 
 In strict-share mode vdwt starts a strip only for an eligible context and
 otherwise stays idle, so a lone context gets ``w_c / S`` of the cycles and no
 more. In lending mode, when no context is eligible, vdwt starts a strip of the
-next context in the same round robin that has one ready and charges it the
-same way. Because a strip is charged only above ``-4096 * S``, the debt a
+context with one ready that has waited longest, in the same order, and charges
+it the same way. Because a strip is charged only above ``-4096 * S``, the debt a
 context can run up by borrowing stays below three full strips.
 
 For example, with weights 4, 2, 1 and 1 (``S = 8``) and full strips, context 0

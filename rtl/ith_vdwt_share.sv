@@ -1,9 +1,9 @@
 // Strip scheduler of vdwt. Each context holds a token bucket in vdwt cycles
 // times S (the sum of the enabled weights); it earns its weight every cycle
 // while it has a job, or without a job only while it is in debt, and pays a
-// strip's cost when the strip starts. A start goes to the next eligible context
-// in round-robin order, or in lending mode to any context with a strip ready
-// when none is eligible.
+// strip's cost when the strip starts. A start goes to the eligible context that
+// has waited longest, or in lending mode to the context with a strip ready that
+// has waited longest when none is eligible.
 module ith_vdwt_share #(
     parameter  int unsigned NumCtx  = 4,
     localparam int unsigned CtxIdxW = (NumCtx > 1) ? $clog2(NumCtx) : 1
@@ -37,7 +37,9 @@ module ith_vdwt_share #(
   logic [CtxIdxW-1:0] charge0_ctx_q, charge1_ctx_q;
   logic [5:0] charge0_units_q;
   logic [BucketW-1:0] charge_amount_q;
-  logic [CtxIdxW-1:0] rr_q;
+  logic [NumCtx-1:0] ahead[NumCtx];
+  logic [CtxIdxW-1:0] last_q, held;
+  logic held_valid;
 
   // weight sum and bucket cap
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -102,30 +104,59 @@ module ith_vdwt_share #(
   // eligible contexts first; in lending mode any context with a strip ready
   assign candidates = (eligible != '0) ? eligible : (share_lending_i ? can_start_i : '0);
 
-  // round robin from the context after the last one served
+  // Age order
+  // ahead[i][j] means i is served before j when both are candidates. Every
+  // clock the contexts without a job go behind every context that holds one,
+  // in index order, and the context whose strip is being read goes behind all
+  // of them. So each context is ordered by the clock it began to wait, which
+  // is when it took its job or when its last strip was read, and a pair
+  // changes only on the two contexts' own events. A context that takes a job
+  // during a strip is served before the context being read.
+  assign held_valid = start_o || busy_i;
+  assign held = start_o ? pick_o : last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) last_q <= '0;
+    else if (start_o) last_q <= pick_o;
+  end
+
+  for (genvar i = 0; i < int'(NumCtx); i++) begin : g_age_row
+    assign ahead[i][i] = 1'b0;
+    for (genvar j = i + 1; j < int'(NumCtx); j++) begin : g_age_col
+      logic ahead_q;
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          ahead_q <= 1'b1;
+        end else if (held_valid && held == CtxIdxW'(i)) begin
+          ahead_q <= 1'b0;
+        end else if (held_valid && held == CtxIdxW'(j)) begin
+          ahead_q <= 1'b1;
+        end else if (!active_i[i]) begin
+          ahead_q <= !active_i[j];
+        end else if (!active_i[j]) begin
+          ahead_q <= 1'b1;
+        end
+      end
+      assign ahead[i][j] = ahead_q;
+      assign ahead[j][i] = !ahead_q;
+    end
+  end
+
+  // oldest candidate
   always_comb begin
-    logic found;
     pick_o = '0;
-    found  = 1'b0;
-    for (int k = 1; k <= int'(NumCtx); k++) begin
-      logic [CtxIdxW:0] idx;
-      idx = (CtxIdxW + 1)'(rr_q) + (CtxIdxW + 1)'(k);
-      if (idx >= (CtxIdxW + 1)'(NumCtx)) idx = idx - (CtxIdxW + 1)'(NumCtx);
-      if (!found && candidates[idx[CtxIdxW-1:0]]) begin
-        pick_o = idx[CtxIdxW-1:0];
-        found  = 1'b1;
+    for (int c = 0; c < int'(NumCtx); c++) begin
+      if (candidates[c] && ((ahead[c] | ~candidates) | (NumCtx'(1) << c)) == '1) begin
+        pick_o = CtxIdxW'(c);
       end
     end
   end
 
   assign start_o = !busy_i && !charge0_q && !charge1_q && (candidates != '0);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) rr_q <= '0;
-    else if (start_o) rr_q <= pick_o;
-  end
-
   `ITH_ASSERT(strict_start_paid, start_o && !share_lending_i |-> !bucket_q[pick_o][BucketW-1])
   `ITH_ASSERT(start_needs_work, start_o |-> can_start_i[pick_o])
+  `ITH_ASSERT(pick_oldest,
+              start_o |-> (candidates & ~ahead[pick_o] & ~(NumCtx'(1) << pick_o)) == '0)
 
 endmodule

@@ -85,12 +85,12 @@ def main():
     # wide block, 3 shares of backlogged contexts, 4 a lone context held to its
     # share, 5 a lone context given the idle cycles, 6 the rate of one context's
     # jobs back to back, 7 the strip start of a context below its share, 8 the
-    # read time of a job at the memory latency of the top (6 to 8 appended
-    # below). Every context with work is enabled at weight 1 unless the run
-    # names weights, and a context of weight 0 is disabled. A context's job k is
-    # offered no earlier than k periods into the run, where its period is not 0.
-    # The two-context rate run lends, so that it measures the engine and not the
-    # strict shares.
+    # read time of a job at the memory latency of the top, 9 the strip start
+    # order after two histories (6 to 9 appended below). Every context with work
+    # is enabled at weight 1 unless the run names weights, and a context of
+    # weight 0 is disabled. A context's job k is offered no earlier than its
+    # delay plus k periods into the run. The two-context rate run lends, so that
+    # it measures the engine and not the strict shares.
     kinds = [0] * 5 + [1, 1, 1, 2]
     lending = [0] * 5 + [0, 0, 1, 0]
     weights = [None] * len(runs)
@@ -145,6 +145,22 @@ def main():
     weights.append(None)
     periods.append(None)
 
+    # 9: the strip start order after two histories, run only by the bench's
+    # order_history_free test. A strip of context 1, then in the second run of
+    # context 3, is being read when contexts 0 and 2 take their jobs, and both
+    # runs must start the strips of 0 and 2 in the same clocks.
+    background = (8, 8, 3, 1, 64, 1)
+    late = (16, 2, 3, 1, 64, 1)
+    runs += [
+        [late, background, late, None],
+        [late, None, late, background],
+    ]
+    kinds += [9, 9]
+    lending += [0, 0]
+    weights += [[1, 1, 1, 1]] * 2
+    periods += [None, None]
+    delays = [None] * (len(runs) - 2) + [[100, 0, 100, 0]] * 2
+
     with open(os.path.join(args.out, "runs.txt"), "w") as f:
         f.write(f"{len(runs)}\n")
 
@@ -159,15 +175,16 @@ def main():
         for ctx in range(NUM_CTX):
             spec = run[ctx]
             period = periods[ri][ctx] if periods[ri] else 0
+            delay = delays[ri][ctx] if delays[ri] else 0
             if spec is None:
                 if weights[ri] and weights[ri][ctx]:
-                    cfg.append(f"{ctx} 0 0 0 {weights[ri][ctx]} 1 0")
+                    cfg.append(f"{ctx} 0 0 0 {weights[ri][ctx]} 1 0 0")
                 else:
-                    cfg.append(f"{ctx} 0 0 0 0 0 0")
+                    cfg.append(f"{ctx} 0 0 0 0 0 0 0")
                 continue
             w, nb, lxy, nseg = spec[:4]
             weight = weights[ri][ctx] if weights[ri] else 1
-            cfg.append(f"{ctx} {w // 8 - 1} {nb - 1} {lxy} {weight} 1 {period}")
+            cfg.append(f"{ctx} {w // 8 - 1} {nb - 1} {lxy} {weight} 1 {period} {delay}")
             w8 = w // 8
             nbb = (nb + 7) // 8
             for s in range(nseg):

@@ -140,9 +140,10 @@ module tb_vdwt;
 
   job_rec_t jobs[NumCtx][$];
   exp_t exps[NumCtx][$];
-  // job k of a context with a period is offered k periods into the run at the
+  // job k of a context is offered its delay plus k periods into the run at the
   // earliest
   int period[NumCtx];
+  int delay[NumCtx];
   logic [31:0] segbuf[longint];
   string dir;
   int seed;
@@ -157,7 +158,7 @@ module tb_vdwt;
   endfunction
 
   task automatic load_run(input int r);
-    int fd, code, n, c, w8m1, nbm1, lxy, wt, en, lend, per;
+    int fd, code, n, c, w8m1, nbm1, lxy, wt, en, lend, per, del;
     string tag;
     for (int i = 0; i < int'(NumCtx); i++) begin
       jobs[i].delete();
@@ -169,12 +170,13 @@ module tb_vdwt;
     code = $fscanf(fd, "%d %d", kind, lend);
     lending = lend[0];
     for (int i = 0; i < int'(NumCtx); i++) begin
-      code = $fscanf(fd, "%d %d %d %d %d %d %d", c, w8m1, nbm1, lxy, wt, en, per);
-      if (code != 7) $fatal(1, "run%0d.cfg: bad context line", r);
+      code = $fscanf(fd, "%d %d %d %d %d %d %d %d", c, w8m1, nbm1, lxy, wt, en, per, del);
+      if (code != 8) $fatal(1, "run%0d.cfg: bad context line", r);
       geom[c] = make_geom(w8m1, nbm1, lxy);
       weight[c] = 8'(wt);
       ctx_enable[c] = en[0];
       period[c] = per;
+      delay[c] = del;
     end
     $fclose(fd);
     fd   = $fopen($sformatf("%s/run%0d.jobs", dir, r), "r");
@@ -299,6 +301,23 @@ module tb_vdwt;
     if (rst_n && dut.feed) begin
       if (v1_first < 0) v1_first = clocks;
       v1_last = clocks;
+    end
+  end
+
+  // Strip starts of a run as context and clock from the run's start. This looks
+  // inside the design.
+  typedef struct {
+    int ctx;
+    longint at;
+  } strip_start_t;
+  strip_start_t strip_starts[$];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.start) begin
+      strip_start_t st;
+      st.ctx = int'(dut.pick);
+      st.at  = cycle - play_start;
+      strip_starts.push_back(st);
     end
   end
 
@@ -492,12 +511,13 @@ module tb_vdwt;
       // them, except in the back-to-back runs
       for (int i = 0; i < int'(NumCtx); i++) begin
         if (next_job[i] < jobs[i].size() && (next_job[i] == done_cnt[i] || kind == 6) &&
-            cycle - play_start >= longint'(next_job[i]) * period[i]) begin
+            cycle - play_start >= longint'(delay[i]) + longint'(next_job[i]) * period[i]) begin
           cand.push_back(i);
         end
       end
       if (cand.size() > 0 && !(gaps && $urandom_range(0, 99) < 30)) begin
-        cur = cand[$urandom_range(0, cand.size()-1)];
+        // the order runs offer jobs lowest context first, so that both play alike
+        cur = (kind == 9) ? cand[0] : cand[$urandom_range(0, cand.size()-1)];
         job_valid <= 1'b1;
         job <= jobs[cur][next_job[cur]].job;
       end
@@ -678,6 +698,7 @@ module tb_vdwt;
     first_read = -1;
     last_read = -1;
     for (int i = 0; i < int'(NumCtx); i++) rows_held_max[i] = 0;
+    strip_starts.delete();
     start = cycle;
     while (!run_done()) begin
       @(posedge clk);
@@ -802,7 +823,7 @@ module tb_vdwt;
 
   initial begin
     int nruns, fd, code;
-    bit jobs_test, read_test;
+    bit jobs_test, read_test, order_test;
     rst_n = 1'b0;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -829,6 +850,7 @@ module tb_vdwt;
     rate_misses = 0;
     jobs_test = $test$plusargs("test=jobs_back_to_back");
     read_test = $test$plusargs("test=segment_read_nb2");
+    order_test = $test$plusargs("test=order_history_free");
     slow_reads = 1'b0;
     read_misses = 0;
     clocks = 0;
@@ -879,6 +901,59 @@ module tb_vdwt;
       $finish;
     end
 
+    // Strips of contexts 0 and 2 after two histories: the order runs differ only
+    // in the context whose strip is being read when 0 and 2 take their jobs, so
+    // every strip of 0 and 2 must start in the same clock in both.
+    if (order_test) begin
+      strip_start_t first[$], starts[$];
+      int played;
+      played = 0;
+      repeat (3) @(posedge clk);
+      for (int r = 1; r < nruns; r++) begin
+        peek_kind(r);
+        if (kind != 9) continue;
+        apply_reset(2);
+        play(r, 1'b0, 0);
+        starts.delete();
+        foreach (strip_starts[k]) begin
+          if (strip_starts[k].ctx == 0 || strip_starts[k].ctx == 2)
+            starts.push_back(strip_starts[k]);
+        end
+        foreach (strip_starts[k]) begin
+          $display("run %0d: strip %0d of ctx %0d starts at %0d", r, k, strip_starts[k].ctx,
+                   strip_starts[k].at);
+        end
+        if (played == 0) begin
+          first = starts;
+        end else if (starts.size() != first.size()) begin
+          fail($sformatf(
+               "run %0d: %0d strips of contexts 0 and 2, %0d in the first order run",
+               r,
+               starts.size(),
+               first.size()
+               ));
+        end else begin
+          foreach (starts[k]) begin
+            if (starts[k].ctx != first[k].ctx || starts[k].at != first[k].at) begin
+              fail($sformatf(
+                   "run %0d: strip %0d of contexts 0 and 2 is ctx %0d at %0d, ctx %0d at %0d in the first order run",
+                   r,
+                   k,
+                   starts[k].ctx,
+                   starts[k].at,
+                   first[k].ctx,
+                   first[k].at
+                   ));
+            end
+          end
+        end
+        played++;
+      end
+      if (played < 2) fail("fewer than two order runs in runs.txt");
+      if (!failed) $display("TEST PASSED");
+      $finish;
+    end
+
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     // reset in mid-traffic, then the same run from its start
@@ -890,7 +965,7 @@ module tb_vdwt;
     for (int r = 1; r < nruns; r++) begin
       bit timed;
       peek_kind(r);
-      if (kind == 6 || kind == 8) continue;
+      if (kind == 6 || kind >= 8) continue;
       apply_reset(2);
       timed = (kind != 0);
       play(r, !timed, 0);
