@@ -1037,22 +1037,24 @@ strip started.
 ``S`` here counts every context that is enabled or still holds a vdwt job, so a
 draining context keeps its weight until its last job is done. A context is
 eligible when it has a strip ready to start and ``T_c`` is zero or more.
-Eligible contexts are served in the order in which they began to wait, and
-contexts that began in the same clock by index, lowest first. A context begins
-to wait when it takes a job, and again when the last read of its strip has
-been issued. The order of two contexts therefore follows only from their own
-jobs and strips, and what a third context did before cannot move one ahead of
-the other. For example, when contexts 0 and 2 take jobs in that order while a
-strip of context 1 is being read, the next strips go to 0 and then 2, and they
-would start in the same clocks if the strip being read were context 3's.
+Eligible contexts are served in the order in which they began to wait. A
+context that takes a job begins to wait at the next strip start, behind every
+context that was waiting already, and contexts that take jobs between the same
+two starts are served by index, lowest first. We do not order them by the
+clock of their jobs, because segments that close together reach vdwt one a
+clock, in an order that the other streams' history sets. The context whose
+strip has just started goes behind every other, including the contexts that
+take jobs while its strip is being read. Unlike a round robin, the order of
+two contexts therefore does not depend on which context was served before
+them. For example, when contexts 2 and 0 take jobs in that order while a
+strip of context 1 is being read, the next strips go to 0 and then 2, and
+they start in the same clocks if the strip being read is context 3's instead.
 
-A context that takes a job while a strip is being read is served before the
-context being read, so an eligible context waits for at most one strip of
-each other context, the one being read included. With ``N`` contexts that is
-at most ``N - 1`` strips. With every context backlogged the order goes round
-all of them in turn, and each one draws ``w_c / S`` of the vdwt cycles,
-because the buckets fill at ``S`` in total, which is exactly what one busy
-engine spends.
+An eligible context waits for at most one strip of each other context, the one
+being read included, which is at most ``N - 1`` strips with ``N`` contexts.
+With every context backlogged the order goes round all of them in turn, and
+each one draws ``w_c / S`` of the vdwt cycles, because the buckets fill at
+``S`` in total, which is exactly what one busy engine spends.
 
 In strict-share mode vdwt starts a strip only for an eligible context and
 otherwise stays idle, so a lone context gets ``w_c / S`` of the cycles and no

@@ -38,8 +38,7 @@ module ith_vdwt_share #(
   logic [5:0] charge0_units_q;
   logic [BucketW-1:0] charge_amount_q;
   logic [NumCtx-1:0] ahead[NumCtx];
-  logic [CtxIdxW-1:0] last_q, held;
-  logic held_valid;
+  logic [NumCtx-1:0] active_q, arrival, current, current_q, last_q;
 
   // weight sum and bucket cap
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -105,20 +104,32 @@ module ith_vdwt_share #(
   assign candidates = (eligible != '0) ? eligible : (share_lending_i ? can_start_i : '0);
 
   // Age order
-  // ahead[i][j] means i is served before j when both are candidates. Every
-  // clock the contexts without a job go behind every context that holds one,
-  // in index order, and the context whose strip is being read goes behind all
-  // of them. So each context is ordered by the clock it began to wait, which
-  // is when it took its job or when its last strip was read, and a pair
-  // changes only on the two contexts' own events. A context that takes a job
-  // during a strip is served before the context being read.
-  assign held_valid = start_o || busy_i;
-  assign held = start_o ? pick_o : last_q;
-
+  // ahead[i][j] is set when i goes before j. A context that takes a job
+  // queues behind every context already waiting, and contexts that take jobs
+  // between the same two starts queue by index, because upstream hands over
+  // segments that close together one a clock, in an order set by the other
+  // streams' history. The context picked goes behind every other, including
+  // those that take jobs while its strip is read. current_q marks the contexts
+  // queued since the last start and last_q the one picked at it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) last_q <= '0;
-    else if (start_o) last_q <= pick_o;
+    if (!rst_ni) begin
+      active_q <= '0;
+      current_q <= '0;
+      last_q <= '0;
+    end else begin
+      active_q <= active_i;
+      if (start_o) begin
+        current_q <= arrival | (NumCtx'(1) << pick_o);
+        last_q <= (NumCtx'(1) << pick_o) & active_i;
+      end else begin
+        current_q <= current | arrival;
+        last_q <= last_q & active_i;
+      end
+    end
   end
+
+  assign arrival = active_i & ~active_q;
+  assign current = start_o ? '0 : current_q;
 
   for (genvar i = 0; i < int'(NumCtx); i++) begin : g_age_row
     assign ahead[i][i] = 1'b0;
@@ -127,14 +138,16 @@ module ith_vdwt_share #(
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           ahead_q <= 1'b1;
-        end else if (held_valid && held == CtxIdxW'(i)) begin
+        end else if (start_o && pick_o == CtxIdxW'(i)) begin
           ahead_q <= 1'b0;
-        end else if (held_valid && held == CtxIdxW'(j)) begin
+        end else if (start_o && pick_o == CtxIdxW'(j)) begin
           ahead_q <= 1'b1;
-        end else if (!active_i[i]) begin
-          ahead_q <= !active_i[j];
-        end else if (!active_i[j]) begin
+        end else if (arrival[i] && arrival[j]) begin
           ahead_q <= 1'b1;
+        end else if (arrival[i]) begin
+          ahead_q <= current[j];
+        end else if (arrival[j]) begin
+          ahead_q <= !(current[i] && last_q[i]);
         end
       end
       assign ahead[i][j] = ahead_q;

@@ -147,8 +147,9 @@ def main():
 
     # 9: the strip start order after two histories, run only by the bench's
     # order_history_free test. A strip of context 1, then in the second run of
-    # context 3, is being read when contexts 0 and 2 take their jobs, and both
-    # runs must start the strips of 0 and 2 in the same clocks.
+    # context 3, is being read when contexts 2 and 0 take their jobs, in that
+    # order. Both runs must start the strips of 0 and 2 in the same clocks, and
+    # 0 first.
     background = (8, 8, 3, 1, 64, 1)
     late = (16, 2, 3, 1, 64, 1)
     runs += [
@@ -159,7 +160,7 @@ def main():
     lending += [0, 0]
     weights += [[1, 1, 1, 1]] * 2
     periods += [None, None]
-    delays = [None] * (len(runs) - 2) + [[100, 0, 100, 0]] * 2
+    delays = [None] * (len(runs) - 2) + [[101, 0, 100, 0]] * 2
 
     with open(os.path.join(args.out, "runs.txt"), "w") as f:
         f.write(f"{len(runs)}\n")

@@ -902,8 +902,9 @@ module tb_vdwt;
     end
 
     // Strips of contexts 0 and 2 after two histories: the order runs differ only
-    // in the context whose strip is being read when 0 and 2 take their jobs, so
-    // every strip of 0 and 2 must start in the same clock in both.
+    // in the context whose strip is being read when 2 and then 0 take their
+    // jobs, so every strip of 0 and 2 must start in the same clock in both. Jobs
+    // taken during the same strip are served lowest context first.
     if (order_test) begin
       strip_start_t first[$], starts[$];
       int played;
@@ -950,6 +951,8 @@ module tb_vdwt;
         played++;
       end
       if (played < 2) fail("fewer than two order runs in runs.txt");
+      if (first.size() == 0 || first[0].ctx != 0)
+        fail("the first strip of contexts 0 and 2 is not context 0's");
       if (!failed) $display("TEST PASSED");
       $finish;
     end
