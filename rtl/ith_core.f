@@ -98,6 +98,7 @@ ith_rda_fetch.sv
 ith_rda_walk.sv
 ith_rda.sv
 ith_pack_setup.sv
+ith_pack_lengths.sv
 ith_pack_walk.sv
 ith_pack_fetch.sv
 ith_pack_table.sv

@@ -4,6 +4,7 @@ ith_fifo.sv
 ith_fifo_ram.sv
 ith_pack_pkg.sv
 ith_pack_setup.sv
+ith_pack_lengths.sv
 ith_pack_walk.sv
 ith_pack_fetch.sv
 ith_pack_table.sv

@@ -101,15 +101,17 @@ module ith_pack_walk
   // length store: the next group's first word in the sizing pass, the run
   // being sent in the writing pass
   logic [LenAddrW-1:0] len_next_q;
-  logic [LenAddrW-1:0] cache_addr_q;
   logic [ClassW-1:0] cache_left_q;
   logic cache_zero_q;
 
+  // record RAM read port, decided a cycle ahead
+  logic read_en_q;
+  logic [GroupW-1:0] read_addr_q;
+
   // record RAM
-  logic ram_we, ram_re;
+  logic ram_we;
   group_rec_t ram_wdata, ram_rdata;
-  logic [GroupW-1:0] ram_raddr;
-  logic [  RecW-1:0] ram_rdata_raw;
+  logic [RecW-1:0] ram_rdata_raw;
 
   ith_ram_1r1w #(
       .Depth(MaxGroups),
@@ -119,29 +121,32 @@ module ith_pack_walk
       .we_i   (ram_we),
       .waddr_i(ram_addr_q),
       .wdata_i(ram_wdata),
-      .re_i   (ram_re),
-      .raddr_i(ram_raddr),
+      .re_i   (read_en_q),
+      .raddr_i(read_addr_q),
       .rdata_o(ram_rdata_raw)
   );
 
   assign ram_rdata = group_rec_t'(ram_rdata_raw);
 
   // length words of the sizing pass
-  logic cache_re;
-  logic [LenAddrW-1:0] cache_raddr;
-  logic [CwLenW-1:0] cache_rdata;
+  logic run_start;
+  logic [LenAddrW-1:0] run_first;
+  logic [ClassW-1:0] run_words;
+  logic cache_valid, cache_ready;
+  logic [CwLenW-1:0] cache_word;
 
-  ith_ram_1r1w #(
-      .Depth(LenSlots),
-      .Width(CwLenW)
-  ) u_lengths (
-      .clk_i  (clk_i),
-      .we_i   (len_we_i),
-      .waddr_i(len_waddr_i),
-      .wdata_i(len_wdata_i),
-      .re_i   (cache_re),
-      .raddr_i(cache_raddr),
-      .rdata_o(cache_rdata)
+  ith_pack_lengths u_lengths (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .we_i        (len_we_i),
+      .waddr_i     (len_waddr_i),
+      .wdata_i     (len_wdata_i),
+      .run_start_i (run_start),
+      .run_first_i (run_first),
+      .run_words_i (run_words),
+      .word_valid_o(cache_valid),
+      .word_ready_i(cache_ready),
+      .word_o      (cache_word)
   );
 
   // division step
@@ -157,15 +162,14 @@ module ith_pack_walk
   assign in_roi = param_q.roi_en && (col_q >= param_q.roi_gc0) && (col_q <= param_q.roi_gc1) &&
       (row_q >= param_q.roi_gr0) && (row_q <= param_q.roi_gr1);
   assign selected = !portions_q || (tier_q ? !in_roi : in_roi);
-  // A group that is skipped is read anyway, which keeps the tier decision off
-  // the RAM enables. Only the read of a selected group is used.
-  // The writing pass reads the next record as an item's requests finish, so
-  // the next group is decided in the cycle after.
+  // The writing pass reads a record every cycle from a registered address,
+  // which keeps the tier decision and the handshakes off the RAM pins. A scan
+  // reads its own group, and an item reads the next group over and over, so
+  // that the record is there whenever the item's requests finish. Only the
+  // read before a record cycle is used.
   logic read_ahead;
   logic [GroupW-1:0] next_addr;
   assign next_addr = last_group_q ? '0 : ram_addr_q + 1'b1;
-  assign ram_re = (state_q == W_SCAN) || read_ahead;
-  assign ram_raddr = read_ahead ? next_addr : ram_addr_q;
 
   // portion decision on the record read back
   logic resolution;
@@ -208,27 +212,22 @@ module ith_pack_walk
   // a layer portion takes the layer before it too, or a zero for the first.
   logic cache_mode;
   logic [ClassW-1:0] group_words;
-  logic [ClassW-1:0] cache_count;
-  logic [LenAddrW-1:0] cache_first;
   logic cache_zero;
-  assign cache_mode  = param_q.cached && writing_q;
+  logic [LenAddrW-1:0] run_offset;
+  assign cache_mode = param_q.cached && writing_q;
   assign group_words = resolution ? param_q.classes : ClassW'(param_q.layers_m1) + 1'b1;
+  assign cache_zero = portions_q && !resolution && (index_q == '0);
+  assign run_offset  = (!portions_q || cache_zero) ? '0 :
+      resolution ? LenAddrW'(index_q) : LenAddrW'(index_q) - 1'b1;
 
-  always_comb begin
-    cache_count = '0;
-    cache_first = rec_q.len_base;
-    cache_zero  = 1'b0;
-    if (!portions_q) begin
-      if (rec_q.top != TopEmpty) cache_count = group_words;
-    end else if (resolution) begin
-      cache_count = ClassW'(1);
-      cache_first = rec_q.len_base + LenAddrW'(index_q);
-    end else begin
-      cache_count = ClassW'(2);
-      cache_zero  = (index_q == '0);
-      if (index_q != '0) cache_first = rec_q.len_base + LenAddrW'(index_q) - 1'b1;
-    end
-  end
+  function automatic logic [ClassW-1:0] run_count(logic [BitplaneW-1:0] top);
+    if (portions_q) return resolution ? ClassW'(1) : ClassW'(2);
+    return (top != TopEmpty) ? group_words : '0;
+  endfunction
+
+  logic [ClassW-1:0] cache_count, next_count;
+  assign cache_count = run_count(rec_q.top);
+  assign next_count  = run_count(ram_rdata.top);
 
   always_comb begin
     logic [ClassW-1:0] upper;
@@ -287,6 +286,19 @@ module ith_pack_walk
   assign at_last_group = last_group_q;
   assign last_index = resolution ? param_q.classes - 1'b1 : ClassW'(param_q.layers_m1);
 
+  // A cached word is taken only once it has been read, and the zero of a first
+  // layer needs no read.
+  logic cache_take;
+  assign cache_take  = (state_q == W_CACHE) && req_ready_i && (cache_zero_q || cache_valid);
+  assign cache_ready = cache_take && !cache_zero_q;
+
+  // the run of the item about to go out starts with its record
+  logic to_item;
+  assign to_item   = selected && (!portions_q || portion_keep);
+  assign run_start = (state_q == W_RAMRD) && to_item && cache_mode && (next_count != '0);
+  assign run_first = ram_rdata.len_base + run_offset;
+  assign run_words = next_count - ClassW'(cache_zero);
+
   logic advance;
   always_comb begin
     advance = 1'b0;
@@ -295,7 +307,7 @@ module ith_pack_walk
       W_RAMRD: advance = !selected || (portions_q && !portion_keep);
       W_ITEM:  advance = item_ready_i && (req_count == '0);
       W_REQ:   advance = req_ready_i && (3'(req_index_q) + 3'd1 == req_count_q);
-      W_CACHE: advance = req_ready_i && (cache_left_q == '0);
+      W_CACHE: advance = cache_take && (cache_left_q == '0);
       default: advance = 1'b0;
     endcase
   end
@@ -330,9 +342,10 @@ module ith_pack_walk
       req_count_q <= '0;
       req_index_q <= '0;
       len_next_q <= '0;
-      cache_addr_q <= '0;
       cache_left_q <= '0;
       cache_zero_q <= 1'b0;
+      read_en_q <= 1'b0;
+      read_addr_q <= '0;
     end else begin
       store_q <= 1'b0;
       unique case (state_q)
@@ -353,9 +366,11 @@ module ith_pack_walk
             len_next_q <= '0;
             state_q    <= W_TAKE;
           end else if (start_write_i) begin
-            writing_q  <= 1'b1;
-            ram_addr_q <= '0;
-            state_q    <= W_SCAN;
+            writing_q   <= 1'b1;
+            ram_addr_q  <= '0;
+            read_en_q   <= 1'b1;
+            read_addr_q <= '0;
+            state_q     <= W_SCAN;
           end
         end
 
@@ -403,11 +418,12 @@ module ith_pack_walk
         end
 
         W_RAMRD: begin
-          rec_q   <= ram_rdata;
+          rec_q <= ram_rdata;
           chunk_q <= resolution ? portion_chunk : layer_count;
-          prev_q  <= layer_prev;
-          last_q  <= at_last_group;
-          if (selected && (!portions_q || portion_keep)) state_q <= W_ITEM;
+          prev_q <= layer_prev;
+          last_q <= at_last_group;
+          read_addr_q <= next_addr;
+          if (to_item) state_q <= W_ITEM;
         end
 
         W_ITEM: begin
@@ -415,7 +431,6 @@ module ith_pack_walk
             reqs_q <= reqs;
             req_count_q <= req_count;
             req_index_q <= '0;
-            cache_addr_q <= cache_first + 1'b1;
             cache_left_q <= cache_count - 1'b1;
             cache_zero_q <= cache_zero;
             if (req_count != '0) state_q <= cache_mode ? W_CACHE : W_REQ;
@@ -427,15 +442,17 @@ module ith_pack_walk
         end
 
         W_CACHE: begin
-          if (req_ready_i && cache_left_q != '0) begin
+          if (cache_take && cache_left_q != '0) begin
             cache_left_q <= cache_left_q - 1'b1;
             cache_zero_q <= 1'b0;
-            if (!cache_zero_q) cache_addr_q <= cache_addr_q + 1'b1;
           end
         end
 
         W_END: begin
-          if (item_ready_i) state_q <= W_IDLE;
+          if (item_ready_i) begin
+            read_en_q <= 1'b0;
+            state_q   <= W_IDLE;
+          end
         end
 
         default: state_q <= W_IDLE;
@@ -450,6 +467,7 @@ module ith_pack_walk
         end else if (!at_last_group) begin
           group_q <= group_q + 1'b1;
           ram_addr_q <= group_q[GroupW-1:0] + 1'b1;
+          read_addr_q <= group_q[GroupW-1:0] + 1'b1;
           last_group_q <= (group_q + (GroupW + 1)'(2) == groups_q);
           base_q <= base_q + param_q.stride;
           if (col_q == param_q.w8_m1) begin
@@ -462,6 +480,7 @@ module ith_pack_walk
         end else begin
           group_q <= '0;
           ram_addr_q <= '0;
+          read_addr_q <= '0;
           last_group_q <= (groups_q == (GroupW + 1)'(1));
           base_q <= '0;
           row_q <= '0;
@@ -497,21 +516,15 @@ module ith_pack_walk
   end
   assign item_valid_o = (state_q == W_ITEM) || (state_q == W_END);
 
-  // A run is read one word ahead: the first word when the item goes out,
-  // each next one as a word is taken. The zero of a first layer needs no read.
-  assign cache_re = ((state_q == W_ITEM) && item_ready_i && cache_mode && cache_count != '0) ||
-      ((state_q == W_CACHE) && req_ready_i && cache_left_q != '0 && !cache_zero_q);
-  assign cache_raddr = (state_q == W_ITEM) ? cache_first : cache_addr_q;
-
   always_comb begin
     req_o = reqs_q[req_index_q];
     if (state_q == W_CACHE) begin
       req_o = '0;
       req_o.literal = 1'b1;
-      req_o.value = cache_zero_q ? '0 : cache_rdata;
+      req_o.value = cache_zero_q ? '0 : cache_word;
     end
   end
-  assign req_valid_o = (state_q == W_REQ) || (state_q == W_CACHE);
+  assign req_valid_o = (state_q == W_REQ) || ((state_q == W_CACHE) && (cache_zero_q || cache_valid));
 
   assign busy_o = (state_q != W_IDLE);
 
@@ -520,10 +533,13 @@ module ith_pack_walk
   `ITH_ASSERT(alloc_in_group_order,
               alloc_valid_i && alloc_ready_o |-> alloc_i.group == group_q[GroupW-1:0])
   `ITH_ASSERT(groups_in_range, group_q <= (GroupW + 1)'(MaxGroups))
-  `ITH_ASSERT(read_address_of_group, state_q == W_SCAN |-> ram_addr_q == group_q[GroupW-1:0])
+  `ITH_ASSERT(read_address_of_group,
+              state_q == W_SCAN |-> read_en_q && read_addr_q == group_q[GroupW-1:0])
   `ITH_ASSERT(
       read_ahead_of_next_group,
-      read_ahead |-> ram_addr_q == group_q[GroupW-1:0] && next_addr == (at_last_group ? '0 : group_q[GroupW-1:0] + 1'b1))
+      read_ahead |-> read_en_q && read_addr_q == (at_last_group ? '0 : group_q[GroupW-1:0] + 1'b1))
+  `ITH_ASSERT(record_read_before_use, state_q == W_RAMRD |-> $past(read_en_q) && $past(read_addr_q)
+                                      == group_q[GroupW-1:0])
   // the sizing pass never places a group's words past the length store
   `ITH_ASSERT(
       length_store_fits,
