@@ -151,10 +151,10 @@ are the payload top's, and their macro counts agree with the unit runs.
 | ith_rda | `u_rda.u_hull.g_bank[*].u_stack` | 1,024 x 128 | 2 | hull stacks with the name of each kept cutoff, one built while the other is finalized | 16 `fakeregfile_128x64` | larger than needed: at most 624 points (one per chunk) |
 | ith_rda | `u_rda.u_hull.u_queue` | 128 x 142 | 1 | kept cutoffs between the drop and the hull decision | 3 `fakeregfile_128x64` | 128 set in the RTL |
 | ith_rda | `u_rda.u_hist.g_hist[*].u_bank` | 512 x 32 | 8 | slope histogram of a segment, one bank per context and slot | 4 `fakeregfile_128x64` | 512 slope bins |
-| ith_pack | `u_pack.u_stream.u_walk.u_records` | 2,048 x 64 | 1 | group record kept from the sizing to the writing pass | 16 `fakeregfile_128x64` | one per group at W 2,048 (256 columns of 8 rows) |
-| ith_pack | `u_pack.u_stream.u_walk.u_lengths` | 2,048 x 80 | 1 | up to four codeword lengths per group kept from the sizing pass | 32 `fakeregfile_128x64` | one per group |
-| ith_pack | `u_pack.u_stream.u_fetch.u_beats` | 32 x 256 | 1 | length-table beats on their way to the fetch stage | 6 `fakeregfile_32x46` | four 8-beat bursts in flight |
-| ith_pack | `u_pack.u_stream.u_read.u_data` | 32 x 256 | 1 | coded-store beats on their way to the aligner | 6 `fakeregfile_32x46` | four 8-beat bursts in flight |
+| ith_pack | `u_pack.u_stream.u_walk.u_records` | 2,048 x 77 | 1 | group record kept from the sizing to the writing pass | 32 `fakeregfile_128x64` | one per group at W 2,048 (256 columns of 8 rows) |
+| ith_pack | `u_pack.u_stream.u_walk.u_lengths.g_bank[*].u_store` | 2,048 x 20 | 4 | codeword lengths of the sizing pass, one after another, in four banks by the top address bits | 16 `fakeregfile_128x64` | four lengths per group at W 2,048 |
+| ith_pack | `u_pack.u_stream.u_fetch.u_beats` | 64 x 256 | 1 | length-table beats on their way to the fetch stage | 4 `fakeregfile_64x64` | 64 beats of read credit |
+| ith_pack | `u_pack.u_stream.u_read.u_data` | 128 x 256 | 1 | coded-store beats on their way to the aligner | 4 `fakeregfile_128x64` | 128 beats of read credit |
 
 | unit | bits | macros |
 | --- | ---: | ---: |
@@ -166,8 +166,8 @@ are the payload top's, and their macro counts agree with the unit runs.
 | ith_bpc | 12,181,760 | 568 |
 | ith_mqc (eight) | 133,824 | 72 |
 | ith_rda | 411,392 | 67 |
-| ith_pack | 311,296 | 60 |
-| total | 17,940,832 | 1,629 |
+| ith_pack | 370,688 | 104 |
+| total | 18,000,224 | 1,673 |
 
 The macro counts agree with the unit synthesis runs below. Two kinds of array
 are not in the table. The state table of `ith_mqc_table` (64 x 65, 4,160 bits
@@ -212,19 +212,20 @@ delays were referred to the virtual clock, which leaves setup slack unchanged
 | ith_sched | 72,926 | 0 | 141.2 | 141.2 | `u_estimate.estimate_o[26]` -> `u_estimate.estimate_o[31]` |
 | ith_rda | 82,605 | 67 | 71.1 | 71.1 | `u_hull.sel_q[38]` -> `u_hull.bin_q[64]` |
 | ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
-| ith_pack | 93,716 | 60 | 143.9 | 420.9 | `u_walk.item_o[38]` -> `u_walk.base_q[18]` |
+| ith_pack | 116,043 | 104 | 134.2 | 447.0 | `u_walk.item_o[51]` -> `u_walk.base_q[23]` |
 | ith_hdwt | 155,486 | 306 | 237.0 | 237.0 | `in_i[94]` -> `d_q[82]` |
 | ith_vdwt | 379,956 | 331 | 194.2 | 295.0 | `vop_valid_q[21]` -> `u_read.u_data_fifo.ram_count_q[4]` |
 | ith_jobq | 84,206 | 48 | 392.8 | 392.8 | `g_queue[5].u_queue.abort_tail_q[1]` -> `g_queue[5].u_queue.skipped_q[26]` |
 
-The ith_csr, ith_ingest, ith_mem, ith_mqc, ith_pack and ith_jobq rows were
+The ith_csr, ith_ingest, ith_mem, ith_mqc and ith_jobq rows were
 measured with the archive variant in the RTL, and the ith_jobq row is the
 archive variant's job queue unit alone at its eight queues. The register
 `vop_valid_q` of the ith_vdwt row is now `u_vop.valid_q` of the shared delay
 line, the same logic by an equivalence check, and the ith_vdwt path after
 sizing is `weight_i[1]` -> `bucket_q[95]`. Run with
 `SYNTH_HIERARCHICAL=1`, as inside the whole top, ith_specdwt has 162,251
-cells and +680.3 ps, and ith_pack has 99,100 cells and +85.4 ps.
+cells and +680.3 ps, and ith_pack has 122,420 cells and +150.0 ps before
+and after sizing.
 
 The ith_bpc row is older than the rest. It predates the close stage that
 frees a lane's bank once the walker is done and the lane's flush reading the
@@ -235,7 +236,7 @@ load loop, and two ith_mqc behind it met +163.2 ps on the path into the
 coders' interval stage. ith_bpc as it stands has not been synthesized whole.
 
 Three units pass with less than the 10 % of the period (174 ps) that wires
-will take in layout before sizing: ith_pack (+143.9 ps, the walk's advance),
+will take in layout before sizing: ith_pack (+134.2 ps, the walk's advance),
 ith_ingest (+66.1 ps, the BIL staging read address from `arrived_q`, +440.9
 ps after sizing) and ith_sched (+141.2 ps, in the estimate's own
 accumulation).
