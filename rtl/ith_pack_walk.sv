@@ -162,6 +162,7 @@ module ith_pack_walk
   assign in_roi = param_q.roi_en && (col_q >= param_q.roi_gc0) && (col_q <= param_q.roi_gc1) &&
       (row_q >= param_q.roi_gr0) && (row_q <= param_q.roi_gr1);
   assign selected = !portions_q || (tier_q ? !in_roi : in_roi);
+
   // The writing pass reads a record every cycle from a registered address,
   // which keeps the tier decision and the handshakes off the RAM pins. A scan
   // reads its own group, and an item reads the next group over and over, so
