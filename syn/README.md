@@ -250,23 +250,29 @@ work.
 
 ### ith_payload_top
 
-`SYNTH_HIERARCHICAL=1 scripts/synth.sh ith_payload_top` meets setup with no
-failing endpoint. Yosys took 2 h 46 min (abc 62 minutes of it) with a peak of
-8.6 GB, and sizing took about an hour at 8.5 GB.
+The last run of `SYNTH_HIERARCHICAL=1 scripts/synth.sh ith_payload_top` was
+made on the RTL before the length and record stores of ith_pack_walk got
+registered read ports, and before the staging part of the ith_mem quota, the
+rate cap of ith_bpc, the table checks of ith_rda_walk and the strip order of
+ith_vdwt_share. It failed setup, and every failing endpoint was in pack's
+walk. Yosys took 1 h 34 min (abc 52 minutes of it) with a peak of 8.8 GB, and
+sizing about 20 minutes.
 
 | figure | value |
 | --- | --- |
-| cells | 2,384,164, of which 1,629 RAM macros |
-| area | 1.159 mm2 |
-| worst setup slack | +33.5 ps, ith_bpc lane 0 `careful_cw_q[1]` -> its coder's `u_interval/s1_ctx_valid_q` |
-| failing setup endpoints | 0 |
-| after sizing (`sized.tcl`, 1,426 instances resized) | +41.5 ps, ith_rda hull `sel_q[4]` -> `bin_q[50]`, 0 failing endpoints |
+| cells | 2,450,773, of which 1,677 RAM macros |
+| area | 1.183 mm2 |
+| worst setup slack | -1,392.3 ps, 1,125 failing endpoints, 1,120 of them in `u_pack/u_stream/u_walk` and 5 in `u_pack/u_stream/u_table` |
+| after sizing (`sized.tcl`, 1,964 instances resized) | -846.6 ps, `u_walk` `item_o[41]` -> `u_lengths` macro `raddr_in[5]`, 160 failing endpoints, all in `u_walk` (`u_lengths` and `u_records`) |
 
-The worst path leaves a lane, crosses into its ith_mqc and ends in the
-interval stage, as the two-lane run of ith_bpc showed. Its margin is well
-under the 174 ps that wires will take, so this is the first path to watch in
-a layout of the top. Hold is reported (`hold_paths.rpt`) but not judged,
-because before clock tree synthesis it means little.
+The worst path ran from the walk's item register through the read address
+logic of the length store, which depended on the downstream ready, to one
+gate driving the address pins of 64 macros. The stores now read from
+registered addresses, and the length store is split into four banks, so one
+address flop drives 16 macros. ith_pack alone then meets setup (Unit synthesis above),
+but the whole top has not been synthesized again on the final RTL.
+Hold is reported (`hold_paths.rpt`) but not judged, because before clock tree
+synthesis it means little.
 
 ### ith_archive_top
 
