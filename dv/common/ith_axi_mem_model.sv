@@ -189,13 +189,13 @@ module ith_axi_mem_model #(
   function automatic logic [DataW-1:0] stale_word(word_t index);
     logic [DataW-1:0] word;
     longint unsigned value;
+    word = '0;
     for (int part = 0; part < (DataW + 63) / 64; part++) begin
       value = (index * 64'd8 + longint'(part)) ^ stale_salt;
       value = (value ^ (value >> 30)) * 64'hBF58_476D_1CE4_E5B9;
       value = (value ^ (value >> 27)) * 64'h94D0_49BB_1331_11EB;
       value ^= value >> 31;
-      for (int bit_index = 0; bit_index < 64 && part * 64 + bit_index < DataW; bit_index++)
-      word[part*64+bit_index] = value[bit_index];
+      word |= DataW'(value) << (part * 64);
     end
     return word;
   endfunction
