@@ -186,18 +186,26 @@ module ith_axi_mem_model #(
     mem[word_index(addr)] = data;
   endfunction
 
+  // A class method, because Verilator inlines module functions into every
+  // caller, and peek has thousands of callers in the top bench.
+  class stale_words;
+    static function logic [DataW-1:0] word(longint unsigned index, longint unsigned salt);
+      logic [DataW-1:0] result;
+      longint unsigned value;
+      result = '0;
+      for (int part = 0; part < (DataW + 63) / 64; part++) begin
+        value = (index * 64'd8 + longint'(part)) ^ salt;
+        value = (value ^ (value >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+        value = (value ^ (value >> 27)) * 64'h94D0_49BB_1331_11EB;
+        value ^= value >> 31;
+        result |= DataW'(value) << (part * 64);
+      end
+      return result;
+    endfunction
+  endclass
+
   function automatic logic [DataW-1:0] stale_word(word_t index);
-    logic [DataW-1:0] word;
-    longint unsigned value;
-    word = '0;
-    for (int part = 0; part < (DataW + 63) / 64; part++) begin
-      value = (index * 64'd8 + longint'(part)) ^ stale_salt;
-      value = (value ^ (value >> 30)) * 64'hBF58_476D_1CE4_E5B9;
-      value = (value ^ (value >> 27)) * 64'h94D0_49BB_1331_11EB;
-      value ^= value >> 31;
-      word |= DataW'(value) << (part * 64);
-    end
-    return word;
+    return stale_words::word(longint'(index), stale_salt);
   endfunction
 
   function automatic logic [DataW-1:0] peek(addr_t addr);
