@@ -239,6 +239,21 @@ one AXI_RESPONSE entry (SLVERR, with DATA1[4] for a write), the context must be
 halted, and SEGMENTS, PACKETS, ERRORS and LAST_BYTES must agree. A run whose
 memory did not give the planned error responses fails.
 
+A write that the memory model answers with an error writes nothing. With
+`set_stale` on, memory that was never written reads as data of its own, fixed
+per address, as a real memory would hold from earlier use. The runs
+`axi_error_rd_write_decerr`, `axi_error_rd_write_slverr_unwritten` and the
+reduced top's `reduced_axi_error_rd_write` use it: the first RD-table write
+(ID 5) is answered DECERR or SLVERR at 2 to 115 clocks of latency, so rda reads
+back a table it never wrote. After the flagged packet the context is reset and
+a second segment must equal the model's packet.
+
+The fill runs `fill_mixture_*` code one segment of a three-endmember mixture
+with smooth sine spectra (`mixture_cube` in `unit/top/gen.py`), with noise, a
+stuck column and three saturated pixels, at the BIN_CAP of the specification's
+table for their budget. Every segment whose code at the largest cap is above
+its budget must fill at least 97% of it.
+
 The fill runs (`fill_w16_nb32_0p5bpppb`, `_1bpppb` and `_2bpppb`) code one
 segment of W 16, NB 32, Ls 3, Lxy 3, 9/7 from a mixture of three smooth spectra
 with noise of 64, at the table's cap for each budget, and

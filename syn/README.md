@@ -270,7 +270,7 @@ logic of the length store, which depended on the downstream ready, to one
 gate driving the address pins of 64 macros. The stores now read from
 registered addresses, and the length store is split into four banks, so one
 address flop drives 16 macros. ith_pack alone then meets setup (Unit synthesis above),
-but the whole top has not been synthesized again on the final RTL.
+but the whole top has not been synthesized on this RTL. A run was stopped by the kernel for memory in abc after 1 h 52 min at 9.1 GB, with the builds of a CI run beside it.
 Hold is reported (`hold_paths.rpt`) but not judged, because before clock tree
 synthesis it means little.
 
