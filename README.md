@@ -144,7 +144,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 
 | figure | value | target | measured by |
 | --- | --- | --- | --- |
-| packets equal to the model, one stream | 73 of 76 runs pass; the 3 known failures are two target 4 misses (packets equal) and one BIL port sent at twice its rate | all | `make test`, the single-stream runs of bench `top` |
+| packets equal to the model, one stream | every single-stream run of bench `top` passes apart from the runs of Known issues | all | `make test`, the single-stream runs of bench `top` |
 | lossless round trip of the RTL's packets decoded by the model | every sample exact in every passing lossless test, NB 1 to 242, Ls 0 to 5, Lxy 0 to 3, H 0 to 8 and 63 | bit exact (use case 2) | `make test`, bench `top` (`check_packets.py`) |
 | 9/7 segment size, W 32, NB 8 | 4,095 of 4,096 bytes (99.98%) at 2.0 bpppb, 2,047 of 2,048 (99.95%) at 1.0 bpppb | 97% to 100% (target 3) | `top 1 +test=lossy_97_2bpppb`, `top 1 +test=lossy_97_1bpppb` |
 | segment size against budget, model | 99.34% to 99.98% over 10 cases | 97% to 100% (target 3) | `make test-model` (`test_rate_fill`) |
@@ -195,7 +195,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | ith_payload_top synthesized whole, on the RTL before the registered read ports of pack's length and record stores and the other changes of this version (`syn/README.md`) | 2,450,773 cells with 1,677 RAM macros; worst setup slack -1,392.3 ps, -846.6 ps after sizing, 160 failing endpoints, every one in pack's walk; pack alone on this version +134.2 ps, +447.0 ps after sizing | 0 at 1,739 ps | `make synth-top` (its `ith_payload_top` half), `make synth-ith_pack` |
 | layout on the current port budgets and settings | every net routed and no router DRC violation in all seven runs that finished; WC setup +91.8, +428.8, +463.5, +411.3, +200.5, +151.9 and +29.0 ps, BC hold +11.9, +19.0, +31.1, +18.0, +3.3, +4.2 and +2.3 ps for ith_mqc at 12 codewords, ith_specdwt_level, ith_treeprep_issue, ith_mem_window_ctx2, ith_mem_rd_ctx2, ith_mem_wr_ctx2 and ith_csr; ith_sched_ctx1 +56.4 and +24.0 ps with a 60 ps hold margin | setup and hold met at both corners | `make pnr PNR_RUNS=<run>` (`syn/README.md`, Results) |
 | gate-level check | reduced top of 1,242,933 cells synthesized in 25 minutes, both packet cases equal to the model's, reset X checks of ith_csr, ith_ingest and ith_mem pass; 57 minutes in all | pass | `make gate` |
-| CI time | 1,453 s wall, 9,384 s CPU (test step 1,453 s with 609 runs passed, 10 failed as listed and matched, and the model's tests; formal 11 proofs in 222 s; 33 mutant rows in 651 s) | half an hour | local `.ci/run` on a clean clone, before the commit of this row |
+| CI time | not measured on this version, whose two local runs of `.ci/run` were stopped while the top models compiled beside the whole-top synthesis; the version before took 1,453 s wall | half an hour | local `.ci/run` on a clean clone |
 
 We read target 4 as "at most 2% worse than the float64 model". The fixed-point
 path lands below the float64 MAD in most seeds, which a two-sided reading would
