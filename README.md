@@ -148,7 +148,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | lossless round trip of the RTL's packets decoded by the model | every sample exact in every passing lossless test, NB 1 to 242, Ls 0 to 5, Lxy 0 to 3, H 0 to 8 and 63 | bit exact (use case 2) | `make test`, bench `top` (`check_packets.py`) |
 | 9/7 segment size, W 32, NB 8 | 4,095 of 4,096 bytes (99.98%) at 2.0 bpppb, 2,047 of 2,048 (99.95%) at 1.0 bpppb | 97% to 100% (target 3) | `top 1 +test=lossy_97_2bpppb`, `top 1 +test=lossy_97_1bpppb` |
 | segment size against budget, model | 99.34% to 99.98% over 10 cases | 97% to 100% (target 3) | `make test-model` (`test_rate_fill`) |
-| segment size against budget where the allocation cut a group, RTL | W 16, NB 32, Ls 3, Lxy 3 at the table's caps: 2,043 of 2,048 (99.8%) at 0.5 and 4,084 of 4,096 (99.7%) at 1.0 bpppb; W 16, NB 11 at 0.5 bpppb 704 of 704. At 2.0 bpppb no group is cut (Known issues) | 97% to 100% (target 3) | `top 1 +test=fill_w16_nb32_0p5bpppb`, `fill_w16_nb32_1bpppb`, `fill_w16_nb11_0p5bpppb`; the model over six shapes and four cubes in `make test-model` (`test_fill`) |
+| segment size against budget at the table's caps, RTL | the three-endmember mixture with a stuck column and saturated pixels: W 16, NB 32, Ls 3, Lxy 3 8,179 of 8,192 bytes (99.8%) at 2.0 and 4,096 of 4,096 at 1.0 bpppb; W 8, NB 16 at 0.5 bpppb 510 of 512 (99.6%); W 8, NB 24 at 1.0 bpppb 1,529 of 1,536 (99.5%) | 97% to 100% (target 3) | `top 1 +test=fill_mixture_w16_nb32_2bpppb`, `fill_mixture_w16_nb32_1bpppb`, `fill_mixture_w8_nb16_0p5bpppb`, `fill_mixture_w8_nb24_1bpppb` (local runs of these four on the final RTL), with `fill_w16_nb32_*` and `fill_w16_nb11_0p5bpppb` in `make test`; the model over six shapes and four cubes in `make test-model` (`test_fill`) |
 | RRMSE ratio to the float64 model at 1.0 bpppb | 1.0046 (W 32, NB 8), 0.9977 and 1.0032 (W 64, NB 8, seeds 8 and 7), 0.9869 and 0.9995 (W 64, NB 32, seeds 8 and 7) | within 2% (target 4) | `top 1 +test=lossy_97_1bpppb`, `accuracy_w64_seed8`, `accuracy_w64_seed7`, `accuracy_seed8`, `accuracy_seed7` |
 | MAD ratio to the float64 model, the same runs | 1.0047, 0.9479, 1.150, 0.870 and 1.671 | within 2% (target 4) | as above |
 | prefixes of the RTL's packets | every class prefix of the lossless runs and of four lossy runs at the bin cap (W 16 NB 8, W 24 NB 13, H 37 at a small cap, and ROI tiers) decodes the coarser classes exactly; quality layers at 684, 1,115, 2,107 and 4,091 bytes give sample MSE 3,367,228, 550,160, 56,948 and 4,817; the ROI tier decodes whole from the first 1,001 of 2,044 bytes | use case 5 | `top 1 +test=resolution_prefix`, `w16_ls2_lxy2_prefix`, `lossy_prefix_*` (4 runs), `quality_layers`, `roi_tier`, `roi_tier_quality`; the model over 74 cases in `make test-model` (`test_prefix`, `test_bin_cap`) |
@@ -162,7 +162,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | four streams, two of them BIL, 9/7 at 2.0 bpppb | 1.000 samples a clock taken, no beat dropped, every packet equal, 0.605 end to end; staging adds 2.0 B written and 2.0 B read per BIL sample | target 1; 4 B a sample (NB a multiple of 8) | `top 1 +test=streams_97_2bpppb_bil` |
 | one BIL stream against BIP | 8 of 8 packets equal to the model's BIP packets at one sample a clock | all | `top 1 +test=bil_53_nb8`, `bil_97_nb8`, `bil_53_nb13`, `bil_97_nb13`, `bil_53_w24_nb13`, `bil_dropout_mid_row`, `bil_short_lines`, `bil_w24_short_dropout` |
 | BIL rate at the specification's figure, memory at a fixed 115 clocks | W 16, NB 4 and W 128, NB 8 at one sample a clock and W 24, NB 8 at W / (W + 8) with no beat dropped and packets equal; staging alone drains W 16 NB 4 at 1.651, W 24 NB 8 at 1.256 and W 32 NB 8 at 1.668 samples a clock; beside the other units at their full quota, a staging write and an 8-beat read every 16 clocks are taken as they come, with 8 of the staging's own 12 bursts in flight each way | one sample a clock for W a multiple of 16 | `top 1 +test=bil_rate_w16_nb4`, `bil_rate_w24_nb8`, `bil_rate_w128_nb8`, `ingest 1 +test=bil_rate`, `mem 1 +test=stage_rate` |
-| error responses and refused bursts | the packet of the segment whose burst was answered SLVERR carries the error flag for IDs 0 to 5 and 8, one AXI_RESPONSE entry, the context halts; a RESUME written during the halt's drain returns the context to running 55 cycles after the drain's packet | every packet of a damaged segment flagged | `top 1 +test=axi_error_*` (10 runs), `resume_in_halt_drain` |
+| error responses and refused bursts | the packet of the segment whose burst was answered SLVERR carries the error flag for IDs 0 to 5 and 8, one AXI_RESPONSE entry, the context halts; with unwritten memory reading as stale data, an RD-table write answered DECERR or SLVERR gives the flagged packet and, after a RESET, the next segment equal to the model's; a RESUME written during the halt's drain returns the context to running 55 cycles after the drain's packet | every packet of a damaged segment flagged | `top 1 +test=axi_error_*` (12 runs), `resume_in_halt_drain` |
 | caps for a lossy budget, model | every segment at 98% of its budget or more at the table's caps, 0x008 at 0.5, 0x010 at 1.0, 0x020 at 2.0 and 0x040 at 4.0 bpppb (rate cap equal to the budget); fill 98.63% to 100%, 99.17% to 100%, 99.35% to 100% and 99.37% to 100% over 36 segments of the generator and the sine mixture; 98.3% or more over 896 segments of widths 16 to 64 | target 3 with margin | `make test-model` (`test_rate_cap`, `test_fill`); `python3 -m ith_model caps` and a local run of the model over the wider set |
 | fair share of lane cycles at the top, strict share, weights 4:2:1:1 | worst 1.1%, 1.5%, 2.0% and 2.4% | 5% (target 2) | `top 1 +test=streams_fair_share` |
 | fair share of lane cycles, modelled lanes, the same weights | worst 3.5% and 3.7% (seeds 1 and 2); lending gives one context 0.999 of the lanes | 5% (target 2) | `sched 1`, `sched 2` |
