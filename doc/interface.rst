@@ -199,13 +199,13 @@ ID  client                                    dir
     (R), completion records (W)
 === ========================================= ====
 
-Every context has a quota of 24 outstanding bursts per direction. Half of it,
-12 bursts, can be taken only by the context's BIL staging (ID 8), and the
-other units of the context share the other 12. A BIP context thus has 12
-bursts per direction in use at most. The staging writes come one burst every
-16 samples and wait for their B responses before the line is read, so without
-their own part they fall behind while the context's other units keep the
-quota full (see BIL rate).
+Every context has a quota of 24 outstanding bursts per direction. In a BIL
+context half of it, 12 bursts, can be taken only by the context's staging (ID
+8), and the other units of the context share the other 12. The staging writes
+come one burst every 16 samples and wait for their B responses before the line
+is read, so without their own part they fall behind while the context's other
+units keep the quota full (see BIL rate). A BIP context has no staging, and its
+units share all 24.
 
 A read or write response of SLVERR or DECERR puts the context of the burst in
 error (below). The block never issues an access outside a context's work
@@ -483,7 +483,7 @@ every slot starts on a 4 KiB boundary.
 ============== ===================================================== ===========
 store          slot size (bytes)                                     order
 ============== ===================================================== ===========
-segment buffer ``64 * NBB * W8 * 256``                               1
+segment buffer ``64 * NBB * W8 * 32 PB``                             1
 coefficient    ``G * 256 * NB``                                      2
 coded          ``G * (256 * NB + 64 R + LT)``,                       3
                ``LT = ceil(4 (K + 1) / 256) * 256``
@@ -497,11 +497,18 @@ Store ``s`` slot ``j`` begins at ``sum of both slots of stores before s`` plus
 total. A BIP context has no staging store, so its layout and WORK_NEEDED are
 those of the first four stores whatever the order of other contexts.
 
-Segment buffer. Holds the level-1 horizontal output of a segment. Line ``y``,
-band block ``bb``, column block ``cb`` is one 256-byte unit at
-``((y * NBB + bb) * W8 + cb) * 256``; inside it the word for column ``c`` (0 to
-7) and band ``j`` (0 to 7) is at ``(c * 8 + j) * 4``. Columns are in Mallat order
-after H1 (low half first). Bands past NB in the last block are written as zero.
+Segment buffer. Holds the level-1 horizontal output of a segment, one strip
+after another, so that vdwt reads each strip as one run of memory. A row of
+group column ``g`` (image columns ``8 g`` to ``8 g + 7``) in band block ``bb``
+takes ``32 PB`` bytes, where ``PB`` is the number of bands a row keeps: NB
+rounded up to a power of two when NB is below 8 (1, 2 or 4), else 8. Line
+``y`` of that strip is at ``((bb * W8 + g) * 64 + y) * 32 PB``, so a strip is
+``2048 PB`` bytes in one piece. Inside a row the word for position ``c`` (0 to
+7) and band ``j`` (0 to ``PB - 1``) is at ``(c * PB + j) * 4``. Positions 0 to
+3 hold the H1 low outputs ``4 g`` to ``4 g + 3`` and positions 4 to 7 the high
+outputs of the same indices. At Lxy 0 they are the eight columns in order.
+Bands past NB in a row are written as zero. For example, at W 16 and NB 2 a
+row is 64 bytes, and a strip of 64 rows is 16 bursts of 8 beats.
 
 Coefficient store. Group ``g`` occupies ``256 * NB`` bytes at ``g * 256 * NB``,
 in group address order (``algorithm.rst``): spectral index ``k`` is one 256-byte
