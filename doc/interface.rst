@@ -1019,10 +1019,17 @@ Vertical transform
 ~~~~~~~~~~~~~~~~~~
 
 vdwt holds one band block job per context and works on one strip at a time. A
-strip is one group column of the job (eight columns of the segment buffer) over
-all of its coded rows. The V1 column state lives inside its strip, and V2 and
-V3 finish earlier strips in their own group buffer slots, so vdwt changes
+strip is one group column of the job over all of its coded rows, which is one
+run of the segment buffer. The V1 column state lives inside its strip, and V2
+and V3 finish earlier strips in their own group buffer slots, so vdwt changes
 context only between strips and never in the middle of one.
+
+vdwt reads the true rows of a strip in bursts of 8 beats from the start of its
+run, so a burst holds ``8 / PB`` rows and the last one can be shorter. Each
+coded row past the true line count is read from the row it mirrors, as a burst
+of its own. At W 16 and NB 2, for example, a strip of 64 true rows is 16 bursts
+of 4 rows, and a strip of 13 true rows is 3 bursts of 4 rows, one of 2 beats
+for row 12 and 3 bursts of 2 beats for rows 13 to 15.
 
 Each context has four group buffer slots of one group column each, and group
 column ``g`` uses slot ``g mod 4``. A group row leaves for the coefficient

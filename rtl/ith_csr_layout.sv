@@ -199,9 +199,12 @@ module ith_csr_layout
           if (bit_q == '0) step_q <= StRound;
         end
 
+        // a segment buffer row keeps PB bands: 64 rows of 32 PB bytes a strip
         StRound: begin
           layout_q.segbuf_base <= '0;
-          layout_q.segbuf_slot <= acc_q[PrSegbuf] << 14;
+          layout_q.segbuf_slot <= round_page(
+              acc_q[PrSegbuf] << (4'd11 + 4'(row_bands_lg(geom_q.nb_m1)))
+          );
           layout_q.coef_slot <= round_page(acc_q[PrCoef] << 11);
           layout_q.coded_slot <= round_page(acc_q[PrCoded] << 3);
           layout_q.rdtab_slot <= round_page(acc_q[PrRdtab] << 3);

@@ -49,25 +49,12 @@ package ith_dwt_pkg;
     logic [WordW-1:0] coef0;
   } strip_beat_t;
 
-  // A finished segment buffer unit of ith_hdwt, or the end of a segment
-  typedef struct packed {
-    logic                marker;
-    logic [CtxW-1:0]     ctx;
-    logic [SlotW-1:0]    slot;
-    logic [LineW-1:0]    line;
-    logic [BandBlkW-1:0] bb;
-    logic [ColBlkW-1:0]  cb;
-    logic [5:0]          entry;      // buffer entry of the context and front
-    logic                low_half;   // columns 0 to 3 only
-    logic                high_half;  // columns 4 to 7 only
-  } hdwt_unit_t;
-
-  // A segment buffer read burst of ith_vdwt: which strip row and columns it holds
+  // A segment buffer read burst of ith_vdwt: the strip and the coded row of its
+  // first beat
   typedef struct packed {
     logic [CtxW-1:0]  job;
     logic [7:0]       gc;
     logic [LineW-1:0] row;
-    logic [2:0]       col;
     logic [2:0]       beats_m1;
   } vdwt_tag_t;
 

@@ -1,9 +1,9 @@
 // Horizontal wavelet transform. The line engine runs level-1 lifting on every
 // band of the pixel stream from specdwt, two coefficients per clock in two lanes
-// (even and odd bands), and puts the Mallat-ordered output columns into a
-// write-combining buffer, from which ith_hdwt_drain writes each 8-column by
-// 8-band unit of the segment buffer as one burst. A beat is issued only when
-// the buffer entry of every unit it opens has been drained. The strip engine
+// (even and odd bands), and collects each segment buffer row (low and high
+// outputs 4g to 4g + 3 of a band block) in a write-combining buffer, from which
+// ith_hdwt_drain writes the row as one burst. A beat is issued only when the
+// buffer entry of the row it opens has been drained. The strip engine
 // (ith_hdwt_strip) runs H2 and H3 for ith_vdwt on its own channels.
 
 module ith_hdwt
@@ -75,17 +75,11 @@ module ith_hdwt
     logic                first;
     logic                second;
     logic                raw;
-    logic [ColW-1:0]     half_w;
     logic [ColW-1:0]     col_low;
-    logic [ColW-1:0]     col_high;
     logic                main_out;
     logic                tail_out;
-    logic                low_first;
-    logic                high_first;
-    logic                low_done;
-    logic                high_done;
-    logic                low_half;
-    logic                high_half;
+    logic                unit_first;
+    logic                unit_done;
     logic [WordW-1:0]    x1;
     logic [WordW-1:0]    x0;
   } dec_t;
@@ -100,17 +94,11 @@ module ith_hdwt
     logic [2:1]          band_pair;
     logic                two;
     logic                raw;
-    logic                half_w_4;
     logic [ColW-1:0]     col_low;
-    logic [ColW-1:0]     col_high;
     logic                main_out;
     logic                tail_out;
-    logic                low_done;
-    logic                high_done;
-    logic                low_half;
-    logic                high_half;
-    logic [EntryW-1:0]   low_entry;
-    logic [EntryW-1:0]   high_entry;
+    logic                unit_done;
+    logic [EntryW-1:0]   entry;
   } tag_t;
 
   logic alive_q;
@@ -136,7 +124,6 @@ module ith_hdwt
   assign blk_last = (in_i.band[2:0] == 3'd6) || in_i.pix_last;
 
   always_comb begin
-    logic [ColW-1:0] col_high_in;
     dec = '0;
     dec.marker = in_i.seg_end;
     dec.ctx = in_i.ctx[CtxIdxW-1:0];
@@ -147,7 +134,6 @@ module ith_hdwt
     dec.two = in_i.two;
     dec.filter = in_i.filter;
     dec.raw = raw_in;
-    dec.half_w = {w8, 2'b00};
     dec.x0 = in_i.coef0;
     dec.x1 = in_i.coef1;
 
@@ -157,7 +143,7 @@ module ith_hdwt
     else if (col[0]) dec.op = LIFT_ODD;
     else dec.op = LIFT_EVEN;
 
-    j = (dec.op == LIFT_LAST) ? dec.half_w : (col >> 1);
+    j = (dec.op == LIFT_LAST) ? ColW'({w8, 2'b00}) : (col >> 1);
     dec.first = (dec.op == LIFT_EVEN || dec.op == LIFT_LAST) && (j == ColW'(1));
     dec.second = (dec.op == LIFT_EVEN || dec.op == LIFT_LAST) && (j == ColW'(2));
 
@@ -169,49 +155,37 @@ module ith_hdwt
     endcase
     dec.tail_out = (dec.op == LIFT_LAST) && f97;
     dec.col_low = dec.raw ? col : (j - (f97 ? ColW'(2) : ColW'(1)));
-    col_high_in = dec.half_w + dec.col_low;
-    dec.col_high = col_high_in;
 
-    // first write and completion of the units this beat touches
-    dec.low_first = dec.main_out && band0 && (dec.col_low[2:0] == 3'd0);
-    dec.high_first = !dec.raw && dec.main_out && band0 &&
-        (dec.col_low == '0 || col_high_in[2:0] == 3'd0);
-    dec.low_done = dec.main_out && blk_last &&
+    // first write and completion of the row this beat touches
+    dec.unit_first = dec.main_out && band0 &&
+        (dec.raw ? (dec.col_low[2:0] == 3'd0) : (dec.col_low[1:0] == 2'd0));
+    dec.unit_done = dec.main_out && blk_last &&
         (dec.raw ? (dec.col_low[2:0] == 3'd7) :
-                   (dec.op == LIFT_LAST || dec.col_low[2:0] == 3'd7));
-    dec.high_done = !dec.raw && dec.main_out && blk_last &&
-        (dec.op == LIFT_LAST || col_high_in[2:0] == 3'd7);
-    dec.low_half = !dec.raw && (dec.op == LIFT_LAST) && (dec.half_w[2:0] == 3'd4);
-    dec.high_half = !dec.raw && (dec.half_w[2:0] == 3'd4) &&
-        (col_high_in[ColW-1:3] == dec.half_w[ColW-1:3]);
+                   (dec.op == LIFT_LAST || dec.col_low[1:0] == 2'd3));
   end
 
   // decode register and issue
   //
-  // Each context and front has a ring of LineRing buffer entries, entry
-  // {slot, context}. A unit takes the next entry at its first write and keeps
-  // it (per band block) until it has been drained. Entries leave a ring in the
-  // order they were taken, so a count of entries in use per ring is all the
+  // Each context has a ring of LineRing buffer entries, entry {index,
+  // context}. A row takes the next entry at its first write and keeps it (per
+  // band block) until it has been drained. Entries leave a ring in the order
+  // they were taken, so a count of entries in use per ring is all the
   // bookkeeping needed.
   dec_t d_q;
   logic d_valid_q, issue, entry_free, credit_ok_q;
-  logic [UnitCntW-1:0] low_count, high_count;
-  logic [RingW-1:0] next_low_q[NumCtx], next_high_q[NumCtx];
-  logic [EntryW-1:0] cur_low_q[NumCtx][MaxBands/8], cur_high_q[NumCtx][MaxBands/8];
-  logic [EntryW-1:0] low_entry, high_entry;
-  logic [UsedW-1:0] used_low_q[NumCtx], used_high_q[NumCtx];
-  logic [NumCtx-1:0] full_low_q, full_high_q;
-  logic take_low, take_high;
+  logic [UnitCntW-1:0] unit_count;
+  logic [RingW-1:0] next_q[NumCtx];
+  logic [EntryW-1:0] cur_q[NumCtx][MaxBands/8];
+  logic [EntryW-1:0] entry;
+  logic [UsedW-1:0] used_q[NumCtx];
+  logic [NumCtx-1:0] full_q;
+  logic take;
 
-  assign low_entry = d_q.low_first ? {next_low_q[d_q.ctx], d_q.ctx} : cur_low_q[d_q.ctx][d_q.bb];
-  assign high_entry = d_q.high_first ? {next_high_q[d_q.ctx], d_q.ctx} :
-      cur_high_q[d_q.ctx][d_q.bb];
-  assign entry_free = !(d_q.low_first && full_low_q[d_q.ctx]) &&
-      !(d_q.high_first && full_high_q[d_q.ctx]);
+  assign entry = d_q.unit_first ? {next_q[d_q.ctx], d_q.ctx} : cur_q[d_q.ctx][d_q.bb];
+  assign entry_free = !(d_q.unit_first && full_q[d_q.ctx]);
   assign issue = d_valid_q && credit_ok_q && (d_q.marker || entry_free);
   assign in_ready_o = alive_q && (!d_valid_q || issue);
-  assign take_low = issue && !d_q.marker && d_q.low_first;
-  assign take_high = issue && !d_q.marker && d_q.high_first;
+  assign take = issue && !d_q.marker && d_q.unit_first;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -229,57 +203,41 @@ module ith_hdwt
     if (!rst_ni) begin
       credit_ok_q <= 1'b0;
     end else begin
-      credit_ok_q <= (low_count < UnitCntW'(CreditLimit)) && (high_count < UnitCntW'(CreditLimit));
+      credit_ok_q <= (unit_count < UnitCntW'(CreditLimit));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int c = 0; c < int'(NumCtx); c++) begin
-        next_low_q[c]  <= '0;
-        next_high_q[c] <= '0;
-        for (int b = 0; b < int'(MaxBands / 8); b++) begin
-          cur_low_q[c][b]  <= '0;
-          cur_high_q[c][b] <= '0;
-        end
+        next_q[c] <= '0;
+        for (int b = 0; b < int'(MaxBands / 8); b++) cur_q[c][b] <= '0;
       end
     end else begin
       for (int c = 0; c < int'(NumCtx); c++) begin
-        if (take_low && d_q.ctx == CtxIdxW'(c)) begin
-          next_low_q[c] <= (next_low_q[c] == RingW'(LineRing - 1)) ? '0 : next_low_q[c] + 1'b1;
-        end
-        if (take_high && d_q.ctx == CtxIdxW'(c)) begin
-          next_high_q[c] <= (next_high_q[c] == RingW'(LineRing - 1)) ? '0 : next_high_q[c] + 1'b1;
+        if (take && d_q.ctx == CtxIdxW'(c)) begin
+          next_q[c] <= (next_q[c] == RingW'(LineRing - 1)) ? '0 : next_q[c] + 1'b1;
         end
       end
-      if (take_low) cur_low_q[d_q.ctx][d_q.bb] <= low_entry;
-      if (take_high) cur_high_q[d_q.ctx][d_q.bb] <= high_entry;
+      if (take) cur_q[d_q.ctx][d_q.bb] <= entry;
     end
   end
 
   // entries in use per ring
-  logic clr_valid, clr_high;
+  logic clr_valid;
   logic [CtxIdxW-1:0] clr_ctx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int c = 0; c < int'(NumCtx); c++) begin
-        used_low_q[c]  <= '0;
-        used_high_q[c] <= '0;
-      end
-      full_low_q  <= '0;
-      full_high_q <= '0;
+      for (int c = 0; c < int'(NumCtx); c++) used_q[c] <= '0;
+      full_q <= '0;
     end else begin
       for (int c = 0; c < int'(NumCtx); c++) begin
-        logic [UsedW-1:0] low_next, high_next;
-        low_next = used_low_q[c] + UsedW'(take_low && d_q.ctx == CtxIdxW'(c)) -
-            UsedW'(clr_valid && !clr_high && clr_ctx == CtxIdxW'(c));
-        high_next = used_high_q[c] + UsedW'(take_high && d_q.ctx == CtxIdxW'(c)) -
-            UsedW'(clr_valid && clr_high && clr_ctx == CtxIdxW'(c));
-        used_low_q[c]  <= low_next;
-        used_high_q[c] <= high_next;
-        full_low_q[c]  <= (low_next == UsedW'(LineRing));
-        full_high_q[c] <= (high_next == UsedW'(LineRing));
+        logic [UsedW-1:0] used_next;
+        used_next = used_q[c] + UsedW'(take && d_q.ctx == CtxIdxW'(c)) -
+            UsedW'(clr_valid && clr_ctx == CtxIdxW'(c));
+        used_q[c] <= used_next;
+        full_q[c] <= (used_next == UsedW'(LineRing));
       end
     end
   end
@@ -329,17 +287,11 @@ module ith_hdwt
     tag_in.band_pair = d_q.band[2:1];
     tag_in.two = d_q.two;
     tag_in.raw = d_q.raw;
-    tag_in.half_w_4 = d_q.half_w[2];
     tag_in.col_low = d_q.col_low;
-    tag_in.col_high = d_q.col_high;
     tag_in.main_out = d_q.main_out;
     tag_in.tail_out = d_q.tail_out;
-    tag_in.low_done = d_q.low_done;
-    tag_in.high_done = d_q.high_done;
-    tag_in.low_half = d_q.low_half;
-    tag_in.high_half = d_q.high_half;
-    tag_in.low_entry = low_entry;
-    tag_in.high_entry = high_entry;
+    tag_in.unit_done = d_q.unit_done;
+    tag_in.entry = entry;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -355,57 +307,48 @@ module ith_hdwt
     for (int i = 1; i < int'(Latency); i++) tag_q[i] <= tag_q[i-1];
   end
 
-  // buffer writes: bank {high, band, column parity}, registered per bank so
-  // that every macro pin is driven by its own flop
+  // Buffer writes. Word (position p, band j) of a row sits in bank {p[2],
+  // j ^ {p[1], 00}, p[0]} at address {entry, p[1]}. The band rotation puts the
+  // eight words of every drained beat in eight different banks, whatever the
+  // bands a row keeps. Each bank is registered on its own, so that every macro
+  // pin is driven by its own flop.
   tag_t t_out;
   logic out_valid;
   logic [31:0] bank_we, bank_we_q;
-  logic [31:0][EntryW+1:0] bank_addr, bank_addr_q;
+  logic [31:0][EntryW:0] bank_addr, bank_addr_q;
   logic [31:0][WordW-1:0] bank_data, bank_data_q;
-  logic [2:1] low_tail_col, high_tail_col;
 
   assign t_out = tag_q[Latency-1];
   assign out_valid = tag_valid_q[Latency-1] && !t_out.marker;
-  // in-unit columns of W/2 - 1 and W - 1 (W/2 is a multiple of 4)
-  assign low_tail_col = {~t_out.half_w_4, 1'b1};
-  assign high_tail_col = 2'b11;
 
   always_comb begin
     for (int b = 0; b < 32; b++) begin
-      logic high, par, lane_on;
-      logic [2:0] band;
-      logic [2:1] c;
-      logic [EntryW-1:0] entry;
-      high = b[4];
-      band = 3'(b >> 1);
-      par = b[0];
-      lane_on = out_valid && (band[2:1] == t_out.band_pair) && (!band[0] || t_out.two);
+      logic [2:0] p, band;
+      logic lane_on;
+      p = 3'b000;
+      band = 3'(b >> 1) ^ {t_out.col_low[1], 2'b00};
       bank_we[b] = 1'b0;
       bank_data[b] = '0;
-      c = '0;
-      entry = high ? t_out.high_entry : t_out.low_entry;
-      if (!high) begin
-        if (t_out.main_out && t_out.col_low[0] == par) begin
-          bank_we[b] = lane_on;
+      if (t_out.raw) begin
+        p = t_out.col_low[2:0];
+        if (t_out.main_out && p[2] == b[4] && p[0] == b[0]) begin
+          bank_we[b]   = 1'b1;
           bank_data[b] = lane_lo[band[0]];
-          c = t_out.col_low[2:1];
-        end else if (t_out.tail_out && par) begin
-          bank_we[b] = lane_on;
-          bank_data[b] = lane_lo_tail[band[0]];
-          c = low_tail_col;
         end
-      end else if (!t_out.raw) begin
-        if (t_out.main_out && t_out.col_high[0] == par) begin
-          bank_we[b] = lane_on;
-          bank_data[b] = lane_hi[band[0]];
-          c = t_out.col_high[2:1];
-        end else if (t_out.tail_out && par) begin
-          bank_we[b] = lane_on;
-          bank_data[b] = lane_hi_tail[band[0]];
-          c = high_tail_col;
-        end
+      end else if (t_out.main_out && t_out.col_low[0] == b[0]) begin
+        p = {b[4], t_out.col_low[1:0]};
+        bank_we[b] = 1'b1;
+        bank_data[b] = b[4] ? lane_hi[band[0]] : lane_lo[band[0]];
+      end else if (t_out.tail_out && b[0]) begin
+        // the 9/7 tail is output 4g + 3 beside main output 4g + 2
+        p = {b[4], 2'b11};
+        band = 3'(b >> 1) ^ 3'b100;
+        bank_we[b] = 1'b1;
+        bank_data[b] = b[4] ? lane_hi_tail[band[0]] : lane_lo_tail[band[0]];
       end
-      bank_addr[b] = {entry, c};
+      lane_on = out_valid && (band[2:1] == t_out.band_pair) && (!band[0] || t_out.two);
+      bank_we[b] = bank_we[b] && lane_on;
+      bank_addr[b] = {t_out.entry, p[1]};
     end
   end
 
@@ -425,43 +368,30 @@ module ith_hdwt
     end
   end
 
-  // finished units, pushed with their last write
-  logic low_push, high_push, low_push_q, high_push_q;
-  line_unit_t low_unit, high_unit, low_unit_q, high_unit_q;
+  // finished rows, pushed with their last write
+  logic unit_push, unit_push_q;
+  line_unit_t unit, unit_q;
 
-  assign low_push  = tag_valid_q[Latency-1] && (t_out.marker || t_out.low_done);
-  assign high_push = tag_valid_q[Latency-1] && (t_out.marker || t_out.high_done);
+  assign unit_push = tag_valid_q[Latency-1] && (t_out.marker || t_out.unit_done);
 
   always_comb begin
-    low_unit = '0;
-    low_unit.marker = t_out.marker;
-    low_unit.ctx = CtxW'(t_out.ctx);
-    low_unit.slot = t_out.slot;
-    low_unit.line = t_out.line;
-    low_unit.bb = t_out.bb;
-    low_unit.cb = t_out.col_low[ColW-1:3];
-    low_unit.entry = LineEntryW'(t_out.low_entry);
-    low_unit.low_half = t_out.low_half;
-    high_unit = low_unit;
-    high_unit.cb = t_out.col_high[ColW-1:3];
-    high_unit.entry = LineEntryW'(t_out.high_entry);
-    high_unit.low_half = 1'b0;
-    high_unit.high_half = t_out.high_half;
+    unit = '0;
+    unit.marker = t_out.marker;
+    unit.ctx = CtxW'(t_out.ctx);
+    unit.slot = t_out.slot;
+    unit.line = t_out.line;
+    unit.bb = t_out.bb;
+    unit.gc = t_out.raw ? t_out.col_low[ColW-1:3] : ColBlkW'(t_out.col_low[ColW-1:2]);
+    unit.entry = LineEntryW'(t_out.entry);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      low_push_q  <= 1'b0;
-      high_push_q <= 1'b0;
-    end else begin
-      low_push_q  <= low_push;
-      high_push_q <= high_push;
-    end
+    if (!rst_ni) unit_push_q <= 1'b0;
+    else unit_push_q <= unit_push;
   end
 
   always_ff @(posedge clk_i) begin
-    low_unit_q  <= low_unit;
-    high_unit_q <= high_unit;
+    unit_q <= unit;
   end
 
   ith_hdwt_drain #(
@@ -475,14 +405,10 @@ module ith_hdwt
       .bank_we_i          (bank_we_q),
       .bank_addr_i        (bank_addr_q),
       .bank_data_i        (bank_data_q),
-      .low_push_i         (low_push_q),
-      .low_unit_i         (low_unit_q),
-      .high_push_i        (high_push_q),
-      .high_unit_i        (high_unit_q),
-      .low_count_o        (low_count),
-      .high_count_o       (high_count),
+      .unit_push_i        (unit_push_q),
+      .unit_i             (unit_q),
+      .unit_count_o       (unit_count),
       .clr_valid_o        (clr_valid),
-      .clr_high_o         (clr_high),
       .clr_ctx_o          (clr_ctx),
       .seg_flushed_valid_o(seg_flushed_valid_o),
       .seg_flushed_ready_i(seg_flushed_ready_i),
@@ -522,20 +448,12 @@ module ith_hdwt
   `ITH_ASSERT(band_pairs_even, in_valid_i && in_ready_o && !in_i.seg_end |-> !in_i.band[0])
   `ITH_ASSERT(col_in_range, in_valid_i && in_ready_o && !in_i.seg_end |-> {1'b0, in_i.col} < width)
   for (genvar c = 0; c < int'(NumCtx); c++) begin : g_ring_check
-    `ITH_ASSERT(low_ring_in_range, used_low_q[c] <= UsedW'(LineRing))
-    `ITH_ASSERT(high_ring_in_range, used_high_q[c] <= UsedW'(LineRing))
-    `ITH_ASSERT(low_clear_in_use,
-                clr_valid && !clr_high && clr_ctx == CtxIdxW'(c) |-> used_low_q[c] != '0)
-    `ITH_ASSERT(high_clear_in_use,
-                clr_valid && clr_high && clr_ctx == CtxIdxW'(c) |-> used_high_q[c] != '0)
+    `ITH_ASSERT(ring_in_range, used_q[c] <= UsedW'(LineRing))
+    `ITH_ASSERT(clear_in_use, clr_valid && clr_ctx == CtxIdxW'(c) |-> used_q[c] != '0)
   end
   `ITH_ASSERT(
-      low_entry_in_ring,
-      take_low |-> low_entry[CtxIdxW-1:0] == d_q.ctx && int'(low_entry[EntryW-1:CtxIdxW]) < int'(LineRing))
-  `ITH_ASSERT(
-      high_entry_in_ring,
-      take_high |-> high_entry[CtxIdxW-1:0] == d_q.ctx && int'(high_entry[EntryW-1:CtxIdxW]) < int'(LineRing))
-  `ITH_ASSERT(unit_fifo_room,
-              (low_count < UnitCntW'(UnitFifoDepth)) && (high_count < UnitCntW'(UnitFifoDepth)))
+      entry_in_ring,
+      take |-> entry[CtxIdxW-1:0] == d_q.ctx && int'(entry[EntryW-1:CtxIdxW]) < int'(LineRing))
+  `ITH_ASSERT(unit_fifo_room, unit_count < UnitCntW'(UnitFifoDepth))
 
 endmodule

@@ -1,9 +1,10 @@
-// Write-combining buffer of the line engine and its drain. Finished units wait
-// in two queues (low and high front); each becomes one write request and its
-// beats are read from the 32 word banks, bands past NB forced to zero. A
-// segment end travels through both queues, and seg_flushed goes out once every
-// request issued before it has its wr_done. The job being read sits in a
-// register, and every bank has its own read address and enable flops.
+// Write-combining buffer of the line engine and its drain. Finished rows wait
+// in one queue; each becomes one write request of as many beats as the row
+// keeps bands (1, 2, 4 or 8), read from the 32 word banks with bands past NB
+// forced to zero. A segment end travels through the queue, and seg_flushed
+// goes out once every request issued before it has its wr_done. The job being
+// read sits in a register, and every bank has its own read address and enable
+// flops.
 
 module ith_hdwt_drain
   import ith_pkg::*;
@@ -16,32 +17,28 @@ module ith_hdwt_drain
     localparam int unsigned EntryW = $clog2(NumEntries),
     localparam int unsigned UnitCntW = $clog2(FifoDepth + 3)
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  geom_t        [  NumCtx-1:0]             geom_i,
-    input  logic         [        31:0]             bank_we_i,
-    input  logic         [        31:0][EntryW+1:0] bank_addr_i,
-    input  logic         [        31:0][ WordW-1:0] bank_data_i,
-    input  logic                                    low_push_i,
-    input  line_unit_t                              low_unit_i,
-    input  logic                                    high_push_i,
-    input  line_unit_t                              high_unit_i,
-    output logic         [UnitCntW-1:0]             low_count_o,
-    output logic         [UnitCntW-1:0]             high_count_o,
-    output logic                                    clr_valid_o,
-    output logic                                    clr_high_o,
-    output logic         [ CtxIdxW-1:0]             clr_ctx_o,
-    output logic                                    seg_flushed_valid_o,
-    input  logic                                    seg_flushed_ready_i,
-    output seg_flushed_t                            seg_flushed_o,
-    output logic                                    wr_req_valid_o,
-    input  logic                                    wr_req_ready_i,
-    output mem_req_t                                wr_req_o,
-    output logic                                    wr_data_valid_o,
-    input  logic                                    wr_data_ready_i,
-    output mem_wdata_t                              wr_data_o,
-    input  logic                                    wr_done_i,
-    input  logic                                    wr_err_i
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  geom_t        [  NumCtx-1:0]            geom_i,
+    input  logic         [        31:0]            bank_we_i,
+    input  logic         [        31:0][ EntryW:0] bank_addr_i,
+    input  logic         [        31:0][WordW-1:0] bank_data_i,
+    input  logic                                   unit_push_i,
+    input  line_unit_t                             unit_i,
+    output logic         [UnitCntW-1:0]            unit_count_o,
+    output logic                                   clr_valid_o,
+    output logic         [ CtxIdxW-1:0]            clr_ctx_o,
+    output logic                                   seg_flushed_valid_o,
+    input  logic                                   seg_flushed_ready_i,
+    output seg_flushed_t                           seg_flushed_o,
+    output logic                                   wr_req_valid_o,
+    input  logic                                   wr_req_ready_i,
+    output mem_req_t                               wr_req_o,
+    output logic                                   wr_data_valid_o,
+    input  logic                                   wr_data_ready_i,
+    output mem_wdata_t                             wr_data_o,
+    input  logic                                   wr_done_i,
+    input  logic                                   wr_err_i
 );
 
   `include "ith_assert.svh"
@@ -64,9 +61,7 @@ module ith_hdwt_drain
   typedef struct packed {
     logic [CtxIdxW-1:0] ctx;
     logic [EntryW-1:0]  entry;
-    logic               high;
-    logic [2:0]         first_beat;
-    logic [2:0]         last_beat;
+    logic [1:0]         row_lg;  // log2 of the bands the row keeps
     logic [3:0]         bands;
   } job_t;
 
@@ -76,14 +71,14 @@ module ith_hdwt_drain
     logic [BurstCntW-1:0] target;
   } flush_t;
 
-  // word banks {high, band, column parity}
+  // word banks {position bit 2, rotated band, position bit 0}
   logic [31:0] bank_re_q;
-  logic [31:0][EntryW+1:0] bank_raddr_q;
+  logic [31:0][EntryW:0] bank_raddr_q;
   logic [31:0][WordW-1:0] bank_rdata;
 
   for (genvar b = 0; b < 32; b++) begin : g_bank
     ith_ram_1r1w #(
-        .Depth(NumEntries * 4),
+        .Depth(NumEntries * 2),
         .Width(WordW)
     ) u_ram (
         .clk_i  (clk_i),
@@ -96,86 +91,54 @@ module ith_hdwt_drain
     );
   end
 
-  // unit queues
-  logic low_valid, low_pop, high_valid, high_pop;
-  line_unit_t low_head, high_head;
-  logic low_in_ready, high_in_ready;
+  // row queue
+  logic unit_valid, unit_pop, unit_in_ready;
+  line_unit_t unit_head;
 
   ith_fifo_ram #(
       .Width($bits(line_unit_t)),
       .Depth(FifoDepth)
-  ) u_low_fifo (
+  ) u_unit_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (low_push_i),
-      .in_ready_o (low_in_ready),
-      .in_data_i  (low_unit_i),
-      .out_valid_o(low_valid),
-      .out_ready_i(low_pop),
-      .out_data_o (low_head),
-      .count_o    (low_count_o)
+      .in_valid_i (unit_push_i),
+      .in_ready_o (unit_in_ready),
+      .in_data_i  (unit_i),
+      .out_valid_o(unit_valid),
+      .out_ready_i(unit_pop),
+      .out_data_o (unit_head),
+      .count_o    (unit_count_o)
   );
 
-  ith_fifo_ram #(
-      .Width($bits(line_unit_t)),
-      .Depth(FifoDepth)
-  ) u_high_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (high_push_i),
-      .in_ready_o (high_in_ready),
-      .in_data_i  (high_unit_i),
-      .out_valid_o(high_valid),
-      .out_ready_i(high_pop),
-      .out_data_o (high_head),
-      .count_o    (high_count_o)
-  );
-
-  // pick a unit; a segment end leaves both queues together
-  logic low_ok, high_ok, both_marker, take_low, take_high, take_marker, room;
-  logic rr_q;
+  // take a row while the request pipeline has room
+  logic room;
   logic [2:0] pipe_valid_q;
   logic [ReqCntW-1:0] req_count, job_count, jobs_open, queue_count;
   logic job_valid_q;
   logic [ReqCntW:0] pipe_load;
 
-  assign low_ok = low_valid && !low_head.marker;
-  assign high_ok = high_valid && !high_head.marker;
-  assign both_marker = low_valid && high_valid && low_head.marker && high_head.marker;
   // the job being read counts with those queued
   assign jobs_open = job_count + ReqCntW'(job_valid_q);
   assign queue_count = (jobs_open > req_count) ? jobs_open : req_count;
   assign pipe_load = (ReqCntW + 1)'(queue_count) + (ReqCntW + 1)'(pipe_valid_q[0]) +
       (ReqCntW + 1)'(pipe_valid_q[1]) + (ReqCntW + 1)'(pipe_valid_q[2]);
   assign room = pipe_load < (ReqCntW + 1)'(ReqDepth);
-  assign take_low = room && low_ok && (!high_ok || !rr_q);
-  assign take_high = room && high_ok && (!low_ok || rr_q);
-  assign take_marker = room && !low_ok && !high_ok && both_marker;
-  assign low_pop = take_low || take_marker;
-  assign high_pop = take_high || take_marker;
+  assign unit_pop = room && unit_valid;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) rr_q <= 1'b0;
-    else if (take_low || take_high) rr_q <= take_low;
-  end
-
-  // offset ((line * NBB + bb) * W8 + cb) * 256, in three stages
+  // offset ((bb * W8 + gc) * 64 + line) * 32 PB, in three stages
   line_unit_t p_unit_q[3];
-  logic p_high_q[3];
-  logic [11:0] row_q;
-  logic [20:0] unit_q;
+  logic [13:0] strip_q;
+  logic [OffsetW-1:0] offset_q;
+  logic [1:0] row_lg_q[2];
   logic [3:0] bands_q[2];
   logic [7:0] nb_m1, w8_m1;
-  logic [5:0] nbb;
   logic [8:0] nb;
   logic [9:0] bands_left;
-  logic [8:0] w8, w8_q;
+  logic [8:0] w8;
 
   assign nb_m1 = geom_i[p_unit_q[0].ctx[CtxIdxW-1:0]].nb_m1;
   assign w8_m1 = geom_i[p_unit_q[0].ctx[CtxIdxW-1:0]].w8_m1;
-  assign nbb = {1'b0, nb_m1[7:3]} + 6'd1;
   assign nb = {1'b0, nb_m1} + 9'd1;
   assign bands_left = {1'b0, nb} - {2'b00, p_unit_q[0].bb, 3'b000};
   assign w8 = {1'b0, w8_m1} + 9'd1;
@@ -184,22 +147,20 @@ module ith_hdwt_drain
     if (!rst_ni) begin
       pipe_valid_q <= '0;
     end else begin
-      pipe_valid_q <= {pipe_valid_q[1:0], take_low || take_high || take_marker};
+      pipe_valid_q <= {pipe_valid_q[1:0], unit_pop};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    p_unit_q[0] <= take_high ? high_head : low_head;
-    p_high_q[0] <= take_high;
+    p_unit_q[0] <= unit_head;
     p_unit_q[1] <= p_unit_q[0];
-    p_high_q[1] <= p_high_q[0];
     p_unit_q[2] <= p_unit_q[1];
-    p_high_q[2] <= p_high_q[1];
-    row_q <= 12'(p_unit_q[0].line * nbb) + 12'(p_unit_q[0].bb);
+    strip_q <= 14'(p_unit_q[0].bb * w8) + 14'(p_unit_q[0].gc);
+    row_lg_q[0] <= row_bands_lg(nb_m1);
+    row_lg_q[1] <= row_lg_q[0];
     bands_q[0] <= (bands_left >= 10'd8) ? 4'd8 : bands_left[3:0];
     bands_q[1] <= bands_q[0];
-    w8_q <= w8;
-    unit_q <= 21'(row_q * w8_q);
+    offset_q <= OffsetW'({strip_q, p_unit_q[1].line, 5'b00000}) << row_lg_q[0];
   end
 
   req_t req_in, req_head;
@@ -207,8 +168,8 @@ module ith_hdwt_drain
   logic req_push, req_valid, req_pop, job_valid, job_pop, job_in_ready, req_in_ready;
 
   // verilator lint_off UNUSEDSIGNAL
-  // line and band block went into the offset already, and an entry has no
-  // bits past EntryW
+  // line, band block and group column went into the offset already, and an
+  // entry has no bits past EntryW
   line_unit_t u;
   // verilator lint_on UNUSEDSIGNAL
   assign u = p_unit_q[2];
@@ -217,13 +178,11 @@ module ith_hdwt_drain
     req_in.marker = u.marker;
     req_in.ctx = u.ctx;
     req_in.slot = u.slot;
-    req_in.offset = OffsetW'({unit_q + 21'(u.cb), u.high_half, 7'h00});
-    req_in.beats_m1 = (u.low_half || u.high_half) ? 3'd3 : 3'd7;
+    req_in.offset = offset_q;
+    req_in.beats_m1 = 3'((4'd1 << row_lg_q[1]) - 4'd1);
     job_in.ctx = u.ctx[CtxIdxW-1:0];
     job_in.entry = u.entry[EntryW-1:0];
-    job_in.high = p_high_q[2];
-    job_in.first_beat = u.high_half ? 3'd4 : 3'd0;
-    job_in.last_beat = u.low_half ? 3'd3 : 3'd7;
+    job_in.row_lg = row_lg_q[1];
     job_in.bands = bands_q[1];
   end
 
@@ -319,26 +278,23 @@ module ith_hdwt_drain
   // The head job is copied into job_q and read from there, and the read of a
   // beat is decided one clock before the banks see it, so the job FIFO pointer
   // and the beat count reach only a few flops.
-  // verilator lint_off UNUSEDSIGNAL
-  // the first beat goes to col_q straight from the FIFO head
   job_t job_q;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [2:0] col_q;
+  logic [2:0] beat_q;
   logic [ReqCntW:0] accepted_q;
   logic rd_issue, rd_last, job_load;
-  logic [1:0] rd_pend_q;
+  logic [1:0] rd_pend_q, rd_last_q;
   logic [OutCntW-1:0] out_count;
   logic out_in_ready;
-  logic [1:0] rd_high_q, rd_par_q, rd_last_q;
-  logic [1:0][3:0] rd_bands_q;
-  logic clr_valid_q, clr_high_q;
+  logic [1:0][7:0][4:0] rd_sel_q;
+  logic [1:0][7:0] rd_on_q;
+  logic clr_valid_q;
   logic [CtxIdxW-1:0] clr_ctx_q;
   mem_wdata_t out_in;
 
   assign rd_issue = job_valid_q && (accepted_q != '0) &&
       ((OutCntW + 1)'(out_count) + (OutCntW + 1)'(rd_pend_q[0]) + (OutCntW + 1)'(rd_pend_q[1]) <
        (OutCntW + 1)'(OutDepth));
-  assign rd_last = (col_q == job_q.last_beat);
+  assign rd_last = (beat_q == 3'((4'd1 << job_q.row_lg) - 4'd1));
   assign job_load = !job_valid_q || (rd_issue && rd_last);
   assign job_pop = job_load && job_valid;
 
@@ -346,24 +302,57 @@ module ith_hdwt_drain
     if (!rst_ni) begin
       job_valid_q <= 1'b0;
       job_q <= '0;
-      col_q <= '0;
+      beat_q <= '0;
     end else if (job_load) begin
       job_valid_q <= job_valid;
       job_q <= job_head;
-      col_q <= job_head.first_beat;
+      beat_q <= '0;
     end else if (rd_issue) begin
-      col_q <= col_q + 1'b1;
+      beat_q <= beat_q + 1'b1;
     end
   end
 
-  // Bands past NB are not read. A bank's address loads only with its own read,
-  // so that synthesis cannot merge the copies of different banks.
-  logic [31:0] bank_rd;
+  // Word k of beat b holds position p and band j of the row: (b, k) with 8
+  // bands, ({b, k[2]}, k[1:0]) with 4, ({b, k[2:1]}, k[0]) with 2 and (k, 0)
+  // with 1. Bands past NB are not read, and a bank's address loads only with
+  // its own read, so that synthesis cannot merge the copies of different banks.
+  logic [7:0][4:0] word_bank;
+  logic [7:0] word_on, word_pos1;
+  logic [31:0] bank_rd, bank_pos1;
 
   always_comb begin
-    for (int b = 0; b < 32; b++) begin
-      bank_rd[b] = rd_issue && (b[4] == job_q.high) && (b[0] == col_q[0]) &&
-          (4'(b[3:1]) < job_q.bands);
+    for (int k = 0; k < 8; k++) begin
+      logic [2:0] p, band, kk;
+      kk = 3'(k);
+      unique case (job_q.row_lg)
+        2'd3: begin
+          p = beat_q;
+          band = kk;
+        end
+        2'd2: begin
+          p = {beat_q[1:0], kk[2]};
+          band = {1'b0, kk[1:0]};
+        end
+        2'd1: begin
+          p = {beat_q[0], kk[2:1]};
+          band = {2'b00, kk[0]};
+        end
+        default: begin
+          p = kk;
+          band = 3'd0;
+        end
+      endcase
+      word_bank[k] = {p[2], band ^ {p[1], 2'b00}, p[0]};
+      word_pos1[k] = p[1];
+      word_on[k]   = ({1'b0, band} < job_q.bands);
+    end
+    bank_rd   = '0;
+    bank_pos1 = '0;
+    for (int k = 0; k < 8; k++) begin
+      if (rd_issue && word_on[k]) begin
+        bank_rd[word_bank[k]]   = 1'b1;
+        bank_pos1[word_bank[k]] = word_pos1[k];
+      end
     end
   end
 
@@ -374,12 +363,11 @@ module ith_hdwt_drain
 
   always_ff @(posedge clk_i) begin
     for (int b = 0; b < 32; b++) begin
-      if (bank_rd[b]) bank_raddr_q[b] <= {job_q.entry, col_q[2:1]};
+      if (bank_rd[b]) bank_raddr_q[b] <= {job_q.entry, bank_pos1[b]};
     end
   end
 
   assign clr_valid_o = clr_valid_q;
-  assign clr_high_o  = clr_high_q;
   assign clr_ctx_o   = clr_ctx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -387,21 +375,17 @@ module ith_hdwt_drain
       accepted_q <= '0;
       rd_pend_q <= '0;
       rd_last_q <= '0;
-      rd_high_q <= '0;
-      rd_par_q <= '0;
-      rd_bands_q <= '0;
+      rd_sel_q <= '0;
+      rd_on_q <= '0;
       clr_valid_q <= 1'b0;
-      clr_high_q <= 1'b0;
       clr_ctx_q <= '0;
     end else begin
       accepted_q <= accepted_q + (ReqCntW + 1)'(req_fire) - (ReqCntW + 1)'(rd_issue && rd_last);
       rd_pend_q <= {rd_pend_q[0], rd_issue};
       rd_last_q <= {rd_last_q[0], rd_last};
-      rd_high_q <= {rd_high_q[0], job_q.high};
-      rd_par_q <= {rd_par_q[0], col_q[0]};
-      rd_bands_q <= {rd_bands_q[0], job_q.bands};
+      rd_sel_q <= {rd_sel_q[0], word_bank};
+      rd_on_q <= {rd_on_q[0], word_on};
       clr_valid_q <= rd_issue && rd_last;
-      clr_high_q <= job_q.high;
       clr_ctx_q <= job_q.ctx;
     end
   end
@@ -409,9 +393,8 @@ module ith_hdwt_drain
   always_comb begin
     out_in.strb = '1;
     out_in.last = rd_last_q[1];
-    for (int j = 0; j < 8; j++) begin
-      out_in.data[j*WordW+:WordW] = (4'(j) < rd_bands_q[1]) ?
-          bank_rdata[{rd_high_q[1], 3'(j), rd_par_q[1]}] : '0;
+    for (int k = 0; k < 8; k++) begin
+      out_in.data[k*WordW+:WordW] = rd_on_q[1][k] ? bank_rdata[rd_sel_q[1][k]] : '0;
     end
   end
 
@@ -437,17 +420,14 @@ module ith_hdwt_drain
   assign unused_err = wr_err_i ^ (^flush_count);
   // verilator lint_on UNUSED
 
-  `ITH_ASSERT(low_fifo_never_full, low_push_i |-> low_in_ready)
-  `ITH_ASSERT(high_fifo_never_full, high_push_i |-> high_in_ready)
+  `ITH_ASSERT(unit_fifo_never_full, unit_push_i |-> unit_in_ready)
   `ITH_ASSERT(req_fifo_never_full, req_push |-> req_in_ready)
   `ITH_ASSERT(job_fifo_never_full, req_push && !req_in.marker |-> job_in_ready)
   `ITH_ASSERT(out_fifo_never_full, rd_pend_q[1] |-> out_in_ready)
   `ITH_ASSERT(read_job_accepted, rd_issue |-> accepted_q != '0)
   `ITH_ASSERT(done_not_ahead, wr_done_i |-> done_q != issued_q)
   `ITH_ASSERT(accepted_in_range, accepted_q <= (ReqCntW + 1)'(ReqDepth))
-  `ITH_ASSERT(
-      marker_pairs,
-      low_valid && high_valid && low_head.marker && high_head.marker |-> low_head.ctx == high_head.ctx && low_head.slot == high_head.slot)
+  `ITH_ASSERT(read_banks_differ, rd_issue |-> $countones(bank_rd) == $countones(word_on))
   `ITH_ASSERT_HANDSHAKE(wr_req_hs, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `ITH_ASSERT_HANDSHAKE(wr_data_hs, wr_data_valid_o, wr_data_ready_i, wr_data_o)
   `ITH_ASSERT_HANDSHAKE(flushed_hs, seg_flushed_valid_o, seg_flushed_ready_i, seg_flushed_o)

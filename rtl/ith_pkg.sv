@@ -625,6 +625,15 @@ package ith_pkg;
     end
   endfunction
 
+  // Bands a segment buffer row keeps, as log2: NB rounded up to a power of two
+  // below 8, else 8
+  function automatic logic [1:0] row_bands_lg(input logic [7:0] nb_m1);
+    if (nb_m1 == 8'd0) return 2'd0;
+    if (nb_m1 == 8'd1) return 2'd1;
+    if (nb_m1 <= 8'd3) return 2'd2;
+    return 2'd3;
+  endfunction
+
   // number of significant bits: 0 for 0, floor(log2 x) + 1 otherwise
   function automatic logic [NbitsW-1:0] nbits(input logic [MagW-1:0] x);
     nbits = '0;

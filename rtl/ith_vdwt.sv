@@ -1,8 +1,9 @@
 // Vertical wavelet transform. Every job is one band block of one segment; the
 // active jobs share vdwt strip by strip, where a strip is one group column
 // (4 low and 4 high columns of the segment buffer, or 8 columns at Lxy 0) over
-// all coded rows, and a token bucket per context holds each to its weight's
-// share. The reader folds rows past the true line count, V1 runs in two lanes
+// all coded rows, kept as one run of the segment buffer, and a token bucket per
+// context holds each to its weight's share. The reader takes a strip in long
+// bursts and folds rows past the true line count, V1 runs in two lanes
 // (even and odd bands) in ith_vdwt_v1, LL1 rows go to the strip engine in
 // ith_hdwt and come back through V2 and V3 (ith_vdwt_v23), and ith_vdwt_write
 // writes each group row of a group column to the coefficient store as soon as
@@ -184,8 +185,7 @@ module ith_vdwt
       .pick_o         (pick)
   );
 
-  logic [NumCtx-1:0] raw_q;
-  logic [NumCtx-1:0][5:0] nbb_q;
+  logic [NumCtx-1:0][1:0] row_lg_q;
   logic [NumCtx-1:0][6:0] lines_q;
   logic [NumCtx-1:0][SlotW-1:0] seg_slot_q;
   vdwt_tag_t tag_head;
@@ -200,12 +200,11 @@ module ith_vdwt
       .start_i        (start),
       .start_job_i    (pick),
       .start_gc_i     (next_gc_q[pick][7:0]),
-      .raw_i          (raw_q),
       .hc_i           (hc_q),
       .lines_i        (lines_q),
       .w8_i           (w8_q),
-      .nbb_i          (nbb_q),
       .bb_i           (bb_q),
+      .row_lg_i       (row_lg_q),
       .seg_slot_i     (seg_slot_q),
       .ctx_i          (ctx_q),
       .busy_o         (rd_busy),
@@ -268,6 +267,7 @@ module ith_vdwt
       .rst_ni       (rst_ni),
       .hc_i         (hc_q),
       .pairs_i      (pairs_q),
+      .row_lg_i     (row_lg_q),
       .filter_i     (filter),
       .lxy_i        (lxy),
       .ctx_i        (ctx_q),
@@ -527,8 +527,7 @@ module ith_vdwt
       pairs_q[job_idx] <= job_pairs;
       row_target_q[job_idx] <= RowCntW'({job_pairs, 7'b0});
       bb_q[job_idx] <= job_i.band_blk;
-      raw_q[job_idx] <= (job_i.geom.lxy == '0);
-      nbb_q[job_idx] <= {1'b0, job_i.geom.nb_m1[7:3]} + 6'd1;
+      row_lg_q[job_idx] <= row_bands_lg(job_i.geom.nb_m1);
       lines_q[job_idx] <= job_i.lines;
       seg_slot_q[job_idx] <= job_i.seg_slot;
       use_b_q[job_idx] <= (job_i.geom.lxy >= 2'd2);

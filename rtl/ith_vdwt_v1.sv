@@ -1,8 +1,9 @@
-// V1 of ith_vdwt. Each read beat is lifted down its columns one band pair a
-// clock in two lanes (even and odd bands), and a decoded operation travels
-// beside the lanes to say where the results go: buffer A, or at Lxy 2 and 3
-// the LL1 record queue towards the strip engine for the low columns. The
-// feeder may only go on while the queue has room for every operation in flight.
+// V1 of ith_vdwt. A read beat holds one to eight positions of a strip row, and
+// each position is lifted down its column one band pair a clock in two lanes
+// (even and odd bands). A decoded operation travels beside the lanes to say
+// where the results go: buffer A, or at Lxy 2 and 3 the LL1 record queue
+// towards the strip engine for the low columns. The feeder may only go on
+// while the queue has room for every operation in flight.
 
 module ith_vdwt_v1
   import ith_pkg::*;
@@ -14,11 +15,12 @@ module ith_vdwt_v1
 ) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
-    input  logic        [ NumCtx-1:0][        6:0] hc_i,
-    input  logic        [ NumCtx-1:0][        3:0] pairs_i,
-    input  filter_e     [ NumCtx-1:0]              filter_i,
-    input  logic        [ NumCtx-1:0][ LxyW-1:0]   lxy_i,
-    input  logic        [ NumCtx-1:0][ CtxW-1:0]   ctx_i,
+    input  logic        [  NumCtx-1:0][       6:0] hc_i,
+    input  logic        [  NumCtx-1:0][       3:0] pairs_i,
+    input  logic        [  NumCtx-1:0][       1:0] row_lg_i,
+    input  filter_e     [  NumCtx-1:0]             filter_i,
+    input  logic        [  NumCtx-1:0][  LxyW-1:0] lxy_i,
+    input  logic        [  NumCtx-1:0][  CtxW-1:0] ctx_i,
     input  logic                                   feed_i,
     input  vdwt_tag_t                              tag_i,
     input  logic        [AxiDataW-1:0]             data_i,
@@ -62,9 +64,9 @@ module ith_vdwt_v1
   // Feed
   // ---------------------------------------------------------------------------
 
-  logic [1:0] pair_q;
-  logic [2:0] beat_q;
-  logic pair_last;
+  logic [1:0] pair_q, row_lg;
+  logic [2:0] beat_q, pos_q, word0;
+  logic pair_last, pos_last;
   vop_t vop;
   lift_in_t lane_in[2];
   logic [1:0][WordW-1:0] lane_lo, lane_hi, lane_lo_tail, lane_hi_tail;
@@ -75,13 +77,18 @@ module ith_vdwt_v1
     logic [LineW-1:0] r, j, half;
     logic f97;
     jb = tag_i.job[CtxIdxW-1:0];
-    r = tag_i.row;
+    r = tag_i.row + LineW'(beat_q >> row_lg);
     half = LineW'(hc_i[jb] >> 1);
     f97 = (filter_i[jb] == FILTER_97);
     vop = '0;
     vop.job = jb;
     vop.gc = tag_i.gc;
-    vop.col = tag_i.col + beat_q;
+    unique case (row_lg)
+      2'd3: vop.col = beat_q;
+      2'd2: vop.col = {beat_q[1:0], pos_q[0]};
+      2'd1: vop.col = {beat_q[0], pos_q[1:0]};
+      default: vop.col = pos_q;
+    endcase
     vop.pair = pair_q;
     vop.row = r;
     vop.raw = (lxy_i[jb] == '0);
@@ -103,23 +110,30 @@ module ith_vdwt_v1
     vop.row_tail = 5'(half - 1'b1);
     if (vop.raw) vop.words = 4'd2;
     else vop.words = (vop.to_ll1 ? 4'd2 : 4'd4) * (4'(vop.main_out) + 4'(vop.tail_out));
+    // a row of one band has no odd band
     lane_in[1]   = lane_in[0];
-    lane_in[0].x = data_i[{pair_q, 1'b0}*WordW+:WordW];
-    lane_in[1].x = data_i[{pair_q, 1'b1}*WordW+:WordW];
+    lane_in[0].x = data_i[word0*WordW+:WordW];
+    lane_in[1].x = (row_lg == '0) ? '0 : data_i[{word0[2:1], 1'b1}*WordW+:WordW];
   end
 
+  // band 2 * pair of position pos sits in word pos * PB + 2 * pair of the beat
+  assign row_lg = row_lg_i[tag_i.job[CtxIdxW-1:0]];
+  assign word0 = 3'((pos_q << row_lg) + {pair_q, 1'b0});
   assign pair_last = ({2'b00, pair_q} == pairs_i[tag_i.job[CtxIdxW-1:0]] - 1'b1);
-  assign data_pop_o = feed_i && pair_last;
+  assign pos_last = (pos_q == 3'(4'd7 >> row_lg));
+  assign data_pop_o = feed_i && pair_last && pos_last;
   assign tag_pop_o = data_pop_o && (beat_q == tag_i.beats_m1);
   assign lane_addr = {vop.col, pair_q};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pair_q <= '0;
+      pos_q  <= '0;
       beat_q <= '0;
     end else if (feed_i) begin
       pair_q <= pair_last ? '0 : pair_q + 1'b1;
-      if (pair_last) beat_q <= (beat_q == tag_i.beats_m1) ? '0 : beat_q + 1'b1;
+      if (pair_last) pos_q <= pos_last ? '0 : pos_q + 1'b1;
+      if (data_pop_o) beat_q <= (beat_q == tag_i.beats_m1) ? '0 : beat_q + 1'b1;
     end
   end
 

@@ -105,8 +105,10 @@ def layout(w8m1, nbm1, ls, lxy, order=0):
     chunks = 26 * classes
     lt = ceil_div(4 * (chunks + 1), 256) * 256
     rt = ceil_div(8 * (chunks + 1), 256) * 256
+    # a segment buffer row keeps NB rounded up to a power of two below 8, else 8
+    row_bands = 8 if nb >= 8 else 1 << (nb - 1).bit_length()
     slots = [
-        64 * nbb * w8 * 256,
+        64 * nbb * w8 * 32 * row_bands,
         groups * 256 * nb,
         groups * (256 * nb + 64 * classes + lt),
         groups * rt,
@@ -175,6 +177,11 @@ def write_layouts(out, rng):
     add(1, 2, 1, 3)
     add(127, 63, 4, 0)
     add(3, 7, 3, 3, work="max")
+    # NB 2 to 5, whose segment buffer rows keep 2, 4 or 8 bands
+    add(2, 1, 1, 1)
+    add(4, 3, 2, 2)
+    add(4, 2, 1, 0)
+    add(6, 4, 2, 0)
     # each invalid condition alone
     add(15, 3, 3, 1)  # Ls above log2 NB
     add(15, 255, 6, 1)  # Ls above 5

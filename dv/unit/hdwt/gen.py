@@ -11,29 +11,10 @@ import numpy as np
 sys.dont_write_bytecode = True
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-import dwt_ref  # noqa: E402
+import segbuf  # noqa: E402
 
 NUM_CTX = 4
 H_LIST = [0, 1, 2, 3, 5, 8, 9, 63, 64]
-
-
-def segment_image(coefs, w, nb, lxy, filt):
-    """Expected words {byte offset: value} of the segment buffer slot."""
-    h = coefs.shape[0]
-    nbb = (nb + 7) // 8
-    w8 = w // 8
-    words = {}
-    for y in range(h):
-        for b in range(nbb * 8):
-            if b < nb:
-                row = [int(v) for v in coefs[y, :, b]]
-                out = dwt_ref.lift(row, filt) if lxy > 0 else row
-            else:
-                out = [0] * w
-            for c in range(w):
-                off = ((y * nbb + b // 8) * w8 + c // 8) * 256 + ((c % 8) * 8 + b % 8) * 4
-                words[off] = out[c] & 0xFFFFFFFF
-    return words
 
 
 def beats_of(ctx, slot, filt, coefs, seg_idx):
@@ -81,8 +62,16 @@ def main():
     runs.insert(3, [(8 * int(rng.integers(1, 21)), int(rng.integers(1, 17)), int(rng.integers(0, 4)),
                      2, 64) for _ in range(NUM_CTX)])
 
+    # Rows of fewer than 8 bands at odd and even W8, played only by the bench's
+    # segbuf_layout test, which names the last runs of the file
+    layout_runs = [
+        [(8, 2, 1, 3, 64), (24, 3, 1, 3, 64), (40, 2, 0, 2, 64), (16, 3, 0, 2, 64)],
+        [(24, 2, 3, 3, 64), (8, 3, 2, 3, 64), (16, 1, 1, 2, 64), (32, 4, 1, 2, 64)],
+    ]
+    runs += layout_runs
+
     with open(os.path.join(args.out, "runs.txt"), "w") as f:
-        f.write(f"{len(runs)}\n")
+        f.write(f"{len(runs)} {len(layout_runs)}\n")
 
     # every line count meets both filters over the first runs
     sched = 0
@@ -105,6 +94,8 @@ def main():
                     if r == 3:
                         h = int(rng.integers(0, 65))
                         filt = int(rng.integers(0, 2))
+                    elif r >= len(runs) - len(layout_runs):
+                        h = H_LIST[(sched + ctx) % len(H_LIST)] if k == 1 else 64
                     elif r >= 4:
                         h = 64
                         filt = 1
@@ -113,7 +104,7 @@ def main():
                     if k == 0 and r == 0:
                         coefs[:, :, :] = mag - 1
                     beats += beats_of(ctx, slot, filt, coefs, k)
-                    words = segment_image(coefs, w, nb, lxy, filt)
+                    words = segbuf.image(coefs, lxy, filt)
                     exp_lines.append(f"S {ctx} {k} {slot} {h} {len(words)}")
                     for off in sorted(words):
                         exp_lines.append(f"{off:x} {words[off]:08x}")

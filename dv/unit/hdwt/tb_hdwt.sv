@@ -137,6 +137,7 @@ module tb_hdwt;
   burst_t bursts[$];
   done_t dones[$];
   int pending[NumCtx][2];
+  int seg_bursts[NumCtx][2];
   int flushed_cnt[NumCtx];
   int ptr[NumCtx];
   int cur;
@@ -149,6 +150,15 @@ module tb_hdwt;
 
   function automatic longint key(int ctx, int slot, int off);
     return (longint'(ctx) << 40) | (longint'(slot) << 36) | longint'(off);
+  endfunction
+
+  // bands a segment buffer row keeps
+  function automatic int row_bands(int c);
+    int nb;
+    nb = int'(geom[c].nb_m1) + 1;
+    if (nb >= 8) return 8;
+    if (nb > 2) return 4;
+    return nb;
   endfunction
 
   task automatic fail(input string msg);
@@ -165,6 +175,8 @@ module tb_hdwt;
     for (int i = 0; i < int'(NumCtx); i++) begin
       pending[i][0] = 0;
       pending[i][1] = 0;
+      seg_bursts[i][0] = 0;
+      seg_bursts[i][1] = 0;
       flushed_cnt[i] = 0;
       ptr[i] = 0;
     end
@@ -192,6 +204,19 @@ module tb_hdwt;
       fail($sformatf("ctx %0d seg %0d flushed slot %0d, expected %0d", c, e.k, s, e.slot));
     if (pending[c][s] != 0)
       fail($sformatf("ctx %0d slot %0d flushed with %0d writes pending", c, s, pending[c][s]));
+    // one burst a row of every line, group column and band block
+    if (seg_bursts[c][s] != e.h * (geom[c].w8_m1 + 1) * ((geom[c].nb_m1 + 8) / 8))
+      fail($sformatf(
+           "ctx %0d seg %0d (H %0d W %0d NB %0d): %0d bursts, expected %0d",
+           c,
+           e.k,
+           e.h,
+           (geom[c].w8_m1 + 1) * 8,
+           geom[c].nb_m1 + 1,
+           seg_bursts[c][s],
+           e.h * (geom[c].w8_m1 + 1) * ((geom[c].nb_m1 + 8) / 8)
+           ));
+    seg_bursts[c][s] = 0;
     foreach (e.words[off]) begin
       longint kk;
       kk = key(c, s, off);
@@ -263,11 +288,18 @@ module tb_hdwt;
       burst_t br;
       int nbb, slot_bytes, bytes;
       if (wr_req.store != STORE_SEGBUF) fail("write request to a store other than STORE_SEGBUF");
-      if (!(wr_req.beats_m1 inside {3'd3, 3'd7})) fail("write burst of an odd length");
+      if (int'(wr_req.beats_m1) + 1 != row_bands(wr_req.ctx))
+        fail($sformatf(
+             "write burst of %0d beats, a row keeps %0d bands",
+             wr_req.beats_m1 + 1,
+             row_bands(
+                 wr_req.ctx
+             )
+             ));
       bytes = (int'(wr_req.beats_m1) + 1) * 32;
       if (wr_req.offset % bytes != 0) fail($sformatf("unaligned burst at 0x%0h", wr_req.offset));
       nbb = (geom[wr_req.ctx].nb_m1 + 8) / 8;
-      slot_bytes = 64 * nbb * (geom[wr_req.ctx].w8_m1 + 1) * 256;
+      slot_bytes = 64 * nbb * (geom[wr_req.ctx].w8_m1 + 1) * 32 * row_bands(wr_req.ctx);
       if (wr_req.offset + bytes > slot_bytes)
         fail($sformatf("burst past the slot at 0x%0h", wr_req.offset));
       br.ctx = wr_req.ctx;
@@ -277,6 +309,7 @@ module tb_hdwt;
       br.got = 0;
       bursts.push_back(br);
       pending[br.ctx][br.slot]++;
+      seg_bursts[br.ctx][br.slot]++;
     end
     if (wr_data_valid && wr_data_ready) begin
       if (bursts.size() == 0) fail("write data with no accepted request");
@@ -371,7 +404,7 @@ module tb_hdwt;
   end
 
   initial begin
-    int nruns, fd, code;
+    int nruns, nlayout, fd, code;
     bit done;
     rst_n = 1'b0;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
@@ -387,10 +420,29 @@ module tb_hdwt;
     flushed_ready = 1'b0;
     geom = '0;
     fd = $fopen($sformatf("%s/runs.txt", dir), "r");
-    code = $fscanf(fd, "%d", nruns);
+    code = $fscanf(fd, "%d %d", nruns, nlayout);
     $fclose(fd);
     wr_pct   = 70;
     done_lat = 60;
+
+    // the segment buffer image of rows below 8 bands, under random stalls
+    if ($test$plusargs("test=segbuf_layout")) begin
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+      for (int r = nruns - nlayout; r < nruns; r++) begin
+        apply_reset(2);
+        play(r, 1'b1, 0, done);
+        for (int c = 0; c < int'(NumCtx); c++) begin
+          if (nseg[c] != 0) begin
+            $display("run %0d: ctx %0d W %0d NB %0d Lxy %0d, %0d bands a row, %0d segments", r, c,
+                     (geom[c].w8_m1 + 1) * 8, geom[c].nb_m1 + 1, geom[c].lxy, row_bands(c),
+                     nseg[c]);
+          end
+        end
+      end
+      if (!failed) $display("TEST PASSED");
+      $finish;
+    end
 
     // reset in mid-traffic, then the same run from its start
     load_run(0);
@@ -405,7 +457,7 @@ module tb_hdwt;
     play(0, 1'b1, 0, done);
     $display("run 0 passed after a reset in mid-traffic");
 
-    for (int r = 1; r < nruns; r++) begin
+    for (int r = 1; r < nruns - nlayout; r++) begin
       bit timed;
       timed = (r >= 4);
       apply_reset(2);

@@ -13,6 +13,7 @@ sys.dont_write_bytecode = True
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "hdwt"))
 import dwt_ref  # noqa: E402
+import segbuf  # noqa: E402
 
 NUM_CTX = 4
 H_LIST = [1, 2, 3, 5, 8, 9, 63, 64]
@@ -208,17 +209,7 @@ def main():
                 seg_slot = s % 2
                 coef_slot = s % 2
                 # segment buffer: level-1 horizontal output of the true lines
-                words = []
-                for y in range(h):
-                    for b in range(nbb * 8):
-                        if b < nb:
-                            row = [int(v) for v in raw[y, :, b]]
-                            line = dwt_ref.lift(row, filt) if lxy > 0 else row
-                        else:
-                            line = [0] * w
-                        for c in range(w):
-                            off = ((y * nbb + b // 8) * w8 + c // 8) * 256 + ((c % 8) * 8 + b % 8) * 4
-                            words.append((off, line[c] & 0xFFFFFFFF))
+                words = sorted(segbuf.image(raw, lxy, filt).items())
                 seg_lines.append(f"S {ctx} {s} {seg_slot} {len(words)}")
                 seg_lines += [f"{o:x} {v:08x}" for o, v in words]
                 trans = [spatial(raw[:, :, b], lxy, filt) for b in range(nb)]

@@ -15,11 +15,11 @@ module tb_vdwt;
   localparam logic [31:0] Poison = 32'hDEAD_BEEF;
   // V1 rate of the specification, coefficients a clock
   localparam real V1Rate = 2.0;
-  // Memory of the top bench's slot runs, and the read bursts one context may
+  // Memory of the top bench's slot runs, and the read bursts a BIP context may
   // have in flight there (the quota of ith_mem)
   localparam int MemLatencyMin = 100;
   localparam int MemLatencyMax = 115;
-  localparam int ReadQuota = 12;
+  localparam int ReadQuota = 24;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -338,7 +338,7 @@ module tb_vdwt;
   endtask
 
   // vdwt cycles of each context while every context with work is backlogged:
-  // a read beat holds V1 for one clock per band pair of its job
+  // a read beat holds V1 for one clock per band pair of every position in it
   longint share_cycles[NumCtx];
   longint window_start, window_end;
 
@@ -351,6 +351,15 @@ module tb_vdwt;
 
   function automatic int job_pairs(input int c);
     return (job_bands(c) + 1) / 2;
+  endfunction
+
+  // positions of a strip row in one read beat: 8 over the bands a row keeps
+  function automatic int beat_positions(input int c);
+    int nb;
+    nb = int'(geom[c].nb_m1) + 1;
+    if (nb >= 5) return 1;
+    if (nb >= 3) return 2;
+    return 8 / nb;
   endfunction
 
   function automatic bit all_started();
@@ -531,7 +540,8 @@ module tb_vdwt;
     if (rd_req_valid && rd_req_ready) begin
       longint due;
       if (window_start >= 0 && window_end < 0) begin
-        share_cycles[rd_req.ctx] += longint'(rd_req.beats_m1 + 1) * job_pairs(int'(rd_req.ctx));
+        share_cycles[rd_req.ctx] += longint'(rd_req.beats_m1 + 1) *
+            beat_positions(int'(rd_req.ctx)) * job_pairs(int'(rd_req.ctx));
       end
       if (first_read < 0) first_read = cycle;
       last_read = cycle;
@@ -551,10 +561,15 @@ module tb_vdwt;
           start_late[c]++;
         end
       end
-      coefs_read += longint'(rd_req.beats_m1 + 1) * job_bands(int'(rd_req.ctx));
+      coefs_read += longint'(rd_req.beats_m1 + 1) * beat_positions(
+          int'(rd_req.ctx)
+      ) * job_bands(
+          int'(rd_req.ctx)
+      );
       if (rd_req.store != STORE_SEGBUF) fail("read of a store other than STORE_SEGBUF");
-      if (rd_req.offset % ((int'(rd_req.beats_m1) + 1) * 32) != 0) begin
-        fail($sformatf("unaligned read at 0x%0h", rd_req.offset));
+      // aligned to its length rounded up to a power of two
+      if (rd_req.offset % (32 << $clog2(int'(rd_req.beats_m1) + 1)) != 0) begin
+        fail($sformatf("unaligned read of %0d beats at 0x%0h", rd_req.beats_m1 + 1, rd_req.offset));
       end
       if (next_job[rd_req.ctx] == 0 ||
           rd_req.slot != jobs[rd_req.ctx][next_job[rd_req.ctx]-1].job.seg_slot) begin
