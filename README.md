@@ -167,7 +167,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | fair share of lane cycles at the top, strict share, weights 4:2:1:1 | worst 1.1%, 1.5%, 2.0% and 2.4% | 5% (target 2) | `top 1 +test=streams_fair_share` |
 | fair share of lane cycles, modelled lanes, the same weights | worst 3.5% and 3.7% (seeds 1 and 2); lending gives one context 0.999 of the lanes | 5% (target 2) | `sched 1`, `sched 2` |
 | longest wait for a lane in strict share | 6,509 cycles at the top (weight 1, bound 146,857); 4,702 with modelled lanes against bounds of 19,368 to 26,628 (weight 2, bound 24,208) | the bound of `doc/interface.rst` | `top 1 +test=streams_fair_share`, `sched 1`, `sched 2` |
-| share of vdwt cycles, weights 4:2:1:1 | worst 0.8%; a lone context at a share of 0.5 draws 0.4995 (strict) and 0.966 (lending); at weights 64 and 13 a narrow context sending below its share starts each strip within 1,961 cycles (bound 2,064), and backlogged the two draw 0.8247 and 0.1753 against 0.8312 and 0.1688 | 5% | `vdwt 1`, `vdwt 2` |
+| share of vdwt cycles, weights 4:2:1:1 | worst 0.6% in strict share and 2.5% in lending mode; a lone context at a share of 0.5 draws 0.4995 (strict) and 0.966 (lending); at weights 64 and 13 a narrow context sending below its share starts each strip within 1,913 cycles (bound 2,064), and backlogged the two draw 0.8247 and 0.1753 against 0.8312 and 0.1688 | 5% | `vdwt 1`, `vdwt 2` |
 | other streams' segment latency under a fault, each of 24 segments against the same segment of the fault-free run | largest segment ratio dropout 1.000, context reset 1.223 (port 1's segment 3, Known issues, the other 23 segments within 1.022), one-line segments 0.999, noise 1.033, unread ring 1.020; at W 16, NB 2 with three-line segments 1.087, and on port 0 after a RESET of port 1 1.019 and beside three-line segments on port 1 1.051; every packet of the other streams byte-identical | each segment, and each stream's worst and mean, at most 1.10 (use case 3) | `top 1 +test=streams_fault_*`, `streams_isolation_*` |
 | archive, eight queues, 19 jobs | every job buffer and completion record equal to the model's; with queue 5 aborted mid-job the other 15 entries byte-identical, 2 entries skipped | use case 6 | `archive 1 +test=use_case_6` |
 | archive faults on one queue | records equal to the model's, the other queues byte-identical | all | `archive 1 +test=truncated`, `refused`, `axi_error` |
@@ -179,7 +179,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | register and framing rules at the ports | LINE_TIMEOUT written while a segment is open closes it 5 cycles after the write in both cases; RESET_DRAIN names segment 6 after five whole drops; STATUS[8] set from COMMIT until a segment's first beat; the reduced top runs W 8 NB 16 and BIL NB 12 to 15 at its own FIFO depths with packets equal | all | `top 1 +test=line_timeout_open_segment`, `reset_drain_after_whole_drops`, `status_commit_pending`, `top_reduced 1 +test=reduced_*` (5 runs) |
 | spectral transform rate | 2.0 samples a cycle for even NB, one beat a cycle always | 2 | `specdwt 1`, `specdwt 2` |
 | level-1 horizontal rate | 2.000 coefficients a cycle for even NB (NB 8 and 256), 1.998 with four contexts at NB 241 to 256 | 2 | `hdwt 1` |
-| vertical transform rate | V1 at 2.000 coefficients a cycle in all 12 rate runs; one context with two jobs back to back 1.998, 1.994 and 1.983 (Lxy 1, 2, 3); end to end 1.996, 1.989 and 1.967 (9/7) and 1.996, 1.993 and 1.988 (5/3) for one context, 1.992 to 1.999 with four; reads at 2.006 | 2 (V1) | `vdwt 1`, `vdwt 2`, `vdwt 1 +test=jobs_back_to_back` |
+| vertical transform rate | V1 at 2.000 coefficients a cycle in all 12 rate runs; one context with two jobs back to back 1.998, 1.994 and 1.983 (Lxy 1, 2, 3); end to end 1.996, 1.989 and 1.967 (9/7) and 1.996, 1.993 and 1.988 (5/3) for one context, 1.992 to 1.999 with four; reads at 2.008 | 2 (V1) | `vdwt 1`, `vdwt 2`, `vdwt 1 +test=jobs_back_to_back` |
 | arithmetic coder rate | 1.000 bins a cycle, back to back | 1 | `mqc 1`, `mqc 2` |
 | lane cost | 1.010 cycles a bin; a group capped at 2.0 bpppb holds its bank for at most 132, 1,196 and 4,601 cycles at NB 1, 8 and 32; one lane codes 6.39, 0.82 and 0.22 such groups per 1,000 clocks | within the lane's share of one sample a clock (480, 3,840 and 15,360 cycles) | `bpc 1`, `bpc 2`, `lane 1`, `lane 2` |
 | treeprep, groups back to back at 115 cycles of memory latency | 2.000 coefficients a clock at NB 1, 4 and 32 from a set's first node (1.69 to 1.97 from its first job) | 1.9 | `treeprep 1`, `treeprep 2` |
@@ -215,7 +215,7 @@ feature not built, or a weakness found by reading or by a probe.
 | `top 1 +test=accuracy_w64_seed7` (target 4 on MAD) | MAD ratio 1.150 (1834 against 1595) at W 64, NB 8, RRMSE ratio 1.0032 | as above | `make test` |
 | `vdwt 1 +test=jobs_back_to_back` | V1 at 1.998, 1.994 and 1.983 at Lxy 1, 2 and 3 (119, 377 and 1,095 idle clocks), while four contexts keep 2.000 | a context holds one job and gets the next only after the B response of the last burst, and the strip engine of ith_hdwt keeps one job's lifting state per context | `make test` |
 | a lane's next group waits for the previous one | not measured on its own | the mqc takes the next start only once the flush is resolved, and the next group's first cutoff waits for the close stage. Detail chunks at Ls 1 and 2 and LL chunks past band 0 wait for the chunk before them to leave the walker's read stage | read from the RTL |
-| on-chip RAM above the planned sizes | 1.24 Mbit in ith_hdwt, 2.65 Mbit in ith_vdwt, 1.52 Mbit per lane in ith_bpc, 0.41 Mbit in ith_rda, about 0.28 Mbit of BIL staging in ith_ingest | the arrays are sized for the largest geometry at four contexts and eight lanes, each with its reason in `syn/README.md` (RAM inventory) | local Yosys elaboration (`syn/README.md`, RAM inventory) |
+| on-chip RAM above the planned sizes | 1.23 Mbit in ith_hdwt, 2.65 Mbit in ith_vdwt, 1.52 Mbit per lane in ith_bpc, 0.41 Mbit in ith_rda, about 0.28 Mbit of BIL staging in ith_ingest | the arrays are sized for the largest geometry at four contexts and eight lanes, each with its reason in `syn/README.md` (RAM inventory) | local Yosys elaboration (`syn/README.md`, RAM inventory) |
 | the whole payload top is not synthesized on this version | the last run failed setup at -846.6 ps after sizing, all 160 failing endpoints in pack's walk, one gate driving the read address of 64 macros of its length store | the stores now read from registered addresses in four banks and ith_pack alone meets setup (+134.2 ps), but the run of `make synth-top` on this RTL was stopped by the kernel for memory in abc after 1 h 52 min, while the CI run built its models beside it, and +134.2 ps is under the 174 ps that wires will take | `make synth-top`, `make synth-ith_pack` |
 | `ith_archive_top` fails setup | -689.7 ps after sizing with 29 failing endpoints (-4,619.8 ps and 2,549 before), 2,844,151 cells | the room compare of ith_sched takes the free space of all eight contexts' job buffers in one clock and needs a register stage (`syn/README.md`) | `make synth-top` |
 | `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segments 2 and 4 of five whole for want of a segment slot | the context's reads come to about 450 bursts a segment, 256 of them vdwt's and the rest from treeprep, rda and pack, while its quota of 12 read bursts in flight carries about 165 in a segment period at 100 to 115 clocks of memory. vdwt then takes 3,241 to 4,194 cycles a segment and pack 2,070 to 4,216 a packet, and a segment holds its coding slot from its transform to its packet for 11,600 to 12,600 cycles against the 4,096 that two slots allow | `make test`, and the milestones and group trace of the run |

@@ -130,8 +130,8 @@ are the payload top's, and their macro counts agree with the unit runs.
 | ith_specdwt | `u_specdwt.g_store[1].u_store.g_bank[*]` | 256 x 32 | 2 | word ring of level 1 | 2 `fakeregfile_128x64` | larger than needed: three pixels of 128 words (384) rounded up to 512 |
 | ith_specdwt | `u_specdwt.u_desc_fifo` | 256 x 90 | 1 | one descriptor per pixel or marker in the stores | 4 `fakeregfile_128x64` | not derived in the RTL |
 | ith_hdwt | `u_hdwt.g_lane[*].u_lift.g_state[*]` | 512 x 32 | 10 | lifting state of the line engine, five words per signal, two lanes | 4 `fakeregfile_128x64` | four contexts of 256 bands, half of them per lane |
-| ith_hdwt | `u_hdwt.u_drain.g_bank[*]` | 768 x 32 | 32 | write-combining buffer, one bank per high/low front, band and column parity | 6 `fakeregfile_128x64` | a ring of 48 entries per context, four words of an entry per bank |
-| ith_hdwt | `u_hdwt.u_drain.u_low_fifo`, `u_high_fifo` | 256 x 35 | 2 | finished units waiting for their write request | 2 `fakeregfile_128x64` | 256 set in the RTL, above the buffer's 192 entries |
+| ith_hdwt | `u_hdwt.u_drain.g_bank[*]` | 768 x 32 | 32 | write-combining buffer, one bank per position bits 2 and 0 and rotated band | 6 `fakeregfile_128x64` | a ring of 96 entries per context, two words of an entry per bank |
+| ith_hdwt | `u_hdwt.u_drain.u_unit_fifo` | 256 x 34 | 1 | finished segment buffer rows waiting for their write request | 2 `fakeregfile_128x64` | 256 set in the RTL |
 | ith_hdwt | `u_hdwt.u_strip.g_lane[*].u_lift.g_state[*]` | 768 x 32 | 10 | lifting state of the strip engine (H2, H3) per context, level, row and band, two lanes | 6 `fakeregfile_128x64` | 192 words per context, the LL1 rows then the LL2 rows |
 | ith_hdwt | `u_hdwt.u_strip.g_level[*].u_rec_fifo` | 48 x 294 | 2 | H2 and H3 output records towards vdwt | 5 `fakeregfile_64x64` | records in flight in the lifting pipeline, 48 set in the RTL |
 | ith_vdwt | `u_vdwt.u_read.u_data_fifo` | 64 x 258 | 1 | read beats of the strip reader with their tags | 5 `fakeregfile_64x64` | eight 8-beat bursts in flight |
@@ -160,14 +160,14 @@ are the payload top's, and their macro counts agree with the unit runs.
 | --- | ---: | ---: |
 | ith_ingest | 754,816 | 184 |
 | ith_specdwt | 72,192 | 16 |
-| ith_hdwt | 1,242,176 | 306 |
+| ith_hdwt | 1,232,960 | 304 |
 | ith_vdwt | 2,653,024 | 331 |
 | ith_treeprep | 180,352 | 25 |
 | ith_bpc | 12,181,760 | 568 |
 | ith_mqc (eight) | 133,824 | 72 |
 | ith_rda | 411,392 | 67 |
 | ith_pack | 370,688 | 104 |
-| total | 18,000,224 | 1,673 |
+| total | 17,991,008 | 1,671 |
 
 The macro counts agree with the unit synthesis runs below. Two kinds of array
 are not in the table. The state table of `ith_mqc_table` (64 x 65, 4,160 bits
