@@ -62,11 +62,13 @@ def main():
     runs.insert(3, [(8 * int(rng.integers(1, 21)), int(rng.integers(1, 17)), int(rng.integers(0, 4)),
                      2, 64) for _ in range(NUM_CTX)])
 
-    # Rows of fewer than 8 bands at odd and even W8, played only by the bench's
-    # segbuf_layout test, which names the last runs of the file
+    # Rows of fewer than 8 bands, and of 8 bands with NB 5 to 7, at odd and even
+    # W8, played only by the bench's segbuf_layout test, which names the last
+    # runs of the file
     layout_runs = [
         [(8, 2, 1, 3, 64), (24, 3, 1, 3, 64), (40, 2, 0, 2, 64), (16, 3, 0, 2, 64)],
         [(24, 2, 3, 3, 64), (8, 3, 2, 3, 64), (16, 1, 1, 2, 64), (32, 4, 1, 2, 64)],
+        [(16, 6, 1, 2, 64), (8, 5, 0, 2, 64), (24, 7, 3, 2, 64), None],
     ]
     runs += layout_runs
 

@@ -156,7 +156,7 @@ module tb_hdwt;
   function automatic int row_bands(int c);
     int nb;
     nb = int'(geom[c].nb_m1) + 1;
-    if (nb >= 8) return 8;
+    if (nb > 4) return 8;
     if (nb > 2) return 4;
     return nb;
   endfunction
@@ -199,13 +199,15 @@ module tb_hdwt;
   task automatic check_segment(input int c, input int s);
     seg_t e;
     int   nmem;
+    int   rows;
     e = segs[c][flushed_cnt[c]];
     if (e.slot != s)
       fail($sformatf("ctx %0d seg %0d flushed slot %0d, expected %0d", c, e.k, s, e.slot));
     if (pending[c][s] != 0)
       fail($sformatf("ctx %0d slot %0d flushed with %0d writes pending", c, s, pending[c][s]));
     // one burst a row of every line, group column and band block
-    if (seg_bursts[c][s] != e.h * (geom[c].w8_m1 + 1) * ((geom[c].nb_m1 + 8) / 8))
+    rows = e.h * (geom[c].w8_m1 + 1) * ((geom[c].nb_m1 + 8) / 8);
+    if (seg_bursts[c][s] != rows)
       fail($sformatf(
            "ctx %0d seg %0d (H %0d W %0d NB %0d): %0d bursts, expected %0d",
            c,
@@ -214,7 +216,7 @@ module tb_hdwt;
            (geom[c].w8_m1 + 1) * 8,
            geom[c].nb_m1 + 1,
            seg_bursts[c][s],
-           e.h * (geom[c].w8_m1 + 1) * ((geom[c].nb_m1 + 8) / 8)
+           rows
            ));
     seg_bursts[c][s] = 0;
     foreach (e.words[off]) begin
