@@ -4,9 +4,9 @@ package ith_hdwt_pkg;
 
   import ith_pkg::*;
 
-  // Buffer entries of one context. A context has at most one unit open per
+  // Buffer entries of one context. A context has at most one row open per
   // band block (32), so a ring of 33 or more cannot deadlock, and the rest of
-  // the ring holds finished units while they drain. An entry takes two words
+  // the ring holds finished rows while they drain. An entry takes two words
   // of each of the 32 word banks.
   localparam int unsigned LineRing = 96;
   localparam int unsigned LineEntryW = $clog2(LineRing) + CtxW;
