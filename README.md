@@ -218,7 +218,7 @@ feature not built, or a weakness found by reading or by a probe.
 | on-chip RAM above the planned sizes | 1.23 Mbit in ith_hdwt, 2.65 Mbit in ith_vdwt, 1.52 Mbit per lane in ith_bpc, 0.41 Mbit in ith_rda, about 0.28 Mbit of BIL staging in ith_ingest | the arrays are sized for the largest geometry at four contexts and eight lanes, each with its reason in `syn/README.md` (RAM inventory) | local Yosys elaboration (`syn/README.md`, RAM inventory) |
 | the whole payload top is not synthesized on this version | the last run failed setup at -846.6 ps after sizing, all 160 failing endpoints in pack's walk, one gate driving the read address of 64 macros of its length store | the stores now read from registered addresses in four banks and ith_pack alone meets setup (+134.2 ps), but the run of `make synth-top` on this RTL was stopped by the kernel for memory in abc after 1 h 52 min, while the CI run built its models beside it, and +134.2 ps is under the 174 ps that wires will take | `make synth-top`, `make synth-ith_pack` |
 | `ith_archive_top` fails setup | -689.7 ps after sizing with 29 failing endpoints (-4,619.8 ps and 2,549 before), 2,844,151 cells | the room compare of ith_sched takes the free space of all eight contexts' job buffers in one clock and needs a register stage (`syn/README.md`) | `make synth-top` |
-| `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segments 2 and 4 of five whole for want of a segment slot | the context's reads come to about 450 bursts a segment, 256 of them vdwt's and the rest from treeprep, rda and pack, while its quota of 12 read bursts in flight carries about 165 in a segment period at 100 to 115 clocks of memory. vdwt then takes 3,241 to 4,194 cycles a segment and pack 2,070 to 4,216 a packet, and a segment holds its coding slot from its transform to its packet for 11,600 to 12,600 cycles against the 4,096 that two slots allow | `make test`, and the milestones and group trace of the run |
+| `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segment 4 of five whole for want of a segment slot | vdwt takes 1,571 to 1,775 cycles a segment, but the context's reads come to about 223 bursts a segment (32 of them vdwt's, the rest from treeprep, rda and pack) against its quota of 12 read bursts in flight at 100 to 115 clocks of memory. The lanes then take 3,078 to 7,692 cycles from a segment's first group to its last coded group and pack 2,071 to 2,352 a packet, and a segment holds its coding slot from its transform to its packet for 7,118 to 12,217 cycles against the 4,096 that two slots allow | `make test`, and the milestones and group trace of the run |
 | `top 1 +test=streams_fault_reset` (use case 3) | after the context RESET of the faulty port, port 1's segment 3 takes 1.223 of its fault-free latency (37,601 against 30,752 cycles), while the other 23 segments stay within 1.022 and the mean is 1.002 | the run passed with the new vdwt strip order alone (1.015), and which other change of this version moves that segment has not been found | `make test` |
 | `top 1 +test=streams_97_2bpppb_rate_cap` expects a drop that no longer happens | port 0 (NB 1, weights 4:8:32:32, outside the weight rule) drops nothing, and the run expects its segment 3 dropped whole | the expected drop was taken from an earlier version's timing and is not a rule of the specification. It has not been rewritten | `make test` |
 | the error flag of a staging error is conservative | every segment of the context that has opened and is not yet in the segment buffer is flagged, and every segment opened after it until the drain starts | staging lines carry no segment number, so an error on a staging burst (ID 8) cannot be tied to one segment. The specification states the rule | read from the RTL and the specification |
