@@ -11,7 +11,7 @@ module ith_mem
 #(
     parameter int unsigned NumCtx = 4,
     parameter int unsigned QuotaPerCtx = 24,
-    // part of each context's quota that only its BIL staging can take
+    // part of a BIL context's quota that only its staging can take
     parameter int unsigned StageQuota = QuotaPerCtx / 2,
     // read weights in bursts, from jobq down to vdwt
     parameter logic [NumRdClients-1:0][3:0] RdWeight = {4'd2, 4'd1, 4'd2, 4'd1, 4'd4, 4'd4},
@@ -105,10 +105,12 @@ module ith_mem
   // Work stores by index. The staging store of a BIL context follows the RD
   // table and takes what WORK_NEEDED holds beyond it, two slots; a BIP context
   // has nothing beyond, so its staging slots are empty and every staging
-  // burst is refused.
+  // burst is refused. A staging slot is also what marks a context as BIL for
+  // the quota.
   logic [NumCtx-1:0][NumStores-1:0][OffsetW-1:0] store_base, store_slot;
   logic [NumCtx-1:0][OffsetW-1:0] stage_base_q, stage_slot_q;
   logic [NumCtx-1:0][OffsetW:0] stage_room;
+  logic [NumCtx-1:0] bil_q;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_stores
     assign stage_room[c] = {1'b0, layout_i[c].needed} - {1'b0, stage_base_q[c]};
@@ -117,9 +119,11 @@ module ith_mem
       if (!rst_ni) begin
         stage_base_q[c] <= '0;
         stage_slot_q[c] <= '0;
+        bil_q[c] <= 1'b0;
       end else begin
         stage_base_q[c] <= layout_i[c].rdtab_base + (layout_i[c].rdtab_slot << 1);
         stage_slot_q[c] <= stage_room[c][OffsetW] ? '0 : (stage_room[c][OffsetW-1:0] >> 1);
+        bil_q[c] <= (stage_slot_q[c] != '0);
       end
     end
 
@@ -216,6 +220,7 @@ module ith_mem
       .io_limit_i     (io_limit),
       .limit_i        (limit),
       .limit_valid_i  (limit_valid),
+      .bil_i          (bil_q),
       .rd_req_valid_i (rd_req_valid_i),
       .rd_req_ready_o (rd_req_ready_o),
       .rd_req_i       (rd_req_i),
@@ -261,6 +266,7 @@ module ith_mem
       .io_limit_i     (io_limit),
       .limit_i        (limit),
       .limit_valid_i  (limit_valid),
+      .bil_i          (bil_q),
       .wr_req_valid_i (wr_req_valid_i),
       .wr_req_ready_o (wr_req_ready_o),
       .wr_req_i       (wr_req_i),

@@ -1,6 +1,6 @@
 // Read side of the memory front end. Checked client requests are granted by a
 // weighted round robin under the per-context quota, of which the staging
-// client has a part of its own, turned into AR bursts, and
+// client of a BIL context has a part of its own, turned into AR bursts, and
 // the R beats are routed back to the client that owns their ID. A refused
 // request is answered with error beats once every earlier burst of its client
 // has returned, in cycles where no R beat is delivered.
@@ -24,6 +24,7 @@ module ith_mem_rd
     input  logic       [      NumCtx-1:0][          1:0][ OffsetW-1:0]              io_limit_i,
     input  logic       [      NumCtx-1:0][NumStores-1:0][         1:0][OffsetW-1:0] limit_i,
     input  logic       [      NumCtx-1:0]                                           limit_valid_i,
+    input  logic       [      NumCtx-1:0]                                           bil_i,
     input  logic       [NumRdClients-1:0]                                           rd_req_valid_i,
     output logic       [NumRdClients-1:0]                                           rd_req_ready_o,
     input  mem_req_t   [NumRdClients-1:0]                                           rd_req_i,
@@ -105,15 +106,16 @@ module ith_mem_rd
   logic throttle;
   logic credit;
 
-  // The staging reads get a part of the quota of their own, as on the write
-  // side. The check against the whole quota keeps the bound inductive.
+  // The staging reads of a BIL context get a part of the quota of their own,
+  // as on the write side, and the other clients of a BIP context share all of
+  // it. The check against the whole quota keeps the bound inductive.
   for (genvar c = 0; c < MaxCtx; c++) begin : g_full
     if (c < NumCtx) begin : g_used
       logic [CntW-1:0] other;
       assign other = issued_q[c] - stage_q[c];
       assign ctx_full[c] = (issued_q[c] >= CntW'(QuotaPerCtx));
       assign stage_full[c] = (stage_q[c] >= CntW'(StageQuota));
-      assign other_full[c] = (other >= CntW'(QuotaPerCtx - StageQuota));
+      assign other_full[c] = bil_i[c] && (other >= CntW'(QuotaPerCtx - StageQuota));
     end else begin : g_unused
       assign ctx_full[c]   = 1'b1;
       assign stage_full[c] = 1'b1;
@@ -528,6 +530,10 @@ module ith_mem_rd
   end
 
   logic [NumCtx-1:0][PendW-1:0] pending_q;
+`ifndef SYNTHESIS
+  logic [NumCtx-1:0] bil_idle_seen_q;
+  logic [NumCtx-1:0] bip_past_part;
+`endif
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_count
     logic issue;
@@ -565,10 +571,27 @@ module ith_mem_rd
 
     assign busy_o[c] = (pending_q[c] != '0);
 
+`ifndef SYNTHESIS
+    // A context laid out anew as BIL may still have more other bursts in
+    // flight than their part. It grants them no more until they drop below
+    // it, so we check the part only once the context has been BIL and idle.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bil_idle_seen_q[c] <= 1'b0;
+      end else begin
+        bil_idle_seen_q[c] <= bil_i[c] && (bil_idle_seen_q[c] || issued_q[c] == '0);
+      end
+    end
+
+    assign bip_past_part[c] = !bil_i[c] &&
+        (issued_q[c] - stage_q[c] > CntW'(QuotaPerCtx - StageQuota));
+`endif
+
     `ITH_ASSERT(quota_bound, issued_q[c] <= CntW'(QuotaPerCtx))
     `ITH_ASSERT(stage_quota_bound, stage_q[c] <= CntW'(StageQuota))
     `ITH_ASSERT(stage_within_issued, stage_q[c] <= issued_q[c])
-    `ITH_ASSERT(other_quota_bound, issued_q[c] - stage_q[c] <= CntW'(QuotaPerCtx - StageQuota))
+    `ITH_ASSERT(other_quota_bound,
+                bil_idle_seen_q[c] |-> issued_q[c] - stage_q[c] <= CntW'(QuotaPerCtx - StageQuota))
     `ITH_ASSERT(issued_no_underflow, !(retire && !issue && issued_q[c] == '0))
     `ITH_ASSERT(pending_no_underflow, !((retire || local_done) && pending_q[c] == '0))
     `ITH_ASSERT(issued_within_pending, PendW'(issued_q[c]) <= pending_q[c])
@@ -621,6 +644,7 @@ module ith_mem_rd
   `ITH_COVER(throttled, throttle)
   `ITH_COVER(quota_reached, ctx_full[0] && head_valid[0] && head_ok[0])
   `ITH_COVER(stage_beside_full_others, grant[StageClient] && other_full[grant_req.ctx])
+  `ITH_COVER(bip_others_past_part, bip_past_part != '0)
   `ITH_ASSERT_INIT(stage_part_of_quota, StageQuota > 0 && StageQuota < QuotaPerCtx)
 
 endmodule

@@ -1,6 +1,6 @@
 // Write side of the memory front end. Checked client requests are granted by a
 // weighted round robin under the per-context quota, of which the staging
-// client has a part of its own, and become AW bursts. The
+// client of a BIL context has a part of its own, and become AW bursts. The
 // grant order is also the W order, so W beats are taken from the client of the
 // oldest burst whose data is still due. B responses retire bursts per client
 // in issue order. A refused request has its data beats consumed once its
@@ -25,6 +25,7 @@ module ith_mem_wr
     input  logic       [      NumCtx-1:0][          1:0][ OffsetW-1:0]              io_limit_i,
     input  logic       [      NumCtx-1:0][NumStores-1:0][         1:0][OffsetW-1:0] limit_i,
     input  logic       [      NumCtx-1:0]                                           limit_valid_i,
+    input  logic       [      NumCtx-1:0]                                           bil_i,
     input  logic       [NumWrClients-1:0]                                           wr_req_valid_i,
     output logic       [NumWrClients-1:0]                                           wr_req_ready_o,
     input  mem_req_t   [NumWrClients-1:0]                                           wr_req_i,
@@ -124,15 +125,16 @@ module ith_mem_wr
   logic credit;
 
   // Staging bursts of a BIL line come one every 16 samples, so they get a
-  // part of the quota that the other clients cannot take. The check against
-  // the whole quota stays for every client and keeps the bound inductive.
+  // part of the quota that the other clients cannot take. A BIP context has no
+  // staging and its other clients share all of it. The check against the
+  // whole quota stays for every client and keeps the bound inductive.
   for (genvar c = 0; c < MaxCtx; c++) begin : g_full
     if (c < NumCtx) begin : g_used
       logic [CntW-1:0] other;
       assign other = issued_q[c] - stage_q[c];
       assign ctx_full[c] = (issued_q[c] >= CntW'(QuotaPerCtx));
       assign stage_full[c] = (stage_q[c] >= CntW'(StageQuota));
-      assign other_full[c] = (other >= CntW'(QuotaPerCtx - StageQuota));
+      assign other_full[c] = bil_i[c] && (other >= CntW'(QuotaPerCtx - StageQuota));
     end else begin : g_unused
       assign ctx_full[c]   = 1'b1;
       assign stage_full[c] = 1'b1;
@@ -545,6 +547,10 @@ module ith_mem_wr
 
   // outstanding counts
   logic [NumCtx-1:0][PendW-1:0] pending_q;
+`ifndef SYNTHESIS
+  logic [NumCtx-1:0] bil_idle_seen_q;
+  logic [NumCtx-1:0] bip_past_part;
+`endif
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_count
     logic issue;
@@ -583,10 +589,27 @@ module ith_mem_wr
 
     assign busy_o[c] = (pending_q[c] != '0);
 
+`ifndef SYNTHESIS
+    // A context laid out anew as BIL may still have more other bursts in
+    // flight than their part. It grants them no more until they drop below
+    // it, so we check the part only once the context has been BIL and idle.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bil_idle_seen_q[c] <= 1'b0;
+      end else begin
+        bil_idle_seen_q[c] <= bil_i[c] && (bil_idle_seen_q[c] || issued_q[c] == '0);
+      end
+    end
+
+    assign bip_past_part[c] = !bil_i[c] &&
+        (issued_q[c] - stage_q[c] > CntW'(QuotaPerCtx - StageQuota));
+`endif
+
     `ITH_ASSERT(quota_bound, issued_q[c] <= CntW'(QuotaPerCtx))
     `ITH_ASSERT(stage_quota_bound, stage_q[c] <= CntW'(StageQuota))
     `ITH_ASSERT(stage_within_issued, stage_q[c] <= issued_q[c])
-    `ITH_ASSERT(other_quota_bound, issued_q[c] - stage_q[c] <= CntW'(QuotaPerCtx - StageQuota))
+    `ITH_ASSERT(other_quota_bound,
+                bil_idle_seen_q[c] |-> issued_q[c] - stage_q[c] <= CntW'(QuotaPerCtx - StageQuota))
     `ITH_ASSERT(issued_no_underflow, !(retire && !issue && issued_q[c] == '0))
     `ITH_ASSERT(pending_no_underflow, pending_q[c] >= PendW'(retire) + answered)
     `ITH_ASSERT(issued_within_pending, PendW'(issued_q[c]) <= pending_q[c])
@@ -679,6 +702,7 @@ module ith_mem_wr
       m_axi_awvalid_o |-> (13'(m_axi_awaddr_o[11:0]) + 13'({aw_beats_m1, 5'd0}) + 13'(BeatBytes)) <= 13'd4096)
   `ITH_COVER(w_burst_open, (w_beats_q != '0) && !m_axi_wvalid_o)
   `ITH_COVER(stage_beside_full_others, grant[StageClient] && other_full[grant_req.ctx])
+  `ITH_COVER(bip_others_past_part, bip_past_part != '0)
   `ITH_ASSERT_INIT(stage_part_of_quota, StageQuota > 0 && StageQuota < QuotaPerCtx)
 
 endmodule

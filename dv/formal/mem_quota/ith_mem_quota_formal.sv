@@ -5,6 +5,8 @@ module ith_mem_quota_formal
 #(
     parameter int unsigned NumCtx = 2,
     parameter int unsigned QuotaPerCtx = 2,
+    // contexts laid out for BIL input, with a staging store
+    parameter logic [NumCtx-1:0] BilCtx = 'b01,
     parameter bit CheckRd = 1'b1,
     parameter bit CheckWr = 1'b1
 ) (
@@ -29,6 +31,7 @@ module ith_mem_quota_formal
 );
 
   localparam int unsigned CntW = $clog2(MaxOutstanding + 1);
+  localparam int unsigned StageQuota = QuotaPerCtx / 2;
   localparam int unsigned NumIds = 16;
 
   logic [NumRdClients-1:0] rd_req_ready;
@@ -48,7 +51,8 @@ module ith_mem_quota_formal
   logic rready;
 
   // Payloads play no part in the counts. A fixed small layout keeps the
-  // firewall in play (offsets past a slot are refused) at low cost.
+  // firewall in play (offsets past a slot are refused) at low cost. A BIL
+  // context has two staging slots past its RD table, a BIP context none.
   region_t [NumCtx-1:0] region;
   layout_t [NumCtx-1:0] layout;
 
@@ -70,13 +74,14 @@ module ith_mem_quota_formal
             coded_slot: 32'h0000_2000,
             rdtab_base: 32'h0000_8000,
             rdtab_slot: 32'h0000_1000,
-            needed: 32'h0000_a000
+            needed: BilCtx[c] ? 32'h0000_c000 : 32'h0000_a000
         };
   end
 
   ith_mem #(
       .NumCtx     (NumCtx),
-      .QuotaPerCtx(QuotaPerCtx)
+      .QuotaPerCtx(QuotaPerCtx),
+      .StageQuota (StageQuota)
   ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -467,6 +472,61 @@ module ith_mem_quota_formal
     assert property (@(posedge clk_i) !rst_ni || !CheckRd || SumW'(u_dut.u_rd.issued_q[c]) == rd_ctx_sum[NumRdClients][c]);
     wr_issued_tracked :
     assert property (@(posedge clk_i) !rst_ni || !CheckWr || SumW'(u_dut.u_wr.issued_q[c]) == wr_ctx_sum[NumWrClients][c]);
+  end
+
+  // Staging and the other clients. The other clients of a BIL context keep
+  // to their part once the context has been BIL with nothing in flight, as
+  // in the RTL's own check, because a layout may turn BIL while they hold
+  // more. A BIP context is bound by its whole quota alone.
+  localparam int unsigned RdStage = int'(RC_STAGE);
+  localparam int unsigned WrStage = int'(WC_STAGE);
+  logic [NumCtx-1:0] rd_bil_idle_q;
+  logic [NumCtx-1:0] wr_bil_idle_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rd_bil_idle_q <= '0;
+      wr_bil_idle_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        rd_bil_idle_q[c] <= u_dut.bil_q[c] && (rd_bil_idle_q[c] || u_dut.u_rd.issued_q[c] == '0);
+        wr_bil_idle_q[c] <= u_dut.bil_q[c] && (wr_bil_idle_q[c] || u_dut.u_wr.issued_q[c] == '0);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_part
+    logic [CntW-1:0] rd_other;
+    logic [CntW-1:0] wr_other;
+
+    assign rd_other = u_dut.u_rd.issued_q[c] - u_dut.u_rd.stage_q[c];
+    assign wr_other = u_dut.u_wr.issued_q[c] - u_dut.u_wr.stage_q[c];
+
+    rd_stage_tracked :
+    assert property (@(posedge clk_i) !rst_ni || !CheckRd ||
+                     SumW'(u_dut.u_rd.stage_q[c]) == SumW'(g_rd_inv[RdStage].per_ctx[c]));
+    wr_stage_tracked :
+    assert property (@(posedge clk_i) !rst_ni || !CheckWr ||
+                     SumW'(u_dut.u_wr.stage_q[c]) == SumW'(g_wr_inv[WrStage].per_ctx[c]));
+    rd_stage_bound :
+    assert property (@(posedge clk_i) !rst_ni || !CheckRd || u_dut.u_rd.stage_q[c] <= CntW'(StageQuota));
+    wr_stage_bound :
+    assert property (@(posedge clk_i) !rst_ni || !CheckWr || u_dut.u_wr.stage_q[c] <= CntW'(StageQuota));
+    rd_other_bound :
+    assert property (@(posedge clk_i) !rst_ni || !CheckRd || !rd_bil_idle_q[c] ||
+                     rd_other <= CntW'(QuotaPerCtx - StageQuota));
+    wr_other_bound :
+    assert property (@(posedge clk_i) !rst_ni || !CheckWr || !wr_bil_idle_q[c] ||
+                     wr_other <= CntW'(QuotaPerCtx - StageQuota));
+
+    rd_part_reached :
+    cover property (@(posedge clk_i) rst_ni && (BilCtx[c] ? rd_bil_idle_q[c] &&
+                    rd_other == CntW'(QuotaPerCtx - StageQuota) && u_dut.u_rd.stage_q[c] != '0 :
+                    rd_other == CntW'(QuotaPerCtx)));
+    wr_part_reached :
+    cover property (@(posedge clk_i) rst_ni && (BilCtx[c] ? wr_bil_idle_q[c] &&
+                    wr_other == CntW'(QuotaPerCtx - StageQuota) && u_dut.u_wr.stage_q[c] != '0 :
+                    wr_other == CntW'(QuotaPerCtx)));
   end
 
   rd_total_tracked :

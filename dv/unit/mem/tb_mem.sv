@@ -816,11 +816,14 @@ module tb_mem;
       if (rd_out_total > int'(MaxOutstanding) || wr_out_total > int'(MaxOutstanding)) begin
         fail("more than 32 bursts outstanding");
       end
+      // the other clients of a BIP context share the whole quota
       for (int c = 0; c < NumCtx; c++) begin
+        int other_part;
+        other_part = int'(BilCtx[c] ? OtherQuota : Quota);
         if (rd_out_ctx[c] > int'(Quota) || wr_out_ctx[c] > int'(Quota) ||
             rd_stage_ctx[c] > int'(StageQuota) || wr_stage_ctx[c] > int'(StageQuota) ||
-            rd_out_ctx[c] - rd_stage_ctx[c] > int'(OtherQuota) ||
-            wr_out_ctx[c] - wr_stage_ctx[c] > int'(OtherQuota)) begin
+            rd_out_ctx[c] - rd_stage_ctx[c] > other_part ||
+            wr_out_ctx[c] - wr_stage_ctx[c] > other_part) begin
           fail($sformatf(
                "context %0d above its quota: %0d reads %0d writes, %0d and %0d of them staging",
                c,
@@ -1283,6 +1286,54 @@ module tb_mem;
     end
   endtask
 
+  // Context 3 is BIP and has no staging, so its other clients may keep all
+  // 24 bursts of each direction in flight. They flood it alone with 2-beat
+  // bursts, as the reads of a segment at W 16 and NB 2 come, and we count the
+  // read bursts that return in a 2,048-clock segment period.
+  task automatic phase_bip_quota();
+    localparam int unsigned Period = 2048;
+    localparam int unsigned Periods = 4;
+    int unsigned rd_bursts;
+    $display("phase BIP quota");
+    u_model.set_backpressure(0, 0, 0, 0, 0);
+    u_model.interleave = 1'b0;
+    req_gap_pct = 0;
+    data_gap_pct = 0;
+    err_ready_pct = 100;
+    refuse_pct = 0;
+    ring_pct = 0;
+    stage_pct = 0;
+    io_pct = 0;
+    min_beats = 2;
+    max_beats = 2;
+    ctx_mask = 4'b1000;
+    plan_pct = 100;
+    rd_active = '1;
+    wr_active = '1;
+    rd_active[RC_STAGE] = 1'b0;
+    wr_active[WC_STAGE] = 1'b0;
+    plan_left = 1_000_000;
+    last_progress = cycle;
+    repeat (1000) @(negedge clk);
+
+    max_rd_other = 0;
+    max_wr_other = 0;
+    rd_done_client = '{default: 0};
+    repeat (Periods * Period) @(negedge clk);
+    rd_bursts = 0;
+    foreach (rd_done_client[k]) rd_bursts += rd_done_client[k];
+    drain();
+
+    $display("bip quota: most bursts of the context in flight %0d reads %0d writes (quota %0d)",
+             max_rd_other, max_wr_other, Quota);
+    $display("bip quota: %0d read bursts of 2 beats return in a %0d-clock period, memory %0d clocks",
+             rd_bursts / Periods, Period, Latency);
+    if (max_rd_other != int'(Quota) || max_wr_other != int'(Quota)) begin
+      fail($sformatf("the BIP context kept at most %0d reads and %0d writes in flight, its quota is %0d",
+                     max_rd_other, max_wr_other, Quota));
+    end
+  endtask
+
   // A context is re-enabled with its region elsewhere while the block runs.
   // The firewall table follows within one sweep of 5 * NumCtx + 5 cycles.
   task automatic phase_move_region();
@@ -1495,6 +1546,9 @@ module tb_mem;
 
     if ($test$plusargs("test=stage_rate")) begin
       phase_stage_rate();
+      check_memory();
+    end else if ($test$plusargs("test=bip_quota")) begin
+      phase_bip_quota();
       check_memory();
     end else begin
       phase_directed();
