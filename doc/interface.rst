@@ -205,7 +205,9 @@ context half of it, 12 bursts, can be taken only by the context's staging (ID
 come one burst every 16 samples and wait for their B responses before the line
 is read, so without their own part they fall behind while the context's other
 units keep the quota full (see BIL rate). A BIP context has no staging, and its
-units share all 24.
+units share all 24. The split follows the context's layout. If a job start
+lays a context out as BIL while its other units hold more than 12 bursts, they
+get no new burst until they hold fewer than 12.
 
 A read or write response of SLVERR or DECERR puts the context of the burst in
 error (below). The block never issues an access outside a context's work

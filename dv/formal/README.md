@@ -22,13 +22,14 @@ k-induction over 3 cycles, flush_byte by k-induction over 2 cycles, and the
 others by k-induction over 1 cycle. The
 depth in the table is the induction length. Run times are wall clock on a
 shared, loaded host, from one `make formal` with every proof running side by
-side. That run took 6 min 31 s in all, set by mem_io.
+side. That run took 6 min 31 s in all, set by mem_io. The four mem proofs
+were timed apart from that run, two at a time beside simulations.
 
 | proof      | unit      | property                                                        | engine       | depth | result | time |
 |------------|-----------|-----------------------------------------------------------------|--------------|-------|--------|------|
-| mem_quota, mem_quota_wr | ith_mem | per context and direction, bursts issued and not retired stay at or below `QuotaPerCtx`; the total stays at or below 32; bursts open at the AXI ports never exceed the unit's total count (mem_quota the read side, mem_quota_wr the write side) | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 236 s, 317 s |
-| mem_window | ith_mem   | every AR and AW burst lies inside the work region or ring of the context it was issued for, has 1 to 8 beats, and stays inside one 4 KiB page | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 201 s |
-| mem_io     | ith_mem   | as mem_window with the job-queue windows open: an input-window burst lies inside the input window of its context, and a descriptor read or record write inside the descriptor ring (`Q_BASE`, `64 Q_ENTRIES` bytes) and inside the input window | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 390 s |
+| mem_quota, mem_quota_wr | ith_mem | per context and direction, bursts issued and not retired stay at or below `QuotaPerCtx`, the staging's at or below `StageQuota`, and in a BIL context (context 0) the other clients' at or below `QuotaPerCtx - StageQuota` from the first clock the context is BIL with nothing in flight; the total stays at or below 32; bursts open at the AXI ports never exceed the unit's total count (mem_quota the read side, mem_quota_wr the write side) | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 130 s, 368 s |
+| mem_window | ith_mem   | every AR and AW burst lies inside the work region or ring of the context it was issued for, has 1 to 8 beats, and stays inside one 4 KiB page | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 237 s |
+| mem_io     | ith_mem   | as mem_window with the job-queue windows open: an input-window burst lies inside the input window of its context, and a descriptor read or record write inside the descriptor ring (`Q_BASE`, `64 Q_ENTRIES` bytes) and inside the input window | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 434 s |
 | sched_once | ith_sched | no group of a context's coding slot is dispatched twice before its packet, group indices stay inside the geometry, and a segment goes to pack only with all of its groups dispatched | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 91 s |
 | sched_wait | ith_sched_pick | in strict-share mode a context with a group ready and a non-negative bucket is chosen within the bound of the interface specification, `(S - w + K) D + 8` clocks with `D = max(T, J) + 4`: 29 clocks for the weight-2 context and 36 for the weight-1 context | abc pdr | unbounded | pass | 13 s |
 | ring_forward | ith_pack | per context, RING_WRITE stays 32-byte aligned inside the ring and changes only by the padded packet length (a multiple of 32, at most `RING_SIZE - 32`) modulo `RING_SIZE`, and the bytes in use from RING_READ plus the packet stay at most `RING_SIZE - 32` | smtbmc bitwuzla, k-induction | 3 (unbounded) | pass | 55 s |
@@ -45,7 +46,10 @@ first coded segment goes to pack in step 19. In sched_wait a context is chosen
 after waiting more than 14 clocks in step 19. These cover runs were made when
 mem_window, mem_io and sched_once were still bounded proofs; the environments
 have not changed since, except that sched_once now leaves the share mode free,
-which only adds behaviours.
+which only adds behaviours. In mem_quota, whose context 0 is BIL and context
+1 BIP, the cover run also reaches in step 19, in each direction, context 0
+with its other clients at their part beside a staging burst and context 1
+with its other clients at the whole quota.
 
 The scripts of mem_window, mem_io and sched_once end with
 `memory_map -rom-only`. Yosys turns a `case` that only selects constants into
@@ -66,6 +70,8 @@ through two assertions lists both.
 |-------|----------|-------------------------|--------|
 | mem_quota, mem_quota_wr | `rd_quota_bound`, `wr_quota_bound` | `quota_bound` | ith_mem_rd, ith_mem_wr |
 | mem_quota, mem_quota_wr | `rd_total_bound`, `wr_total_bound` | `total_bound` | ith_mem_rd, ith_mem_wr |
+| mem_quota, mem_quota_wr | `rd_stage_bound`, `wr_stage_bound` | `stage_quota_bound` | ith_mem_rd, ith_mem_wr |
+| mem_quota, mem_quota_wr | `rd_other_bound`, `wr_other_bound` | `other_quota_bound` | ith_mem_rd, ith_mem_wr |
 | mem_quota, mem_quota_wr | `rd_port_bound`, `wr_port_bound` | `port_within_total` | ith_mem_rd, ith_mem_wr |
 | mem_window, mem_io | `ar_inside_window`, `aw_inside_window` | `burst_inside_window` (context range: `ok_in_ctx`; 1 to 8 beats by the 3-bit `beats_m1` field, no assertion) | ith_mem_addr (ith_mem_front) |
 | mem_window, mem_io | `ar_input_inside`, `ar_ring_inside`, `aw_input_inside`, `aw_ring_inside` | the same names | ith_mem |
