@@ -186,6 +186,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | rda cutoff acceptance and allocation time | the model's 9/7 cutoffs at 1.000 a clock with no clock waited (13,387 to 13,812 records, seeds 1 to 3), random cutoffs at 0.749 to 0.786 a clock (seeds 1 to 3); 559, 556 and 928 cycles a segment from the allocation's start to its last record at W 8 NB 4, W 16 NB 2 and W 64 NB 8 with memory at 100 to 115 cycles | one a clock | `rda 1`, `rda 2`, `rda 1 +test=back_to_back`, `rda 1 +test=alloc_speed` |
 | rda on RD tables left unwritten by failed writes | about half the groups of three segments spoiled (stale tables, random bits, counts above the real ones, bins that do not fall, chunks past the group), every record of those segments in range, the other five segments and the eight after them equal to gen.py's, the last record 2,025 and 2,884 clocks after the last cutoff against a bound of 84,032 (seeds 1 and 2) | no assertion, records in range, at most two clocks per table entry | `rda 1 +test=table_garbage`, `rda 2 +test=table_garbage` |
 | memory channels at 115 cycles of latency | 1.0 read and 1.0 write beat a cycle, 32 bursts in flight | 32 bursts | `mem 1`, `mem 2` |
+| quota of a lone BIP context, memory at 115 cycles | its units keep 24 read and 24 write bursts in flight, 396 two-beat read bursts returning a 2,048-clock period | 24 bursts | `mem 1 +test=bip_quota` |
 | word growth, worst 3D gain | 21.3 (5/3), 100.4 (9/7) | fits the 32-bit word | `python3 -m ith_model bounds` in `dv/model` |
 | fixed-point 9/7 against float64, per coefficient | rounding alone max 0.41, RMS 0.048; with the constants max 406, RMS 7.0 on coefficients up to 1.1e6 | stated in `doc/algorithm.rst` | `python3 -m ith_model error` in `dv/model` |
 | line and branch coverage, cover points | 98.9% of lines, 98.7% of branches, 43 of 46 cover points | 90% and every cover point | `make test COVERAGE=1` (local `.ci/run`) |
@@ -218,7 +219,7 @@ feature not built, or a weakness found by reading or by a probe.
 | on-chip RAM above the planned sizes | 1.24 Mbit in ith_hdwt, 2.65 Mbit in ith_vdwt, 1.52 Mbit per lane in ith_bpc, 0.41 Mbit in ith_rda, about 0.28 Mbit of BIL staging in ith_ingest | the arrays are sized for the largest geometry at four contexts and eight lanes, each with its reason in `syn/README.md` (RAM inventory) | local Yosys elaboration (`syn/README.md`, RAM inventory) |
 | the whole payload top is not synthesized on this version | the last run failed setup at -846.6 ps after sizing, all 160 failing endpoints in pack's walk, one gate driving the read address of 64 macros of its length store | the stores now read from registered addresses in four banks and ith_pack alone meets setup (+134.2 ps), but the run of `make synth-top` on this RTL was stopped by the kernel for memory in abc after 1 h 52 min, while the CI run built its models beside it, and +134.2 ps is under the 174 ps that wires will take | `make synth-top`, `make synth-ith_pack` |
 | `ith_archive_top` fails setup | -689.7 ps after sizing with 29 failing endpoints (-4,619.8 ps and 2,549 before), 2,844,151 cells | the room compare of ith_sched takes the free space of all eight contexts' job buffers in one clock and needs a register stage (`syn/README.md`) | `make synth-top` |
-| `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segments 2 and 4 of five whole for want of a segment slot | the context's reads come to about 450 bursts a segment, 256 of them vdwt's and the rest from treeprep, rda and pack, while its quota of 12 read bursts in flight carries about 165 in a segment period at 100 to 115 clocks of memory. vdwt then takes 3,241 to 4,194 cycles a segment and pack 2,070 to 4,216 a packet, and a segment holds its coding slot from its transform to its packet for 11,600 to 12,600 cycles against the 4,096 that two slots allow | `make test`, and the milestones and group trace of the run |
+| `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segments 2 and 4 of five whole for want of a segment slot | the context's reads come to about 450 bursts a segment, 256 of them vdwt's and the rest from treeprep, rda and pack. With the context's units sharing all 24 read bursts in flight, vdwt still takes 3,250 to 3,351 cycles a segment and pack 1,397 to 1,974 a packet, and a segment holds its coding slot from its transform to its packet for 7,296 to 8,911 cycles against the 4,096 that two slots allow | `make test`, and the milestones and group trace of the run |
 | `top 1 +test=streams_fault_reset` (use case 3) | after the context RESET of the faulty port, port 1's segment 3 takes 1.223 of its fault-free latency (37,601 against 30,752 cycles), while the other 23 segments stay within 1.022 and the mean is 1.002 | the run passed with the new vdwt strip order alone (1.015), and which other change of this version moves that segment has not been found | `make test` |
 | `vdwt 1 +test=segment_read_nb2` | the reads of a W 16, NB 2, Lxy 3 segment take 2,599 to 2,667 clocks against a bound of 1,254 (the 1,024 V1 cycles of its two strips and two round trips) | with memory at 100 to 115 clocks and 12 read bursts in flight, the 256 four-beat bursts of a segment set the time. A segment buffer beat holds one column of 8 bands, so at NB 2 three quarters of every beat read are padding | `make test` |
 | `top 1 +test=streams_97_2bpppb_rate_cap` expects a drop that no longer happens | port 0 (NB 1, weights 4:8:32:32, outside the weight rule) drops nothing, and the run expects its segment 3 dropped whole | the expected drop was taken from an earlier version's timing and is not a rule of the specification. It has not been rewritten | `make test` |
