@@ -531,8 +531,10 @@ module ith_mem_rd
 
   logic [NumCtx-1:0][PendW-1:0] pending_q;
 `ifndef SYNTHESIS
-  logic [NumCtx-1:0] bil_idle_seen_q;
+  logic [NumCtx-1:0] other_within_part;
   logic [NumCtx-1:0] bip_past_part;
+  logic [NumCtx-1:0] bil_past_part;
+  logic [NumCtx-1:0] part_held_q;
 `endif
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_count
@@ -574,24 +576,24 @@ module ith_mem_rd
 `ifndef SYNTHESIS
     // A context laid out anew as BIL may still have more other bursts in
     // flight than their part. It grants them no more until they drop below
-    // it, so we check the part only once the context has been BIL and idle.
+    // it, so we check the part from the first clock they are within it.
+    assign other_within_part[c] = (issued_q[c] - stage_q[c] <= CntW'(QuotaPerCtx - StageQuota));
+    assign bip_past_part[c] = !bil_i[c] && !other_within_part[c];
+    assign bil_past_part[c] = bil_i[c] && !other_within_part[c];
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        bil_idle_seen_q[c] <= 1'b0;
+        part_held_q[c] <= 1'b0;
       end else begin
-        bil_idle_seen_q[c] <= bil_i[c] && (bil_idle_seen_q[c] || issued_q[c] == '0);
+        part_held_q[c] <= bil_i[c] && (part_held_q[c] || other_within_part[c]);
       end
     end
-
-    assign bip_past_part[c] = !bil_i[c] &&
-        (issued_q[c] - stage_q[c] > CntW'(QuotaPerCtx - StageQuota));
 `endif
 
     `ITH_ASSERT(quota_bound, issued_q[c] <= CntW'(QuotaPerCtx))
     `ITH_ASSERT(stage_quota_bound, stage_q[c] <= CntW'(StageQuota))
     `ITH_ASSERT(stage_within_issued, stage_q[c] <= issued_q[c])
-    `ITH_ASSERT(other_quota_bound,
-                bil_idle_seen_q[c] |-> issued_q[c] - stage_q[c] <= CntW'(QuotaPerCtx - StageQuota))
+    `ITH_ASSERT(other_quota_bound, part_held_q[c] |-> other_within_part[c])
     `ITH_ASSERT(issued_no_underflow, !(retire && !issue && issued_q[c] == '0))
     `ITH_ASSERT(pending_no_underflow, !((retire || local_done) && pending_q[c] == '0))
     `ITH_ASSERT(issued_within_pending, PendW'(issued_q[c]) <= pending_q[c])
@@ -645,6 +647,7 @@ module ith_mem_rd
   `ITH_COVER(quota_reached, ctx_full[0] && head_valid[0] && head_ok[0])
   `ITH_COVER(stage_beside_full_others, grant[StageClient] && other_full[grant_req.ctx])
   `ITH_COVER(bip_others_past_part, bip_past_part != '0)
+  `ITH_COVER(turned_bil_past_part, bil_past_part != '0)
   `ITH_ASSERT_INIT(stage_part_of_quota, StageQuota > 0 && StageQuota < QuotaPerCtx)
 
 endmodule

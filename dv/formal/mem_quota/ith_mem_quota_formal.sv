@@ -475,32 +475,30 @@ module ith_mem_quota_formal
   end
 
   // Staging and the other clients. The other clients of a BIL context keep
-  // to their part once the context has been BIL with nothing in flight, as
-  // in the RTL's own check, because a layout may turn BIL while they hold
-  // more. A BIP context is bound by its whole quota alone.
+  // to their part from the first clock they are within it, as in the RTL's
+  // own check, because a layout may turn BIL while they hold more. A BIP
+  // context is bound by its whole quota alone.
   localparam int unsigned RdStage = int'(RC_STAGE);
   localparam int unsigned WrStage = int'(WC_STAGE);
-  logic [NumCtx-1:0] rd_bil_idle_q;
-  logic [NumCtx-1:0] wr_bil_idle_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      rd_bil_idle_q <= '0;
-      wr_bil_idle_q <= '0;
-    end else begin
-      for (int unsigned c = 0; c < NumCtx; c++) begin
-        rd_bil_idle_q[c] <= u_dut.bil_q[c] && (rd_bil_idle_q[c] || u_dut.u_rd.issued_q[c] == '0);
-        wr_bil_idle_q[c] <= u_dut.bil_q[c] && (wr_bil_idle_q[c] || u_dut.u_wr.issued_q[c] == '0);
-      end
-    end
-  end
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_part
     logic [CntW-1:0] rd_other;
     logic [CntW-1:0] wr_other;
+    logic rd_held_q;
+    logic wr_held_q;
 
     assign rd_other = u_dut.u_rd.issued_q[c] - u_dut.u_rd.stage_q[c];
     assign wr_other = u_dut.u_wr.issued_q[c] - u_dut.u_wr.stage_q[c];
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        rd_held_q <= 1'b0;
+        wr_held_q <= 1'b0;
+      end else begin
+        rd_held_q <= u_dut.bil_q[c] && (rd_held_q || rd_other <= CntW'(QuotaPerCtx - StageQuota));
+        wr_held_q <= u_dut.bil_q[c] && (wr_held_q || wr_other <= CntW'(QuotaPerCtx - StageQuota));
+      end
+    end
 
     rd_stage_tracked :
     assert property (@(posedge clk_i) !rst_ni || !CheckRd ||
@@ -513,18 +511,18 @@ module ith_mem_quota_formal
     wr_stage_bound :
     assert property (@(posedge clk_i) !rst_ni || !CheckWr || u_dut.u_wr.stage_q[c] <= CntW'(StageQuota));
     rd_other_bound :
-    assert property (@(posedge clk_i) !rst_ni || !CheckRd || !rd_bil_idle_q[c] ||
+    assert property (@(posedge clk_i) !rst_ni || !CheckRd || !rd_held_q ||
                      rd_other <= CntW'(QuotaPerCtx - StageQuota));
     wr_other_bound :
-    assert property (@(posedge clk_i) !rst_ni || !CheckWr || !wr_bil_idle_q[c] ||
+    assert property (@(posedge clk_i) !rst_ni || !CheckWr || !wr_held_q ||
                      wr_other <= CntW'(QuotaPerCtx - StageQuota));
 
     rd_part_reached :
-    cover property (@(posedge clk_i) rst_ni && (BilCtx[c] ? rd_bil_idle_q[c] &&
+    cover property (@(posedge clk_i) rst_ni && (BilCtx[c] ? rd_held_q &&
                     rd_other == CntW'(QuotaPerCtx - StageQuota) && u_dut.u_rd.stage_q[c] != '0 :
                     rd_other == CntW'(QuotaPerCtx)));
     wr_part_reached :
-    cover property (@(posedge clk_i) rst_ni && (BilCtx[c] ? wr_bil_idle_q[c] &&
+    cover property (@(posedge clk_i) rst_ni && (BilCtx[c] ? wr_held_q &&
                     wr_other == CntW'(QuotaPerCtx - StageQuota) && u_dut.u_wr.stage_q[c] != '0 :
                     wr_other == CntW'(QuotaPerCtx)));
   end

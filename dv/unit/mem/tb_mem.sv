@@ -146,6 +146,10 @@ module tb_mem;
   localparam longint unsigned RingSize = 'h1800;
   // contexts 0 to 2 take BIL input and have a staging store, context 3 none
   localparam logic [NumCtx-1:0] BilCtx = 4'b0111;
+  // order of each context's layout now, and the contexts whose other clients
+  // the monitor holds to their part of the quota
+  logic [NumCtx-1:0] bil_ctx = BilCtx;
+  logic [NumCtx-1:0] part_held = BilCtx;
   // Input windows straddle a bit 32 boundary and descriptor rings a bit 20
   // one. Context 2's ring starts below its input window and takes nothing,
   // and context 3's ring runs 2 KiB past the end of its window.
@@ -243,7 +247,7 @@ module tb_mem;
       return 1'b1;
     end
     if (r.store > STORE_RDTAB && r.store != STORE_STAGE) return 1'b0;
-    if (r.store == STORE_STAGE && !BilCtx[r.ctx]) return 1'b0;
+    if (r.store == STORE_STAGE && !bil_ctx[r.ctx]) return 1'b0;
     if (burst_end > slot_size(r.store)) return 1'b0;
     start = store_base(r.store) + (r.slot ? slot_size(r.store) : 0);
     if (start + burst_end > longint'(region[r.ctx].work_size)) return 1'b0;
@@ -819,7 +823,7 @@ module tb_mem;
       // the other clients of a BIP context share the whole quota
       for (int c = 0; c < NumCtx; c++) begin
         int other_part;
-        other_part = int'(BilCtx[c] ? OtherQuota : Quota);
+        other_part = int'(part_held[c] ? OtherQuota : Quota);
         if (rd_out_ctx[c] > int'(Quota) || wr_out_ctx[c] > int'(Quota) ||
             rd_stage_ctx[c] > int'(StageQuota) || wr_stage_ctx[c] > int'(StageQuota) ||
             rd_out_ctx[c] - rd_stage_ctx[c] > other_part ||
@@ -1267,16 +1271,31 @@ module tb_mem;
     end
   endtask
 
-  // Context 3 is BIP and has no staging, so its other clients may keep all
-  // 24 bursts of each direction in flight. They flood it alone with 2-beat
-  // bursts, as the reads of a segment at W 16 and NB 2 come, and we count the
-  // read bursts that return in a 2,048-clock segment period.
+  // a job start that lays a context out in the other order
+  task automatic set_order(int c, bit bil);
+    bil_ctx[c] = bil;
+    layout[c].needed = 32'(bil ? NeededBil : Needed);
+    layout_change[c] = 1'b1;
+    @(negedge clk);
+    layout_change[c] = 1'b0;
+  endtask
+
+  // Context 0 is laid out as BIP, so its staging slots go and its other
+  // clients may keep all 24 bursts of each direction in flight. They flood it
+  // alone with 2-beat bursts, as the reads of a segment at W 16 and NB 2 come,
+  // and we count the read bursts that return in a 2,048-clock segment period.
+  // Then it is laid out as BIL again under the same load, and once the bursts
+  // of before have returned its other clients must keep to their part.
   task automatic phase_bip_quota();
     localparam int unsigned Period = 2048;
     localparam int unsigned Periods = 4;
+    localparam int unsigned Settle = 2000;
     int unsigned rd_bursts;
     $display("phase BIP quota");
-    set_flood(4'b1000, 2);
+    part_held[0] = 1'b0;
+    set_order(0, 1'b0);
+    repeat (5 * NumCtx + 10) @(negedge clk);
+    set_flood(4'b0001, 2);
     stage_pct = 0;
     io_pct = 0;
     rd_active[RC_STAGE] = 1'b0;
@@ -1291,8 +1310,6 @@ module tb_mem;
     repeat (Periods * Period) @(negedge clk);
     rd_bursts = 0;
     foreach (rd_done_client[k]) rd_bursts += rd_done_client[k];
-    drain();
-
     $display("bip quota: most bursts of the context in flight %0d reads %0d writes (quota %0d)",
              max_rd_other, max_wr_other, Quota);
     $display("bip quota: %0d read bursts of 2 beats return in a %0d-clock period, memory %0d clocks",
@@ -1300,6 +1317,19 @@ module tb_mem;
     if (max_rd_other != int'(Quota) || max_wr_other != int'(Quota)) begin
       fail($sformatf("the BIP context kept at most %0d reads and %0d writes in flight, its quota is %0d",
                      max_rd_other, max_wr_other, Quota));
+    end
+
+    set_order(0, 1'b1);
+    repeat (Settle) @(negedge clk);
+    part_held[0] = 1'b1;
+    max_rd_other = 0;
+    max_wr_other = 0;
+    repeat (Settle) @(negedge clk);
+    drain();
+    $display("bip quota: laid out as BIL under load, most bursts of the other clients in flight %0d reads %0d writes (part %0d)",
+             max_rd_other, max_wr_other, OtherQuota);
+    if (max_rd_other != int'(OtherQuota) || max_wr_other != int'(OtherQuota)) begin
+      fail("the other clients did not fill their part after the context turned BIL");
     end
   endtask
 

@@ -186,7 +186,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | rda cutoff acceptance and allocation time | the model's 9/7 cutoffs at 1.000 a clock with no clock waited (13,387 to 13,812 records, seeds 1 to 3), random cutoffs at 0.749 to 0.786 a clock (seeds 1 to 3); 559, 556 and 928 cycles a segment from the allocation's start to its last record at W 8 NB 4, W 16 NB 2 and W 64 NB 8 with memory at 100 to 115 cycles | one a clock | `rda 1`, `rda 2`, `rda 1 +test=back_to_back`, `rda 1 +test=alloc_speed` |
 | rda on RD tables left unwritten by failed writes | about half the groups of three segments spoiled (stale tables, random bits, counts above the real ones, bins that do not fall, chunks past the group), every record of those segments in range, the other five segments and the eight after them equal to gen.py's, the last record 2,025 and 2,884 clocks after the last cutoff against a bound of 84,032 (seeds 1 and 2) | no assertion, records in range, at most two clocks per table entry | `rda 1 +test=table_garbage`, `rda 2 +test=table_garbage` |
 | memory channels at 115 cycles of latency | 1.0 read and 1.0 write beat a cycle, 32 bursts in flight | 32 bursts | `mem 1`, `mem 2` |
-| quota of a lone BIP context, memory at 115 cycles | its units keep 24 read and 24 write bursts in flight, 396 two-beat read bursts returning a 2,048-clock period | 24 bursts | `mem 1 +test=bip_quota` |
+| quota of a lone BIP context, memory at 115 cycles | its units keep 24 read and 24 write bursts in flight, 397 two-beat read bursts returning a 2,048-clock period, and 12 of each when laid out as BIL again under load | 24 bursts | `mem 1 +test=bip_quota` |
 | word growth, worst 3D gain | 21.3 (5/3), 100.4 (9/7) | fits the 32-bit word | `python3 -m ith_model bounds` in `dv/model` |
 | fixed-point 9/7 against float64, per coefficient | rounding alone max 0.41, RMS 0.048; with the constants max 406, RMS 7.0 on coefficients up to 1.1e6 | stated in `doc/algorithm.rst` | `python3 -m ith_model error` in `dv/model` |
 | line and branch coverage, cover points | 98.9% of lines, 98.7% of branches, 43 of 46 cover points | 90% and every cover point | `make test COVERAGE=1` (local `.ci/run`) |
