@@ -1124,6 +1124,15 @@ module tb_mem;
     wr_active = '1;
   endfunction
 
+  // the same in the work stores only, with the staging clients left to the phase
+  function automatic void set_flood_work(logic [NumCtx-1:0] mask, int unsigned beats);
+    set_flood(mask, beats);
+    stage_pct = 0;
+    io_pct = 0;
+    rd_active[RC_STAGE] = 1'b0;
+    wr_active[WC_STAGE] = 1'b0;
+  endfunction
+
   // context 0 floods from every client but one; that one keeps context 1 busy
   task automatic phase_quota();
     $display("phase quota");
@@ -1206,11 +1215,7 @@ module tb_mem;
     int unsigned rd_taken, wr_taken;
     real rd_trip, wr_trip;
     $display("phase stage rate");
-    set_flood(4'b0001, 2);
-    stage_pct = 0;
-    io_pct = 0;
-    rd_active[RC_STAGE] = 1'b0;
-    wr_active[WC_STAGE] = 1'b0;
+    set_flood_work(4'b0001, 2);
     max_rd_other = 0;
     max_wr_other = 0;
     max_rd_stage = 0;
@@ -1295,11 +1300,7 @@ module tb_mem;
     part_held[0] = 1'b0;
     set_order(0, 1'b0);
     repeat (5 * NumCtx + 10) @(negedge clk);
-    set_flood(4'b0001, 2);
-    stage_pct = 0;
-    io_pct = 0;
-    rd_active[RC_STAGE] = 1'b0;
-    wr_active[WC_STAGE] = 1'b0;
+    set_flood_work(4'b0001, 2);
     plan_left = 1_000_000;
     last_progress = cycle;
     repeat (1000) @(negedge clk);
