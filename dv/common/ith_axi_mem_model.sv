@@ -7,7 +7,8 @@
 // controller port reset together with the master would. Error responses come
 // from address ranges or from counted bursts of one ID, both off by default.
 // A write answered with an error writes nothing. Memory never written reads as
-// zero, or with set_stale as data of its own, fixed per address.
+// zero, or with set_stale as data of its own, fixed per address. An ID given
+// windows with add_window must keep every burst inside one of them.
 
 module ith_axi_mem_model #(
     parameter int unsigned IdW            = 6,
@@ -104,6 +105,13 @@ module ith_axi_mem_model #(
     int unsigned    seen;
   } err_burst_t;
 
+  typedef struct {
+    int             owner;
+    logic [IdW-1:0] id;
+    addr_t          low;
+    addr_t          high;
+  } window_t;
+
   // memory, one entry per word index
   logic [DataW-1:0] mem[word_t];
 
@@ -132,6 +140,11 @@ module ith_axi_mem_model #(
   // unwritten words read as a hash of their index and this salt
   bit stale = 1'b0;
   longint unsigned stale_salt = 0;
+
+  // address windows by ID, and the bursts found outside them
+  window_t windows[$];
+  int unsigned window_misses = 0;
+  string first_window_miss = "";
 
   // latency range drawn per burst, 0 keeps the Latency parameter
   int unsigned latency_low = 0;
@@ -309,6 +322,45 @@ module ith_axi_mem_model #(
     return RespOkay;
   endfunction
 
+  // windows of one owner, a context of the bench, for one ID, each [low, high)
+  function automatic void add_window(int owner, logic [IdW-1:0] id, addr_t low, addr_t high);
+    window_t window;
+    window.owner = owner;
+    window.id = id;
+    window.low = low;
+    window.high = high;
+    windows.push_back(window);
+  endfunction
+
+  function automatic void clear_windows(int owner);
+    windows = windows.find(w) with (w.owner != owner);
+  endfunction
+
+  // A miss is counted and printed, not raised as an error, so that the run goes
+  // on to its own checks and reports every miss.
+  function automatic void check_window(string channel, logic [IdW-1:0] id, addr_t addr,
+                                       logic [7:0] len);
+    addr_t last = addr + addr_t'((int'(len) + 1) * StrbW);
+    int nearest = -1;
+    string text;
+    foreach (windows[i]) begin
+      if (windows[i].id != id) continue;
+      if (addr >= windows[i].low && last <= windows[i].high) return;
+      if (windows[i].low <= addr && (nearest < 0 || windows[i].low > windows[nearest].low))
+        nearest = i;
+    end
+    if (nearest < 0) begin
+      foreach (windows[i]) if (windows[i].id == id) nearest = i;
+      if (nearest < 0) return;
+    end
+    text = $sformatf("%s ID %0d at %h of %0d beats, outside the slot of context %0d at %h to %h",
+                     channel, id, addr, int'(len) + 1, windows[nearest].owner,
+                     windows[nearest].low, windows[nearest].high);
+    window_misses++;
+    if (window_misses == 1) first_window_miss = text;
+    if (window_misses <= 10) $display("%s: slot miss: %s", Name, text);
+  endfunction
+
   function automatic void fail(string what);
     protocol_errors++;
     $error("%s: %s", Name, what);
@@ -475,6 +527,7 @@ module ith_axi_mem_model #(
         aw_txn_t aw;
         check_address("AW", s_axi_awaddr_i, s_axi_awlen_i, s_axi_awsize_i, s_axi_awburst_i,
                       s_axi_awcache_i, s_axi_awprot_i);
+        check_window("AW", s_axi_awid_i, s_axi_awaddr_i, s_axi_awlen_i);
         aw.id = s_axi_awid_i;
         aw.addr = s_axi_awaddr_i;
         aw.beats = int'(s_axi_awlen_i) + 1;
@@ -508,6 +561,7 @@ module ith_axi_mem_model #(
         rd_txn_t rd;
         check_address("AR", s_axi_araddr_i, s_axi_arlen_i, s_axi_arsize_i, s_axi_arburst_i,
                       s_axi_arcache_i, s_axi_arprot_i);
+        check_window("AR", s_axi_arid_i, s_axi_araddr_i, s_axi_arlen_i);
         rd.id = s_axi_arid_i;
         rd.addr = s_axi_araddr_i;
         rd.beats = int'(s_axi_arlen_i) + 1;

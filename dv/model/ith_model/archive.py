@@ -7,7 +7,7 @@ import numpy as np
 
 from . import packet as pk
 from . import segment
-from .group import coded_stride
+from .layout import work_needed
 from .tree import group_tree, legal_levels
 
 DESC_BYTES = 64
@@ -43,10 +43,6 @@ PAD = 32
 
 def padded(size):
     return -(-size // PAD) * PAD
-
-
-def page(size):
-    return -(-size // 4096) * 4096
 
 
 @dataclasses.dataclass
@@ -102,29 +98,6 @@ def descriptor_words(job):
 
 def descriptor_bytes(job):
     return struct.pack('<16I', *descriptor_words(job))
-
-
-def work_needed(config, order='bip'):
-    """WORK_NEEDED of a geometry: both slots of every store, each slot on 4 KiB."""
-    w8 = config.width // 8
-    nbb = -(-config.bands // 8)
-    groups = 8 * w8
-    classes = (config.ls + 1) * (config.lxy + 1)
-    chunks = 26 * classes
-    slots = [64 * nbb * w8 * 256,
-             groups * 256 * config.bands,
-             groups * coded_stride(config.bands, classes),
-             groups * (-(-8 * (chunks + 1) // 256) * 256)]
-    if order == 'bil':
-        slots.append(stage_lines(config.width, config.bands) * -(-config.width // 16) * nbb * 256)
-    return sum(2 * page(size) for size in slots)
-
-
-def stage_lines(width, bands):
-    """Lines a BIL staging slot holds: 512 / P between 1 and 16, where P is W
-    times NB with both rounded down to powers of two."""
-    p = (1 << (width.bit_length() - 1)) * (1 << (bands.bit_length() - 1))
-    return min(16, max(1, 512 // p))
 
 
 def source_bytes(job):

@@ -4,6 +4,8 @@ import math
 
 import numpy as np
 
+from . import layout
+
 FRAC_BITS = 5
 SAMPLE_OFFSET = 32768
 
@@ -335,15 +337,24 @@ def _u32(words):
     return np.asarray(words, dtype=np.int64).astype(np.uint32)
 
 
-def segment_buffer_image(h1_words, lines_in_slot=64):
-    """Bytes of the segment buffer slot; lines past H are left zero."""
+def segment_buffer_image(h1_words, lxy, lines_in_slot=64):
+    """Bytes of the segment buffer slot, strip by strip; lines past H are left zero.
+
+    A row of group column g keeps the H1 low outputs 4g to 4g + 3 and then the
+    high outputs of the same indices, or at Lxy 0 its eight columns in order.
+    """
     lines, width, bands = h1_words.shape
-    w8, nbb = width // 8, (bands + 7) // 8
-    image = np.zeros((lines_in_slot, nbb, w8, 8, 8), dtype=np.uint32)
-    padded = np.zeros((lines, width, nbb * 8), dtype=np.int64)
-    padded[:, :, :bands] = h1_words
-    blocks = padded.reshape(lines, w8, 8, nbb, 8)          # y, cb, c, bb, j
-    image[:lines] = _u32(np.transpose(blocks, (0, 3, 1, 2, 4)))
+    w8, nbb, row = width // 8, (bands + 7) // 8, layout.row_bands(bands)
+    if lxy >= 1:
+        low = np.arange(width // 2).reshape(w8, 4)
+        columns = np.concatenate([low, low + width // 2], axis=1).reshape(-1)
+    else:
+        columns = np.arange(width)
+    padded = np.zeros((lines, width, nbb * row), dtype=np.int64)
+    padded[:, :, :bands] = h1_words[:, columns]
+    blocks = padded.reshape(lines, w8, 8, nbb, row)         # y, g, c, bb, j
+    image = np.zeros((nbb, w8, lines_in_slot, 8, row), dtype=np.uint32)
+    image[:, :, :lines] = _u32(np.transpose(blocks, (3, 1, 0, 2, 4)))
     return image.astype('<u4').tobytes()
 
 

@@ -1,7 +1,7 @@
 import numpy as np
 import pytest
 
-from ith_model import cube, transform as T
+from ith_model import cube, layout as L, packet as pk, transform as T
 
 
 def reflect(i, n):
@@ -108,21 +108,61 @@ def test_group_layout():
     assert np.array_equal(T.ungroup(grouped, 2, 16, 32), mallat)
 
 
+def row_position(width, lxy, column):
+    """Group column and position in its row of a Mallat column after H1."""
+    if lxy == 0:
+        return divmod(column, 8)
+    if column < width // 2:
+        return divmod(column, 4)
+    group, position = divmod(column - width // 2, 4)
+    return group, position + 4
+
+
+def segment_word(width, bands, lxy, line, column, band):
+    """Word index of a sample in the segment buffer, from the interface text."""
+    row = 8 if bands >= 8 else {1: 1, 2: 2, 3: 4, 4: 4}.get(bands, 8)
+    block, j = divmod(band, 8)
+    group, position = row_position(width, lxy, column)
+    return ((block * (width // 8) + group) * 64 + line) * 8 * row + position * row + j
+
+
 def test_store_images():
     data = cube.generate(2, 5, 16, 11)
     h1 = T.after_h1(data, 2, 1, '97')
-    image = np.frombuffer(T.segment_buffer_image(h1), dtype='<u4')
-    nbb, w8 = 2, 2
-    for y, column, band in ((0, 0, 0), (4, 13, 10), (2, 7, 8)):
-        bb, j = divmod(band, 8)
-        cb, c = divmod(column, 8)
-        word = ((y * nbb + bb) * w8 + cb) * 64 + c * 8 + j
+    image = np.frombuffer(T.segment_buffer_image(h1, 1), dtype='<u4')
+    for y, column, band in ((0, 0, 0), (4, 13, 10), (2, 7, 8), (3, 9, 2)):
+        word = segment_word(16, 11, 1, y, column, band)
         assert image[word] == np.uint32(h1[y, column, band] & 0xFFFFFFFF)
-    assert len(image) == 64 * nbb * w8 * 64
-    assert image[((1 * nbb + 1) * w8) * 64 + 3 + 0] == 0      # band 11 of 16, padding
+    assert len(image) == 64 * 2 * 2 * 64
+    assert image[segment_word(16, 11, 1, 1, 3, 8) + 3] == 0      # band 11 of 16, padding
 
     mallat = T.forward(data, 2, 1, '97')
     store = np.frombuffer(T.coefficient_store_image(mallat, 1), dtype='<u4')
     grouped = T.groups(mallat, 1)
     g, k, y, x = 1, 9, 6, 3
     assert store[g * 64 * 11 + 64 * k + 8 * y + x] == np.uint32(grouped[g, k, y, x] & 0xFFFFFFFF)
+
+
+@pytest.mark.parametrize('bands, lxy', [(1, 3), (2, 1), (3, 2), (4, 0), (5, 1), (7, 0)])
+def test_segment_buffer_rows(bands, lxy):
+    data = cube.generate(3, 7, 24, bands)
+    h1 = T.after_h1(data, 0, lxy, '53')
+    image = np.frombuffer(T.segment_buffer_image(h1, lxy), dtype='<u4')
+    row = L.row_bands(bands)
+    config = pk.Config(width=24, bands=bands, ls=0, lxy=lxy)
+    assert len(image) * 4 == L.slot_sizes(config)['segment']
+    for y in range(7):
+        for column in range(24):
+            word = segment_word(24, bands, lxy, y, column, 0)
+            group, position = row_position(24, lxy, column)
+            assert word * 4 == L.segment_row(24, bands, 0, group, y) + position * row * 4
+            assert np.array_equal(image[word:word + bands], h1[y, column].astype(np.uint32))
+            assert not image[word + bands:word + row].any()
+
+
+def test_segment_buffer_example():
+    # W 16, NB 2: 64-byte rows, and a strip of 64 rows is 16 bursts of 8 beats
+    config = pk.Config(width=16, bands=2, ls=1, lxy=3)
+    assert L.segment_row(16, 2, 0, 0, 1) == 64
+    assert L.segment_row(16, 2, 0, 1, 0) == 16 * 256
+    assert L.slot_sizes(config)['segment'] == 2 * 16 * 256

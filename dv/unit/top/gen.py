@@ -11,8 +11,9 @@ sys.path.insert(0, os.path.join(here, '..', '..', 'model'))
 
 import numpy as np  # noqa: E402
 
-from ith_model import cli, cube, group, packet as pk, rate_cap, segment  # noqa: E402
-from ith_model.tree import group_tree, legal_levels  # noqa: E402
+from ith_model import cli, cube, layout, packet as pk, rate_cap, segment  # noqa: E402
+from ith_model.layout import work_needed  # noqa: E402
+from ith_model.tree import legal_levels  # noqa: E402
 
 import gen_control  # noqa: E402
 import gen_random  # noqa: E402
@@ -26,29 +27,15 @@ LINE_TIMEOUT = 4000
 REG_CTRL = 0x00C
 
 
-def page(size):
-    return -(-size // 4096) * 4096
-
-
-def work_needed(config, order='bip'):
-    """Both slots of every store, each slot rounded up to 4 KiB."""
-    w8 = config.width // 8
-    nbb = -(-config.bands // 8)
-    groups = 8 * w8
-    classes = group_tree(config.bands, config.ls, config.lxy).classes
-    chunks = 26 * classes
-    rd_table = -(-8 * (chunks + 1) // 256) * 256
-    slots = [64 * nbb * w8 * 256,
-             groups * 256 * config.bands,
-             groups * group.coded_stride(config.bands, classes),
-             groups * rd_table]
-    if order == 'bil':
-        # K lines a slot: 512 / P between 1 and 16, P = W NB, each rounded
-        # down to a power of two
-        rounded = (1 << (config.width.bit_length() - 1)) * (1 << (config.bands.bit_length() - 1))
-        lines = min(16, max(1, 512 // rounded))
-        slots.append(lines * -(-config.width // 16) * nbb * 256)
-    return sum(2 * page(size) for size in slots)
+def slot_settings(config, order, ctx, work):
+    """Work base of a context and both slots of each store, by the IDs that reach it."""
+    settings = {'work_base_%d' % ctx: work}
+    for store, (first, second, size) in layout.slots(config, order).items():
+        for burst_id in layout.STORE_IDS[store]:
+            settings.update({'slot0_%d_%d' % (burst_id, ctx): work + first,
+                             'slot1_%d_%d' % (burst_id, ctx): work + second,
+                             'slot_size_%d_%d' % (burst_id, ctx): size})
+    return settings
 
 
 def register_writes(config, order='bip'):
@@ -454,6 +441,7 @@ def write_test(out, name, spec, seed):
                     ring_size=RING_SIZE, line_timeout=spec.get('line_timeout', LINE_TIMEOUT),
                     gap=spec.get('gap', 0), reset=int(spec.get('reset', False)),
                     watchdog=spec.get('watchdog', 1_200_000 if spec.get('reset') else 600_000))
+    settings.update(slot_settings(config, order, 0, work))
     settings.update(spec.get('settings', {}))
     if 'fill' in spec.get('checks', ()):
         settings.update(fill_settings(data, config))
@@ -840,6 +828,7 @@ def write_stream_test(out, name, test, seed):
             'held_%d' % c: held, 'width_%d' % c: spec['width'],
             'bands_%d' % c: spec['bands'], 'worst_cost_%d' % c: worst_cost(config),
             'drops_%d' % c: sum(1 << k for k in test.get('drops', {}).get(c, ()))})
+        settings.update(slot_settings(config, order, c, work))
         text.append('  port %d: W %d NB %d%s %s, %d segments, weight %d, %.4f samples per clock,'
                     ' packets %s' % (c, spec['width'], spec['bands'],
                                      ' BIL' if order == 'bil' else '',
@@ -939,6 +928,7 @@ def write_race_test(out, name, seed):
         settings.update({'work_needed_%d' % c: work_needed(port_config),
                          'ring_base_lo_%d' % c: ring & 0xFFFFFFFF,
                          'ring_base_hi_%d' % c: ring >> 32, 'ring_size_%d' % c: RING_SIZE})
+        settings.update(slot_settings(port_config, 'bip', c, work))
     with open(os.path.join(out, 'settings.txt'), 'w') as handle:
         for key, value in settings.items():
             handle.write('%s %x\n' % (key, value))
@@ -1015,6 +1005,7 @@ def write_drain_test(out, name, seed):
         settings.update({'work_needed_%d' % c: work_needed(port_config),
                          'ring_base_lo_%d' % c: ring & 0xFFFFFFFF,
                          'ring_base_hi_%d' % c: ring >> 32, 'ring_size_%d' % c: size})
+        settings.update(slot_settings(port_config, 'bip', c, work))
     with open(os.path.join(out, 'settings.txt'), 'w') as handle:
         for key, value in settings.items():
             handle.write('%s %x\n' % (key, value))

@@ -1,13 +1,22 @@
 """Stimulus and expected packets of the top's directed control tests."""
 
+import dataclasses
 import os
 
 from ith_model import cli, cube, packet as pk, segment
+from ith_model.layout import work_needed
+from ith_model.tree import legal_levels
 
 import gen
 
 # kinds the bench dispatches on, as the control setting
-CONTROL_KINDS = {'resume': 1, 'bil_rate': 2, 'line_timeout': 3, 'whole_drops': 4, 'commit': 5}
+CONTROL_KINDS = {'resume': 1, 'bil_rate': 2, 'line_timeout': 3, 'whole_drops': 4, 'commit': 5,
+                 'work_needed': 6, 'read_depth': 7}
+
+# geometries whose WORK_NEEDED work_needed_nb reads, each enabled with exactly
+# that WORK_SIZE
+LAYOUT_GEOMETRIES = [(order, width, bands) for order in ('bip', 'bil') for width in (8, 24)
+                     for bands in (1, 2, 3, 4, 5, 8, 12)]
 
 # Every test runs on port 0. A rate is in 1/65536 beats a clock. BIL staging
 # takes one sample a clock for W a multiple of 16 and W / (W + 8) for an odd
@@ -31,6 +40,10 @@ CONTROL_TESTS = {
                                           lossless=True, lines=8, singles=6),
     'status_commit_pending': dict(kind='commit', width=8, bands=2, ls=1, lxy=1, lossless=True,
                                   lines=192),
+    'work_needed_nb': dict(kind='work_needed', width=8, bands=1, ls=0, lxy=3, lossless=True,
+                           lines=0),
+    'bip_read_depth': dict(kind='read_depth', width=16, bands=2, ls=1, lxy=3, lossless=False,
+                           bpppb=2.0, bin_cap=0x01F, lines=256, rate=65536 // 2),
 }
 
 
@@ -72,6 +85,9 @@ def control_stimulus(spec, config, data):
                   for i, (tuser, tdata) in enumerate(whole[per_line:3 * per_line])]
         packets = []
         extra = dict(singles=spec['singles'], named=spec['singles'])
+    elif kind == 'work_needed':
+        beats, packets = [], []
+        extra = dict(geometries=len(LAYOUT_GEOMETRIES))
     else:
         if spec.get('order') == 'bil':
             beats = gen.bil_beats(data)
@@ -110,7 +126,9 @@ def write_control_test(out, name, seed):
                     work_needed_0=gen.work_needed(config, order),
                     ring_base_lo_0=ring & 0xFFFFFFFF, ring_base_hi_0=ring >> 32,
                     ring_size_0=gen.RING_SIZE, budget=config.budget, **extra,
-                    **spec.get('settings', {}))
+                    **gen.slot_settings(config, order, 0, work), **spec.get('settings', {}))
+    if spec['kind'] == 'work_needed':
+        settings.update(write_layout_geometries(out, config))
     with open(os.path.join(out, 'settings.txt'), 'w') as handle:
         for key, value in settings.items():
             handle.write('%s %x\n' % (key, value))
@@ -119,3 +137,23 @@ def write_control_test(out, name, seed):
         '5/3 lossless' if spec['lossless'] else '9/7 %.1f bpppb BIN_CAP %03x' % (
             spec['bpppb'], config.bin_cap),
         len(beats), ' '.join(str(len(p)) for p in packets) or 'none')
+
+
+def write_layout_geometries(out, base):
+    """Register setup of each geometry of work_needed_nb, and what the bench expects."""
+    settings = {}
+    for index, (order, width, bands) in enumerate(LAYOUT_GEOMETRIES):
+        config = dataclasses.replace(base, width=width, bands=bands,
+                                     ls=min(3, legal_levels(bands)))
+        needed = work_needed(config, order)
+        writes = [(0x10, gen.WORK_BASE & 0xFFFFFFFF), (0x14, gen.WORK_BASE >> 32),
+                  (0x18, needed), (0x1C, gen.RING_BASE & 0xFFFFFFFF),
+                  (0x20, gen.RING_BASE >> 32), (0x24, gen.RING_SIZE)]
+        writes += gen.register_writes(config, order)
+        with open(os.path.join(out, 'regs_0_%d.txt' % index), 'w') as handle:
+            for offset, value in writes:
+                handle.write('%04x %08x\n' % (0x100 + offset, value))
+        settings.update({'layout_needed_%d' % index: needed, 'layout_width_%d' % index: width,
+                         'layout_bands_%d' % index: bands,
+                         'layout_bil_%d' % index: int(order == 'bil')})
+    return settings

@@ -7,6 +7,7 @@ import os
 import numpy as np
 
 from ith_model import cli, cube, packet as pk, segment
+from ith_model.layout import work_needed
 from ith_model.tree import legal_levels
 
 FILL = 0x8000
@@ -315,9 +316,9 @@ def build_stream(port, data):
     return beats, pause_beat, packets, entries, short_lines(short_lines_cut, incomplete), dropouts
 
 
-def work_needed(config, order):
-    from gen import work_needed as needed
-    return needed(config, order)
+def slot_settings(config, order, ctx, work):
+    from gen import slot_settings as settings
+    return settings(config, order, ctx, work)
 
 
 def shadow_writes(config):
@@ -621,6 +622,7 @@ def write_random_test(out, name, seed):
             'dropouts_%d' % ctx: port['dropouts'],
             'entries_%d' % ctx: len([e for e in entries if e[0] != CODED_AREA_FULL]),
             'reader_delay_%d' % ctx: port['reader_delay'], 'reader_stall_%d' % ctx: stall})
+        settings.update(slot_settings(config, order, ctx, work))
         text.append(describe(ctx, port, offered, port['weight'], config.ring_size, packets,
                              entries))
     settings['watchdog'] = int(1.5 * longest + waits + 1_500_000)

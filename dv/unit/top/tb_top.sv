@@ -623,6 +623,25 @@ module tb_top;
   // Test steps
   // ---------------------------------------------------------------------------
 
+  // Every burst of a store must lie in one of its two slots, and ring writes in
+  // the ring. The monitor counts the bursts of each context by the same windows.
+  function automatic void watch_slots(int ctx);
+    logic [39:0] low;
+    u_mem.clear_windows(ctx);
+    u_monitor.clear_regions(ctx);
+    for (int id = 0; id <= 8; id++) begin
+      string size_key = $sformatf("slot_size_%0d_%0d", id, ctx);
+      if (!settings.exists(size_key)) continue;
+      for (int slot = 0; slot < 2; slot++) begin
+        low = 40'(setting($sformatf("slot%0d_%0d_%0d", slot, id, ctx)));
+        u_mem.add_window(ctx, AxiIdW'(id), low, low + 40'(settings[size_key]));
+        u_monitor.add_region(ctx, low, low + 40'(settings[size_key]));
+      end
+    end
+    u_mem.add_window(ctx, AxiIdW'(7), ring_base[ctx], ring_base[ctx] + 40'(ring_size[ctx]));
+    u_monitor.add_region(ctx, ring_base[ctx], ring_base[ctx] + 40'(ring_size[ctx]));
+  endfunction
+
   // the reduced top has a CONFIG value of its own
   task automatic check_identity();
     if (settings.exists("reduced")) return;
@@ -655,6 +674,7 @@ module tb_top;
     open_packet_file(ctx);
     ring_base[ctx] = {8'(setting("ring_base_hi")), 32'(setting("ring_base_lo"))};
     ring_size[ctx] = setting("ring_size");
+    watch_slots(ctx);
     ring_read[ctx] = 0;
     last_ring_write[ctx] = -1;
     received[ctx] = 0;
@@ -1017,6 +1037,7 @@ module tb_top;
     open_packet_file(ctx);
     ring_base[ctx] = {8'(port_setting("ring_base_hi", ctx)), 32'(port_setting("ring_base_lo", ctx))};
     ring_size[ctx] = port_setting("ring_size", ctx);
+    watch_slots(ctx);
     ring_read[ctx] = 0;
     last_ring_write[ctx] = -1;
     received[ctx] = 0;
@@ -1523,6 +1544,9 @@ module tb_top;
     end else begin
       run_single();
     end
+    if (u_mem.window_misses != 0)
+      fail($sformatf("%0d bursts outside the slots of their store, the first %s",
+                     u_mem.window_misses, u_mem.first_window_miss));
     errors += u_axil.errors + u_monitor.errors;
     if (errors == 0) $display("TEST PASSED: %s", test_name);
     else $display("TEST FAILED: %s: %0d errors", test_name, errors);

@@ -17,6 +17,7 @@ module tb_top_axi_monitor #(
     input logic         wlast_i,
     input logic         wvalid_i,
     input logic         wready_i,
+    input logic [  5:0] bid_i,
     input logic         bvalid_i,
     input logic         bready_i,
     input logic [  5:0] arid_i,
@@ -28,6 +29,7 @@ module tb_top_axi_monitor #(
     input logic [  2:0] arprot_i,
     input logic         arvalid_i,
     input logic         arready_i,
+    input logic [  5:0] rid_i,
     input logic         rlast_i,
     input logic         rvalid_i,
     input logic         rready_i
@@ -36,6 +38,13 @@ module tb_top_axi_monitor #(
   timeunit 1ns; timeprecision 1ps;
 
   localparam int unsigned MaxOutstanding = 32;
+  localparam int unsigned Owners = 8;
+
+  typedef struct {
+    int          owner;
+    logic [39:0] low;
+    logic [39:0] high;
+  } region_t;
 
   longint cycle = 0;
   longint since_release = 0;
@@ -60,6 +69,17 @@ module tb_top_axi_monitor #(
   logic [39:0] last_ar_addr = '0;
   logic [5:0] last_aw_id = '0;
   logic [5:0] last_ar_id = '0;
+
+  // Bursts in flight of each context, found by address in the regions the bench
+  // gives it. Responses of one ID come in order, so each ID keeps the owners of
+  // its open bursts in a queue.
+  region_t regions[$];
+  int ar_owner[64][$];
+  int aw_owner[64][$];
+  int reads_of[Owners] = '{default: 0};
+  int writes_of[Owners] = '{default: 0};
+  int max_reads_of[Owners] = '{default: 0};
+  int max_writes_of[Owners] = '{default: 0};
 
   function automatic void fail(string what);
     errors++;
@@ -90,6 +110,50 @@ module tb_top_axi_monitor #(
       fail($sformatf("%s at %h of %0d bytes not aligned to %0d", channel, addr, bytes, align));
   endfunction
 
+  function automatic void add_region(int owner, logic [39:0] low, logic [39:0] high);
+    region_t region;
+    region.owner = owner;
+    region.low = low;
+    region.high = high;
+    regions.push_back(region);
+  endfunction
+
+  function automatic void clear_regions(int owner);
+    regions = regions.find(r) with (r.owner != owner);
+    max_reads_of[owner] = reads_of[owner];
+    max_writes_of[owner] = writes_of[owner];
+  endfunction
+
+  function automatic int owner_of(logic [39:0] addr);
+    foreach (regions[i])
+      if (addr >= regions[i].low && addr < regions[i].high) return regions[i].owner;
+    return -1;
+  endfunction
+
+  function automatic void opened(int owner, bit is_write);
+    if (owner < 0) return;
+    if (is_write) begin
+      writes_of[owner]++;
+      if (writes_of[owner] > max_writes_of[owner]) max_writes_of[owner] = writes_of[owner];
+    end else begin
+      reads_of[owner]++;
+      if (reads_of[owner] > max_reads_of[owner]) max_reads_of[owner] = reads_of[owner];
+    end
+  endfunction
+
+  function automatic void closed(int owner, bit is_write);
+    if (owner < 0) return;
+    if (is_write) writes_of[owner]--;
+    else reads_of[owner]--;
+  endfunction
+
+  function automatic void forget_owners();
+    foreach (ar_owner[i]) ar_owner[i].delete();
+    foreach (aw_owner[i]) aw_owner[i].delete();
+    reads_of = '{default: 0};
+    writes_of = '{default: 0};
+  endfunction
+
   initial begin
     foreach (aw_by_id[i]) aw_by_id[i] = 0;
     foreach (ar_by_id[i]) ar_by_id[i] = 0;
@@ -107,6 +171,7 @@ module tb_top_axi_monitor #(
       since_assert++;
       reads_open = 0;
       writes_open = 0;
+      forget_owners();
       if (awvalid_i || arvalid_i || wvalid_i)
         fail($sformatf("request valid in cycle %0d of rst_ni asserted", since_assert));
       if (rready_i || bready_i)
@@ -122,6 +187,8 @@ module tb_top_axi_monitor #(
         aw_bursts++;
         aw_by_id[awid_i]++;
         writes_open++;
+        aw_owner[awid_i].push_back(owner_of(awaddr_i));
+        opened(aw_owner[awid_i][$], 1'b1);
         last_aw = cycle;
         last_aw_addr = awaddr_i;
         last_aw_id = awid_i;
@@ -132,6 +199,8 @@ module tb_top_axi_monitor #(
         ar_bursts++;
         ar_by_id[arid_i]++;
         reads_open++;
+        ar_owner[arid_i].push_back(owner_of(araddr_i));
+        opened(ar_owner[arid_i][$], 1'b0);
         last_ar = cycle;
         last_ar_addr = araddr_i;
         last_ar_id = arid_i;
@@ -143,10 +212,14 @@ module tb_top_axi_monitor #(
       if (rvalid_i && rready_i) begin
         r_beats++;
         last_r = cycle;
-        if (rlast_i) reads_open--;
+        if (rlast_i) begin
+          reads_open--;
+          if (ar_owner[rid_i].size() != 0) closed(ar_owner[rid_i].pop_front(), 1'b0);
+        end
       end
       if (bvalid_i && bready_i) begin
         writes_open--;
+        if (aw_owner[bid_i].size() != 0) closed(aw_owner[bid_i].pop_front(), 1'b1);
         last_b = cycle;
       end
       if (reads_open > max_reads) max_reads = reads_open;

@@ -89,6 +89,7 @@
       .wlast_i  (wlast),
       .wvalid_i (wvalid),
       .wready_i (wready),
+      .bid_i    (bid),
       .bvalid_i (bvalid),
       .bready_i (bready),
       .arid_i   (arid),
@@ -100,6 +101,7 @@
       .arprot_i (arprot),
       .arvalid_i(arvalid),
       .arready_i(arready),
+      .rid_i    (rid),
       .rlast_i  (rlast),
       .rvalid_i (rvalid),
       .rready_i (rready)

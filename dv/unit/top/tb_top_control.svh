@@ -5,6 +5,10 @@ localparam int unsigned ControlBilRate = 2;
 localparam int unsigned ControlLineTimeout = 3;
 localparam int unsigned ControlWholeDrops = 4;
 localparam int unsigned ControlCommit = 5;
+localparam int unsigned ControlWorkNeeded = 6;
+localparam int unsigned ControlReadDepth = 7;
+localparam int unsigned ContextQuota = 24;
+localparam int unsigned StagingQuota = 12;
 localparam logic [15:0] CtxCommit = 16'h4C;
 localparam logic [3:0] ErrAxiResponse = 4'd4;
 localparam logic [1:0] RespSlverr = 2'b10;
@@ -35,8 +39,9 @@ task automatic control_start(bit set_timeout);
   race_enable(0);
 endtask
 
-// The next packet of port 0 against the model's packet index, whole. Returns 0
-// when RING_WRITE does not move within limit.
+// The next packet of port 0 against the model's packet index, whole, or with
+// index -1 against the packet of the segment it names. Returns 0 when
+// RING_WRITE does not move within limit.
 task automatic control_take(int index, longint limit, string stimulus, output bit taken);
   logic [31:0] value;
   longint length;
@@ -56,6 +61,12 @@ task automatic control_take(int index, longint limit, string stimulus, output bi
   ring_read[0] = (ring_read[0] + (length + 31) / 32 * 32) % ring_size[0];
   u_axil.write(ctx_reg(0, CtxRingRead), 32'(ring_read[0]));
   received[0]++;
+  if (index < 0) index = segment_number(seen);
+  if (index >= expected_length[0].size()) begin
+    control_error($sformatf("%s: packet of segment %0d, only %0d segments sent", stimulus, index,
+                            expected_length[0].size()));
+    return;
+  end
   expected_packet(0, index, want);
   for (int i = 0; i < want.size() && i < seen.size(); i++)
     if (want[i] != seen[i]) begin
@@ -373,8 +384,102 @@ task automatic control_commit_take(int index);
                             PacketLimit));
 endtask
 
+// Each geometry is enabled with a WORK_SIZE of exactly the WORK_NEEDED of the
+// layout, so the context must run and read that value back.
+task automatic control_work_needed();
+  int count = int'(setting("geometries"));
+  int wrong = 0;
+  string first = "";
+  logic [31:0] status, needed;
+  logic [31:0] data0[$], data1[$];
+  string entries;
+
+  reset_block(10);
+  cycles(4);
+  check_identity();
+  $display("test %s: %0d geometries", test_name, count);
+  for (int k = 0; k < count; k++) begin
+    string geometry = $sformatf("W %0d NB %0d %s", setting($sformatf("layout_width_%0d", k)),
+                                setting($sformatf("layout_bands_%0d", k)),
+                                setting($sformatf("layout_bil_%0d", k)) != 0 ? "BIL" : "BIP");
+    longint want = setting($sformatf("layout_needed_%0d", k));
+    apply_registers($sformatf("%s/%s/regs_0_%0d.txt", dir, test_name, k));
+    for (int i = 0; i < StatusPolls; i++) begin
+      u_axil.read(ctx_reg(0, CtxStatus), status);
+      if (status[1:0] != 2'd0) break;
+    end
+    u_axil.read(ctx_reg(0, CtxWorkNeeded), needed);
+    $display("  %s: WORK_NEEDED %0d, expected %0d, STATUS %h", geometry, needed, want, status);
+    if (longint'(needed) != want || status[2:0] != 3'd1) begin
+      if (wrong == 0)
+        first = $sformatf("%s (expected %0d and running, seen %0d and STATUS %h)", geometry, want,
+                          needed, status);
+      wrong++;
+    end
+    u_axil.write(ctx_reg(0, CtxCtrl), 32'h0);
+    for (int i = 0; i < StatusPolls; i++) begin
+      u_axil.read(ctx_reg(0, CtxStatus), status);
+      if (status[1:0] == 2'd0) break;
+    end
+    control_log(data0, data1, entries);
+  end
+  if (wrong != 0)
+    control_error($sformatf("%s: WORK_NEEDED differs from the layout or WORK_SIZE = WORK_NEEDED is refused for %0d of %0d geometries, the first %s",
+                            test_name, wrong, count, first));
+endtask
+
+// A lone BIP context with work for many reads must have more read bursts in
+// flight than half its quota, since no part of it is kept for staging.
+task automatic control_read_depth();
+  int unsigned rate = int'(setting("rate"));
+  int count = expected_length[0].size();
+  int per_segment = int'(setting("segment_beats"));
+  logic [31:0] value, overrun;
+  longint start, last_move;
+  bit taken;
+
+  u_sensor0.pace(rate);
+  $display("input: %0d beats in %0d cycles (%.3f samples a clock)", u_sensor0.accepted,
+           u_sensor0.last_cycle - u_sensor0.first_cycle + 1,
+           2.0 * u_sensor0.accepted / real'(u_sensor0.last_cycle - u_sensor0.first_cycle + 1));
+
+  // segments dropped whole have no packet, so read until every segment is accounted for
+  start = cycle;
+  last_move = cycle;
+  do begin
+    u_axil.read(ctx_reg(0, CtxOverrunBeats), overrun);
+    u_axil.read(ctx_reg(0, CtxRingWrite), value);
+    if (longint'(value) != ring_read[0]) begin
+      control_take(-1, ControlPoll, test_name, taken);
+      last_move = cycle;
+    end else begin
+      cycles(ControlPoll);
+    end
+  end while (received[0] + int'(overrun) / per_segment < count && cycle - last_move < PacketLimit);
+  if (received[0] + int'(overrun) / per_segment < count)
+    control_error($sformatf("%s: expected a packet or a whole drop of each of %0d segments, seen %0d packets and OVERRUN_BEATS %0d after %0d cycles",
+                            test_name, count, received[0], overrun, cycle - start));
+
+  $display("figures: %s", test_name);
+  $display("  %0d packets, OVERRUN_BEATS %0d; most bursts in flight: context 0 %0d reads %0d writes, block %0d reads %0d writes",
+           received[0], overrun, u_monitor.max_reads_of[0], u_monitor.max_writes_of[0],
+           u_monitor.max_reads, u_monitor.max_writes);
+  if (u_monitor.max_reads_of[0] <= int'(StagingQuota) ||
+      u_monitor.max_reads_of[0] > int'(ContextQuota))
+    control_error($sformatf("%s: W 16 NB 2 BIP alone at %.3f samples a clock, memory %0d clocks: expected the most read bursts of context 0 in flight above %0d and at most %0d, seen %0d",
+                            test_name, 2.0 * rate / 65536.0, Latency, StagingQuota, ContextQuota,
+                            u_monitor.max_reads_of[0]));
+  if (u_monitor.max_reads > 32)
+    control_error($sformatf("%s: expected at most 32 read bursts of the block in flight, seen %0d",
+                            test_name, u_monitor.max_reads));
+endtask
+
 task automatic test_control();
   int kind = int'(setting("control"));
+  if (kind == ControlWorkNeeded) begin
+    control_work_needed();
+    return;
+  end
   control_start(kind != ControlLineTimeout);
   if (errors != 0) return;
   $display("test %s: %0d beats, %0d packets expected, watchdog at %0d cycles", test_name,
@@ -385,6 +490,7 @@ task automatic test_control();
     ControlLineTimeout: control_line_timeout();
     ControlWholeDrops: control_whole_drops();
     ControlCommit: control_status_commit();
+    ControlReadDepth: control_read_depth();
     default: fail($sformatf("control test kind %0d unknown", kind));
   endcase
   if (u_mem.protocol_errors != 0)

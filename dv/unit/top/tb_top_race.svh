@@ -48,6 +48,7 @@ task automatic race_enable(int ctx);
   u_axil.expect_value(ctx_reg(ctx, CtxWorkNeeded), 32'(port_setting("work_needed", ctx)));
   ring_base[ctx] = {8'(port_setting("ring_base_hi", ctx)), 32'(port_setting("ring_base_lo", ctx))};
   ring_size[ctx] = port_setting("ring_size", ctx);
+  watch_slots(ctx);
   ring_read[ctx] = 0;
   received[ctx] = 0;
   open_packet_file(ctx);
