@@ -29,7 +29,7 @@ REG_CTRL = 0x00C
 
 def slot_settings(config, order, ctx, work):
     """Work base of a context and both slots of each store, by the IDs that reach it."""
-    settings = {'work_base_%d' % ctx: work}
+    settings = {'work_base_%d' % ctx: work, 'work_size_%d' % ctx: work_needed(config, order)}
     for store, (first, second, size) in layout.slots(config, order).items():
         for burst_id in layout.STORE_IDS[store]:
             settings.update({'slot0_%d_%d' % (burst_id, ctx): work + first,

@@ -42,8 +42,11 @@ CONTROL_TESTS = {
                                   lines=192),
     'work_needed_nb': dict(kind='work_needed', width=8, bands=1, ls=0, lxy=3, lossless=True,
                            lines=0),
+    # a WORK_SIZE of 1 MiB and no slot windows, so that the run measures the
+    # quota whatever the layout
     'bip_read_depth': dict(kind='read_depth', width=16, bands=2, ls=1, lxy=3, lossless=False,
-                           bpppb=2.0, bin_cap=0x01F, lines=256, rate=65536 // 2),
+                           bpppb=2.0, bin_cap=0x01F, lines=256, rate=65536 // 2,
+                           work_size=0x10_0000),
 }
 
 
@@ -113,8 +116,8 @@ def write_control_test(out, name, seed):
     order = spec.get('order', 'bip')
     work = gen.WORK_BASE
     ring = gen.RING_BASE
-    writes = [(0x10, work & 0xFFFFFFFF), (0x14, work >> 32),
-              (0x18, gen.work_needed(config, order)),
+    work_size = spec.get('work_size', gen.work_needed(config, order))
+    writes = [(0x10, work & 0xFFFFFFFF), (0x14, work >> 32), (0x18, work_size),
               (0x1C, ring & 0xFFFFFFFF), (0x20, ring >> 32), (0x24, gen.RING_SIZE)]
     writes += gen.register_writes(config, order)
     with open(os.path.join(out, 'regs_0.txt'), 'w') as handle:
@@ -126,7 +129,11 @@ def write_control_test(out, name, seed):
                     work_needed_0=gen.work_needed(config, order),
                     ring_base_lo_0=ring & 0xFFFFFFFF, ring_base_hi_0=ring >> 32,
                     ring_size_0=gen.RING_SIZE, budget=config.budget, **extra,
-                    **gen.slot_settings(config, order, 0, work), **spec.get('settings', {}))
+                    **spec.get('settings', {}))
+    if 'work_size' in spec:
+        settings.update(work_base_0=work, work_size_0=work_size, layout_unchecked=1)
+    else:
+        settings.update(gen.slot_settings(config, order, 0, work))
     if spec['kind'] == 'work_needed':
         settings.update(write_layout_geometries(out, config))
     with open(os.path.join(out, 'settings.txt'), 'w') as handle:

@@ -624,9 +624,11 @@ module tb_top;
   // ---------------------------------------------------------------------------
 
   // Every burst of a store must lie in one of its two slots, and ring writes in
-  // the ring. The monitor counts the bursts of each context by the same windows.
+  // the ring. The monitor counts the bursts of each context in its work region
+  // and ring.
   function automatic void watch_slots(int ctx);
     logic [39:0] low;
+    string key = $sformatf("work_size_%0d", ctx);
     u_mem.clear_windows(ctx);
     u_monitor.clear_regions(ctx);
     for (int id = 0; id <= 8; id++) begin
@@ -635,10 +637,13 @@ module tb_top;
       for (int slot = 0; slot < 2; slot++) begin
         low = 40'(setting($sformatf("slot%0d_%0d_%0d", slot, id, ctx)));
         u_mem.add_window(ctx, AxiIdW'(id), low, low + 40'(settings[size_key]));
-        u_monitor.add_region(ctx, low, low + 40'(settings[size_key]));
       end
     end
     u_mem.add_window(ctx, AxiIdW'(7), ring_base[ctx], ring_base[ctx] + 40'(ring_size[ctx]));
+    if (settings.exists(key)) begin
+      low = 40'(setting($sformatf("work_base_%0d", ctx)));
+      u_monitor.add_region(ctx, low, low + 40'(settings[key]));
+    end
     u_monitor.add_region(ctx, ring_base[ctx], ring_base[ctx] + 40'(ring_size[ctx]));
   endfunction
 

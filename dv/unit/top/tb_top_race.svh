@@ -45,7 +45,9 @@ task automatic race_enable(int ctx);
     if (value[1:0] == 2'd1) break;
   end
   if (value[1:0] != 2'd1) fail($sformatf("context %0d STATUS %h after enable", ctx, value));
-  u_axil.expect_value(ctx_reg(ctx, CtxWorkNeeded), 32'(port_setting("work_needed", ctx)));
+  // a run given a WORK_SIZE of its own leaves the layout to the other runs
+  if (!settings.exists("layout_unchecked"))
+    u_axil.expect_value(ctx_reg(ctx, CtxWorkNeeded), 32'(port_setting("work_needed", ctx)));
   ring_base[ctx] = {8'(port_setting("ring_base_hi", ctx)), 32'(port_setting("ring_base_lo", ctx))};
   ring_size[ctx] = port_setting("ring_size", ctx);
   watch_slots(ctx);

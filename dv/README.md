@@ -47,6 +47,15 @@ closes part-way by an overrun, and its OVERRUN entry reaches the log well before
 its packet reaches the ring, so the reader must keep reading until the packet of
 every segment whose entry has a line count above zero has been read.
 
+Every top run gives the memory model both slots of each store of the contexts
+it enables, placed as `model/ith_model/layout.py` places them, and the ring. A
+burst must lie wholly in a slot of the store its ID reaches (the ID table of
+Memory master in `doc/interface.rst`), so IDs 0 to 6 and 8 are held to their
+slots and ID 7 to the ring. The memory model prints the first ten misses, each
+with the slot nearest below it, and the run fails with their count. The AXI
+monitor counts the bursts each context has in flight in its work region and
+ring.
+
 Every four-stream run of the top bench prints an occupancy table of the main
 units and one `milestones` line per segment (`unit/top/tb_top_occupancy.sv`). With
 `+group_trace` in `SIM_ARGS` it also prints one `group` line per lane group at the
@@ -198,10 +207,10 @@ stimulus, the expected and the seen value.
   the segment received before the error reaches the ring, and the next segment
   must give the model's packet. That first packet's bytes are not compared,
   because they were coded from the refused read.
-* `bil_rate_w16_nb4` and `bil_rate_w24_nb8` send two BIL segments (9/7 at 0.5
-  bpppb, BIN_CAP 0x008) at exactly the BIL rate of the specification, one
-  sample a clock and W / (W + 8), with memory at its fixed 115 clocks. No beat
-  may be dropped and both packets must be the model's.
+* `bil_rate_w16_nb4`, `bil_rate_w24_nb8` and `bil_rate_w128_nb8` send two BIL
+  segments (9/7 at 0.5 bpppb, BIN_CAP 0x008) at exactly the BIL rate of the
+  specification, one sample a clock and W / (W + 8), with memory at its fixed
+  115 clocks. No beat may be dropped and both packets must be the model's.
 * `line_timeout_open_segment` opens a segment with LINE_TIMEOUT 0, sends two
   lines, and writes LINE_TIMEOUT with 50 after 100 clocks without a beat. After
   `rst_ni` it sends part of a line at the reset value and writes 100 after 300
@@ -214,6 +223,21 @@ stimulus, the expected and the seen value.
   after a segment and once with a segment open. STATUS read after the COMMIT's
   B response must have bit 8 set, still set at the end of the open segment, and
   clear once the next segment's first beat is taken.
+* `work_needed_nb` enables context 0 with each of 28 geometries in turn (BIP
+  and BIL, W 8 and 24, NB 1, 2, 3, 4, 5, 8 and 12) and a WORK_SIZE of exactly
+  the WORK_NEEDED of the layout in `model/ith_model/layout.py`. Each must read
+  running and return that WORK_NEEDED, and the run prints a line per geometry.
+  The NB 1 to 4 geometries are the ones whose segment buffer rows keep fewer
+  than eight bands.
+* `bip_read_depth` sends four BIP segments of W 16, NB 2 (Ls 1, Lxy 3, 9/7 at
+  2.0 bpppb, BIN_CAP 0x01F) at one sample a clock with memory at 115 clocks.
+  The most read bursts of the context in flight at the memory port must be
+  above 12 and at most 24, because a BIP context has no staging and its units
+  share the whole quota. The block's 32 is checked as well. The run gets a
+  WORK_SIZE of 1 MiB and no slot windows, and does not compare WORK_NEEDED, so
+  it measures the quota whatever the layout. Every packet is compared with the
+  model's packet of the segment it names, and a segment dropped whole is
+  counted from OVERRUN_BEATS and reported, not failed.
 
 The archive run `layout_back_to_back` queues three jobs of different layouts
 on queue 0 (64 entries), BIL W 16 NB 6, BIP W 8 NB 2 in quality order and BIL
@@ -241,7 +265,9 @@ memory did not give the planned error responses fails.
 
 A write that the memory model answers with an error writes nothing. With
 `set_stale` on, memory that was never written reads as data of its own, fixed
-per address, as a real memory would hold from earlier use. The runs
+per address, as a real memory would hold from earlier use. The words are a hash
+of the word index and a salt taken from the model's random state when the
+option is set, so they change with the seed and stay fixed within a run. The runs
 `axi_error_rd_write_decerr`, `axi_error_rd_write_slverr_unwritten` and the
 reduced top's `reduced_axi_error_rd_write` use it: the first RD-table write
 (ID 5) is answered DECERR or SLVERR at 2 to 115 clocks of latency, so rda reads
@@ -313,6 +339,8 @@ clocks. `streams_isolation_free` is their fault-free run. In
 `streams_isolation_three_line_segments` port 2 starts a segment every three
 lines, and in `streams_isolation_reset` port 1 is RESET after beat 500 of its
 segment 0, about 8,000 clocks after its first beat.
+`streams_isolation_three_line_ctx1` cuts port 1's input into three-line
+segments in the same way.
 
 With `COVERAGE=1` the runs of `coverage/plain.list` run on a second build of
 their bench without coverage (`obj` beside `obj_cov`).
