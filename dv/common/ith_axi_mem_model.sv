@@ -324,12 +324,7 @@ module ith_axi_mem_model #(
 
   // windows of one owner, a context of the bench, for one ID, each [low, high)
   function automatic void add_window(int owner, logic [IdW-1:0] id, addr_t low, addr_t high);
-    window_t window;
-    window.owner = owner;
-    window.id = id;
-    window.low = low;
-    window.high = high;
-    windows.push_back(window);
+    windows.push_back(window_t'{owner: owner, id: id, low: low, high: high});
   endfunction
 
   function automatic void clear_windows(int owner);

@@ -111,11 +111,7 @@ module tb_top_axi_monitor #(
   endfunction
 
   function automatic void add_region(int owner, logic [39:0] low, logic [39:0] high);
-    region_t region;
-    region.owner = owner;
-    region.low = low;
-    region.high = high;
-    regions.push_back(region);
+    regions.push_back(region_t'{owner: owner, low: low, high: high});
   endfunction
 
   function automatic void clear_regions(int owner);
