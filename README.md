@@ -221,6 +221,8 @@ feature not built, or a weakness found by reading or by a probe.
 | `ith_archive_top` fails setup | -689.7 ps after sizing with 29 failing endpoints (-4,619.8 ps and 2,549 before), 2,844,151 cells | the room compare of ith_sched takes the free space of all eight contexts' job buffers in one clock and needs a register stage (`syn/README.md`) | `make synth-top` |
 | `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segment 4 of five whole for want of a segment slot | vdwt takes 1,571 to 1,775 cycles a segment, but the context's reads come to about 223 bursts a segment (32 of them vdwt's, the rest from treeprep, rda and pack) against its quota of 12 read bursts in flight at 100 to 115 clocks of memory. The lanes then take 3,078 to 7,692 cycles from a segment's first group to its last coded group and pack 2,071 to 2,352 a packet, and a segment holds its coding slot from its transform to its packet for 7,118 to 12,217 cycles against the 4,096 that two slots allow | `make test`, and the milestones and group trace of the run |
 | `top 1 +test=streams_fault_reset` (use case 3) | after the context RESET of the faulty port, port 1's segment 3 takes 1.223 of its fault-free latency (37,601 against 30,752 cycles), while the other 23 segments stay within 1.022 and the mean is 1.002 | the run passed with the new vdwt strip order alone (1.015), and which other change of this version moves that segment has not been found | `make test` |
+| `top 1 +test=work_needed_nb` | 16 of 28 geometries, those with NB 1 to 4, read a larger WORK_NEEDED than the layout of the specification (73,728 against 49,152 bytes at W 8, NB 1) and are refused at the layout's WORK_SIZE | the RTL still gives every segment buffer row 8 bands, the slot of `64 * NBB * W8 * 256` bytes that the specification had before rows kept only the bands in use. Every top run with a port of NB 1 to 4 fails on this RTL for the same reason, at its WORK_NEEDED check | `make test` |
+| `top 1 +test=bip_read_depth` | a lone BIP context of W 16, NB 2 at one sample a clock has at most 12 read bursts in flight, where more than 12 and at most 24 are expected, and drops one of its four segments whole | the RTL keeps 12 bursts of every context's quota for staging whatever its input order, while in the specification a BIP context's units share all 24 | `make test` |
 | `top 1 +test=streams_97_2bpppb_rate_cap` expects a drop that no longer happens | port 0 (NB 1, weights 4:8:32:32, outside the weight rule) drops nothing, and the run expects its segment 3 dropped whole | the expected drop was taken from an earlier version's timing and is not a rule of the specification. It has not been rewritten | `make test` |
 | the error flag of a staging error is conservative | every segment of the context that has opened and is not yet in the segment buffer is flagged, and every segment opened after it until the drain starts | staging lines carry no segment number, so an error on a staging burst (ID 8) cannot be tied to one segment. The specification states the rule | read from the RTL and the specification |
 | the mem_window proof leaves out a layout change with bursts in flight | the proof holds the configuration constant and lets the hold window run free | a burst of the old layout still in flight when a job start changes the layout is kept out by the job sequencing, which no proof covers | `make formal`, and a reading of the harness |
