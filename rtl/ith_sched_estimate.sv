@@ -64,17 +64,20 @@ module ith_sched_estimate
   logic [NumCtx-1:0][CapBaseW-1:0] cap_next_q;
   logic [NumCtx-1:0][RecW-1:0] cap_ptr_q;
   logic [NumCtx-1:0][BandCntW-1:0] bands_q;
+  logic [NumCtx-1:0] head_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cap_next_q <= '0;
-      cap_ptr_q  <= '0;
-      bands_q    <= '0;
+      cap_next_q  <= '0;
+      cap_ptr_q   <= '0;
+      bands_q     <= '0;
+      head_open_q <= '0;
     end else begin
       for (int c = 0; c < NumCtx; c++) begin
         bands_q[c] <= BandCntW'(geom_i[c].nb_m1) + 1'b1;
         cap_ptr_q[c] <= code_ptr_i[c];
         cap_next_q[c] <= CapBaseW'(rec_i[c][code_ptr_i[c]].cfg.bin_cap) * CapBaseW'(bands_q[c]) << 3;
+        head_open_q[c] <= (rec_i[c][code_ptr_i[c]].stage != SEG_FREE);
       end
     end
   end
@@ -139,6 +142,11 @@ module ith_sched_estimate
   // the segment starts. The base latched at the start comes a clock late, and
   // a lossy context's estimate was then clamped to one quantum by the worst
   // case of the previous segment, or of none.
+  //
+  // The worst case is held while the head record is free, because a record
+  // not used since reset has a bin cap of zero and would clamp a learned
+  // estimate to one quantum. After a RESET the head can wait on such a record
+  // until the next segment opens.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       worst_q <= '0;
@@ -151,7 +159,7 @@ module ith_sched_estimate
           worst = EstimateW'(cap_next_q[c]);
         end
         if (worst < EstimateW'(Quantum)) worst = EstimateW'(Quantum);
-        worst_q[c] <= worst;
+        if (head_open_q[c] || worst_q[c] == '0) worst_q[c] <= worst;
       end
     end
   end

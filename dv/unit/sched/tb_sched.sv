@@ -235,6 +235,26 @@ module tb_sched;
   assign ctx_mem_idle = '1;
   initial ctx_cfg_ok = '1;
 
+  // estimate moves of a watched context while its coding head is on a free
+  // record, other than those made by its own reports
+  int watch_ctx = -1;
+  int free_head_clocks, free_head_moves;
+  logic [CycleW-1:0] estimate_last;
+  bit reported_last;
+
+  always @(posedge clk) begin
+    if (rst_n && watch_ctx >= 0) begin
+      if (dut.u_estimate.seeded_q[watch_ctx] &&
+          dut.rec[watch_ctx][dut.code_ptr[watch_ctx]].stage == ith_sched_pkg::SEG_FREE &&
+          !reported_last) begin
+        free_head_clocks++;
+        if (dut.u_estimate.estimate_q[watch_ctx] != estimate_last) free_head_moves++;
+      end
+      estimate_last = dut.u_estimate.estimate_q[watch_ctx];
+      reported_last = dut.u_estimate.error_valid_q && int'(dut.u_estimate.error_ctx_q) == watch_ctx;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Ingest model: one process per context, events queued onto the shared
   // channels one per cycle
@@ -1292,6 +1312,25 @@ module tb_sched;
     if (ctx_state != '0 || vdwt_job_valid || prep_job_valid || rda_job_valid || pack_job_valid)
       fail("outputs not idle after reset");
     ctx_enable <= '1;
+
+    // Context 0 codes one segment after rst_ni and then waits, so its coding
+    // head moves on to a record never used since. That record's settings are
+    // zero, and the estimate learned from the reports must hold there.
+    for (int t = 0; t < 1000 && opened[0] == 0; t++) @(posedge clk);
+    stop_ingest[0] = 1'b1;
+    free_head_clocks = 0;
+    free_head_moves = 0;
+    watch_ctx = 0;
+    for (int t = 0; t < 200000 && free_head_clocks < 5000; t++) @(posedge clk);
+    watch_ctx = -1;
+    stop_ingest[0] = 1'b0;
+    $display("free head: context 0 seeded with its head on a free record for %0d clocks, estimate moved %0d times",
+             free_head_clocks, free_head_moves);
+    if (free_head_clocks < 5000) fail("context 0 never waited seeded on a free coding head");
+    if (free_head_moves != 0)
+      fail($sformatf("estimate of context 0 moved %0d times on a free coding head, now %0d",
+                     free_head_moves, dut.u_estimate.estimate_q[0]));
+
     repeat (30000) @(posedge clk);
     for (int c = 0; c < NumCtx; c++) begin
       if (packed_count[c] == 0) fail($sformatf("context %0d wrote no packet", c));
