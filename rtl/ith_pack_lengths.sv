@@ -1,8 +1,8 @@
 // Length store of the walker. The sizing pass writes its length words here one
 // after another, and the writing pass reads them back as runs of consecutive
-// words, one run per item. A run is read ahead into a small buffer, and every
-// RAM port is a flop decided a cycle early, so no handshake of the walker
-// reaches the RAM macros in the cycle it settles.
+// words, one run per item, issued back to back. Words are read ahead into a
+// small buffer, and every RAM port is a flop decided a cycle early, so no
+// handshake of the walker reaches the RAM macros in the cycle it settles.
 
 module ith_pack_lengths
   import ith_pkg::*;
@@ -15,9 +15,12 @@ module ith_pack_lengths
     input logic [LenAddrW-1:0] waddr_i,
     input logic [  CwLenW-1:0] wdata_i,
 
-    input logic                run_start_i,
-    input logic [LenAddrW-1:0] run_first_i,
-    input logic [  ClassW-1:0] run_words_i,
+    // a run of words, after a zero word when run_zero_i is set
+    input  logic                run_valid_i,
+    output logic                run_ready_o,
+    input  logic [LenAddrW-1:0] run_first_i,
+    input  logic [  ClassW-1:0] run_words_i,
+    input  logic                run_zero_i,
 
     output logic              word_valid_o,
     input  logic              word_ready_i,
@@ -40,13 +43,13 @@ module ith_pack_lengths
   localparam int unsigned BankAddrW = LenAddrW - BankW;
 
   // walk through the run
-  logic issue;
+  logic issue, issue_zero, issue_read;
   logic [LenAddrW-1:0] issue_addr;
-  logic read_q;
+  logic read_q, read_zero_q;
   logic [BankW-1:0] read_bank_q;
   logic [LenAddrW-1:0] next_q;
   logic [ClassW-1:0] left_q;
-  logic arrive_q;
+  logic arrive_q, arrive_zero_q;
   logic [BankW-1:0] arrive_bank_q;
   logic [CwLenW-1:0] rdata;
 
@@ -71,7 +74,7 @@ module ith_pack_lengths
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     logic write_here, read_here;
     assign write_here = we_i && (write_bank == BankW'(b));
-    assign read_here  = issue && (issue_bank == BankW'(b));
+    assign read_here  = issue_read && (issue_bank == BankW'(b));
 
     ith_ram_1r1w #(
         .Depth(LenSlots / Banks),
@@ -107,33 +110,49 @@ module ith_pack_lengths
     end
   end
 
-  assign rdata = bank_rdata[arrive_bank_q];
+  assign rdata = arrive_zero_q ? '0 : bank_rdata[arrive_bank_q];
 
   // The room check counts every word already read or being read and none of
   // this cycle's pops, so it never waits for the ready.
   assign room = ((FillW + 1)'(count_q) + (FillW + 1)'(arrive_q) + (FillW + 1)'(read_q)) <
       (FillW + 1)'(Depth);
 
-  // next read, a cycle ahead of the bank ports
-  assign issue = run_start_i || ((left_q != '0) && room);
-  assign issue_addr = run_start_i ? run_first_i : next_q;
+  // Next word, a cycle ahead of the bank ports. A new run is taken in the
+  // cycle its first word issues, so one-word runs go out one a cycle. A zero
+  // word takes a slot without a read.
+  logic take_run;
+  assign take_run = run_valid_i && (left_q == '0) && room;
+  assign run_ready_o = take_run;
+  assign issue = take_run || ((left_q != '0) && room);
+  assign issue_zero = take_run && run_zero_i;
+  assign issue_read = issue && !issue_zero;
+  assign issue_addr = take_run ? run_first_i : next_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q <= 1'b0;
+      read_zero_q <= 1'b0;
       read_bank_q <= '0;
       next_q <= '0;
       left_q <= '0;
       arrive_q <= 1'b0;
+      arrive_zero_q <= 1'b0;
       arrive_bank_q <= '0;
     end else begin
       read_q <= issue;
+      read_zero_q <= issue_zero;
       arrive_q <= read_q;
+      arrive_zero_q <= read_zero_q;
       arrive_bank_q <= read_bank_q;
       if (issue) begin
         read_bank_q <= issue_bank;
-        next_q <= issue_addr + 1'b1;
-        left_q <= run_start_i ? run_words_i - 1'b1 : left_q - 1'b1;
+        if (issue_zero) begin
+          next_q <= issue_addr;
+          left_q <= run_words_i;
+        end else begin
+          next_q <= issue_addr + 1'b1;
+          left_q <= take_run ? run_words_i - 1'b1 : left_q - 1'b1;
+        end
       end
     end
   end
@@ -159,12 +178,11 @@ module ith_pack_lengths
     if (push) words_q[tail] <= rdata;
   end
 
-  `ITH_ASSERT(run_starts_empty,
-              run_start_i |-> !read_q && !arrive_q && count_q == '0 && left_q == '0)
-  `ITH_ASSERT(run_has_words, run_start_i |-> run_words_i != '0)
+  `ITH_ASSERT_HANDSHAKE(run, run_valid_i, run_ready_o, {run_first_i, run_words_i, run_zero_i})
+  `ITH_ASSERT(run_has_words, run_valid_i |-> run_words_i != '0 || run_zero_i)
   `ITH_ASSERT(buffer_never_overflows, push |-> count_q < FillW'(Depth) || pop)
   `ITH_ASSERT(no_pop_when_empty, word_ready_i |-> word_valid_o)
-  `ITH_ASSERT(one_bank_read, $onehot0(bank_re_q) && (read_q == (bank_re_q != '0)))
+  `ITH_ASSERT(one_bank_read, $onehot0(bank_re_q) && ((read_q && !read_zero_q) == (bank_re_q != '0)))
   `ITH_ASSERT(no_read_while_writing, read_q |-> !we_i && bank_we_q == '0)
 
 endmodule

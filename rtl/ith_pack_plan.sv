@@ -1,8 +1,10 @@
 // Portion planner of the packet writer. For each portion item we take its
-// length words, place the byte range in the coded-store slot, tell the aligner
-// where the range starts and how long it is, and read its beats in bursts of
-// at most eight that stay inside one 256-byte block. A burst is raised only
-// when the data buffer has room for all of it. The end item closes the list.
+// length words and place the byte range in the coded-store slot, then tell the
+// aligner where the range starts and how long it is, and read its beats in
+// bursts of at most eight that stay inside one 256-byte block. The two steps
+// are joined by a short queue, so a one-burst portion goes out every cycle. A
+// burst is raised only when the data buffer has room for all of it. The end
+// item closes the list.
 
 module ith_pack_plan
   import ith_pkg::*;
@@ -42,24 +44,15 @@ module ith_pack_plan
   `include "ith_assert.svh"
 
   localparam int unsigned BeatIdxW = OffsetW - 5;
+  localparam int unsigned RangeDepth = 2;
 
-  typedef enum logic [2:0] {
-    P_IDLE  = 3'd0,
-    P_PREV  = 3'd1,
-    P_START = 3'd2,
-    P_BURST = 3'd3,
-    P_CLOSE = 3'd4
-  } plan_state_e;
-
-  plan_state_e state_q;
-  logic [CwLenW-1:0] prev_q;
-  logic [CwLenW-1:0] len_q;
-  logic [BeatIdxW-1:0] beat_q;
-  logic [BeatIdxW-1:0] beats_left_q;
-  logic rd_valid_q;
-  logic [OffsetW-1:0] rd_offset_q;
-  logic [BeatsW-1:0] rd_beats_m1_q;
-  logic [CreditW:0] reserved_q;
+  // a byte range of the slot, or the end of the list
+  typedef struct packed {
+    logic               close;
+    logic [OffsetW-1:0] base;
+    logic [OffsetW-1:0] offset;
+    logic [CwLenW-1:0]  length;
+  } range_t;
 
   logic resolution;
   assign resolution = (param_i.prog == PROG_RES);
@@ -68,14 +61,9 @@ module ith_pack_plan
   assign is_portion = item_valid_i && (item_i.kind == ITEM_PORTION);
   assign is_end = item_valid_i && (item_i.kind == ITEM_END);
 
-  // start of the range in the slot, and the beats it spans
-  logic [OffsetW-1:0] offset, start;
-  logic [4:0] first;
-  logic [CwLenW:0] span;
-  assign offset = resolution ? OffsetW'(param_i.class_offset[item_i.index]) : OffsetW'(prev_q);
-  assign start  = item_i.base + offset;
-  assign first  = item_i.base[4:0] + offset[4:0];
-  assign span   = ((CwLenW + 1)'(first) + (CwLenW + 1)'(len_q) + (CwLenW + 1)'(31)) >> 5;
+  // ---------------------------------------------------------------------------
+  // Lengths
+  // ---------------------------------------------------------------------------
 
   // A length never reaches past its codeword area. It only matters when the
   // table reads back wrong (a read error), and keeps the reads of a faulty
@@ -85,6 +73,89 @@ module ith_pack_plan
   assign area = resolution ? param_i.class_area[item_i.index] : AreaW'(param_i.table_offset);
   assign clamped = (AreaW'(word_i) > area) ? CwLenW'(area) : word_i;
 
+  // a layer portion takes the previous layer's length first
+  logic second_q;
+  logic [CwLenW-1:0] prev_q;
+  logic range_ready, range_push;
+  range_t range_in;
+  logic final_word, nonempty;
+
+  assign final_word = is_portion && word_valid_i && (resolution || second_q);
+  assign nonempty = resolution ? (word_i != '0) : (clamped > prev_q);
+
+  // every word is taken at once, except the last of a portion, which waits
+  // for room in the queue
+  assign word_ready_o = is_portion && word_valid_i && (!final_word || range_ready);
+  assign item_ready_o = (final_word && range_ready) || (is_end && range_ready);
+  assign range_push = (final_word && nonempty && range_ready) || (is_end && range_ready);
+
+  always_comb begin
+    range_in = '0;
+    range_in.close = is_end;
+    range_in.base = item_i.base;
+    range_in.offset = resolution ? OffsetW'(param_i.class_offset[item_i.index]) :
+        OffsetW'(prev_q);
+    range_in.length = resolution ? clamped : clamped - prev_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_q <= 1'b0;
+      prev_q   <= '0;
+    end else if (is_portion && word_valid_i && !resolution) begin
+      if (!second_q) begin
+        second_q <= 1'b1;
+        prev_q   <= clamped;
+      end else if (range_ready) begin
+        second_q <= 1'b0;
+      end
+    end
+  end
+
+  logic range_valid, range_pop;
+  range_t range;
+  logic [$clog2(RangeDepth+1)-1:0] range_count;
+
+  ith_fifo #(
+      .Width($bits(range_t)),
+      .Depth(RangeDepth)
+  ) u_ranges (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (range_push),
+      .in_ready_o (range_ready),
+      .in_data_i  (range_in),
+      .out_valid_o(range_valid),
+      .out_ready_i(range_pop),
+      .out_data_o (range),
+      .count_o    (range_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bursts
+  // ---------------------------------------------------------------------------
+
+  // start of the range in the slot, and the beats it spans
+  logic [OffsetW-1:0] start;
+  logic [4:0] first;
+  logic [CwLenW:0] span;
+  assign start = range.base + range.offset;
+  assign first = range.base[4:0] + range.offset[4:0];
+  assign span  = ((CwLenW + 1)'(first) + (CwLenW + 1)'(range.length) + (CwLenW + 1)'(31)) >> 5;
+
+  logic active_q;
+  logic announced_q;
+  logic close_q;
+  logic [4:0] first_q;
+  logic [CwLenW-1:0] length_q;
+  logic [BeatIdxW-1:0] beat_q;
+  logic [BeatIdxW-1:0] beats_left_q;
+  logic rd_valid_q;
+  logic [OffsetW-1:0] rd_offset_q;
+  logic [BeatsW-1:0] rd_beats_m1_q;
+  logic [CreditW:0] reserved_q;
+
   // Burst to the end of the range, no longer than the alignment of its first
   // beat allows: the memory unit takes a burst only when it is aligned to its
   // length rounded up to a power of two.
@@ -93,16 +164,21 @@ module ith_pack_plan
   assign run_left = (beats_left_q >= BeatIdxW'(8)) ? 4'd8 : 4'(beats_left_q);
   assign burst_beats = (run_left < block_left) ? run_left : block_left;
 
-  logic raise, run_done;
-  assign raise = (state_q == P_BURST) && (!rd_valid_q || rd_ready_i) &&
+  logic raise, announce, finish;
+  assign raise = active_q && (beats_left_q != '0) && (!rd_valid_q || rd_ready_i) &&
       (reserved_q + (CreditW + 1)'(burst_beats) - (CreditW + 1)'(data_pop_i) <= (CreditW + 1)'(DataBeats));
-  assign run_done = (beats_left_q == BeatIdxW'(burst_beats));
+  assign announce = active_q && !announced_q && portion_ready_i;
+  assign finish = active_q && (announced_q || announce) &&
+      ((beats_left_q == '0) || (raise && beats_left_q == BeatIdxW'(burst_beats)));
+  assign range_pop = range_valid && (!active_q || finish);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= P_IDLE;
-      prev_q <= '0;
-      len_q <= '0;
+      active_q <= 1'b0;
+      announced_q <= 1'b0;
+      close_q <= 1'b0;
+      first_q <= '0;
+      length_q <= '0;
       beat_q <= '0;
       beats_left_q <= '0;
       rd_valid_q <= 1'b0;
@@ -113,72 +189,45 @@ module ith_pack_plan
       if (rd_valid_q && rd_ready_i) rd_valid_q <= 1'b0;
       reserved_q <= reserved_q + (raise ? (CreditW + 1)'(burst_beats) : '0) -
           (CreditW + 1)'(data_pop_i);
-      unique case (state_q)
-        P_IDLE: begin
-          if (is_end) begin
-            state_q <= P_CLOSE;
-          end else if (is_portion && word_valid_i) begin
-            if (resolution) begin
-              prev_q <= '0;
-              len_q  <= clamped;
-              if (word_i != '0) state_q <= P_START;
-            end else begin
-              prev_q  <= clamped;
-              state_q <= P_PREV;
-            end
-          end
-        end
-        P_PREV: begin
-          if (word_valid_i) begin
-            len_q   <= clamped - prev_q;
-            state_q <= (clamped > prev_q) ? P_START : P_IDLE;
-          end
-        end
-        P_START: begin
-          if (portion_ready_i) begin
-            beat_q <= BeatIdxW'(start >> 5);
-            beats_left_q <= BeatIdxW'(span);
-            state_q <= P_BURST;
-          end
-        end
-        P_BURST: begin
-          if (raise) begin
-            rd_valid_q <= 1'b1;
-            rd_offset_q <= {beat_q, 5'b0};
-            rd_beats_m1_q <= BeatsW'(burst_beats - 1'b1);
-            beat_q <= beat_q + BeatIdxW'(burst_beats);
-            beats_left_q <= beats_left_q - BeatIdxW'(burst_beats);
-            if (run_done) state_q <= P_IDLE;
-          end
-        end
-        P_CLOSE: begin
-          if (portion_ready_i) state_q <= P_IDLE;
-        end
-        default: state_q <= P_IDLE;
-      endcase
+      if (announce) announced_q <= 1'b1;
+      if (raise) begin
+        rd_valid_q <= 1'b1;
+        rd_offset_q <= {beat_q, 5'b0};
+        rd_beats_m1_q <= BeatsW'(burst_beats - 1'b1);
+        beat_q <= beat_q + BeatIdxW'(burst_beats);
+        beats_left_q <= beats_left_q - BeatIdxW'(burst_beats);
+      end
+      if (finish) active_q <= 1'b0;
+      if (range_pop) begin
+        active_q <= 1'b1;
+        announced_q <= 1'b0;
+        close_q <= range.close;
+        first_q <= range.close ? '0 : first;
+        length_q <= range.close ? '0 : range.length;
+        beat_q <= BeatIdxW'(start >> 5);
+        beats_left_q <= range.close ? '0 : BeatIdxW'(span);
+      end
     end
   end
 
-  // an empty portion is dropped as soon as its length is known
-  assign word_ready_o = is_portion && ((state_q == P_IDLE) || (state_q == P_PREV));
-  assign item_ready_o = ((state_q == P_IDLE) && is_portion && resolution && word_valid_i &&
-                         word_i == '0) ||
-      ((state_q == P_PREV) && word_valid_i && clamped <= prev_q) ||
-      ((state_q == P_BURST) && raise && run_done) || ((state_q == P_CLOSE) && portion_ready_i);
-
-  assign portion_valid_o = (state_q == P_START) || (state_q == P_CLOSE);
-  assign portion_o.first = (state_q == P_CLOSE) ? '0 : first;
-  assign portion_o.length = (state_q == P_CLOSE) ? '0 : len_q;
-  assign portion_o.last = (state_q == P_CLOSE);
+  assign portion_valid_o = active_q && !announced_q;
+  assign portion_o.first = first_q;
+  assign portion_o.length = AreaW'(length_q);
+  assign portion_o.last = close_q;
 
   assign rd_valid_o = rd_valid_q;
   assign rd_offset_o = rd_offset_q;
   assign rd_beats_m1_o = rd_beats_m1_q;
+
+  logic unused;
+  assign unused = ^range_count;
 
   `ITH_ASSERT_HANDSHAKE(portion, portion_valid_o, portion_ready_i, portion_o)
   `ITH_ASSERT_HANDSHAKE(rd, rd_valid_o, rd_ready_i, {rd_offset_o, rd_beats_m1_o})
   `ITH_ASSERT(credits_in_range, reserved_q <= (CreditW + 1)'(DataBeats))
   `ITH_ASSERT(burst_in_block,
               rd_valid_o |-> ({1'b0, rd_offset_o[7:5]} + {1'b0, rd_beats_m1_o}) < 4'd8)
+  `ITH_ASSERT(range_not_empty, range_push && !range_in.close |-> range_in.length != '0)
+  `ITH_ASSERT(words_only_for_portions, word_ready_o |-> is_portion)
 
 endmodule

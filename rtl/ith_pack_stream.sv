@@ -71,6 +71,7 @@ module ith_pack_stream
       .rst_ni       (rst_ni),
       .start_size_i (start_size_i),
       .start_write_i(start_write_i),
+      .table_kept_i (1'b0),
       .param_i      (param_i),
       .alloc_valid_i(alloc_valid_i),
       .alloc_ready_o(alloc_ready_o),

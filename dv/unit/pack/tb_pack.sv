@@ -285,6 +285,28 @@ module tb_pack;
   logic debug;
   initial debug = $test$plusargs("debug");
 
+  // Phases of a throughput job: sizing pass, room decision, writing pass and
+  // the wait for the last B response, with the read beats of each pass.
+  longint unsigned phase_at[4];
+  int unsigned size_beats = 0, write_beats_read = 0;
+  always @(posedge clk) begin
+    if (rst_n && perf_test) begin
+      if (dut.walk_size_start) phase_at[0] <= cycle;
+      if (dut.table_done && !dut.table_writing) phase_at[1] <= cycle;
+      if (dut.ring_start) phase_at[2] <= cycle;
+      if (dut.ring_finished) phase_at[3] <= cycle;
+      if (dut.table_done && dut.table_writing) $display("%0d: table replayed", cycle);
+      if (dut.u_stream.u_align.state_q == 2'd2 && dut.u_stream.u_align.take && dut.u_stream.u_align.first_q) ;
+      if (dut.walk_size_start) begin
+        size_beats <= 0;
+        write_beats_read <= 0;
+      end else if (rd_data_valid) begin
+        if (dut.state_q == 3'd5) write_beats_read <= write_beats_read + 1;
+        else size_beats <= size_beats + 1;
+      end
+    end
+  end
+
   // Probe of the ring writer: beats padded or dropped after the read error.
   always @(posedge clk) begin
     if (rst_n && dut.u_ring.pad_beat && dut.u_ring.buf_in_ready) pads_seen++;
@@ -555,6 +577,11 @@ module tb_pack;
               "throughput job %0d: W %0d NB %0d %s, %0d groups, %0d bytes, %0d write beats, %0d read bursts, %0d cycles from accept to done, bound %0d",
               j, 8 * jobs[j][FW8], jobs[j][FNb], jobs[j][FProg] != 0 ? "quality" : "resolution",
               jobs[j][FGroups], jobs[j][FBytes], jobs[j][FExpectBeats], perf_bursts, taken, bound);
+          $display(
+              "throughput job %0d: setup %0d, sizing %0d (%0d beats read), decision %0d, writing %0d (%0d beats read), report %0d cycles",
+              j, phase_at[0] - job_start, phase_at[1] - phase_at[0], size_beats,
+              phase_at[2] - phase_at[1], phase_at[3] - phase_at[2], write_beats_read,
+              cycle - phase_at[3]);
           if (taken > bound) begin
             perf_over++;
             perf_misses = {perf_misses, $sformatf(" job %0d %0d > %0d", j, taken, bound)};
