@@ -15,6 +15,8 @@ package ith_pack_pkg;
   localparam int unsigned LenBeats = 64;
   localparam int unsigned DataBeats = 128;
   localparam int unsigned CreditW = 8;
+  // A table of up to this many beats is kept from the sizing pass.
+  localparam int unsigned TableBeats = 32;
   // length store: the words of the sizing pass, one after another
   localparam int unsigned LenSlots = MaxGroups * MaxLayers;
   localparam int unsigned LenAddrW = $clog2(LenSlots);

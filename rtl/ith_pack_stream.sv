@@ -71,7 +71,7 @@ module ith_pack_stream
       .rst_ni       (rst_ni),
       .start_size_i (start_size_i),
       .start_write_i(start_write_i),
-      .table_kept_i (1'b0),
+      .table_kept_i (table_kept),
       .param_i      (param_i),
       .alloc_valid_i(alloc_valid_i),
       .alloc_ready_o(alloc_ready_o),
@@ -180,6 +180,9 @@ module ith_pack_stream
   // Table
   // ---------------------------------------------------------------------------
 
+  // The table is built again in the writing pass only when its beats were
+  // not kept.
+  logic table_kept;
   logic table_item_ready, table_word_ready;
   logic field_valid, field_ready;
   field_t field;
@@ -187,7 +190,7 @@ module ith_pack_stream
   ith_pack_table u_table (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .start_i        (table_start_i),
+      .start_i        (table_start_i && !(start_write_i && table_kept)),
       .writing_i      (table_writing_i),
       .param_i        (param_i),
       .item_valid_i   (item_valid_q),
@@ -208,6 +211,10 @@ module ith_pack_stream
       .portion_bytes_o(portion_bytes_o)
   );
 
+  logic packed_valid, packed_ready;
+  span_t packed_beat;
+  logic kept_valid, kept_ready;
+  span_t kept_beat;
   logic table_beat_valid, table_beat_ready;
   span_t table_beat;
 
@@ -239,10 +246,30 @@ module ith_pack_stream
       .field_valid_i(slice_valid),
       .field_ready_o(slice_ready),
       .field_i      (slice),
-      .beat_valid_o (table_beat_valid),
-      .beat_ready_i (table_beat_ready),
-      .beat_o       (table_beat)
+      .beat_valid_o (packed_valid),
+      .beat_ready_i (packed_ready),
+      .beat_o       (packed_beat)
   );
+
+  ith_pack_keep u_keep (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (start_size_i),
+      .beat_valid_i(packed_valid && !table_writing_i),
+      .beat_i      (packed_beat),
+      .kept_o      (table_kept),
+      .replay_i    (start_write_i && table_kept),
+      .out_valid_o (kept_valid),
+      .out_ready_i (kept_ready),
+      .out_o       (kept_beat)
+  );
+
+  // the sizing pass packs into the store, the writing pass sends the kept
+  // beats or packs again
+  assign packed_ready = !table_writing_i || (!table_kept && table_beat_ready);
+  assign kept_ready = table_kept && table_beat_ready;
+  assign table_beat_valid = table_kept ? kept_valid : (table_writing_i && packed_valid);
+  assign table_beat = table_kept ? kept_beat : packed_beat;
 
   // ---------------------------------------------------------------------------
   // Portions

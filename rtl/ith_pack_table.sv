@@ -1,8 +1,8 @@
 // Group table fields. For each table item we turn the group record and its
-// length words into the fields of the group table, one field a cycle. In the
-// sizing pass the fields are only counted (table bits, fixed bits and portion
-// bytes) and every length word goes to the walker's length store; in the
-// writing pass the fields go to the bit packer, and a final field flushes it.
+// length words into the fields of the group table, one field a cycle, and
+// send them to the bit packer in both passes. The sizing pass also counts
+// them (table bits, fixed bits and portion bytes) and gives every length word
+// to the walker's length store. A final field flushes the packer.
 
 module ith_pack_table
   import ith_pkg::*;
@@ -120,7 +120,7 @@ module ith_pack_table
         field.width = param_i.quality_width;
       end
       T_FLUSH: begin
-        field_valid = writing_i;
+        field_valid = 1'b1;
         field.final_field = 1'b1;
       end
       default: ;
@@ -128,8 +128,8 @@ module ith_pack_table
   end
 
   logic take;
-  assign take = field_valid && (field_ready_i || !writing_i);
-  assign field_valid_o = writing_i && field_valid;
+  assign take = field_valid && field_ready_i;
+  assign field_valid_o = field_valid;
   assign field_o = field;
 
   // next state at the end of a group
@@ -225,7 +225,7 @@ module ith_pack_table
           if (take) index_q <= index_q + 1'b1;
         end
         T_FLUSH: begin
-          if (!writing_i || field_ready_i) begin
+          if (field_ready_i) begin
             state_q <= T_IDLE;
             done_q  <= 1'b1;
           end
