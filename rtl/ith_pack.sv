@@ -123,7 +123,7 @@ module ith_pack
   logic done_valid_q;
 
   // stage controls
-  logic setup_start, setup_done;
+  logic setup_start, setup_done, settled;
   logic walk_size_start, walk_write_start;
   logic table_start, table_writing, table_done;
   logic ring_start, ring_finished;
@@ -435,7 +435,8 @@ module ith_pack
       .start_i(setup_start),
       .geom_i (job_i.geom),
       .cfg_i  (job_i.cfg),
-      .done_o (setup_done),
+      .done_o   (setup_done),
+      .settled_o(settled),
       .param_o(param)
   );
 
@@ -450,6 +451,7 @@ module ith_pack
       .table_start_i  (table_start),
       .table_writing_i(table_writing),
       .param_i        (param),
+      .settled_i      (settled),
       .alloc_valid_i  (alloc_valid_i),
       .alloc_ready_o  (alloc_ready_o),
       .alloc_i        (alloc_i),

@@ -1,6 +1,8 @@
-// Job constants of the packet writer. We walk the classes in order, one per
-// cycle, to get each class size, length field width and area offset, and the
-// top bitplanes to get the cut field widths. It takes about 30 cycles.
+// Job constants of the packet writer. The slot layout takes four adds, one a
+// cycle, and the cut field widths come at once, so the walk can start on the
+// fifth cycle. The classes follow in order, one per cycle, to get each class
+// size, length field width and area offset; they are settled after about 30
+// cycles, long before a length word can come back from memory.
 
 module ith_pack_setup
   import ith_pkg::*;
@@ -15,13 +17,15 @@ module ith_pack_setup
     input  segcfg_t    cfg_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic       done_o,
+    output logic       settled_o,
     output job_param_t param_o
 );
 
   `include "ith_assert.svh"
 
   localparam int unsigned StepW = 5;
-  localparam int unsigned Steps = MaxTops + 3;
+  localparam int unsigned Steps = MaxClasses + 3;
+  localparam int unsigned WalkStep = 4;
   localparam int unsigned SizeW = 15;
 
   function automatic logic [4:0] bit_length(input logic [15:0] x);
@@ -38,7 +42,6 @@ module ith_pack_setup
   logic [8:0] bands_q;
   logic [LsW-1:0] ls_q;
   logic [LxyW-1:0] lxy_q;
-  logic [9:0] product_q;
   logic [15:0] table_words_q;
   logic [17:0] table_bytes_q;
   job_param_t param_q;
@@ -99,7 +102,6 @@ module ith_pack_setup
       bands_q <= '0;
       ls_q <= '0;
       lxy_q <= '0;
-      product_q <= '0;
       table_words_q <= '0;
       table_bytes_q <= '0;
       param_q <= '0;
@@ -123,8 +125,7 @@ module ith_pack_setup
         bands_q <= 9'(geom_i.nb_m1) + 9'd1;
         ls_q <= geom_i.ls;
         lxy_q <= geom_i.lxy;
-        product_q <= '0;
-        offset_q <= '0;
+          offset_q <= '0;
         param_q <= '0;
         param_q.prog <= geom_i.prog;
         param_q.layers_m1 <= (geom_i.prog == PROG_QUAL) ? cfg_i.layers_m1 : '0;
@@ -136,6 +137,10 @@ module ith_pack_setup
         param_q.roi_gr0 <= cfg_i.roi_gr0;
         param_q.roi_gr1 <= cfg_i.roi_gr1;
         param_q.quality_width <= bit_length(16'(geom_i.nb_m1)) + FieldLenW'(14);
+        // cut field width for each top bitplane, clog2(R (T + 1) + 1)
+        for (int t = 0; t < int'(MaxTops); t++) begin
+          param_q.cut_width[t] <= CutWidthW'(bit_length(16'(10'(classes) * 10'(t + 1))));
+        end
       end else if (busy_q) begin
         step_q <= step_q + 1'b1;
         if (step_q == StepW'(Steps - 1)) busy_q <= 1'b0;
@@ -155,16 +160,6 @@ module ith_pack_setup
           StepW'(3): param_q.stride <= param_q.table_offset + OffsetW'(table_bytes_q);
           default: ;
         endcase
-
-        // cut field width for a top bitplane of step_q
-        if (step_q < StepW'(MaxTops)) begin
-          logic [9:0] product;
-          product = product_q + 10'(param_q.classes);
-          product_q <= product;
-          for (int t = 0; t < int'(MaxTops); t++) begin
-            if (step_q == StepW'(t)) param_q.cut_width[t] <= CutWidthW'(bit_length(16'(product)));
-          end
-        end
 
         // classes in order, spectral class inner
         if (step_q < StepW'(param_q.classes)) begin
@@ -202,7 +197,8 @@ module ith_pack_setup
     end
   end
 
-  assign done_o  = busy_q && (step_q == StepW'(Steps - 1));
+  assign done_o = busy_q && (step_q == StepW'(WalkStep));
+  assign settled_o = !busy_q;
   assign param_o = param_q;
 
   `ITH_ASSERT(no_start_while_busy, start_i |-> !busy_q)

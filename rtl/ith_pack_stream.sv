@@ -17,6 +17,7 @@ module ith_pack_stream
     input logic       table_start_i,
     input logic       table_writing_i,
     input job_param_t param_i,
+    input logic       settled_i,
 
     input  logic   alloc_valid_i,
     output logic   alloc_ready_o,
@@ -193,6 +194,7 @@ module ith_pack_stream
       .start_i        (table_start_i && !(start_write_i && table_kept)),
       .writing_i      (table_writing_i),
       .param_i        (param_i),
+      .settled_i      (settled_i),
       .item_valid_i   (item_valid_q),
       .item_ready_o   (table_item_ready),
       .item_i         (item_q),

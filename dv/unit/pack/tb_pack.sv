@@ -296,7 +296,10 @@ module tb_pack;
       if (dut.ring_start) phase_at[2] <= cycle;
       if (dut.ring_finished) phase_at[3] <= cycle;
       if (dut.table_done && dut.table_writing) $display("%0d: table replayed", cycle);
-      if (dut.u_stream.u_align.state_q == 2'd2 && dut.u_stream.u_align.take && dut.u_stream.u_align.first_q) ;
+      if ($test$plusargs("phases") && dut.state_q == 3'd5 && rd_req_valid && rd_req_ready)
+        $display("%0d: read %0h %0d", cycle, rd_req.offset, rd_req.beats_m1 + 1);
+      if ($test$plusargs("phases") && dut.ring_start) $display("%0d: ring start", cycle);
+      if ($test$plusargs("phases") && wr_data_valid && wr_data_ready) $display("%0d: write beat", cycle);
       if (dut.walk_size_start) begin
         size_beats <= 0;
         write_beats_read <= 0;
