@@ -103,6 +103,7 @@ ith_pack_walk.sv
 ith_pack_fetch.sv
 ith_pack_table.sv
 ith_pack_bits.sv
+ith_pack_keep.sv
 ith_pack_plan.sv
 ith_pack_align.sv
 ith_pack_ring.sv

@@ -10,11 +10,11 @@ module ith_pack_keep
     input logic clk_i,
     input logic rst_ni,
 
-    input logic  clear_i,
-    input logic  beat_valid_i,
-    input span_t beat_i,
+    input  logic  clear_i,
+    input  logic  beat_valid_i,
+    input  span_t beat_i,
     // every beat of the table is held
-    output logic kept_o,
+    output logic  kept_o,
 
     input  logic  replay_i,
     output logic  out_valid_o,
@@ -25,17 +25,18 @@ module ith_pack_keep
   `include "ith_assert.svh"
 
   localparam int unsigned AddrW = $clog2(TableBeats);
-  localparam int unsigned CountW = AddrW + 1;
-  // one beat in the RAM read and two waiting, so a beat can go every cycle
-  localparam int unsigned OutDepth = 3;
+  localparam int unsigned FillW = AddrW + 1;
+  // A beat goes out every other cycle, which the first portion data, a memory
+  // round trip behind the table, never catches up with.
+  localparam int unsigned OutDepth = 2;
 
-  logic [CountW-1:0] beats_q;
+  logic [FillW-1:0] beats_q;
   logic [SpanBytesW-1:0] last_bytes_q;
   logic complete_q, overflow_q;
 
   logic ram_we;
   logic [AddrW-1:0] ram_waddr;
-  assign ram_we = beat_valid_i && !overflow_q && (beats_q != CountW'(TableBeats));
+  assign ram_we = beat_valid_i && !overflow_q && (beats_q != FillW'(TableBeats));
   assign ram_waddr = beats_q[AddrW-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -65,7 +66,7 @@ module ith_pack_keep
 
   // replay
   logic active_q;
-  logic [CountW-1:0] next_q;
+  logic [FillW-1:0] next_q;
   logic read_q, read_last_q;
   logic issue;
   logic out_ready_in;
@@ -73,8 +74,7 @@ module ith_pack_keep
   logic [AxiDataW-1:0] ram_rdata;
   span_t arrived;
 
-  assign issue = active_q && (next_q != beats_q) &&
-      ((3'(out_count) + 3'(read_q)) < 3'(OutDepth));
+  assign issue = active_q && (next_q != beats_q) && ((2'(out_count) + 2'(read_q)) < 2'(OutDepth));
 
   ith_ram_1r1w #(
       .Depth(TableBeats),

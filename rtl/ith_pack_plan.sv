@@ -93,8 +93,7 @@ module ith_pack_plan
     range_in = '0;
     range_in.close = is_end;
     range_in.base = item_i.base;
-    range_in.offset = resolution ? OffsetW'(param_i.class_offset[item_i.index]) :
-        OffsetW'(prev_q);
+    range_in.offset = resolution ? OffsetW'(param_i.class_offset[item_i.index]) : OffsetW'(prev_q);
     range_in.length = resolution ? clamped : clamped - prev_q;
   end
 

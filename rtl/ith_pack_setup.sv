@@ -125,7 +125,7 @@ module ith_pack_setup
         bands_q <= 9'(geom_i.nb_m1) + 9'd1;
         ls_q <= geom_i.ls;
         lxy_q <= geom_i.lxy;
-          offset_q <= '0;
+        offset_q <= '0;
         param_q <= '0;
         param_q.prog <= geom_i.prog;
         param_q.layers_m1 <= (geom_i.prog == PROG_QUAL) ? cfg_i.layers_m1 : '0;

@@ -58,6 +58,9 @@ module ith_pack_stream
   // Walk and length words
   // ---------------------------------------------------------------------------
 
+  // The table is built again in the writing pass only when its beats were
+  // not kept.
+  logic table_kept;
   logic walk_busy;
   logic len_we;
   logic [LenAddrW-1:0] len_waddr;
@@ -181,9 +184,6 @@ module ith_pack_stream
   // Table
   // ---------------------------------------------------------------------------
 
-  // The table is built again in the writing pass only when its beats were
-  // not kept.
-  logic table_kept;
   logic table_item_ready, table_word_ready;
   logic field_valid, field_ready;
   field_t field;

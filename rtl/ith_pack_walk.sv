@@ -233,7 +233,7 @@ module ith_pack_walk
   // Runs of the length store. A group keeps one word per class or layer, and
   // a layer portion takes the layer before it too, or a zero for the first.
   logic s2_portion, s2_zero, s2_keep;
-  logic [ClassW-1:0] s2_words;
+  logic [  ClassW-1:0] s2_words;
   logic [LenAddrW-1:0] s2_offset;
   assign s2_portion = (s2_q.kind == ITEM_PORTION);
   assign s2_zero = s2_portion && !resolution && (s2_q.index == '0);
@@ -259,9 +259,9 @@ module ith_pack_walk
     walk_entry.run_words = s2_words - ClassW'(s2_zero);
     // the end item carries no record
     if (s2_q.kind == ITEM_END) begin
-      walk_entry.item.rec = '0;
+      walk_entry.item.rec  = '0;
       walk_entry.run_words = '0;
-      walk_entry.run_zero = 1'b0;
+      walk_entry.run_zero  = 1'b0;
     end
   end
 
@@ -274,9 +274,9 @@ module ith_pack_walk
   end
 
   logic size_push;
-  assign size_push = (state_q == W_ITEM) && queue_ready;
+  assign size_push  = (state_q == W_ITEM) && queue_ready;
   assign queue_push = size_push || s2_keep;
-  assign queue_in = writing_q ? walk_entry : size_entry;
+  assign queue_in   = writing_q ? walk_entry : size_entry;
 
   // ---------------------------------------------------------------------------
   // Walk
@@ -483,8 +483,10 @@ module ith_pack_walk
   logic [OffsetW-1:0] table_base;
   fetch_req_t [MaxReqs-1:0] reqs;
   logic [2:0] req_count;
+  // verilator lint_off UNUSEDSIGNAL
   group_rec_t head_rec;
-  assign head_rec = queue_head.item.rec;
+  // verilator lint_on UNUSEDSIGNAL
+  assign head_rec   = queue_head.item.rec;
   assign table_base = queue_head.item.base + param_q.table_offset;
 
   always_comb begin
@@ -607,11 +609,11 @@ module ith_pack_walk
   `ITH_ASSERT(
       length_store_fits,
       store_q && param_q.cached && rec_q.top != TopEmpty |-> 32'(rec_q.len_base) + 32'(group_words) <= LenSlots)
-  `ITH_ASSERT(length_run_inside,
-              run_valid && resolution |-> queue_head.run_words <= group_words && !queue_head.run_zero)
+  `ITH_ASSERT(
+      length_run_inside,
+      run_valid && resolution |-> queue_head.run_words <= group_words && !queue_head.run_zero)
   `ITH_ASSERT(write_address_of_group, store_q |-> ram_addr_q == group_q[GroupW-1:0])
-  `ITH_ASSERT(last_group_flag,
-              state_q == W_WALK |-> last_group_q == (group_q + 1'b1 == groups_q))
+  `ITH_ASSERT(last_group_flag, state_q == W_WALK |-> last_group_q == (group_q + 1'b1 == groups_q))
   `ITH_ASSERT(requests_fit, queue_valid |-> req_count <= 3'(MaxReqs))
   `ITH_ASSERT(no_words_while_sizing, cache_valid |-> cache_mode)
 

@@ -289,22 +289,20 @@ module tb_pack;
   // the wait for the last B response, with the read beats of each pass.
   longint unsigned phase_at[4];
   int unsigned size_beats = 0, write_beats_read = 0;
+  logic in_writing = 1'b0;
   always @(posedge clk) begin
     if (rst_n && perf_test) begin
       if (dut.walk_size_start) phase_at[0] <= cycle;
       if (dut.table_done && !dut.table_writing) phase_at[1] <= cycle;
       if (dut.ring_start) phase_at[2] <= cycle;
       if (dut.ring_finished) phase_at[3] <= cycle;
-      if (dut.table_done && dut.table_writing) $display("%0d: table replayed", cycle);
-      if ($test$plusargs("phases") && dut.state_q == 3'd5 && rd_req_valid && rd_req_ready)
-        $display("%0d: read %0h %0d", cycle, rd_req.offset, rd_req.beats_m1 + 1);
-      if ($test$plusargs("phases") && dut.ring_start) $display("%0d: ring start", cycle);
-      if ($test$plusargs("phases") && wr_data_valid && wr_data_ready) $display("%0d: write beat", cycle);
+      if (dut.ring_start) in_writing <= 1'b1;
       if (dut.walk_size_start) begin
+        in_writing <= 1'b0;
         size_beats <= 0;
         write_beats_read <= 0;
       end else if (rd_data_valid) begin
-        if (dut.state_q == 3'd5) write_beats_read <= write_beats_read + 1;
+        if (in_writing) write_beats_read <= write_beats_read + 1;
         else size_beats <= size_beats + 1;
       end
     end
