@@ -1,9 +1,9 @@
 // Group side of the packet writer. The walker turns rda's allocation records
-// into items, whose length words are fetched from the length tables; the table
-// builder sizes the table in the sizing pass and sends its fields to the bit
-// packer in the writing pass, while the planner reads each group's portions
-// from the coded store. The aligner merges the header, the table beats and the
-// portion bytes into the packet's beats towards the ring writer.
+// into items, whose length words are fetched from the length tables. In the
+// sizing pass the table builder counts and packs the table, and its beats are
+// kept when they fit. In the writing pass the planner reads each group's
+// portions from the coded store, and the aligner merges the header, the table
+// beats and the portion bytes into the packet's beats towards the ring writer.
 
 module ith_pack_stream
   import ith_pkg::*;
