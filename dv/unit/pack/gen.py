@@ -271,11 +271,13 @@ def main():
         if perf:
             ctx, special = 0, 0
             w8, nb, ls, lxy = (32, 1, 0, 3) if j == len(GEOMETRIES) else (8, 16, 4, 3)
-        # the bench injects read errors into this one (resolution, 20 classes)
+        # The bench injects read errors into this one. At W 416 and 20 classes a
+        # group row holds 1,040 length words, more than pack keeps from the
+        # sizing pass, so its writing pass reads the length tables again.
         faulty = j == args.jobs // 2
         if faulty:
             ctx, special = 0, 0
-            w8, nb, ls, lxy = 2, 16, 4, 3
+            w8, nb, ls, lxy = 52, 16, 4, 3
         # a run of packets on the 8 KiB ring, so that some wait for room
         run = j >= args.jobs - 8
         if run:
@@ -289,8 +291,10 @@ def main():
             lines = min(lines, 16)
         if special == 3:
             lines = 0
-        if run or perf or faulty:
+        if run or perf:
             lines = 64
+        if faulty:
+            lines = 8
         if room:
             lines = int(rng.integers(8, 25))
         quality = int(rng.random() < 0.5) if not faulty else 0

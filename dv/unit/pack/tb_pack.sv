@@ -345,11 +345,10 @@ module tb_pack;
     reset_left = 0;
     ring_bytes_checked = 0;
     wait_before = 1'b0;
-    // a read error in the writing pass of one full packet
     // Read errors with junk data on every length-table burst of the writing
-    // pass of one packet (resolution order, 20 classes, so the lengths are
-    // read again), so that it reads back shorter (even seeds) or longer (odd
-    // seeds) than it was sized.
+    // pass of one packet (W 416 at 20 classes, too wide for pack to keep its
+    // lengths, so they are read again), so that it reads back shorter (even
+    // seeds) or longer (odd seeds) than it was sized.
     error_job = (room_test || perf_test) ? -1 : num_jobs / 2;
     error_armed = 1'b1;
     error_burst = 1'b0;

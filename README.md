@@ -242,4 +242,3 @@ feature not built, or a weakness found by reading or by a probe.
 | the CODED_AREA_FULL check is never exercised at the top | the costliest cubes tried take 17.6 to 18.5 bits a coefficient, the worst codeword 0.53 of its area | an area holds 32 bits a coefficient plus 64 bytes and no legal stimulus was found that fills it. The model's tests reach it only with shrunken areas | local runs of the model |
 | proof harnesses leave parts out | every proof unbounded | sched_once drives no drain, context reset or epoch and cuts the outputs that only choose a context or a lane. mem_window and mem_io fix the region and layout fields above bit 14, so an address carry past bit 20 is never exercised (`dv/formal/README.md`) | `make formal`, and a reading of the harnesses |
 | shared modules below 90% coverage | 61.8% of lines and 64.2% of branches | no run reaches 101 points of `ith_lift_step` (which holds the carry-save tree of ith_specdwt) and 9 of the flush of `ith_fifo_ram`, while the totals still meet 90% | `make test COVERAGE=1` (local `.ci/run`) |
-| two cover points not reached | `surplus_dropped` and `shortfall_padded` of ith_pack_ring | no run sends pack's ring writer more or fewer beats than the packet was sized for, which the previous version's suite did. The cause was not found | `make test COVERAGE=1` (local `.ci/run`) |
