@@ -216,7 +216,7 @@ feature not built, or a weakness found by reading or by a probe.
 | `vdwt 1 +test=jobs_back_to_back` | V1 at 1.998, 1.994 and 1.983 at Lxy 1, 2 and 3 (119, 377 and 1,095 idle clocks), while four contexts keep 2.000 | a context holds one job and gets the next only after the B response of the last burst, and the strip engine of ith_hdwt keeps one job's lifting state per context | `make test` |
 | a lane's next group waits for the previous one | not measured on its own | the mqc takes the next start only once the flush is resolved, and the next group's first cutoff waits for the close stage. Detail chunks at Ls 1 and 2 and LL chunks past band 0 wait for the chunk before them to leave the walker's read stage | read from the RTL |
 | on-chip RAM above the planned sizes | 1.24 Mbit in ith_hdwt, 2.65 Mbit in ith_vdwt, 1.52 Mbit per lane in ith_bpc, 0.41 Mbit in ith_rda, about 0.28 Mbit of BIL staging in ith_ingest | the arrays are sized for the largest geometry at four contexts and eight lanes, each with its reason in `syn/README.md` (RAM inventory) | local Yosys elaboration (`syn/README.md`, RAM inventory) |
-| the whole payload top is not synthesized on this version | the last run failed setup at -846.6 ps after sizing, all 160 failing endpoints in pack's walk, one gate driving the read address of 64 macros of its length store | the stores now read from registered addresses in four banks and ith_pack alone meets setup (+134.2 ps), but the run of `make synth-top` on this RTL was stopped by the kernel for memory in abc after 1 h 52 min, while the CI run built its models beside it, and +134.2 ps is under the 174 ps that wires will take | `make synth-top`, `make synth-ith_pack` |
+| the whole payload top is not synthesized on this version | the last run failed setup at -846.6 ps after sizing, all 160 failing endpoints in pack's walk, one gate driving the read address of 64 macros of its length store | the stores now read from registered addresses in four banks and ith_pack alone meets setup (+257.9 ps before sizing), but the run of `make synth-top` on an earlier RTL was stopped by the kernel for memory in abc after 1 h 52 min, while the CI run built its models beside it | `make synth-top`, `make synth-ith_pack` |
 | `ith_archive_top` fails setup | -689.7 ps after sizing with 29 failing endpoints (-4,619.8 ps and 2,549 before), 2,844,151 cells | the room compare of ith_sched takes the free space of all eight contexts' job buffers in one clock and needs a register stage (`syn/README.md`) | `make synth-top` |
 | `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segments 2 and 4 of five whole for want of a segment slot | the context's reads come to about 450 bursts a segment, 256 of them vdwt's and the rest from treeprep, rda and pack, while its quota of 12 read bursts in flight carries about 165 in a segment period at 100 to 115 clocks of memory. vdwt then takes 3,241 to 4,194 cycles a segment and pack 2,070 to 4,216 a packet, and a segment holds its coding slot from its transform to its packet for 11,600 to 12,600 cycles against the 4,096 that two slots allow | `make test`, and the milestones and group trace of the run |
 | `top 1 +test=streams_fault_reset` (use case 3) | after the context RESET of the faulty port, port 1's segment 3 takes 1.223 of its fault-free latency (37,601 against 30,752 cycles), while the other 23 segments stay within 1.022 and the mean is 1.002 | the run passed with the new vdwt strip order alone (1.015), and which other change of this version moves that segment has not been found | `make test` |
@@ -227,7 +227,7 @@ feature not built, or a weakness found by reading or by a probe.
 | target 3 at width 8 in the model | 7 of 224 segments of width 8 fill less than 97% at the table's caps, the worst the sine mixture of seed 3 at W 8, NB 16 and 0.5 bpppb with 472 of 512 bytes (92.2%) | a segment of width 8 has eight groups, and the fill takes whole hull steps, none of which is small enough. A fill that may stop at any chunk end after a group's cut reaches 99.6% on every case tried, but needs the RD table to hold the cutoffs between hull points | `make test-model` (`test_fill_of_sine_mixture[8-16-0.5]`, an expected failure) |
 | `pack 1 +test=throughput`, `pack 2 +test=throughput` | 631, 666 and 1,461 cycles for packets whose write beats and four round trips take 536, 481 and 714 (seed 1) | the walker and the planner take a portion a cycle and the table beats are kept from the sizing pass, but the sizing pass takes its length words one a cycle and the portion reads wait for the ring decision. Job 1 reads 110 beats for 21 written, and job 2 reads 524 beats (256 of lengths), more than its bound less two round trips at one beat a cycle. In the top the reads also share the context's 12 bursts in flight with the other units | `make test` |
 | layout of changed units | ith_ingest_ctx1 has no result, because its detailed router needs about 21 GB and was killed on the shared machine. ith_sched_ctx1 passed on the RTL before its segment-buffer slot was freed at vdwt's last read, and ith_rda, ith_pack, ith_bpc and ith_vdwt changed after their last runs | the layouts ran beside the simulations of the same changes (`syn/README.md`, Results), and the whole top has not been synthesized on this RTL | `make pnr` |
-| units that pass alone inside the wire margin | ith_pack +134.2 ps, ith_ingest +44.0 ps (+254.8 ps after sizing) with its staging ring, ith_rda +1.1 ps before its fetch and walk stages (ith_rda_walk +720.5 ps and ith_rda_fetch +222.6 ps alone) | each margin is less than the 10% of the period (174 ps) that wires will take. ith_rda and ith_pack have not been synthesized whole since their read paths changed | `make synth-ith_UNIT` |
+| units that pass alone inside the wire margin | ith_ingest +44.0 ps (+254.8 ps after sizing) with its staging ring, ith_rda +1.1 ps before its fetch and walk stages (ith_rda_walk +720.5 ps and ith_rda_fetch +222.6 ps alone) | each margin is less than the 10% of the period (174 ps) that wires will take. ith_rda has not been synthesized whole since its read paths changed | `make synth-ith_UNIT` |
 | ith_rda flat synthesis on this version | -22.9 ps at 18 endpoints in its hull | abc results swing by about 40 ps from run to run, more than the +71.1 ps of the unit's own run | `make synth-ith_rda` |
 | ith_bpc alone not synthesized after its close stage | last figure +194 ps, from before the close stage | the unit run was not repeated after that change, and the whole top that includes it meets setup | `make synth-ith_bpc`, not run |
 | layout covers ith_csr and ith_mqc whole | nine sub-unit runs pass to the end (ith_mem's firewall limits, four stages of ith_pack, two of ith_rda, one of ith_treeprep, one level of ith_specdwt) | larger blocks are laid out by sub-unit, so no block past ith_csr and ith_mqc is covered whole and the logic each block keeps in its own module is in no run | local runs of `scripts/pnr.sh` with the settings of `make pnr` |
