@@ -1,8 +1,8 @@
 // Job constants of the packet writer. The slot layout takes four adds, one a
 // cycle, and the cut field widths come at once, so the walk can start on the
 // fifth cycle. The classes follow in order, one per cycle, to get each class
-// size, length field width and area offset; they are settled after about 30
-// cycles, long before a length word can come back from memory.
+// size, length field width and area offset. They are settled after about 30
+// cycles, and the table builder waits for them.
 
 module ith_pack_setup
   import ith_pkg::*;
