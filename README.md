@@ -168,7 +168,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | fair share of lane cycles, modelled lanes, the same weights | worst 3.5% and 3.7% (seeds 1 and 2); lending gives one context 0.999 of the lanes | 5% (target 2) | `sched 1`, `sched 2` |
 | longest wait for a lane in strict share | 6,509 cycles at the top (weight 1, bound 146,857); 4,702 with modelled lanes against bounds of 19,368 to 26,628 (weight 2, bound 24,208) | the bound of `doc/interface.rst` | `top 1 +test=streams_fair_share`, `sched 1`, `sched 2` |
 | share of vdwt cycles, weights 4:2:1:1 | worst 0.8%; a lone context at a share of 0.5 draws 0.4995 (strict) and 0.966 (lending); at weights 64 and 13 a narrow context sending below its share starts each strip within 1,961 cycles (bound 2,064), and backlogged the two draw 0.8247 and 0.1753 against 0.8312 and 0.1688 | 5% | `vdwt 1`, `vdwt 2` |
-| other streams' segment latency under a fault, each of 24 segments against the same segment of the fault-free run | largest segment ratio dropout 1.000, context reset 1.223 (port 1's segment 3, Known issues, the other 23 segments within 1.022), one-line segments 0.999, noise 1.033, unread ring 1.020; at W 16, NB 2 with three-line segments 1.087, and on port 0 after a RESET of port 1 1.019 and beside three-line segments on port 1 1.051; every packet of the other streams byte-identical | each segment, and each stream's worst and mean, at most 1.10 (use case 3) | `top 1 +test=streams_fault_*`, `streams_isolation_*` |
+| other streams' segment latency under a fault, each of 24 segments against the same segment of the fault-free run | largest segment ratio dropout 1.000, context reset 1.222 (port 1's segment 3, Known issues, the other 23 segments within 1.024), one-line segments 0.999, noise 1.033, unread ring 1.020; at W 16, NB 2 with three-line segments 1.087, and on port 0 after a RESET of port 1 1.019 and beside three-line segments on port 1 1.051; every packet of the other streams byte-identical | each segment, and each stream's worst and mean, at most 1.10 (use case 3) | `top 1 +test=streams_fault_*`, `streams_isolation_*` |
 | archive, eight queues, 19 jobs | every job buffer and completion record equal to the model's; with queue 5 aborted mid-job the other 15 entries byte-identical, 2 entries skipped | use case 6 | `archive 1 +test=use_case_6` |
 | archive faults on one queue | records equal to the model's, the other queues byte-identical | all | `archive 1 +test=truncated`, `refused`, `axi_error` |
 | archive queue protocol | 13 of 13 runs pass; `random_mix` and `random_abort` on seeds 3 to 10 pass in local runs | use case 6 | `archive 1 +test=queue_tail`, `abort_restart`, `abort_disabled`, `queue_enable`, `write_error`, `disable_mid_job`, `reset_mid_job`, `random_mix`, `random_abort`, `tail_race` (seeds 1 and 2 for the last three) |
@@ -219,7 +219,7 @@ feature not built, or a weakness found by reading or by a probe.
 | the whole payload top is not synthesized on this version | the last run failed setup at -846.6 ps after sizing, all 160 failing endpoints in pack's walk, one gate driving the read address of 64 macros of its length store | the stores now read from registered addresses in four banks and ith_pack alone meets setup (+257.9 ps before sizing), but the run of `make synth-top` on an earlier RTL was stopped by the kernel for memory in abc after 1 h 52 min, while the CI run built its models beside it | `make synth-top`, `make synth-ith_pack` |
 | `ith_archive_top` fails setup | -689.7 ps after sizing with 29 failing endpoints (-4,619.8 ps and 2,549 before), 2,844,151 cells | the room compare of ith_sched takes the free space of all eight contexts' job buffers in one clock and needs a register stage (`syn/README.md`) | `make synth-top` |
 | `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segments 2 and 4 of five whole for want of a segment slot | the context's reads come to about 450 bursts a segment, 256 of them vdwt's and the rest from treeprep, rda and pack, while its quota of 12 read bursts in flight carries about 165 in a segment period at 100 to 115 clocks of memory. vdwt then takes 3,241 to 4,194 cycles a segment and pack 2,070 to 4,216 a packet, and a segment holds its coding slot from its transform to its packet for 11,600 to 12,600 cycles against the 4,096 that two slots allow | `make test`, and the milestones and group trace of the run |
-| `top 1 +test=streams_fault_reset` (use case 3) | after the context RESET of the faulty port, port 1's segment 3 takes 1.223 of its fault-free latency (37,601 against 30,752 cycles), while the other 23 segments stay within 1.022 and the mean is 1.002 | the run passed with the new vdwt strip order alone (1.015), and which other change of this version moves that segment has not been found | `make test` |
+| `top 1 +test=streams_fault_reset` (use case 3) | after the context RESET of the faulty port, port 1's segment 3 takes 1.222 of its fault-free latency (37,292 against 30,523 cycles), while the other 23 segments stay within 1.024 and the mean is 1.001 | the run passed with the new vdwt strip order alone (1.015), and which other change of this version moves that segment has not been found | `make test` |
 | `vdwt 1 +test=segment_read_nb2` | the reads of a W 16, NB 2, Lxy 3 segment take 2,599 to 2,667 clocks against a bound of 1,254 (the 1,024 V1 cycles of its two strips and two round trips) | with memory at 100 to 115 clocks and 12 read bursts in flight, the 256 four-beat bursts of a segment set the time. A segment buffer beat holds one column of 8 bands, so at NB 2 three quarters of every beat read are padding | `make test` |
 | `top 1 +test=streams_97_2bpppb_rate_cap` expects a drop that no longer happens | port 0 (NB 1, weights 4:8:32:32, outside the weight rule) drops nothing, and the run expects its segment 3 dropped whole | the expected drop was taken from an earlier version's timing and is not a rule of the specification. It has not been rewritten | `make test` |
 | the error flag of a staging error is conservative | every segment of the context that has opened and is not yet in the segment buffer is flagged, and every segment opened after it until the drain starts | staging lines carry no segment number, so an error on a staging burst (ID 8) cannot be tied to one segment. The specification states the rule | read from the RTL and the specification |
