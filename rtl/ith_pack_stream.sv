@@ -1,9 +1,9 @@
 // Group side of the packet writer. The walker turns rda's allocation records
-// into items, whose length words are fetched from the length tables; the table
-// builder sizes the table in the sizing pass and sends its fields to the bit
-// packer in the writing pass, while the planner reads each group's portions
-// from the coded store. The aligner merges the header, the table beats and the
-// portion bytes into the packet's beats towards the ring writer.
+// into items, whose length words are fetched from the length tables. In the
+// sizing pass the table builder counts and packs the table, and its beats are
+// kept when they fit. In the writing pass the planner reads each group's
+// portions from the coded store, and the aligner merges the header, the table
+// beats and the portion bytes into the packet's beats towards the ring writer.
 
 module ith_pack_stream
   import ith_pkg::*;
@@ -17,6 +17,7 @@ module ith_pack_stream
     input logic       table_start_i,
     input logic       table_writing_i,
     input job_param_t param_i,
+    input logic       settled_i,
 
     input  logic   alloc_valid_i,
     output logic   alloc_ready_o,
@@ -57,6 +58,9 @@ module ith_pack_stream
   // Walk and length words
   // ---------------------------------------------------------------------------
 
+  // The table is built again in the writing pass only when its beats were
+  // not kept.
+  logic table_kept;
   logic walk_busy;
   logic len_we;
   logic [LenAddrW-1:0] len_waddr;
@@ -71,6 +75,7 @@ module ith_pack_stream
       .rst_ni       (rst_ni),
       .start_size_i (start_size_i),
       .start_write_i(start_write_i),
+      .table_kept_i (table_kept),
       .param_i      (param_i),
       .alloc_valid_i(alloc_valid_i),
       .alloc_ready_o(alloc_ready_o),
@@ -186,9 +191,10 @@ module ith_pack_stream
   ith_pack_table u_table (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .start_i        (table_start_i),
+      .start_i        (table_start_i && !(start_write_i && table_kept)),
       .writing_i      (table_writing_i),
       .param_i        (param_i),
+      .settled_i      (settled_i),
       .item_valid_i   (item_valid_q),
       .item_ready_o   (table_item_ready),
       .item_i         (item_q),
@@ -207,6 +213,10 @@ module ith_pack_stream
       .portion_bytes_o(portion_bytes_o)
   );
 
+  logic packed_valid, packed_ready;
+  span_t packed_beat;
+  logic kept_valid, kept_ready;
+  span_t kept_beat;
   logic table_beat_valid, table_beat_ready;
   span_t table_beat;
 
@@ -238,10 +248,30 @@ module ith_pack_stream
       .field_valid_i(slice_valid),
       .field_ready_o(slice_ready),
       .field_i      (slice),
-      .beat_valid_o (table_beat_valid),
-      .beat_ready_i (table_beat_ready),
-      .beat_o       (table_beat)
+      .beat_valid_o (packed_valid),
+      .beat_ready_i (packed_ready),
+      .beat_o       (packed_beat)
   );
+
+  ith_pack_keep u_keep (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (start_size_i),
+      .beat_valid_i(packed_valid && !table_writing_i),
+      .beat_i      (packed_beat),
+      .kept_o      (table_kept),
+      .replay_i    (start_write_i && table_kept),
+      .out_valid_o (kept_valid),
+      .out_ready_i (kept_ready),
+      .out_o       (kept_beat)
+  );
+
+  // the sizing pass packs into the store, the writing pass sends the kept
+  // beats or packs again
+  assign packed_ready = !table_writing_i || (!table_kept && table_beat_ready);
+  assign kept_ready = table_kept && table_beat_ready;
+  assign table_beat_valid = table_kept ? kept_valid : (table_writing_i && packed_valid);
+  assign table_beat = table_kept ? kept_beat : packed_beat;
 
   // ---------------------------------------------------------------------------
   // Portions
