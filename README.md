@@ -217,9 +217,9 @@ feature not built, or a weakness found by reading or by a probe.
 | `vdwt 1 +test=jobs_back_to_back` | V1 at 1.998, 1.994 and 1.983 at Lxy 1, 2 and 3 (119, 377 and 1,095 idle clocks), while four contexts keep 2.000 | a context holds one job and gets the next only after the B response of the last burst, and the strip engine of ith_hdwt keeps one job's lifting state per context | `make test` |
 | a lane's next group waits for the previous one | not measured on its own | the mqc takes the next start only once the flush is resolved, and the next group's first cutoff waits for the close stage. Detail chunks at Ls 1 and 2 and LL chunks past band 0 wait for the chunk before them to leave the walker's read stage | read from the RTL |
 | on-chip RAM above the planned sizes | 1.23 Mbit in ith_hdwt, 2.65 Mbit in ith_vdwt, 1.52 Mbit per lane in ith_bpc, 0.41 Mbit in ith_rda, about 0.28 Mbit of BIL staging in ith_ingest | the arrays are sized for the largest geometry at four contexts and eight lanes, each with its reason in `syn/README.md` (RAM inventory) | local Yosys elaboration (`syn/README.md`, RAM inventory) |
-| the whole payload top is not synthesized on this version | the last run failed setup at -846.6 ps after sizing, all 160 failing endpoints in pack's walk, one gate driving the read address of 64 macros of its length store | the stores now read from registered addresses in four banks and ith_pack alone meets setup (+257.9 ps before sizing), but the run of `make synth-top` on an earlier RTL was stopped by the kernel for memory in abc after 1 h 52 min, while the CI run built its models beside it | `make synth-top`, `make synth-ith_pack` |
+| the whole payload top is not synthesized on this version | the last finished run, on an older RTL, failed setup at -846.6 ps after sizing, all 160 failing endpoints in pack's walk, one gate driving the read address of 64 macros of its length store | the stores now read from registered addresses in four banks and every changed unit meets setup alone (`syn/README.md`, Unit synthesis), but the two runs of `make synth-top` since then were stopped by the kernel for memory, in abc after 1 h 52 min and in the technology mapping after 33 min (8.4 GB), each beside simulation builds | `make synth-top`, `make synth-ith_pack` |
 | `ith_archive_top` fails setup | -689.7 ps after sizing with 29 failing endpoints (-4,619.8 ps and 2,549 before), 2,844,151 cells | the room compare of ith_sched takes the free space of all eight contexts' job buffers in one clock and needs a register stage (`syn/README.md`) | `make synth-top` |
-| `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segment 4 of five whole for want of a segment slot | vdwt takes 1,571 to 1,775 cycles a segment, but the context's reads come to about 223 bursts a segment (32 of them vdwt's, the rest from treeprep, rda and pack) against its quota of 12 read bursts in flight at 100 to 115 clocks of memory. The lanes then take 3,078 to 7,692 cycles from a segment's first group to its last coded group and pack 2,071 to 2,352 a packet, and a segment holds its coding slot from its transform to its packet for 7,118 to 12,217 cycles against the 4,096 that two slots allow | `make test`, and the milestones and group trace of the run |
+| `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segment 4 of five whole for want of a segment slot | vdwt takes 1,550 to 1,568 cycles a segment and pack 1,207 to 1,314 a packet, with the context's units sharing its 24 read bursts in flight. The lanes take 2,225 to 3,749 cycles from a segment's first group to its last coded group, so a segment holds its coding slot from its transform to its packet for 5,381 to 6,860 cycles against the 4,096 that two slots allow | `make test`, and the milestones of the run |
 | `top 1 +test=work_needed_nb` | 16 of 28 geometries, those with NB 1 to 4, read a larger WORK_NEEDED than the layout of the specification (73,728 against 49,152 bytes at W 8, NB 1) and are refused at the layout's WORK_SIZE | the RTL still gives every segment buffer row 8 bands, the slot of `64 * NBB * W8 * 256` bytes that the specification had before rows kept only the bands in use. Every top run with a port of NB 1 to 4 fails on this RTL for the same reason, at its WORK_NEEDED check | `make test` |
 | `top 1 +test=bip_read_depth` | a lone BIP context of W 16, NB 2 at one sample a clock has at most 12 read bursts in flight, where more than 12 and at most 24 are expected, and drops one of its four segments whole | the RTL keeps 12 bursts of every context's quota for staging whatever its input order, while in the specification a BIP context's units share all 24 | `make test` |
 | `top 1 +test=streams_97_2bpppb_rate_cap` expects a drop that no longer happens | port 0 (NB 1, weights 4:8:32:32, outside the weight rule) drops nothing, and the run expects its segment 3 dropped whole | the expected drop was taken from an earlier version's timing and is not a rule of the specification. It has not been rewritten | `make test` |

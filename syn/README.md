@@ -199,33 +199,29 @@ count every instance in the netlist, RAM macros and tie cells included. The
 fakeram Liberty files have one characterization (0.7 V, 25 C), which is used
 at both corners. Every row was measured by `make synth-UNIT`, before the port
 delays were referred to the virtual clock, which leaves setup slack unchanged
-(see Constraints). The ith_csr row was measured again with the current SDC.
+(see Constraints). The ith_csr, ith_mem, ith_sched, ith_pack, ith_hdwt and
+ith_vdwt rows were measured again on this RTL with the current SDC.
 
 | unit | cells | RAM macros | worst setup slack (ps) | after sizing (ps) | worst path |
 | --- | ---: | ---: | ---: | ---: | --- |
-| ith_csr | 34,011 | 0 | 602.0 | 602.0 | `ingest_evt_i[10]` -> `u_stats.overruns_q[95]` |
+| ith_csr | 34,564 | 0 | 541.7 | 541.7 | `packet_valid_i` -> `u_stats.packets_q[63]` |
 | ith_ingest | 72,908 | 184 | 66.1 | 440.9 | `u_stage_rd.arrived_q[5]` -> `u_stage_rd.g_bank[1]` macro `raddr_in` |
-| ith_mem | 108,808 | 0 | 293.5 | 293.5 | `queue_cfg_i[7]` -> `g_io[0].room_q[0]` |
+| ith_mem | 116,912 | 0 | 200.7 | 200.7 | `queue_cfg_i[0]` -> `g_io[0].room_q[22]` |
 | ith_mqc | 50,122 | 9 | 453.3 | 453.3 | `op_i[21]` -> `u_interval.fwd_wb_q` |
 | ith_specdwt | 163,595 | 16 | 597.3 | 597.3 | `geom_i[58]` -> `geo_q[240]` |
 | ith_treeprep | 79,828 | 25 | 377.2 | 377.2 | `u_beat_fifo.u_stage.rd_ptr_q` -> `u_map.band_buf_q[1153]` |
-| ith_sched | 72,926 | 0 | 141.2 | 141.2 | `u_estimate.estimate_o[26]` -> `u_estimate.estimate_o[31]` |
+| ith_sched | 77,994 | 0 | 186.9 | 186.9 | `u_seg.pack_ptr_o[0]` -> `pack_room_o[0]` |
 | ith_rda | 82,605 | 67 | 71.1 | 71.1 | `u_hull.sel_q[38]` -> `u_hull.bin_q[64]` |
 | ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
-| ith_pack | 116,043 | 104 | 134.2 | 447.0 | `u_walk.item_o[51]` -> `u_walk.base_q[23]` |
-| ith_hdwt | 155,486 | 306 | 237.0 | 237.0 | `in_i[94]` -> `d_q[82]` |
-| ith_vdwt | 379,956 | 331 | 194.2 | 295.0 | `vop_valid_q[21]` -> `u_read.u_data_fifo.ram_count_q[4]` |
+| ith_pack | 122,147 | 110 | 257.9 | 398.9 | `u_walk.read_addr_q` -> itself |
+| ith_hdwt | 157,266 | 304 | 320.2 | 320.2 | `g_lane[1].u_lift.u_alpha.k_q[14]` -> `g_lane[1].u_lift.u_alpha.p0_q[27]` |
+| ith_vdwt | 379,138 | 331 | 192.6 | 192.6 | `weight_i[0]` -> `u_share.bucket_q[90]` |
 | ith_jobq | 84,206 | 48 | 392.8 | 392.8 | `g_queue[5].u_queue.abort_tail_q[1]` -> `g_queue[5].u_queue.skipped_q[26]` |
 
-The ith_csr, ith_ingest, ith_mem, ith_mqc and ith_jobq rows were
-measured with the archive variant in the RTL, and the ith_jobq row is the
-archive variant's job queue unit alone at its eight queues. The register
-`vop_valid_q` of the ith_vdwt row is now `u_vop.valid_q` of the shared delay
-line, the same logic by an equivalence check, and the ith_vdwt path after
-sizing is `weight_i[1]` -> `bucket_q[95]`. Run with
-`SYNTH_HIERARCHICAL=1`, as inside the whole top, ith_specdwt has 162,251
-cells and +680.3 ps, and ith_pack has 122,420 cells and +150.0 ps before
-and after sizing.
+The ith_ingest, ith_mqc and ith_jobq rows were measured with the archive
+variant in the RTL, and the ith_jobq row is the archive variant's job queue
+unit alone at its eight queues. Run with `SYNTH_HIERARCHICAL=1`, as inside the
+whole top, ith_specdwt has 162,251 cells and +680.3 ps.
 
 The ith_bpc row is older than the rest. It predates the close stage that
 frees a lane's bank once the walker is done and the lane's flush reading the
@@ -235,11 +231,10 @@ where ith_bpc alone met timing with 164,354 cells and +18.3 ps, in a walker's
 load loop, and two ith_mqc behind it met +163.2 ps on the path into the
 coders' interval stage. ith_bpc as it stands has not been synthesized whole.
 
-Three units pass with less than the 10 % of the period (174 ps) that wires
-will take in layout before sizing: ith_pack (+134.2 ps, the walk's advance),
-ith_ingest (+66.1 ps, the BIL staging read address from `arrived_q`, +440.9
-ps after sizing) and ith_sched (+141.2 ps, in the estimate's own
-accumulation).
+Two units pass with less than the 10 % of the period (174 ps) that wires
+will take in layout before sizing: ith_ingest (+66.1 ps, the BIL staging read
+address from `arrived_q`, +440.9 ps after sizing) and ith_rda (+71.1 ps, in
+the hull's selection).
 
 ## Whole tops
 
@@ -254,7 +249,8 @@ The last run of `SYNTH_HIERARCHICAL=1 scripts/synth.sh ith_payload_top` was
 made on the RTL before the length and record stores of ith_pack_walk got
 registered read ports, and before the staging part of the ith_mem quota, the
 rate cap of ith_bpc, the table checks of ith_rda_walk and the strip order of
-ith_vdwt_share. It failed setup, and every failing endpoint was in pack's
+ith_vdwt_share, and before the strip layout of the segment buffer, the BIP
+quota of ith_mem and the walk of ith_pack that takes a portion a cycle. It failed setup, and every failing endpoint was in pack's
 walk. Yosys took 1 h 34 min (abc 52 minutes of it) with a peak of 8.8 GB, and
 sizing about 20 minutes.
 
@@ -270,7 +266,9 @@ logic of the length store, which depended on the downstream ready, to one
 gate driving the address pins of 64 macros. The stores now read from
 registered addresses, and the length store is split into four banks, so one
 address flop drives 16 macros. ith_pack alone then meets setup (Unit synthesis above),
-but the whole top has not been synthesized on this RTL. A run was stopped by the kernel for memory in abc after 1 h 52 min at 9.1 GB, with the builds of a CI run beside it.
+but the whole top has not been synthesized since. Two runs were stopped by
+the kernel for memory with simulation builds beside them, one in abc after
+1 h 52 min at 9.1 GB and one in the technology mapping after 33 min at 8.4 GB.
 Hold is reported (`hold_paths.rpt`) but not judged, because before clock tree
 synthesis it means little.
 
@@ -495,7 +493,7 @@ out.
 
 | unit | smallest size found | sub-unit and parameters | instances | cells | run |
 | --- | --- | --- | ---: | ---: | --- |
-| ith_mem | more than the 79,521 cells of its three sides at `NumCtx=2` | ith_mem_rd, `NumCtx=2` | 1 | 32,750 | `ith_mem_rd_ctx2` |
+| ith_mem | 116,912 | 0 | 200.7 | 200.7 | `queue_cfg_i[0]` -> `g_io[0].room_q[22]` |
 | | | ith_mem_window, `NumCtx=2` | 1 | 5,598 | `ith_mem_window_ctx2` |
 | | | ith_mem_wr, `NumCtx=2` | 1 | 41,173 | `ith_mem_wr_ctx2` |
 | | | left out: store bases, job-queue windows, port checks and the error merge | | | |
@@ -504,7 +502,7 @@ out.
 | | | ith_rda_hist | 1 | 4,301 | `ith_rda_hist` |
 | | | ith_rda_write | 1 | 2,320 | `ith_rda_write` |
 | | | left out: the segment table and the walk stage | | | |
-| ith_pack | 93,716 cells, 113,940 with the gate-level package sizes | ith_pack_setup | 1 | 6,862 | `ith_pack_setup` |
+| ith_pack | 122,147 | 110 | 257.9 | 398.9 | `u_walk.read_addr_q` -> itself |
 | | | ith_pack_stream | 1 | 58,608 | `ith_pack_stream` |
 | | | ith_pack_ring | 1 | 26,496 | `ith_pack_ring` |
 | | | left out: the top's own control | | | |
@@ -520,7 +518,7 @@ out.
 | ith_hdwt | 155,486 cells at `NumCtx=4` (361,743 at `NumCtx=1`, where its state RAMs fall into flops) | ith_hdwt_lift, `Depth=512` (20 `fakeregfile_128x64`) | 2 | 26,656 | `ith_hdwt_lift_d512` |
 | | | ith_hdwt_drain, `NumCtx=4`, `NumEntries=192`, `FifoDepth=256` (196 `fakeregfile_128x64`) | 1 | 26,934 | |
 | | | ith_hdwt_strip, `NumCtx=4`, 60,018 cells, by its lanes (ith_hdwt_lift, `Depth=768`, 30 `fakeregfile_128x64`) | 2 | 27,512 | |
-| ith_vdwt | 330,618 cells at `NumCtx=1` | ith_vdwt_share, `NumCtx=4` | 1 | 2,937 | |
+| ith_vdwt | 379,138 | 331 | 192.6 | 192.6 | `weight_i[0]` -> `u_share.bucket_q[90]` |
 | | | ith_vdwt_read, `NumCtx=4` (5 `fakeregfile_64x64`) | 1 | 6,500 | `ith_vdwt_read` |
 | | | ith_vdwt_v1, `NumCtx=4`, 114,033 cells, its lanes (ith_hdwt_lift, `Depth=32`, 54,528 cells) by their lifting steps (ith_hdwt_step) | 2 x 10 | 3,521 | |
 | | | the same lanes by their state RAMs (ith_ram_1r1w, 32 x 32 in flops) | 2 x 5 | 5,537 | |
