@@ -151,10 +151,12 @@ are the payload top's, and their macro counts agree with the unit runs.
 | ith_rda | `u_rda.u_hull.g_bank[*].u_stack` | 1,024 x 128 | 2 | hull stacks with the name of each kept cutoff, one built while the other is finalized | 16 `fakeregfile_128x64` | larger than needed: at most 624 points (one per chunk) |
 | ith_rda | `u_rda.u_hull.u_queue` | 128 x 142 | 1 | kept cutoffs between the drop and the hull decision | 3 `fakeregfile_128x64` | 128 set in the RTL |
 | ith_rda | `u_rda.u_hist.g_hist[*].u_bank` | 512 x 32 | 8 | slope histogram of a segment, one bank per context and slot | 4 `fakeregfile_128x64` | 512 slope bins |
+| ith_rda | `u_rda.u_fetch.u_buffer` | 128 x 256 | 1 | RD table beats read ahead for the walk | 4 `fakeregfile_128x64` | 16 bursts of 8 beats |
 | ith_pack | `u_pack.u_stream.u_walk.u_records` | 2,048 x 77 | 1 | group record kept from the sizing to the writing pass | 32 `fakeregfile_128x64` | one per group at W 2,048 (256 columns of 8 rows) |
 | ith_pack | `u_pack.u_stream.u_walk.u_lengths.g_bank[*].u_store` | 2,048 x 20 | 4 | codeword lengths of the sizing pass, one after another, in four banks by the top address bits | 16 `fakeregfile_128x64` | four lengths per group at W 2,048 |
 | ith_pack | `u_pack.u_stream.u_fetch.u_beats` | 64 x 256 | 1 | length-table beats on their way to the fetch stage | 4 `fakeregfile_64x64` | 64 beats of read credit |
 | ith_pack | `u_pack.u_stream.u_read.u_data` | 128 x 256 | 1 | coded-store beats on their way to the aligner | 4 `fakeregfile_128x64` | 128 beats of read credit |
+| ith_pack | `u_pack.u_stream.u_keep.u_beats` | 32 x 256 | 1 | packet table of the sizing pass, kept for the writing pass | 6 `fakeregfile_32x46` | tables of up to 32 beats |
 
 | unit | bits | macros |
 | --- | ---: | ---: |
@@ -165,9 +167,9 @@ are the payload top's, and their macro counts agree with the unit runs.
 | ith_treeprep | 180,352 | 25 |
 | ith_bpc | 12,181,760 | 568 |
 | ith_mqc (eight) | 133,824 | 72 |
-| ith_rda | 411,392 | 67 |
-| ith_pack | 370,688 | 104 |
-| total | 17,991,008 | 1,671 |
+| ith_rda | 444,160 | 71 |
+| ith_pack | 378,880 | 110 |
+| total | 18,031,968 | 1,681 |
 
 The macro counts agree with the unit synthesis runs below. Two kinds of array
 are not in the table. The state table of `ith_mqc_table` (64 x 65, 4,160 bits
@@ -199,8 +201,8 @@ count every instance in the netlist, RAM macros and tie cells included. The
 fakeram Liberty files have one characterization (0.7 V, 25 C), which is used
 at both corners. Every row was measured by `make synth-UNIT`, before the port
 delays were referred to the virtual clock, which leaves setup slack unchanged
-(see Constraints). The ith_csr, ith_mem, ith_sched, ith_pack, ith_hdwt and
-ith_vdwt rows were measured again on this RTL with the current SDC.
+(see Constraints). The ith_csr, ith_mem, ith_sched, ith_rda, ith_pack,
+ith_hdwt and ith_vdwt rows were measured again on this RTL with the current SDC.
 
 | unit | cells | RAM macros | worst setup slack (ps) | after sizing (ps) | worst path |
 | --- | ---: | ---: | ---: | ---: | --- |
@@ -211,7 +213,7 @@ ith_vdwt rows were measured again on this RTL with the current SDC.
 | ith_specdwt | 163,595 | 16 | 597.3 | 597.3 | `geom_i[58]` -> `geo_q[240]` |
 | ith_treeprep | 79,828 | 25 | 377.2 | 377.2 | `u_beat_fifo.u_stage.rd_ptr_q` -> `u_map.band_buf_q[1153]` |
 | ith_sched | 77,994 | 0 | 186.9 | 186.9 | `u_seg.pack_ptr_o[0]` -> `pack_room_o[0]` |
-| ith_rda | 82,605 | 67 | 71.1 | 71.1 | `u_hull.sel_q[38]` -> `u_hull.bin_q[64]` |
+| ith_rda | 91,604 | 71 | 64.5 | 64.5 | `u_hull.sel_q[29]` -> `u_hull.bin_q[58]` |
 | ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
 | ith_pack | 122,147 | 110 | 257.9 | 398.9 | `u_walk.read_addr_q` -> itself |
 | ith_hdwt | 157,266 | 304 | 320.2 | 320.2 | `g_lane[1].u_lift.u_alpha.k_q[14]` -> `g_lane[1].u_lift.u_alpha.p0_q[27]` |
@@ -233,7 +235,7 @@ coders' interval stage. ith_bpc as it stands has not been synthesized whole.
 
 Two units pass with less than the 10 % of the period (174 ps) that wires
 will take in layout before sizing: ith_ingest (+66.1 ps, the BIL staging read
-address from `arrived_q`, +440.9 ps after sizing) and ith_rda (+71.1 ps, in
+address from `arrived_q`, +440.9 ps after sizing) and ith_rda (+64.5 ps, in
 the hull's selection).
 
 ## Whole tops
