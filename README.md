@@ -155,7 +155,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | one lane against eight (CTRL[15:8] = 0x01) | same packets; 215,799 against 65,182 cycles from the first beat to the packet | same packets | `top 1 +test=one_lane` |
 | four streams, 9/7 at 2.0 bpppb, W/NB 64/1, 32/4, 16/32, 32/16, lending | 311,296 samples in 311,374 cycles (1.000 a clock), no beat dropped, every packet equal; 0.603 samples a clock end to end | one sample a clock, no drop (target 1) | `top 1 +test=streams_97_2bpppb`, `streams_97_2bpppb_nb3` |
 | four streams sent without end, 9/7 at 2.0 bpppb at the cap rule (BIN_CAP 0x020), W/NB 32/1, 16/4, 8/16, 8/32, strict share 11:17:32:64 | 1.003 samples a clock coded with 1.000 offered, no beat dropped, every packet equal, packets at 0.994 to 0.999 of the input's segment period, latency of the last four segments 0.991 to 0.997 of segments 3 to 6; lending 1.004 a clock with every stream within 0.988 to 0.999 | one sample a clock sustained (target 1) | `top 1 +test=streams_sustained`, `streams_sustained_lending` |
-| the same shapes, 5/3 lossless at half a sample a clock | 0.496 samples a clock coded with 0.500 offered, every packet equal; latency of the last four segments up to 1.151 (port 1) and 1.246 (port 2) of segments 3 to 6 | half a sample a clock sustained (target 1) | `top 1 +test=streams_sustained_lossless` |
+| the same shapes, 5/3 lossless at half a sample a clock | 0.504 samples a clock coded with 0.500 offered, every packet equal; latency of the last four segments 1.029, 1.003, 1.084 and 1.000 of segments 3 to 6 on ports 0 to 3, port 2 above the 5% that the run allows (Known issues) | half a sample a clock sustained (target 1) | `top 1 +test=streams_sustained_lossless` |
 | four streams sent without end, 9/7 at 2.0 bpppb at the bin cap rule, W/NB 256/1, 128/4, 32/16, 16/64, strict share 24:36:33:64 | 1,769,472 samples at one sample a clock, no beat dropped, every packet equal; 1.015 samples a clock coded, packets at 0.982 to 0.987 of the input's segment period, latency 0.966 to 0.974; 0.862 end to end | one sample a clock sustained (target 1) | `make test-streams-large` |
 | four streams, 5/3 lossless, the same shapes with NB 3 | 0.500 samples a clock taken, no beat dropped; 0.390 end to end | half a sample a clock (target 1) | `top 1 +test=streams_53_lossless` |
 | four streams, 9/7 at 2.0 bpppb, BIN_CAP 2.0 bins a coefficient, lending | 1.000 samples a clock taken, every packet equal; 0.796 end to end | one sample a clock, no drop (target 1) | `top 1 +test=streams_97_2bpppb_rate_cap_lending` |
@@ -220,6 +220,7 @@ feature not built, or a weakness found by reading or by a probe.
 | the whole payload top is not synthesized on this version | the last finished run, on an older RTL, failed setup at -846.6 ps after sizing, all 160 failing endpoints in pack's walk, one gate driving the read address of 64 macros of its length store | the stores now read from registered addresses in four banks and every changed unit meets setup alone (`syn/README.md`, Unit synthesis), but the two runs of `make synth-top` since then were stopped by the kernel for memory, in abc after 1 h 52 min and in the technology mapping after 33 min (8.4 GB), each beside simulation builds | `make synth-top`, `make synth-ith_pack` |
 | `ith_archive_top` fails setup | -689.7 ps after sizing with 29 failing endpoints (-4,619.8 ps and 2,549 before), 2,844,151 cells | the room compare of ith_sched takes the free space of all eight contexts' job buffers in one clock and needs a register stage (`syn/README.md`) | `make synth-top` |
 | `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segment 4 of five whole for want of a segment slot | vdwt takes 1,550 to 1,568 cycles a segment and pack 1,207 to 1,314 a packet, with the context's units sharing its 24 read bursts in flight. The lanes take 2,225 to 3,749 cycles from a segment's first group to its last coded group, so a segment holds its coding slot from its transform to its packet for 5,381 to 6,860 cycles against the 4,096 that two slots allow | `make test`, and the milestones of the run |
+| `top 1 +test=streams_sustained_lossless` (target 1) | port 2 (W 8, NB 16) takes 1.084 of its segments 3 to 6 latency over its last four segments, against the 5% that the run allows; the other ports 1.029, 1.003 and 1.000 | segments 8 and 9 of port 2 each wait about 10,000 cycles for a lane. The dispatcher takes a lane whose work is at most the least work plus the group's own estimate, and after a wait of that estimate the best open lane whatever its work, so a long group can queue behind another context's long group while a lane falls idle. Sending a group only to a lane that fits, and a tighter fit for a segment's last group, are the proposed mends, which change the lane-choice rule of the specification | `make test`, and the group trace of the run |
 | `top 1 +test=work_needed_nb` | 16 of 28 geometries, those with NB 1 to 4, read a larger WORK_NEEDED than the layout of the specification (73,728 against 49,152 bytes at W 8, NB 1) and are refused at the layout's WORK_SIZE | the RTL still gives every segment buffer row 8 bands, the slot of `64 * NBB * W8 * 256` bytes that the specification had before rows kept only the bands in use. Every top run with a port of NB 1 to 4 fails on this RTL for the same reason, at its WORK_NEEDED check | `make test` |
 | `top 1 +test=bip_read_depth` | a lone BIP context of W 16, NB 2 at one sample a clock has at most 12 read bursts in flight, where more than 12 and at most 24 are expected, and drops one of its four segments whole | the RTL keeps 12 bursts of every context's quota for staging whatever its input order, while in the specification a BIP context's units share all 24 | `make test` |
 | `top 1 +test=streams_97_2bpppb_rate_cap` expects a drop that no longer happens | port 0 (NB 1, weights 4:8:32:32, outside the weight rule) drops nothing, and the run expects its segment 3 dropped whole | the expected drop was taken from an earlier version's timing and is not a rule of the specification. It has not been rewritten | `make test` |
