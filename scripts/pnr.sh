@@ -33,6 +33,8 @@ list=(
   ith_rda_fin:ith_rda_fin::ith_rda.f
   ith_rda_hist:ith_rda_hist::ith_rda.f
   ith_rda_write:ith_rda_write::ith_rda.f
+  ith_rda_walk:ith_rda_walk::ith_rda.f
+  ith_rda_fetch:ith_rda_fetch::ith_rda.f
 
   # ith_pack by its three stages
   ith_pack_setup:ith_pack_setup::ith_pack.f

@@ -382,7 +382,7 @@ units listed further below. The cells are those of the synth step of the run
 | `ith_mqc_cw12` | ith_mqc, `NumCw=12` (12 of its 24 codewords) | 32,248 |
 | `ith_sched_ctx1` | ith_sched, `NumCtx=1` | 27,711 |
 | `ith_mem_rd_ctx2`, `ith_mem_window_ctx2`, `ith_mem_wr_ctx2` | the read side, firewall limits and write side of ith_mem at `NumCtx=2` | 32,750, 5,598, 41,173 |
-| `ith_rda_fin`, `ith_rda_hist`, `ith_rda_write` | stages of ith_rda | 11,391, 4,301, 2,320 |
+| `ith_rda_fin`, `ith_rda_hist`, `ith_rda_write`, `ith_rda_walk`, `ith_rda_fetch` | stages of ith_rda | 11,391, 4,301, 2,320, 6,519, 14,487 |
 | `ith_pack_setup`, `ith_pack_stream`, `ith_pack_ring` | the three stages of ith_pack | 6,862, 58,608, 26,496 |
 | `ith_treeprep_issue` | stage of ith_treeprep | 1,141 |
 | `ith_specdwt_level`, `ith_specdwt_store_d128` | a level engine of ith_specdwt, and its store at `Depth=128` | 12,474, 25,429 |
@@ -503,7 +503,9 @@ out.
 | | | ith_rda_fin | 1 | 11,391 | `ith_rda_fin` |
 | | | ith_rda_hist | 1 | 4,301 | `ith_rda_hist` |
 | | | ith_rda_write | 1 | 2,320 | `ith_rda_write` |
-| | | left out: the segment table and the walk stage | | | |
+| | | ith_rda_walk | 1 | 6,519 | `ith_rda_walk` |
+| | | ith_rda_fetch (4 `fakeregfile_128x64`) | 1 | 14,487 | `ith_rda_fetch` |
+| | | left out: the segment table and the scan stage | | | |
 | ith_pack | 93,716 cells, 113,940 with the gate-level package sizes | ith_pack_setup | 1 | 6,862 | `ith_pack_setup` |
 | | | ith_pack_stream | 1 | 58,608 | `ith_pack_stream` |
 | | | ith_pack_ring | 1 | 26,496 | `ith_pack_ring` |
