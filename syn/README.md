@@ -401,7 +401,8 @@ tables fall under the flop limit. ith_ingest has 43,332 cells at two ports.
 
 Each row is one run of `make pnr PNR_RUNS=<run> NUM_CORES=<threads>`, from a
 copy of the repository at the version of this file. The rows of ith_csr,
-ith_ingest, ith_mem and ith_sched were run on the RTL of commit cd4cf97. Setup
+ith_ingest, ith_mem and ith_sched were run on the RTL of commit cd4cf97, and
+the ith_rda rows at commit 4136fb1, whose RTL is that of 901ebd8. Setup
 and hold are the worst slacks of `6_summary.rpt` on the extracted layout, the
 DRC count is that of `5_route_drc.rpt`, and the time and peak memory are those
 of the run (`seconds.txt`, `peak_kb.txt`), on a machine shared with simulation
@@ -420,6 +421,7 @@ builds and the whole-top synthesis.
 | `ith_sched_ctx1` | 4 | 33,600 | 0 of 33,815 | 0 | +54.9 | +76.9 | +605.9 | -2.2 | 25 min 55 s | 9.5 GB | failed, BC hold |
 | `ith_sched_ctx1`, 60 ps hold margin | 2 | 36,018 | 0 of 36,233 | 0 | +56.4 | +112.0 | +579.3 | +24.0 | 30 min 47 s from placement | 9.3 GB | passed |
 | `ith_csr` | 4 | 44,053 | 0 of 44,263 | 0 | +29.0 | +84.5 | +588.7 | +2.3 | 30 min 35 s | 12.9 GB | passed |
+| `ith_rda_fin` | 2 | 14,904 | 0 of 15,235 | 0 | +0.4 | +70.5 | +590.0 | +10.3 | 38 min 18 s | 4.4 GB | passed |
 
 Detailed routing took 20 min 56 s of the ith_mqc_cw12 run and set its peak
 memory. Clock tree synthesis inserted 1,672 hold buffers for 1,781 endpoints.
@@ -466,6 +468,14 @@ Its worst setup check at WC is the recovery of `words_q[1336]` from `rst_ni`
 flop is clocked 134.6 ps after `clk_i`, and the repair after global routing
 had left it with at least 40 ps. Its tree reached the flops 211 to 255 ps
 after `clk_i` at WC and 126 to 157 ps at BC.
+
+ith_rda_fin meets setup at WC by only 0.4 ps, on the path from the input
+`grp_i[715]`, after its 347.8 ps budget, through 26 cells of the step
+arithmetic to `base_q[31]`. Its worst hold path at BC is the output `stack_raddr_o[2]`.
+Clock tree synthesis inserted 1,705 hold buffers and the repair after global
+routing 510 more. The tree reached the flops 151 to 183 ps after `clk_i` at
+WC and 84 to 107 ps at BC. Detailed routing took 26 min 15 s and set the
+peak memory.
 
 ith_ingest_ctx1 and ith_mem_rd_ctx2 were stopped by the kernel's
 out-of-memory killer in detailed routing, on four threads beside simulation
