@@ -422,6 +422,7 @@ builds and the whole-top synthesis.
 | `ith_sched_ctx1`, 60 ps hold margin | 2 | 36,018 | 0 of 36,233 | 0 | +56.4 | +112.0 | +579.3 | +24.0 | 30 min 47 s from placement | 9.3 GB | passed |
 | `ith_csr` | 4 | 44,053 | 0 of 44,263 | 0 | +29.0 | +84.5 | +588.7 | +2.3 | 30 min 35 s | 12.9 GB | passed |
 | `ith_rda_fin` | 2 | 14,904 | 0 of 15,235 | 0 | +0.4 | +70.5 | +590.0 | +10.3 | 38 min 18 s | 4.4 GB | passed |
+| `ith_rda_hist` | 2 | 8,752 | 0 of 9,804 | 0 | +413.4 | +77.4 | +759.7 | +41.0 | 45 min 22 s | 7.0 GB | passed |
 
 Detailed routing took 20 min 56 s of the ith_mqc_cw12 run and set its peak
 memory. Clock tree synthesis inserted 1,672 hold buffers for 1,781 endpoints.
@@ -475,6 +476,13 @@ arithmetic to `base_q[31]`. Its worst hold path at BC is the output `stack_raddr
 Clock tree synthesis inserted 1,705 hold buffers and the repair after global
 routing 510 more. The tree reached the flops 151 to 183 ps after `clk_i` at
 WC and 84 to 107 ps at BC. Detailed routing took 26 min 15 s and set the
+peak memory.
+
+In ith_rda_hist the worst setup path at WC runs without a register from the
+input `scan_seg_i[0]` to the output `scan_count_o[1]`, and the worst hold
+path at BC is internal (`hist_step_q[18]` to `hist_write_step_q[18]`).
+Its tree reached the 32 macros and the flops 204 to 270 ps after `clk_i` at
+WC and 125 to 176 ps at BC. Detailed routing took 36 min 6 s and set the
 peak memory.
 
 ith_ingest_ctx1 and ith_mem_rd_ctx2 were stopped by the kernel's
