@@ -424,6 +424,7 @@ builds and the whole-top synthesis.
 | `ith_rda_fin` | 2 | 14,904 | 0 of 15,235 | 0 | +0.4 | +70.5 | +590.0 | +10.3 | 38 min 18 s | 4.4 GB | passed |
 | `ith_rda_hist` | 2 | 8,752 | 0 of 9,804 | 0 | +413.4 | +77.4 | +759.7 | +41.0 | 45 min 22 s | 7.0 GB | passed |
 | `ith_rda_write` | 2 | 5,912 | 0 of 6,188 | 0 | +644.3 | +55.0 | +865.6 | +22.5 | 15 min 21 s | 2.0 GB | passed |
+| `ith_rda_walk` | 2 | 7,745 | 0 of 8,045 | 0 | +346.0 | +81.4 | +832.1 | +8.2 | 15 min 45 s | 2.8 GB | passed |
 
 Detailed routing took 20 min 56 s of the ith_mqc_cw12 run and set its peak
 memory. Clock tree synthesis inserted 1,672 hold buffers for 1,781 endpoints.
@@ -485,6 +486,12 @@ path at BC is internal (`hist_step_q[18]` to `hist_write_step_q[18]`).
 Its tree reached the 32 macros and the flops 204 to 270 ps after `clk_i` at
 WC and 125 to 176 ps at BC. Detailed routing took 36 min 6 s and set the
 peak memory.
+
+ith_rda_walk has the shortest tree of these runs, 113 to 129 ps after
+`clk_i` at WC and 62 to 72 ps at BC. Its worst hold path at BC is the
+output `grp_ready_o` from `u_supply_jobs.count_o[0]` (+8.2 ps), which the
+repair after global routing had left with at least 40 ps on the estimated
+wires.
 
 ith_ingest_ctx1 and ith_mem_rd_ctx2 were stopped by the kernel's
 out-of-memory killer in detailed routing, on four threads beside simulation
