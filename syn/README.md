@@ -382,7 +382,7 @@ units listed further below. The cells are those of the synth step of the run
 | `ith_mqc_cw12` | ith_mqc, `NumCw=12` (12 of its 24 codewords) | 32,248 |
 | `ith_sched_ctx1` | ith_sched, `NumCtx=1` | 27,711 |
 | `ith_mem_rd_ctx2`, `ith_mem_window_ctx2`, `ith_mem_wr_ctx2` | the read side, firewall limits and write side of ith_mem at `NumCtx=2` | 32,750, 5,598, 41,173 |
-| `ith_rda_fin`, `ith_rda_hist`, `ith_rda_write` | stages of ith_rda | 11,391, 4,301, 2,320 |
+| `ith_rda_fin`, `ith_rda_hist`, `ith_rda_write`, `ith_rda_walk`, `ith_rda_fetch` | stages of ith_rda | 11,391, 4,301, 2,320, 6,519, 14,487 |
 | `ith_pack_setup`, `ith_pack_stream`, `ith_pack_ring` | the three stages of ith_pack | 6,862, 58,608, 26,496 |
 | `ith_treeprep_issue` | stage of ith_treeprep | 1,141 |
 | `ith_specdwt_level`, `ith_specdwt_store_d128` | a level engine of ith_specdwt, and its store at `Depth=128` | 12,474, 25,429 |
@@ -401,7 +401,8 @@ tables fall under the flop limit. ith_ingest has 43,332 cells at two ports.
 
 Each row is one run of `make pnr PNR_RUNS=<run> NUM_CORES=<threads>`, from a
 copy of the repository at the version of this file. The rows of ith_csr,
-ith_ingest, ith_mem and ith_sched were run on the RTL of commit cd4cf97. Setup
+ith_ingest, ith_mem and ith_sched were run on the RTL of commit cd4cf97, and
+the ith_rda rows at commit 4136fb1, whose RTL is that of 901ebd8. Setup
 and hold are the worst slacks of `6_summary.rpt` on the extracted layout, the
 DRC count is that of `5_route_drc.rpt`, and the time and peak memory are those
 of the run (`seconds.txt`, `peak_kb.txt`), on a machine shared with simulation
@@ -420,6 +421,10 @@ builds and the whole-top synthesis.
 | `ith_sched_ctx1` | 4 | 33,600 | 0 of 33,815 | 0 | +54.9 | +76.9 | +605.9 | -2.2 | 25 min 55 s | 9.5 GB | failed, BC hold |
 | `ith_sched_ctx1`, 60 ps hold margin | 2 | 36,018 | 0 of 36,233 | 0 | +56.4 | +112.0 | +579.3 | +24.0 | 30 min 47 s from placement | 9.3 GB | passed |
 | `ith_csr` | 4 | 44,053 | 0 of 44,263 | 0 | +29.0 | +84.5 | +588.7 | +2.3 | 30 min 35 s | 12.9 GB | passed |
+| `ith_rda_fin` | 2 | 14,904 | 0 of 15,235 | 0 | +0.4 | +70.5 | +590.0 | +10.3 | 38 min 18 s | 4.4 GB | passed |
+| `ith_rda_hist` | 2 | 8,752 | 0 of 9,804 | 0 | +413.4 | +77.4 | +759.7 | +41.0 | 45 min 22 s | 7.0 GB | passed |
+| `ith_rda_write` | 2 | 5,912 | 0 of 6,188 | 0 | +644.3 | +55.0 | +865.6 | +22.5 | 15 min 21 s | 2.0 GB | passed |
+| `ith_rda_walk` | 2 | 7,745 | 0 of 8,045 | 0 | +346.0 | +81.4 | +832.1 | +8.2 | 15 min 45 s | 2.8 GB | passed |
 
 Detailed routing took 20 min 56 s of the ith_mqc_cw12 run and set its peak
 memory. Clock tree synthesis inserted 1,672 hold buffers for 1,781 endpoints.
@@ -467,6 +472,27 @@ flop is clocked 134.6 ps after `clk_i`, and the repair after global routing
 had left it with at least 40 ps. Its tree reached the flops 211 to 255 ps
 after `clk_i` at WC and 126 to 157 ps at BC.
 
+ith_rda_fin meets setup at WC by only 0.4 ps, on the path from the input
+`grp_i[715]`, after its 347.8 ps budget, through 26 cells of the step
+arithmetic to `base_q[31]`. Its worst hold path at BC is the output `stack_raddr_o[2]`.
+Clock tree synthesis inserted 1,705 hold buffers and the repair after global
+routing 510 more. The tree reached the flops 151 to 183 ps after `clk_i` at
+WC and 84 to 107 ps at BC. Detailed routing took 26 min 15 s and set the
+peak memory.
+
+In ith_rda_hist the worst setup path at WC runs without a register from the
+input `scan_seg_i[0]` to the output `scan_count_o[1]`, and the worst hold
+path at BC is internal (`hist_step_q[18]` to `hist_write_step_q[18]`).
+Its tree reached the 32 macros and the flops 204 to 270 ps after `clk_i` at
+WC and 125 to 176 ps at BC. Detailed routing took 36 min 6 s and set the
+peak memory.
+
+ith_rda_walk has the shortest tree of these runs, 113 to 129 ps after
+`clk_i` at WC and 62 to 72 ps at BC. Its worst hold path at BC is the
+output `grp_ready_o` from `u_supply_jobs.count_o[0]` (+8.2 ps), which the
+repair after global routing had left with at least 40 ps on the estimated
+wires.
+
 ith_ingest_ctx1 and ith_mem_rd_ctx2 were stopped by the kernel's
 out-of-memory killer in detailed routing, on four threads beside simulation
 builds on a machine of 23 GB. The router of ith_ingest_ctx1 held 20.8 GB
@@ -495,7 +521,7 @@ out.
 
 | unit | smallest size found | sub-unit and parameters | instances | cells | run |
 | --- | --- | --- | ---: | ---: | --- |
-| ith_mem | 116,912 | 0 | 200.7 | 200.7 | `queue_cfg_i[0]` -> `g_io[0].room_q[22]` |
+| ith_mem | more than the 79,521 cells of its three sides at `NumCtx=2` | ith_mem_rd, `NumCtx=2` | 1 | 32,750 | `ith_mem_rd_ctx2` |
 | | | ith_mem_window, `NumCtx=2` | 1 | 5,598 | `ith_mem_window_ctx2` |
 | | | ith_mem_wr, `NumCtx=2` | 1 | 41,173 | `ith_mem_wr_ctx2` |
 | | | left out: store bases, job-queue windows, port checks and the error merge | | | |
@@ -503,8 +529,10 @@ out.
 | | | ith_rda_fin | 1 | 11,391 | `ith_rda_fin` |
 | | | ith_rda_hist | 1 | 4,301 | `ith_rda_hist` |
 | | | ith_rda_write | 1 | 2,320 | `ith_rda_write` |
-| | | left out: the segment table and the walk stage | | | |
-| ith_pack | 122,147 | 110 | 257.9 | 398.9 | `u_walk.read_addr_q` -> itself |
+| | | ith_rda_walk | 1 | 6,519 | `ith_rda_walk` |
+| | | ith_rda_fetch (4 `fakeregfile_128x64`) | 1 | 14,487 | `ith_rda_fetch` |
+| | | left out: the segment table and the scan stage | | | |
+| ith_pack | 93,716 cells, 113,940 with the gate-level package sizes | ith_pack_setup | 1 | 6,862 | `ith_pack_setup` |
 | | | ith_pack_stream | 1 | 58,608 | `ith_pack_stream` |
 | | | ith_pack_ring | 1 | 26,496 | `ith_pack_ring` |
 | | | left out: the top's own control | | | |
@@ -520,7 +548,7 @@ out.
 | ith_hdwt | 155,486 cells at `NumCtx=4` (361,743 at `NumCtx=1`, where its state RAMs fall into flops) | ith_hdwt_lift, `Depth=512` (20 `fakeregfile_128x64`) | 2 | 26,656 | `ith_hdwt_lift_d512` |
 | | | ith_hdwt_drain, `NumCtx=4`, `NumEntries=192`, `FifoDepth=256` (196 `fakeregfile_128x64`) | 1 | 26,934 | |
 | | | ith_hdwt_strip, `NumCtx=4`, 60,018 cells, by its lanes (ith_hdwt_lift, `Depth=768`, 30 `fakeregfile_128x64`) | 2 | 27,512 | |
-| ith_vdwt | 379,138 | 331 | 192.6 | 192.6 | `weight_i[0]` -> `u_share.bucket_q[90]` |
+| ith_vdwt | 330,618 cells at `NumCtx=1` | ith_vdwt_share, `NumCtx=4` | 1 | 2,937 | |
 | | | ith_vdwt_read, `NumCtx=4` (5 `fakeregfile_64x64`) | 1 | 6,500 | `ith_vdwt_read` |
 | | | ith_vdwt_v1, `NumCtx=4`, 114,033 cells, its lanes (ith_hdwt_lift, `Depth=32`, 54,528 cells) by their lifting steps (ith_hdwt_step) | 2 x 10 | 3,521 | |
 | | | the same lanes by their state RAMs (ith_ram_1r1w, 32 x 32 in flops) | 2 x 5 | 5,537 | |
