@@ -425,6 +425,7 @@ builds and the whole-top synthesis.
 | `ith_rda_hist` | 2 | 8,752 | 0 of 9,804 | 0 | +413.4 | +77.4 | +759.7 | +41.0 | 45 min 22 s | 7.0 GB | passed |
 | `ith_rda_write` | 2 | 5,912 | 0 of 6,188 | 0 | +644.3 | +55.0 | +865.6 | +22.5 | 15 min 21 s | 2.0 GB | passed |
 | `ith_rda_walk` | 2 | 7,745 | 0 of 8,045 | 0 | +346.0 | +81.4 | +832.1 | +8.2 | 15 min 45 s | 2.8 GB | passed |
+| `ith_rda_fetch` | 2 | 16,230 | 0 of 16,708 | 0 | +32.9 | +60.3 | +621.1 | +7.4 | 37 min 47 s | 5.6 GB | passed |
 
 Detailed routing took 20 min 56 s of the ith_mqc_cw12 run and set its peak
 memory. Clock tree synthesis inserted 1,672 hold buffers for 1,781 endpoints.
@@ -492,6 +493,16 @@ ith_rda_walk has the shortest tree of these runs, 113 to 129 ps after
 output `grp_ready_o` from `u_supply_jobs.count_o[0]` (+8.2 ps), which the
 repair after global routing had left with at least 40 ps on the estimated
 wires.
+
+In ith_rda_fetch the worst setup path at WC runs from the input
+`rd_data_i[205]` to the FIFO word `u_ext_work.mem_q[16][12]` (+32.9 ps), and
+the worst hold path at BC is the output `arrived_o[6]` straight from its own
+flop (+7.4 ps). The repair after global routing had left every endpoint
+with at least 40 ps, so that output lost about 33 ps to extraction. Clock
+tree synthesis inserted 1,118 hold buffers and that repair 85 more. The tree
+reached the four macros and the flops 164 to 217 ps after `clk_i` at WC and
+110 to 128 ps at BC. Detailed routing took 25 min 9 s and set the peak
+memory.
 
 ith_ingest_ctx1 and ith_mem_rd_ctx2 were stopped by the kernel's
 out-of-memory killer in detailed routing, on four threads beside simulation
