@@ -475,9 +475,9 @@ after `clk_i` at WC and 126 to 157 ps at BC.
 
 ith_rda_fin meets setup at WC by only 0.4 ps, on the path from the input
 `grp_i[715]`, after its 347.8 ps budget, through 26 cells of the step
-arithmetic to `base_q[31]`. Its worst hold path at BC is the output `stack_raddr_o[2]`.
-Clock tree synthesis inserted 1,705 hold buffers and the repair after global
-routing 510 more. The tree reached the flops 151 to 183 ps after `clk_i` at
+arithmetic to `base_q[31]`. Its worst hold path at BC is the output
+`stack_raddr_o[2]`. Clock tree synthesis inserted 1,705 hold buffers and the
+repair after global routing 510 more. The tree reached the flops 151 to 183 ps after `clk_i` at
 WC and 84 to 107 ps at BC. Detailed routing took 26 min 15 s and set the
 peak memory.
 
@@ -488,7 +488,7 @@ Its tree reached the 32 macros and the flops 204 to 270 ps after `clk_i` at
 WC and 125 to 176 ps at BC. Detailed routing took 36 min 6 s and set the
 peak memory.
 
-ith_rda_walk has the shortest tree of these runs, 113 to 129 ps after
+ith_rda_walk has the shortest tree of the ith_rda runs, 113 to 129 ps after
 `clk_i` at WC and 62 to 72 ps at BC. Its worst hold path at BC is the
 output `grp_ready_o` from `u_supply_jobs.count_o[0]` (+8.2 ps), which the
 repair after global routing had left with at least 40 ps on the estimated
