@@ -858,7 +858,8 @@ def write_stream_test(out, name, test, seed):
 # Runs built like the random ones, with every setting fixed. In the first, a BIL
 # port of W 32 and NB 8 sends its last segment at one beat a clock, so the
 # segment closes part-way by an overrun, and its flagged packet is written to
-# the ring after its OVERRUN entry is logged.
+# the ring after its OVERRUN entry is logged. Memory leaves half of its W, R and
+# B cycles empty, because without stalls the staging keeps up with the port.
 def draw_overrun_last_segment(seed):
     config = pk.Config(width=32, bands=8, ls=3, lxy=3, filter='53', lossless=True,
                        budget=4 * 64 * 32 * 8, progression='resolution', layers=1,
@@ -868,7 +869,7 @@ def draw_overrun_last_segment(seed):
                 skew=1.0, ring='large', weight_factor=1.0, burst=1)
     port['sets'], port['changes'] = [config] * 2, []
     return dict(active=[1], lending=False, load=0.4,
-                memory=dict(aw=0, w=0, ar=0, r=0, b=0), line_timeout=4000,
+                memory=dict(aw=0, w=50, ar=0, r=50, b=50), line_timeout=4000,
                 ports={1: port}, controls=0)
 
 

@@ -42,8 +42,9 @@ a segment to the interrupt that shows the RING_WRITE update covering its packet.
 `+test=context_reset_mid_traffic` is a fixed run of the same kind, with a RESET of
 port 1 halfway through a line while all four ports stream.
 `+test=bil_overrun_last_segment` is another, in which a BIL port (W 32, NB 8)
-sends the second and last of its segments at one beat a clock. That segment
-closes part-way by an overrun, and its OVERRUN entry reaches the log well before
+sends the second and last of its segments at one beat a clock, with memory
+leaving half of its W, R and B cycles empty. That segment closes part-way by an
+overrun, and its OVERRUN entry reaches the log well before
 its packet reaches the ring, so the reader must keep reading until the packet of
 every segment whose entry has a line count above zero has been read.
 
