@@ -57,6 +57,10 @@ to the end for a survivor), and the row column adds the copy and the build. The
 whole step took 1,400 s (950 s user and 96 s system CPU), and the first row of
 a bench took three to five times as long as the later ones.
 
+Rows M18, M24 and M28 were run again after their lines changed with the
+segment buffer layout, M24 and M28 in a local `.ci/run` and M18 alone
+(`scripts/mutants.py run M18`), so their times are not those of the step above.
+
 | row | unit | run | row (s) | simulation (s) | first failure |
 | --- | --- | --- | --- | --- | --- |
 | M01 | sched | `sched 1` | 90 | 1 | job sent to a lane without a free bank |
@@ -74,16 +78,16 @@ a bench took three to five times as long as the later ones.
 | M15 | rda | `rda 1` | 67 | 2 | segment 0 group 0 layer 0: cut 28, expected 14 |
 | M16 | rda | `rda 1` | 52 | 3 | segment 0 group 0 layer 0: cut 29, expected 14 |
 | M17 | csr | `csr 1` | 242 | 6 | assertion one_accepted_per_cycle (ith_csr_errlog.sv:152) |
-| M18 | csr | `csr 1` | 290 | 5 | layout of case 0 differs from the expected one |
+| M18 | csr | `csr 1` | 18 | 1 | layout of case 1 differs from the expected one |
 | M19 | specdwt | `specdwt 1` | 93 | 24 | watchdog in phase 0 (mix0), 0 of 2441 outputs |
 | M20 | specdwt | `specdwt 1` | 153 | 13 | output beat 2 differs from the expected beat |
 | M21 | bpc | `bpc 1` | 437 | 4 | assertion areas_fill_group (ith_bpc_classes.sv:136) |
 | M22 | bpc | `bpc 1` | 425 | 3 | lane 5 group 2 (NB 3, Ls 1, Lxy 2) op 48 differs |
 | M23 | bpc | `bpc 1` | 118 | 1 | assertion word_in_band (ith_bpc_walk.sv:642) |
-| M24 | vdwt | `vdwt 1` | 396 | 134 | watchdog after 3000000 cycles in run 0 |
+| M24 | vdwt | `vdwt 1` | 450 | 187 | watchdog after 3000000 cycles in run 0 |
 | M25 | vdwt | `vdwt 1` | 329 | 9 | ctx 0 segment 0 (W 8, NB 2, Lxy 3, 5/3): word at offset 0 differs |
 | M26 | vdwt | `vdwt 1` | 92 | 1 | assertion a_words_match (ith_vdwt_v1.sv:254) |
-| M28 | hdwt | `hdwt 1` | 235 | 1 | ctx 0 segment 2 (H 2, W 8, NB 13, Lxy 1): word at offset 0 differs |
+| M28 | hdwt | `hdwt 1` | 316 | 1 | burst past the slot at 0x7fc000 (cycle 156) |
 | M29 | pack | `pack 1 +test=archive` | 146 | 44 | watchdog at cycle 200001 in job 0 (pack state 2) |
 | M30 | pack | `pack 1 +test=archive` | 150 | 37 | watchdog at cycle 200001 in job 0 (pack state 5) |
 | M31 | hdwt | `dwt 1` | 130 | 16 | assertion count_bound (ith_vdwt.sv:432) |
