@@ -189,14 +189,15 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | quota of a lone BIP context, memory at 115 cycles | its units keep 24 read and 24 write bursts in flight, 397 two-beat read bursts returning a 2,048-clock period, and 12 of each when laid out as BIL again under load | 24 bursts | `mem 1 +test=bip_quota` |
 | word growth, worst 3D gain | 21.3 (5/3), 100.4 (9/7) | fits the 32-bit word | `python3 -m ith_model bounds` in `dv/model` |
 | fixed-point 9/7 against float64, per coefficient | rounding alone max 0.41, RMS 0.048; with the constants max 406, RMS 7.0 on coefficients up to 1.1e6 | stated in `doc/algorithm.rst` | `python3 -m ith_model error` in `dv/model` |
-| line and branch coverage, cover points | 98.9% of lines, 98.7% of branches, 43 of 46 cover points | 90% and every cover point | `make test COVERAGE=1` (local `.ci/run`) |
+| WORK_NEEDED and the memory quota of a BIP context | WORK_NEEDED as the specification's layout for 28 geometries (NB 1 to 12, BIP and BIL); a lone BIP context of W 16, NB 2 at one sample a clock has 24 read bursts in flight, no segment dropped; every burst of the top runs inside its store's slots | the specification | `top 1 +test=work_needed_nb`, `top 1 +test=bip_read_depth`, `mem 1 +test=bip_quota` |
+| line and branch coverage, cover points | 99.0% of lines, 98.8% of branches, 54 of 54 cover points | 90% and every cover point | `make test COVERAGE=1` (local `.ci/run`) |
 | proofs | 11 proofs, every one unbounded, pass | proved invariants | `make formal` |
 | mutants | 29 killed, 2 proved equivalent (M06, M12), 2 waived as equivalent (M03, M09) | all killed or waived | `make mutants` |
 | worst setup slack per unit, slow corner, ideal clock, no wires | csr +583, ingest +44, mem +350, mqc +453, specdwt +597, treeprep +377, sched +190, rda +1, pack +134, hdwt +237, vdwt +194, bpc +194, jobq +393 ps; csr, ingest, mem, sched and rda come from each unit's run on its own change before the changes were merged, and were not run again on the merged RTL | 0 at 1,739 ps | `make synth-ith_UNIT` |
 | ith_payload_top synthesized whole, on the RTL before the registered read ports of pack's length and record stores and the other changes of this version (`syn/README.md`) | 2,450,773 cells with 1,677 RAM macros; worst setup slack -1,392.3 ps, -846.6 ps after sizing, 160 failing endpoints, every one in pack's walk; pack alone on this version +134.2 ps, +447.0 ps after sizing | 0 at 1,739 ps | `make synth-top` (its `ith_payload_top` half), `make synth-ith_pack` |
 | layout on the current port budgets and settings | every net routed and no router DRC violation in all seven runs that finished; WC setup +91.8, +428.8, +463.5, +411.3, +200.5, +151.9 and +29.0 ps, BC hold +11.9, +19.0, +31.1, +18.0, +3.3, +4.2 and +2.3 ps for ith_mqc at 12 codewords, ith_specdwt_level, ith_treeprep_issue, ith_mem_window_ctx2, ith_mem_rd_ctx2, ith_mem_wr_ctx2 and ith_csr; ith_sched_ctx1 +56.4 and +24.0 ps with a 60 ps hold margin | setup and hold met at both corners | `make pnr PNR_RUNS=<run>` (`syn/README.md`, Results) |
 | gate-level check | reduced top of 1,242,933 cells synthesized in 25 minutes, both packet cases equal to the model's, reset X checks of ith_csr, ith_ingest and ith_mem pass; 57 minutes in all | pass | `make gate` |
-| CI time | not measured on this version, whose two local runs of `.ci/run` were stopped while the top models compiled beside the whole-top synthesis; the version before took 1,453 s wall | half an hour | local `.ci/run` on a clean clone |
+| CI time | 3,483 s wall for a local `.ci/run` on a clean clone, with unit synthesis and layout runs beside it on the same machine | half an hour | local `.ci/run` on a clean clone |
 
 We read target 4 as "at most 2% worse than the float64 model". The fixed-point
 path lands below the float64 MAD in most seeds, which a two-sided reading would
@@ -222,8 +223,6 @@ feature not built, or a weakness found by reading or by a probe.
 | `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segment 4 of five whole for want of a segment slot | vdwt takes 1,550 to 1,568 cycles a segment and pack 1,207 to 1,314 a packet, with the context's units sharing its 24 read bursts in flight. The lanes take 2,225 to 3,749 cycles from a segment's first group to its last coded group, so a segment holds its coding slot from its transform to its packet for 5,381 to 6,860 cycles against the 4,096 that two slots allow | `make test`, and the milestones of the run |
 | `top 1 +test=streams_sustained_lossless` (target 1) | port 2 (W 8, NB 16) takes 1.084 of its segments 3 to 6 latency over its last four segments, against the 5% that the run allows; the other ports 1.029, 1.003 and 1.000 | segments 8 and 9 of port 2 each wait about 10,000 cycles for a lane. The dispatcher takes a lane whose work is at most the least work plus the group's own estimate, and after a wait of that estimate the best open lane whatever its work, so a long group can queue behind another context's long group while a lane falls idle. Sending a group only to a lane that fits, and a tighter fit for a segment's last group, are the proposed mends, which change the lane-choice rule of the specification | `make test`, and the group trace of the run |
 | use case 3 after a context RESET and beside three-line segments | `streams_fault_reset` 1.142 (port 1's segment 5), `streams_isolation_reset` and `streams_isolation_three_line_ctx1` 1.187 (port 3's segment 1), `streams_isolation_three_line_segments` 1.116 (port 1's segment 0), against 1.10 | with the faster transform of the strip layout, the other streams' segments meet the faulty stream's work at other points of vdwt's strip order and of the lanes. After the RESET in `streams_fault_reset`, port 1's transform starts about 2,075 cycles later and its last groups wait up to 1,190 cycles in a lane's second bank. The runs pass with the memory quota or the pack change alone and fail with the strip layout alone. The lane choice of the row above is part of it | `make test` |
-| `top 1 +test=work_needed_nb` | 16 of 28 geometries, those with NB 1 to 4, read a larger WORK_NEEDED than the layout of the specification (73,728 against 49,152 bytes at W 8, NB 1) and are refused at the layout's WORK_SIZE | the RTL still gives every segment buffer row 8 bands, the slot of `64 * NBB * W8 * 256` bytes that the specification had before rows kept only the bands in use. Every top run with a port of NB 1 to 4 fails on this RTL for the same reason, at its WORK_NEEDED check | `make test` |
-| `top 1 +test=bip_read_depth` | a lone BIP context of W 16, NB 2 at one sample a clock has at most 12 read bursts in flight, where more than 12 and at most 24 are expected, and drops one of its four segments whole | the RTL keeps 12 bursts of every context's quota for staging whatever its input order, while in the specification a BIP context's units share all 24 | `make test` |
 | `top 1 +test=streams_97_2bpppb_rate_cap` expects a drop that no longer happens | port 0 (NB 1, weights 4:8:32:32, outside the weight rule) drops nothing, and the run expects its segment 3 dropped whole | the expected drop was taken from an earlier version's timing and is not a rule of the specification. It has not been rewritten | `make test` |
 | the error flag of a staging error is conservative | every segment of the context that has opened and is not yet in the segment buffer is flagged, and every segment opened after it until the drain starts | staging lines carry no segment number, so an error on a staging burst (ID 8) cannot be tied to one segment. The specification states the rule | read from the RTL and the specification |
 | the mem_window proof leaves out a layout change with bursts in flight | the proof holds the configuration constant and lets the hold window run free | a burst of the old layout still in flight when a job start changes the layout is kept out by the job sequencing, which no proof covers | `make formal`, and a reading of the harness |
