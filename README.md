@@ -194,7 +194,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | proofs | 11 proofs, every one unbounded, pass | proved invariants | `make formal` |
 | mutants | 29 killed, 2 proved equivalent (M06, M12), 2 waived as equivalent (M03, M09) | all killed or waived | `make mutants` |
 | worst setup slack per unit, slow corner, ideal clock, no wires | csr +583, ingest +44, mem +350, mqc +453, specdwt +597, treeprep +377, sched +190, rda +1, pack +134, hdwt +237, vdwt +194, bpc +194, jobq +393 ps; csr, ingest, mem, sched and rda come from each unit's run on its own change before the changes were merged, and were not run again on the merged RTL | 0 at 1,739 ps | `make synth-ith_UNIT` |
-| ith_payload_top synthesized whole, on the RTL before the registered read ports of pack's length and record stores and the other changes of this version (`syn/README.md`) | 2,450,773 cells with 1,677 RAM macros; worst setup slack -1,392.3 ps, -846.6 ps after sizing, 160 failing endpoints, every one in pack's walk; pack alone on this version +134.2 ps, +447.0 ps after sizing | 0 at 1,739 ps | `make synth-top` (its `ith_payload_top` half), `make synth-ith_pack` |
+| ith_payload_top synthesized whole, RTL of db9649c (`syn/README.md`) | 2,537,546 cells with 1,713 RAM macros, 1.204 mm2; worst setup slack -168.1 ps before and after sizing, 708 failing endpoints, 680 of them in ith_mem's quota and grant loop and 28 from each lane's rate cap into its arithmetic coder | 0 at 1,739 ps | `make synth-top` (its `ith_payload_top` half) |
 | layout on the current port budgets and settings | every net routed and no router DRC violation in all seven runs that finished; WC setup +91.8, +428.8, +463.5, +411.3, +200.5, +151.9 and +29.0 ps, BC hold +11.9, +19.0, +31.1, +18.0, +3.3, +4.2 and +2.3 ps for ith_mqc at 12 codewords, ith_specdwt_level, ith_treeprep_issue, ith_mem_window_ctx2, ith_mem_rd_ctx2, ith_mem_wr_ctx2 and ith_csr; ith_sched_ctx1 +56.4 and +24.0 ps with a 60 ps hold margin | setup and hold met at both corners | `make pnr PNR_RUNS=<run>` (`syn/README.md`, Results) |
 | gate-level check | reduced top of 1,242,933 cells synthesized in 25 minutes, both packet cases equal to the model's, reset X checks of ith_csr, ith_ingest and ith_mem pass; 57 minutes in all | pass | `make gate` |
 | CI time | 3,483 s wall for a local `.ci/run` on a clean clone, with unit synthesis and layout runs beside it on the same machine | half an hour | local `.ci/run` on a clean clone |
@@ -218,7 +218,7 @@ feature not built, or a weakness found by reading or by a probe.
 | `vdwt 1 +test=jobs_back_to_back` | V1 at 1.998, 1.994 and 1.983 at Lxy 1, 2 and 3 (119, 377 and 1,095 idle clocks), while four contexts keep 2.000 | a context holds one job and gets the next only after the B response of the last burst, and the strip engine of ith_hdwt keeps one job's lifting state per context | `make test` |
 | a lane's next group waits for the previous one | not measured on its own | the mqc takes the next start only once the flush is resolved, and the next group's first cutoff waits for the close stage. Detail chunks at Ls 1 and 2 and LL chunks past band 0 wait for the chunk before them to leave the walker's read stage | read from the RTL |
 | on-chip RAM above the planned sizes | 1.23 Mbit in ith_hdwt, 2.65 Mbit in ith_vdwt, 1.52 Mbit per lane in ith_bpc, 0.44 Mbit in ith_rda, about 0.28 Mbit of BIL staging in ith_ingest | the arrays are sized for the largest geometry at four contexts and eight lanes, each with its reason in `syn/README.md` (RAM inventory) | local Yosys elaboration (`syn/README.md`, RAM inventory) |
-| the whole payload top is not synthesized on this version | the last finished run, on an older RTL, failed setup at -846.6 ps after sizing, all 160 failing endpoints in pack's walk, one gate driving the read address of 64 macros of its length store | the stores now read from registered addresses in four banks and every changed unit meets setup alone (`syn/README.md`, Unit synthesis), but the two runs of `make synth-top` since then were stopped by the kernel for memory, in abc after 1 h 52 min and in the technology mapping after 33 min (8.4 GB), each beside simulation builds | `make synth-top`, `make synth-ith_pack` |
+| the whole payload top fails setup | -168.1 ps after sizing with 708 failing endpoints on the RTL of db9649c: 680 in ith_mem (a context's staging count through the quota compares, the arbiter and the grant back into the counts) and 28 from each lane's rate cap compare into the first stage of its arithmetic coder | each path is in one unit or crosses a boundary without a register, and the unit runs did not show it | `make synth-top` |
 | `ith_archive_top` fails setup | -689.7 ps after sizing with 29 failing endpoints (-4,619.8 ps and 2,549 before), 2,844,151 cells | the room compare of ith_sched takes the free space of all eight contexts' job buffers in one clock and needs a register stage (`syn/README.md`) | `make synth-top` |
 | `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segment 4 of five whole for want of a segment slot | vdwt takes 1,550 to 1,568 cycles a segment and pack 1,207 to 1,314 a packet, with the context's units sharing its 24 read bursts in flight. The lanes take 2,225 to 3,749 cycles from a segment's first group to its last coded group, so a segment holds its coding slot from its transform to its packet for 5,381 to 6,860 cycles against the 4,096 that two slots allow | `make test`, and the milestones of the run |
 | `top 1 +test=streams_sustained_lossless` (target 1) | port 2 (W 8, NB 16) takes 1.084 of its segments 3 to 6 latency over its last four segments, against the 5% that the run allows; the other ports 1.029, 1.003 and 1.000 | segments 8 and 9 of port 2 each wait about 10,000 cycles for a lane. The dispatcher takes a lane whose work is at most the least work plus the group's own estimate, and after a wait of that estimate the best open lane whatever its work, so a long group can queue behind another context's long group while a lane falls idle. Sending a group only to a lane that fits, and a tighter fit for a segment's last group, are the proposed mends, which change the lane-choice rule of the specification | `make test`, and the group trace of the run |

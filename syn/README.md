@@ -247,32 +247,28 @@ work.
 
 ### ith_payload_top
 
-The last run of `SYNTH_HIERARCHICAL=1 scripts/synth.sh ith_payload_top` was
-made on the RTL before the length and record stores of ith_pack_walk got
-registered read ports, and before the staging part of the ith_mem quota, the
-rate cap of ith_bpc, the table checks of ith_rda_walk and the strip order of
-ith_vdwt_share, and before the strip layout of the segment buffer, the BIP
-quota of ith_mem and the walk of ith_pack that takes a portion a cycle. It failed setup, and every failing endpoint was in pack's
-walk. Yosys took 1 h 34 min (abc 52 minutes of it) with a peak of 8.8 GB, and
-sizing about 20 minutes.
+`SYNTH_HIERARCHICAL=1 scripts/synth.sh ith_payload_top` was last run on the
+RTL of commit db9649c, alone on the machine apart from simulation builds. It
+fails setup at 1,739 ps. Yosys took 1 h 38 min with a peak of 9.2 GB (the
+ODB step 9.9 GB), and sizing 20 minutes.
 
 | figure | value |
 | --- | --- |
-| cells | 2,450,773, of which 1,677 RAM macros |
-| area | 1.183 mm2 |
-| worst setup slack | -1,392.3 ps, 1,125 failing endpoints, 1,120 of them in `u_pack/u_stream/u_walk` and 5 in `u_pack/u_stream/u_table` |
-| after sizing (`sized.tcl`, 1,964 instances resized) | -846.6 ps, `u_walk` `item_o[41]` -> `u_lengths` macro `raddr_in[5]`, 160 failing endpoints, all in `u_walk` (`u_lengths` and `u_records`) |
+| cells | 2,537,546, of which 1,713 RAM macros |
+| area | 1.204 mm2 |
+| worst setup slack | -168.1 ps, `u_mem/u_wr` `stage_q[6]` -> `issued_q[16]`, 708 failing endpoints |
+| after sizing (`sized.tcl`, 1,522 instances resized) | -168.1 ps on the same path, 708 failing endpoints |
 
-The worst path ran from the walk's item register through the read address
-logic of the length store, which depended on the downstream ready, to one
-gate driving the address pins of 64 macros. The stores now read from
-registered addresses, and the length store is split into four banks, so one
-address flop drives 16 macros. ith_pack alone then meets setup (Unit synthesis above),
-but the whole top has not been synthesized since. Two runs were stopped by
-the kernel for memory with simulation builds beside them, one in abc after
-1 h 52 min at 9.1 GB and one in the technology mapping after 33 min at 8.4 GB.
-Hold is reported (`hold_paths.rpt`) but not judged, because before clock tree
-synthesis it means little.
+Of the 708 endpoints, 660 are in `u_mem/u_wr` and 20 in `u_mem/u_rd`. The
+path runs from a context's staging count through the subtract and compare
+of the quota parts, the eligibility of every client, the weighted arbiter
+and the grant back into the counts and the fronts' next checks. The other
+28 cross from each lane's rate cap (`u_rate/bits_q`, compared with the
+limit) into the first stage of its arithmetic coder (`u_interval`, -125.5
+ps worst). Both paths are inside one unit or cross a boundary without a
+register, and the unit runs above did not show them. Hold is reported
+(`hold_paths.rpt`) but not judged, because before clock tree synthesis it
+means little.
 
 ### ith_archive_top
 
