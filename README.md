@@ -231,7 +231,7 @@ feature not built, or a weakness found by reading or by a probe.
 | layout of changed units | ith_rda_fin, ith_rda_hist, ith_rda_write, ith_rda_walk and ith_rda_fetch pass on this RTL (ith_rda_fin with +0.4 ps of WC setup, ith_rda_fetch +7.4 ps of BC hold). ith_mem_rd, ith_mem_wr, ith_sched, ith_pack, ith_hdwt, ith_vdwt and ith_bpc changed after their last runs, and ith_ingest_ctx1 has no result, because its detailed router needs about 21 GB and was killed on the shared machine | the layouts ran one at a time beside the simulations and synthesis of the same changes, on two threads (`syn/README.md`, Results), and the whole top has not been synthesized on this RTL | `make pnr` |
 | units that pass alone inside the wire margin | ith_ingest +44.0 ps (+254.8 ps after sizing) with its staging ring, ith_rda +1.1 ps before its fetch and walk stages (ith_rda_walk +720.5 ps and ith_rda_fetch +222.6 ps alone) | each margin is less than the 10% of the period (174 ps) that wires will take. ith_rda has not been synthesized whole since its read paths changed | `make synth-ith_UNIT` |
 | ith_rda flat synthesis on this version | -22.9 ps at 18 endpoints in its hull | abc results swing by about 40 ps from run to run, more than the +71.1 ps of the unit's own run | `make synth-ith_rda` |
-| ith_bpc alone not synthesized after its close stage | last figure +194 ps, from before the close stage | the unit run was not repeated after that change, and the whole top that includes it meets setup | `make synth-ith_bpc`, not run |
+| ith_bpc alone not synthesized after its close stage | last figure +194 ps, from before the close stage | the unit run was not repeated after that change. In the whole top on db9649c no failing endpoint lies inside ith_bpc, and its rate cap fails only joined with ith_mqc (row above) | `make synth-ith_bpc`, not run; `make synth-top` |
 | layout covers ith_csr and ith_mqc whole | sub-unit runs pass to the end (ith_mem's firewall limits, four stages of ith_pack, five of ith_rda, one of ith_treeprep, one level of ith_specdwt) | larger blocks are laid out by sub-unit, so no block past ith_csr and ith_mqc is covered whole and the logic each block keeps in its own module is in no run | local runs of `scripts/pnr.sh` with the settings of `make pnr` |
 | `ith_pack_read` fails hold | -6.1 ps at BC on the earlier port budgets | the extracted wires of the final report are slower than the estimates the hold repair saw. The repairs now aim 40 ps above zero (`HOLD_SLACK_MARGIN`), and the unit has not been laid out again | as above |
 | `ith_pack_walk` fails in clock tree synthesis | 248 cells not placed after 3,705 hold buffers | laid out with the old 2 um macro halo, and detailed placement could not legalize the hold buffers among its 48 macros | as above |
