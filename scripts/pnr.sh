@@ -48,6 +48,7 @@ list=(
   ith_hdwt_lift_d512:ith_hdwt_lift:Depth=512:ith_hdwt.f
   ith_vdwt_read:ith_vdwt_read:NumCtx=4:ith_vdwt.f
   ith_bpc_walk:ith_bpc_walk::ith_bpc.f
+  ith_bpc_rate:ith_bpc_rate::ith_bpc.f
 )
 
 if [ $# -gt 0 ]; then

@@ -389,6 +389,7 @@ units listed further below. The cells are those of the synth step of the run
 | `ith_hdwt_lift_d512` | lane of the line engine of ith_hdwt | 26,656 |
 | `ith_vdwt_read` | strip reader of ith_vdwt, `NumCtx=4` | 6,500 |
 | `ith_bpc_walk` | walker of an ith_bpc lane | 21,192 |
+| `ith_bpc_rate` | rate cap of an ith_bpc lane | 8,654 |
 
 A smaller size had to be found for four units. ith_jobq at one queue has
 15,635 cells, but two queues keep the arbitration between them. ith_sched has
@@ -402,7 +403,8 @@ tables fall under the flop limit. ith_ingest has 43,332 cells at two ports.
 Each row is one run of `make pnr PNR_RUNS=<run> NUM_CORES=<threads>`, from a
 copy of the repository at the version of this file. The rows of ith_csr,
 ith_ingest, ith_mem and ith_sched were run on the RTL of commit cd4cf97, and
-the ith_rda rows at commit 4136fb1, whose RTL is that of 901ebd8. Setup
+the ith_rda rows at commit 4136fb1, whose RTL is that of 901ebd8. The
+ith_bpc_rate row was run on the RTL of commit db9649c. Setup
 and hold are the worst slacks of `6_summary.rpt` on the extracted layout, the
 DRC count is that of `5_route_drc.rpt`, and the time and peak memory are those
 of the run (`seconds.txt`, `peak_kb.txt`), on a machine shared with simulation
@@ -426,6 +428,7 @@ builds and the whole-top synthesis.
 | `ith_rda_write` | 2 | 5,912 | 0 of 6,188 | 0 | +644.3 | +55.0 | +865.6 | +22.5 | 15 min 21 s | 2.0 GB | passed |
 | `ith_rda_walk` | 2 | 7,745 | 0 of 8,045 | 0 | +346.0 | +81.4 | +832.1 | +8.2 | 15 min 45 s | 2.8 GB | passed |
 | `ith_rda_fetch` | 2 | 16,230 | 0 of 16,708 | 0 | +32.9 | +60.3 | +621.1 | +7.4 | 37 min 47 s | 5.6 GB | passed |
+| `ith_bpc_rate` | 2 | 10,707 | 0 of 10,770 | 0 | +108.4 | +65.9 | +624.0 | +9.9 | 27 min 14 s | 4.2 GB | passed |
 
 Detailed routing took 20 min 56 s of the ith_mqc_cw12 run and set its peak
 memory. Clock tree synthesis inserted 1,672 hold buffers for 1,781 endpoints.
@@ -504,6 +507,15 @@ reached the four macros and the flops 164 to 217 ps after `clk_i` at WC and
 110 to 128 ps at BC. Detailed routing took 25 min 9 s and set the peak
 memory.
 
+The four macros of ith_bpc_rate hold the context table of its copy of the
+coder's interval stage. Its worst setup check at WC is the recovery of
+`u_interval.ctx_valid_q[266]` from `rst_ni` (+108.4 ps), and its worst hold
+path at BC is the output `open_o` from `bits_q[22]` (+9.9 ps). Clock tree
+synthesis inserted 611 hold buffers and the repair after global routing 12
+more. The tree reached the macros and the flops 161 to 200 ps after `clk_i`
+at WC and 93 to 135 ps at BC. Detailed routing took 20 min 28 s and set the
+peak memory.
+
 ith_ingest_ctx1 and ith_mem_rd_ctx2 were stopped by the kernel's
 out-of-memory killer in detailed routing, on four threads beside simulation
 builds on a machine of 23 GB. The router of ith_ingest_ctx1 held 20.8 GB
@@ -568,6 +580,7 @@ out.
 | | | ith_vdwt_write, `NumCtx=4` (320 `fakeregfile_128x64`), 49,215 cells at `NumCtx=1` | 1 | 74,485 | none |
 | ith_bpc | 590,005 cells (`NumCtx` reaches only an assertion), one lane (ith_bpc_lane) 73,071 | ith_bpc_banks (16 `fakeram7_2048x39`) | 8 | 1,340 | |
 | | | ith_bpc_walk (16 `fakeregfile_128x64`) | 8 | 21,192 | `ith_bpc_walk` |
+| | | ith_bpc_rate (4 `fakeregfile_128x64`) | 8 | 8,654 | `ith_bpc_rate` |
 | | | ith_bpc_emit | 8 | 1,374 | |
 | | | ith_bpc_dist | 8 | 4,647 | |
 | | | ith_bpc_close, 42,703 cells, by ith_bpc_classes | 8 | 7,185 | |
@@ -624,10 +637,10 @@ flop's through a leaf buffer that drives four macro clock pins over a long
 wire. The hold margin of the current setup is meant for that case.
 
 These runs reached the end of global routing on the earlier setup and were
-not taken further there. ith_ingest and ith_sched have changed since, and
-`ith_ingest_ctx1` and `ith_sched_ctx1` were run again on the current setup
-(see Results). The two failing paths of ith_rda_fin and ith_pack_plan
-run between ports that their blocks join without a register, so the 20 %
+not taken further there. `ith_ingest_ctx1`, `ith_sched_ctx1` and `ith_rda_fin`
+were run again on the current setup and later RTL (see Results), where
+ith_rda_fin passes with +0.4 ps of WC setup. The failing path of ith_pack_plan
+runs between ports that its block joins without a register, so the 20 %
 budget at each end does not hold inside the block. ith_pack_walk, with the
 2 um halo, stopped in clock tree synthesis, where detailed placement could not
 place 248 of the 3,705 hold buffers among its 48 macros (`DPL-0036`).
@@ -638,7 +651,6 @@ place 248 of the 3,705 hold buffers among its 48 macros (`DPL-0036`).
 | `ith_jobq_ctx2` | setup -3.3 ps on the recovery of `u_queue.written_q[28]` from `rst_ni`, hold met |
 | `ith_sched_ctx1` | setup +18.8 ps, no hold violation |
 | `ith_pack_fetch`, `ith_pack_align`, `ith_pack_ring`, `ith_pack_items` | setup and hold met, worst setup slack +7.6 ps (ith_pack_fetch) and more |
-| `ith_rda_fin` | setup -239.3 ps from `grp_q` through the step subtraction to `add_step_o` |
 | `ith_pack_plan` | setup -40.8 ps from `item_i` to `item_ready_o` |
 | `ith_vdwt_read` (`NumCtx=4`) | setup +375 ps |
 | `ith_specdwt_store_d128` (`Depth=128`) | setup +563.8 ps |
