@@ -659,16 +659,17 @@ payload context keep RING_WRITE, RING_READ and the counters of the context,
 which only rst_ni clears, so the packets of the next enable follow the last ones
 in the ring.
 
-The scheduler sees the room of each ring three clocks late, computed from
+The scheduler sees the room of each ring four clocks late, computed from
 RING_WRITE and RING_READ registered in the core, and the empty-ring and archive
 rules above are applied to those registered pointers. A late RING_READ only
-understates the room. A late RING_WRITE would overstate it, so for four clocks
+understates the room. A late RING_WRITE would overstate it, so for five clocks
 after pack reports a packet the scheduler keeps the packet's whole budget in its
-sums and issues no pack job of that context. RING_WRITE moves a clock before the
+sums and issues no pack job of that context. The allocation room reaches the
+allocation unit one clock after the scheduler decides it. RING_WRITE moves a clock before the
 report, so by then the room already excludes the packet, and no allocation
 counts on room that the current pointers do not have. A draining context does
 not use these sums, because pack checks each of its packets against its own
-RING_WRITE and a RING_READ a few clocks old. The four clocks after each report
+RING_WRITE and a RING_READ a few clocks old. The five clocks after each report
 still apply to it, and its sums are next needed only for a segment opened after
 the drain, when the context holds no other segment.
 

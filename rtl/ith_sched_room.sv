@@ -82,19 +82,36 @@ module ith_sched_room
     return need;
   endfunction
 
+  // The free bytes are registered before any compare. In the archive core
+  // every ring_free_i bit comes from one merged flop, which then loads only
+  // these D pins.
+  logic [NumCtx-1:0][31:0] ring_free_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_free_q <= '0;
+    end else begin
+      ring_free_q <= ring_free_i;
+    end
+  end
+
+  // The head's need comes from the registered needs below, a clock old like
+  // the free bytes.
+  localparam int unsigned NeedW = 35;
+  logic [NumCtx-1:0][Records-1:0][32:0] rec_need_q;
   logic [NumCtx-1:0] ring_room;
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      ring_room[c] = ({1'b0, ring_free_i[c]} >= packet_need(rec_i[c][pack_ptr_i[c]].cfg.budget));
+      ring_room[c] = ({1'b0, ring_free_q[c]} >= rec_need_q[c][0]);
     end
   end
 
-  // Pack jobs and rda read the room a clock late, which keeps the budget sum
-  // out of the job choice and off the port. The ring room itself is three
-  // clocks old, so a new head waits until the room has seen RING_WRITE move
-  // past the packet before it.
-  localparam int unsigned RoomLag = 4;
+  // Pack jobs read the room a clock late, which keeps the compare out of the
+  // job choice. The ring room itself is four clocks old by then, so a new
+  // head waits until the room has seen RING_WRITE move past the packet before
+  // it.
+  localparam int unsigned RoomLag = 5;
   localparam int unsigned RoomLagW = $clog2(RoomLag + 1);
   logic [NumCtx-1:0] room_q;
   logic [NumCtx-1:0][RoomLagW-1:0] head_wait_q;
@@ -118,16 +135,14 @@ module ith_sched_room
 
   // The sum runs in registered steps, so the room is offered only once the
   // records it was summed over have been still for as long. The same wait
-  // keeps a reported packet's budget in the sum until the ring room, three
+  // keeps a reported packet's budget in the sum until the ring room, four
   // clocks late, has seen RING_WRITE move past the packet. An empty ring,
   // which counts as room for any packet on its own, counts as its size when a
   // packet is ahead.
-  localparam int unsigned NeedW = 35;
   localparam int unsigned SettleW = 3;
-  localparam logic [SettleW-1:0] Settled = SettleW'(4);
+  localparam logic [SettleW-1:0] Settled = SettleW'(5);
   logic [NumCtx-1:0] alloc_found, alloc_found_q;
   logic [NumCtx-1:0][RecW-1:0] alloc_pos, alloc_pos_q, sum_pos_q;
-  logic [NumCtx-1:0][Records-1:0][32:0] rec_need_q;
   logic [NumCtx-1:0][NeedW-1:0] need_first_q, need_pair_q, need_third_q, need_last_pair_q;
   logic [NumCtx-1:0][NeedW-1:0] alloc_need_q;
   logic [NumCtx-1:0][32:0] size_free_q;
@@ -194,8 +209,8 @@ module ith_sched_room
         alloc_ahead_q[c] <= (sum_pos_q[c] != '0);
 
         // compare with the free bytes
-        free = {1'b0, ring_free_i[c]};
-        if (alloc_ahead_q[c] && ring_free_i[c] == '1) free = size_free_q[c];
+        free = {1'b0, ring_free_q[c]};
+        if (alloc_ahead_q[c] && ring_free_q[c] == '1) free = size_free_q[c];
         alloc_room_q[c] <= (NeedW'(free) >= alloc_need_q[c]);
 
         // still records: the head and the candidate unchanged for four clocks
@@ -212,12 +227,23 @@ module ith_sched_room
 
   // A draining context allocates without the budget sums. Its sums are not
   // read again before the drain ends, and the context is empty by then.
-  always_comb begin
-    for (int c = 0; c < NumCtx; c++) begin
-      pack_room_o[c] = alloc_found[c] &&
-          (draining_i[c] || (alloc_room_q[c] && (settle_q[c] == Settled)));
+  // The room goes out registered to keep the record search off the path into
+  // rda. rda waits four clocks after each done, by which time the room of the
+  // next candidate has dropped.
+  logic [NumCtx-1:0] pack_room_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pack_room_q <= '0;
+    end else begin
+      for (int c = 0; c < NumCtx; c++) begin
+        pack_room_q[c] <= alloc_found[c] &&
+            (draining_i[c] || (alloc_room_q[c] && (settle_q[c] == Settled)));
+      end
     end
   end
+
+  assign pack_room_o = pack_room_q;
 
   // STATUS[3]: an allocation that has every group coded, or the packet at the
   // head, waits for the ring, which never happens while the context drains
@@ -315,17 +341,22 @@ module ith_sched_room
       order_valid && rec_i[order_head.ctx[CtxIdxW-1:0]][pack_ptr_i[order_head.ctx[CtxIdxW-1:0]]].stage == SEG_PACK_READY && rec_i[order_head.ctx[CtxIdxW-1:0]][pack_ptr_i[order_head.ctx[CtxIdxW-1:0]]].lines != '0 |-> rec_i[order_head.ctx[CtxIdxW-1:0]][pack_ptr_i[order_head.ctx[CtxIdxW-1:0]]].code_slot == order_head.slot)
 
   // A reported packet stays in the sums until the late ring room has seen
-  // RING_WRITE move past it, which happened a clock before the report.
+  // RING_WRITE move past it, which happened a clock before the report. The
+  // registered room may still show a decision taken in the clock of a report.
   for (genvar c = 0; c < NumCtx; c++) begin : g_room_check
     `ITH_ASSERT(room_after_write_pointer,
-                pack_room_o[c] && !draining_i[c] |-> !$past(
-                    pack_finish_i[c], 1
-                ) && !$past(
+                pack_room_o[c] && !$past(
+                    draining_i[c]
+                ) |-> !$past(
                     pack_finish_i[c], 2
                 ) && !$past(
                     pack_finish_i[c], 3
                 ) && !$past(
                     pack_finish_i[c], 4
+                ) && !$past(
+                    pack_finish_i[c], 5
+                ) && !$past(
+                    pack_finish_i[c], 6
                 ))
     `ITH_ASSERT(head_after_write_pointer,
                 pack_start_o[c] |-> !$past(
@@ -334,12 +365,14 @@ module ith_sched_room
                     pack_finish_i[c], 2
                 ) && !$past(
                     pack_finish_i[c], 3
+                ) && !$past(
+                    pack_finish_i[c], 4
                 ))
 
     // a draining context never reports a ring wait, and its head packet goes
     // to pack within the head wait, whatever the room
     `ITH_ASSERT(drain_never_waits_for_ring, draining_i[c] |-> !ring_wait_o[c])
-    `ITH_ASSERT(drain_allocates_without_room, draining_i[c] && alloc_found[c] |-> pack_room_o[c])
+    `ITH_ASSERT(drain_allocates_without_room, draining_i[c] && alloc_found[c] |=> pack_room_o[c])
     `ITH_ASSERT(drain_head_without_room,
                 draining_i[c] && rec_i[c][pack_ptr_i[c]].stage == SEG_PACK_READY &&
                     rec_i[c][pack_ptr_i[c]].lines == '0 && !pack_job_valid_q &&
