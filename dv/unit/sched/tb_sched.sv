@@ -103,12 +103,40 @@ module tb_sched;
   int overlapped;
   logic [NumCtx-1:0][31:0] ring_size;
 
+  // An exact ring counts its free bytes. The bench takes a packet's 64 bytes
+  // as it reports the packet, and sched gets the count three clocks late, as
+  // from ith_sched_ring. The copies are taken on the falling edge so that the
+  // bench processes can write the count at any rising edge.
+  bit ring_exact[NumCtx];
+  int exact_free[NumCtx];
+  int exact_written[NumCtx];
+  bit report_hold[NumCtx];
+  logic [NumCtx-1:0][2:0][31:0] exact_late;
+
+  always @(negedge clk) begin
+    for (int c = 0; c < NumCtx; c++) exact_late[c] <= {exact_late[c][1:0], 32'(exact_free[c])};
+  end
+
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
       ring_free[c] = ring_held[c] ? ((unread[c] > 0) ? 32'd0 : 32'd64) : 32'h0010_0000;
       ring_size[c] = ring_held[c] ? 32'd96 : 32'h0010_0020;
+      if (ring_exact[c]) begin
+        ring_free[c] = exact_late[c][2];
+        ring_size[c] = 32'h0000_1000;
+      end
     end
   end
+
+  // In an exact ring every packet from the oldest unwritten one up to the
+  // one taken must fit, 64 bytes each.
+  task automatic check_exact_room(input int c, input int seg, input string what);
+    int ahead;
+    ahead = seg - exact_written[c] + 1;
+    if (ring_exact[c] && 64 * ahead > exact_free[c])
+      fail($sformatf("context %0d: %s of segment %0d with %0d free bytes for %0d packets",
+                     c, what, seg, exact_free[c], ahead));
+  endtask
 
   ith_sched #(
       .NumCtx(NumCtx)
@@ -693,6 +721,7 @@ module tb_sched;
         end
         if (pick >= 0) begin
           seg_flushed_t r;
+          check_exact_room(int'(rda_jobs[pick].ctx), int'(rda_jobs[pick].seg_num), "allocation");
           foreach (pack_held[h]) if (pack_held[h].ctx == rda_jobs[pick].ctx) overlapped++;
           r.ctx = rda_jobs[pick].ctx;
           r.slot = rda_jobs[pick].slot;
@@ -711,6 +740,7 @@ module tb_sched;
       end
       if (pack_job_valid && pack_job_ready) begin
         if (ring_held[pack_job.ctx]) unread[pack_job.ctx]++;
+        check_exact_room(int'(pack_job.ctx), int'(pack_job.seg_num), "pack job");
         if (pack_job.seg_num != SegNumW'(next_pack_seg[pack_job.ctx]))
           fail($sformatf(
                "context %0d packed segment %0d, expected %0d",
@@ -762,10 +792,14 @@ module tb_sched;
         pack_held.push_back(pack_job);
         pack_due.push_back(cycle + $urandom_range(30, 1500));
       end
-      if (pack_held.size() > 0 && pack_due[0] <= cycle) begin
+      if (pack_held.size() > 0 && pack_due[0] <= cycle && !report_hold[pack_held[0].ctx]) begin
         pack_job_t p;
         p = pack_held.pop_front();
         void'(pack_due.pop_front());
+        if (ring_exact[p.ctx]) begin
+          exact_free[p.ctx] -= 64;
+          exact_written[p.ctx]++;
+        end
         pack_done_valid <= 1'b1;
         pack_done.ctx   <= p.ctx;
         pack_done.slot  <= p.slot;
@@ -816,7 +850,8 @@ module tb_sched;
              dut.u_room.order_head.ctx
              ));
       for (int c = 0; c < NumCtx; c++) begin
-        if (ring_wait[c] && !ring_held[c]) fail($sformatf("STATUS[3] of context %0d with room", c));
+        if (ring_wait[c] && !ring_held[c] && !ring_exact[c])
+          fail($sformatf("STATUS[3] of context %0d with room", c));
         if (ring_wait[c] && ctx_draining[c])
           fail($sformatf("STATUS[3] of context %0d while it drains", c));
       end
@@ -1435,6 +1470,70 @@ module tb_sched;
                cycle - reset_at, next_pack_seg[1] - packed_before);
       ring_held[1] = 1'b0;
       unread[1] = 0;
+      stop_ingest[1] = 1'b0;
+    end
+
+    // Room boundary on context 1. Its ring holds one packet of 64 bytes and
+    // 32 to spare. The report of the first packet is held until the second
+    // segment waits for room, so that the second meets the late free bytes as
+    // soon as the first leaves the sums. A read then leaves exactly 64 bytes,
+    // which is room for the second.
+    begin
+      int first_seg, opened_before;
+      longint read_at, room_at;
+      stop_ingest[1] = 1'b1;
+      for (int t = 0; t < 1000000 && dut.ctx_empty[1] !== 1'b1; t++) @(posedge clk);
+      if (dut.ctx_empty[1] !== 1'b1) fail("context 1 did not run out of work");
+      first_seg = next_pack_seg[1];
+      exact_written[1] = first_seg;
+      exact_free[1] = 96;
+      ring_exact[1] = 1'b1;
+      report_hold[1] = 1'b1;
+      repeat (5) @(posedge clk);
+      opened_before = opened[1];
+      lines_plan[1] = '{64, 64};
+      stop_ingest[1] = 1'b0;
+      for (int t = 0; t < 1000000 && opened[1] < opened_before + 2; t++) @(posedge clk);
+      stop_ingest[1] = 1'b1;
+
+      // the second segment is coded and waits behind the unreported first
+      begin
+        bit waiting;
+        waiting = 1'b0;
+        for (int t = 0; t < 2000000 && !waiting; t++) begin
+          @(posedge clk);
+          for (int r = 0; r < 4; r++) begin
+            if (dut.rec[1][r].stage == ith_sched_pkg::SEG_ALLOC && !dut.rec[1][r].allocated &&
+                dut.rec[1][r].seg_num == SegNumW'(first_seg + 1))
+              waiting = 1'b1;
+          end
+        end
+        if (!waiting) fail("second segment of context 1 did not wait for room");
+      end
+      if (next_pack_seg[1] != first_seg + 1) fail("first packet of context 1 not with pack");
+      repeat (200) @(posedge clk);
+      report_hold[1] = 1'b0;
+      for (int t = 0; t < 100000 && exact_written[1] == first_seg; t++) @(posedge clk);
+      if (exact_written[1] == first_seg) fail("first packet of context 1 not reported");
+      repeat (3000) @(posedge clk);
+      if (next_pack_seg[1] != first_seg + 1) fail("context 1 packed with 32 free bytes");
+      if (!ring_wait[1]) fail("STATUS[3] of context 1 low while its allocation waits");
+
+      // exactly the room of the second packet
+      read_at = cycle;
+      exact_free[1] = 64;
+      room_at = -1;
+      for (int t = 0; t < 1000 && room_at < 0; t++) begin
+        @(posedge clk);
+        if (pack_room[1]) room_at = cycle;
+      end
+      if (room_at < 0) fail("64 free bytes were not room for a packet of 64 bytes");
+      for (int t = 0; t < 100000 && exact_written[1] < first_seg + 2; t++) @(posedge clk);
+      if (exact_written[1] != first_seg + 2) fail("second packet of context 1 not written");
+      $display("room boundary: context 1 held its second packet with 32 free bytes, and 64 were room %0d clocks after the read",
+               room_at - read_at);
+      repeat (10) @(posedge clk);
+      ring_exact[1] = 1'b0;
       stop_ingest[1] = 1'b0;
     end
 
