@@ -276,9 +276,10 @@ synthesis it means little.
 
 ### ith_archive_top
 
-`SYNTH_HIERARCHICAL=1 scripts/synth.sh ith_archive_top` fails setup. Yosys
-and sizing together took 1 h 58 min with a peak of 12.0 GB, with no other
-synthesis or layout on the machine.
+The last run of `SYNTH_HIERARCHICAL=1 scripts/synth.sh ith_archive_top` was
+made before ith_sched registered the free bytes of the rings, and it failed
+setup. Yosys and sizing together took 1 h 58 min with a peak of 12.0 GB, with
+no other synthesis or layout on the machine.
 
 | figure | value |
 | --- | --- |
@@ -287,14 +288,30 @@ synthesis or layout on the machine.
 | failing setup endpoints | 2,549 |
 | after sizing (`sized.tcl`) | -689.7 ps, `u_ring_room` `ring_free_o[96]` -> ith_sched `u_room/alloc_room_q[5]`, 29 failing endpoints |
 
-After sizing, 16 of the 29 failing endpoints are the room registers of
-ith_sched (`room_q`, `alloc_room_q`), which take the free space of all eight
-contexts' job buffers (`ring_free_o`) in one clock. The payload top has four
-contexts and meets this path. The others are ith_sched's share adjust (-26.2
-ps), the slot counters of ith_vdwt (-19.9 ps to -11.0 ps) and ith_rda's
-segment table from ith_sched's pack pointer (-8.1 ps). The fix is a register
-stage between `ring_free_o` and the room compare. It is not built yet, and the
-run has not been repeated.
+After sizing, 16 of the 29 failing endpoints were the room registers of
+ith_sched (`room_q`, `alloc_room_q`), which took the free space of all eight
+contexts' job buffers (`ring_free_o`) in one clock. In the archive core every
+`ring_free_o` bit comes from one merged flop, so that flop drove the compares
+of all eight contexts. The payload top has four contexts and meets this path.
+The others are ith_sched's share adjust (-26.2 ps), the slot counters of
+ith_vdwt (-19.9 ps to -11.0 ps) and ith_rda's segment table from ith_sched's
+pack pointer (-8.1 ps).
+
+ith_sched now registers `ring_free_i` (`u_room/ring_free_q`) before any
+compare, takes the head's need from its registered needs, and drives
+`pack_room_o` from a flop. The whole top has not been synthesized again. The
+change was measured with the unit flow on ith_sched alone at eight contexts and
+on a wrapper that holds ith_sched_ring (`Archive=1`) and ith_sched at eight
+contexts. The wrapper is not kept in the repository.
+
+| run | before the register stage | with it | worst path with it |
+| --- | --- | --- | --- |
+| ith_sched_ring and ith_sched, eight contexts | -645.4 ps after sizing | +17.3 ps | `charge_ctx_o` -> `u_share/adjust_q` |
+| ith_sched alone, eight contexts | +83.4 ps | +39.3 ps | |
+
+The wrapper passes with less than the 174 ps that wires will take in layout,
+and its worst path is now the share adjust, which also failed in the whole
+top.
 
 ## Layout
 
