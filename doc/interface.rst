@@ -659,19 +659,23 @@ payload context keep RING_WRITE, RING_READ and the counters of the context,
 which only rst_ni clears, so the packets of the next enable follow the last ones
 in the ring.
 
-The scheduler sees the room of each ring four clocks late, computed from
-RING_WRITE and RING_READ registered in the core, and the empty-ring and archive
-rules above are applied to those registered pointers. A late RING_READ only
-understates the room. A late RING_WRITE would overstate it, so for five clocks
-after pack reports a packet the scheduler keeps the packet's whole budget in its
-sums and issues no pack job of that context. The allocation room reaches the
-allocation unit one clock after the scheduler decides it. RING_WRITE moves a clock before the
-report, so by then the room already excludes the packet, and no allocation
-counts on room that the current pointers do not have. A draining context does
-not use these sums, because pack checks each of its packets against its own
-RING_WRITE and a RING_READ a few clocks old. The five clocks after each report
-still apply to it, and its sums are next needed only for a segment opened after
-the drain, when the context holds no other segment.
+The scheduler compares the room of each ring with its budget sums four clocks
+after RING_WRITE and RING_READ move. The core registers both pointers and takes
+two more clocks to form the free bytes, and the scheduler registers them again
+before its compares. The empty-ring and archive rules above are applied to the
+registered pointers. A late RING_READ only understates the room. A late
+RING_WRITE would overstate it, so for five clocks after pack reports a packet
+the scheduler keeps the packet's whole budget in its sums and issues no pack job
+of that context. RING_WRITE moves a clock before the report, so by then the room
+already excludes the packet, and no allocation counts on room that the current
+pointers do not have. The allocation room leaves the scheduler from a flop, so
+rda sees it a clock after it is decided. After each allocation rda waits four
+clocks before it takes another segment, by which time that flop shows the room
+of the next segment. A draining context does not use these sums, because pack
+checks each of its packets against its own RING_WRITE and a RING_READ a few
+clocks old. The wait after each report still applies to it, and its sums are
+next needed only for a segment opened after the drain, when the context holds no
+other segment.
 
 Errors and drains
 -----------------

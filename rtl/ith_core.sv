@@ -938,10 +938,10 @@ module ith_core
   // Cross-unit checks
   // ---------------------------------------------------------------------------
 
-  // Ring room. sched drops a packet's budget from its sums four clocks after
-  // the report and sees RING_WRITE three clocks late, so pack must move
-  // RING_WRITE once per packet, a clock or more before the report, and by no
-  // more than the room sched counted for the packet.
+  // Ring room. sched keeps a packet's budget in its sums for five clocks
+  // after the report and compares RING_WRITE four clocks late, so pack must
+  // move RING_WRITE once per packet, a clock or more before the report, and
+  // by no more than the room sched counted for the packet.
   logic [NumCtx-1:0][31:0] ring_write_prev_q;
   logic [NumCtx-1:0][31:0] packet_budget_q;
   logic [NumCtx-1:0] ring_moved_q;
