@@ -663,6 +663,8 @@ module ith_bpc_lane
   `ITH_ASSERT(ops_only_coding, mq_op_valid_o |-> state_q inside {L_START, L_RUN, L_CUT, L_FLUSH})
   // a capped group ends on the cut of the chunk before the one it stopped in
   `ITH_ASSERT(no_cut_after_cap, cap_hit |-> !cut_fire)
+  // the rate flags follow a new cap one clock late
+  `ITH_ASSERT(cap_fixed_while_coding, state_q inside {L_START, L_RUN} |-> $stable(job_q.bin_cap))
   `ITH_ASSERT(rate_stop_lossy_only, rate_reached |-> !job_q.lossless)
   `ITH_COVER(group_ends_on_rate_cap, cut_fire && (state_q == L_RUN) && rate_reached && !e_last)
   `ITH_COVER(cut_waits_for_coded_bits,

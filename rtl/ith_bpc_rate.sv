@@ -58,27 +58,54 @@ module ith_bpc_rate
 
   // Coded bits of the group. The count saturates, which only a lossless group
   // can reach, and the start of the next group clears it.
-  logic [BitsW-1:0] bits_q, limit;
-  logic far, settled;
+  logic [BitsW-1:0] bits_q, bits_sum, limit;
+  logic clear, count, far_now, over_now, far_q, over_q, settled;
 
   assign limit = BitsW'(cap_i);
-  assign far = (bits_q + BitsW'(Margin)) < limit;
+  assign clear = item_valid && (item.kind == KIND_START);
+  assign count = code_valid && (code.kind == KIND_BIN) && (bits_q != '1);
+  assign bits_sum = (bits_q > ~BitsW'(code.shift)) ? '1 : bits_q + BitsW'(code.shift);
   assign settled = !busy;
 
+  function automatic logic far_of(input logic [BitsW-1:0] bits, input logic [BitsW-1:0] cap);
+    return (bits + BitsW'(Margin)) < cap;
+  endfunction
+
+  function automatic logic over_of(input logic [BitsW-1:0] bits, input logic [BitsW-1:0] cap);
+    return bits >= cap;
+  endfunction
+
+  assign far_now  = far_of(bits_q, limit);
+  assign over_now = over_of(bits_q, limit);
+
+  // The compares with the cap are registered beside the count, because the
+  // cut they open reaches the mqc's interval stage in the same clock. Every
+  // clock recomputes them, so they follow a new cap one clock late, which is
+  // long before the group's first cut.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bits_q <= '0;
-    end else if (item_valid && (item.kind == KIND_START)) begin
+      far_q  <= 1'b0;
+      over_q <= 1'b1;
+    end else if (clear) begin
       bits_q <= '0;
-    end else if (code_valid && (code.kind == KIND_BIN) && (bits_q != '1)) begin
-      bits_q <= (bits_q > ~BitsW'(code.shift)) ? '1 : bits_q + BitsW'(code.shift);
+      far_q  <= far_of('0, limit);
+      over_q <= over_of('0, limit);
+    end else if (count) begin
+      bits_q <= bits_sum;
+      far_q  <= far_of(bits_sum, limit);
+      over_q <= over_of(bits_sum, limit);
+    end else begin
+      far_q  <= far_now;
+      over_q <= over_now;
     end
   end
 
-  assign open_o = lossless_i || far || settled;
-  assign reached_o = !lossless_i && settled && (bits_q >= limit);
+  assign open_o = lossless_i || far_q || settled;
+  assign reached_o = !lossless_i && settled && over_q;
 
   `ITH_ASSERT(start_with_copy_empty, item_valid && (item.kind == KIND_START) |-> !busy)
+  `ITH_ASSERT(flags_follow_count, $stable(cap_i) |-> (far_q == far_now) && (over_q == over_now))
   `ITH_ASSERT(shift_of_a_bin_only, code_valid && (code.kind != KIND_BIN) |-> code.shift == '0)
 
 endmodule
