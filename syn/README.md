@@ -233,6 +233,17 @@ where ith_bpc alone met timing with 164,354 cells and +18.3 ps, in a walker's
 load loop, and two ith_mqc behind it met +163.2 ps on the path into the
 coders' interval stage. ith_bpc as it stands has not been synthesized whole.
 
+One lane and its coder were synthesized together, in a wrapper of the two run
+with `SYNTH_HIERARCHICAL=1` as they sit in the whole top (ith_bpc_lane
+driving the op port of ith_mqc, the byte and length ports back). The pair has
+141,988 cells and 84 RAM macros and meets setup with +11.6 ps, also after
+sizing, which leaves less than the 10 % of the period that wires will take.
+That path stays in the lane, from the area check (`u_lane.careful_cw_q[1]`)
+to the store's beat FIFO (`u_lane.u_close.u_store.u_beat_fifo.mem_q`). The
+worst path through the op port into the coder's interval stage has +267.6 ps.
+It does not start at the rate cap's coded-bit count, because the cap's
+compares with that count (about 480 ps of logic) are registered beside it.
+
 Two units pass with less than the 10 % of the period (174 ps) that wires
 will take in layout before sizing: ith_ingest (+66.1 ps, the BIL staging read
 address from `arrived_q`, +440.9 ps after sizing) and ith_rda (+64.5 ps, in
