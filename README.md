@@ -218,7 +218,7 @@ feature not built, or a weakness found by reading or by a probe.
 | `vdwt 1 +test=jobs_back_to_back` | V1 at 1.998, 1.994 and 1.983 at Lxy 1, 2 and 3 (119, 377 and 1,095 idle clocks), while four contexts keep 2.000 | a context holds one job and gets the next only after the B response of the last burst, and the strip engine of ith_hdwt keeps one job's lifting state per context | `make test` |
 | a lane's next group waits for the previous one | not measured on its own | the mqc takes the next start only once the flush is resolved, and the next group's first cutoff waits for the close stage. Detail chunks at Ls 1 and 2 and LL chunks past band 0 wait for the chunk before them to leave the walker's read stage | read from the RTL |
 | on-chip RAM above the planned sizes | 1.23 Mbit in ith_hdwt, 2.65 Mbit in ith_vdwt, 1.52 Mbit per lane in ith_bpc, 0.44 Mbit in ith_rda, about 0.28 Mbit of BIL staging in ith_ingest | the arrays are sized for the largest geometry at four contexts and eight lanes, each with its reason in `syn/README.md` (RAM inventory) | local Yosys elaboration (`syn/README.md`, RAM inventory) |
-| the whole payload top fails setup | -168.1 ps after sizing with 708 failing endpoints on the RTL of db9649c: 680 in ith_mem (a context's staging count through the quota compares, the arbiter and the grant back into the counts) and 28 from each lane's rate cap compare into the first stage of its arithmetic coder | each path is in one unit or crosses a boundary without a register, and the unit runs did not show it | `make synth-top` |
+| the whole payload top fails setup | -168.1 ps after sizing with 708 failing endpoints on the RTL of db9649c: 680 in ith_mem (a context's staging count through the quota compares, the arbiter and the grant back into the counts) and 28 from each lane's rate cap compare into the first stage of its arithmetic coder | each path is in one unit or crosses a boundary without a register, and the unit runs did not show it. The rate cap now registers its compares, and one lane joined to its coder meets setup with +11.6 ps, +267.6 ps through the op port (`syn/README.md`, Unit synthesis). The ith_mem paths are not mended, and the whole top has not been synthesized again | `make synth-top` |
 | `ith_archive_top` fails setup | -689.7 ps after sizing with 29 failing endpoints (-4,619.8 ps and 2,549 before), 2,844,151 cells | the room compare of ith_sched takes the free space of all eight contexts' job buffers in one clock and needs a register stage (`syn/README.md`) | `make synth-top` |
 | `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segment 4 of five whole for want of a segment slot | vdwt takes 1,550 to 1,568 cycles a segment and pack 1,207 to 1,314 a packet, with the context's units sharing its 24 read bursts in flight. The lanes take 2,225 to 3,749 cycles from a segment's first group to its last coded group, so a segment holds its coding slot from its transform to its packet for 5,381 to 6,860 cycles against the 4,096 that two slots allow | `make test`, and the milestones of the run |
 | `top 1 +test=streams_sustained_lossless` (target 1) | port 2 (W 8, NB 16) takes 1.084 of its segments 3 to 6 latency over its last four segments, against the 5% that the run allows; the other ports 1.029, 1.003 and 1.000 | segments 8 and 9 of port 2 each wait about 10,000 cycles for a lane. The dispatcher takes a lane whose work is at most the least work plus the group's own estimate, and after a wait of that estimate the best open lane whatever its work, so a long group can queue behind another context's long group while a lane falls idle. Sending a group only to a lane that fits, and a tighter fit for a segment's last group, are the proposed mends, which change the lane-choice rule of the specification | `make test`, and the group trace of the run |
@@ -228,10 +228,10 @@ feature not built, or a weakness found by reading or by a probe.
 | the mem_window proof leaves out a layout change with bursts in flight | the proof holds the configuration constant and lets the hold window run free | a burst of the old layout still in flight when a job start changes the layout is kept out by the job sequencing, which no proof covers | `make formal`, and a reading of the harness |
 | target 3 at width 8 in the model | 7 of 224 segments of width 8 fill less than 97% at the table's caps, the worst the sine mixture of seed 3 at W 8, NB 16 and 0.5 bpppb with 472 of 512 bytes (92.2%) | a segment of width 8 has eight groups, and the fill takes whole hull steps, none of which is small enough. A fill that may stop at any chunk end after a group's cut reaches 99.6% on every case tried, but needs the RD table to hold the cutoffs between hull points | `make test-model` (`test_fill_of_sine_mixture[8-16-0.5]`, an expected failure) |
 | `pack 1 +test=throughput`, `pack 2 +test=throughput` | 631, 666 and 1,461 cycles for packets whose write beats and four round trips take 536, 481 and 714 (seed 1) | the walker and the planner take a portion a cycle and the table beats are kept from the sizing pass, but the sizing pass takes its length words one a cycle and the portion reads wait for the ring decision. Job 1 reads 110 beats for 21 written, and job 2 reads 524 beats (256 of lengths), more than its bound less two round trips at one beat a cycle. In the top the reads also share the context's bursts in flight with its other units | `make test` |
-| layout of changed units | ith_rda_fin, ith_rda_hist, ith_rda_write, ith_rda_walk, ith_rda_fetch and ith_bpc_rate pass on this RTL (ith_rda_fin with +0.4 ps of WC setup, ith_rda_fetch +7.4 ps of BC hold). ith_mem_rd, ith_mem_wr, ith_sched, ith_pack and ith_vdwt changed after their last runs, ith_specdwt_store_d128, ith_hdwt_lift_d512, ith_hdwt_drain and ith_bpc_walk have no finished run, and ith_ingest_ctx1 has no result, because its detailed router needs about 21 GB and was killed on the shared machine | the layouts ran one at a time beside the simulations and synthesis of the same changes, on two threads (`syn/README.md`, Results), and the whole top has not been synthesized on this RTL | `make pnr` |
+| layout of changed units | ith_rda_fin, ith_rda_hist, ith_rda_write, ith_rda_walk and ith_rda_fetch pass on this RTL (ith_rda_fin with +0.4 ps of WC setup, ith_rda_fetch +7.4 ps of BC hold). ith_mem_rd, ith_mem_wr, ith_sched, ith_pack, ith_vdwt and ith_bpc_rate changed after their last runs, ith_specdwt_store_d128, ith_hdwt_lift_d512, ith_hdwt_drain and ith_bpc_walk have no finished run, and ith_ingest_ctx1 has no result, because its detailed router needs about 21 GB and was killed on the shared machine | the layouts ran one at a time beside the simulations and synthesis of the same changes, on two threads (`syn/README.md`, Results), and the whole top has not been synthesized on this RTL | `make pnr` |
 | units that pass alone inside the wire margin | ith_ingest +44.0 ps (+254.8 ps after sizing) with its staging ring, ith_rda +1.1 ps before its fetch and walk stages (ith_rda_walk +720.5 ps and ith_rda_fetch +222.6 ps alone) | each margin is less than the 10% of the period (174 ps) that wires will take. ith_rda has not been synthesized whole since its read paths changed | `make synth-ith_UNIT` |
 | ith_rda flat synthesis on this version | -22.9 ps at 18 endpoints in its hull | abc results swing by about 40 ps from run to run, more than the +71.1 ps of the unit's own run | `make synth-ith_rda` |
-| ith_bpc alone not synthesized after its close stage | last figure +194 ps, from before the close stage | the unit run was not repeated after that change. In the whole top on db9649c no failing endpoint lies inside ith_bpc, and its rate cap fails only joined with ith_mqc (row above) | `make synth-ith_bpc`, not run; `make synth-top` |
+| ith_bpc alone not synthesized after its close stage | last figure +194 ps, from before the close stage | the unit run was not repeated after that change. In the whole top on db9649c no failing endpoint lies inside ith_bpc, and its rate cap failed only joined with ith_mqc (row above) | `make synth-ith_bpc`, not run; `make synth-top` |
 | layout covers ith_csr and ith_mqc whole | sub-unit runs pass to the end (ith_mem's firewall limits, four stages of ith_pack, five of ith_rda, one of ith_treeprep, one level of ith_specdwt) | larger blocks are laid out by sub-unit, so no block past ith_csr and ith_mqc is covered whole and the logic each block keeps in its own module is in no run | local runs of `scripts/pnr.sh` with the settings of `make pnr` |
 | `ith_pack_read` fails hold | -6.1 ps at BC on the earlier port budgets | the extracted wires of the final report are slower than the estimates the hold repair saw. The repairs now aim 40 ps above zero (`HOLD_SLACK_MARGIN`), and the unit has not been laid out again | as above |
 | `ith_pack_walk` fails in clock tree synthesis | 248 cells not placed after 3,705 hold buffers | laid out with the old 2 um macro halo, and detailed placement could not legalize the hold buffers among its 48 macros | as above |

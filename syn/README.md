@@ -277,7 +277,9 @@ and the grant back into the counts and the fronts' next checks. The other
 28 cross from each lane's rate cap (`u_rate/bits_q`, compared with the
 limit) into the first stage of its arithmetic coder (`u_interval`, -125.5
 ps worst). Both paths are inside one unit or cross a boundary without a
-register, and the unit runs above did not show them. Hold is reported
+register, and the unit runs above did not show them. The rate cap now
+registers its compares, and one lane joined to its coder meets setup (Unit
+synthesis above). Hold is reported
 (`hold_paths.rpt`) but not judged, because before clock tree synthesis it
 means little.
 
