@@ -98,7 +98,12 @@ module ith_mem_rd
   // quota and total outstanding
   logic [NumCtx-1:0][CntW-1:0] issued_q;
   logic [NumCtx-1:0][CntW-1:0] stage_q;
+  logic [NumCtx-1:0][CntW-1:0] other_q;
+  logic [NumCtx-1:0] ctx_full_q;
+  logic [NumCtx-1:0] stage_full_q;
+  logic [NumCtx-1:0] other_part_q;
   logic [CntW-1:0] total_q;
+  logic total_full_q;
   logic [MaxCtx-1:0] ctx_full;
   logic [MaxCtx-1:0] stage_full;
   logic [MaxCtx-1:0] other_full;
@@ -106,23 +111,31 @@ module ith_mem_rd
   logic throttle;
   logic credit;
 
+  // Each count moves by at most one per clock in each direction, so we
+  // register its flag from compares of the current count with the limit and
+  // its two neighbours, as on the write side.
+  function automatic logic next_at_or_above(input logic [CntW-1:0] count, input logic up,
+                                            input logic down, input int unsigned limit);
+    if (up && !down) return 32'(count) + 1 >= limit;
+    if (down && !up) return 32'(count) >= limit + 1;
+    return 32'(count) >= limit;
+  endfunction
+
   // The staging reads of a BIL context get a part of the quota of their own,
   // as on the write side, and the other clients of a BIP context share all of
   // it. The check against the whole quota keeps the bound inductive.
   for (genvar c = 0; c < MaxCtx; c++) begin : g_full
     if (c < NumCtx) begin : g_used
-      logic [CntW-1:0] other;
-      assign other = issued_q[c] - stage_q[c];
-      assign ctx_full[c] = (issued_q[c] >= CntW'(QuotaPerCtx));
-      assign stage_full[c] = (stage_q[c] >= CntW'(StageQuota));
-      assign other_full[c] = bil_i[c] && (other >= CntW'(QuotaPerCtx - StageQuota));
+      assign ctx_full[c]   = ctx_full_q[c];
+      assign stage_full[c] = stage_full_q[c];
+      assign other_full[c] = bil_i[c] && other_part_q[c];
     end else begin : g_unused
       assign ctx_full[c]   = 1'b1;
       assign stage_full[c] = 1'b1;
       assign other_full[c] = 1'b1;
     end
   end
-  assign total_full = (total_q >= CntW'(MaxOutstanding));
+  assign total_full = total_full_q;
 
   // arbitration
   logic [NumClients-1:0] eligible;
@@ -538,17 +551,27 @@ module ith_mem_rd
 `endif
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_count
+    logic [NumClients-1:0] head_in_ctx;
     logic issue;
     logic retire;
     logic stage_issue;
     logic stage_retire;
+    logic other_issue;
+    logic other_retire;
     logic [PendW-1:0] accepted;
     logic local_done;
 
-    assign issue = grant_valid && (32'(grant_req.ctx) == c);
+    // context of the one-hot grant
+    for (genvar i = 0; i < NumClients; i++) begin : g_in_ctx
+      assign head_in_ctx[i] = (32'(head[i].ctx) == c);
+    end
+
+    assign issue = ((grant & head_in_ctx) != '0);
     assign retire = r_done && (32'(r_track.ctx) == c);
-    assign stage_issue = issue && (32'(grant_index) == StageClient);
+    assign stage_issue = grant[StageClient] && head_in_ctx[StageClient];
     assign stage_retire = retire && (32'(r_client) == StageClient);
+    assign other_issue = issue && !stage_issue;
+    assign other_retire = retire && !stage_retire;
     assign local_done = local_beat && beat_last && (32'(head[beat_client].ctx) == c);
 
     always_comb begin
@@ -561,13 +584,23 @@ module ith_mem_rd
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        issued_q[c]  <= '0;
-        stage_q[c]   <= '0;
-        pending_q[c] <= '0;
+        issued_q[c]     <= '0;
+        stage_q[c]      <= '0;
+        other_q[c]      <= '0;
+        pending_q[c]    <= '0;
+        ctx_full_q[c]   <= 1'b0;
+        stage_full_q[c] <= 1'b0;
+        other_part_q[c] <= 1'b0;
       end else begin
-        issued_q[c]  <= issued_q[c] + CntW'(issue) - CntW'(retire);
-        stage_q[c]   <= stage_q[c] + CntW'(stage_issue) - CntW'(stage_retire);
+        issued_q[c] <= issued_q[c] + CntW'(issue) - CntW'(retire);
+        stage_q[c] <= stage_q[c] + CntW'(stage_issue) - CntW'(stage_retire);
+        other_q[c] <= other_q[c] + CntW'(other_issue) - CntW'(other_retire);
         pending_q[c] <= pending_q[c] + accepted - PendW'(retire) - PendW'(local_done);
+        ctx_full_q[c] <= next_at_or_above(issued_q[c], issue, retire, QuotaPerCtx);
+        stage_full_q[c] <= next_at_or_above(stage_q[c], stage_issue, stage_retire, StageQuota);
+        other_part_q[c] <= next_at_or_above(
+            other_q[c], other_issue, other_retire, QuotaPerCtx - StageQuota
+        );
       end
     end
 
@@ -597,15 +630,25 @@ module ith_mem_rd
     `ITH_ASSERT(issued_no_underflow, !(retire && !issue && issued_q[c] == '0))
     `ITH_ASSERT(pending_no_underflow, !((retire || local_done) && pending_q[c] == '0))
     `ITH_ASSERT(issued_within_pending, PendW'(issued_q[c]) <= pending_q[c])
+    `ITH_ASSERT(issue_matches_grant, issue == (grant_valid && (32'(grant_req.ctx) == c)))
+    `ITH_ASSERT(other_count, other_q[c] == issued_q[c] - stage_q[c])
+    `ITH_ASSERT(ctx_full_flag, ctx_full_q[c] == (issued_q[c] >= CntW'(QuotaPerCtx)))
+    `ITH_ASSERT(stage_full_flag, stage_full_q[c] == (stage_q[c] >= CntW'(StageQuota)))
+    `ITH_ASSERT(other_part_flag,
+                other_part_q[c] == (issued_q[c] - stage_q[c] >= CntW'(QuotaPerCtx - StageQuota)))
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       total_q <= '0;
+      total_full_q <= 1'b0;
     end else begin
       total_q <= total_q + CntW'(grant_valid) - CntW'(r_done);
+      total_full_q <= next_at_or_above(total_q, grant_valid, r_done, MaxOutstanding);
     end
   end
+
+  `ITH_ASSERT(total_full_flag, total_full_q == (total_q >= CntW'(MaxOutstanding)))
 
 `ifndef SYNTHESIS
   // bursts open at the ports, never more than the unit counts

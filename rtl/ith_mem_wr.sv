@@ -117,12 +117,28 @@ module ith_mem_wr
   // quota and total outstanding
   logic [NumCtx-1:0][CntW-1:0] issued_q;
   logic [NumCtx-1:0][CntW-1:0] stage_q;
+  logic [NumCtx-1:0][CntW-1:0] other_q;
+  logic [NumCtx-1:0] ctx_full_q;
+  logic [NumCtx-1:0] stage_full_q;
+  logic [NumCtx-1:0] other_part_q;
   logic [CntW-1:0] total_q;
+  logic total_full_q;
   logic [MaxCtx-1:0] ctx_full;
   logic [MaxCtx-1:0] stage_full;
   logic [MaxCtx-1:0] other_full;
   logic total_full;
   logic credit;
+
+  // Each count moves by at most one per clock in each direction, so we
+  // register its flag from compares of the current count with the limit and
+  // its two neighbours. The arbiter then sees flops, not subtracts and
+  // compares in front of the grant.
+  function automatic logic next_at_or_above(input logic [CntW-1:0] count, input logic up,
+                                            input logic down, input int unsigned limit);
+    if (up && !down) return 32'(count) + 1 >= limit;
+    if (down && !up) return 32'(count) >= limit + 1;
+    return 32'(count) >= limit;
+  endfunction
 
   // Staging bursts of a BIL line come one every 16 samples, so they get a
   // part of the quota that the other clients cannot take. A BIP context has no
@@ -130,18 +146,16 @@ module ith_mem_wr
   // whole quota stays for every client and keeps the bound inductive.
   for (genvar c = 0; c < MaxCtx; c++) begin : g_full
     if (c < NumCtx) begin : g_used
-      logic [CntW-1:0] other;
-      assign other = issued_q[c] - stage_q[c];
-      assign ctx_full[c] = (issued_q[c] >= CntW'(QuotaPerCtx));
-      assign stage_full[c] = (stage_q[c] >= CntW'(StageQuota));
-      assign other_full[c] = bil_i[c] && (other >= CntW'(QuotaPerCtx - StageQuota));
+      assign ctx_full[c]   = ctx_full_q[c];
+      assign stage_full[c] = stage_full_q[c];
+      assign other_full[c] = bil_i[c] && other_part_q[c];
     end else begin : g_unused
       assign ctx_full[c]   = 1'b1;
       assign stage_full[c] = 1'b1;
       assign other_full[c] = 1'b1;
     end
   end
-  assign total_full = (total_q >= CntW'(MaxOutstanding));
+  assign total_full = total_full_q;
 
   // arbitration
   logic [NumClients-1:0] eligible;
@@ -555,17 +569,28 @@ module ith_mem_wr
 `endif
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_count
+    logic [NumClients-1:0] head_in_ctx;
     logic issue;
     logic retire;
     logic stage_issue;
     logic stage_retire;
+    logic other_issue;
+    logic other_retire;
     logic [PendW-1:0] accepted;
     logic [PendW-1:0] answered;
 
-    assign issue = grant_valid && (32'(grant_req.ctx) == c);
+    // The context of the grant is taken from the one-hot grant, not through
+    // grant_index, to keep the counts one mux level closer to the arbiter.
+    for (genvar i = 0; i < NumClients; i++) begin : g_in_ctx
+      assign head_in_ctx[i] = (32'(head[i].ctx) == c);
+    end
+
+    assign issue = ((grant & head_in_ctx) != '0);
     assign retire = b_go && b_known && (32'(b_ctx) == c);
-    assign stage_issue = issue && (32'(grant_index) == StageClient);
+    assign stage_issue = grant[StageClient] && head_in_ctx[StageClient];
     assign stage_retire = retire && (32'(b_client) == StageClient);
+    assign other_issue = issue && !stage_issue;
+    assign other_retire = retire && !stage_retire;
 
     always_comb begin
       accepted = '0;
@@ -579,13 +604,23 @@ module ith_mem_wr
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        issued_q[c]  <= '0;
-        stage_q[c]   <= '0;
-        pending_q[c] <= '0;
+        issued_q[c]     <= '0;
+        stage_q[c]      <= '0;
+        other_q[c]      <= '0;
+        pending_q[c]    <= '0;
+        ctx_full_q[c]   <= 1'b0;
+        stage_full_q[c] <= 1'b0;
+        other_part_q[c] <= 1'b0;
       end else begin
-        issued_q[c]  <= issued_q[c] + CntW'(issue) - CntW'(retire);
-        stage_q[c]   <= stage_q[c] + CntW'(stage_issue) - CntW'(stage_retire);
+        issued_q[c] <= issued_q[c] + CntW'(issue) - CntW'(retire);
+        stage_q[c] <= stage_q[c] + CntW'(stage_issue) - CntW'(stage_retire);
+        other_q[c] <= other_q[c] + CntW'(other_issue) - CntW'(other_retire);
         pending_q[c] <= pending_q[c] + accepted - PendW'(retire) - answered;
+        ctx_full_q[c] <= next_at_or_above(issued_q[c], issue, retire, QuotaPerCtx);
+        stage_full_q[c] <= next_at_or_above(stage_q[c], stage_issue, stage_retire, StageQuota);
+        other_part_q[c] <= next_at_or_above(
+            other_q[c], other_issue, other_retire, QuotaPerCtx - StageQuota
+        );
       end
     end
 
@@ -615,15 +650,25 @@ module ith_mem_wr
     `ITH_ASSERT(issued_no_underflow, !(retire && !issue && issued_q[c] == '0))
     `ITH_ASSERT(pending_no_underflow, pending_q[c] >= PendW'(retire) + answered)
     `ITH_ASSERT(issued_within_pending, PendW'(issued_q[c]) <= pending_q[c])
+    `ITH_ASSERT(issue_matches_grant, issue == (grant_valid && (32'(grant_req.ctx) == c)))
+    `ITH_ASSERT(other_count, other_q[c] == issued_q[c] - stage_q[c])
+    `ITH_ASSERT(ctx_full_flag, ctx_full_q[c] == (issued_q[c] >= CntW'(QuotaPerCtx)))
+    `ITH_ASSERT(stage_full_flag, stage_full_q[c] == (stage_q[c] >= CntW'(StageQuota)))
+    `ITH_ASSERT(other_part_flag,
+                other_part_q[c] == (issued_q[c] - stage_q[c] >= CntW'(QuotaPerCtx - StageQuota)))
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       total_q <= '0;
+      total_full_q <= 1'b0;
     end else begin
       total_q <= total_q + CntW'(grant_valid) - CntW'(b_go && b_known);
+      total_full_q <= next_at_or_above(total_q, grant_valid, b_go && b_known, MaxOutstanding);
     end
   end
+
+  `ITH_ASSERT(total_full_flag, total_full_q == (total_q >= CntW'(MaxOutstanding)))
 
   // protocol checks
   logic [AxiLenW:0] w_beats_q;
