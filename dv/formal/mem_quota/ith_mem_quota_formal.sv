@@ -517,6 +517,20 @@ module ith_mem_quota_formal
     assert property (@(posedge clk_i) !rst_ni || !CheckWr || !wr_held_q ||
                      wr_other <= CntW'(QuotaPerCtx - StageQuota));
 
+    // registered flags of the arbiter, equal to compares of the counts
+    rd_flags_match :
+    assert property (@(posedge clk_i) !rst_ni || !CheckRd ||
+                     (u_dut.u_rd.other_q[c] == rd_other &&
+                      u_dut.u_rd.ctx_full_q[c] == (u_dut.u_rd.issued_q[c] >= CntW'(QuotaPerCtx)) &&
+                      u_dut.u_rd.stage_full_q[c] == (u_dut.u_rd.stage_q[c] >= CntW'(StageQuota)) &&
+                      u_dut.u_rd.other_part_q[c] == (rd_other >= CntW'(QuotaPerCtx - StageQuota))));
+    wr_flags_match :
+    assert property (@(posedge clk_i) !rst_ni || !CheckWr ||
+                     (u_dut.u_wr.other_q[c] == wr_other &&
+                      u_dut.u_wr.ctx_full_q[c] == (u_dut.u_wr.issued_q[c] >= CntW'(QuotaPerCtx)) &&
+                      u_dut.u_wr.stage_full_q[c] == (u_dut.u_wr.stage_q[c] >= CntW'(StageQuota)) &&
+                      u_dut.u_wr.other_part_q[c] == (wr_other >= CntW'(QuotaPerCtx - StageQuota))));
+
     rd_part_reached :
     cover property (@(posedge clk_i) rst_ni && (BilCtx[c] ? rd_held_q &&
                     rd_other == CntW'(QuotaPerCtx - StageQuota) && u_dut.u_rd.stage_q[c] != '0 :
@@ -531,6 +545,12 @@ module ith_mem_quota_formal
   assert property (@(posedge clk_i) !rst_ni || !CheckRd || SumW'(u_dut.u_rd.total_q) == rd_track_sum[NumRdClients]);
   wr_total_tracked :
   assert property (@(posedge clk_i) !rst_ni || !CheckWr || SumW'(u_dut.u_wr.total_q) == wr_track_sum[NumWrClients]);
+  rd_total_flag :
+  assert property (@(posedge clk_i) !rst_ni || !CheckRd ||
+                   u_dut.u_rd.total_full_q == (u_dut.u_rd.total_q >= CntW'(MaxOutstanding)));
+  wr_total_flag :
+  assert property (@(posedge clk_i) !rst_ni || !CheckWr ||
+                   u_dut.u_wr.total_full_q == (u_dut.u_wr.total_q >= CntW'(MaxOutstanding)));
   rd_track_legal :
   assert property (@(posedge clk_i) !rst_ni || !CheckRd || (&rd_slots_legal && &rd_ptr_match && &rd_flight_match && rd_ids_known));
   wr_track_legal :
