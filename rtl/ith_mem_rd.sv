@@ -57,6 +57,7 @@ module ith_mem_rd
   localparam int unsigned StarveW = 6;
   localparam int unsigned CtxIdxW = $clog2(NumCtx);
   localparam int unsigned StageClient = int'(RC_STAGE);
+  localparam logic [NumClients-1:0] StageMask = NumClients'(1) << StageClient;
 
   typedef struct packed {
     logic [CtxW-1:0]   ctx;
@@ -119,6 +120,14 @@ module ith_mem_rd
     if (up && !down) return 32'(count) + 1 >= limit;
     if (down && !up) return 32'(count) >= limit + 1;
     return 32'(count) >= limit;
+  endfunction
+
+  // The late issue and retire only select between precomputed values.
+  function automatic logic [CntW-1:0] next_count(input logic [CntW-1:0] count, input logic up,
+                                                 input logic down);
+    if (up && !down) return count + 1'b1;
+    if (down && !up) return count - 1'b1;
+    return count;
   endfunction
 
   // The staging reads of a BIL context get a part of the quota of their own,
@@ -570,7 +579,7 @@ module ith_mem_rd
     assign retire = r_done && (32'(r_track.ctx) == c);
     assign stage_issue = grant[StageClient] && head_in_ctx[StageClient];
     assign stage_retire = retire && (32'(r_client) == StageClient);
-    assign other_issue = issue && !stage_issue;
+    assign other_issue = ((grant & head_in_ctx & ~StageMask) != '0);
     assign other_retire = retire && !stage_retire;
     assign local_done = local_beat && beat_last && (32'(head[beat_client].ctx) == c);
 
@@ -592,9 +601,9 @@ module ith_mem_rd
         stage_full_q[c] <= 1'b0;
         other_part_q[c] <= 1'b0;
       end else begin
-        issued_q[c] <= issued_q[c] + CntW'(issue) - CntW'(retire);
-        stage_q[c] <= stage_q[c] + CntW'(stage_issue) - CntW'(stage_retire);
-        other_q[c] <= other_q[c] + CntW'(other_issue) - CntW'(other_retire);
+        issued_q[c] <= next_count(issued_q[c], issue, retire);
+        stage_q[c] <= next_count(stage_q[c], stage_issue, stage_retire);
+        other_q[c] <= next_count(other_q[c], other_issue, other_retire);
         pending_q[c] <= pending_q[c] + accepted - PendW'(retire) - PendW'(local_done);
         ctx_full_q[c] <= next_at_or_above(issued_q[c], issue, retire, QuotaPerCtx);
         stage_full_q[c] <= next_at_or_above(stage_q[c], stage_issue, stage_retire, StageQuota);
@@ -643,7 +652,7 @@ module ith_mem_rd
       total_q <= '0;
       total_full_q <= 1'b0;
     end else begin
-      total_q <= total_q + CntW'(grant_valid) - CntW'(r_done);
+      total_q <= next_count(total_q, grant_valid, r_done);
       total_full_q <= next_at_or_above(total_q, grant_valid, r_done, MaxOutstanding);
     end
   end

@@ -62,6 +62,7 @@ module ith_mem_wr
   localparam int unsigned CntW = $clog2(MaxOutstanding + 1);
   localparam int unsigned PendW = 8;
   localparam int unsigned StageClient = int'(WC_STAGE);
+  localparam logic [NumClients-1:0] StageMask = NumClients'(1) << StageClient;
 
   typedef struct packed {
     logic [ClientW-1:0] client;
@@ -138,6 +139,14 @@ module ith_mem_wr
     if (up && !down) return 32'(count) + 1 >= limit;
     if (down && !up) return 32'(count) >= limit + 1;
     return 32'(count) >= limit;
+  endfunction
+
+  // The late issue and retire only select between precomputed values.
+  function automatic logic [CntW-1:0] next_count(input logic [CntW-1:0] count, input logic up,
+                                                 input logic down);
+    if (up && !down) return count + 1'b1;
+    if (down && !up) return count - 1'b1;
+    return count;
   endfunction
 
   // Staging bursts of a BIL line come one every 16 samples, so they get a
@@ -589,7 +598,7 @@ module ith_mem_wr
     assign retire = b_go && b_known && (32'(b_ctx) == c);
     assign stage_issue = grant[StageClient] && head_in_ctx[StageClient];
     assign stage_retire = retire && (32'(b_client) == StageClient);
-    assign other_issue = issue && !stage_issue;
+    assign other_issue = ((grant & head_in_ctx & ~StageMask) != '0);
     assign other_retire = retire && !stage_retire;
 
     always_comb begin
@@ -612,9 +621,9 @@ module ith_mem_wr
         stage_full_q[c] <= 1'b0;
         other_part_q[c] <= 1'b0;
       end else begin
-        issued_q[c] <= issued_q[c] + CntW'(issue) - CntW'(retire);
-        stage_q[c] <= stage_q[c] + CntW'(stage_issue) - CntW'(stage_retire);
-        other_q[c] <= other_q[c] + CntW'(other_issue) - CntW'(other_retire);
+        issued_q[c] <= next_count(issued_q[c], issue, retire);
+        stage_q[c] <= next_count(stage_q[c], stage_issue, stage_retire);
+        other_q[c] <= next_count(other_q[c], other_issue, other_retire);
         pending_q[c] <= pending_q[c] + accepted - PendW'(retire) - answered;
         ctx_full_q[c] <= next_at_or_above(issued_q[c], issue, retire, QuotaPerCtx);
         stage_full_q[c] <= next_at_or_above(stage_q[c], stage_issue, stage_retire, StageQuota);
@@ -663,7 +672,7 @@ module ith_mem_wr
       total_q <= '0;
       total_full_q <= 1'b0;
     end else begin
-      total_q <= total_q + CntW'(grant_valid) - CntW'(b_go && b_known);
+      total_q <= next_count(total_q, grant_valid, b_go && b_known);
       total_full_q <= next_at_or_above(total_q, grant_valid, b_go && b_known, MaxOutstanding);
     end
   end
