@@ -208,7 +208,7 @@ ith_hdwt and ith_vdwt rows were measured again on this RTL with the current SDC.
 | --- | ---: | ---: | ---: | ---: | --- |
 | ith_csr | 34,564 | 0 | 541.7 | 541.7 | `packet_valid_i` -> `u_stats.packets_q[63]` |
 | ith_ingest | 72,908 | 184 | 66.1 | 440.9 | `u_stage_rd.arrived_q[5]` -> `u_stage_rd.g_bank[1]` macro `raddr_in` |
-| ith_mem | 116,912 | 0 | 200.7 | 200.7 | `queue_cfg_i[0]` -> `g_io[0].room_q[22]` |
+| ith_mem | 117,001 | 0 | 384.4 | 384.4 | `queue_cfg_i[256]` -> `g_io[2].room_q[21]` |
 | ith_mqc | 50,122 | 9 | 453.3 | 453.3 | `op_i[21]` -> `u_interval.fwd_wb_q` |
 | ith_specdwt | 163,595 | 16 | 597.3 | 597.3 | `geom_i[58]` -> `geo_q[240]` |
 | ith_treeprep | 79,828 | 25 | 377.2 | 377.2 | `u_beat_fifo.u_stage.rd_ptr_q` -> `u_map.band_buf_q[1153]` |
@@ -224,6 +224,12 @@ The ith_ingest, ith_mqc and ith_jobq rows were measured with the archive
 variant in the RTL, and the ith_jobq row is the archive variant's job queue
 unit alone at its eight queues. Run with `SYNTH_HIERARCHICAL=1`, as inside the
 whole top, ith_specdwt has 162,251 cells and +680.3 ps.
+
+ith_mem must also be run with `SYNTH_HIERARCHICAL=1`. Flat, abc merges
+ith_mem_arb with the quota flags in front of it and the count updates behind
+it, which hides the grant path that the whole payload top sees. Hierarchical,
+ith_mem has 119,156 cells and meets +176.3 ps before and after sizing, on the
+path from a front's head context through the arbiter into `u_wr.issued_q`.
 
 The ith_bpc row is older than the rest. It predates the close stage that
 frees a lane's bank once the walker is done and the lane's flush reading the
