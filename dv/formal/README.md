@@ -28,8 +28,8 @@ were timed apart from that run, two at a time beside simulations.
 | proof      | unit      | property                                                        | engine       | depth | result | time |
 |------------|-----------|-----------------------------------------------------------------|--------------|-------|--------|------|
 | mem_quota, mem_quota_wr | ith_mem | per context and direction, bursts issued and not retired stay at or below `QuotaPerCtx`, the staging's at or below `StageQuota`, and in a BIL context (context 0) the other clients' at or below `QuotaPerCtx - StageQuota` from the first clock the context is BIL with them within that part; the total stays at or below 32; bursts open at the AXI ports never exceed the unit's total count (mem_quota the read side, mem_quota_wr the write side) | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 359 s, 531 s |
-| mem_window | ith_mem   | every AR and AW burst lies inside the work region or ring of the context it was issued for, has 1 to 8 beats, and stays inside one 4 KiB page | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 237 s |
-| mem_io     | ith_mem   | as mem_window with the job-queue windows open: an input-window burst lies inside the input window of its context, and a descriptor read or record write inside the descriptor ring (`Q_BASE`, `64 Q_ENTRIES` bytes) and inside the input window | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 434 s |
+| mem_window | ith_mem   | every AR and AW burst lies inside the work region or ring of the context it was issued for, has 1 to 8 beats, and stays inside one 4 KiB page | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 148 s |
+| mem_io     | ith_mem   | as mem_window with the job-queue windows open: an input-window burst lies inside the input window of its context, and a descriptor read or record write inside the descriptor ring (`Q_BASE`, `64 Q_ENTRIES` bytes) and inside the input window | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 342 s |
 | sched_once | ith_sched | no group of a context's coding slot is dispatched twice before its packet, group indices stay inside the geometry, and a segment goes to pack only with all of its groups dispatched | smtbmc bitwuzla, k-induction | 1 (unbounded) | pass | 91 s |
 | sched_wait | ith_sched_pick | in strict-share mode a context with a group ready and a non-negative bucket is chosen within the bound of the interface specification, `(S - w + K) D + 8` clocks with `D = max(T, J) + 4`: 29 clocks for the weight-2 context and 36 for the weight-1 context | abc pdr | unbounded | pass | 13 s |
 | ring_forward | ith_pack | per context, RING_WRITE stays 32-byte aligned inside the ring and changes only by the padded packet length (a multiple of 32, at most `RING_SIZE - 32`) modulo `RING_SIZE`, and the bytes in use from RING_READ plus the packet stay at most `RING_SIZE - 32` | smtbmc bitwuzla, k-induction | 3 (unbounded) | pass | 55 s |
