@@ -866,36 +866,36 @@ ordered by work ahead, then by groups given and not reported, then by index,
 from values at most one clock old. The best open lane is the first enabled lane
 in this order that is free.
 
-A group of context ``c`` may wait for a lane that fits it. Let ``A`` be the least
-work ahead of the enabled lanes. A lane fits when it is enabled and its work
-ahead is at most ``A + e_c``. The group at the pointer goes to the best open
-lane as soon as a lane that fits is free. Otherwise it is held in every clock
-in which it could be dispatched but for this rule, and its wait counts those
-clocks. Once the wait reaches
-``e_c`` the group goes to the best open lane, whether that lane fits or not.
-The wait starts at 0 for every group and is cleared when the pointer leaves the
-context. While a group is held the pointer stays on its context, so no other
-context dispatches. For example, take ``e_c = 5,000``, seven lanes without a
-free bank and with 4,600 to 10,100 clocks of work ahead, and an eighth lane
-with a free bank and 17,000 ahead. ``A`` is 4,600 and the limit 9,600, so the
-group waits for a bank of one of the lanes at or below 9,600, for 5,000 clocks
-at most, and does not queue behind the 17,000.
+A group of context ``c`` goes only to a lane that fits it. Let ``A`` be the
+least work ahead of the enabled lanes. A lane fits when it is enabled and its
+work ahead is at most ``A + e_c``, or at most ``A + e_c / 8`` (rounded down)
+for the last group of a segment, because the segment is coded only once that
+group is. The group at the pointer goes to the best open lane as soon as a lane
+that fits is free, and is held until then. While a group is held the pointer
+stays on its context, so no other context dispatches. For example, take
+``e_c = 5,000``, seven lanes without a free bank and with 4,600 to 10,100 clocks
+of work ahead, and an eighth lane with a free bank and 17,000 ahead. ``A`` is
+4,600 and the limit 9,600, so the group waits for a bank of one of the lanes at
+or below 9,600 and does not queue behind the 17,000. Were it the last group of
+its segment, the limit would be 5,225 and only the lane at 4,600 would fit.
 
 The figures are pipelined. ``A`` comes from a tree of registered compares over
 the enabled lanes, so it is three clocks old. The limit ``A + e_c`` is formed in
 the next clock for every context, and each lane's work ahead is compared with
-it in the clock after, so a fit uses ``A`` five clocks old, ``e_c`` two and the
-lane's own work ahead one. The wait is compared with ``e_c`` in the clock it
-counts, and a group held for ``e_c`` clocks goes in the next one. A report
-during the wait can change ``e_c``, and the wait is then compared with the new
-value.
+it in the clock after, so a fit uses ``A`` five clocks old, ``e_c`` and the
+last-group flag two, and the lane's own work ahead one. No lane fits a context
+in the two clocks after its segment starts coding, because the flags of those
+clocks were formed for the previous segment.
 
 The lane choice changes only which lane takes a group, and when. It changes no
-packet, no charge and no share, and the wait bound below holds as stated. The
+packet, no charge and no share, and the wait bound below holds as stated. A
 hold ends at the latest once every enabled lane is free, because the lane with
-the least work ahead then fits. That happens within the ``D`` of the bound after
-the previous dispatch, as it did without the hold, and ``D`` is above the seven
-clocks that the figures need to show the previous dispatch's charge.
+the least work ahead then fits whatever the limit. No charge is added while
+the pointer holds, so the work ahead of every lane only falls, and the
+figures show the fit within eight clocks of the last lanes becoming free. That
+happens within the ``D`` of the bound after the previous dispatch, as it did
+without the hold, and ``D`` is above the seven clocks that the figures need to
+show the previous dispatch's charge.
 
 The terms below are kept per context.
 

@@ -2,9 +2,10 @@
 // through treeprep by deficit-weighted round robin in lane cycles
 // (ith_sched_pick), and in strict-share mode only while the context's token
 // bucket is non-negative (ith_sched_share). Each group goes to the open lane
-// with the least estimated work ahead, but first waits up to its estimate for
-// a lane whose work ahead is within that estimate of the least. The rda job of
-// a coding segment is issued here too, since it needs the segment's group count.
+// with the least estimated work ahead, and only to a lane whose work ahead is
+// within the group's estimate of the least (an eighth of it for a segment's
+// last group). The rda job of a coding segment is issued here too, since it
+// needs the segment's group count.
 
 module ith_sched_dispatch
   import ith_pkg::*;
@@ -162,17 +163,16 @@ module ith_sched_dispatch
   localparam int unsigned TreeLevels = (NumLanes > 1) ? $clog2(NumLanes) : 1;
   localparam int unsigned TreeLeaves = 1 << TreeLevels;
   localparam int unsigned LimitW = LaneWorkW + 1;
+  localparam int unsigned LastFitShift = 3;
   logic [2*TreeLeaves-1:1][LaneWorkW-1:0] least_tree;
   logic [TreeLeaves-1:1][LaneWorkW-1:0] least_node_q;
   logic [NumCtx-1:0][LimitW-1:0] fit_limit_q;
   logic [NumCtx-1:0][NumLanes-1:0] lane_fit_q;
+  logic [NumCtx-1:0] code_start_q;
   logic lane_fit;
-  // wait of the group at the pointer for a fitting lane
   logic pick_eligible;
   logic prep_idle;
   logic lane_hold;
-  logic [EstimateW-1:0] lane_wait_q;
-  logic lane_wait_over_q;
   logic prep_fire;
   lane_job_t prep_job_q;
   logic prep_job_valid_q;
@@ -229,7 +229,7 @@ module ith_sched_dispatch
       .want_i(group_want),
       .ok_i(bucket_ok),
       .estimate_i(estimate_i),
-      .ready_i(prep_idle && lane_free_valid && (lane_fit || lane_wait_over_q)),
+      .ready_i(prep_idle && lane_free_valid && lane_fit),
       .error_valid_i(error_valid_i),
       .error_ctx_i(error_ctx_i),
       .error_i(error_i),
@@ -318,10 +318,12 @@ module ith_sched_dispatch
   end
 
   // Lane fit. A lane fits a group of context c when its work ahead is within
-  // e_c of the least work ahead of the enabled lanes. The least takes one
-  // clock a tree level, and the limit and the compares one each, so the flags
-  // are a few clocks old. They are kept for every context, so that a context
-  // finds its flags ready when the pointer reaches it.
+  // e_c of the least work ahead of the enabled lanes, or within e_c / 8 for
+  // the last group of a segment, since the segment is done only when that
+  // group is. The least takes one clock a tree level, and the limit and the
+  // compares one each, so the flags are a few clocks old. They are kept for
+  // every context, so that a context finds its flags ready when the pointer
+  // reaches it.
   always_comb begin
     least_tree[TreeLeaves-1:1] = least_node_q;
     for (int l = 0; l < TreeLeaves; l++) begin
@@ -337,46 +339,34 @@ module ith_sched_dispatch
       least_node_q <= '0;
       fit_limit_q  <= '0;
       lane_fit_q   <= '0;
+      code_start_q <= '0;
     end else begin
+      code_start_q <= code_start_i;
       for (int n = 1; n < TreeLeaves; n++) begin
         if (least_tree[2*n+1] < least_tree[2*n]) least_node_q[n] <= least_tree[2*n+1];
         else least_node_q[n] <= least_tree[2*n];
       end
       for (int c = 0; c < NumCtx; c++) begin
-        fit_limit_q[c] <= LimitW'(least_node_q[1]) + LimitW'(estimate_i[c]);
+        logic [EstimateW-1:0] margin;
+        margin = last_group[c] ? (estimate_i[c] >> LastFitShift) : estimate_i[c];
+        fit_limit_q[c] <= LimitW'(least_node_q[1]) + LimitW'(margin);
+        // The flags of the two clocks after a segment starts coding were
+        // formed with the previous segment's last-group flag, so none is set.
         for (int l = 0; l < NumLanes; l++) begin
-          lane_fit_q[c][l] <= (LimitW'(lane_work_q[l]) <= fit_limit_q[c]);
+          lane_fit_q[c][l] <= (LimitW'(lane_work_q[l]) <= fit_limit_q[c]) &&
+              !code_start_i[c] && !code_start_q[c];
         end
       end
     end
   end
 
-  assign lane_fit = |(lane_open & lane_fit_q[lane_rr_q]);
+  assign lane_fit  = |(lane_open & lane_fit_q[lane_rr_q]);
 
-  // Lane wait. The group at the pointer is held while treeprep is idle and a
-  // lane is open but none fits. Its held clocks are counted, and once they
-  // reach its estimate it goes to the best open lane. The incremented count is
-  // compared with the estimate and the result registered, so that the late
-  // lane flags only enable the update.
-  assign lane_hold = pick_eligible && prep_idle && lane_free_valid && !lane_fit && !lane_wait_over_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lane_wait_q <= '0;
-      lane_wait_over_q <= 1'b0;
-    end else begin
-      logic [EstimateW:0] held, limit;
-      held  = (EstimateW + 1)'(lane_wait_q) + 1'b1;
-      limit = (EstimateW + 1)'(estimate_i[lane_rr_q]);
-      if (!pick_eligible || can_dispatch) begin
-        lane_wait_q <= '0;
-        lane_wait_over_q <= 1'b0;
-      end else if (lane_hold) begin
-        lane_wait_q <= held[EstimateW-1:0];
-        lane_wait_over_q <= (held >= limit);
-      end
-    end
-  end
+  // Lane hold. The group at the pointer waits while treeprep is idle and a
+  // lane is open but none fits. The pointer stays on its context meanwhile, and
+  // the hold ends at the latest once every enabled lane is free, because the
+  // least loaded lane then fits.
+  assign lane_hold = pick_eligible && prep_idle && lane_free_valid && !lane_fit;
 
   // rows of a group row and the bin cap it gets
   logic [NumCtx-1:0][3:0] rows_now;
@@ -543,9 +533,8 @@ module ith_sched_dispatch
 
   // lane choice
   `ITH_ASSERT(dispatch_to_best_lane, can_dispatch |-> &(lane_before_q[lane_free] | ~lane_open))
-  `ITH_ASSERT(dispatch_to_fitting_lane, can_dispatch |-> lane_fit || lane_wait_over_q)
+  `ITH_ASSERT(dispatch_to_fitting_lane, can_dispatch |-> lane_fit)
   `ITH_ASSERT(fitting_lane_open, lane_fit |-> lane_free_valid)
-  `ITH_ASSERT(wait_cleared_on_move, !pick_eligible |=> lane_wait_q == '0 && !lane_wait_over_q)
 `ifndef SYNTHESIS
   for (genvar l = 0; l < NumLanes; l++) begin : g_least_check
     logic [LaneWorkW-1:0] work;
@@ -553,24 +542,37 @@ module ith_sched_dispatch
     `ITH_ASSERT(least_below_lane, least_node_q[1] <= $past(work, TreeLevels))
   end
 
-  // The held clocks of a group stay within the largest estimate its context
-  // had during the wait; a report can lower the estimate in mid-wait.
-  logic [EstimateW-1:0] wait_allowed_q;
+  // A hold ends once every enabled lane has been free for as long as the fit
+  // flags take to settle. A change of the lane mask starts the count again,
+  // because the least work ahead then jumps, and so does a segment start,
+  // which clears the flags of its context for two clocks.
+  localparam int unsigned SettleClocks = 8;
+  logic [NumLanes-1:0] enable_seen_q;
+  logic [3:0] all_free_clocks_q;
+  logic held_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_allowed_q <= '0;
-    end else if (!pick_eligible || can_dispatch) begin
-      wait_allowed_q <= '0;
-    end else if (lane_hold && estimate_i[lane_rr_q] > wait_allowed_q) begin
-      wait_allowed_q <= estimate_i[lane_rr_q];
+      enable_seen_q <= '0;
+      all_free_clocks_q <= '0;
+      held_q <= 1'b0;
+    end else begin
+      enable_seen_q <= lane_enable_i;
+      if (lane_enable_i == '0 || lane_enable_i != enable_seen_q || |code_start_i ||
+          !(&(bank_free_i | ~lane_enable_i))) begin
+        all_free_clocks_q <= '0;
+      end else if (all_free_clocks_q != '1) begin
+        all_free_clocks_q <= all_free_clocks_q + 1'b1;
+      end
+      if (!pick_eligible || can_dispatch) held_q <= 1'b0;
+      else if (lane_hold) held_q <= 1'b1;
     end
   end
 
-  `ITH_ASSERT(wait_within_estimate, lane_wait_q <= wait_allowed_q)
+  `ITH_ASSERT(hold_ends_when_all_free, lane_hold |-> all_free_clocks_q < 4'(SettleClocks))
+  `ITH_COVER(hold_ends_on_fit, can_dispatch && held_q)
 `endif
   `ITH_COVER(group_held, lane_hold)
-  `ITH_COVER(hold_ends_on_fit, can_dispatch && lane_wait_q != '0 && !lane_wait_over_q)
-  `ITH_COVER(hold_ends_on_wait, can_dispatch && lane_wait_over_q && !lane_fit)
+  `ITH_COVER(last_group_held, lane_hold && last_group[lane_rr_q])
 
 endmodule

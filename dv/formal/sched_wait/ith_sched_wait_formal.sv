@@ -1,5 +1,6 @@
 // A context with a group ready and a non-negative bucket is chosen within the
-// wait bound of the interface specification, in strict-share mode
+// wait bound of the interface specification, in strict-share mode, also when the
+// lane fit holds the group at the pointer
 
 module ith_sched_wait_formal #(
     parameter int unsigned NumCtx  = 2,
@@ -13,7 +14,8 @@ module ith_sched_wait_formal #(
     input logic [NumCtx-1:0]      ok_i,
     input logic [NumCtx-1:0][3:0] estimate_i,
     input logic                   load_done_i,
-    input logic [ Lanes-1:0]      job_done_i
+    input logic [ Lanes-1:0]      job_done_i,
+    input logic                   hold_i
 );
 
   localparam int unsigned QuantumShift = 2;
@@ -38,6 +40,9 @@ module ith_sched_wait_formal #(
   logic prep_fire;
   logic lane_free_valid;
   logic lane_free;
+  logic all_free;
+  logic lane_hold;
+  logic pick_ready;
   logic job_lane_q;
   logic load_lane_q;
   logic [Lanes-1:0][1:0] held_q;
@@ -48,13 +53,30 @@ module ith_sched_wait_formal #(
   always_comb begin
     lane_free_valid = 1'b0;
     lane_free = '0;
+    all_free = 1'b1;
     for (int l = Lanes - 1; l >= 0; l--) begin
       if (held_q[l] < 2'd2) begin
         lane_free_valid = 1'b1;
         lane_free = 1'(l);
+      end else begin
+        all_free = 1'b0;
       end
     end
   end
+
+  // The fit rule may hold the group at the pointer while some lane is busy.
+  // Once every lane has had a free bank for SettleClocks the least loaded lane
+  // fits, as the dispatcher asserts, so the hold is forced off.
+  localparam int unsigned SettleClocks = 8;
+  logic [3:0] all_free_clocks_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !all_free) all_free_clocks_q <= '0;
+    else if (all_free_clocks_q != 4'(SettleClocks)) all_free_clocks_q <= all_free_clocks_q + 1'b1;
+  end
+
+  assign lane_hold = hold_i && (all_free_clocks_q < 4'(SettleClocks));
+  assign pick_ready = !prep_valid_q && prep_ready_q && !prep_busy_q && lane_free_valid && !lane_hold;
 
   ith_sched_pick #(
       .NumCtx      (NumCtx),
@@ -69,7 +91,7 @@ module ith_sched_wait_formal #(
       .want_i        (want_i),
       .ok_i          (ok_i),
       .estimate_i    (estimate_i),
-      .ready_i       (!prep_valid_q && prep_ready_q && !prep_busy_q && lane_free_valid),
+      .ready_i       (pick_ready),
       .error_valid_i (1'b0),
       .error_ctx_i   ('0),
       .error_i       ('0),
@@ -185,5 +207,9 @@ module ith_sched_wait_formal #(
   // a context chosen after a wait, within the proof
   chosen_after_wait :
   cover property (@(posedge clk_i) rst_ni && dispatch && wait_q[pick] > WaitW'(2 * Dispatch));
+
+  // a dispatch right after a hold that every lane being free ended
+  hold_forced_off :
+  cover property (@(posedge clk_i) rst_ni && dispatch && hold_i);
 
 endmodule
