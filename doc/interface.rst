@@ -891,11 +891,12 @@ The lane choice changes only which lane takes a group, and when. It changes no
 packet, no charge and no share, and the wait bound below holds as stated. A
 hold ends at the latest once every enabled lane is free, because the lane with
 the least work ahead then fits whatever the limit. No charge is added while
-the pointer holds, so the work ahead of every lane only falls, and the
-figures show the fit within eight clocks of the last lanes becoming free. That
-happens within the ``D`` of the bound after the previous dispatch, as it did
-without the hold, and ``D`` is above the seven clocks that the figures need to
-show the previous dispatch's charge.
+the pointer holds, so the work ahead of every lane only falls, and the figures
+show the fit at most eight clocks after the last lane became free or the
+previous dispatch was made, whichever is later. That happens within the ``D``
+of the bound after the previous dispatch, as it did without the hold, and ``D``
+is above the seven clocks that the figures need to show the previous
+dispatch's charge.
 
 The terms below are kept per context.
 

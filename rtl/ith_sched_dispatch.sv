@@ -542,10 +542,10 @@ module ith_sched_dispatch
     `ITH_ASSERT(least_below_lane, least_node_q[1] <= $past(work, TreeLevels))
   end
 
-  // A hold ends once every enabled lane has been free for as long as the fit
-  // flags take to settle. A change of the lane mask starts the count again,
-  // because the least work ahead then jumps, and so does a segment start,
-  // which clears the flags of its context for two clocks.
+  // A hold ends once every enabled lane has been free, with no dispatch, for
+  // as long as the fit flags take to settle. A change of the lane mask starts
+  // the count again, because the least work ahead then jumps, and so does a
+  // segment start, which clears the flags of its context for two clocks.
   localparam int unsigned SettleClocks = 8;
   logic [NumLanes-1:0] enable_seen_q;
   logic [3:0] all_free_clocks_q;
@@ -559,7 +559,7 @@ module ith_sched_dispatch
     end else begin
       enable_seen_q <= lane_enable_i;
       if (lane_enable_i == '0 || lane_enable_i != enable_seen_q || |code_start_i ||
-          !(&(bank_free_i | ~lane_enable_i))) begin
+          can_dispatch || !(&(bank_free_i | ~lane_enable_i))) begin
         all_free_clocks_q <= '0;
       end else if (all_free_clocks_q != '1) begin
         all_free_clocks_q <= all_free_clocks_q + 1'b1;

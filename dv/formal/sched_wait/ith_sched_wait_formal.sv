@@ -65,13 +65,13 @@ module ith_sched_wait_formal #(
   end
 
   // The fit rule may hold the group at the pointer while some lane is busy.
-  // Once every lane has had a free bank for SettleClocks the least loaded lane
-  // fits, as the dispatcher asserts, so the hold is forced off.
+  // Once every lane has had a free bank for SettleClocks with no dispatch the
+  // least loaded lane fits, as the dispatcher asserts, so the hold is forced off.
   localparam int unsigned SettleClocks = 8;
   logic [3:0] all_free_clocks_q;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || !all_free) all_free_clocks_q <= '0;
+    if (!rst_ni || !all_free || dispatch) all_free_clocks_q <= '0;
     else if (all_free_clocks_q != 4'(SettleClocks)) all_free_clocks_q <= all_free_clocks_q + 1'b1;
   end
 
