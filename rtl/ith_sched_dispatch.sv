@@ -549,7 +549,11 @@ module ith_sched_dispatch
   localparam int unsigned SettleClocks = 8;
   logic [NumLanes-1:0] enable_seen_q;
   logic [3:0] all_free_clocks_q;
+  logic all_free;
   logic held_q;
+
+  assign all_free = (lane_enable_i != '0) && (lane_enable_i == enable_seen_q) &&
+      !(|code_start_i) && (&(bank_free_i | ~lane_enable_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -558,8 +562,7 @@ module ith_sched_dispatch
       held_q <= 1'b0;
     end else begin
       enable_seen_q <= lane_enable_i;
-      if (lane_enable_i == '0 || lane_enable_i != enable_seen_q || |code_start_i ||
-          can_dispatch || !(&(bank_free_i | ~lane_enable_i))) begin
+      if (!all_free || can_dispatch) begin
         all_free_clocks_q <= '0;
       end else if (all_free_clocks_q != '1) begin
         all_free_clocks_q <= all_free_clocks_q + 1'b1;
@@ -569,7 +572,8 @@ module ith_sched_dispatch
     end
   end
 
-  `ITH_ASSERT(hold_ends_when_all_free, lane_hold |-> all_free_clocks_q < 4'(SettleClocks))
+  `ITH_ASSERT(hold_ends_when_all_free,
+              lane_hold |-> !all_free || all_free_clocks_q < 4'(SettleClocks))
   `ITH_COVER(hold_ends_on_fit, can_dispatch && held_q)
 `endif
   `ITH_COVER(group_held, lane_hold)

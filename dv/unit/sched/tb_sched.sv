@@ -7,8 +7,9 @@
 // back to back on the pair offer, a RESET of a halted context, a RESUME
 // written while a halt still drains, the estimate
 // after a job start and an open that arrives after its context was disabled.
-// Groups held for a lane that fits must end their hold either on such a lane
-// or after their estimate, and the bench sees both.
+// A group goes only to a lane whose work ahead is within its estimate of the
+// least (an eighth of it for a segment's last group), and some groups must be
+// held for such a lane.
 // Lanes of contexts 1 and 2 report a coded-area stop now and then: such a
 // segment must get the truncated flag and exactly one CODED_AREA_FULL entry,
 // logged before its pack job, and no other segment either. The lanes report
@@ -910,45 +911,70 @@ module tb_sched;
   end
 
   // ---------------------------------------------------------------------------
-  // Lane choice: clocks a group is held for a fitting lane, and how the hold
-  // ends. A hold never passes the estimate of its context, and a group that
-  // leaves for a lane that does not fit must have been held that long.
+  // Lane choice. The dispatcher's fit flags are a few clocks old, so the limit
+  // here takes the largest least work ahead and estimate of the last clocks.
   // ---------------------------------------------------------------------------
 
-  int holds_fit, holds_expired, holds_longest, hold_now, hold_estimate, hold_last;
+  localparam int unsigned FitHistory = 8;
+
+  int holds, holds_last, holds_longest, hold_now, hold_phase;
+  longint least_seen[FitHistory];
+  longint estimate_seen[FitHistory][NumCtx];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       hold_now = 0;
+      least_seen = '{default: 0};
+      estimate_seen = '{default: 0};
     end else begin
-      if (dut.u_dispatch.lane_hold) begin
-        hold_last = int'(dut.estimate[dut.u_dispatch.lane_rr_q]);
-        if (hold_now == 0 || hold_last > hold_estimate) hold_estimate = hold_last;
-        hold_now++;
-        if (hold_now > hold_estimate)
+      int c;
+      longint least, limit, margin, work;
+      logic last;
+      c = int'(dut.u_dispatch.lane_rr_q);
+
+      if (dut.u_dispatch.can_dispatch) begin
+        limit = 0;
+        margin = 0;
+        for (int h = 0; h < FitHistory; h++) begin
+          if (least_seen[h] > limit) limit = least_seen[h];
+          if (estimate_seen[h][c] > margin) margin = estimate_seen[h][c];
+        end
+        last = (dut.u_dispatch.group_next_q[c] + 1 == dut.u_dispatch.group_total_q[c]);
+        if (last) margin = margin >> 3;
+        work = longint'(dut.u_dispatch.lane_work_q[dut.u_dispatch.lane_free]);
+        if (work > limit + margin + FitHistory)
           fail($sformatf(
-               "group of context %0d held %0d clocks, above its estimate of %0d",
-               dut.u_dispatch.lane_rr_q,
-               hold_now,
-               hold_estimate
+               "group of context %0d%s sent to lane %0d with %0d clocks of work ahead, limit %0d",
+               c,
+               last ? " (last of its segment)" : "",
+               dut.u_dispatch.lane_free,
+               work,
+               limit + margin
                ));
       end
-      if (dut.u_dispatch.can_dispatch && hold_now > 0) begin
-        if (dut.u_dispatch.lane_fit) begin
-          holds_fit++;
-        end else begin
-          if (hold_now < hold_last)
-            fail($sformatf(
-                 "group of context %0d left for a lane that does not fit after %0d of %0d clocks",
-                 dut.u_dispatch.lane_rr_q,
-                 hold_now,
-                 hold_last
-                 ));
-          holds_expired++;
+
+      if (dut.u_dispatch.lane_hold) begin
+        if (hold_now == 0) begin
+          holds++;
+          hold_phase++;
+          if (dut.u_dispatch.last_group[c]) holds_last++;
         end
+        hold_now++;
         if (hold_now > holds_longest) holds_longest = hold_now;
       end
       if (dut.u_dispatch.can_dispatch || !dut.u_dispatch.pick_eligible) hold_now = 0;
+
+      least = longint'(1) << 40;
+      for (int l = 0; l < NumLanes; l++) begin
+        if (lane_enable[l] && longint'(dut.u_dispatch.lane_work_q[l]) < least)
+          least = longint'(dut.u_dispatch.lane_work_q[l]);
+      end
+      for (int h = FitHistory - 1; h > 0; h--) begin
+        least_seen[h] = least_seen[h-1];
+        estimate_seen[h] = estimate_seen[h-1];
+      end
+      least_seen[0] = least;
+      for (int e = 0; e < NumCtx; e++) estimate_seen[0][e] = longint'(dut.estimate[e]);
     end
   end
 
@@ -1161,17 +1187,18 @@ module tb_sched;
 
     // Two lanes, and cheap groups in contexts 0 and 1. A lane with one group of
     // context 2 or 3 then often does not fit theirs, while the other lane
-    // codes a dear group for longer than their estimate.
+    // codes a dear group for longer than their estimate. They must wait for
+    // the other lane rather than queue behind the dear group.
     begin
-      int expired_before;
-      expired_before = holds_expired;
+      hold_phase = 0;
       lane_enable <= 8'b0000_0011;
       cheap_groups = 1'b1;
       repeat (150000) @(posedge clk);
       cheap_groups = 1'b0;
       lane_enable <= '1;
-      $display("cheap groups: %0d holds ended by the estimate in 150000 clocks on two lanes",
-               holds_expired - expired_before);
+      $display("cheap groups: %0d groups held for a fitting lane in 150000 clocks on two lanes",
+               hold_phase);
+      if (hold_phase == 0) fail("cheap groups: no group held for a fitting lane");
     end
     repeat (20000) @(posedge clk);
 
@@ -1544,10 +1571,9 @@ module tb_sched;
     if (early_area_allocations == 0)
       fail("no segment with an area stop was allocated before its last lane result");
     $display(
-        "lane choice: %0d groups held for a fitting lane, %0d until one fitted, %0d for their estimate, longest %0d clocks",
-        holds_fit + holds_expired, holds_fit, holds_expired, holds_longest);
-    if (holds_fit == 0 || holds_expired == 0)
-      missed.push_back("lane choice: no hold ended by a fitting lane, or none by its estimate");
+        "lane choice: %0d groups held for a fitting lane, %0d of them the last of a segment, longest %0d clocks",
+        holds, holds_last, holds_longest);
+    if (holds == 0) missed.push_back("lane choice: no group held for a fitting lane");
     if (worst > 0.05) missed.push_back($sformatf("fair share error %0.3f above 0.05", worst));
     if (missed.size() > 0) begin
       foreach (missed[m]) $display("MISSED: %s", missed[m]);

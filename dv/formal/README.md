@@ -120,7 +120,7 @@ among them are also asserted in the RTL (`count_in_range`, `pointer_range`,
 | mem_window | `NumCtx = 2`, `QuotaPerCtx = 2`                         | as mem_quota, but region and layout are free and held: fields free in bits 12 to 14, window bases also in bits 36 to 39; the layout change pulse is free, so the limits of either context may be held not valid at any clock |
 | mem_io     | `NumCtx = 2`, `QuotaPerCtx = 2`, `Io = 1`               | as mem_window, and the queue configuration is free and held: input window base and size as the work region, ring base free in bits 10 to 14 with the window's bits 36 to 39 (so a ring may start below the window or run past its end), 0 to 15 entries |
 | sched_once | `NumCtx = 2`, W8 of 1 or 2, 0, 5, 8 or 16 lines        | reset in the first cycle only; contexts enabled and never reset or halted; share mode free every clock, all lanes enabled; segments open on a free slot and close and flush in order; one vdwt block per context in flight; two lane jobs in flight that finish in any order; rda answers once every group of the slot has reported; one packet per context at a time; weights 2 and 1; lane costs of 128, 256, 512 or 1024 cycles |
-| sched_wait | `NumCtx = 2`, weights 2 and 1, quantum 4, 2 lanes, `T = J = 3` | reset in the first cycle only; strict-share mode throughout; group-ready and bucket flags free every clock; estimates free but at least one quantum, as ith_sched keeps them; treeprep loads a group in 1 to 3 clocks; a lane holds two groups from their dispatch, codes a loaded group and finishes it within 3 clocks; the treeprep handshake and the lowest-free-lane choice are copied from ith_sched into the harness |
+| sched_wait | `NumCtx = 2`, weights 2 and 1, quantum 4, 2 lanes, `T = J = 3` | reset in the first cycle only; strict-share mode throughout; group-ready and bucket flags free every clock; estimates free but at least one quantum, as ith_sched keeps them; treeprep loads a group in 1 to 3 clocks; a lane holds two groups from their dispatch, codes a loaded group and finishes it within 3 clocks; the treeprep handshake and the lowest-free-lane choice are copied from ith_sched into the harness; the lane-fit hold is free every clock, but off once both lanes have had a free bank for 8 clocks with no dispatch |
 | ring_forward | `NumCtx = 2`, rings of 512 bytes to 4 KiB in steps of 256 | reset in the first cycle only; ring sizes fixed; software moves RING_READ forward in 32-byte steps and never past RING_WRITE; B responses only for accepted bursts; jobs, allocation records and read data free; the stage outputs that reach the job sequence and the ring writer are free (cut points), except that the table bits and portion bytes stay below 2^30 |
 | mutant_m06 | `CtxIndex = 0`, `ReadyHold = 2`, `Archive = 0` | reset in the first cycle only; every input free; flops without reset power up alike in both copies; the input FIFO RAM and both stuck banks each read a free word, the same in both copies |
 | mutant_m06_port | `CtxIndex = 0`, `ReadyHold = 2` | reset in the first cycle only; every input free; the RAMs are the wrapper itself; `CtxIndex` enters only the records, not the ops |
@@ -262,8 +262,10 @@ proof of the old ith_treeprep left with its row when the loader was rebuilt.
   the group bookkeeping of ith_sched are replaced by free inputs, and the
   treeprep handshake and lane choice around ith_sched_pick are a copy in the
   harness, not the unit's own lines. With the bound lowered the proof fails:
-  the longest waits are 17 clocks (weight 2) and 23 clocks (weight 1),
-  and with the lending-mode arrival rule in strict mode it fails at step 106.
+  the longest waits are 26 clocks (weight 2) and 35 clocks (weight 1). With
+  the hold never forced off it fails at step 37. The hold input stands for
+  the dispatcher's fit rule, whose own end is checked by
+  `hold_ends_when_all_free` in the Verilator benches.
   Lending mode has no bound and is not proved.
 * flush_byte proves the coder alone. In ith_core the coder's byte valid and
   flush done go to the lane unchanged, and every lane offers its ops under
