@@ -155,7 +155,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | one lane against eight (CTRL[15:8] = 0x01) | same packets; 215,799 against 65,182 cycles from the first beat to the packet | same packets | `top 1 +test=one_lane` |
 | four streams, 9/7 at 2.0 bpppb, W/NB 64/1, 32/4, 16/32, 32/16, lending | 311,296 samples in 311,374 cycles (1.000 a clock), no beat dropped, every packet equal; 0.650 samples a clock end to end | one sample a clock, no drop (target 1) | `top 1 +test=streams_97_2bpppb`, `streams_97_2bpppb_nb3` |
 | four streams sent without end, 9/7 at 2.0 bpppb at the cap rule (BIN_CAP 0x020), W/NB 32/1, 16/4, 8/16, 8/32, strict share 11:17:32:64 | 1.003 samples a clock coded with 1.000 offered, no beat dropped, every packet equal, packets at 0.994 to 0.999 of the input's segment period, latency of the last four segments 0.991 to 0.997 of segments 3 to 6; lending 1.004 a clock with every stream within 0.988 to 0.999 | one sample a clock sustained (target 1) | `top 1 +test=streams_sustained`, `streams_sustained_lending` |
-| the same shapes, 5/3 lossless at half a sample a clock | 0.504 samples a clock coded with 0.500 offered, every packet equal; latency of the last four segments 1.029, 1.003, 1.084 and 1.000 of segments 3 to 6 on ports 0 to 3, port 2 above the 5% that the run allows (Known issues) | half a sample a clock sustained (target 1) | `top 1 +test=streams_sustained_lossless` |
+| the same shapes, 5/3 lossless at half a sample a clock | 0.500 samples a clock coded with 0.500 offered, every packet equal; latency of the last four segments 0.995, 0.985, 1.021 and 0.978 of segments 3 to 6 on ports 0 to 3 | half a sample a clock sustained (target 1) | `top 1 +test=streams_sustained_lossless` |
 | four streams sent without end, 9/7 at 2.0 bpppb at the bin cap rule, W/NB 256/1, 128/4, 32/16, 16/64, strict share 24:36:33:64 | 1,769,472 samples at one sample a clock, no beat dropped, every packet equal; 1.015 samples a clock coded, packets at 0.982 to 0.987 of the input's segment period, latency 0.966 to 0.974; 0.862 end to end | one sample a clock sustained (target 1) | `make test-streams-large` |
 | four streams, 5/3 lossless, the same shapes with NB 3 | 0.500 samples a clock taken, no beat dropped; 0.390 end to end | half a sample a clock (target 1) | `top 1 +test=streams_53_lossless` |
 | four streams, 9/7 at 2.0 bpppb, BIN_CAP 2.0 bins a coefficient, lending | 1.000 samples a clock taken, every packet equal; 0.796 end to end | one sample a clock, no drop (target 1) | `top 1 +test=streams_97_2bpppb_rate_cap_lending` |
@@ -164,11 +164,11 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | BIL rate at the specification's figure, memory at a fixed 115 clocks | W 16, NB 4 and W 128, NB 8 at one sample a clock and W 24, NB 8 at W / (W + 8) with no beat dropped and packets equal; staging alone drains W 16 NB 4 at 1.651, W 24 NB 8 at 1.256 and W 32 NB 8 at 1.668 samples a clock; beside the other units at their full quota, a staging write and an 8-beat read every 16 clocks are taken as they come, with 8 of the staging's own 12 bursts in flight each way | one sample a clock for W a multiple of 16 | `top 1 +test=bil_rate_w16_nb4`, `bil_rate_w24_nb8`, `bil_rate_w128_nb8`, `ingest 1 +test=bil_rate`, `mem 1 +test=stage_rate` |
 | error responses and refused bursts | the packet of the segment whose burst was answered SLVERR carries the error flag for IDs 0 to 5 and 8, one AXI_RESPONSE entry, the context halts; with unwritten memory reading as stale data, an RD-table write answered DECERR or SLVERR gives the flagged packet and, after a RESET, the next segment equal to the model's; a RESUME written during the halt's drain returns the context to running 55 cycles after the drain's packet | every packet of a damaged segment flagged | `top 1 +test=axi_error_*` (12 runs), `resume_in_halt_drain` |
 | caps for a lossy budget, model | every segment at 98% of its budget or more at the table's caps, 0x008 at 0.5, 0x010 at 1.0, 0x020 at 2.0 and 0x040 at 4.0 bpppb (rate cap equal to the budget); fill 98.63% to 100%, 99.17% to 100%, 99.35% to 100% and 99.37% to 100% over 36 segments of the generator and the sine mixture; 98.3% or more over 896 segments of widths 16 to 64 | target 3 with margin | `make test-model` (`test_rate_cap`, `test_fill`); `python3 -m ith_model caps` and a local run of the model over the wider set |
-| fair share of lane cycles at the top, strict share, weights 4:2:1:1 | worst 1.1%, 1.5%, 2.0% and 2.4% | 5% (target 2) | `top 1 +test=streams_fair_share` |
-| fair share of lane cycles, modelled lanes, the same weights | worst 3.5% and 3.7% (seeds 1 and 2); lending gives one context 0.999 of the lanes | 5% (target 2) | `sched 1`, `sched 2` |
-| longest wait for a lane in strict share | 6,509 cycles at the top (weight 1, bound 146,857); 4,702 with modelled lanes against bounds of 19,368 to 26,628 (weight 2, bound 24,208) | the bound of `doc/interface.rst` | `top 1 +test=streams_fair_share`, `sched 1`, `sched 2` |
+| fair share of lane cycles at the top, strict share, weights 4:2:1:1 | worst 1.1%, 1.2%, 2.8% and 3.1% | 5% (target 2) | `top 1 +test=streams_fair_share` |
+| fair share of lane cycles, modelled lanes, the same weights | worst 3.6% and 3.3% (seeds 1 and 2); lending gives one context 0.999 of the lanes | 5% (target 2) | `sched 1`, `sched 2` |
+| longest wait for a lane in strict share | 6,903 cycles at the top (weight 2, bound 124,624); 4,721 with modelled lanes against bounds of 19,368 to 26,628 (weight 1, bound 26,628) | the bound of `doc/interface.rst` | `top 1 +test=streams_fair_share`, `sched 1`, `sched 2` |
 | share of vdwt cycles, weights 4:2:1:1 | worst 0.6% in strict share and 2.5% in lending mode; a lone context at a share of 0.5 draws 0.4995 (strict) and 0.966 (lending); at weights 64 and 13 a narrow context sending below its share starts each strip within 1,913 cycles (bound 2,064), and backlogged the two draw 0.8247 and 0.1753 against 0.8312 and 0.1688 | 5% | `vdwt 1`, `vdwt 2` |
-| other streams' segment latency under a fault, each of 24 segments against the same segment of the fault-free run | largest segment ratio dropout 1.019, saturated pixels 1.057, context reset 1.142, one-line segments 1.008, noise 1.017, unread ring 1.011; at W 16, NB 2 with three-line segments 1.116, on port 3 after a RESET of port 1 1.187 and beside three-line segments on port 1 1.187 (Known issues); every packet of the other streams byte-identical | each segment, and each stream's worst and mean, at most 1.10 (use case 3) | `top 1 +test=streams_fault_*`, `streams_isolation_*` |
+| other streams' segment latency under a fault, each of 24 segments against the same segment of the fault-free run | largest segment ratio dropout 1.019, saturated pixels 1.057, context reset 1.144, one-line segments 1.008, noise 1.017, unread ring 1.011; at W 16, NB 2 with three-line segments 1.112, on port 3 after a RESET of port 1 1.177 and beside three-line segments on port 1 1.178 (Known issues); every packet of the other streams byte-identical | each segment, and each stream's worst and mean, at most 1.10 (use case 3) | `top 1 +test=streams_fault_*`, `streams_isolation_*` |
 | archive, eight queues, 19 jobs | every job buffer and completion record equal to the model's; with queue 5 aborted mid-job the other 15 entries byte-identical, 2 entries skipped | use case 6 | `archive 1 +test=use_case_6` |
 | archive faults on one queue | records equal to the model's, the other queues byte-identical | all | `archive 1 +test=truncated`, `refused`, `axi_error` |
 | archive queue protocol | 13 of 13 runs pass; `random_mix` and `random_abort` on seeds 3 to 10 pass in local runs | use case 6 | `archive 1 +test=queue_tail`, `abort_restart`, `abort_disabled`, `queue_enable`, `write_error`, `disable_mid_job`, `reset_mid_job`, `random_mix`, `random_abort`, `tail_race` (seeds 1 and 2 for the last three) |
@@ -193,7 +193,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | line and branch coverage, cover points | 99.0% of lines, 98.8% of branches, 54 of 54 cover points | 90% and every cover point | `make test COVERAGE=1` (local `.ci/run`) |
 | proofs | 11 proofs, every one unbounded, pass | proved invariants | `make formal` |
 | mutants | 29 killed, 2 proved equivalent (M06, M12), 2 waived as equivalent (M03, M09) | all killed or waived | `make mutants` |
-| worst setup slack per unit, slow corner, ideal clock, no wires | csr +583, ingest +44, mem +384 (+176 with `SYNTH_HIERARCHICAL=1`), mqc +453, specdwt +597, treeprep +377, sched +190, rda +1, pack +134, hdwt +237, vdwt +194, bpc +194, jobq +393 ps; csr, ingest, mem, sched and rda come from each unit's run on its own change before the changes were merged, and were not run again on the merged RTL | 0 at 1,739 ps | `make synth-ith_UNIT` |
+| worst setup slack per unit, slow corner, ideal clock, no wires | csr +583, ingest +44, mem +384 (+176 with `SYNTH_HIERARCHICAL=1`), mqc +453, specdwt +597, treeprep +377, sched +170, rda +1, pack +134, hdwt +237, vdwt +194, bpc +194, jobq +393 ps; csr, ingest, mem, sched and rda come from each unit's run on its own change before the changes were merged, and were not run again on the merged RTL | 0 at 1,739 ps | `make synth-ith_UNIT` |
 | ith_payload_top synthesized whole, RTL of db9649c (`syn/README.md`) | 2,537,546 cells with 1,713 RAM macros, 1.204 mm2; worst setup slack -168.1 ps before and after sizing, 708 failing endpoints, 680 of them in ith_mem's quota and grant loop and 28 from each lane's rate cap into its arithmetic coder | 0 at 1,739 ps | `make synth-top` (its `ith_payload_top` half) |
 | layout on the current port budgets and settings | every net routed and no router DRC violation in all seven runs that finished; WC setup +91.8, +428.8, +463.5, +411.3, +200.5, +151.9 and +29.0 ps, BC hold +11.9, +19.0, +31.1, +18.0, +3.3, +4.2 and +2.3 ps for ith_mqc at 12 codewords, ith_specdwt_level, ith_treeprep_issue, ith_mem_window_ctx2, ith_mem_rd_ctx2, ith_mem_wr_ctx2 and ith_csr; ith_sched_ctx1 +56.4 and +24.0 ps with a 60 ps hold margin | setup and hold met at both corners | `make pnr PNR_RUNS=<run>` (`syn/README.md`, Results) |
 | gate-level check | reduced top of 1,242,933 cells synthesized in 25 minutes, both packet cases equal to the model's, reset X checks of ith_csr, ith_ingest and ith_mem pass; 57 minutes in all | pass | `make gate` |
@@ -221,8 +221,7 @@ feature not built, or a weakness found by reading or by a probe.
 | the whole payload top fails setup | -168.1 ps after sizing with 708 failing endpoints on the RTL of db9649c: 680 in ith_mem (a context's staging count through the quota compares, the arbiter and the grant back into the counts) and 28 from each lane's rate cap compare into the first stage of its arithmetic coder | each path is in one unit or crosses a boundary without a register, and the unit runs did not show it. The rate cap now registers its compares, and one lane joined to its coder meets setup with +11.6 ps, +267.6 ps through the op port (`syn/README.md`, Unit synthesis). ith_mem now registers its quota flags and meets setup alone with +176.3 ps when synthesized hierarchically as in the top (+384.4 ps flat). The whole top has not been synthesized again | `make synth-top` |
 | `ith_archive_top` failed setup on the last run | -689.7 ps after sizing with 29 failing endpoints (-4,619.8 ps and 2,549 before), 2,844,151 cells | the room compare of ith_sched took the free space of all eight contexts' job buffers in one clock. ith_sched now registers them, and ith_sched_ring with ith_sched at eight contexts went from -645.4 ps to +17.3 ps, but the whole top has not been synthesized again (`syn/README.md`) | `make synth-top`, unit synthesis of ith_sched_ring and ith_sched |
 | `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segment 4 of five whole for want of a segment slot; a segment holds its coding slot from its transform to its packet for 5,381 to 6,860 cycles against the 4,096 that two slots allow | even without contention a segment needs about 5,050 cycles in its coding slot: vdwt 1,550, treeprep 1,180 (one group every 65 clocks), the last group's coding and close about 750, the rda tail about 350 and pack about 1,210. The lanes' close stage takes a median 309 cycles for its store drain and 223 for its report while vdwt writes beside it, and the next group's bytes wait for it. Holding the coefficient-store part of the slot only until treeprep's last read, with the coded store and RD table held from the first dispatch to the packet, would let the next transform overlap, but that changes the slot rule of the specification and was not built | `make test`, and the group trace of a local run on db9649c |
-| `top 1 +test=streams_sustained_lossless` (target 1) | port 2 (W 8, NB 16) takes 1.084 of its segments 3 to 6 latency over its last four segments, against the 5% that the run allows; the other ports 1.029, 1.003 and 1.000 | segments 8 and 9 of port 2 each wait about 10,000 cycles for a lane. The dispatcher takes a lane whose work is at most the least work plus the group's own estimate, and after a wait of that estimate the best open lane whatever its work, so a long group can queue behind another context's long group while a lane falls idle. Sending a group only to a lane that fits, and a tighter fit for a segment's last group, are the proposed mends, which change the lane-choice rule of the specification | `make test`, and the group trace of the run |
-| use case 3 after a context RESET and beside three-line segments | `streams_fault_reset` 1.142 (port 1's segment 5), `streams_isolation_reset` and `streams_isolation_three_line_ctx1` 1.187 (port 3's segment 1), `streams_isolation_three_line_segments` 1.116 (port 1's segment 0), against 1.10 | with the faster transform of the strip layout, the other streams' segments meet the faulty stream's work at other points of vdwt's strip order and of the lanes. After the RESET in `streams_fault_reset`, port 1's transform starts about 2,075 cycles later and its last groups wait up to 1,190 cycles in a lane's second bank. The runs pass with the memory quota or the pack change alone and fail with the strip layout alone. The lane choice of the row above is part of it | `make test` |
+| use case 3 after a context RESET and beside three-line segments | `streams_fault_reset` 1.144 (port 1's segment 5), `streams_isolation_reset` 1.177 and `streams_isolation_three_line_ctx1` 1.178 (port 3's segment 1), `streams_isolation_three_line_segments` 1.112 (port 1's segment 0), against 1.10 | with the faster transform of the strip layout, the other streams' segments meet the faulty stream's work at other points of vdwt's strip order and of the lanes. After the RESET in `streams_fault_reset`, port 1's transform starts about 2,075 cycles later and its last groups wait up to 1,190 cycles in a lane's second bank. The runs pass with the memory quota or the pack change alone and fail with the strip layout alone. Sending groups only to a lane that fits lowered the isolation ratios by at most 0.010 and raised `streams_fault_reset` by 0.002 | `make test` |
 | `top 1 +test=streams_97_2bpppb_rate_cap` expects a drop that no longer happens | port 0 (NB 1, weights 4:8:32:32, outside the weight rule) drops nothing, and the run expects its segment 3 dropped whole | the expected drop was taken from an earlier version's timing and is not a rule of the specification. It has not been rewritten | `make test` |
 | the error flag of a staging error is conservative | every segment of the context that has opened and is not yet in the segment buffer is flagged, and every segment opened after it until the drain starts | staging lines carry no segment number, so an error on a staging burst (ID 8) cannot be tied to one segment. The specification states the rule | read from the RTL and the specification |
 | the mem_window proof leaves out a layout change with bursts in flight | the proof holds the configuration constant and lets the hold window run free | a burst of the old layout still in flight when a job start changes the layout is kept out by the job sequencing, which no proof covers | `make formal`, and a reading of the harness |
