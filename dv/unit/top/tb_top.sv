@@ -1186,14 +1186,14 @@ module tb_top;
                      ctx, overrun, dropped_beats));
   endtask
 
-  // segments a test expects dropped whole for want of a slot, as " 3 5"
-  function automatic string expected_drops(int ctx);
-    string key = $sformatf("drops_%0d", ctx);
-    string text = "";
-    if (!settings.exists(key)) return "";
-    for (int k = 0; k < 32; k++) if (settings[key][k]) text = {text, $sformatf(" %0d", k)};
-    return text;
+  // A port outside the weight rule may fall behind its input in strict share.
+  // Both segment slots are free at enable, so segments 0 and 1 are never dropped.
+  function automatic bit may_drop(int ctx);
+    string key = $sformatf("may_drop_%0d", ctx);
+    return settings.exists(key) && settings[key] != 0;
   endfunction
+
+  localparam int FirstDroppable = 2;
 
   // Each segment of the stimulus has exactly one packet, compared with the model's
   // packet of that number, or was dropped whole with exactly one OVERRUN entry.
@@ -1256,10 +1256,14 @@ module tb_top;
     if (flagged != 0 && longint'(overrun) < dropped_beats)
       fail($sformatf("context %0d: OVERRUN_BEATS %0d, below the %0d beats of the dropped segments",
                      ctx, overrun, dropped_beats));
-    if (expected_drops(ctx) != "") begin
-      if (numbers != expected_drops(ctx) || flagged != 0)
-        fail($sformatf("context %0d: segments dropped whole:%s, %0d closed by overrun; expected exactly segments%s dropped whole",
-                       ctx, numbers == "" ? " none" : numbers, flagged, expected_drops(ctx)));
+    if (may_drop(ctx)) begin
+      for (int k = 0; k < FirstDroppable && k < count; k++)
+        if (!read_cycle[ctx].exists(k))
+          fail($sformatf("context %0d: segment %0d has no packet, though both segment slots are free at enable",
+                         ctx, k));
+      if (flagged != 0)
+        fail($sformatf("context %0d: %0d segments closed by overrun; a port that falls behind may only drop segments whole",
+                       ctx, flagged));
     end else if (!faulty(ctx) && !may_overrun[ctx] && (dropped != 0 || flagged != 0 || overrun != 0))
       fail($sformatf("context %0d: %0d segments dropped, %0d closed by overrun, %0d beats dropped; no drop is allowed on this port",
                      ctx, dropped, flagged, overrun));

@@ -176,11 +176,14 @@ passes, because only a backlog makes it grow.
 
 `streams_97_2bpppb_rate_cap` runs the target mix in strict share at BIN_CAP
 0x020 with weights 4:8:32:32, which do not follow the weight rule of
-`doc/interface.rst` (12:17:63:64 for these streams). The NB 1 stream then gets
-4/76 of the vertical transform, exactly the 0.053 cycles a clock its strips
-need, and strict share lends it no idle cycles, so it falls behind its input.
-The test expects the outcome of that: segment 3 of port 0 dropped whole for
-want of a slot, with one OVERRUN entry with DATA1[31] set, and no other drop.
+`doc/interface.rst` (12:17:63:64 for these streams). Port 0 (NB 1) may then
+fall behind its input, and the specification only says what such a port may
+do. It may drop segments whole for want of a slot, each with one OVERRUN entry
+with DATA1[31] set and no packet, but never segment 0 or 1, because both
+segment slots are free at enable. It may not close a segment by an overrun.
+Every packet it writes must equal the model's packet of its number, and
+OVERRUN_BEATS must be the beats of its dropped segments. The other ports must
+drop nothing.
 `streams_97_2bpppb_rate_cap_rule` is the same run at the rule's weights and
 measures target 1: no beat may be dropped on any port.
 
