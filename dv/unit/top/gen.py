@@ -360,6 +360,66 @@ def rule_cap_accuracy_tests():
 TESTS.update(rule_cap_accuracy_tests())
 
 
+# Segment buffer rows of PB = 4 or 8 bands with padding bands (NB 3, 5, 6, 7)
+# and a second band block of one or two bands (NB 9, 10), at W 8, 24 and 40, each
+# with a partial last segment closed by the line timeout. BIL ports are offered
+# a little below W / (W + 8) samples a clock, the staging rate at odd multiples of
+# 8 (W 8 at a quarter beat a clock).
+BIL_GAPS = {8: 78, 24: 65, 40: 62}
+STRIP_CASES = (
+    # NB, W, Lxy, order, lines, lossy
+    (3, 8, 1, 'bip', 69, False),
+    (3, 24, 2, 'bil', 77, True),
+    (3, 40, 3, 'bip', 101, False),
+    (5, 8, 2, 'bil', 65, False),
+    (5, 24, 3, 'bip', 127, True),
+    (5, 40, 1, 'bil', 84, False),
+    (6, 8, 3, 'bip', 73, True),
+    (6, 24, 1, 'bil', 94, False),
+    (6, 40, 2, 'bip', 66, False),
+    (7, 8, 1, 'bil', 108, True),
+    (7, 24, 2, 'bip', 71, False),
+    (7, 40, 3, 'bil', 79, False),
+    (9, 8, 2, 'bip', 3, False),
+    (9, 24, 3, 'bil', 114, False),
+    (9, 40, 1, 'bip', 75, True),
+    (10, 8, 3, 'bil', 89, False),
+    (10, 24, 1, 'bip', 70, False),
+    (10, 40, 2, 'bil', 97, True),
+    (3, 8, 2, 'bil', 66, True),
+    (3, 24, 3, 'bip', 90, False),
+    (3, 40, 1, 'bil', 72, False),
+    (5, 8, 3, 'bip', 123, False),
+    (5, 24, 1, 'bil', 68, False),
+    (5, 40, 2, 'bip', 80, True),
+    (6, 8, 1, 'bil', 100, False),
+    (6, 24, 2, 'bip', 65, True),
+    (6, 40, 3, 'bil', 119, False),
+    (7, 8, 2, 'bip', 86, False),
+    (7, 24, 3, 'bil', 74, True),
+    (7, 40, 1, 'bip', 67, False),
+    (9, 8, 3, 'bil', 111, True),
+    (9, 24, 1, 'bip', 83, False),
+    (9, 40, 2, 'bil', 70, False),
+    (10, 8, 1, 'bip', 112, True),
+    (10, 24, 2, 'bil', 76, False),
+    (10, 40, 3, 'bip', 5, False),
+)
+
+
+def strip_test(bands, width, lxy, order, lines, lossy):
+    spec = dict(lines=lines, width=width, bands=bands, lxy=lxy, lossless=not lossy,
+                order=order)
+    if lossy:
+        spec.update(filter='97', bpppb=2.0)
+    if order == 'bil':
+        spec['gap'] = BIL_GAPS[width]
+    return spec
+
+
+TESTS.update({'strip_nb%d_w%d_lxy%d_%s' % case[:4]: strip_test(*case) for case in STRIP_CASES})
+
+
 def make_config(spec):
     width, bands = spec['width'], spec['bands']
     ls = spec.get('ls', min(3, legal_levels(bands)))

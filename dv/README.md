@@ -294,6 +294,17 @@ group must fill at least 97% of its budget on the RTL's packet. A stimulus with
 no such segment fails. `model/tests/test_fill.py` checks the same fill on the
 model over four cubes and six shapes.
 
+The `strip_*` runs send one stream of 65 to 127 lines, so that its second
+segment is partial and closes by the line timeout. Two of them,
+`strip_nb9_w8_lxy2_bip` and `strip_nb10_w40_lxy3_bip`, send a single segment of
+three and five lines. The runs cover the rows of the segment buffer that hold
+padding bands (NB 3 in rows of 4 bands, NB 5 to 7 in rows of 8) and a second
+band block of one or two bands (NB 9 and 10). Each NB runs at W 8, 24 and 40
+in both BIP and BIL order, with Lxy 1 to 3, 5/3 lossless or 9/7 at 2.0 bpppb.
+A BIL port is offered a little less than the staging rate of `W / (W + 8)`
+samples a clock. Every packet must equal the model's, and a lossless one must
+decode exactly.
+
 `unit/top_reduced` builds the same bench with the sizes of the reduced top
 (`gate/README.md`) in its `verilator.args`, and its `gen.py` takes the top
 bench's generator. `reduced_w8_nb16_h1` sends one line of W 8 and NB 16 with
