@@ -419,6 +419,20 @@ def strip_test(bands, width, lxy, order, lines, lossy):
 
 TESTS.update({'strip_nb%d_w%d_lxy%d_%s' % case[:4]: strip_test(*case) for case in STRIP_CASES})
 
+# Three whole segments and a partial one at one sample a clock (BIP) or just under
+# the staging rate (BIL), 9/7 at 2.0 bpppb and the table's BIN_CAP, so that every
+# segment after the first two must find a slot freed in time.
+STRIP_RATE_CASES = (
+    (3, 40, 3, 'bip', 242),
+    (5, 24, 3, 'bip', 213),
+    (9, 24, 1, 'bil', 232),
+    (10, 40, 2, 'bip', 201),
+)
+TESTS.update({
+    'strip_rate_nb%d_w%d_lxy%d_%s' % case[:4]: dict(
+        strip_test(*case, True), bin_cap=0x020, gap=50 if case[3] == 'bip' else BIL_GAPS[case[1]])
+    for case in STRIP_RATE_CASES})
+
 
 def make_config(spec):
     width, bands = spec['width'], spec['bands']

@@ -303,7 +303,10 @@ band block of one or two bands (NB 9 and 10). Each NB runs at W 8, 24 and 40
 in both BIP and BIL order, with Lxy 1 to 3, 5/3 lossless or 9/7 at 2.0 bpppb.
 A BIL port is offered a little less than the staging rate of `W / (W + 8)`
 samples a clock. Every packet must equal the model's, and a lossless one must
-decode exactly.
+decode exactly. The four `strip_rate_*` runs send three whole segments and a
+partial one, 9/7 at 2.0 bpppb and BIN_CAP 0x020, at one sample a clock in BIP
+order and just under the staging rate in BIL order, so that segments 2 and 3
+must find a slot freed in time and no beat may be dropped.
 
 `unit/top_reduced` builds the same bench with the sizes of the reduced top
 (`gate/README.md`) in its `verilator.args`, and its `gen.py` takes the top
