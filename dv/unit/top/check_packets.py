@@ -471,9 +471,15 @@ def run_random(directory, seed, name='random'):
             dropped = [int(token) for token in handle.read().split()]
         if port.get('stall') or 'burst' in port:
             packets = check_overruns(directory, ctx, port, packets)
-        elif len(packets) != len(port['packets']) - len(dropped):
-            raise Failed('port %d: %d packets read, the model has %d, of which %d were dropped '
-                         'in a drain' % (ctx, len(packets), len(port['packets']), len(dropped)))
+        else:
+            # segments the bench accepted as dropped whole for want of a slot
+            with open(os.path.join(directory, 'dropped_ctx%d.txt' % ctx)) as handle:
+                whole = [int(token) for token in handle.read().split()]
+            if len(packets) != len(port['packets']) - len(dropped) - len(whole):
+                raise Failed('port %d: %d packets read, the model has %d, of which %d were '
+                             'dropped in a drain and %d dropped whole' % (
+                                 ctx, len(packets), len(port['packets']), len(dropped),
+                                 len(whole)))
         text = []
         for seen in packets:
             number = pk.unpack_header(seen).segment

@@ -964,6 +964,15 @@ module tb_top;
     endcase
   endfunction
 
+  function automatic longint segment_start(int ctx, int index);
+    case (ctx)
+      0: return index < u_sensor0.segment_start.size() ? u_sensor0.segment_start[index] : -1;
+      1: return index < u_sensor1.segment_start.size() ? u_sensor1.segment_start[index] : -1;
+      2: return index < u_sensor2.segment_start.size() ? u_sensor2.segment_start[index] : -1;
+      default: return index < u_sensor3.segment_start.size() ? u_sensor3.segment_start[index] : -1;
+    endcase
+  endfunction
+
   // Reads IRQ_PENDING whenever irq_o is high, clears the packet bits it finds
   // and tells each reader when its bit was seen.
   task automatic irq_dispatcher();
@@ -1195,12 +1204,40 @@ module tb_top;
 
   localparam int FirstDroppable = 2;
 
+  // Whether a segment found no free slot at its first beat: both segment buffer
+  // slots held, or all four scheduler records. We take a slot as held until its
+  // segment's transform is done, a few clocks after vdwt's last read returns, so
+  // the check is loose by those clocks.
+  function automatic bit found_no_slot(int ctx, int number);
+    longint start = segment_start(ctx, number);
+    int slots = 0;
+    int records = 0;
+    if (start < 0) return 1'b0;
+    for (int k = 0; k < number; k++) begin
+      longint opened = u_occupancy.milestone(phase, ctx, k, 1, 0);
+      longint transformed = u_occupancy.milestone(phase, ctx, k, 5, 0);
+      longint written = u_occupancy.milestone(phase, ctx, k, 0, 0);
+      if (opened < 0 || opened > start) continue;
+      if (transformed < 0 || transformed > start) slots++;
+      if (written < 0 || written > start) records++;
+    end
+    return slots >= 2 || records >= 4;
+  endfunction
+
+  // A random port is not held to the weight rule, so a segment that starts while
+  // its context is still transforming two others may be dropped whole.
+  function automatic bit slot_drop(int ctx, int number);
+    return test_name == "random" && !read_cycle[ctx].exists(number) &&
+        dropped_whole(ctx, number) && found_no_slot(ctx, number);
+  endfunction
+
   // Each segment of the stimulus has exactly one packet, compared with the model's
   // packet of that number, or was dropped whole with exactly one OVERRUN entry.
   task automatic check_accounts(int ctx, logic [31:0] overrun);
     logic [31:0] value;
     int count = expected_length[ctx].size();
     int dropped = 0;
+    int slot_drops = 0;
     int flagged = 0;
     longint dropped_beats = 0;
     string numbers = "";
@@ -1225,6 +1262,7 @@ module tb_top;
                        ctx, k, overrun_line_count(ctx, k)));
       end else if (entries != 0) begin
         dropped++;
+        if (slot_drop(ctx, k)) slot_drops++;
         dropped_beats += sensor_segment_beats(ctx, k);
         numbers = {numbers, $sformatf(" %0d", k)};
       end else if (packet_drop_logged(ctx, k)) begin
@@ -1264,9 +1302,13 @@ module tb_top;
       if (flagged != 0)
         fail($sformatf("context %0d: %0d segments closed by overrun; a port that falls behind may only drop segments whole",
                        ctx, flagged));
-    end else if (!faulty(ctx) && !may_overrun[ctx] && (dropped != 0 || flagged != 0 || overrun != 0))
+    end else if (!faulty(ctx) && !may_overrun[ctx] &&
+                 (dropped != slot_drops || flagged != 0 || longint'(overrun) != dropped_beats))
       fail($sformatf("context %0d: %0d segments dropped, %0d closed by overrun, %0d beats dropped; no drop is allowed on this port",
                      ctx, dropped, flagged, overrun));
+    if (slot_drops != 0)
+      $display("  port %0d: %0d segments dropped whole, each started with no free segment slot",
+               ctx, slot_drops);
     if (received[ctx] != 0 && irq_cycles == 0) fail("packets written but irq_o never asserted");
     u_axil.read(ctx_reg(ctx, CtxPackets), value);
     if (value != 32'(received[ctx]))

@@ -392,6 +392,7 @@ endtask
 // overrun: check_packets.py checks their entries against their line count.
 // Those the model closes itself are checked here against its entries.
 function automatic bit overrun_segment(int ctx, int number);
+  if (slot_drop(ctx, number)) return 1'b1;
   if (!may_overrun[ctx] || expected_overrun(ctx, number)) return 1'b0;
   return !numbers_read[ctx].exists(number) || overrun_flag[ctx][number];
 endfunction

@@ -26,8 +26,9 @@ module tb_top_sensor #(
   bit busy = 1'b0;
   bit abort = 1'b0;
 
-  // the cycle each segment's last beat was taken, in segment order
+  // the cycles each segment's first and last beats were taken, in segment order
   bit segment_last[$];
+  longint segment_start[$];
   longint segment_end[$];
 
   // beats of each segment of the loaded file
@@ -70,6 +71,7 @@ module tb_top_sensor #(
       if (i == 0 || beats[i].tuser[1]) segment_beats.push_back(0);
       segment_beats[$]++;
     end
+    segment_start.delete();
     segment_end.delete();
     return beats.size();
   endfunction
@@ -88,6 +90,7 @@ module tb_top_sensor #(
     if (!abort) begin
       accepted++;
       if (first_cycle < 0) first_cycle = cycle;
+      if (beat.tuser[1] || segment_start.size() == 0) segment_start.push_back(cycle);
       last_cycle = cycle;
     end
     @(negedge clk_i);

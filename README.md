@@ -177,7 +177,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | archive requests forced in their exact cycle, and faults found by reading | every case passes; `write_error` records 3,488 bytes and 1 packet as the model; all 23 `archive` runs pass, among them three job layouts back to back at 2 to 30 cycles of memory latency with every job DONE and no firewall entry | use case 6 | `jobq 1`, `jobq 2` and every `jobq 1 +test=` run; `csr 1 +test=archive`; `archive 1 +test=queue_shrink`, `archive 2 +test=layout_back_to_back`, `archive 3 +test=layout_back_to_back` |
 | fair share of lane cycles, archive, weights 1:1:1:1:2:2:3:3 | worst 2.9%, 1.6%, 2.6% and 2.5% (weight 1), 2.0% and 1.4% (weight 2), 0.6% and 1.3% (weight 3) | 5% (target 2) | `archive 1 +test=fair_share` |
 | archive cube source | one queue 0.656 beats a clock (1.31 samples), four queues 4.92 samples a clock | one sample a clock in aggregate | `jobq 1`, `jobq 2` |
-| seeded random runs at the top | 14 of 14 listed runs pass, `top 45 +test=random +unread_in_drain` among them; seeds 41 to 64 were run once locally on an earlier version, 23 passed and seed 45 passed after a bench fix and joined the list | all | `top N +test=random` (13 seeds and the unread-ring run), `top 1 +test=bil_overrun_last_segment` |
+| seeded random runs at the top | 14 of 14 listed runs pass, `top 45 +test=random +unread_in_drain` among them; seeds 41 to 64 were run once locally on an earlier version, 23 passed and seed 45 passed after a bench fix and joined the list; seeds 65 to 89 were run once on this version, 24 passed, and seed 67 passed after a bench fix and joined the list | all | `top N +test=random` (14 seeds and the unread-ring run), `top 1 +test=bil_overrun_last_segment` |
 | register and framing rules at the ports | LINE_TIMEOUT written while a segment is open closes it 5 cycles after the write in both cases; RESET_DRAIN names segment 6 after five whole drops; STATUS[8] set from COMMIT until a segment's first beat; the reduced top runs W 8 NB 16 and BIL NB 12 to 15 at its own FIFO depths with packets equal | all | `top 1 +test=line_timeout_open_segment`, `reset_drain_after_whole_drops`, `status_commit_pending`, `top_reduced 1 +test=reduced_*` (5 runs) |
 | spectral transform rate | 2.0 samples a cycle for even NB, one beat a cycle always | 2 | `specdwt 1`, `specdwt 2` |
 | level-1 horizontal rate | 2.000 coefficients a cycle for even NB (NB 8 and 256), 1.998 with four contexts at NB 241 to 256 | 2 | `hdwt 1` |
@@ -225,7 +225,6 @@ feature not built, or a weakness found by reading or by a probe.
 | `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segment 4 of five whole for want of a segment slot | vdwt takes 1,550 to 1,568 cycles a segment and pack 1,207 to 1,314 a packet, with the context's units sharing its 24 read bursts in flight. The lanes take 2,225 to 3,749 cycles from a segment's first group to its last coded group, so a segment holds its coding slot from its transform to its packet for 5,381 to 6,860 cycles against the 4,096 that two slots allow | `make test`, and the milestones of the run |
 | `top 1 +test=streams_sustained_lossless` (target 1) | port 2 (W 8, NB 16) takes 1.084 of its segments 3 to 6 latency over its last four segments, against the 5% that the run allows; the other ports 1.029, 1.003 and 1.000 | segments 8 and 9 of port 2 each wait about 10,000 cycles for a lane. The dispatcher takes a lane whose work is at most the least work plus the group's own estimate, and after a wait of that estimate the best open lane whatever its work, so a long group can queue behind another context's long group while a lane falls idle. Sending a group only to a lane that fits, and a tighter fit for a segment's last group, are the proposed mends, which change the lane-choice rule of the specification | `make test`, and the group trace of the run |
 | use case 3 after a context RESET and beside three-line segments | `streams_fault_reset` 1.142 (port 1's segment 5), `streams_isolation_reset` and `streams_isolation_three_line_ctx1` 1.187 (port 3's segment 1), `streams_isolation_three_line_segments` 1.116 (port 1's segment 0), against 1.10 | with the faster transform of the strip layout, the other streams' segments meet the faulty stream's work at other points of vdwt's strip order and of the lanes. After the RESET in `streams_fault_reset`, port 1's transform starts about 2,075 cycles later and its last groups wait up to 1,190 cycles in a lane's second bank. The runs pass with the memory quota or the pack change alone and fail with the strip layout alone. The lane choice of the row above is part of it | `make test` |
-| `top 67 +test=random` expects no drop where the specification allows one | port 3's segment 2 is dropped whole (3,840 beats, one OVERRUN entry with DATA1[31]), and the run expects its packet | port 3 (W 40, NB 3, BIL, weight 19 of 94 in strict share) closes segment 1 by an early start of segment after two lines. Segment 2 starts about 320 clocks later, while segment 0 is still in vdwt (21,617 cycles at its share) and segment 1 waits for it, so no segment slot is free. The random generator assumes every segment finds a slot | `top 67 +test=random` |
 | the error flag of a staging error is conservative | every segment of the context that has opened and is not yet in the segment buffer is flagged, and every segment opened after it until the drain starts | staging lines carry no segment number, so an error on a staging burst (ID 8) cannot be tied to one segment. The specification states the rule | read from the RTL and the specification |
 | the mem_window proof leaves out a layout change with bursts in flight | the proof holds the configuration constant and lets the hold window run free | a burst of the old layout still in flight when a job start changes the layout is kept out by the job sequencing, which no proof covers | `make formal`, and a reading of the harness |
 | target 3 at width 8 in the model | 7 of 224 segments of width 8 fill less than 97% at the table's caps, the worst the sine mixture of seed 3 at W 8, NB 16 and 0.5 bpppb with 472 of 512 bytes (92.2%) | a segment of width 8 has eight groups, and the fill takes whole hull steps, none of which is small enough. A fill that may stop at any chunk end after a group's cut reaches 99.6% on every case tried, but needs the RD table to hold the cutoffs between hull points | `make test-model` (`test_fill_of_sine_mixture[8-16-0.5]`, an expected failure) |

@@ -30,7 +30,13 @@ Some seeds also send one segment of a BIL port at two samples a clock, above the
 port's rate, so that its input FIFO fills and the segment closes part-way by an
 overrun. `unit/top/gen_random.py` draws them and takes every packet, error log
 entry and counter from the model, and `SIM_ARGS=+test=random scripts/run_unit.sh
-top N` runs seed N. The generator prints what it drew. A packet closed by an
+top N` runs seed N. The generator prints what it drew. The random weights do not follow the weight
+rule, so a context in strict share can still be transforming one segment when
+the next two arrive. The bench therefore accepts a segment dropped whole when,
+at its first beat, two earlier segments of its context had not finished their
+transform or four had no packet yet, which it reads from the milestones of the
+segments. `check_packets.py` then expects the model's packets less those
+segments. A packet closed by an
 overrun is checked by `check_packets.py` against the model's packet of the line
 count in its OVERRUN entry, together with that segment's entries, and
 OVERRUN_BEATS must hold the beats sent past those lines, less at most one line
