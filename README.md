@@ -159,8 +159,10 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | four streams sent without end, 9/7 at 2.0 bpppb at the bin cap rule, W/NB 256/1, 128/4, 32/16, 16/64, strict share 24:36:33:64 | 1,769,472 samples at one sample a clock, no beat dropped, every packet equal; 1.015 samples a clock coded, packets at 0.982 to 0.987 of the input's segment period, latency 0.966 to 0.974; 0.862 end to end | one sample a clock sustained (target 1) | `make test-streams-large` |
 | four streams, 5/3 lossless, the same shapes with NB 3 | 0.500 samples a clock taken, no beat dropped; 0.390 end to end | half a sample a clock (target 1) | `top 1 +test=streams_53_lossless` |
 | four streams, 9/7 at 2.0 bpppb, BIN_CAP 2.0 bins a coefficient, lending | 1.000 samples a clock taken, every packet equal; 0.796 end to end | one sample a clock, no drop (target 1) | `top 1 +test=streams_97_2bpppb_rate_cap_lending` |
+| four streams at BIN_CAP 0x020 in strict share with weights 4:8:32:32, outside the weight rule | 1.000 samples a clock taken, no segment dropped on any port, every packet equal; 0.809 end to end | port 0 may drop segments whole from segment 2 on, the other ports nothing | `top 1 +test=streams_97_2bpppb_rate_cap` |
 | four streams, two of them BIL, 9/7 at 2.0 bpppb | 1.000 samples a clock taken, no beat dropped, every packet equal, 0.605 end to end; staging adds 2.0 B written and 2.0 B read per BIL sample | target 1; 4 B a sample (NB a multiple of 8) | `top 1 +test=streams_97_2bpppb_bil` |
 | one BIL stream against BIP | 8 of 8 packets equal to the model's BIP packets at one sample a clock | all | `top 1 +test=bil_53_nb8`, `bil_97_nb8`, `bil_53_nb13`, `bil_97_nb13`, `bil_53_w24_nb13`, `bil_dropout_mid_row`, `bil_short_lines`, `bil_w24_short_dropout` |
+| segment buffer rows with padding bands and a partial second band block | 40 of 40 runs pass at NB 3, 5, 6, 7, 9 and 10, W 8, 24 and 40, Lxy 1 to 3, BIP and BIL, each with a partial segment, every packet equal to the model's and every lossless one exact; three whole segments and a partial one at 0.99 samples a clock (BIP) and 0.70 (BIL, W 24) drop nothing, at 99.7% to 99.95% of the budget | all, and target 1 | `top 1 +test=strip_*` (36 runs), `strip_rate_*` (4 runs) |
 | BIL rate at the specification's figure, memory at a fixed 115 clocks | W 16, NB 4 and W 128, NB 8 at one sample a clock and W 24, NB 8 at W / (W + 8) with no beat dropped and packets equal; staging alone drains W 16 NB 4 at 1.651, W 24 NB 8 at 1.256 and W 32 NB 8 at 1.668 samples a clock; beside the other units at their full quota, a staging write and an 8-beat read every 16 clocks are taken as they come, with 8 of the staging's own 12 bursts in flight each way | one sample a clock for W a multiple of 16 | `top 1 +test=bil_rate_w16_nb4`, `bil_rate_w24_nb8`, `bil_rate_w128_nb8`, `ingest 1 +test=bil_rate`, `mem 1 +test=stage_rate` |
 | error responses and refused bursts | the packet of the segment whose burst was answered SLVERR carries the error flag for IDs 0 to 5 and 8, one AXI_RESPONSE entry, the context halts; with unwritten memory reading as stale data, an RD-table write answered DECERR or SLVERR gives the flagged packet and, after a RESET, the next segment equal to the model's; a RESUME written during the halt's drain returns the context to running 55 cycles after the drain's packet | every packet of a damaged segment flagged | `top 1 +test=axi_error_*` (12 runs), `resume_in_halt_drain` |
 | caps for a lossy budget, model | every segment at 98% of its budget or more at the table's caps, 0x008 at 0.5, 0x010 at 1.0, 0x020 at 2.0 and 0x040 at 4.0 bpppb (rate cap equal to the budget); fill 98.63% to 100%, 99.17% to 100%, 99.35% to 100% and 99.37% to 100% over 36 segments of the generator and the sine mixture; 98.3% or more over 896 segments of widths 16 to 64 | target 3 with margin | `make test-model` (`test_rate_cap`, `test_fill`); `python3 -m ith_model caps` and a local run of the model over the wider set |
@@ -175,7 +177,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | archive requests forced in their exact cycle, and faults found by reading | every case passes; `write_error` records 3,488 bytes and 1 packet as the model; all 23 `archive` runs pass, among them three job layouts back to back at 2 to 30 cycles of memory latency with every job DONE and no firewall entry | use case 6 | `jobq 1`, `jobq 2` and every `jobq 1 +test=` run; `csr 1 +test=archive`; `archive 1 +test=queue_shrink`, `archive 2 +test=layout_back_to_back`, `archive 3 +test=layout_back_to_back` |
 | fair share of lane cycles, archive, weights 1:1:1:1:2:2:3:3 | worst 2.9%, 1.6%, 2.6% and 2.5% (weight 1), 2.0% and 1.4% (weight 2), 0.6% and 1.3% (weight 3) | 5% (target 2) | `archive 1 +test=fair_share` |
 | archive cube source | one queue 0.656 beats a clock (1.31 samples), four queues 4.92 samples a clock | one sample a clock in aggregate | `jobq 1`, `jobq 2` |
-| seeded random runs at the top | 14 of 14 listed runs pass, `top 45 +test=random +unread_in_drain` among them; seeds 41 to 64 were run once locally on an earlier version, 23 passed and seed 45 passed after a bench fix and joined the list | all | `top N +test=random` (13 seeds and the unread-ring run), `top 1 +test=bil_overrun_last_segment` |
+| seeded random runs at the top | 14 of 14 listed runs pass, `top 45 +test=random +unread_in_drain` among them; seeds 41 to 64 were run once locally on an earlier version, 23 passed and seed 45 passed after a bench fix and joined the list; seeds 65 to 89 were run once on this version, 24 passed, and seed 67 passed after a bench fix and joined the list | all | `top N +test=random` (14 seeds and the unread-ring run), `top 1 +test=bil_overrun_last_segment` |
 | register and framing rules at the ports | LINE_TIMEOUT written while a segment is open closes it 5 cycles after the write in both cases; RESET_DRAIN names segment 6 after five whole drops; STATUS[8] set from COMMIT until a segment's first beat; the reduced top runs W 8 NB 16 and BIL NB 12 to 15 at its own FIFO depths with packets equal | all | `top 1 +test=line_timeout_open_segment`, `reset_drain_after_whole_drops`, `status_commit_pending`, `top_reduced 1 +test=reduced_*` (5 runs) |
 | spectral transform rate | 2.0 samples a cycle for even NB, one beat a cycle always | 2 | `specdwt 1`, `specdwt 2` |
 | level-1 horizontal rate | 2.000 coefficients a cycle for even NB (NB 8 and 256), 1.998 with four contexts at NB 241 to 256 | 2 | `hdwt 1` |
@@ -222,7 +224,6 @@ feature not built, or a weakness found by reading or by a probe.
 | `ith_archive_top` failed setup on the last run | -689.7 ps after sizing with 29 failing endpoints (-4,619.8 ps and 2,549 before), 2,844,151 cells | the room compare of ith_sched took the free space of all eight contexts' job buffers in one clock. ith_sched now registers them, and ith_sched_ring with ith_sched at eight contexts went from -645.4 ps to +17.3 ps, but the whole top has not been synthesized again (`syn/README.md`) | `make synth-top`, unit synthesis of ith_sched_ring and ith_sched |
 | `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segment 4 of five whole for want of a segment slot; a segment holds its coding slot from its transform to its packet for 5,381 to 6,860 cycles against the 4,096 that two slots allow | even without contention a segment needs about 5,050 cycles in its coding slot: vdwt 1,550, treeprep 1,180 (one group every 65 clocks), the last group's coding and close about 750, the rda tail about 350 and pack about 1,210. The lanes' close stage takes a median 309 cycles for its store drain and 223 for its report while vdwt writes beside it, and the next group's bytes wait for it. Holding the coefficient-store part of the slot only until treeprep's last read, with the coded store and RD table held from the first dispatch to the packet, would let the next transform overlap, but that changes the slot rule of the specification and was not built | `make test`, and the group trace of a local run on db9649c |
 | use case 3 after a context RESET and beside three-line segments | `streams_fault_reset` 1.144 (port 1's segment 5), `streams_isolation_reset` 1.177 and `streams_isolation_three_line_ctx1` 1.178 (port 3's segment 1), `streams_isolation_three_line_segments` 1.112 (port 1's segment 0), against 1.10 | with the faster transform of the strip layout, the other streams' segments meet the faulty stream's work at other points of vdwt's strip order and of the lanes. After the RESET in `streams_fault_reset`, port 1's transform starts about 2,075 cycles later and its last groups wait up to 1,190 cycles in a lane's second bank. The runs pass with the memory quota or the pack change alone and fail with the strip layout alone. Sending groups only to a lane that fits lowered the isolation ratios by at most 0.010 and raised `streams_fault_reset` by 0.002 | `make test` |
-| `top 1 +test=streams_97_2bpppb_rate_cap` expects a drop that no longer happens | port 0 (NB 1, weights 4:8:32:32, outside the weight rule) drops nothing, and the run expects its segment 3 dropped whole | the expected drop was taken from an earlier version's timing and is not a rule of the specification. It has not been rewritten | `make test` |
 | the error flag of a staging error is conservative | every segment of the context that has opened and is not yet in the segment buffer is flagged, and every segment opened after it until the drain starts | staging lines carry no segment number, so an error on a staging burst (ID 8) cannot be tied to one segment. The specification states the rule | read from the RTL and the specification |
 | the mem_window proof leaves out a layout change with bursts in flight | the proof holds the configuration constant and lets the hold window run free | a burst of the old layout still in flight when a job start changes the layout is kept out by the job sequencing, which no proof covers | `make formal`, and a reading of the harness |
 | target 3 at width 8 in the model | 7 of 224 segments of width 8 fill less than 97% at the table's caps, the worst the sine mixture of seed 3 at W 8, NB 16 and 0.5 bpppb with 472 of 512 bytes (92.2%) | a segment of width 8 has eight groups, and the fill takes whole hull steps, none of which is small enough. A fill that may stop at any chunk end after a group's cut reaches 99.6% on every case tried, but needs the RD table to hold the cutoffs between hull points | `make test-model` (`test_fill_of_sine_mixture[8-16-0.5]`, an expected failure) |

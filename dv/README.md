@@ -30,7 +30,13 @@ Some seeds also send one segment of a BIL port at two samples a clock, above the
 port's rate, so that its input FIFO fills and the segment closes part-way by an
 overrun. `unit/top/gen_random.py` draws them and takes every packet, error log
 entry and counter from the model, and `SIM_ARGS=+test=random scripts/run_unit.sh
-top N` runs seed N. The generator prints what it drew. A packet closed by an
+top N` runs seed N. The generator prints what it drew. The random weights do not follow the weight
+rule, so a context in strict share can still be transforming one segment when
+the next two arrive. The bench therefore accepts a segment dropped whole when,
+at its first beat, two earlier segments of its context had not finished their
+transform or four had no packet yet, which it reads from the milestones of the
+segments. `check_packets.py` then expects the model's packets less those
+segments. A packet closed by an
 overrun is checked by `check_packets.py` against the model's packet of the line
 count in its OVERRUN entry, together with that segment's entries, and
 OVERRUN_BEATS must hold the beats sent past those lines, less at most one line
@@ -176,11 +182,14 @@ passes, because only a backlog makes it grow.
 
 `streams_97_2bpppb_rate_cap` runs the target mix in strict share at BIN_CAP
 0x020 with weights 4:8:32:32, which do not follow the weight rule of
-`doc/interface.rst` (12:17:63:64 for these streams). The NB 1 stream then gets
-4/76 of the vertical transform, exactly the 0.053 cycles a clock its strips
-need, and strict share lends it no idle cycles, so it falls behind its input.
-The test expects the outcome of that: segment 3 of port 0 dropped whole for
-want of a slot, with one OVERRUN entry with DATA1[31] set, and no other drop.
+`doc/interface.rst` (12:17:63:64 for these streams). Port 0 (NB 1) may then
+fall behind its input, and the specification only says what such a port may
+do. It may drop segments whole for want of a slot, each with one OVERRUN entry
+with DATA1[31] set and no packet, but never segment 0 or 1, because both
+segment slots are free at enable. It may not close a segment by an overrun.
+Every packet it writes must equal the model's packet of its number, and
+OVERRUN_BEATS must be the beats of its dropped segments. The other ports must
+drop nothing.
 `streams_97_2bpppb_rate_cap_rule` is the same run at the rule's weights and
 measures target 1: no beat may be dropped on any port.
 
@@ -290,6 +299,20 @@ the model's, and every segment in which the model's allocation cut at least one
 group must fill at least 97% of its budget on the RTL's packet. A stimulus with
 no such segment fails. `model/tests/test_fill.py` checks the same fill on the
 model over four cubes and six shapes.
+
+The `strip_*` runs send one stream of 65 to 127 lines, so that its second
+segment is partial and closes by the line timeout. Two of them,
+`strip_nb9_w8_lxy2_bip` and `strip_nb10_w40_lxy3_bip`, send a single segment of
+three and five lines. The runs cover the rows of the segment buffer that hold
+padding bands (NB 3 in rows of 4 bands, NB 5 to 7 in rows of 8) and a second
+band block of one or two bands (NB 9 and 10). Each NB runs at W 8, 24 and 40
+in both BIP and BIL order, with Lxy 1 to 3, 5/3 lossless or 9/7 at 2.0 bpppb.
+A BIL port is offered a little less than the staging rate of `W / (W + 8)`
+samples a clock. Every packet must equal the model's, and a lossless one must
+decode exactly. The four `strip_rate_*` runs send three whole segments and a
+partial one, 9/7 at 2.0 bpppb and BIN_CAP 0x020, at one sample a clock in BIP
+order and just under the staging rate in BIL order, so that segments 2 and 3
+must find a slot freed in time and no beat may be dropped.
 
 `unit/top_reduced` builds the same bench with the sizes of the reduced top
 (`gate/README.md`) in its `verilator.args`, and its `gen.py` takes the top
