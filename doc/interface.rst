@@ -1062,8 +1062,11 @@ no divider is needed. The buckets work as follows:
 =================================== ========================================
 event                               effect on ``T_c``
 =================================== ========================================
-a clock in which ``c`` holds a job  gains ``w_c`` if it is below ``4096 * S``
-a clock in which ``c`` holds no job gains ``w_c`` if it is below 0
+a clock in which ``c`` holds a job  gains ``w_c`` if it is below ``4096 * S``,
+                                    except in the hold after it took the job
+a clock in which ``c`` holds no job gains ``w_c`` if it is below 0, and in
+                                    strict-share mode is set to 0 if it is
+                                    above 0
 a strip of ``c`` starts             loses ``C * S`` if it is above
                                     ``-4096 * S``
 reset                               set to 0
@@ -1071,10 +1074,16 @@ reset                               set to 0
 
 A context without a job pays off its debt but saves nothing, so it cannot save
 up idle time and then hold vdwt for a long burst. It also does not carry the
-debt of its last strip into its next job. A context that uses less than its
-share therefore finds ``T_c`` at zero or more when a job of one strip arrives,
-as long as the job comes at least ``C * S / w_c`` clocks after its previous
-strip started.
+debt of its last strip into its next job, nor, in strict-share mode, the
+tokens it earned while it waited behind other contexts in that job. Lending mode
+keeps those tokens, because there a context also waits behind borrowed strips
+and would lose part of its share with them. In strict-share mode a context
+that uses less than its share therefore finds ``T_c`` at exactly zero when a
+job of one strip arrives, as long as the job comes at least ``C * S / w_c``
+clocks after its previous strip started. More generally, the clocks at which it
+becomes eligible depend only on when its own jobs arrived and what its own
+strips cost, and not on how long other contexts held vdwt, as long as ``T_c``
+stays below the cap.
 
 ``S`` here counts every context that is enabled or still holds a vdwt job, so a
 draining context keeps its weight until its last job is done. A context is
@@ -1086,11 +1095,22 @@ two starts are served by index, lowest first. We do not order them by the
 clock of their jobs, because segments that close together reach vdwt one a
 clock, in an order that the other streams' history sets. The context whose
 strip has just started goes behind every other, including the contexts that
-take jobs while its strip is being read. Unlike a round robin, the order of
-two contexts therefore does not depend on which context was served before
-them. For example, when contexts 2 and 0 take jobs in that order while a
-strip of context 1 is being read, the next strips go to 0 and then 2, and
-they start in the same clocks if the strip being read is context 3's instead.
+take jobs while its strip is being read. Unlike a round robin, the order of two
+contexts therefore does not depend on which context was served before them. For
+example, when contexts 2 and 0 take jobs in that order while a strip of context
+1 is being read, the next strips go to 0 and then 2, and they start in the same
+clocks if the strip being read is context 3's instead.
+
+Because those jobs arrive one a clock, no strip starts within two clocks a
+context after any context takes a job (8 clocks in the payload and 16 in the
+archive variant), so that a burst of jobs that reaches an idle vdwt is also
+served by index. A
+context that takes a job earns nothing until this hold ends, so the contexts of
+a burst also come due for their next strips in the same clock. The hold applies
+only while more than one context is enabled or holds a job. For example, when
+contexts 3, 2 and 0 take jobs in consecutive clocks on an idle vdwt, their
+strips start in the same clocks as when they take them in the order 0, 2, 3,
+and context 0 goes first.
 
 An eligible context waits for at most one strip of each other context, the one
 being read included, which is at most ``N - 1`` strips with ``N`` contexts.

@@ -1,6 +1,6 @@
 // Strip scheduler of vdwt. Each context holds a token bucket in vdwt cycles
-// times S (the sum of the enabled weights); it earns its weight every cycle
-// while it has a job, or without a job only while it is in debt, and pays a
+// times S (the sum of the enabled weights). It earns its weight every cycle
+// while it has a job, and without a job only back up to zero, and pays a
 // strip's cost when the strip starts. A start goes to the eligible context that
 // has waited longest, or in lending mode to the context with a strip ready that
 // has waited longest when none is eligible.
@@ -28,6 +28,8 @@ module ith_vdwt_share #(
   // while one is on its way, so every pick sees its buckets up to date.
   localparam int unsigned SumW = $clog2(NumCtx * 255 + 1);
   localparam int unsigned BucketW = SumW + 14;
+  localparam int unsigned Settle = 2 * NumCtx;
+  localparam int unsigned SettleW = $clog2(Settle + 1);
 
   logic [SumW-1:0] sum_q;
   logic [BucketW-1:0] cap_q;
@@ -39,6 +41,9 @@ module ith_vdwt_share #(
   logic [BucketW-1:0] charge_amount_q;
   logic [NumCtx-1:0] ahead[NumCtx];
   logic [NumCtx-1:0] active_q, arrival, current, current_q, last_q;
+  logic [NumCtx-1:0] present, fresh_q;
+  logic [SettleW-1:0] settle_q;
+  logic settled;
 
   // weight sum and bucket cap
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -80,23 +85,31 @@ module ith_vdwt_share #(
   end
 
   // A context earns below the cap while it holds a job, and pays at its
-  // strip's start. Without a job it earns only back up to zero, so it pays off
-  // its debt while idle but saves nothing. A borrowed strip is charged only
-  // above the floor.
+  // strip's start. Without a job it earns only back up to zero, and in strict
+  // share it drops what it saved while waiting in its last job. Its balance
+  // when a job arrives then follows from its own jobs alone, not from how long
+  // other contexts held vdwt before. Lending keeps the savings, because the
+  // contexts that wait there behind borrowed strips would lose share by them.
+  // A borrowed strip is charged only above the floor.
   for (genvar c = 0; c < int'(NumCtx); c++) begin : g_bucket
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         bucket_q[c] <= '0;
       end else begin
         logic earn;
-        logic signed [BucketW-1:0] gain, pay;
-        earn = active_i[c] ? (bucket_q[c] < $signed(cap_q)) : bucket_q[c][BucketW-1];
+        logic signed [BucketW-1:0] base, gain, pay;
+        earn = active_i[c] ? (!fresh_q[c] && bucket_q[c] < $signed(cap_q)) : bucket_q[c][BucketW-1];
+        base = (active_i[c] || share_lending_i || bucket_q[c][BucketW-1]) ? bucket_q[c] : '0;
         gain = earn ? $signed(BucketW'(weight_i[c])) : '0;
         pay = (charge1_q && charge1_ctx_q == CtxIdxW'(c) && (bucket_q[c] > -$signed(cap_q))) ?
             $signed(charge_amount_q) : '0;
-        bucket_q[c] <= bucket_q[c] + gain - pay;
+        bucket_q[c] <= base + gain - pay;
       end
     end
+
+    `ITH_ASSERT(
+        idle_saves_nothing,
+        !$past(active_i[c]) && !$past(share_lending_i) |-> bucket_q[c] < $signed(BucketW'(256)))
     assign eligible[c] = can_start_i[c] && !bucket_q[c][BucketW-1];
   end
 
@@ -165,7 +178,31 @@ module ith_vdwt_share #(
     end
   end
 
-  assign start_o = !busy_i && !charge0_q && !charge1_q && (candidates != '0);
+  // Arrival settling
+  // Segments that close together reach vdwt one a clock in an order set by
+  // upstream, so after a job arrives no strip starts for Settle clocks, and
+  // the contexts that arrived meanwhile start to earn together when it ends.
+  // The jobs of such a burst then queue by index even when vdwt is idle, and
+  // their next strips come due in the same clock. A lone context has nobody
+  // to queue behind and is not held.
+  assign present = ctx_enable_i | active_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+      fresh_q  <= '0;
+    end else begin
+      if (arrival != '0 && (present & (present - NumCtx'(1))) != '0) begin
+        settle_q <= SettleW'(Settle - 1);
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - SettleW'(1);
+      end
+      fresh_q <= settled ? '0 : ((fresh_q | arrival) & active_i);
+    end
+  end
+
+  assign settled = (settle_q == '0) && (arrival == '0 || (present & (present - NumCtx'(1))) == '0);
+  assign start_o = !busy_i && !charge0_q && !charge1_q && settled && (candidates != '0);
 
   `ITH_ASSERT(strict_start_paid, start_o && !share_lending_i |-> !bucket_q[pick_o][BucketW-1])
   `ITH_ASSERT(start_needs_work, start_o |-> can_start_i[pick_o])

@@ -87,9 +87,10 @@ def main():
     # share, 5 a lone context given the idle cycles, 6 the rate of one context's
     # jobs back to back, 7 the strip start of a context below its share, 8 the
     # read time of a job at the memory latency of the top, 9 the strip start
-    # order after two histories (6 to 9 appended below). Every context with work
-    # is enabled at weight 1 unless the run names weights, and a context of
-    # weight 0 is disabled. A context's job k is offered no earlier than its
+    # order after two histories, 10 the strip starts beside a context that loses
+    # a segment (6 to 10 appended below). Every context with work is enabled at
+    # weight 1 unless the run names weights, and a context of weight 0 is
+    # disabled. A context's job k is offered no earlier than its
     # delay plus k periods into the run. The two-context rate run lends, so that
     # it measures the engine and not the strict shares.
     kinds = [0] * 5 + [1, 1, 1, 2]
@@ -162,6 +163,23 @@ def main():
     weights += [[1, 1, 1, 1]] * 2
     periods += [None, None]
     delays = [None] * (len(runs) - 2) + [[101, 0, 100, 0]] * 2
+
+    # 10: isolation of the strip starts from another context's arrivals, run only
+    # by the bench's isolation_burst test. Four contexts of W 16 and NB 2 close a
+    # segment every 16,384 clocks together, as the streams of use case 3 do. In
+    # the second run context 1 loses its first segment, as after a RESET, and the
+    # jobs of each burst are offered highest context first. No strip of the
+    # other contexts may start later than in the first run.
+    burst = (16, 2, 2, 3, 64, 1)
+    runs += [
+        [burst] * NUM_CTX,
+        [burst, burst[:3] + (2,) + burst[4:], burst, burst],
+    ]
+    kinds += [10, 10]
+    lending += [0, 0]
+    weights += [[1, 1, 1, 1]] * 2
+    periods += [[16384] * NUM_CTX] * 2
+    delays += [None, [0, 16384, 0, 0]]
 
     with open(os.path.join(args.out, "runs.txt"), "w") as f:
         f.write(f"{len(runs)}\n")

@@ -12,6 +12,7 @@ module tb_vdwt;
   // progress: the job register, the two clocks of the charge pipeline and the
   // reader's three stages and request queue, with room to spare.
   localparam longint StartSlack = 16;
+  localparam longint BurstSlack = 16;
   localparam logic [31:0] Poison = 32'hDEAD_BEEF;
   // V1 rate of the specification, coefficients a clock
   localparam real V1Rate = 2.0;
@@ -484,6 +485,7 @@ module tb_vdwt;
   endtask
 
   int rd_lat;
+  bit high_first;
 
   // A job's reads must keep V1 at its rate: they may take its V1 cycles,
   // 8 Hc P a strip, and two memory round trips.
@@ -525,8 +527,11 @@ module tb_vdwt;
         end
       end
       if (cand.size() > 0 && !(gaps && $urandom_range(0, 99) < 30)) begin
-        // the order runs offer jobs lowest context first, so that both play alike
-        cur = (kind == 9) ? cand[0] : cand[$urandom_range(0, cand.size()-1)];
+        // The order and burst runs offer jobs lowest context first, so that both
+        // runs of a pair play alike, or highest first where the burst test asks.
+        if (high_first) cur = cand[$];
+        else if (kind >= 9) cur = cand[0];
+        else cur = cand[$urandom_range(0, cand.size()-1)];
         job_valid <= 1'b1;
         job <= jobs[cur][next_job[cur]].job;
       end
@@ -838,7 +843,7 @@ module tb_vdwt;
 
   initial begin
     int nruns, fd, code;
-    bit jobs_test, read_test, order_test;
+    bit jobs_test, read_test, order_test, burst_test;
     rst_n = 1'b0;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -863,7 +868,9 @@ module tb_vdwt;
     code = $fscanf(fd, "%d", nruns);
     $fclose(fd);
     rate_misses = 0;
+    high_first = 1'b0;
     jobs_test = $test$plusargs("test=jobs_back_to_back");
+    burst_test = $test$plusargs("test=isolation_burst");
     read_test = $test$plusargs("test=segment_read_nb2");
     order_test = $test$plusargs("test=order_history_free");
     slow_reads = 1'b0;
@@ -968,6 +975,67 @@ module tb_vdwt;
       if (played < 2) fail("fewer than two order runs in runs.txt");
       if (first.size() == 0 || first[0].ctx != 0)
         fail("the first strip of contexts 0 and 2 is not context 0's");
+      if (!failed) $display("TEST PASSED");
+      $finish;
+    end
+
+    // Strips of contexts 0, 2 and 3 beside a context that loses a segment, with
+    // the jobs of each burst offered in the other order. A strip may start a
+    // few clocks later than in the first run, because its job can be offered
+    // up to three clocks later, but never a strip later.
+    if (burst_test) begin
+      strip_start_t first[$], starts[$];
+      int played;
+      played = 0;
+      repeat (3) @(posedge clk);
+      for (int r = 1; r < nruns; r++) begin
+        peek_kind(r);
+        if (kind != 10) continue;
+        apply_reset(2);
+        high_first = (played != 0);
+        play(r, 1'b0, 0);
+        high_first = 1'b0;
+        starts.delete();
+        foreach (strip_starts[k]) begin
+          $display("run %0d: strip %0d of ctx %0d starts at %0d", r, k, strip_starts[k].ctx,
+                   strip_starts[k].at);
+          if (strip_starts[k].ctx != 1) starts.push_back(strip_starts[k]);
+        end
+        if (played == 0) begin
+          first = starts;
+        end else begin
+          for (int c = 0; c < int'(NumCtx); c++) begin
+            longint reference[$], measured[$];
+            if (c == 1) continue;
+            foreach (first[k]) if (first[k].ctx == c) reference.push_back(first[k].at);
+            foreach (starts[k]) if (starts[k].ctx == c) measured.push_back(starts[k].at);
+            if (reference.size() != measured.size()) begin
+              fail($sformatf(
+                   "run %0d: ctx %0d has %0d strips, %0d in the first run",
+                   r,
+                   c,
+                   measured.size(),
+                   reference.size()
+                   ));
+              continue;
+            end
+            foreach (measured[k]) begin
+              if (measured[k] > reference[k] + BurstSlack) begin
+                fail($sformatf(
+                     "run %0d: strip %0d of ctx %0d starts at %0d, %0d clocks after the first run",
+                     r,
+                     k,
+                     c,
+                     measured[k],
+                     measured[k] - reference[k]
+                     ));
+              end
+            end
+          end
+        end
+        played++;
+      end
+      if (played < 2) fail("fewer than two burst runs in runs.txt");
       if (!failed) $display("TEST PASSED");
       $finish;
     end
