@@ -169,7 +169,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | longest wait for a lane in strict share | 6,509 cycles at the top (weight 1, bound 146,857); 4,702 with modelled lanes against bounds of 19,368 to 26,628 (weight 2, bound 24,208) | the bound of `doc/interface.rst` | `top 1 +test=streams_fair_share`, `sched 1`, `sched 2` |
 | share of vdwt cycles, weights 4:2:1:1 | worst 1.0% in strict share and 2.6% in lending mode; a lone context at a share of 0.5 draws 0.4979 (strict) and 0.962 (lending); at weights 64 and 13 a narrow context sending below its share starts each strip within 1,848 cycles (bound 2,064), and backlogged the two draw 0.8247 and 0.1753 against 0.8312 and 0.1688 | 5% | `vdwt 1`, `vdwt 2` |
 | vdwt strip starts of three contexts of W 16, NB 2 beside a fourth that loses its first segment, each burst of jobs offered in reverse order | no strip starts later than in the run without the loss, and every strip after the lost segment starts in the same clock | at most 16 clocks later | `vdwt 1 +test=isolation_burst` |
-| other streams' segment latency under a fault, each of 24 segments against the same segment of the fault-free run | largest segment ratio dropout 1.019, saturated pixels 1.057, context reset 1.142, one-line segments 1.008, noise 1.017, unread ring 1.011; at W 16, NB 2 with three-line segments 0.991, after a RESET of port 1 0.990 and beside three-line segments on port 1 0.995; every packet of the other streams byte-identical | each segment, and each stream's worst and mean, at most 1.10 (use case 3) | `top 1 +test=streams_fault_*`, `streams_isolation_*` |
+| other streams' segment latency under a fault, each of 24 segments against the same segment of the fault-free run | largest segment ratio dropout 1.019, saturated pixels 1.057, context reset 1.158, one-line segments 1.008, noise 1.017, unread ring 1.011; at W 16, NB 2 with three-line segments 0.991, after a RESET of port 1 0.990 and beside three-line segments on port 1 0.995; every packet of the other streams byte-identical | each segment, and each stream's worst and mean, at most 1.10 (use case 3) | `top 1 +test=streams_fault_*`, `streams_isolation_*` |
 | archive, eight queues, 19 jobs | every job buffer and completion record equal to the model's; with queue 5 aborted mid-job the other 15 entries byte-identical, 2 entries skipped | use case 6 | `archive 1 +test=use_case_6` |
 | archive faults on one queue | records equal to the model's, the other queues byte-identical | all | `archive 1 +test=truncated`, `refused`, `axi_error` |
 | archive queue protocol | 13 of 13 runs pass; `random_mix` and `random_abort` on seeds 3 to 10 pass in local runs | use case 6 | `archive 1 +test=queue_tail`, `abort_restart`, `abort_disabled`, `queue_enable`, `write_error`, `disable_mid_job`, `reset_mid_job`, `random_mix`, `random_abort`, `tail_race` (seeds 1 and 2 for the last three) |
@@ -223,7 +223,7 @@ feature not built, or a weakness found by reading or by a probe.
 | `ith_archive_top` fails setup | -689.7 ps after sizing with 29 failing endpoints (-4,619.8 ps and 2,549 before), 2,844,151 cells | the room compare of ith_sched takes the free space of all eight contexts' job buffers in one clock and needs a register stage (`syn/README.md`) | `make synth-top` |
 | `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segment 4 of five whole for want of a segment slot | vdwt takes 1,550 to 1,568 cycles a segment and pack 1,207 to 1,314 a packet, with the context's units sharing its 24 read bursts in flight. The lanes take 2,225 to 3,749 cycles from a segment's first group to its last coded group, so a segment holds its coding slot from its transform to its packet for 5,381 to 6,860 cycles against the 4,096 that two slots allow | `make test`, and the milestones of the run |
 | `top 1 +test=streams_sustained_lossless` (target 1) | port 2 (W 8, NB 16) takes 1.084 of its segments 3 to 6 latency over its last four segments, against the 5% that the run allows; the other ports 1.029, 1.003 and 1.000 | segments 8 and 9 of port 2 each wait about 10,000 cycles for a lane. The dispatcher takes a lane whose work is at most the least work plus the group's own estimate, and after a wait of that estimate the best open lane whatever its work, so a long group can queue behind another context's long group while a lane falls idle. Sending a group only to a lane that fits, and a tighter fit for a segment's last group, are the proposed mends, which change the lane-choice rule of the specification | `make test`, and the group trace of the run |
-| use case 3 after a context RESET | `streams_fault_reset` 1.142 (port 1's segment 5) against 1.10 | after the RESET of port 2, port 1's transform ends about 2,075 cycles later than without the fault, because a strip of port 3 now comes due just ahead of port 1's, and its last groups wait up to 1,190 cycles in a lane's second bank. The lane choice of the row above is part of it | `make test` |
+| use case 3 after a context RESET | `streams_fault_reset` 1.158 (port 1's segment 7, the others at most 1.0) against 1.10 | after the RESET of port 2, the transform of port 1's last segment ends 4,016 cycles later than without the fault, in vdwt's order between port 1 and the other contexts' strips | `make test` |
 | `top 1 +test=streams_97_2bpppb_rate_cap` expects a drop that no longer happens | port 0 (NB 1, weights 4:8:32:32, outside the weight rule) drops nothing, and the run expects its segment 3 dropped whole | the expected drop was taken from an earlier version's timing and is not a rule of the specification. It has not been rewritten | `make test` |
 | the error flag of a staging error is conservative | every segment of the context that has opened and is not yet in the segment buffer is flagged, and every segment opened after it until the drain starts | staging lines carry no segment number, so an error on a staging burst (ID 8) cannot be tied to one segment. The specification states the rule | read from the RTL and the specification |
 | the mem_window proof leaves out a layout change with bursts in flight | the proof holds the configuration constant and lets the hold window run free | a burst of the old layout still in flight when a job start changes the layout is kept out by the job sequencing, which no proof covers | `make formal`, and a reading of the harness |
