@@ -169,7 +169,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | longest wait for a lane in strict share | 6,509 cycles at the top (weight 1, bound 146,857); 4,702 with modelled lanes against bounds of 19,368 to 26,628 (weight 2, bound 24,208) | the bound of `doc/interface.rst` | `top 1 +test=streams_fair_share`, `sched 1`, `sched 2` |
 | share of vdwt cycles, weights 4:2:1:1 | worst 1.0% in strict share and 2.6% in lending mode; a lone context at a share of 0.5 draws 0.4979 (strict) and 0.962 (lending); at weights 64 and 13 a narrow context sending below its share starts each strip within 1,848 cycles (bound 2,064), and backlogged the two draw 0.8247 and 0.1753 against 0.8312 and 0.1688 | 5% | `vdwt 1`, `vdwt 2` |
 | vdwt strip starts of three contexts of W 16, NB 2 beside a fourth that loses its first segment, each burst of jobs offered in reverse order | no strip starts later than in the run without the loss, and every strip after the lost segment starts in the same clock | at most 16 clocks later | `vdwt 1 +test=isolation_burst` |
-| other streams' segment latency under a fault, each of 24 segments against the same segment of the fault-free run | largest segment ratio dropout 1.019, saturated pixels 1.057, context reset 1.158, one-line segments 1.008, noise 1.017, unread ring 1.011; at W 16, NB 2 with three-line segments 0.991, after a RESET of port 1 0.990 and beside three-line segments on port 1 0.995; every packet of the other streams byte-identical | each segment, and each stream's worst and mean, at most 1.10 (use case 3) | `top 1 +test=streams_fault_*`, `streams_isolation_*` |
+| other streams' segment latency under a fault, each of 24 segments against the same segment of the fault-free run | largest segment ratio dropout 1.049, saturated pixels 1.058, context reset 1.158, one-line segments 1.008, noise 1.020, unread ring 1.011; at W 16, NB 2 with three-line segments 0.991, after a RESET of port 1 0.990 and beside three-line segments on port 1 0.995; every packet of the other streams byte-identical | each segment, and each stream's worst and mean, at most 1.10 (use case 3) | `top 1 +test=streams_fault_*`, `streams_isolation_*` |
 | archive, eight queues, 19 jobs | every job buffer and completion record equal to the model's; with queue 5 aborted mid-job the other 15 entries byte-identical, 2 entries skipped | use case 6 | `archive 1 +test=use_case_6` |
 | archive faults on one queue | records equal to the model's, the other queues byte-identical | all | `archive 1 +test=truncated`, `refused`, `axi_error` |
 | archive queue protocol | 13 of 13 runs pass; `random_mix` and `random_abort` on seeds 3 to 10 pass in local runs | use case 6 | `archive 1 +test=queue_tail`, `abort_restart`, `abort_disabled`, `queue_enable`, `write_error`, `disable_mid_job`, `reset_mid_job`, `random_mix`, `random_abort`, `tail_race` (seeds 1 and 2 for the last three) |
