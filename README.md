@@ -169,8 +169,9 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | fair share of lane cycles at the top, strict share, weights 4:2:1:1 | worst 1.1%, 1.2%, 2.8% and 3.1% | 5% (target 2) | `top 1 +test=streams_fair_share` |
 | fair share of lane cycles, modelled lanes, the same weights | worst 3.6% and 3.3% (seeds 1 and 2); lending gives one context 0.999 of the lanes | 5% (target 2) | `sched 1`, `sched 2` |
 | longest wait for a lane in strict share | 6,903 cycles at the top (weight 2, bound 124,624); 4,721 with modelled lanes against bounds of 19,368 to 26,628 (weight 1, bound 26,628) | the bound of `doc/interface.rst` | `top 1 +test=streams_fair_share`, `sched 1`, `sched 2` |
-| share of vdwt cycles, weights 4:2:1:1 | worst 0.6% in strict share and 2.5% in lending mode; a lone context at a share of 0.5 draws 0.4995 (strict) and 0.966 (lending); at weights 64 and 13 a narrow context sending below its share starts each strip within 1,913 cycles (bound 2,064), and backlogged the two draw 0.8247 and 0.1753 against 0.8312 and 0.1688 | 5% | `vdwt 1`, `vdwt 2` |
-| other streams' segment latency under a fault, each of 24 segments against the same segment of the fault-free run | largest segment ratio dropout 1.019, saturated pixels 1.057, context reset 1.144, one-line segments 1.008, noise 1.017, unread ring 1.011; at W 16, NB 2 with three-line segments 1.112, on port 3 after a RESET of port 1 1.177 and beside three-line segments on port 1 1.178 (Known issues); every packet of the other streams byte-identical | each segment, and each stream's worst and mean, at most 1.10 (use case 3) | `top 1 +test=streams_fault_*`, `streams_isolation_*` |
+| share of vdwt cycles, weights 4:2:1:1 | worst 1.0% in strict share and 2.6% in lending mode; a lone context at a share of 0.5 draws 0.4979 (strict) and 0.962 (lending); at weights 64 and 13 a narrow context sending below its share starts each strip within 1,848 cycles (bound 2,064), and backlogged the two draw 0.8247 and 0.1753 against 0.8312 and 0.1688 | 5% | `vdwt 1`, `vdwt 2` |
+| vdwt strip starts of three contexts of W 16, NB 2 beside a fourth that loses its first segment, each burst of jobs offered in reverse order | no strip starts later than in the run without the loss, and every strip after the lost segment starts in the same clock | at most 16 clocks later | `vdwt 1 +test=isolation_burst` |
+| other streams' segment latency under a fault, each of 24 segments against the same segment of the fault-free run | largest segment ratio dropout 1.049, saturated pixels 1.058, context reset 1.158, one-line segments 1.008, noise 1.020, unread ring 1.011; at W 16, NB 2 with three-line segments 0.991, after a RESET of port 1 0.990 and beside three-line segments on port 1 0.995; every packet of the other streams byte-identical | each segment, and each stream's worst and mean, at most 1.10 (use case 3) | `top 1 +test=streams_fault_*`, `streams_isolation_*` |
 | archive, eight queues, 19 jobs | every job buffer and completion record equal to the model's; with queue 5 aborted mid-job the other 15 entries byte-identical, 2 entries skipped | use case 6 | `archive 1 +test=use_case_6` |
 | archive faults on one queue | records equal to the model's, the other queues byte-identical | all | `archive 1 +test=truncated`, `refused`, `axi_error` |
 | archive queue protocol | 13 of 13 runs pass; `random_mix` and `random_abort` on seeds 3 to 10 pass in local runs | use case 6 | `archive 1 +test=queue_tail`, `abort_restart`, `abort_disabled`, `queue_enable`, `write_error`, `disable_mid_job`, `reset_mid_job`, `random_mix`, `random_abort`, `tail_race` (seeds 1 and 2 for the last three) |
@@ -195,7 +196,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | line and branch coverage, cover points | 99.0% of lines, 98.8% of branches, 54 of 54 cover points | 90% and every cover point | `make test COVERAGE=1` (local `.ci/run`) |
 | proofs | 11 proofs, every one unbounded, pass | proved invariants | `make formal` |
 | mutants | 29 killed, 2 proved equivalent (M06, M12), 2 waived as equivalent (M03, M09) | all killed or waived | `make mutants` |
-| worst setup slack per unit, slow corner, ideal clock, no wires | csr +583, ingest +44, mem +384 (+176 with `SYNTH_HIERARCHICAL=1`), mqc +453, specdwt +597, treeprep +377, sched +170, rda +1, pack +134, hdwt +237, vdwt +194, bpc +194, jobq +393 ps; csr, ingest, mem, sched and rda come from each unit's run on its own change before the changes were merged, and were not run again on the merged RTL | 0 at 1,739 ps | `make synth-ith_UNIT` |
+| worst setup slack per unit, slow corner, ideal clock, no wires | csr +583, ingest +44, mem +384 (+176 with `SYNTH_HIERARCHICAL=1`), mqc +453, specdwt +597, treeprep +377, sched +170, rda +1, pack +134, hdwt +237, vdwt +230, bpc +194, jobq +393 ps; csr, ingest, mem, sched and rda come from each unit's run on its own change before the changes were merged, and were not run again on the merged RTL | 0 at 1,739 ps | `make synth-ith_UNIT` |
 | ith_payload_top synthesized whole, RTL of db9649c (`syn/README.md`) | 2,537,546 cells with 1,713 RAM macros, 1.204 mm2; worst setup slack -168.1 ps before and after sizing, 708 failing endpoints, 680 of them in ith_mem's quota and grant loop and 28 from each lane's rate cap into its arithmetic coder | 0 at 1,739 ps | `make synth-top` (its `ith_payload_top` half) |
 | layout on the current port budgets and settings | every net routed and no router DRC violation in all seven runs that finished; WC setup +91.8, +428.8, +463.5, +411.3, +200.5, +151.9 and +29.0 ps, BC hold +11.9, +19.0, +31.1, +18.0, +3.3, +4.2 and +2.3 ps for ith_mqc at 12 codewords, ith_specdwt_level, ith_treeprep_issue, ith_mem_window_ctx2, ith_mem_rd_ctx2, ith_mem_wr_ctx2 and ith_csr; ith_sched_ctx1 +56.4 and +24.0 ps with a 60 ps hold margin | setup and hold met at both corners | `make pnr PNR_RUNS=<run>` (`syn/README.md`, Results) |
 | gate-level check | reduced top of 1,242,933 cells synthesized in 25 minutes, both packet cases equal to the model's, reset X checks of ith_csr, ith_ingest and ith_mem pass; 57 minutes in all | pass | `make gate` |
@@ -223,7 +224,7 @@ feature not built, or a weakness found by reading or by a probe.
 | the whole payload top fails setup | -168.1 ps after sizing with 708 failing endpoints on the RTL of db9649c: 680 in ith_mem (a context's staging count through the quota compares, the arbiter and the grant back into the counts) and 28 from each lane's rate cap compare into the first stage of its arithmetic coder | each path is in one unit or crosses a boundary without a register, and the unit runs did not show it. The rate cap now registers its compares, and one lane joined to its coder meets setup with +11.6 ps, +267.6 ps through the op port (`syn/README.md`, Unit synthesis). ith_mem now registers its quota flags and meets setup alone with +176.3 ps when synthesized hierarchically as in the top (+384.4 ps flat). The whole top has not been synthesized again | `make synth-top` |
 | `ith_archive_top` failed setup on the last run | -689.7 ps after sizing with 29 failing endpoints (-4,619.8 ps and 2,549 before), 2,844,151 cells | the room compare of ith_sched took the free space of all eight contexts' job buffers in one clock. ith_sched now registers them, and ith_sched_ring with ith_sched at eight contexts went from -645.4 ps to +17.3 ps, but the whole top has not been synthesized again (`syn/README.md`) | `make synth-top`, unit synthesis of ith_sched_ring and ith_sched |
 | `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segment 4 of five whole for want of a segment slot; a segment holds its coding slot from its transform to its packet for 5,381 to 6,860 cycles against the 4,096 that two slots allow | even without contention a segment needs about 5,050 cycles in its coding slot: vdwt 1,550, treeprep 1,180 (one group every 65 clocks), the last group's coding and close about 750, the rda tail about 350 and pack about 1,210. The lanes' close stage takes a median 309 cycles for its store drain and 223 for its report while vdwt writes beside it, and the next group's bytes wait for it. Holding the coefficient-store part of the slot only until treeprep's last read, with the coded store and RD table held from the first dispatch to the packet, would let the next transform overlap, but that changes the slot rule of the specification and was not built | `make test`, and the group trace of a local run on db9649c |
-| use case 3 after a context RESET and beside three-line segments | `streams_fault_reset` 1.144 (port 1's segment 5), `streams_isolation_reset` 1.177 and `streams_isolation_three_line_ctx1` 1.178 (port 3's segment 1), `streams_isolation_three_line_segments` 1.112 (port 1's segment 0), against 1.10 | with the faster transform of the strip layout, the other streams' segments meet the faulty stream's work at other points of vdwt's strip order and of the lanes. After the RESET in `streams_fault_reset`, port 1's transform starts about 2,075 cycles later and its last groups wait up to 1,190 cycles in a lane's second bank. The runs pass with the memory quota or the pack change alone and fail with the strip layout alone. Sending groups only to a lane that fits lowered the isolation ratios by at most 0.010 and raised `streams_fault_reset` by 0.002 | `make test` |
+| use case 3 after a context RESET | `streams_fault_reset` 1.158 (port 1's segment 7, the others at most 1.0) against 1.10 | after the RESET of port 2, the transform of port 1's last segment ends 4,016 cycles later than without the fault, in vdwt's order between port 1 and the other contexts' strips | `make test` |
 | the error flag of a staging error is conservative | every segment of the context that has opened and is not yet in the segment buffer is flagged, and every segment opened after it until the drain starts | staging lines carry no segment number, so an error on a staging burst (ID 8) cannot be tied to one segment. The specification states the rule | read from the RTL and the specification |
 | the mem_window proof leaves out a layout change with bursts in flight | the proof holds the configuration constant and lets the hold window run free | a burst of the old layout still in flight when a job start changes the layout is kept out by the job sequencing, which no proof covers | `make formal`, and a reading of the harness |
 | target 3 at width 8 in the model | 7 of 224 segments of width 8 fill less than 97% at the table's caps, the worst the sine mixture of seed 3 at W 8, NB 16 and 0.5 bpppb with 472 of 512 bytes (92.2%) | a segment of width 8 has eight groups, and the fill takes whole hull steps, none of which is small enough. A fill that may stop at any chunk end after a group's cut reaches 99.6% on every case tried, but needs the RD table to hold the cutoffs between hull points | `make test-model` (`test_fill_of_sine_mixture[8-16-0.5]`, an expected failure) |
