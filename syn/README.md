@@ -404,7 +404,8 @@ Each row is one run of `make pnr PNR_RUNS=<run> NUM_CORES=<threads>`, from a
 copy of the repository at the version of this file. The rows of ith_csr,
 ith_ingest, ith_mem and ith_sched were run on the RTL of commit cd4cf97, and
 the ith_rda rows at commit 4136fb1, whose RTL is that of 901ebd8. The
-ith_bpc_rate row was run on the RTL of commit db9649c. Setup
+ith_bpc_rate and ith_specdwt_store_d128 rows were run on the RTL of commit
+db9649c. Setup
 and hold are the worst slacks of `6_summary.rpt` on the extracted layout, the
 DRC count is that of `5_route_drc.rpt`, and the time and peak memory are those
 of the run (`seconds.txt`, `peak_kb.txt`), on a machine shared with simulation
@@ -429,6 +430,7 @@ builds and the whole-top synthesis.
 | `ith_rda_walk` | 2 | 7,745 | 0 of 8,045 | 0 | +346.0 | +81.4 | +832.1 | +8.2 | 15 min 45 s | 2.8 GB | passed |
 | `ith_rda_fetch` | 2 | 16,230 | 0 of 16,708 | 0 | +32.9 | +60.3 | +621.1 | +7.4 | 37 min 47 s | 5.6 GB | passed |
 | `ith_bpc_rate` | 2 | 10,707 | 0 of 10,770 | 0 | +108.4 | +65.9 | +624.0 | +9.9 | 27 min 14 s | 4.2 GB | passed |
+| `ith_specdwt_store_d128` | 2 | 24,057 | 0 of 23,936 | 0 | +431.3 | +98.0 | +787.2 | +10.5 | 75 min 31 s | 7.7 GB | passed |
 
 Detailed routing took 20 min 56 s of the ith_mqc_cw12 run and set its peak
 memory. Clock tree synthesis inserted 1,672 hold buffers for 1,781 endpoints.
@@ -515,6 +517,14 @@ synthesis inserted 611 hold buffers and the repair after global routing 12
 more. The tree reached the macros and the flops 161 to 200 ps after `clk_i`
 at WC and 93 to 135 ps at BC. Detailed routing took 20 min 28 s and set the
 peak memory.
+
+At `Depth=128` both banks of ith_specdwt_store stay in flops (128 x 32 each),
+so the run has no macro. Its worst setup path at WC runs from `rsel_q` to the
+output `rd_w0_o[25]` (+431.3 ps), and its worst hold path at BC is the output
+`rd_w1_o[25]` from the read register of bank 1 (+10.5 ps). Clock tree
+synthesis inserted 13 hold buffers and the repair after global routing 99
+more. The tree reached the flops 177 to 206 ps after `clk_i` at WC and 104 to
+123 ps at BC. Detailed routing took 63 min 12 s and set the peak memory.
 
 ith_ingest_ctx1 and ith_mem_rd_ctx2 were stopped by the kernel's
 out-of-memory killer in detailed routing, on four threads beside simulation
