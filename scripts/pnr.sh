@@ -46,6 +46,7 @@ list=(
   ith_specdwt_level:ith_specdwt_level::ith_specdwt.f
   ith_specdwt_store_d128:ith_specdwt_store:Depth=128:ith_specdwt.f
   ith_hdwt_lift_d512:ith_hdwt_lift:Depth=512:ith_hdwt.f
+  ith_hdwt_drain:ith_hdwt_drain:NumCtx=4,NumEntries=384,FifoDepth=256:ith_hdwt.f
   ith_vdwt_read:ith_vdwt_read:NumCtx=4:ith_vdwt.f
   ith_bpc_walk:ith_bpc_walk::ith_bpc.f
   ith_bpc_rate:ith_bpc_rate::ith_bpc.f

@@ -387,6 +387,7 @@ units listed further below. The cells are those of the synth step of the run
 | `ith_treeprep_issue` | stage of ith_treeprep | 1,141 |
 | `ith_specdwt_level`, `ith_specdwt_store_d128` | a level engine of ith_specdwt, and its store at `Depth=128` | 12,474, 25,429 |
 | `ith_hdwt_lift_d512` | lane of the line engine of ith_hdwt | 26,656 |
+| `ith_hdwt_drain` | write-combining drain of ith_hdwt at the sizes ith_hdwt gives it, `NumCtx=4`, `NumEntries=384` (96 entries a context), `FifoDepth=256` | 33,154 |
 | `ith_vdwt_read` | strip reader of ith_vdwt, `NumCtx=4` | 6,500 |
 | `ith_bpc_walk` | walker of an ith_bpc lane | 21,192 |
 | `ith_bpc_rate` | rate cap of an ith_bpc lane | 8,654 |
@@ -579,7 +580,7 @@ out.
 | | | ith_specdwt_store, `Depth=128` | 1 | 25,429 | `ith_specdwt_store_d128` |
 | | | ith_specdwt_store, `Depth=64` | 1 | 12,940 | |
 | ith_hdwt | 155,486 cells at `NumCtx=4` (361,743 at `NumCtx=1`, where its state RAMs fall into flops) | ith_hdwt_lift, `Depth=512` (20 `fakeregfile_128x64`) | 2 | 26,656 | `ith_hdwt_lift_d512` |
-| | | ith_hdwt_drain, `NumCtx=4`, `NumEntries=192`, `FifoDepth=256` (196 `fakeregfile_128x64`) | 1 | 26,934 | |
+| | | ith_hdwt_drain, `NumCtx=4`, `NumEntries=384`, `FifoDepth=256` (194 `fakeregfile_128x64`) | 1 | 33,154 | `ith_hdwt_drain` |
 | | | ith_hdwt_strip, `NumCtx=4`, 60,018 cells, by its lanes (ith_hdwt_lift, `Depth=768`, 30 `fakeregfile_128x64`) | 2 | 27,512 | |
 | ith_vdwt | 330,618 cells at `NumCtx=1` | ith_vdwt_share, `NumCtx=4` | 1 | 2,937 | |
 | | | ith_vdwt_read, `NumCtx=4` (5 `fakeregfile_64x64`) | 1 | 6,500 | `ith_vdwt_read` |
@@ -647,9 +648,9 @@ flop's through a leaf buffer that drives four macro clock pins over a long
 wire. The hold margin of the current setup is meant for that case.
 
 These runs reached the end of global routing on the earlier setup and were
-not taken further there. `ith_ingest_ctx1`, `ith_sched_ctx1` and `ith_rda_fin`
-were run again on the current setup and later RTL (see Results), where
-ith_rda_fin passes with +0.4 ps of WC setup. The failing path of ith_pack_plan
+not taken further there. `ith_ingest_ctx1`, `ith_sched_ctx1`, `ith_rda_fin`
+and `ith_specdwt_store_d128` were run again on the current setup and later RTL
+(see Results), where ith_rda_fin passes with +0.4 ps of WC setup. The failing path of ith_pack_plan
 runs between ports that its block joins without a register, so the 20 %
 budget at each end does not hold inside the block. ith_pack_walk, with the
 2 um halo, stopped in clock tree synthesis, where detailed placement could not
@@ -663,7 +664,6 @@ place 248 of the 3,705 hold buffers among its 48 macros (`DPL-0036`).
 | `ith_pack_fetch`, `ith_pack_align`, `ith_pack_ring`, `ith_pack_items` | setup and hold met, worst setup slack +7.6 ps (ith_pack_fetch) and more |
 | `ith_pack_plan` | setup -40.8 ps from `item_i` to `item_ready_o` |
 | `ith_vdwt_read` (`NumCtx=4`) | setup +375 ps |
-| `ith_specdwt_store_d128` (`Depth=128`) | setup +563.8 ps |
 | `ith_hdwt_lift_d512` (`Depth=512`) | setup +206.7 ps |
 | `ith_bpc_walk` | setup +2.9 ps |
 
