@@ -195,7 +195,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | mutants | 29 killed, 2 proved equivalent (M06, M12), 2 waived as equivalent (M03, M09) | all killed or waived | `make mutants` |
 | worst setup slack per unit, slow corner, ideal clock, no wires | csr +583, ingest +44, mem +350, mqc +453, specdwt +597, treeprep +377, sched +190, rda +1, pack +134, hdwt +237, vdwt +194, bpc +194, jobq +393 ps; csr, ingest, mem, sched and rda come from each unit's run on its own change before the changes were merged, and were not run again on the merged RTL | 0 at 1,739 ps | `make synth-ith_UNIT` |
 | ith_payload_top synthesized whole, on the RTL before the registered read ports of pack's length and record stores and the other changes of this version (`syn/README.md`) | 2,450,773 cells with 1,677 RAM macros; worst setup slack -1,392.3 ps, -846.6 ps after sizing, 160 failing endpoints, every one in pack's walk; pack alone on this version +134.2 ps, +447.0 ps after sizing | 0 at 1,739 ps | `make synth-top` (its `ith_payload_top` half), `make synth-ith_pack` |
-| layout on the current port budgets and settings | every net routed and no router DRC violation in all seven runs that finished; WC setup +91.8, +428.8, +463.5, +411.3, +200.5, +151.9 and +29.0 ps, BC hold +11.9, +19.0, +31.1, +18.0, +3.3, +4.2 and +2.3 ps for ith_mqc at 12 codewords, ith_specdwt_level, ith_treeprep_issue, ith_mem_window_ctx2, ith_mem_rd_ctx2, ith_mem_wr_ctx2 and ith_csr; ith_sched_ctx1 +56.4 and +24.0 ps with a 60 ps hold margin | setup and hold met at both corners | `make pnr PNR_RUNS=<run>` (`syn/README.md`, Results) |
+| layout on the current port budgets and settings | every net routed and no router DRC violation in the 15 runs that finished. The least WC setup slack is +0.4 ps (ith_rda_fin) and the least BC hold slack +2.3 ps (ith_csr). ith_sched_ctx1 failed BC hold by 2.2 ps with the 40 ps hold margin and passes with 60 ps | setup and hold met at both corners | `make pnr PNR_RUNS=<run>` (`syn/README.md`, Results) |
 | gate-level check | reduced top of 1,242,933 cells synthesized in 25 minutes, both packet cases equal to the model's, reset X checks of ith_csr, ith_ingest and ith_mem pass; 57 minutes in all | pass | `make gate` |
 | CI time | 3,483 s wall for a local `.ci/run` on a clean clone, with unit synthesis and layout runs beside it on the same machine | half an hour | local `.ci/run` on a clean clone |
 
@@ -232,7 +232,7 @@ feature not built, or a weakness found by reading or by a probe.
 | units that pass alone inside the wire margin | ith_ingest +44.0 ps (+254.8 ps after sizing) with its staging ring, ith_rda +1.1 ps before its fetch and walk stages (ith_rda_walk +720.5 ps and ith_rda_fetch +222.6 ps alone) | each margin is less than the 10% of the period (174 ps) that wires will take. ith_rda has not been synthesized whole since its read paths changed | `make synth-ith_UNIT` |
 | ith_rda flat synthesis on this version | -22.9 ps at 18 endpoints in its hull | abc results swing by about 40 ps from run to run, more than the +71.1 ps of the unit's own run | `make synth-ith_rda` |
 | ith_bpc alone not synthesized after its close stage | last figure +194 ps, from before the close stage | the unit run was not repeated after that change, and the whole top that includes it meets setup | `make synth-ith_bpc`, not run |
-| layout covers ith_csr and ith_mqc whole | sub-unit runs pass to the end (ith_mem's firewall limits, four stages of ith_pack, five of ith_rda, one of ith_treeprep, one level of ith_specdwt) | larger blocks are laid out by sub-unit, so no block past ith_csr and ith_mqc is covered whole and the logic each block keeps in its own module is in no run | local runs of `scripts/pnr.sh` with the settings of `make pnr` |
+| layout covers ith_csr and ith_mqc whole | sub-unit runs pass to the end (the three sides of ith_mem, five stages of ith_rda, one of ith_treeprep, a level engine and a store of ith_specdwt, the rate cap of an ith_bpc lane, and four stages of ith_pack on the earlier setup) | larger blocks are laid out by sub-unit, so no block past ith_csr and ith_mqc is covered whole and the logic each block keeps in its own module is in no run | local runs of `scripts/pnr.sh` with the settings of `make pnr` |
 | `ith_pack_read` fails hold | -6.1 ps at BC on the earlier port budgets | the extracted wires of the final report are slower than the estimates the hold repair saw. The repairs now aim 40 ps above zero (`HOLD_SLACK_MARGIN`), and the unit has not been laid out again | as above |
 | `ith_pack_walk` fails in clock tree synthesis | 248 cells not placed after 3,705 hold buffers | laid out with the old 2 um macro halo, and detailed placement could not legalize the hold buffers among its 48 macros | as above |
 | `ith_pack_plan` fails setup after global routing | -40.8 ps on the earlier port budgets | the path crosses a boundary that the block joins without a register, so the 20% port budget on each side does not hold | as above |
