@@ -228,7 +228,7 @@ feature not built, or a weakness found by reading or by a probe.
 | the mem_window proof leaves out a layout change with bursts in flight | the proof holds the configuration constant and lets the hold window run free | a burst of the old layout still in flight when a job start changes the layout is kept out by the job sequencing, which no proof covers | `make formal`, and a reading of the harness |
 | target 3 at width 8 in the model | 7 of 224 segments of width 8 fill less than 97% at the table's caps, the worst the sine mixture of seed 3 at W 8, NB 16 and 0.5 bpppb with 472 of 512 bytes (92.2%) | a segment of width 8 has eight groups, and the fill takes whole hull steps, none of which is small enough. A fill that may stop at any chunk end after a group's cut reaches 99.6% on every case tried, but needs the RD table to hold the cutoffs between hull points | `make test-model` (`test_fill_of_sine_mixture[8-16-0.5]`, an expected failure) |
 | `pack 1 +test=throughput`, `pack 2 +test=throughput` | 631, 666 and 1,461 cycles for packets whose write beats and four round trips take 536, 481 and 714 (seed 1) | the walker and the planner take a portion a cycle and the table beats are kept from the sizing pass, but the sizing pass takes its length words one a cycle and the portion reads wait for the ring decision. Job 1 reads 110 beats for 21 written, and job 2 reads 524 beats (256 of lengths), more than its bound less two round trips at one beat a cycle. In the top the reads also share the context's bursts in flight with its other units | `make test` |
-| layout of changed units | ith_rda_fin, ith_rda_hist, ith_rda_write, ith_rda_walk, ith_rda_fetch, ith_bpc_rate and ith_specdwt_store_d128 pass on this RTL (ith_rda_fin with +0.4 ps of WC setup, ith_rda_fetch +7.4 ps of BC hold). ith_mem_rd, ith_mem_wr, ith_sched, ith_pack and ith_vdwt changed after their last runs, ith_hdwt_lift_d512, ith_hdwt_drain and ith_bpc_walk have no finished run, and ith_ingest_ctx1 has no result, because its detailed router needs about 21 GB and was killed on the shared machine | the layouts ran one at a time beside the simulations and synthesis of the same changes, on two threads (`syn/README.md`, Results), and the whole top has not been synthesized on this RTL | `make pnr` |
+| layout of changed units | ith_rda_fin, ith_rda_hist, ith_rda_write, ith_rda_walk, ith_rda_fetch, ith_bpc_rate and ith_specdwt_store_d128 pass on this RTL (ith_rda_fin with +0.4 ps of WC setup, ith_rda_fetch +7.4 ps of BC hold). ith_mem_rd, ith_mem_wr, ith_sched, ith_pack and ith_vdwt changed after their last runs, and ith_hdwt_drain and ith_bpc_walk have no finished run. ith_ingest_ctx1 and ith_hdwt_lift_d512 have no result, because their detailed routers need about 21 GB and more than 12.4 GB and were killed on the shared machine | the layouts ran one at a time beside the simulations and synthesis of the same changes, on two threads (`syn/README.md`, Results), and the whole top has not been synthesized on this RTL | `make pnr` |
 | units that pass alone inside the wire margin | ith_ingest +44.0 ps (+254.8 ps after sizing) with its staging ring, ith_rda +1.1 ps before its fetch and walk stages (ith_rda_walk +720.5 ps and ith_rda_fetch +222.6 ps alone) | each margin is less than the 10% of the period (174 ps) that wires will take. ith_rda has not been synthesized whole since its read paths changed | `make synth-ith_UNIT` |
 | ith_rda flat synthesis on this version | -22.9 ps at 18 endpoints in its hull | abc results swing by about 40 ps from run to run, more than the +71.1 ps of the unit's own run | `make synth-ith_rda` |
 | ith_bpc alone not synthesized after its close stage | last figure +194 ps, from before the close stage | the unit run was not repeated after that change, and the whole top that includes it meets setup | `make synth-ith_bpc`, not run |

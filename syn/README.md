@@ -405,8 +405,8 @@ Each row is one run of `make pnr PNR_RUNS=<run> NUM_CORES=<threads>`, from a
 copy of the repository at the version of this file. The rows of ith_csr,
 ith_ingest, ith_mem and ith_sched were run on the RTL of commit cd4cf97, and
 the ith_rda rows at commit 4136fb1, whose RTL is that of 901ebd8. The
-ith_bpc_rate and ith_specdwt_store_d128 rows were run on the RTL of commit
-db9649c. Setup
+ith_bpc_rate, ith_specdwt_store_d128 and ith_hdwt_lift_d512 rows were run on
+the RTL of commit db9649c. Setup
 and hold are the worst slacks of `6_summary.rpt` on the extracted layout, the
 DRC count is that of `5_route_drc.rpt`, and the time and peak memory are those
 of the run (`seconds.txt`, `peak_kb.txt`), on a machine shared with simulation
@@ -432,6 +432,7 @@ builds and the whole-top synthesis.
 | `ith_rda_fetch` | 2 | 16,230 | 0 of 16,708 | 0 | +32.9 | +60.3 | +621.1 | +7.4 | 37 min 47 s | 5.6 GB | passed |
 | `ith_bpc_rate` | 2 | 10,707 | 0 of 10,770 | 0 | +108.4 | +65.9 | +624.0 | +9.9 | 27 min 14 s | 4.2 GB | passed |
 | `ith_specdwt_store_d128` | 2 | 24,057 | 0 of 23,936 | 0 | +431.3 | +98.0 | +787.2 | +10.5 | 75 min 31 s | 7.7 GB | passed |
+| `ith_hdwt_lift_d512` | 2 | | | | | | | | 71 min 48 s | 12.4 GB | killed for memory in detailed routing |
 
 Detailed routing took 20 min 56 s of the ith_mqc_cw12 run and set its peak
 memory. Clock tree synthesis inserted 1,672 hold buffers for 1,781 endpoints.
@@ -526,6 +527,14 @@ output `rd_w0_o[25]` (+431.3 ps), and its worst hold path at BC is the output
 synthesis inserted 13 hold buffers and the repair after global routing 99
 more. The tree reached the flops 177 to 206 ps after `clk_i` at WC and 104 to
 123 ps at BC. Detailed routing took 63 min 12 s and set the peak memory.
+
+ith_hdwt_lift_d512 was stopped by the kernel's out-of-memory killer after 47
+minutes of detailed routing, at 12.4 GB, in the router's second iteration
+with 1,788 violations left at 80 % of it. That is about 0.47 GB per 1,000
+cells of the synth step, well above the other runs on two threads. Clock
+tree synthesis had inserted 5,025 hold buffers for 4,521 endpoints and the
+repair after global routing 81 more, and global routing ended with +207.4 ps
+of setup slack at WC. The run needs about 17 GB free to be tried again.
 
 ith_ingest_ctx1 and ith_mem_rd_ctx2 were stopped by the kernel's
 out-of-memory killer in detailed routing, on four threads beside simulation
