@@ -534,7 +534,7 @@ with 1,788 violations left at 80 % of it. That is about 0.47 GB per 1,000
 cells of the synth step, well above the other runs on two threads. Clock
 tree synthesis had inserted 5,025 hold buffers for 4,521 endpoints and the
 repair after global routing 81 more, and global routing ended with +207.4 ps
-of setup slack at WC. The run needs about 17 GB free to be tried again.
+of setup slack at WC. It must be started again with at least 17 GB available.
 
 ith_ingest_ctx1 and ith_mem_rd_ctx2 were stopped by the kernel's
 out-of-memory killer in detailed routing, on four threads beside simulation
