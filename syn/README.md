@@ -419,6 +419,7 @@ units listed further below. The cells are those of the synth step of the run
 | `ith_treeprep_issue` | stage of ith_treeprep | 1,141 |
 | `ith_specdwt_level`, `ith_specdwt_store_d128` | a level engine of ith_specdwt, and its store at `Depth=128` | 12,474, 25,429 |
 | `ith_hdwt_lift_d512` | lane of the line engine of ith_hdwt | 26,656 |
+| `ith_hdwt_drain` | write-combining drain of ith_hdwt at the sizes ith_hdwt gives it, `NumCtx=4`, `NumEntries=384` (96 entries a context), `FifoDepth=256` | 33,154 |
 | `ith_vdwt_read` | strip reader of ith_vdwt, `NumCtx=4` | 6,500 |
 | `ith_bpc_walk` | walker of an ith_bpc lane | 21,192 |
 | `ith_bpc_rate` | rate cap of an ith_bpc lane | 8,654 |
@@ -436,7 +437,8 @@ Each row is one run of `make pnr PNR_RUNS=<run> NUM_CORES=<threads>`, from a
 copy of the repository at the version of this file. The rows of ith_csr,
 ith_ingest, ith_mem and ith_sched were run on the RTL of commit cd4cf97, and
 the ith_rda rows at commit 4136fb1, whose RTL is that of 901ebd8. The
-ith_bpc_rate row was run on the RTL of commit db9649c. Setup
+ith_bpc_rate, ith_specdwt_store_d128 and ith_hdwt_lift_d512 rows were run on
+the RTL of commit db9649c. Setup
 and hold are the worst slacks of `6_summary.rpt` on the extracted layout, the
 DRC count is that of `5_route_drc.rpt`, and the time and peak memory are those
 of the run (`seconds.txt`, `peak_kb.txt`), on a machine shared with simulation
@@ -461,6 +463,8 @@ builds and the whole-top synthesis.
 | `ith_rda_walk` | 2 | 7,745 | 0 of 8,045 | 0 | +346.0 | +81.4 | +832.1 | +8.2 | 15 min 45 s | 2.8 GB | passed |
 | `ith_rda_fetch` | 2 | 16,230 | 0 of 16,708 | 0 | +32.9 | +60.3 | +621.1 | +7.4 | 37 min 47 s | 5.6 GB | passed |
 | `ith_bpc_rate` | 2 | 10,707 | 0 of 10,770 | 0 | +108.4 | +65.9 | +624.0 | +9.9 | 27 min 14 s | 4.2 GB | passed |
+| `ith_specdwt_store_d128` | 2 | 24,057 | 0 of 23,936 | 0 | +431.3 | +98.0 | +787.2 | +10.5 | 75 min 31 s | 7.7 GB | passed |
+| `ith_hdwt_lift_d512` | 2 | | | | | | | | 71 min 48 s | 12.4 GB | killed for memory in detailed routing |
 
 Detailed routing took 20 min 56 s of the ith_mqc_cw12 run and set its peak
 memory. Clock tree synthesis inserted 1,672 hold buffers for 1,781 endpoints.
@@ -548,6 +552,22 @@ more. The tree reached the macros and the flops 161 to 200 ps after `clk_i`
 at WC and 93 to 135 ps at BC. Detailed routing took 20 min 28 s and set the
 peak memory.
 
+At `Depth=128` both banks of ith_specdwt_store stay in flops (128 x 32 each),
+so the run has no macro. Its worst setup path at WC runs from `rsel_q` to the
+output `rd_w0_o[25]` (+431.3 ps), and its worst hold path at BC is the output
+`rd_w1_o[25]` from the read register of bank 1 (+10.5 ps). Clock tree
+synthesis inserted 13 hold buffers and the repair after global routing 99
+more. The tree reached the flops 177 to 206 ps after `clk_i` at WC and 104 to
+123 ps at BC. Detailed routing took 63 min 12 s and set the peak memory.
+
+ith_hdwt_lift_d512 was stopped by the kernel's out-of-memory killer after 47
+minutes of detailed routing, at 12.4 GB, in the router's second iteration
+with 1,788 violations left at 80 % of it. That is about 0.47 GB per 1,000
+cells of the synth step, well above the other runs on two threads. Clock
+tree synthesis had inserted 5,025 hold buffers for 4,521 endpoints and the
+repair after global routing 81 more, and global routing ended with +207.4 ps
+of setup slack at WC. It must be started again with at least 17 GB available.
+
 ith_ingest_ctx1 and ith_mem_rd_ctx2 were stopped by the kernel's
 out-of-memory killer in detailed routing, on four threads beside simulation
 builds on a machine of 23 GB. The router of ith_ingest_ctx1 held 20.8 GB
@@ -601,7 +621,7 @@ out.
 | | | ith_specdwt_store, `Depth=128` | 1 | 25,429 | `ith_specdwt_store_d128` |
 | | | ith_specdwt_store, `Depth=64` | 1 | 12,940 | |
 | ith_hdwt | 155,486 cells at `NumCtx=4` (361,743 at `NumCtx=1`, where its state RAMs fall into flops) | ith_hdwt_lift, `Depth=512` (20 `fakeregfile_128x64`) | 2 | 26,656 | `ith_hdwt_lift_d512` |
-| | | ith_hdwt_drain, `NumCtx=4`, `NumEntries=192`, `FifoDepth=256` (196 `fakeregfile_128x64`) | 1 | 26,934 | |
+| | | ith_hdwt_drain, `NumCtx=4`, `NumEntries=384`, `FifoDepth=256` (194 `fakeregfile_128x64`) | 1 | 33,154 | `ith_hdwt_drain` |
 | | | ith_hdwt_strip, `NumCtx=4`, 60,018 cells, by its lanes (ith_hdwt_lift, `Depth=768`, 30 `fakeregfile_128x64`) | 2 | 27,512 | |
 | ith_vdwt | 330,618 cells at `NumCtx=1` | ith_vdwt_share, `NumCtx=4` | 1 | 2,937 | |
 | | | ith_vdwt_read, `NumCtx=4` (5 `fakeregfile_64x64`) | 1 | 6,500 | `ith_vdwt_read` |
@@ -669,9 +689,9 @@ flop's through a leaf buffer that drives four macro clock pins over a long
 wire. The hold margin of the current setup is meant for that case.
 
 These runs reached the end of global routing on the earlier setup and were
-not taken further there. `ith_ingest_ctx1`, `ith_sched_ctx1` and `ith_rda_fin`
-were run again on the current setup and later RTL (see Results), where
-ith_rda_fin passes with +0.4 ps of WC setup. The failing path of ith_pack_plan
+not taken further there. `ith_ingest_ctx1`, `ith_sched_ctx1`, `ith_rda_fin`
+and `ith_specdwt_store_d128` were run again on the current setup and later RTL
+(see Results), where ith_rda_fin passes with +0.4 ps of WC setup. The failing path of ith_pack_plan
 runs between ports that its block joins without a register, so the 20 %
 budget at each end does not hold inside the block. ith_pack_walk, with the
 2 um halo, stopped in clock tree synthesis, where detailed placement could not
@@ -685,7 +705,6 @@ place 248 of the 3,705 hold buffers among its 48 macros (`DPL-0036`).
 | `ith_pack_fetch`, `ith_pack_align`, `ith_pack_ring`, `ith_pack_items` | setup and hold met, worst setup slack +7.6 ps (ith_pack_fetch) and more |
 | `ith_pack_plan` | setup -40.8 ps from `item_i` to `item_ready_o` |
 | `ith_vdwt_read` (`NumCtx=4`) | setup +375 ps |
-| `ith_specdwt_store_d128` (`Depth=128`) | setup +563.8 ps |
 | `ith_hdwt_lift_d512` (`Depth=512`) | setup +206.7 ps |
 | `ith_bpc_walk` | setup +2.9 ps |
 
