@@ -171,7 +171,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | longest wait for a lane in strict share | 6,903 cycles at the top (weight 2, bound 124,624); 4,721 with modelled lanes against bounds of 19,368 to 26,628 (weight 1, bound 26,628) | the bound of `doc/interface.rst` | `top 1 +test=streams_fair_share`, `sched 1`, `sched 2` |
 | share of vdwt cycles, weights 4:2:1:1 | worst 1.0% in strict share and 2.6% in lending mode; a lone context at a share of 0.5 draws 0.4979 (strict) and 0.962 (lending); at weights 64 and 13 a narrow context sending below its share starts each strip within 1,848 cycles (bound 2,064), and backlogged the two draw 0.8247 and 0.1753 against 0.8312 and 0.1688 | 5% | `vdwt 1`, `vdwt 2` |
 | vdwt strip starts of three contexts of W 16, NB 2 beside a fourth that loses its first segment, each burst of jobs offered in reverse order | no strip starts later than in the run without the loss, and every strip after the lost segment starts in the same clock | at most 16 clocks later | `vdwt 1 +test=isolation_burst` |
-| other streams' segment latency under a fault, each of 24 segments against the same segment of the fault-free run | largest segment ratio dropout 1.049, saturated pixels 1.058, context reset 1.158, one-line segments 1.008, noise 1.020, unread ring 1.011; at W 16, NB 2 with three-line segments 0.991, after a RESET of port 1 0.990 and beside three-line segments on port 1 0.995; every packet of the other streams byte-identical | each segment, and each stream's worst and mean, at most 1.10 (use case 3) | `top 1 +test=streams_fault_*`, `streams_isolation_*` |
+| other streams' segment latency under a fault, each of 24 segments against the same segment of the fault-free run | largest segment ratio dropout 1.049, saturated pixels 1.058, context reset 1.159, one-line segments 1.008, noise 1.020, unread ring 1.011; at W 16, NB 2 with three-line segments 0.991, after a RESET of port 1 0.990 and beside three-line segments on port 1 0.995; every packet of the other streams byte-identical | each segment, and each stream's worst and mean, at most 1.10 (use case 3) | `top 1 +test=streams_fault_*`, `streams_isolation_*` |
 | archive, eight queues, 19 jobs | every job buffer and completion record equal to the model's; with queue 5 aborted mid-job the other 15 entries byte-identical, 2 entries skipped | use case 6 | `archive 1 +test=use_case_6` |
 | archive faults on one queue | records equal to the model's, the other queues byte-identical | all | `archive 1 +test=truncated`, `refused`, `axi_error` |
 | archive queue protocol | 13 of 13 runs pass; `random_mix` and `random_abort` on seeds 3 to 10 pass in local runs | use case 6 | `archive 1 +test=queue_tail`, `abort_restart`, `abort_disabled`, `queue_enable`, `write_error`, `disable_mid_job`, `reset_mid_job`, `random_mix`, `random_abort`, `tail_race` (seeds 1 and 2 for the last three) |
@@ -224,7 +224,7 @@ feature not built, or a weakness found by reading or by a probe.
 | the whole payload top fails setup | -168.1 ps after sizing with 708 failing endpoints on the RTL of db9649c: 680 in ith_mem (a context's staging count through the quota compares, the arbiter and the grant back into the counts) and 28 from each lane's rate cap compare into the first stage of its arithmetic coder | each path is in one unit or crosses a boundary without a register, and the unit runs did not show it. The rate cap now registers its compares, and one lane joined to its coder meets setup with +11.6 ps, +267.6 ps through the op port (`syn/README.md`, Unit synthesis). ith_mem now registers its quota flags and meets setup alone with +176.3 ps when synthesized hierarchically as in the top (+384.4 ps flat). The whole top has not been synthesized again | `make synth-top` |
 | `ith_archive_top` failed setup on the last run | -689.7 ps after sizing with 29 failing endpoints (-4,619.8 ps and 2,549 before), 2,844,151 cells | the room compare of ith_sched took the free space of all eight contexts' job buffers in one clock. ith_sched now registers them, and ith_sched_ring with ith_sched at eight contexts went from -645.4 ps to +17.3 ps, but the whole top has not been synthesized again (`syn/README.md`) | `make synth-top`, unit synthesis of ith_sched_ring and ith_sched |
 | `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segment 4 of five whole for want of a segment slot; a segment holds its coding slot from its transform to its packet for 5,381 to 6,860 cycles against the 4,096 that two slots allow | even without contention a segment needs about 5,050 cycles in its coding slot: vdwt 1,550, treeprep 1,180 (one group every 65 clocks), the last group's coding and close about 750, the rda tail about 350 and pack about 1,210. The lanes' close stage takes a median 309 cycles for its store drain and 223 for its report while vdwt writes beside it, and the next group's bytes wait for it. Holding the coefficient-store part of the slot only until treeprep's last read, with the coded store and RD table held from the first dispatch to the packet, would let the next transform overlap, but that changes the slot rule of the specification and was not built | `make test`, and the group trace of a local run on db9649c |
-| use case 3 after a context RESET | `streams_fault_reset` 1.158 (port 1's segment 7, the others at most 1.0) against 1.10 | after the RESET of port 2, the transform of port 1's last segment ends 4,016 cycles later than without the fault, in vdwt's order between port 1 and the other contexts' strips | `make test` |
+| use case 3 after a context RESET | `streams_fault_reset` 1.159 (port 1's segment 7, the others at most 1.0) against 1.10 | after the RESET of port 2, the transform of port 1's last segment ends 4,016 cycles later than without the fault, in vdwt's order between port 1 and the other contexts' strips | `make test` |
 | the error flag of a staging error is conservative | every segment of the context that has opened and is not yet in the segment buffer is flagged, and every segment opened after it until the drain starts | staging lines carry no segment number, so an error on a staging burst (ID 8) cannot be tied to one segment. The specification states the rule | read from the RTL and the specification |
 | the mem_window proof leaves out a layout change with bursts in flight | the proof holds the configuration constant and lets the hold window run free | a burst of the old layout still in flight when a job start changes the layout is kept out by the job sequencing, which no proof covers | `make formal`, and a reading of the harness |
 | target 3 at width 8 in the model | 7 of 224 segments of width 8 fill less than 97% at the table's caps, the worst the sine mixture of seed 3 at W 8, NB 16 and 0.5 bpppb with 472 of 512 bytes (92.2%) | a segment of width 8 has eight groups, and the fill takes whole hull steps, none of which is small enough. A fill that may stop at any chunk end after a group's cut reaches 99.6% on every case tried, but needs the RD table to hold the cutoffs between hull points | `make test-model` (`test_fill_of_sine_mixture[8-16-0.5]`, an expected failure) |
