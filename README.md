@@ -166,12 +166,12 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | BIL rate at the specification's figure, memory at a fixed 115 clocks | W 16, NB 4 and W 128, NB 8 at one sample a clock and W 24, NB 8 at W / (W + 8) with no beat dropped and packets equal; staging alone drains W 16 NB 4 at 1.651, W 24 NB 8 at 1.256 and W 32 NB 8 at 1.668 samples a clock; beside the other units at their full quota, a staging write and an 8-beat read every 16 clocks are taken as they come, with 8 of the staging's own 12 bursts in flight each way | one sample a clock for W a multiple of 16 | `top 1 +test=bil_rate_w16_nb4`, `bil_rate_w24_nb8`, `bil_rate_w128_nb8`, `ingest 1 +test=bil_rate`, `mem 1 +test=stage_rate` |
 | error responses and refused bursts | the packet of the segment whose burst was answered SLVERR carries the error flag for IDs 0 to 5 and 8, one AXI_RESPONSE entry, the context halts; with unwritten memory reading as stale data, an RD-table write answered DECERR or SLVERR gives the flagged packet and, after a RESET, the next segment equal to the model's; a RESUME written during the halt's drain returns the context to running 55 cycles after the drain's packet | every packet of a damaged segment flagged | `top 1 +test=axi_error_*` (12 runs), `resume_in_halt_drain` |
 | caps for a lossy budget, model | every segment at 98% of its budget or more at the table's caps, 0x008 at 0.5, 0x010 at 1.0, 0x020 at 2.0 and 0x040 at 4.0 bpppb (rate cap equal to the budget); fill 98.63% to 100%, 99.17% to 100%, 99.35% to 100% and 99.37% to 100% over 36 segments of the generator and the sine mixture; 98.3% or more over 896 segments of widths 16 to 64 | target 3 with margin | `make test-model` (`test_rate_cap`, `test_fill`); `python3 -m ith_model caps` and a local run of the model over the wider set |
-| fair share of lane cycles at the top, strict share, weights 4:2:1:1 | worst 1.1%, 1.2%, 2.8% and 3.1% | 5% (target 2) | `top 1 +test=streams_fair_share` |
+| fair share of lane cycles at the top, strict share, weights 4:2:1:1 | worst 0.9%, 1.6%, 2.1% and 2.5% | 5% (target 2) | `top 1 +test=streams_fair_share` |
 | fair share of lane cycles, modelled lanes, the same weights | worst 3.6% and 3.3% (seeds 1 and 2); lending gives one context 0.999 of the lanes | 5% (target 2) | `sched 1`, `sched 2` |
-| longest wait for a lane in strict share | 6,903 cycles at the top (weight 2, bound 124,624); 4,721 with modelled lanes against bounds of 19,368 to 26,628 (weight 1, bound 26,628) | the bound of `doc/interface.rst` | `top 1 +test=streams_fair_share`, `sched 1`, `sched 2` |
+| longest wait for a lane in strict share | 6,911 cycles at the top (weight 2, bound 137,794); 4,721 with modelled lanes against bounds of 19,368 to 26,628 (weight 1, bound 26,628) | the bound of `doc/interface.rst` | `top 1 +test=streams_fair_share`, `sched 1`, `sched 2` |
 | share of vdwt cycles, weights 4:2:1:1 | worst 1.0% in strict share and 2.6% in lending mode; a lone context at a share of 0.5 draws 0.4979 (strict) and 0.962 (lending); at weights 64 and 13 a narrow context sending below its share starts each strip within 1,848 cycles (bound 2,064), and backlogged the two draw 0.8247 and 0.1753 against 0.8312 and 0.1688 | 5% | `vdwt 1`, `vdwt 2` |
 | vdwt strip starts of three contexts of W 16, NB 2 beside a fourth that loses its first segment, each burst of jobs offered in reverse order | no strip starts later than in the run without the loss, and every strip after the lost segment starts in the same clock | at most 16 clocks later | `vdwt 1 +test=isolation_burst` |
-| other streams' segment latency under a fault, each of 24 segments against the same segment of the fault-free run | largest segment ratio dropout 1.049, saturated pixels 1.058, context reset 1.159, one-line segments 1.008, noise 1.020, unread ring 1.011; at W 16, NB 2 with three-line segments 0.991, after a RESET of port 1 0.990 and beside three-line segments on port 1 0.995; every packet of the other streams byte-identical | each segment, and each stream's worst and mean, at most 1.10 (use case 3) | `top 1 +test=streams_fault_*`, `streams_isolation_*` |
+| other streams' segment latency under a fault, each of 24 segments against the same segment of the fault-free run | largest segment ratio dropout 1.049, saturated pixels 1.057, context reset 1.159, one-line segments 1.059, noise 1.016, unread ring 1.012; at W 16, NB 2 with three-line segments 0.994, after a RESET of port 1 0.989 and beside three-line segments on port 1 0.994; every packet of the other streams byte-identical | each segment, and each stream's worst and mean, at most 1.10 (use case 3) | `top 1 +test=streams_fault_*`, `streams_isolation_*` |
 | archive, eight queues, 19 jobs | every job buffer and completion record equal to the model's; with queue 5 aborted mid-job the other 15 entries byte-identical, 2 entries skipped | use case 6 | `archive 1 +test=use_case_6` |
 | archive faults on one queue | records equal to the model's, the other queues byte-identical | all | `archive 1 +test=truncated`, `refused`, `axi_error` |
 | archive queue protocol | 13 of 13 runs pass; `random_mix` and `random_abort` on seeds 3 to 10 pass in local runs | use case 6 | `archive 1 +test=queue_tail`, `abort_restart`, `abort_disabled`, `queue_enable`, `write_error`, `disable_mid_job`, `reset_mid_job`, `random_mix`, `random_abort`, `tail_race` (seeds 1 and 2 for the last three) |
@@ -200,7 +200,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | ith_payload_top synthesized whole, RTL of db9649c (`syn/README.md`) | 2,537,546 cells with 1,713 RAM macros, 1.204 mm2; worst setup slack -168.1 ps before and after sizing, 708 failing endpoints, 680 of them in ith_mem's quota and grant loop and 28 from each lane's rate cap into its arithmetic coder | 0 at 1,739 ps | `make synth-top` (its `ith_payload_top` half) |
 | layout on the current port budgets and settings | every net routed and no router DRC violation in the 15 runs that finished. The least WC setup slack is +0.4 ps (ith_rda_fin) and the least BC hold slack +2.3 ps (ith_csr). ith_sched_ctx1 failed BC hold by 2.2 ps with the 40 ps hold margin and passes with 60 ps | setup and hold met at both corners | `make pnr PNR_RUNS=<run>` (`syn/README.md`, Results) |
 | gate-level check | reduced top of 1,242,933 cells synthesized in 25 minutes, both packet cases equal to the model's, reset X checks of ith_csr, ith_ingest and ith_mem pass; 57 minutes in all | pass | `make gate` |
-| CI time | 3,483 s wall for a local `.ci/run` on a clean clone, with unit synthesis and layout runs beside it on the same machine | half an hour | local `.ci/run` on a clean clone |
+| CI time | 3,555 s wall for a local `.ci/run` on a clean clone, with a layout run beside it on the same machine | half an hour | local `.ci/run` on a clean clone |
 
 We read target 4 as "at most 2% worse than the float64 model". The fixed-point
 path lands below the float64 MAD in most seeds, which a two-sided reading would
@@ -214,6 +214,7 @@ feature not built, or a weakness found by reading or by a probe.
 | issue | figure | reason | measured by |
 | --- | --- | --- | --- |
 | `top 1 +test=streams_sustained` passes its band with little margin | port 1's latency swings between about 24,000 and 36,000 cycles from segment to segment | the same lane choice, so a small change of timing anywhere can move a four-segment mean by more than 5% | `make test` |
+| CI above the half hour it aims at | 3,555 s for a local `.ci/run` on a clean clone | the test step holds the long path: the top model's build with coverage (about 30 minutes on this machine) and then its longest four-stream and archive runs, with the mutants beside it | local `.ci/run` on a clean clone |
 | four streams end to end at BIN_CAP 8.0 | 0.650 samples a clock from the first beat to the last packet (`streams_97_2bpppb`) | the lanes are bin-bound at that cap, as the specification allows | `make test` |
 | target 2 in the archive variant passes within one group of the limit | weight-1 queues at up to 2.9% | a weight-1 queue gets about 18 of 256 dispatches, so one group is about 5.4% of its share and another seed or cost mix can go over 5%. The sched bench prints a miss above 5% without failing | `make test` |
 | `top 1 +test=accuracy_seed7` (target 4 on MAD) | MAD ratio 1.671 (264 against 158) at W 64, NB 32, RRMSE ratio 0.9995 | the fill of the allocation, taken from the specification, moves one bitplane of one group when a slope bin differs by one, and MAD follows that group. At the rule's cap the model meets target 4 on the same cubes (MAD ratios 0.992 and 0.993, `top 1 +test=accuracy_seed7_rule_cap` and `accuracy_w64_seed7_rule_cap`) with MAD about three times larger | `make test` |
