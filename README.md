@@ -214,7 +214,7 @@ feature not built, or a weakness found by reading or by a probe.
 | issue | figure | reason | measured by |
 | --- | --- | --- | --- |
 | `top 1 +test=streams_sustained` passes its band with little margin | port 1's latency swings between about 24,000 and 36,000 cycles from segment to segment | the same lane choice, so a small change of timing anywhere can move a four-segment mean by more than 5% | `make test` |
-| CI above the half hour it aims at | 3,555 s for a local `.ci/run` on a clean clone | the test step holds the long path: the top model's build with coverage (about 30 minutes on this machine) and then its longest four-stream and archive runs, with the mutants beside it | local `.ci/run` on a clean clone |
+| CI above the half hour it aims at | 3,555 s for a local `.ci/run` on a clean clone | the test step holds the long path: the top model's build with coverage (38 minutes in that run) and then its longest four-stream and archive runs, with the mutants beside it | local `.ci/run` on a clean clone |
 | four streams end to end at BIN_CAP 8.0 | 0.650 samples a clock from the first beat to the last packet (`streams_97_2bpppb`) | the lanes are bin-bound at that cap, as the specification allows | `make test` |
 | target 2 in the archive variant passes within one group of the limit | weight-1 queues at up to 2.9% | a weight-1 queue gets about 18 of 256 dispatches, so one group is about 5.4% of its share and another seed or cost mix can go over 5%. The sched bench prints a miss above 5% without failing | `make test` |
 | `top 1 +test=accuracy_seed7` (target 4 on MAD) | MAD ratio 1.671 (264 against 158) at W 64, NB 32, RRMSE ratio 0.9995 | the fill of the allocation, taken from the specification, moves one bitplane of one group when a slope bin differs by one, and MAD follows that group. At the rule's cap the model meets target 4 on the same cubes (MAD ratios 0.992 and 0.993, `top 1 +test=accuracy_seed7_rule_cap` and `accuracy_w64_seed7_rule_cap`) with MAD about three times larger | `make test` |
