@@ -154,7 +154,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | prefixes of the RTL's packets | every class prefix of the lossless runs and of four lossy runs at the bin cap (W 16 NB 8, W 24 NB 13, H 37 at a small cap, and ROI tiers) decodes the coarser classes exactly; quality layers at 684, 1,115, 2,107 and 4,091 bytes give sample MSE 3,367,228, 550,160, 56,948 and 4,817; the ROI tier decodes whole from the first 1,001 of 2,044 bytes | use case 5 | `top 1 +test=resolution_prefix`, `w16_ls2_lxy2_prefix`, `lossy_prefix_*` (4 runs), `quality_layers`, `roi_tier`, `roi_tier_quality`; the model over 74 cases in `make test-model` (`test_prefix`, `test_bin_cap`) |
 | one lane against eight (CTRL[15:8] = 0x01) | same packets; 215,799 against 65,182 cycles from the first beat to the packet | same packets | `top 1 +test=one_lane` |
 | four streams, 9/7 at 2.0 bpppb, W/NB 64/1, 32/4, 16/32, 32/16, lending | 311,296 samples in 311,374 cycles (1.000 a clock), no beat dropped, every packet equal; 0.650 samples a clock end to end | one sample a clock, no drop (target 1) | `top 1 +test=streams_97_2bpppb`, `streams_97_2bpppb_nb3` |
-| four streams sent without end, 9/7 at 2.0 bpppb at the cap rule (BIN_CAP 0x020), W/NB 32/1, 16/4, 8/16, 8/32, strict share 11:17:32:64 | 1.003 samples a clock coded with 1.000 offered, no beat dropped, every packet equal, packets at 0.994 to 0.999 of the input's segment period, latency of the last four segments 0.991 to 0.997 of segments 3 to 6; lending 1.004 a clock with every stream within 0.988 to 0.999 | one sample a clock sustained (target 1) | `top 1 +test=streams_sustained`, `streams_sustained_lending` |
+| four streams sent without end, 9/7 at 2.0 bpppb at the cap rule (BIN_CAP 0x020), W/NB 32/1, 16/4, 8/16, 8/32, strict share 11:17:32:64 | 1.001 samples a clock coded with 1.000 offered, no beat dropped, every packet equal, packets of ports 1 to 3 at 0.998 to 0.999 of the input's segment period, their latency of the last four segments 0.996 to 0.998 of segments 3 to 6; lending 0.994 a clock with those figures within 0.996 to 1.026 | one sample a clock sustained (target 1) | `top 1 +test=streams_sustained`, `streams_sustained_lending` |
 | the same shapes, 5/3 lossless at half a sample a clock | 0.500 samples a clock coded with 0.500 offered, every packet equal; latency of the last four segments 0.995, 0.985, 1.021 and 0.978 of segments 3 to 6 on ports 0 to 3 | half a sample a clock sustained (target 1) | `top 1 +test=streams_sustained_lossless` |
 | four streams sent without end, 9/7 at 2.0 bpppb at the bin cap rule, W/NB 256/1, 128/4, 32/16, 16/64, strict share 24:36:33:64 | 1,769,472 samples at one sample a clock, no beat dropped, every packet equal; 1.015 samples a clock coded, packets at 0.982 to 0.987 of the input's segment period, latency 0.966 to 0.974; 0.862 end to end | one sample a clock sustained (target 1) | `make test-streams-large` |
 | four streams, 5/3 lossless, the same shapes with NB 3 | 0.500 samples a clock taken, no beat dropped; 0.390 end to end | half a sample a clock (target 1) | `top 1 +test=streams_53_lossless` |
@@ -213,7 +213,6 @@ feature not built, or a weakness found by reading or by a probe.
 
 | issue | figure | reason | measured by |
 | --- | --- | --- | --- |
-| `top 1 +test=streams_sustained` passes its band with little margin | port 1's latency swings between about 24,000 and 36,000 cycles from segment to segment | the same lane choice, so a small change of timing anywhere can move a four-segment mean by more than 5% | `make test` |
 | CI above the half hour it aims at | 3,555 s for a local `.ci/run` on a clean clone | the test step holds the long path: the top model's build with coverage (38 minutes in that run) and then its longest four-stream and archive runs, with the mutants beside it | local `.ci/run` on a clean clone |
 | four streams end to end at BIN_CAP 8.0 | 0.650 samples a clock from the first beat to the last packet (`streams_97_2bpppb`) | the lanes are bin-bound at that cap, as the specification allows | `make test` |
 | target 2 in the archive variant passes within one group of the limit | weight-1 queues at up to 2.9% | a weight-1 queue gets about 18 of 256 dispatches, so one group is about 5.4% of its share and another seed or cost mix can go over 5%. The sched bench prints a miss above 5% without failing | `make test` |
