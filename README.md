@@ -155,7 +155,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | one lane against eight (CTRL[15:8] = 0x01) | same packets; 215,799 against 65,182 cycles from the first beat to the packet | same packets | `top 1 +test=one_lane` |
 | four streams, 9/7 at 2.0 bpppb, W/NB 64/1, 32/4, 16/32, 32/16, lending | 311,296 samples in 311,374 cycles (1.000 a clock), no beat dropped, every packet equal; 0.650 samples a clock end to end | one sample a clock, no drop (target 1) | `top 1 +test=streams_97_2bpppb`, `streams_97_2bpppb_nb3` |
 | four streams sent without end, 9/7 at 2.0 bpppb at the cap rule (BIN_CAP 0x020), W/NB 32/1, 16/4, 8/16, 8/32, strict share 11:17:32:64 | 1.001 samples a clock coded with 1.000 offered, no beat dropped, every packet equal, packets of ports 1 to 3 at 0.998 to 0.999 of the input's segment period, their latency of the last four segments 0.996 to 0.998 of segments 3 to 6; lending 0.994 a clock with those figures within 0.996 to 1.026 | one sample a clock sustained (target 1) | `top 1 +test=streams_sustained`, `streams_sustained_lending` |
-| the same shapes, 5/3 lossless at half a sample a clock | 0.500 samples a clock coded with 0.500 offered, every packet equal; latency of the last four segments 0.995, 0.985, 1.021 and 0.978 of segments 3 to 6 on ports 0 to 3 | half a sample a clock sustained (target 1) | `top 1 +test=streams_sustained_lossless` |
+| the same shapes, 5/3 lossless at half a sample a clock | 0.500 samples a clock coded with 0.500 offered, every packet equal; latency of the last four segments 1.028, 0.998 and 1.013 of segments 3 to 6 on ports 1 to 3 | half a sample a clock sustained (target 1) | `top 1 +test=streams_sustained_lossless` |
 | four streams sent without end, 9/7 at 2.0 bpppb at the bin cap rule, W/NB 256/1, 128/4, 32/16, 16/64, strict share 24:36:33:64 | 1,769,472 samples at one sample a clock, no beat dropped, every packet equal; 1.015 samples a clock coded, packets at 0.982 to 0.987 of the input's segment period, latency 0.966 to 0.974; 0.862 end to end | one sample a clock sustained (target 1) | `make test-streams-large` |
 | four streams, 5/3 lossless, the same shapes with NB 3 | 0.500 samples a clock taken, no beat dropped; 0.390 end to end | half a sample a clock (target 1) | `top 1 +test=streams_53_lossless` |
 | four streams, 9/7 at 2.0 bpppb, BIN_CAP 2.0 bins a coefficient, lending | 1.000 samples a clock taken, every packet equal; 0.796 end to end | one sample a clock, no drop (target 1) | `top 1 +test=streams_97_2bpppb_rate_cap_lending` |
