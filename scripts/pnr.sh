@@ -9,7 +9,9 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${BUILD_DIR:-$root/build}/pnr
 flow=${FLOW_HOME:-/opt/orfs/flow}
-parallel=${PNR_PARALLEL:-1}
+cores=${NUM_CORES:-2}
+parallel=${PNR_PARALLEL:-$(( $(nproc) / cores > 0 ? $(nproc) / cores : 1 ))}
+memory=${PNR_MEMORY_GB:-$(awk '$1 == "MemAvailable:" {print int($2 / 1048576) - 1}' /proc/meminfo)}
 
 # Yosys abc stalls on a dumb terminal or a long TMPDIR
 export TMPDIR=/tmp
@@ -71,24 +73,71 @@ else
   runs=("${list[@]}")
 fi
 
+# Peak memory in GB of detailed routing, the largest step, as measured on the
+# last run of each. Every step before it stays under about 4 GB.
+declare -A route_gb=(
+  [ith_csr]=13 [ith_ingest_ctx1]=14 [ith_jobq_ctx2]=8 [ith_mqc_cw12]=13
+  [ith_sched_ctx1]=10 [ith_mem_rd_ctx2]=11 [ith_mem_window_ctx2]=4
+  [ith_mem_wr_ctx2]=15 [ith_rda_fin]=5 [ith_rda_hist]=7 [ith_rda_write]=2
+  [ith_rda_walk]=3 [ith_rda_fetch]=6 [ith_pack_setup]=4 [ith_pack_stream]=14
+  [ith_pack_ring]=8 [ith_treeprep_issue]=2 [ith_specdwt_level]=5
+  [ith_specdwt_store_d128]=8 [ith_hdwt_lift_d512]=12 [ith_hdwt_drain]=10
+  [ith_vdwt_read]=4 [ith_bpc_walk]=8 [ith_bpc_rate]=5
+)
+before_route_gb=4
+
+# A step starts once its estimate fits in PNR_MEMORY_GB beside the steps
+# running, because two routers of 13 GB on one machine get one of them killed.
+# A step that alone exceeds the budget starts when nothing else runs.
+tickets=$out/.memory
+rm -rf "$tickets"
+mkdir -p "$tickets"
+
+take_memory() {
+  local used
+  while :; do
+    exec 8>"$tickets.lock"
+    flock 8
+    used=$(find "$tickets" -type f -exec cat {} + | awk '{sum += $1} END {print sum + 0}')
+    if [ $((used + $1)) -le "$memory" ] || [ "$used" -eq 0 ]; then
+      echo "$1" >"$tickets/$BASHPID"
+      exec 8>&-
+      return
+    fi
+    exec 8>&-
+    sleep 20
+  done
+}
+
 layout() {
-  local name unit params files defines work
+  local name unit params files defines work flow_args target gb start
+  local seconds=0 status=0
   IFS=: read -r name unit params files defines <<<"$1"
   work=$out/$name
   rm -rf "$work"
   mkdir -p "$work"
   echo $unit ${params//,/ } ${defines//,/ } >"$work/run.txt"
-  local start=$SECONDS
-  /usr/bin/time -f %M -o "$work/peak_kb.txt" \
-    make -C "$flow" DESIGN_CONFIG="$root/syn/pnr.mk" DESIGN_NAME="$unit" \
-    DESIGN_NICKNAME="$name" WORK_HOME="$work" NUM_CORES="${NUM_CORES:-2}" \
-    VERILOG_TOP_PARAMS="${params//[,=]/ }" ITH_LIST="$root/rtl/${files:-$unit.f}" \
-    VERILOG_DEFINES="$(for d in ${defines//,/ }; do printf -- '-D%s ' "$d"; done)" \
-    >"$work/flow.log" 2>&1 || true
-  echo "$((SECONDS - start))" >"$work/seconds.txt"
+  flow_args=(-C "$flow" DESIGN_CONFIG="$root/syn/pnr.mk" DESIGN_NAME="$unit"
+    DESIGN_NICKNAME="$name" WORK_HOME="$work" NUM_CORES="$cores"
+    VERILOG_TOP_PARAMS="${params//[,=]/ }" ITH_LIST="$root/rtl/${files:-$unit.f}"
+    VERILOG_DEFINES="$(for d in ${defines//,/ }; do printf -- '-D%s ' "$d"; done)")
+
+  # up to global routing, then the rest with the router's memory held
+  for target in grt finish; do
+    gb=$before_route_gb
+    [ $target = finish ] && gb=${route_gb[$name]:-10}
+    take_memory "$gb"
+    start=$SECONDS
+    /usr/bin/time -f %M -a -o "$work/peak_kb.txt" \
+      make "${flow_args[@]}" $target >>"$work/flow.log" 2>&1 || status=$?
+    seconds=$((seconds + SECONDS - start))
+    rm -f "$tickets/$BASHPID"
+    [ $status -eq 0 ] || break
+  done
+  echo "$seconds" >"$work/seconds.txt"
 }
 
-# PNR_PARALLEL layouts at a time
+# up to PNR_PARALLEL layouts at a time
 running=0
 for run in "${runs[@]}"; do
   if [ "$running" -ge "$parallel" ]; then

@@ -19,8 +19,9 @@ for work in "$@"; do
   read -r unit params <"$work/run.txt"
   label="$unit${params:+ ($params)}"
   seconds=$(cat "$work/seconds.txt" 2>/dev/null || echo "?")
-  # time(1) puts an exit status line before the figure when the flow fails
-  peak=$(awk '/^[0-9]+$/ {kb = $1} END {if (kb) printf "%.1f", kb / 1048576}' \
+  # one figure per flow call, and time(1) puts an exit status line before the
+  # figure of a call that fails
+  peak=$(awk '/^[0-9]+$/ && $1 > kb {kb = $1} END {if (kb) printf "%.1f", kb / 1048576}' \
     "$work/peak_kb.txt" 2>/dev/null)
   usage="${seconds} s, peak ${peak:-?} GB"
 

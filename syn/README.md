@@ -331,9 +331,15 @@ top.
 ## Layout
 
 `make pnr` runs `scripts/pnr.sh`, which takes each run through the whole flow
-(synth to finish) with `pnr.mk`, one run at a time with `NUM_CORES=2`
-(`PNR_PARALLEL` and `NUM_CORES` change both), and then prints one line per run
-from `pnr_report.sh`. `PNR_RUNS` picks runs of the list by name, as in `make
+(synth to finish) with `pnr.mk` and then prints one line per run from
+`pnr_report.sh`. Runs go side by side, `NUM_CORES` threads each (2 by
+default) and as many runs as the machine has threads for (`PNR_PARALLEL`).
+Memory sets the real limit, because the detailed router of a 40,000-cell run
+holds 10 to 15 GB. Each run goes to global routing with 4 GB set aside and
+then through routing with the peak that its last run measured (the table in
+`pnr.sh`), and a step waits until its figure fits in the memory that was
+free when `make pnr` started (`PNR_MEMORY_GB`). The run's time in the report
+leaves out that waiting. `PNR_RUNS` picks runs of the list by name, as in `make
 pnr PNR_RUNS=ith_sched_ctx1`. A run is written `NAME:UNIT:PARAMS:LIST:DEFINES`.
 The parameters go to the unit's top, the list names a file list under `rtl/`
 other than the unit's own, and the defines set the package sizes that
