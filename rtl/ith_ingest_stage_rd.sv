@@ -201,11 +201,18 @@ module ith_ingest_stage_rd
   logic [1:0][BankAddrW-1:0] bank_raddr;
   logic [1:0][AxiDataW-1:0] bank_rdata;
 
+  // Each bank counts its own write address, which equals the upper bits of
+  // arrived_q at every write. The address pins of the bank macros then load
+  // these counters and not the arrival count's compare with the tile.
+  logic [1:0][BankAddrW-1:0] waddr_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       arrived_q <= '0;
+      waddr_q <= '0;
     end else if (rd_data_valid_i) begin
       arrived_q <= arrived_q + 1'b1;
+      waddr_q[arrived_q[0]] <= waddr_q[arrived_q[0]] + 1'b1;
     end
   end
 
@@ -216,7 +223,7 @@ module ith_ingest_stage_rd
     ) u_ram (
         .clk_i  (clk_i),
         .we_i   (rd_data_valid_i && (arrived_q[0] == k[0])),
-        .waddr_i(arrived_q[BankAddrW:1]),
+        .waddr_i(waddr_q[k]),
         .wdata_i(rd_data_i.data),
         .re_i   (bank_re[k]),
         .raddr_i(bank_raddr[k]),
@@ -556,6 +563,8 @@ module ith_ingest_stage_rd
 
   `ITH_ASSERT(reserve_bound, reserved_q <= StagePtrW'(StageRingBeats))
   `ITH_ASSERT(arrived_within_reserve, (arrived_q - base_q) <= reserved_q)
+  `ITH_ASSERT(waddr_follows_arrival,
+              !rd_data_valid_i || (waddr_q[arrived_q[0]] == arrived_q[BankAddrW:1]))
   `ITH_ASSERT(emit_has_job, (emit_word || emit_close || first_read) |-> job_valid)
   `ITH_ASSERT(release_push_fits, req_fire && req_last |-> rel_in_ready)
   `ITH_ASSERT(release_beats_arrived,
