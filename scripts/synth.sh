@@ -20,10 +20,11 @@ else
   done
 fi
 
-fail=0
-for unit in "${units[@]}"; do
-  work=$out/$unit
-  results=$work/results/asap7/$unit/base
+# one unit: its summary lines go to summary.txt, and its status is that of
+# the run, and a negative slack before or after sizing fails it
+synth_unit() {
+  local unit=$1 work=$out/$1
+  local results=$work/results/asap7/$unit/base
   mkdir -p "$work"
 
   # synthesis
@@ -31,8 +32,7 @@ for unit in "${units[@]}"; do
     WORK_HOME="$work" synth >"$work/flow.log" 2>&1; then
     echo "$unit: synthesis FAILED, see $work/flow.log"
     grep -m5 -iE "^error|error:" "$work/flow.log" || tail -5 "$work/flow.log"
-    fail=1
-    continue
+    return 1
   fi
 
   # timing at the slow corner, ideal clock, no wires
@@ -44,20 +44,42 @@ for unit in "${units[@]}"; do
   if ! sta -no_init -no_splash -exit "$root/syn/sta.tcl" >"$work/sta.log" 2>&1; then
     echo "$unit: timing FAILED, see $work/sta.log"
     tail -5 "$work/sta.log"
-    fail=1
-    continue
+    return 1
   fi
   grep "^$unit: " "$work/sta.log" || true
 
   # the same after sizing, which separates slow macro pin loads from deep logic
   if ! openroad -no_init -no_splash -exit "$root/syn/sized.tcl" >"$work/sized.log" 2>&1; then
     echo "$unit: sized timing FAILED, see $work/sized.log"
-    fail=1
-    continue
+    return 1
   fi
   grep "^$unit: " "$work/sized.log" || true
 
-  # negative slack fails the run, after every unit has been reported
-  [ -s "$work/failing.txt" ] && fail=1
+  # negative slack
+  [ ! -s "$work/failing.txt" ] && [ ! -s "$work/sized_failing.txt" ]
+}
+
+# SYNTH_PARALLEL units at a time (4 by default, which with ith_bpc's 9 GB
+# fits in 24 GB), and the summaries in the order of the list
+parallel=${SYNTH_PARALLEL:-4}
+running=0
+for unit in "${units[@]}"; do
+  if [ "$running" -ge "$parallel" ]; then
+    wait -n || true
+    running=$((running - 1))
+  fi
+  mkdir -p "$out/$unit"
+  rm -f "$out/$unit/status.txt"
+  ( status=0
+    synth_unit "$unit" >"$out/$unit/summary.txt" 2>&1 || status=1
+    echo $status >"$out/$unit/status.txt" ) &
+  running=$((running + 1))
+done
+wait
+
+fail=0
+for unit in "${units[@]}"; do
+  cat "$out/$unit/summary.txt"
+  [ "$(cat "$out/$unit/status.txt" 2>/dev/null)" = 0 ] || fail=1
 done
 exit $fail

@@ -38,3 +38,10 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ith_mem is mapped module by module, as inside the whole top. Flat, abc
+# merges its arbiter with the quota flags in front and the counts behind,
+# which hides the grant path that the top sees.
+ifeq ($(DESIGN_NAME),ith_mem)
+export SYNTH_HIERARCHICAL ?= 1
+endif

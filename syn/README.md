@@ -189,8 +189,9 @@ then its count of RAM macros and failing endpoints, and the slack after
 `sized.tcl` has run `repair_design` on the netlist. Without placement that
 resizes drivers for slew and load and inserts no buffer, so a net with
 hundreds of sinks stays slow in both figures. The run fails if any unit fails
-to synthesize or has a negative setup slack, once every unit has been
-reported. The flow's own files go under `build/synth/<unit>/`, next to
+to synthesize or has a negative setup slack in either figure, once every unit
+has been reported. Four units run at a time (`SYNTH_PARALLEL`). The largest,
+ith_bpc, takes 42 minutes of Yosys at a peak of 7.5 GB. The flow's own files go under `build/synth/<unit>/`, next to
 `setup_paths.rpt` (the 20 worst setup paths), `hold_paths.rpt`,
 `violators.rpt` and `failing.txt` (one line per failing setup endpoint, worst
 first), with `sized_` versions of the setup reports.
@@ -225,7 +226,7 @@ variant in the RTL, and the ith_jobq row is the archive variant's job queue
 unit alone at its eight queues. Run with `SYNTH_HIERARCHICAL=1`, as inside the
 whole top, ith_specdwt has 162,251 cells and +680.3 ps.
 
-ith_mem must also be run with `SYNTH_HIERARCHICAL=1`. Flat, abc merges
+ith_mem is synthesized with `SYNTH_HIERARCHICAL=1` (set in `config.mk`). Flat, abc merges
 ith_mem_arb with the quota flags in front of it and the count updates behind
 it, which hides the grant path that the whole payload top sees. Hierarchical,
 ith_mem has 119,156 cells and meets +176.3 ps before and after sizing, on the
