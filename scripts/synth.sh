@@ -59,7 +59,7 @@ synth_unit() {
   [ ! -s "$work/failing.txt" ] && [ ! -s "$work/sized_failing.txt" ]
 }
 
-# SYNTH_PARALLEL units at a time (4 by default, which with ith_bpc's 9 GB
+# SYNTH_PARALLEL units at a time (4 by default, which with ith_bpc at 7.5 GB
 # fits in 24 GB), and the summaries in the order of the list
 parallel=${SYNTH_PARALLEL:-4}
 running=0
