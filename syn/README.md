@@ -438,11 +438,44 @@ copy of the repository at the version of this file. The rows of ith_csr,
 ith_ingest, ith_mem and ith_sched were run on the RTL of commit cd4cf97, and
 the ith_rda rows at commit 4136fb1, whose RTL is that of 901ebd8. The
 ith_bpc_rate, ith_specdwt_store_d128 and ith_hdwt_lift_d512 rows were run on
-the RTL of commit db9649c. Setup
+the RTL of commit db9649c, and the ith_mqc_cw12, ith_specdwt_level and
+ith_treeprep_issue rows at commits bb5745e, c9b7efb and 31df779. Setup
 and hold are the worst slacks of `6_summary.rpt` on the extracted layout, the
 DRC count is that of `5_route_drc.rpt`, and the time and peak memory are those
 of the run (`seconds.txt`, `peak_kb.txt`), on a machine shared with simulation
 builds and the whole-top synthesis.
+
+Ten of these runs were not laid out again on the RTL of commit b6983f5,
+because their layout input is the same there as at the commit they ran on.
+They are ith_mqc_cw12, ith_specdwt_level, ith_treeprep_issue,
+ith_mem_window_ctx2 (run at commit 2a313d7, whose RTL is that of cd4cf97),
+the five ith_rda runs and ith_specdwt_store_d128. Each was synthesized twice
+with the flow's `synth` target, called as `scripts/pnr.sh` calls it
+(`DESIGN_CONFIG=syn/pnr.mk` with the run's nickname, parameters and file
+list), once in a checkout of its own commit and once at b6983f5. For
+ith_rda_fin, for example, in each checkout:
+
+```
+make -C /opt/orfs/flow DESIGN_CONFIG=$PWD/syn/pnr.mk DESIGN_NAME=ith_rda_fin \
+  DESIGN_NICKNAME=ith_rda_fin WORK_HOME=<build> ITH_LIST=$PWD/rtl/ith_rda.f \
+  VERILOG_TOP_PARAMS= VERILOG_DEFINES= synth vars
+sed -E 's/\(\* src = "[^"]*" \*\) ?//g' <build>/results/asap7/ith_rda_fin/base/1_2_yosys.v
+```
+
+The two `1_2_yosys.v` are equal once the `src` attributes are removed, and
+`1_synth.sdc` and `1_2_yosys.sdc` are equal as written. The settings that
+`vars` writes (`objects/asap7/<run>/base/vars.sh`) are the same in both,
+apart from the paths of the checkout and the build folder. After bb5745e,
+c9b7efb and 31df779, `pnr.mk` gained the 25 % core of ith_mem_window_ctx2,
+after 2a313d7 the 60 ps hold margin of ith_sched_ctx1 and new comments, and
+it has not changed since 4136fb1. `config.mk`, `constraint.sdc`,
+`filelist.sh`, the RAM wrappers and the hook scripts have not changed since
+any of them. Where the RTL of these runs differs from b6983f5, the change is
+in `ith_pkg.sv` and, for ith_mem_window_ctx2, in the read and write sides of
+ith_mem, and none of it reaches their netlists. The ith_rda runs were
+synthesized at 901ebd8, whose `rtl/`, `syn/` and `scripts/` are those of
+4136fb1. The ith_mqc_cw12, ith_specdwt_level and ith_treeprep_issue netlists
+are also the same at commit cd4cf97.
 
 | run | threads | cells after layout | nets unrouted | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | wall time | peak memory | result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
