@@ -196,7 +196,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | line and branch coverage, cover points | 99.0% of lines, 98.8% of branches, 54 of 54 cover points | 90% and every cover point | `make test COVERAGE=1` (local `.ci/run`) |
 | proofs | 11 proofs, every one unbounded, pass | proved invariants | `make formal` |
 | mutants | 29 killed, 2 proved equivalent (M06, M12), 2 waived as equivalent (M03, M09) | all killed or waived | `make mutants` |
-| worst setup slack per unit, slow corner, ideal clock, no wires | csr +583, ingest +44, mem +384 (+176 with `SYNTH_HIERARCHICAL=1`), mqc +453, specdwt +597, treeprep +377, sched +170, rda +1, pack +134, hdwt +237, vdwt +230, bpc +194, jobq +393 ps; csr, ingest, mem, sched and rda come from each unit's run on its own change before the changes were merged, and were not run again on the merged RTL | 0 at 1,739 ps | `make synth-ith_UNIT` |
+| worst setup slack per unit, slow corner, ideal clock, no wires | csr +542, ingest +215, mem +176 (hierarchical), mqc +453, specdwt +597, treeprep +377, sched +179, rda +65, pack +258, hdwt +320, vdwt +231, bpc +155, jobq +355 ps, the same or more after sizing; one run of plain `make synth` in 59 minutes | 0 at 1,739 ps | `make synth` |
 | ith_payload_top synthesized whole, RTL of db9649c (`syn/README.md`) | 2,537,546 cells with 1,713 RAM macros, 1.204 mm2; worst setup slack -168.1 ps before and after sizing, 708 failing endpoints, 680 of them in ith_mem's quota and grant loop and 28 from the eight lanes' rate caps into their arithmetic coders | 0 at 1,739 ps | `make synth-top` (its `ith_payload_top` half) |
 | layout on the current port budgets and settings | every net routed and no router DRC violation in the 15 runs that finished. The least WC setup slack is +0.4 ps (ith_rda_fin) and the least BC hold slack +2.3 ps (ith_csr). ith_sched_ctx1 failed BC hold by 2.2 ps with the 40 ps hold margin and passes with 60 ps | setup and hold met at both corners | `make pnr PNR_RUNS=<run>` (`syn/README.md`, Results) |
 | gate-level check | reduced top of 1,242,933 cells synthesized in 25 minutes, both packet cases equal to the model's, reset X checks of ith_csr, ith_ingest and ith_mem pass; 57 minutes in all | pass | `make gate` |
@@ -222,6 +222,7 @@ feature not built, or a weakness found by reading or by a probe.
 | a lane's next group waits for the previous one | not measured on its own | the mqc takes the next start only once the flush is resolved, and the next group's first cutoff waits for the close stage. Detail chunks at Ls 1 and 2 and LL chunks past band 0 wait for the chunk before them to leave the walker's read stage | read from the RTL |
 | on-chip RAM above the planned sizes | 1.23 Mbit in ith_hdwt, 2.65 Mbit in ith_vdwt, 1.52 Mbit per lane in ith_bpc, 0.44 Mbit in ith_rda, about 0.28 Mbit of BIL staging in ith_ingest | the arrays are sized for the largest geometry at four contexts and eight lanes, each with its reason in `syn/README.md` (RAM inventory) | local Yosys elaboration (`syn/README.md`, RAM inventory) |
 | the whole payload top fails setup | -168.1 ps after sizing with 708 failing endpoints on the RTL of db9649c: 680 in ith_mem (a context's staging count through the quota compares, the arbiter and the grant back into the counts) and 28 from the eight lanes' rate cap compares into the first stage of their arithmetic coders | each path is in one unit or crosses a boundary without a register, and the unit runs did not show it. The rate cap now registers its compares, and one lane joined to its coder meets setup with +11.6 ps, +267.6 ps through the op port (`syn/README.md`, Unit synthesis). ith_mem now registers its quota flags and meets setup alone with +176.3 ps when synthesized hierarchically as in the top (+384.4 ps flat). The whole top has not been synthesized again | `make synth-top` |
+| ith_rda passes synthesis inside the wire margin | +64.5 ps in the hull's selection, before and after sizing | the margin is less than the 10% of the period (174 ps) that wires will take, and flat abc results of ith_rda have swung by about 40 ps between versions. Its sub-units pass layout | `make synth` |
 | `ith_archive_top` failed setup on the last run | -689.7 ps after sizing with 29 failing endpoints (-4,619.8 ps and 2,549 before), 2,844,151 cells | the room compare of ith_sched took the free space of all eight contexts' job buffers in one clock. ith_sched now registers them, and ith_sched_ring with ith_sched at eight contexts went from -645.4 ps to +17.3 ps, but the whole top has not been synthesized again (`syn/README.md`) | `make synth-top`, unit synthesis of ith_sched_ring and ith_sched |
 | `top 1 +test=streams_w16_nb2_full_rate` (target 1) | one stream W 16, NB 2, Lxy 3 at one sample a clock drops segment 4 of five whole for want of a segment slot; a segment holds its coding slot from its transform to its packet for 5,381 to 6,860 cycles against the 4,096 that two slots allow | even without contention a segment needs about 5,050 cycles in its coding slot: vdwt 1,550, treeprep 1,180 (one group every 65 clocks), the last group's coding and close about 750, the rda tail about 350 and pack about 1,210. The lanes' close stage takes a median 309 cycles for its store drain and 223 for its report while vdwt writes beside it, and the next group's bytes wait for it. Holding the coefficient-store part of the slot only until treeprep's last read, with the coded store and RD table held from the first dispatch to the packet, would let the next transform overlap, but that changes the slot rule of the specification and was not built | `make test`, and the group trace of a local run on db9649c |
 | use case 3 after a context RESET | `streams_fault_reset` 1.159 (port 1's segment 7, the others at most 1.0) against 1.10 | after the RESET of port 2, the transform of port 1's last segment ends 4,016 cycles later than without the fault, in vdwt's order between port 1 and the other contexts' strips | `make test` |
@@ -230,9 +231,6 @@ feature not built, or a weakness found by reading or by a probe.
 | target 3 at width 8 in the model | 7 of 224 segments of width 8 fill less than 97% at the table's caps, the worst the sine mixture of seed 3 at W 8, NB 16 and 0.5 bpppb with 472 of 512 bytes (92.2%) | a segment of width 8 has eight groups, and the fill takes whole hull steps, none of which is small enough. A fill that may stop at any chunk end after a group's cut reaches 99.6% on every case tried, but needs the RD table to hold the cutoffs between hull points | `make test-model` (`test_fill_of_sine_mixture[8-16-0.5]`, an expected failure) |
 | `pack 1 +test=throughput`, `pack 2 +test=throughput` | 631, 666 and 1,461 cycles for packets whose write beats and four round trips take 536, 481 and 714 (seed 1) | the walker and the planner take a portion a cycle and the table beats are kept from the sizing pass, but the sizing pass takes its length words one a cycle and the portion reads wait for the ring decision. Job 1 reads 110 beats for 21 written, and job 2 reads 524 beats (256 of lengths), more than its bound less two round trips at one beat a cycle. In the top the reads also share the context's bursts in flight with its other units | `make test` |
 | layout of changed units | ith_rda_fin, ith_rda_hist, ith_rda_write, ith_rda_walk, ith_rda_fetch and ith_specdwt_store_d128 pass on this RTL (ith_rda_fin with +0.4 ps of WC setup, ith_rda_fetch +7.4 ps of BC hold). ith_mem_rd, ith_mem_wr, ith_sched, ith_pack, ith_vdwt and ith_bpc_rate changed after their last runs (ith_bpc_rate passed before its rate cap compares were registered, with +108.4 ps WC setup and +9.9 ps BC hold), and ith_hdwt_drain and ith_bpc_walk have no finished run. ith_ingest_ctx1 and ith_hdwt_lift_d512 have no result, because their detailed routers need about 21 GB and more than 12.4 GB and were killed on the shared machine | the layouts ran one at a time beside the simulations and synthesis of the same changes, on two threads (`syn/README.md`, Results), and the whole top has not been synthesized on this RTL | `make pnr` |
-| units that pass alone inside the wire margin | ith_ingest +44.0 ps (+254.8 ps after sizing) with its staging ring, ith_rda +1.1 ps before its fetch and walk stages (ith_rda_walk +720.5 ps and ith_rda_fetch +222.6 ps alone) | each margin is less than the 10% of the period (174 ps) that wires will take. ith_rda has not been synthesized whole since its read paths changed | `make synth-ith_UNIT` |
-| ith_rda flat synthesis on this version | -22.9 ps at 18 endpoints in its hull | abc results swing by about 40 ps from run to run, more than the +71.1 ps of the unit's own run | `make synth-ith_rda` |
-| ith_bpc alone not synthesized after its close stage | last figure +194 ps, from before the close stage | the unit run was not repeated after that change. In the whole top on db9649c no failing endpoint lies inside ith_bpc, and its rate cap failed only joined with ith_mqc (row above) | `make synth-ith_bpc`, not run; `make synth-top` |
 | layout covers ith_csr and ith_mqc whole | sub-unit runs pass to the end (the three sides of ith_mem, five stages of ith_rda, one of ith_treeprep, a level engine and a store of ith_specdwt, the rate cap of an ith_bpc lane, and four stages of ith_pack on the earlier setup) | larger blocks are laid out by sub-unit, so no block past ith_csr and ith_mqc is covered whole and the logic each block keeps in its own module is in no run | local runs of `scripts/pnr.sh` with the settings of `make pnr` |
 | `ith_pack_read` fails hold | -6.1 ps at BC on the earlier port budgets | the extracted wires of the final report are slower than the estimates the hold repair saw. The repairs now aim 40 ps above zero (`HOLD_SLACK_MARGIN`), and the unit has not been laid out again | as above |
 | `ith_pack_walk` fails in clock tree synthesis | 248 cells not placed after 3,705 hold buffers | laid out with the old 2 um macro halo, and detailed placement could not legalize the hold buffers among its 48 macros | as above |

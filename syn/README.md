@@ -200,45 +200,40 @@ All figures are from the WC corner with an ideal clock and no wire model, on
 each unit at its own default parameters, which are the payload top's. Cells
 count every instance in the netlist, RAM macros and tie cells included. The
 fakeram Liberty files have one characterization (0.7 V, 25 C), which is used
-at both corners. Every row was measured by `make synth-UNIT`, before the port
-delays were referred to the virtual clock, which leaves setup slack unchanged
-(see Constraints). The ith_csr, ith_mem, ith_sched, ith_rda, ith_pack,
-ith_hdwt and ith_vdwt rows were measured again on this RTL with the current SDC.
+at both corners. Every row is from one run of plain `make synth` on a clean
+copy of the repository at commit d5e0b5d, with ith_mem hierarchical and the
+rest flat. Every unit passed, and the run took 59 minutes beside layout runs.
 
 | unit | cells | RAM macros | worst setup slack (ps) | after sizing (ps) | worst path |
 | --- | ---: | ---: | ---: | ---: | --- |
 | ith_csr | 34,564 | 0 | 541.7 | 541.7 | `packet_valid_i` -> `u_stats.packets_q[63]` |
-| ith_ingest | 72,908 | 184 | 66.1 | 440.9 | `u_stage_rd.arrived_q[5]` -> `u_stage_rd.g_bank[1]` macro `raddr_in` |
-| ith_mem | 117,001 | 0 | 384.4 | 384.4 | `queue_cfg_i[256]` -> `g_io[2].room_q[21]` |
+| ith_ingest | 93,101 | 184 | 215.4 | 215.4 | `geom_i[81]` -> `u_stage_rd.g_bank[1]` macro `ren_in` |
+| ith_mem | 119,156 | 0 | 176.3 | 176.3 | `u_wr/g_front[1].u_front/head_o[39]` -> `u_wr/issued_q[11]` |
 | ith_mqc | 50,122 | 9 | 453.3 | 453.3 | `op_i[21]` -> `u_interval.fwd_wb_q` |
 | ith_specdwt | 163,595 | 16 | 597.3 | 597.3 | `geom_i[58]` -> `geo_q[240]` |
 | ith_treeprep | 79,828 | 25 | 377.2 | 377.2 | `u_beat_fifo.u_stage.rd_ptr_q` -> `u_map.band_buf_q[1153]` |
-| ith_sched | 77,994 | 0 | 186.9 | 186.9 | `u_seg.pack_ptr_o[0]` -> `pack_room_o[0]` |
+| ith_sched | 77,565 | 0 | 179.4 | 179.4 | `u_estimate.error_ctx_o[1]` -> `u_dispatch.u_pick.deficit_q[4]` |
 | ith_rda | 91,604 | 71 | 64.5 | 64.5 | `u_hull.sel_q[29]` -> `u_hull.bin_q[58]` |
-| ith_bpc | 590,005 | 568 | 194.4 | 197.1 | `gen_lane[4].u_lane.u_report.issue_k_q[4]` -> itself |
-| ith_pack | 122,147 | 110 | 257.9 | 398.9 | `u_walk.read_addr_q` -> itself |
+| ith_bpc | 665,113 | 600 | 155.1 | 155.1 | `gen_lane[4].u_lane.u_walk.rem_q[9]` -> `gen_lane[4].u_lane.u_walk.u_word_fifo.mem_q[0][7]` |
+| ith_pack | 122,147 | 110 | 257.9 | 398.9 | `u_stream.u_walk.read_addr_q[1]` -> itself |
 | ith_hdwt | 157,266 | 304 | 320.2 | 320.2 | `g_lane[1].u_lift.u_alpha.k_q[14]` -> `g_lane[1].u_lift.u_alpha.p0_q[27]` |
-| ith_vdwt | 379,138 | 331 | 192.6 | 192.6 | `weight_i[0]` -> `u_share.bucket_q[90]` |
-| ith_jobq | 84,206 | 48 | 392.8 | 392.8 | `g_queue[5].u_queue.abort_tail_q[1]` -> `g_queue[5].u_queue.skipped_q[26]` |
+| ith_vdwt | 379,223 | 331 | 230.5 | 230.5 | `share_lending_i` -> `u_share.bucket_q[23]` |
+| ith_jobq | 84,644 | 48 | 355.4 | 355.4 | `g_queue[0].u_queue.phase_q[0]` -> `g_queue[0].u_queue.written_q[31]` |
 
-The ith_ingest, ith_mqc and ith_jobq rows were measured with the archive
-variant in the RTL, and the ith_jobq row is the archive variant's job queue
-unit alone at its eight queues. Run with `SYNTH_HIERARCHICAL=1`, as inside the
-whole top, ith_specdwt has 162,251 cells and +680.3 ps.
+The ith_jobq row is the archive variant's job queue unit alone at its eight
+queues. Run with `SYNTH_HIERARCHICAL=1`, as inside the whole top, ith_specdwt
+had 162,251 cells and +680.3 ps on an earlier version.
 
-ith_mem is synthesized with `SYNTH_HIERARCHICAL=1` (set in `config.mk`). Flat, abc merges
-ith_mem_arb with the quota flags in front of it and the count updates behind
-it, which hides the grant path that the whole payload top sees. Hierarchical,
-ith_mem has 119,156 cells and meets +176.3 ps before and after sizing, on the
-path from a front's head context through the arbiter into `u_wr.issued_q`.
+ith_mem is synthesized with `SYNTH_HIERARCHICAL=1`, which `config.mk` sets
+for it. Flat, abc merges ith_mem_arb with the quota flags in front of it and
+the count updates behind it, which hides the grant path that the whole
+payload top sees. Flat, the unit has 117,001 cells and +384.4 ps.
 
-The ith_bpc row is older than the rest. It predates the close stage that
-frees a lane's bank once the walker is done and the lane's flush reading the
-class tables' busy flop without their start. The flush change was checked
-with `SYNTH_HIERARCHICAL=1` at two lanes (`VERILOG_DEFINES=-DITH_NUM_LANES=2`),
-where ith_bpc alone met timing with 164,354 cells and +18.3 ps, in a walker's
-load loop, and two ith_mqc behind it met +163.2 ps on the path into the
-coders' interval stage. ith_bpc as it stands has not been synthesized whole.
+ith_ingest failed this check before sizing (-90.0 ps at 10 endpoints) until
+each staging bank counted its own write address. The arrival count of the
+staging ring drove the address pins of all its macros, and abc's unsized
+inverter on that net slowed the count's compare with the tile on its way to
+the bank read enables.
 
 One lane and its coder were synthesized together, in a wrapper of the two run
 with `SYNTH_HIERARCHICAL=1` as they sit in the whole top (ith_bpc_lane
@@ -250,11 +245,10 @@ to the store's beat FIFO (`u_lane.u_close.u_store.u_beat_fifo.mem_q`). The
 worst path through the op port into the coder's interval stage has +267.6 ps.
 It does not start at the rate cap's coded-bit count, because the cap's
 compares with that count (about 480 ps of logic) are registered beside it.
+The wrapper is not kept in the repository.
 
-Two units pass with less than the 10 % of the period (174 ps) that wires
-will take in layout before sizing: ith_ingest (+66.1 ps, the BIL staging read
-address from `arrived_q`, +440.9 ps after sizing) and ith_rda (+64.5 ps, in
-the hull's selection).
+ith_rda passes with less than the 10 % of the period (174 ps) that wires
+will take in layout, at +64.5 ps in the hull's selection.
 
 ## Whole tops
 
