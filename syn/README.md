@@ -420,7 +420,7 @@ units listed further below. The cells are those of the synth step of the run
 | `ith_specdwt_level`, `ith_specdwt_store_d128` | a level engine of ith_specdwt, and its store at `Depth=128` | 12,474, 25,429 |
 | `ith_hdwt_lift_d512` | lane of the line engine of ith_hdwt | 26,656 |
 | `ith_hdwt_drain` | write-combining drain of ith_hdwt at the sizes ith_hdwt gives it, `NumCtx=4`, `NumEntries=384` (96 entries a context), `FifoDepth=256` | 33,154 |
-| `ith_vdwt_read` | strip reader of ith_vdwt, `NumCtx=4` | 6,500 |
+| `ith_vdwt_read` | strip reader of ith_vdwt, `NumCtx=4` | 6,244 |
 | `ith_bpc_walk` | walker of an ith_bpc lane | 21,192 |
 | `ith_bpc_rate` | rate cap of an ith_bpc lane | 8,654 |
 
@@ -438,7 +438,7 @@ copy of the repository at the version of this file. The rows of ith_csr,
 ith_ingest, ith_mem and ith_sched were run on the RTL of commit cd4cf97, and
 the ith_rda rows at commit 4136fb1, whose RTL is that of 901ebd8. The
 ith_bpc_rate, ith_specdwt_store_d128 and ith_hdwt_lift_d512 rows were run on
-the RTL of commit db9649c. Setup
+the RTL of commit db9649c, and the ith_vdwt_read row at commit b6983f5. Setup
 and hold are the worst slacks of `6_summary.rpt` on the extracted layout, the
 DRC count is that of `5_route_drc.rpt`, and the time and peak memory are those
 of the run (`seconds.txt`, `peak_kb.txt`), on a machine shared with simulation
@@ -465,6 +465,7 @@ builds and the whole-top synthesis.
 | `ith_bpc_rate` | 2 | 10,707 | 0 of 10,770 | 0 | +108.4 | +65.9 | +624.0 | +9.9 | 27 min 14 s | 4.2 GB | passed |
 | `ith_specdwt_store_d128` | 2 | 24,057 | 0 of 23,936 | 0 | +431.3 | +98.0 | +787.2 | +10.5 | 75 min 31 s | 7.7 GB | passed |
 | `ith_hdwt_lift_d512` | 2 | | | | | | | | 71 min 48 s | 12.4 GB | killed for memory in detailed routing |
+| `ith_vdwt_read` | 4 | 9,641 | 0 of 10,248 | 0 | +29.6 | +74.7 | +633.2 | +8.5 | 27 min 22 s | 6.5 GB | passed |
 
 Detailed routing took 20 min 56 s of the ith_mqc_cw12 run and set its peak
 memory. Clock tree synthesis inserted 1,672 hold buffers for 1,781 endpoints.
@@ -568,6 +569,17 @@ tree synthesis had inserted 5,025 hold buffers for 4,521 endpoints and the
 repair after global routing 81 more, and global routing ended with +207.4 ps
 of setup slack at WC. It must be started again with at least 17 GB available.
 
+ith_vdwt_read was taken to global routing on two threads and routed on four.
+Its worst setup path at WC runs from the input `lines_i[3]` through the burst
+length and the room check of the data FIFO into `rd_outstanding_q[3]`
+(+29.6 ps), and its worst hold path at BC is the output `data_o[80]` from the
+output stage of that FIFO (+8.5 ps). Clock tree synthesis inserted 1,616 hold
+buffers for 648 endpoints and the repair after global routing 433 more. The
+tree reached the five macros and the flops 140 to 195 ps after `clk_i` at WC
+and 86 to 117 ps at BC. Detailed routing took 18 min 38 s and set the peak
+memory, 6.5 GB for 9,641 cells, far above the 0.3 GB per 1,000 cells of the
+runs without macros.
+
 ith_ingest_ctx1 and ith_mem_rd_ctx2 were stopped by the kernel's
 out-of-memory killer in detailed routing, on four threads beside simulation
 builds on a machine of 23 GB. The router of ith_ingest_ctx1 held 20.8 GB
@@ -624,7 +636,7 @@ out.
 | | | ith_hdwt_drain, `NumCtx=4`, `NumEntries=384`, `FifoDepth=256` (194 `fakeregfile_128x64`) | 1 | 33,154 | `ith_hdwt_drain` |
 | | | ith_hdwt_strip, `NumCtx=4`, 60,018 cells, by its lanes (ith_hdwt_lift, `Depth=768`, 30 `fakeregfile_128x64`) | 2 | 27,512 | |
 | ith_vdwt | 330,618 cells at `NumCtx=1` | ith_vdwt_share, `NumCtx=4` | 1 | 2,937 | |
-| | | ith_vdwt_read, `NumCtx=4` (5 `fakeregfile_64x64`) | 1 | 6,500 | `ith_vdwt_read` |
+| | | ith_vdwt_read, `NumCtx=4` (5 `fakeregfile_64x64`) | 1 | 6,244 | `ith_vdwt_read` |
 | | | ith_vdwt_v1, `NumCtx=4`, 114,033 cells, its lanes (ith_hdwt_lift, `Depth=32`, 54,528 cells) by their lifting steps (ith_hdwt_step) | 2 x 10 | 3,521 | |
 | | | the same lanes by their state RAMs (ith_ram_1r1w, 32 x 32 in flops) | 2 x 5 | 5,537 | |
 | | | ith_vdwt_v23, `NumCtx=4`, 173,035 cells, its lanes (ith_hdwt_lift, `Depth=64`, 82,689 cells) by their lifting steps | 2 x 10 | 3,521 | |
@@ -689,8 +701,8 @@ flop's through a leaf buffer that drives four macro clock pins over a long
 wire. The hold margin of the current setup is meant for that case.
 
 These runs reached the end of global routing on the earlier setup and were
-not taken further there. `ith_ingest_ctx1`, `ith_sched_ctx1`, `ith_rda_fin`
-and `ith_specdwt_store_d128` were run again on the current setup and later RTL
+not taken further there. `ith_ingest_ctx1`, `ith_sched_ctx1`, `ith_rda_fin`,
+`ith_specdwt_store_d128` and `ith_vdwt_read` were run again on the current setup and later RTL
 (see Results), where ith_rda_fin passes with +0.4 ps of WC setup. The failing path of ith_pack_plan
 runs between ports that its block joins without a register, so the 20 %
 budget at each end does not hold inside the block. ith_pack_walk, with the
