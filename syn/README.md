@@ -465,6 +465,7 @@ builds and the whole-top synthesis.
 | `ith_bpc_rate` | 2 | 10,707 | 0 of 10,770 | 0 | +108.4 | +65.9 | +624.0 | +9.9 | 27 min 14 s | 4.2 GB | passed |
 | `ith_specdwt_store_d128` | 2 | 24,057 | 0 of 23,936 | 0 | +431.3 | +98.0 | +787.2 | +10.5 | 75 min 31 s | 7.7 GB | passed |
 | `ith_hdwt_lift_d512` | 2 | | | | | | | | 71 min 48 s | 12.4 GB | killed for memory in detailed routing |
+| `ith_hdwt_drain` | 2 | | | | | | | | about 49 min to global routing | 1.6 GB | failed, BC hold after clock tree synthesis, stopped in global routing |
 | `ith_vdwt_read` | 4 | 9,641 | 0 of 10,248 | 0 | +29.6 | +74.7 | +633.2 | +8.5 | 27 min 22 s | 6.5 GB | passed |
 
 Detailed routing took 20 min 56 s of the ith_mqc_cw12 run and set its peak
@@ -568,6 +569,35 @@ cells of the synth step, well above the other runs on two threads. Clock
 tree synthesis had inserted 5,025 hold buffers for 4,521 endpoints and the
 repair after global routing 81 more, and global routing ended with +207.4 ps
 of setup slack at WC. It must be started again with at least 17 GB available.
+
+Taken again to global routing on the RTL of commit b6983f5, ith_hdwt_lift_d512
+gave the same figures, and global routing used only 8.5 % of the routing
+resources, with no overflow on any layer. The 20 macros stand in four rows of
+columns 16.3 um apart. In four places (in `g_state[0]` and `g_state[2]` and
+twice in `g_state[1]`) two macros turn their pin sides to each other, so
+about 420 pins share one 8 um channel with 4 um of rows, together with tie
+cells of the unused data and write mask pins (2,418 in the layout) and
+the hold buffers of the macro inputs. These channels are the likely cause of
+the router's memory, since nothing else in the layout is crowded, but no
+routing run has checked it. A
+wider halo on the pin side or a macro placement that never pairs two pin sides
+should mend it, and the halo is a shared setting of `config.mk`. Neither has
+been tried, and the run has not been routed since.
+
+ith_hdwt_drain has 194 macros, which set a die of 385 um a side at the 40 %
+core (macros with their halos take 119,336 of its 145,015 um2), and the
+macro placer needed 17 minutes. The tree then reached flops such as
+`bank_re_q[29]` 640 ps after `clk_i` at BC, of which 273 ps lie before the root of the register
+tree (a long wire from the clock pin and three delay buffers that match it
+to the macro tree). Each of the 1,408 inputs of the bank write ports drives
+six macro pins and arrives 200 ps after `clk_i` at BC, so it needs about
+500 ps of hold delay. The repair after clock tree synthesis inserted about
+66,600 hold buffers (59,791 cells before it, 126,869 after) and stopped with
+-478.9 ps of hold slack at `g_bank[10]` `wen_in`, with -12.7 ps of setup
+slack at WC on `seg_flushed_valid_o`. The run was stopped in global routing.
+A smaller die or a shorter tree is needed before the run can pass, and its
+router would need far more than the 10 GB budgeted for it, so it has no
+floorplan block of its own yet.
 
 ith_vdwt_read was taken to global routing on two threads and routed on four.
 Its worst setup path at WC runs from the input `lines_i[3]` through the burst
