@@ -110,7 +110,7 @@ module ith_mem
   logic [NumCtx-1:0][NumStores-1:0][OffsetW-1:0] store_base, store_slot;
   logic [NumCtx-1:0][OffsetW-1:0] stage_base_q, stage_slot_q;
   logic [NumCtx-1:0][OffsetW:0] stage_room;
-  logic [NumCtx-1:0] bil_q;
+  logic [NumCtx-1:0] bil;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_stores
     assign stage_room[c] = {1'b0, layout_i[c].needed} - {1'b0, stage_base_q[c]};
@@ -119,13 +119,13 @@ module ith_mem
       if (!rst_ni) begin
         stage_base_q[c] <= '0;
         stage_slot_q[c] <= '0;
-        bil_q[c] <= 1'b0;
       end else begin
         stage_base_q[c] <= layout_i[c].rdtab_base + (layout_i[c].rdtab_slot << 1);
         stage_slot_q[c] <= stage_room[c][OffsetW] ? '0 : (stage_room[c][OffsetW-1:0] >> 1);
-        bil_q[c] <= (stage_slot_q[c] != '0);
       end
     end
+
+    assign bil[c] = (stage_slot_q[c] != '0);
 
     assign store_base[c] = {
       stage_base_q[c],
@@ -220,7 +220,7 @@ module ith_mem
       .io_limit_i     (io_limit),
       .limit_i        (limit),
       .limit_valid_i  (limit_valid),
-      .bil_i          (bil_q),
+      .bil_i          (bil),
       .rd_req_valid_i (rd_req_valid_i),
       .rd_req_ready_o (rd_req_ready_o),
       .rd_req_i       (rd_req_i),
@@ -266,7 +266,7 @@ module ith_mem
       .io_limit_i     (io_limit),
       .limit_i        (limit),
       .limit_valid_i  (limit_valid),
-      .bil_i          (bil_q),
+      .bil_i          (bil),
       .wr_req_valid_i (wr_req_valid_i),
       .wr_req_ready_o (wr_req_ready_o),
       .wr_req_i       (wr_req_i),

@@ -103,6 +103,7 @@ module ith_mem_rd
   logic [NumCtx-1:0] ctx_full_q;
   logic [NumCtx-1:0] stage_full_q;
   logic [NumCtx-1:0] other_part_q;
+  logic [NumCtx-1:0] bil_q;
   logic [CntW-1:0] total_q;
   logic total_full_q;
   logic [MaxCtx-1:0] ctx_full;
@@ -130,6 +131,16 @@ module ith_mem_rd
     return count;
   endfunction
 
+  // The BIL flags are registered here, beside the arbiter, because a flag
+  // taken straight from the port starts the grant path too late.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bil_q <= '0;
+    end else begin
+      bil_q <= bil_i;
+    end
+  end
+
   // The staging reads of a BIL context get a part of the quota of their own,
   // as on the write side, and the other clients of a BIP context share all of
   // it. The check against the whole quota keeps the bound inductive.
@@ -137,7 +148,7 @@ module ith_mem_rd
     if (c < NumCtx) begin : g_used
       assign ctx_full[c]   = ctx_full_q[c];
       assign stage_full[c] = stage_full_q[c];
-      assign other_full[c] = bil_i[c] && other_part_q[c];
+      assign other_full[c] = bil_q[c] && other_part_q[c];
     end else begin : g_unused
       assign ctx_full[c]   = 1'b1;
       assign stage_full[c] = 1'b1;
@@ -620,14 +631,14 @@ module ith_mem_rd
     // flight than their part. It grants them no more until they drop below
     // it, so we check the part from the first clock they are within it.
     assign other_within_part[c] = (issued_q[c] - stage_q[c] <= CntW'(QuotaPerCtx - StageQuota));
-    assign bip_past_part[c] = !bil_i[c] && !other_within_part[c];
-    assign bil_past_part[c] = bil_i[c] && !other_within_part[c];
+    assign bip_past_part[c] = !bil_q[c] && !other_within_part[c];
+    assign bil_past_part[c] = bil_q[c] && !other_within_part[c];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         part_held_q[c] <= 1'b0;
       end else begin
-        part_held_q[c] <= bil_i[c] && (part_held_q[c] || other_within_part[c]);
+        part_held_q[c] <= bil_q[c] && (part_held_q[c] || other_within_part[c]);
       end
     end
 `endif

@@ -122,6 +122,7 @@ module ith_mem_wr
   logic [NumCtx-1:0] ctx_full_q;
   logic [NumCtx-1:0] stage_full_q;
   logic [NumCtx-1:0] other_part_q;
+  logic [NumCtx-1:0] bil_q;
   logic [CntW-1:0] total_q;
   logic total_full_q;
   logic [MaxCtx-1:0] ctx_full;
@@ -149,6 +150,16 @@ module ith_mem_wr
     return count;
   endfunction
 
+  // The BIL flags are registered here, beside the arbiter, because a flag
+  // taken straight from the port starts the grant path too late.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bil_q <= '0;
+    end else begin
+      bil_q <= bil_i;
+    end
+  end
+
   // Staging bursts of a BIL line come one every 16 samples, so they get a
   // part of the quota that the other clients cannot take. A BIP context has no
   // staging and its other clients share all of it. The check against the
@@ -157,7 +168,7 @@ module ith_mem_wr
     if (c < NumCtx) begin : g_used
       assign ctx_full[c]   = ctx_full_q[c];
       assign stage_full[c] = stage_full_q[c];
-      assign other_full[c] = bil_i[c] && other_part_q[c];
+      assign other_full[c] = bil_q[c] && other_part_q[c];
     end else begin : g_unused
       assign ctx_full[c]   = 1'b1;
       assign stage_full[c] = 1'b1;
@@ -640,14 +651,14 @@ module ith_mem_wr
     // flight than their part. It grants them no more until they drop below
     // it, so we check the part from the first clock they are within it.
     assign other_within_part[c] = (issued_q[c] - stage_q[c] <= CntW'(QuotaPerCtx - StageQuota));
-    assign bip_past_part[c] = !bil_i[c] && !other_within_part[c];
-    assign bil_past_part[c] = bil_i[c] && !other_within_part[c];
+    assign bip_past_part[c] = !bil_q[c] && !other_within_part[c];
+    assign bil_past_part[c] = bil_q[c] && !other_within_part[c];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         part_held_q[c] <= 1'b0;
       end else begin
-        part_held_q[c] <= bil_i[c] && (part_held_q[c] || other_within_part[c]);
+        part_held_q[c] <= bil_q[c] && (part_held_q[c] || other_within_part[c]);
       end
     end
 `endif

@@ -495,8 +495,8 @@ module ith_mem_quota_formal
         rd_held_q <= 1'b0;
         wr_held_q <= 1'b0;
       end else begin
-        rd_held_q <= u_dut.bil_q[c] && (rd_held_q || rd_other <= CntW'(QuotaPerCtx - StageQuota));
-        wr_held_q <= u_dut.bil_q[c] && (wr_held_q || wr_other <= CntW'(QuotaPerCtx - StageQuota));
+        rd_held_q <= u_dut.u_rd.bil_q[c] && (rd_held_q || rd_other <= CntW'(QuotaPerCtx - StageQuota));
+        wr_held_q <= u_dut.u_wr.bil_q[c] && (wr_held_q || wr_other <= CntW'(QuotaPerCtx - StageQuota));
       end
     end
 
