@@ -48,8 +48,14 @@ list=(
   ith_hdwt_lift_d512:ith_hdwt_lift:Depth=512:ith_hdwt.f
   ith_hdwt_drain:ith_hdwt_drain:NumCtx=4,NumEntries=384,FifoDepth=256:ith_hdwt.f
   ith_vdwt_read:ith_vdwt_read:NumCtx=4:ith_vdwt.f
+
+  # ith_bpc by the sub-units of a lane, none of which takes parameters
+  ith_bpc_banks:ith_bpc_banks::ith_bpc.f
   ith_bpc_walk:ith_bpc_walk::ith_bpc.f
+  ith_bpc_emit:ith_bpc_emit::ith_bpc.f
   ith_bpc_rate:ith_bpc_rate::ith_bpc.f
+  ith_bpc_dist:ith_bpc_dist::ith_bpc.f
+  ith_bpc_close:ith_bpc_close::ith_bpc.f
 )
 
 if [ $# -gt 0 ]; then
