@@ -9,8 +9,15 @@ ifeq ($(DESIGN_NICKNAME),ith_mem_window_ctx2)
 # global router found no room for them beside the output pins.
 export CORE_UTILIZATION ?= 25
 endif
+ifeq ($(DESIGN_NICKNAME),ith_bpc_banks)
+# Its 16 fakeram7_2048x39 (20 x 167 um) are 98 % of its area. In a square 40 %
+# core, 372 um wide, the detailed router held 15 GB halfway through its first
+# iteration, so the core is cut to fit two rows of eight macros.
+export CORE_UTILIZATION ?= 60
+export CORE_ASPECT_RATIO ?= 1.5
+endif
 export CORE_UTILIZATION ?= 40
-export CORE_ASPECT_RATIO = 1
+export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
