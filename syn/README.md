@@ -421,8 +421,12 @@ units listed further below. The cells are those of the synth step of the run
 | `ith_hdwt_lift_d512` | lane of the line engine of ith_hdwt | 26,656 |
 | `ith_hdwt_drain` | write-combining drain of ith_hdwt at the sizes ith_hdwt gives it, `NumCtx=4`, `NumEntries=384` (96 entries a context), `FifoDepth=256` | 33,154 |
 | `ith_vdwt_read` | strip reader of ith_vdwt, `NumCtx=4` | 6,500 |
+| `ith_bpc_banks` | the two node banks of an ith_bpc lane (16 `fakeram7_2048x39`) | 1,340 |
 | `ith_bpc_walk` | walker of an ith_bpc lane | 21,192 |
+| `ith_bpc_emit` | bin emitter of an ith_bpc lane | 1,374 |
 | `ith_bpc_rate` | rate cap of an ith_bpc lane | 8,654 |
+| `ith_bpc_dist` | distortion sums of an ith_bpc lane | 4,647 |
+| `ith_bpc_close` | close stage of an ith_bpc lane (32 `fakeregfile_128x64`, 7 `fakeregfile_32x46`) | 42,860 |
 
 A smaller size had to be found for four units. ith_jobq at one queue has
 15,635 cells, but two queues keep the arbitration between them. ith_sched has
@@ -438,7 +442,8 @@ copy of the repository at the version of this file. The rows of ith_csr,
 ith_ingest, ith_mem and ith_sched were run on the RTL of commit cd4cf97, and
 the ith_rda rows at commit 4136fb1, whose RTL is that of 901ebd8. The
 ith_bpc_rate, ith_specdwt_store_d128 and ith_hdwt_lift_d512 rows were run on
-the RTL of commit db9649c. Setup
+the RTL of commit db9649c. The ith_bpc_emit row was run at commit dc5bb93,
+whose RTL is that of b6983f5. Setup
 and hold are the worst slacks of `6_summary.rpt` on the extracted layout, the
 DRC count is that of `5_route_drc.rpt`, and the time and peak memory are those
 of the run (`seconds.txt`, `peak_kb.txt`), on a machine shared with simulation
@@ -465,6 +470,7 @@ builds and the whole-top synthesis.
 | `ith_bpc_rate` | 2 | 10,707 | 0 of 10,770 | 0 | +108.4 | +65.9 | +624.0 | +9.9 | 27 min 14 s | 4.2 GB | passed |
 | `ith_specdwt_store_d128` | 2 | 24,057 | 0 of 23,936 | 0 | +431.3 | +98.0 | +787.2 | +10.5 | 75 min 31 s | 7.7 GB | passed |
 | `ith_hdwt_lift_d512` | 2 | | | | | | | | 71 min 48 s | 12.4 GB | killed for memory in detailed routing |
+| `ith_bpc_emit` | 4 | 1,879 | 0 of 1,942 | 0 | +634.0 | +103.6 | +893.5 | +23.1 | 6 min 53 s | 1.8 GB | passed |
 
 Detailed routing took 20 min 56 s of the ith_mqc_cw12 run and set its peak
 memory. Clock tree synthesis inserted 1,672 hold buffers for 1,781 endpoints.
@@ -633,7 +639,7 @@ out.
 | ith_bpc | 590,005 cells (`NumCtx` reaches only an assertion), one lane (ith_bpc_lane) 73,071 | ith_bpc_banks (16 `fakeram7_2048x39`) | 8 | 1,340 | |
 | | | ith_bpc_walk (16 `fakeregfile_128x64`) | 8 | 21,192 | `ith_bpc_walk` |
 | | | ith_bpc_rate (4 `fakeregfile_128x64`) | 8 | 8,654 | `ith_bpc_rate` |
-| | | ith_bpc_emit | 8 | 1,374 | |
+| | | ith_bpc_emit | 8 | 1,374 | `ith_bpc_emit` |
 | | | ith_bpc_dist | 8 | 4,647 | |
 | | | ith_bpc_close, 42,703 cells, by ith_bpc_classes | 8 | 7,185 | |
 | | | ith_bpc_close by ith_bpc_report (32 `fakeregfile_128x64`) | 8 | 14,639 | |
