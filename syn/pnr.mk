@@ -34,6 +34,14 @@ ifeq ($(DESIGN_NICKNAME),ith_sched_ctx1)
 export HOLD_SLACK_MARGIN = 60
 endif
 
+# Placement buffers the reset net as a chain while its recovery is still cut,
+# and after global routing the reset recovery of the bpc rate, walk and close
+# runs had 0.4 to 13.6 ps left, less than extraction may take. Their setup
+# repairs aim 50 ps above zero, which rebuffers that chain.
+ifneq ($(filter $(DESIGN_NICKNAME),ith_bpc_rate ith_bpc_walk ith_bpc_close),)
+export SETUP_SLACK_MARGIN = 50
+endif
+
 # Neither hold repair stops at the resizer's cap on inserted buffers
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr_hold_cap.tcl
 
