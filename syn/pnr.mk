@@ -35,10 +35,10 @@ export HOLD_SLACK_MARGIN = 60
 endif
 
 # Placement buffers the reset net as a chain while its recovery is still cut,
-# and after global routing the reset recovery of the bpc rate, walk and close
-# runs had 0.4 to 13.6 ps left, less than extraction may take. Their setup
-# repairs aim 50 ps above zero, which rebuffers that chain.
-ifneq ($(filter $(DESIGN_NICKNAME),ith_bpc_rate ith_bpc_walk ith_bpc_close),)
+# and after global routing the reset recovery of ith_bpc_rate had 0.4 ps
+# left, less than extraction may take. Its setup repairs aim 50 ps above
+# zero, which rebuffers that chain.
+ifeq ($(DESIGN_NICKNAME),ith_bpc_rate)
 export SETUP_SLACK_MARGIN = 50
 endif
 
