@@ -442,8 +442,8 @@ copy of the repository at the version of this file. The rows of ith_csr,
 ith_ingest, ith_mem and ith_sched were run on the RTL of commit cd4cf97, and
 the ith_rda rows at commit 4136fb1, whose RTL is that of 901ebd8. The
 ith_bpc_rate, ith_specdwt_store_d128 and ith_hdwt_lift_d512 rows were run on
-the RTL of commit db9649c. The ith_bpc_emit row was run at commit dc5bb93,
-whose RTL is that of b6983f5. Setup
+the RTL of commit db9649c. The ith_bpc_emit and ith_bpc_dist rows were run at commit
+dc5bb93, whose RTL is that of b6983f5. Setup
 and hold are the worst slacks of `6_summary.rpt` on the extracted layout, the
 DRC count is that of `5_route_drc.rpt`, and the time and peak memory are those
 of the run (`seconds.txt`, `peak_kb.txt`), on a machine shared with simulation
@@ -471,6 +471,7 @@ builds and the whole-top synthesis.
 | `ith_specdwt_store_d128` | 2 | 24,057 | 0 of 23,936 | 0 | +431.3 | +98.0 | +787.2 | +10.5 | 75 min 31 s | 7.7 GB | passed |
 | `ith_hdwt_lift_d512` | 2 | | | | | | | | 71 min 48 s | 12.4 GB | killed for memory in detailed routing |
 | `ith_bpc_emit` | 4 | 1,879 | 0 of 1,942 | 0 | +634.0 | +103.6 | +893.5 | +23.1 | 6 min 53 s | 1.8 GB | passed |
+| `ith_bpc_dist` | 4 | 5,839 | 0 of 5,854 | 0 | +556.0 | +68.9 | +868.1 | +16.5 | 13 min 28 s | 3.0 GB | passed |
 
 Detailed routing took 20 min 56 s of the ith_mqc_cw12 run and set its peak
 memory. Clock tree synthesis inserted 1,672 hold buffers for 1,781 endpoints.
@@ -640,7 +641,7 @@ out.
 | | | ith_bpc_walk (16 `fakeregfile_128x64`) | 8 | 21,192 | `ith_bpc_walk` |
 | | | ith_bpc_rate (4 `fakeregfile_128x64`) | 8 | 8,654 | `ith_bpc_rate` |
 | | | ith_bpc_emit | 8 | 1,374 | `ith_bpc_emit` |
-| | | ith_bpc_dist | 8 | 4,647 | |
+| | | ith_bpc_dist | 8 | 4,647 | `ith_bpc_dist` |
 | | | ith_bpc_close, 42,703 cells, by ith_bpc_classes | 8 | 7,185 | |
 | | | ith_bpc_close by ith_bpc_report (32 `fakeregfile_128x64`) | 8 | 14,639 | |
 | | | ith_bpc_close by ith_bpc_store (7 `fakeregfile_32x46`) | 8 | 11,461 | |
