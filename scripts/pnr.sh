@@ -55,7 +55,12 @@ list=(
   ith_bpc_emit:ith_bpc_emit::ith_bpc.f
   ith_bpc_rate:ith_bpc_rate::ith_bpc.f
   ith_bpc_dist:ith_bpc_dist::ith_bpc.f
-  ith_bpc_close:ith_bpc_close::ith_bpc.f
+  # ith_bpc_close by its pieces, because its router held 15 GB a third of the
+  # way through its first iteration
+  ith_bpc_classes:ith_bpc_classes::ith_bpc.f
+  ith_bpc_report:ith_bpc_report::ith_bpc.f
+  ith_bpc_store:ith_bpc_store::ith_bpc.f
+  ith_bpc_burst:ith_bpc_burst::ith_bpc.f
 )
 
 if [ $# -gt 0 ]; then
