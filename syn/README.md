@@ -426,7 +426,7 @@ units listed further below. The cells are those of the synth step of the run
 | `ith_bpc_emit` | bin emitter of an ith_bpc lane | 1,374 |
 | `ith_bpc_rate` | rate cap of an ith_bpc lane | 8,654 |
 | `ith_bpc_dist` | distortion sums of an ith_bpc lane | 4,647 |
-| `ith_bpc_close` | close stage of an ith_bpc lane (32 `fakeregfile_128x64`, 7 `fakeregfile_32x46`) | 42,860 |
+| `ith_bpc_classes`, `ith_bpc_report`, `ith_bpc_store`, `ith_bpc_burst` | pieces of the close stage of an ith_bpc lane (the report 32 `fakeregfile_128x64`, the store 7 `fakeregfile_32x46`) | 7,185, 14,639, 11,461, 14,002 |
 
 A smaller size had to be found for four units. ith_jobq at one queue has
 15,635 cells, but two queues keep the arbitration between them. ith_sched has
@@ -559,6 +559,33 @@ more. The tree reached the macros and the flops 161 to 200 ps after `clk_i`
 at WC and 93 to 135 ps at BC. Detailed routing took 20 min 28 s and set the
 peak memory.
 
+The ith_bpc_rate row predates the registered cap compares, and the run has
+not been finished on the current RTL. There, global routing ended with +0.4
+ps on the recovery of `u_interval.ctx_valid_q[310]` from `rst_ni`. Placement
+buffers the reset net while its recovery is still cut, and it built a chain
+of eight BUFx5 buffers, each driving about 60 flops and the next buffer,
+which takes 1.3 ns at WC. The run therefore aims its setup repairs 50 ps
+above zero (`SETUP_SLACK_MARGIN` in `pnr.mk`), so they rebuild that chain.
+
+The ith_bpc runs went to global routing on two threads and on four from
+there, which the threads column gives.
+
+ith_bpc_close was first laid out whole. Its router held 15.1 GB a third of
+the way through its first iteration, with 2,922 violations, and was stopped,
+so the stage is laid out by its four pieces (ith_bpc_classes, _report,
+_store and _burst), which have not run yet. Its global routing had ended
+with +7.5 ps on a reset recovery and +11.9 ps from `back_init_i` through the
+store into its beat FIFO.
+
+The 16 macros of ith_bpc_banks are 98 % of its area. In a square core at 40
+% utilization, 372 um wide, its router held 15 GB halfway through its first
+iteration and was stopped. The run now has a core of 60 % with an aspect
+ratio of 1.5, which holds two rows of eight macros, and its detailed routing
+has not run yet. Its global routing ended with +1.4 ps of WC setup at a
+macro address pin. That path runs from `fill_sel_i` through about 30 hold
+buffers, which the repair after clock tree synthesis inserted when the
+worst hold slack at the macros' data pins was -483 ps at BC.
+
 At `Depth=128` both banks of ith_specdwt_store stay in flops (128 x 32 each),
 so the run has no macro. Its worst setup path at WC runs from `rsel_q` to the
 output `rd_w0_o[25]` (+431.3 ps), and its worst hold path at BC is the output
@@ -637,15 +664,16 @@ out.
 | | | ith_vdwt_v23, `NumCtx=4`, 173,035 cells, its lanes (ith_hdwt_lift, `Depth=64`, 82,689 cells) by their lifting steps | 2 x 10 | 3,521 | |
 | | | the same lanes by their state RAMs (ith_ram_1r1w, 64 x 32 in flops) | 2 x 5 | 10,810 | |
 | | | ith_vdwt_write, `NumCtx=4` (320 `fakeregfile_128x64`), 49,215 cells at `NumCtx=1` | 1 | 74,485 | none |
-| ith_bpc | 590,005 cells (`NumCtx` reaches only an assertion), one lane (ith_bpc_lane) 73,071 | ith_bpc_banks (16 `fakeram7_2048x39`) | 8 | 1,340 | |
+| ith_bpc | 590,005 cells (`NumCtx` reaches only an assertion), one lane (ith_bpc_lane) 73,071 | ith_bpc_banks (16 `fakeram7_2048x39`) | 8 | 1,340 | `ith_bpc_banks` |
 | | | ith_bpc_walk (16 `fakeregfile_128x64`) | 8 | 21,192 | `ith_bpc_walk` |
 | | | ith_bpc_rate (4 `fakeregfile_128x64`) | 8 | 8,654 | `ith_bpc_rate` |
 | | | ith_bpc_emit | 8 | 1,374 | `ith_bpc_emit` |
 | | | ith_bpc_dist | 8 | 4,647 | `ith_bpc_dist` |
-| | | ith_bpc_close, 42,703 cells, by ith_bpc_classes | 8 | 7,185 | |
-| | | ith_bpc_close by ith_bpc_report (32 `fakeregfile_128x64`) | 8 | 14,639 | |
-| | | ith_bpc_close by ith_bpc_store (7 `fakeregfile_32x46`) | 8 | 11,461 | |
-| | | ith_bpc_close by ith_bpc_burst | 8 | 14,002 | |
+| | | ith_bpc_close, 42,860 cells, by ith_bpc_classes | 8 | 7,185 | `ith_bpc_classes` |
+| | | ith_bpc_close by ith_bpc_report (32 `fakeregfile_128x64`) | 8 | 14,639 | `ith_bpc_report` |
+| | | ith_bpc_close by ith_bpc_store (7 `fakeregfile_32x46`) | 8 | 11,461 | `ith_bpc_store` |
+| | | ith_bpc_close by ith_bpc_burst | 8 | 14,002 | `ith_bpc_burst` |
+| | | left out: each lane's group and chunk control (ith_bpc_lane outside its sub-units) and the close stage's own control, the top's fill registers, cutoff and done merges and write lock | | | |
 
 The ith_hdwt_step row is the step at its default constants (the first predict
 step of the 9/7 filter). A lane holds ten steps, six lifting and four scaling,
