@@ -50,8 +50,19 @@ list=(
   ith_hdwt_lift_d512:ith_hdwt_lift:Depth=512:ith_hdwt.f
   ith_hdwt_drain:ith_hdwt_drain:NumCtx=4,NumEntries=384,FifoDepth=256:ith_hdwt.f
   ith_vdwt_read:ith_vdwt_read:NumCtx=4:ith_vdwt.f
+
+  # ith_bpc by the sub-units of a lane, none of which takes parameters
+  ith_bpc_banks:ith_bpc_banks::ith_bpc.f
   ith_bpc_walk:ith_bpc_walk::ith_bpc.f
+  ith_bpc_emit:ith_bpc_emit::ith_bpc.f
   ith_bpc_rate:ith_bpc_rate::ith_bpc.f
+  ith_bpc_dist:ith_bpc_dist::ith_bpc.f
+  # ith_bpc_close by its pieces, because its router held 15 GB a third of the
+  # way through its first iteration
+  ith_bpc_classes:ith_bpc_classes::ith_bpc.f
+  ith_bpc_report:ith_bpc_report::ith_bpc.f
+  ith_bpc_store:ith_bpc_store::ith_bpc.f
+  ith_bpc_burst:ith_bpc_burst::ith_bpc.f
 )
 
 if [ $# -gt 0 ]; then
