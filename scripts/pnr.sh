@@ -30,24 +30,35 @@ list=(
   ith_mem_wr_ctx2:ith_mem_wr:NumCtx=2,Weight=17962052:ith_mem.f
 
   # ith_rda by its stages
+  ith_rda_hull:ith_rda_hull::ith_rda.f
   ith_rda_fin:ith_rda_fin::ith_rda.f
   ith_rda_hist:ith_rda_hist::ith_rda.f
   ith_rda_write:ith_rda_write::ith_rda.f
   ith_rda_walk:ith_rda_walk::ith_rda.f
   ith_rda_fetch:ith_rda_fetch::ith_rda.f
 
-  # ith_pack by its three stages
+  # ith_pack by its stages, with ith_pack_stream by its own
   ith_pack_setup:ith_pack_setup::ith_pack.f
-  ith_pack_stream:ith_pack_stream::ith_pack.f
+  ith_pack_walk:ith_pack_walk::ith_pack.f
+  ith_pack_fetch:ith_pack_fetch::ith_pack.f
+  ith_pack_table:ith_pack_table::ith_pack.f
+  ith_pack_bits:ith_pack_bits::ith_pack.f
+  ith_pack_keep:ith_pack_keep::ith_pack.f
+  ith_pack_plan:ith_pack_plan::ith_pack.f
+  ith_pack_read:ith_pack_read::ith_pack.f
+  ith_pack_align:ith_pack_align::ith_pack.f
   ith_pack_ring:ith_pack_ring::ith_pack.f
 
   # the pieces of the four largest blocks and of ith_treeprep
+  ith_treeprep_map:ith_treeprep_map::ith_treeprep.f
   ith_treeprep_issue:ith_treeprep_issue::ith_treeprep.f
   ith_specdwt_level:ith_specdwt_level::ith_specdwt.f
   ith_specdwt_store_d128:ith_specdwt_store:Depth=128:ith_specdwt.f
   ith_hdwt_lift_d512:ith_hdwt_lift:Depth=512:ith_hdwt.f
   ith_hdwt_drain:ith_hdwt_drain:NumCtx=4,NumEntries=384,FifoDepth=256:ith_hdwt.f
+  ith_vdwt_share:ith_vdwt_share:NumCtx=4:ith_vdwt.f
   ith_vdwt_read:ith_vdwt_read:NumCtx=4:ith_vdwt.f
+  ith_vdwt_write_ctx2:ith_vdwt_write:NumCtx=2:ith_vdwt.f
   ith_bpc_walk:ith_bpc_walk::ith_bpc.f
   ith_bpc_rate:ith_bpc_rate::ith_bpc.f
 )

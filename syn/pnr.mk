@@ -9,6 +9,14 @@ ifeq ($(DESIGN_NICKNAME),ith_mem_window_ctx2)
 # global router found no room for them beside the output pins.
 export CORE_UTILIZATION ?= 25
 endif
+# Its 1,607 ports on 325 um2 of cells outnumber the pin slots of a 40 % core
+ifeq ($(DESIGN_NICKNAME),ith_pack_table)
+export CORE_UTILIZATION ?= 15
+endif
+# Its 1,502 ports on 487 um2 of cells outnumber the pin slots of a 40 % core
+ifeq ($(DESIGN_NICKNAME),ith_pack_plan)
+export CORE_UTILIZATION ?= 25
+endif
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
