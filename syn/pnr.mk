@@ -17,6 +17,14 @@ endif
 ifeq ($(DESIGN_NICKNAME),ith_pack_plan)
 export CORE_UTILIZATION ?= 25
 endif
+# Clock tree synthesis put 9,536 hold buffers into its 40 % core and left it at 75 %, too full for the global router
+ifeq ($(DESIGN_NICKNAME),ith_pack_setup)
+export CORE_UTILIZATION ?= 25
+endif
+# Its 160 RAM macros and their halos took 77 % of a 40 % core, which left the power grid a 1 um channel it could not reach
+ifeq ($(DESIGN_NICKNAME),ith_vdwt_write_ctx2)
+export CORE_UTILIZATION ?= 30
+endif
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
