@@ -414,13 +414,18 @@ units listed further below. The cells are those of the synth step of the run
 | `ith_mqc_cw12` | ith_mqc, `NumCw=12` (12 of its 24 codewords) | 32,248 |
 | `ith_sched_ctx1` | ith_sched, `NumCtx=1` | 27,711 |
 | `ith_mem_rd_ctx2`, `ith_mem_window_ctx2`, `ith_mem_wr_ctx2` | the read side, firewall limits and write side of ith_mem at `NumCtx=2` | 32,750, 5,598, 41,173 |
+| `ith_rda_hull` | hull stage of ith_rda, whole (35 `fakeregfile_128x64`) | 48,822 |
 | `ith_rda_fin`, `ith_rda_hist`, `ith_rda_write`, `ith_rda_walk`, `ith_rda_fetch` | stages of ith_rda | 11,391, 4,301, 2,320, 6,519, 14,487 |
-| `ith_pack_setup`, `ith_pack_stream`, `ith_pack_ring` | the three stages of ith_pack | 6,862, 58,608, 26,496 |
+| `ith_pack_setup`, `ith_pack_ring` | the first and last stage of ith_pack | 7,112, 26,496 |
+| `ith_pack_walk`, `ith_pack_fetch`, `ith_pack_table`, `ith_pack_bits`, `ith_pack_keep`, `ith_pack_plan`, `ith_pack_read`, `ith_pack_align` | the stages of ith_pack_stream | 14,712, 12,776, 2,800, 3,664, 2,487, 4,193, 4,083, 7,569 |
+| `ith_treeprep_map` | map stage of ith_treeprep, whole (20 `fakeregfile_128x64`) | 63,068 |
 | `ith_treeprep_issue` | stage of ith_treeprep | 1,141 |
 | `ith_specdwt_level`, `ith_specdwt_store_d128` | a level engine of ith_specdwt, and its store at `Depth=128` | 12,474, 25,429 |
 | `ith_hdwt_lift_d512` | lane of the line engine of ith_hdwt | 26,656 |
 | `ith_hdwt_drain` | write-combining drain of ith_hdwt at the sizes ith_hdwt gives it, `NumCtx=4`, `NumEntries=384` (96 entries a context), `FifoDepth=256` | 33,154 |
+| `ith_vdwt_share` | share counters of ith_vdwt, `NumCtx=4` | 2,937 |
 | `ith_vdwt_read` | strip reader of ith_vdwt, `NumCtx=4` | 6,500 |
+| `ith_vdwt_write_ctx2` | group buffers and writer of ith_vdwt, `NumCtx=2` (160 `fakeregfile_128x64`) | 49,656 |
 | `ith_bpc_walk` | walker of an ith_bpc lane | 21,192 |
 | `ith_bpc_rate` | rate cap of an ith_bpc lane | 8,654 |
 
@@ -430,6 +435,16 @@ A smaller size had to be found for four units. ith_jobq at one queue has
 width of 512 and 64 bands, so its size is in its contexts. ith_mqc at six
 codewords has 36,320 cells, more than at twelve, because its context and link
 tables fall under the flop limit. ith_ingest has 43,332 cells at two ports.
+
+ith_vdwt_write keeps two jobs at `NumCtx=2`. Its job index is then one bit wide, as
+at `NumCtx=1` (49,215 cells), so each group buffer RAM holds 512 words (A) and
+128 words (B) instead of 1,024 and 256, and the 64 write ports, the bank
+registers and the read-out are those of the product. No parameter or package
+size reduces ith_rda_hull or ith_treeprep_map, whose datapaths are set by the
+rate, distortion and block widths. With the package sizes of the gate-level
+top they still have 48,520 and 61,447 cells, so both are laid out whole at
+the product's size. The same holds for ith_pack_stream, which has 83,048
+cells at `ITH_MAX_WIDTH=512`, so it is laid out by its eight stages.
 
 ### Results
 
@@ -465,6 +480,7 @@ builds and the whole-top synthesis.
 | `ith_bpc_rate` | 2 | 10,707 | 0 of 10,770 | 0 | +108.4 | +65.9 | +624.0 | +9.9 | 27 min 14 s | 4.2 GB | passed |
 | `ith_specdwt_store_d128` | 2 | 24,057 | 0 of 23,936 | 0 | +431.3 | +98.0 | +787.2 | +10.5 | 75 min 31 s | 7.7 GB | passed |
 | `ith_hdwt_lift_d512` | 2 | | | | | | | | 71 min 48 s | 12.4 GB | killed for memory in detailed routing |
+| `ith_vdwt_share` | 2, 4 from global routing | 3,614 | 0 of 3,671 | 0 | +243.1 | +86.9 | +695.4 | +21.8 | 17 min 14 s | 4.2 GB | passed |
 
 Detailed routing took 20 min 56 s of the ith_mqc_cw12 run and set its peak
 memory. Clock tree synthesis inserted 1,672 hold buffers for 1,781 endpoints.
@@ -583,6 +599,29 @@ on four. Fewer threads therefore do not help, and ith_ingest_ctx1, whose
 router needs about 21 GB, must run with the machine to itself. It has not
 been run again.
 
+ith_vdwt_share ran on the RTL of commit 963cfaa, to global routing on two
+threads and from there on four. Its tree reached the flops 105 to 123 ps
+after `clk_i` at WC. The wall time is the sum of the flow's steps, without
+the wait for memory between them.
+
+The other new runs of the list have not passed. Their figures after global
+routing, on the RTL of commit 963cfaa, are below. None has been taken to
+detailed routing.
+
+| run | figures after global routing (WC) |
+| --- | --- |
+| `ith_rda_hull` | setup -51.6 ps (TNS -1,192.6 ps), from `sel_q[36]` through the slope bin to `bin_q[34]`, and the reset recovery of `redo_rate_q[176]` as bad, behind a chain of 14 hold buffers on `rst_ni` and seven placement buffers in series |
+| `ith_pack_walk` | setup -707.7 ps (TNS -2,386.6 ps), from a macro of `u_lengths` bank 3 through logic to the output `req_o[55]`, with 608 ps of wire after the macro in a core sized for 96 macros. BC hold -43.1 ps into a macro of the same bank |
+| `ith_pack_plan`, `ith_pack_table` | setup -8.7 ps and -7.9 ps |
+| `ith_pack_ring`, `ith_pack_fetch`, `ith_pack_align`, `ith_pack_bits` | setup met, +126.8, +101.3, +82.4 and +181.6 ps |
+
+ith_pack_keep and ith_pack_read stopped in macro placement (`MPL-0040`, and
+`MPL-0004` for the four macros of `u_data` in ith_pack_read), whose cores are
+too small for their macro clusters at 40 %. ith_pack_setup and
+ith_vdwt_write_ctx2 have not run again with their larger cores, and
+ith_treeprep_map has not been run. The routers of ith_rda_hull,
+ith_vdwt_write_ctx2 and ith_treeprep_map will need about 15, 18 and 19 GB.
+
 ### Units laid out by sub-unit
 
 No legal size brings these units to about 60,000 cells, so each is laid out
@@ -600,7 +639,7 @@ out.
 | | | ith_mem_window, `NumCtx=2` | 1 | 5,598 | `ith_mem_window_ctx2` |
 | | | ith_mem_wr, `NumCtx=2` | 1 | 41,173 | `ith_mem_wr_ctx2` |
 | | | left out: store bases, job-queue windows, port checks and the error merge | | | |
-| ith_rda | 77,423 cells at `NumCtx=2`, 81,573 with the gate-level package sizes | ith_rda_hull | 1 | 48,822 | none |
+| ith_rda | 77,423 cells at `NumCtx=2`, 81,573 with the gate-level package sizes | ith_rda_hull | 1 | 48,822 | `ith_rda_hull` |
 | | | ith_rda_fin | 1 | 11,391 | `ith_rda_fin` |
 | | | ith_rda_hist | 1 | 4,301 | `ith_rda_hist` |
 | | | ith_rda_write | 1 | 2,320 | `ith_rda_write` |
@@ -608,10 +647,18 @@ out.
 | | | ith_rda_fetch (4 `fakeregfile_128x64`) | 1 | 14,487 | `ith_rda_fetch` |
 | | | left out: the segment table and the scan stage | | | |
 | ith_pack | 93,716 cells, 113,940 with the gate-level package sizes | ith_pack_setup | 1 | 6,862 | `ith_pack_setup` |
-| | | ith_pack_stream | 1 | 58,608 | `ith_pack_stream` |
+| | | ith_pack_stream, 87,743 cells (83,048 at `ITH_MAX_WIDTH=512`), by its stages | | | |
+| | | ith_pack_walk (96 `fakeregfile_128x64`) | 1 | 14,712 | `ith_pack_walk` |
+| | | ith_pack_fetch (4 `fakeregfile_64x64`) | 1 | 12,776 | `ith_pack_fetch` |
+| | | ith_pack_table | 1 | 2,800 | `ith_pack_table` |
+| | | ith_pack_bits | 1 | 3,664 | `ith_pack_bits` |
+| | | ith_pack_keep (6 `fakeregfile_32x46`) | 1 | 2,487 | `ith_pack_keep` |
+| | | ith_pack_plan | 1 | 4,193 | `ith_pack_plan` |
+| | | ith_pack_read (4 `fakeregfile_128x64`) | 1 | 4,083 | `ith_pack_read` |
+| | | ith_pack_align | 1 | 7,569 | `ith_pack_align` |
 | | | ith_pack_ring | 1 | 26,496 | `ith_pack_ring` |
-| | | left out: the top's own control | | | |
-| ith_treeprep | 79,828 cells, 72,869 with the gate-level package sizes (`NumCtx` reaches only an assertion) | ith_treeprep_map | 1 | 63,068 | none |
+| | | left out: the top's own control, and in ith_pack_stream the item queue, the two register slices and the portion FIFO | | | |
+| ith_treeprep | 79,828 cells, 72,869 with the gate-level package sizes (`NumCtx` reaches only an assertion) | ith_treeprep_map | 1 | 63,068 | `ith_treeprep_map` |
 | | | ith_treeprep_issue | 1 | 1,141 | `ith_treeprep_issue` |
 | | | left out: the job slots, band requests and the two FIFOs | | | |
 | ith_specdwt | 161,542 cells at `NumCtx=1` | ith_specdwt_level | 5 | 12,474 | `ith_specdwt_level` |
@@ -623,13 +670,13 @@ out.
 | ith_hdwt | 155,486 cells at `NumCtx=4` (361,743 at `NumCtx=1`, where its state RAMs fall into flops) | ith_hdwt_lift, `Depth=512` (20 `fakeregfile_128x64`) | 2 | 26,656 | `ith_hdwt_lift_d512` |
 | | | ith_hdwt_drain, `NumCtx=4`, `NumEntries=384`, `FifoDepth=256` (194 `fakeregfile_128x64`) | 1 | 33,154 | `ith_hdwt_drain` |
 | | | ith_hdwt_strip, `NumCtx=4`, 60,018 cells, by its lanes (ith_hdwt_lift, `Depth=768`, 30 `fakeregfile_128x64`) | 2 | 27,512 | |
-| ith_vdwt | 330,618 cells at `NumCtx=1` | ith_vdwt_share, `NumCtx=4` | 1 | 2,937 | |
+| ith_vdwt | 330,618 cells at `NumCtx=1` | ith_vdwt_share, `NumCtx=4` | 1 | 2,937 | `ith_vdwt_share` |
 | | | ith_vdwt_read, `NumCtx=4` (5 `fakeregfile_64x64`) | 1 | 6,500 | `ith_vdwt_read` |
 | | | ith_vdwt_v1, `NumCtx=4`, 114,033 cells, its lanes (ith_hdwt_lift, `Depth=32`, 54,528 cells) by their lifting steps (ith_hdwt_step) | 2 x 10 | 3,521 | |
 | | | the same lanes by their state RAMs (ith_ram_1r1w, 32 x 32 in flops) | 2 x 5 | 5,537 | |
 | | | ith_vdwt_v23, `NumCtx=4`, 173,035 cells, its lanes (ith_hdwt_lift, `Depth=64`, 82,689 cells) by their lifting steps | 2 x 10 | 3,521 | |
 | | | the same lanes by their state RAMs (ith_ram_1r1w, 64 x 32 in flops) | 2 x 5 | 10,810 | |
-| | | ith_vdwt_write, `NumCtx=4` (320 `fakeregfile_128x64`), 49,215 cells at `NumCtx=1` | 1 | 74,485 | none |
+| | | ith_vdwt_write, `NumCtx=2` (160 `fakeregfile_128x64`), 74,485 cells at `NumCtx=4` | 1 | 49,656 | `ith_vdwt_write_ctx2` |
 | ith_bpc | 590,005 cells (`NumCtx` reaches only an assertion), one lane (ith_bpc_lane) 73,071 | ith_bpc_banks (16 `fakeram7_2048x39`) | 8 | 1,340 | |
 | | | ith_bpc_walk (16 `fakeregfile_128x64`) | 8 | 21,192 | `ith_bpc_walk` |
 | | | ith_bpc_rate (4 `fakeregfile_128x64`) | 8 | 8,654 | `ith_bpc_rate` |
@@ -642,9 +689,9 @@ out.
 
 The ith_hdwt_step row is the step at its default constants (the first predict
 step of the 9/7 filter). A lane holds ten steps, six lifting and four scaling,
-and the others were not measured one by one. ith_vdwt_write is the one piece
-over 60,000 cells that is not split, into the RAM wrappers of its group
-buffers and its five FIFOs. The package sizes of the gate-level top were not
+and the others were not measured one by one. ith_vdwt_write is laid out at
+`NumCtx=2` and ith_treeprep_map whole, because neither has sub-units other
+than its RAM wrappers and FIFOs. The package sizes of the gate-level top were not
 tried on ith_specdwt, ith_hdwt, ith_vdwt and ith_bpc. ith_specdwt has one
 level engine of 12,474 cells for each of the five levels of `MaxLs`, which
 has no define, and ith_hdwt has two lanes fixed in its RTL.
@@ -660,8 +707,9 @@ its default target later, with the same flow settings as `make pnr` (four
 threads). Their figures are from `6_summary.rpt` and `5_route_drc.rpt` as
 above. The RTL of ith_csr and ith_mem_window has changed since, and
 `ith_csr` and `ith_mem_window_ctx2` were run again on the current setup and
-the RTL of commit cd4cf97 (see Results). The RTL of every other run is that
-of this version.
+the RTL of commit cd4cf97 (see Results). The RTL of ith_pack has changed as
+well, and its stages have runs of their own on the current setup. The RTL of
+every other run is that of this version.
 
 | run | cells after layout | nets unrouted | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | detailed routing | peak memory |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
@@ -682,9 +730,9 @@ The ith_csr and ith_mqc_cw12 runs used a 2 um macro halo (neither has a
 macro), ith_specdwt_level and ith_treeprep_issue the default hold buffer cap.
 ith_pack_table had a core of 15 % utilization, because its 1,651 ports
 outnumbered the pin slots of a 40 % core. The ith_pack_bits, _portions, _read
-and _table runs are stages of `ith_pack_stream`, which now has a run of its
-own. ith_pack_read fails hold at BC by 6.1 ps, from `u_data.wr_ptr_q` to the
-write address of a RAM macro of `u_data`, whose clock comes 59 ps after the
+and _table runs are stages of `ith_pack_stream`, which is laid out by its
+stages on the current setup. ith_pack_read fails hold at BC by 6.1 ps, from
+`u_data.wr_ptr_q` to the write address of a RAM macro of `u_data`, whose clock comes 59 ps after the
 flop's through a leaf buffer that drives four macro clock pins over a long
 wire. The hold margin of the current setup is meant for that case.
 
