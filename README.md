@@ -237,7 +237,7 @@ feature not built, or a weakness found by reading or by a probe.
 | `ith_pack_read` fails hold | -6.1 ps at BC on the earlier port budgets | the extracted wires of the final report are slower than the estimates the hold repair saw. The repairs now aim 40 ps above zero (`HOLD_SLACK_MARGIN`), and the unit has not been laid out again | as above |
 | `ith_pack_walk` fails in clock tree synthesis | 248 cells not placed after 3,705 hold buffers | laid out with the old 2 um macro halo, and detailed placement could not legalize the hold buffers among its 48 macros | as above |
 | `ith_pack_plan` fails setup after global routing | -40.8 ps on the earlier port budgets | the path crosses a boundary that the block joins without a register, so the 20% port budget on each side does not hold | as above |
-| ith_treeprep_map, ith_rda_hull and ith_vdwt_write have no legal layout size | 63,068, 48,822 and 74,485 cells against 40,000 | their RTL needs to be split | as above |
+| ith_treeprep_map, ith_rda_hull, ith_vdwt_write and the stages of ith_pack_stream have no passing layout | only ith_vdwt_share of the new runs passes. ith_rda_hull misses setup by 51.6 ps and ith_pack_walk by 707.7 ps after global routing, ith_pack_keep and ith_pack_read stop in macro placement, and ith_treeprep_map (63,068 cells) has not been run | no parameter or package size reduces ith_rda_hull or ith_treeprep_map, ith_pack_stream (87,743 cells) is split into its eight stages, and ith_vdwt_write runs at `NumCtx=2` (`syn/README.md`) | as above |
 | `rst_ni` misses recovery at WC after global routing | ith_ingest -16.0 ps, ith_jobq -3.3 ps | the port delays of those runs were referred to the ideal clock edge. They are now referred to a virtual clock with the tree's latency, `rst_ni` included, and neither unit has been laid out on the current constraints | as above |
 | BC hold margin of the layouts | ith_csr ends at +2.3 ps, ith_mem_rd_ctx2 at +3.3 ps and ith_mem_wr_ctx2 at +4.2 ps after repairs that aimed at 40 ps, and ith_sched_ctx1 needed 60 ps | the extracted layout has 13 to more than 42 ps less hold slack than the repair after global routing saw. A margin of 60 ps for every run would need the passing runs again | `make pnr` |
 | gate-level check on a reduced top only | `make gate` passes with two ports, two lanes, W up to 32 and NB up to 16 | the full-size netlist has not been simulated, and even the reduced one runs with each gate as a primitive from its Liberty function, because the vendor cell models would need about 14 GB | `make gate` |
