@@ -512,6 +512,26 @@ flop is clocked 134.6 ps after `clk_i`, and the repair after global routing
 had left it with at least 40 ps. Its tree reached the flops 211 to 255 ps
 after `clk_i` at WC and 126 to 157 ps at BC.
 
+The RTL of ith_csr, ith_mem_rd, ith_mem_wr and ith_sched has changed since
+commit cd4cf97, and the rows of `ith_csr`, `ith_mem_rd_ctx2`,
+`ith_mem_wr_ctx2` and `ith_sched_ctx1` above have not been repeated to the
+end on the current RTL. On the RTL of commit b6983f5 the four runs reached
+the end of global routing (`grt` target, two threads) with the figures
+below, and detailed routing of `ith_csr` was started.
+
+| run | cells (synth step) | WC setup after global routing (ps) | worst setup path |
+| --- | ---: | ---: | --- |
+| `ith_csr` | 34,564 | +4.6 | recovery of `u_axil.awaddr_q[13]` from `rst_ni` |
+| `ith_mem_rd_ctx2` | 32,598 | +9.4 | `bil_i[1]` -> `g_track[4].u_track.wr_ptr_q[4]` |
+| `ith_mem_wr_ctx2` | 41,340 | -21.7 (54 endpoints) | `bil_i[1]` -> `g_track[6].u_track.mem_q[30][5]` |
+| `ith_sched_ctx1` | 26,459 | +21.0 | `u_estimate.estimate_o[0]` -> `u_estimate.estimate_o[15]` |
+
+Both ith_mem sides took the BIL flag straight from `bil_i` into the
+eligibility of every client, so the grant path started at the input budget
+instead of a flop. Each side now registers its own copy of the flag, and
+ith_mem passes the compare that its own flop used to take, which keeps
+ith_mem cycle-exact. The two ith_mem runs have not been made on that RTL.
+
 ith_rda_fin meets setup at WC by only 0.4 ps, on the path from the input
 `grp_i[715]`, after its 347.8 ps budget, through 26 cells of the step
 arithmetic to `base_q[31]`. Its worst hold path at BC is the output
