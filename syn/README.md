@@ -517,7 +517,11 @@ commit cd4cf97, and the rows of `ith_csr`, `ith_mem_rd_ctx2`,
 `ith_mem_wr_ctx2` and `ith_sched_ctx1` above have not been repeated to the
 end on the current RTL. On the RTL of commit b6983f5 the four runs reached
 the end of global routing (`grt` target, two threads) with the figures
-below, and detailed routing of `ith_csr` was started.
+below. Taken to the end on four threads, `ith_csr` failed setup at WC by
+2.5 ps on the recovery of `u_ctx.segcfg_o[175]` from `rst_ni`, through the
+chain of buffers that placement builds on the reset net (44,217 cells, 0 of
+44,438 nets unrouted, 0 DRC, WC hold +84.1 ps, BC setup +520.2 ps, BC hold
++6.1 ps, 12.9 GB).
 
 | run | cells (synth step) | WC setup after global routing (ps) | worst setup path |
 | --- | ---: | ---: | --- |
