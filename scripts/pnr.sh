@@ -96,15 +96,19 @@ else
 fi
 
 # Peak memory in GB of detailed routing, the largest step, as measured on the
-# last run of each. Every step before it stays under about 4 GB.
+# last run of each, or estimated from its violations after the first
+# iteration where the router was killed. Every step before it stays under
+# about 4 GB, and a run missing here is given 10.
 declare -A route_gb=(
-  [ith_csr]=13 [ith_ingest_ctx1]=14 [ith_jobq_ctx2]=8 [ith_mqc_cw12]=13
+  [ith_csr]=13 [ith_ingest_ctx1]=21 [ith_jobq_ctx2]=8 [ith_mqc_cw12]=13
   [ith_sched_ctx1]=10 [ith_mem_rd_ctx2]=11 [ith_mem_window_ctx2]=4
-  [ith_mem_wr_ctx2]=15 [ith_rda_fin]=5 [ith_rda_hist]=7 [ith_rda_write]=2
-  [ith_rda_walk]=3 [ith_rda_fetch]=6 [ith_pack_setup]=4 [ith_pack_stream]=14
-  [ith_pack_ring]=8 [ith_treeprep_issue]=2 [ith_specdwt_level]=5
-  [ith_specdwt_store_d128]=8 [ith_hdwt_lift_d512]=12 [ith_hdwt_drain]=10
-  [ith_vdwt_read]=4 [ith_bpc_walk]=8 [ith_bpc_rate]=5
+  [ith_mem_wr_ctx2]=15 [ith_rda_hull]=15 [ith_rda_fin]=5 [ith_rda_hist]=7
+  [ith_rda_write]=2 [ith_rda_walk]=3 [ith_rda_fetch]=6 [ith_pack_setup]=4
+  [ith_pack_ring]=8 [ith_treeprep_map]=19 [ith_treeprep_issue]=2
+  [ith_specdwt_level]=5 [ith_specdwt_store_d128]=8 [ith_hdwt_lift_d512]=17
+  [ith_hdwt_drain]=17 [ith_vdwt_share]=5 [ith_vdwt_read]=7
+  [ith_vdwt_write_ctx2]=18 [ith_bpc_banks]=11 [ith_bpc_walk]=16
+  [ith_bpc_emit]=2 [ith_bpc_rate]=5 [ith_bpc_dist]=3
 )
 before_route_gb=4
 
