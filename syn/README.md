@@ -352,7 +352,7 @@ that no legal size brings to about 60,000 cells is laid out by sub-units.
 
 | setting | value |
 | --- | --- |
-| core utilization | 40 % (`CORE_UTILIZATION`), 25 % for `ith_mem_window_ctx2`, square core, 2 um margin |
+| core utilization | 40 % (`CORE_UTILIZATION`), square core, 2 um margin, except the runs that `pnr.mk` gives a core of their own, each with its reason (ith_mem_window_ctx2, ith_bpc_banks, ith_pack_table, ith_pack_plan, ith_pack_setup, ith_vdwt_write_ctx2) |
 | placement density | 0.60 |
 | macro halo | 4 um left and right, 2 um above and below (`MACRO_PLACE_HALO`, in `config.mk`), placed by the flow's macro placer |
 | corners | WC and BC in every step, so repair sees both |
