@@ -497,7 +497,11 @@ in `ith_pkg.sv` and, for ith_mem_window_ctx2, in the read and write sides of
 ith_mem, and none of it reaches their netlists. The ith_rda runs were
 synthesized at 901ebd8, whose `rtl/`, `syn/` and `scripts/` are those of
 4136fb1. The ith_mqc_cw12, ith_specdwt_level and ith_treeprep_issue netlists
-are also the same at commit cd4cf97.
+are also the same at commit cd4cf97. The changes after b6983f5 (the staging write
+addresses of ith_ingest, the BIL flags of ith_mem_rd and ith_mem_wr, per-run
+blocks in `pnr.mk` and ith_mem's hierarchical synthesis in `config.mk`) reach
+none of these runs. ith_treeprep_issue was also run again to the end on this
+RTL with the new `pnr.sh` and gave the same figures.
 
 | run | threads | cells after layout | nets unrouted | DRC | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | wall time | peak memory | result |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
