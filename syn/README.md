@@ -471,6 +471,7 @@ builds and the whole-top synthesis.
 | `ith_specdwt_store_d128` | 2 | 24,057 | 0 of 23,936 | 0 | +431.3 | +98.0 | +787.2 | +10.5 | 75 min 31 s | 7.7 GB | passed |
 | `ith_hdwt_lift_d512` | 2 | | | | | | | | 71 min 48 s | 12.4 GB | killed for memory in detailed routing |
 | `ith_bpc_emit` | 4 | 1,879 | 0 of 1,942 | 0 | +634.0 | +103.6 | +893.5 | +23.1 | 6 min 53 s | 1.8 GB | passed |
+| `ith_bpc_walk` | 4 | | | | | | | | 78 min 48 s | 12.9 GB | killed for memory in detailed routing |
 | `ith_bpc_dist` | 4 | 5,839 | 0 of 5,854 | 0 | +556.0 | +68.9 | +868.1 | +16.5 | 13 min 28 s | 3.0 GB | passed |
 
 Detailed routing took 20 min 56 s of the ith_mqc_cw12 run and set its peak
@@ -566,6 +567,15 @@ buffers the reset net while its recovery is still cut, and it built a chain
 of eight BUFx5 buffers, each driving about 60 flops and the next buffer,
 which takes 1.3 ns at WC. The run therefore aims its setup repairs 50 ps
 above zero (`SETUP_SLACK_MARGIN` in `pnr.mk`), so they rebuild that chain.
+With the margin, global routing at commit 1c6b0e5 ended with +72.5 ps on
+the same check. Detailed routing has not run.
+
+ith_bpc_walk, at commit b6983f5, was stopped by the kernel's out-of-memory
+killer in its sixth routing iteration, with 4 violations left. Its router
+held 9 to 10 GB through the first five and reached 12.9 GB in the sixth.
+Global routing had ended with +13.6 ps on the recovery of
+`word_flags_q[311]` from `rst_ni`, through a reset chain like that of
+ith_bpc_rate. It must be started again with at least 14 GB available.
 
 The ith_bpc runs went to global routing on two threads and on four from
 there, which the threads column gives.
