@@ -527,6 +527,7 @@ RTL with the new `pnr.sh` and gave the same figures.
 | `ith_hdwt_drain` | 2 | | | | | | | | about 49 min to global routing | 1.6 GB | failed, BC hold after clock tree synthesis, stopped in global routing |
 | `ith_vdwt_read` | 4 | 9,641 | 0 of 10,248 | 0 | +29.6 | +74.7 | +633.2 | +8.5 | 27 min 22 s | 6.5 GB | passed |
 | `ith_bpc_emit` | 4 | 1,879 | 0 of 1,942 | 0 | +634.0 | +103.6 | +893.5 | +23.1 | 6 min 53 s | 1.8 GB | passed |
+| `ith_bpc_walk` | 4 | | | | | | | | 78 min 48 s | 12.9 GB | killed for memory in detailed routing |
 | `ith_bpc_dist` | 4 | 5,839 | 0 of 5,854 | 0 | +556.0 | +68.9 | +868.1 | +16.5 | 13 min 28 s | 3.0 GB | passed |
 | `ith_vdwt_share` | 2, 4 from global routing | 3,614 | 0 of 3,671 | 0 | +243.1 | +86.9 | +695.4 | +21.8 | 17 min 14 s | 4.2 GB | passed |
 
@@ -647,6 +648,15 @@ buffers the reset net while its recovery is still cut, and it built a chain
 of eight BUFx5 buffers, each driving about 60 flops and the next buffer,
 which takes 1.3 ns at WC. The run therefore aims its setup repairs 50 ps
 above zero (`SETUP_SLACK_MARGIN` in `pnr.mk`), so they rebuild that chain.
+With the margin, global routing at commit 1c6b0e5 ended with +72.5 ps on
+the same check. Detailed routing has not run.
+
+ith_bpc_walk, at commit b6983f5, was stopped by the kernel's out-of-memory
+killer in its sixth routing iteration, with 4 violations left. Its router
+held 9 to 10 GB through the first five and reached 12.9 GB in the sixth.
+Global routing had ended with +13.6 ps on the recovery of
+`word_flags_q[311]` from `rst_ni`, through a reset chain like that of
+ith_bpc_rate. It must be started again with at least 14 GB available.
 
 The ith_bpc runs went to global routing on two threads and on four from
 there, which the threads column gives.
