@@ -107,7 +107,7 @@ declare -A route_gb=(
   [ith_pack_ring]=8 [ith_treeprep_map]=19 [ith_treeprep_issue]=2
   [ith_specdwt_level]=5 [ith_specdwt_store_d128]=8 [ith_hdwt_lift_d512]=17
   [ith_hdwt_drain]=17 [ith_vdwt_share]=5 [ith_vdwt_read]=7
-  [ith_vdwt_write_ctx2]=18 [ith_bpc_banks]=11 [ith_bpc_walk]=16
+  [ith_vdwt_write_ctx2]=18 [ith_bpc_banks]=15 [ith_bpc_walk]=16
   [ith_bpc_emit]=2 [ith_bpc_rate]=5 [ith_bpc_dist]=3
 )
 before_route_gb=4
