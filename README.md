@@ -198,7 +198,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | mutants | 29 killed, 2 proved equivalent (M06, M12), 2 waived as equivalent (M03, M09) | all killed or waived | `make mutants` |
 | worst setup slack per unit, slow corner, ideal clock, no wires | csr +542, ingest +215, mem +176 (hierarchical), mqc +453, specdwt +597, treeprep +377, sched +179, rda +65, pack +258, hdwt +320, vdwt +231, bpc +155, jobq +355 ps, the same or more after sizing; one run of plain `make synth` in 59 minutes | 0 at 1,739 ps | `make synth` |
 | ith_payload_top synthesized whole, RTL of db9649c (`syn/README.md`) | 2,537,546 cells with 1,713 RAM macros, 1.204 mm2; worst setup slack -168.1 ps before and after sizing, 708 failing endpoints, 680 of them in ith_mem's quota and grant loop and 28 from the eight lanes' rate caps into their arithmetic coders | 0 at 1,739 ps | `make synth-top` (its `ith_payload_top` half) |
-| layout of every unit (`make pnr`, 42 runs) | not passed. 14 runs pass on this RTL: ith_vdwt_read, ith_vdwt_share, ith_bpc_emit and ith_bpc_dist ran to the end, and ten earlier results stand because their synthesized netlists, SDC and flow settings equal those of this RTL. 9 runs fail and 19 have not run to the end (Known issues) | every net routed, no router DRC violation, setup and hold met at WC and BC in every run | `make pnr PNR_RUNS=<run>` (`syn/README.md`, Results) |
+| layout of every unit (`make pnr`, 42 runs) | not passed. 15 runs pass on this RTL: ith_vdwt_read, ith_vdwt_share, ith_bpc_emit, ith_bpc_dist and ith_bpc_rate ran to the end, and ten earlier results stand because their synthesized netlists, SDC and flow settings equal those of this RTL. 9 runs fail and 18 have not run to the end (Known issues) | every net routed, no router DRC violation, setup and hold met at WC and BC in every run | `make pnr PNR_RUNS=<run>` (`syn/README.md`, Results) |
 | gate-level check | reduced top of 1,242,933 cells synthesized in 25 minutes, both packet cases equal to the model's, reset X checks of ith_csr, ith_ingest and ith_mem pass; 57 minutes in all | pass | `make gate` |
 | CI time | 3,555 s wall for a local `.ci/run` on a clean clone, with a layout run beside it on the same machine | half an hour | local `.ci/run` on a clean clone |
 
@@ -231,7 +231,7 @@ feature not built, or a weakness found by reading or by a probe.
 | target 3 at width 8 in the model | 7 of 224 segments of width 8 fill less than 97% at the table's caps, the worst the sine mixture of seed 3 at W 8, NB 16 and 0.5 bpppb with 472 of 512 bytes (92.2%) | a segment of width 8 has eight groups, and the fill takes whole hull steps, none of which is small enough. A fill that may stop at any chunk end after a group's cut reaches 99.6% on every case tried, but needs the RD table to hold the cutoffs between hull points | `make test-model` (`test_fill_of_sine_mixture[8-16-0.5]`, an expected failure) |
 | `pack 1 +test=throughput`, `pack 2 +test=throughput` | 631, 666 and 1,461 cycles for packets whose write beats and four round trips take 536, 481 and 714 (seed 1) | the walker and the planner take a portion a cycle and the table beats are kept from the sizing pass, but the sizing pass takes its length words one a cycle and the portion reads wait for the ring decision. Job 1 reads 110 beats for 21 written, and job 2 reads 524 beats (256 of lengths), more than its bound less two round trips at one beat a cycle. In the top the reads also share the context's bursts in flight with its other units | `make test` |
 | layout runs that fail | ith_csr -2.5 ps WC setup on the extracted layout (recovery of `u_ctx.segcfg_o[175]` through the chain of buffers that placement builds on `rst_ni`). After global routing: ith_rda_hull -51.6 ps (`sel_q[36]` to `bin_q[34]`, and a reset recovery of the same size), ith_pack_walk -707.7 ps (a length-store macro to the output `req_o[55]` with no register), ith_pack_plan -8.7 ps, ith_pack_table -7.9 ps. ith_hdwt_drain -478.9 ps BC hold after clock tree synthesis (its 194 macros give a 385 um die and a clock 640 ps late at BC, and 66,600 hold buffers did not mend it). ith_pack_keep and ith_pack_read stop in macro placement. The router of ith_bpc_walk was killed for memory at 12.9 GB in its sixth iteration with 4 violations left | the reset chains, the pack_walk output path and the drain's clock need changes that were not made. ith_mem_wr_ctx2 failed -21.7 ps after global routing from `bil_i`, which ith_mem_rd and ith_mem_wr now register, and it has not been laid out again | `make pnr PNR_RUNS=<run>` |
-| layout runs not taken to the end on this RTL | ith_ingest_ctx1, ith_jobq_ctx2, ith_sched_ctx1, ith_mem_rd_ctx2, ith_mem_wr_ctx2, ith_hdwt_lift_d512, ith_treeprep_map, ith_vdwt_write_ctx2, ith_bpc_banks, ith_bpc_rate, the four pieces of ith_bpc_close, and ith_pack_setup, _ring, _fetch, _align and _bits. Their figures after global routing, where they got that far, are in `syn/README.md` | the machine has 23 GB, and routers need 10 to 21 GB (about 1.2 to 2.2 MB for each violation left after the first iteration), so the runs queued for memory behind one another. The routers of ith_ingest_ctx1 (21 GB), ith_treeprep_map, ith_vdwt_write_ctx2 and ith_hdwt_lift_d512 (17 to 19 GB by estimate) are expected to need the machine alone | `make pnr PNR_RUNS=<run>` |
+| layout runs not taken to the end on this RTL | ith_ingest_ctx1, ith_jobq_ctx2, ith_sched_ctx1, ith_mem_rd_ctx2, ith_mem_wr_ctx2, ith_hdwt_lift_d512, ith_treeprep_map, ith_vdwt_write_ctx2, ith_bpc_banks, the four pieces of ith_bpc_close, and ith_pack_setup, _ring, _fetch, _align and _bits. Their figures after global routing, where they got that far, are in `syn/README.md` | the machine has 23 GB, and routers need 10 to 21 GB (about 1.2 to 2.2 MB for each violation left after the first iteration), so the runs queued for memory behind one another. The routers of ith_ingest_ctx1 (21 GB), ith_treeprep_map, ith_vdwt_write_ctx2 and ith_hdwt_lift_d512 (17 to 19 GB by estimate) are expected to need the machine alone | `make pnr PNR_RUNS=<run>` |
 | layout leaves out the top logic of units laid out by sub-unit | ith_mem, ith_rda, ith_pack, ith_treeprep, ith_specdwt, ith_hdwt, ith_vdwt and ith_bpc are laid out by sub-unit, and the logic each keeps in its own module is in no run (`syn/README.md`, Units laid out by sub-unit) | no legal size brings these units to a router that fits the machine | `syn/README.md` |
 | BC hold margin of the layouts | ith_csr ends at +6.1 ps, ith_vdwt_read at +8.5 ps, and earlier ith_mem_rd_ctx2 at +3.3 ps and ith_mem_wr_ctx2 at +4.2 ps after repairs that aimed at 40 ps, and ith_sched_ctx1 needed 60 ps | the extracted layout has 13 to more than 42 ps less hold slack than the repair after global routing saw | `make pnr` |
 | gate-level check on a reduced top only | `make gate` passes with two ports, two lanes, W up to 32 and NB up to 16 | the full-size netlist has not been simulated, and even the reduced one runs with each gate as a primitive from its Liberty function, because the vendor cell models would need about 14 GB | `make gate` |

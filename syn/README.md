@@ -457,8 +457,9 @@ Each row is one run of `make pnr PNR_RUNS=<run> NUM_CORES=<threads>`, from a
 copy of the repository at the version of this file. The rows of ith_csr,
 ith_ingest, ith_mem and ith_sched were run on the RTL of commit cd4cf97, and
 the ith_rda rows at commit 4136fb1, whose RTL is that of 901ebd8. The
-ith_bpc_rate, ith_specdwt_store_d128 and ith_hdwt_lift_d512 rows were run on
-the RTL of commit db9649c, the ith_mqc_cw12, ith_specdwt_level and
+ith_specdwt_store_d128 and ith_hdwt_lift_d512 rows were run on
+the RTL of commit db9649c, the ith_bpc_rate row at commit 1c6b0e5, whose RTL is
+that of b6983f5, the ith_mqc_cw12, ith_specdwt_level and
 ith_treeprep_issue rows at commits bb5745e, c9b7efb and 31df779, and the
 ith_vdwt_read row at commit b6983f5. The ith_bpc_emit and ith_bpc_dist rows were
 run at commit dc5bb93, whose RTL is that of b6983f5. Setup
@@ -521,7 +522,7 @@ RTL with the new `pnr.sh` and gave the same figures.
 | `ith_rda_write` | 2 | 5,912 | 0 of 6,188 | 0 | +644.3 | +55.0 | +865.6 | +22.5 | 15 min 21 s | 2.0 GB | passed |
 | `ith_rda_walk` | 2 | 7,745 | 0 of 8,045 | 0 | +346.0 | +81.4 | +832.1 | +8.2 | 15 min 45 s | 2.8 GB | passed |
 | `ith_rda_fetch` | 2 | 16,230 | 0 of 16,708 | 0 | +32.9 | +60.3 | +621.1 | +7.4 | 37 min 47 s | 5.6 GB | passed |
-| `ith_bpc_rate` | 2 | 10,707 | 0 of 10,770 | 0 | +108.4 | +65.9 | +624.0 | +9.9 | 27 min 14 s | 4.2 GB | passed |
+| `ith_bpc_rate` | 2, 4 from global routing | 10,960 | 0 of 11,021 | 0 | +114.3 | +65.9 | +654.6 | +17.8 | 43 min 32 s | 4.7 GB | passed |
 | `ith_specdwt_store_d128` | 2 | 24,057 | 0 of 23,936 | 0 | +431.3 | +98.0 | +787.2 | +10.5 | 75 min 31 s | 7.7 GB | passed |
 | `ith_hdwt_lift_d512` | 2 | | | | | | | | 71 min 48 s | 12.4 GB | killed for memory in detailed routing |
 | `ith_hdwt_drain` | 2 | | | | | | | | about 49 min to global routing | 1.6 GB | failed, BC hold after clock tree synthesis, stopped in global routing |
@@ -633,23 +634,16 @@ reached the four macros and the flops 164 to 217 ps after `clk_i` at WC and
 memory.
 
 The four macros of ith_bpc_rate hold the context table of its copy of the
-coder's interval stage. Its worst setup check at WC is the recovery of
-`u_interval.ctx_valid_q[266]` from `rst_ni` (+108.4 ps), and its worst hold
-path at BC is the output `open_o` from `bits_q[22]` (+9.9 ps). Clock tree
-synthesis inserted 611 hold buffers and the repair after global routing 12
-more. The tree reached the macros and the flops 161 to 200 ps after `clk_i`
-at WC and 93 to 135 ps at BC. Detailed routing took 20 min 28 s and set the
-peak memory.
-
-The ith_bpc_rate row predates the registered cap compares, and the run has
-not been finished on the current RTL. There, global routing ended with +0.4
-ps on the recovery of `u_interval.ctx_valid_q[310]` from `rst_ni`. Placement
-buffers the reset net while its recovery is still cut, and it built a chain
-of eight BUFx5 buffers, each driving about 60 flops and the next buffer,
-which takes 1.3 ns at WC. The run therefore aims its setup repairs 50 ps
-above zero (`SETUP_SLACK_MARGIN` in `pnr.mk`), so they rebuild that chain.
-With the margin, global routing at commit 1c6b0e5 ended with +72.5 ps on
-the same check. Detailed routing has not run.
+coder's interval stage. Placement buffers the reset net while its recovery
+is still cut, and it built a chain of eight BUFx5 buffers, each driving
+about 60 flops and the next buffer, which takes 1.3 ns at WC. Global routing
+then left +0.4 ps on the recovery of `u_interval.ctx_valid_q[310]` from
+`rst_ni`, so the run aims its setup repairs 50 ps above zero
+(`SETUP_SLACK_MARGIN` in `pnr.mk`), which rebuilds that chain. Global
+routing then ended with +72.5 ps on the same check, and the extracted layout
+has +114.3 ps at WC, on the recovery of `u_interval.a_q[242]` from `rst_ni`.
+The run went to global routing on two threads in 15 min 39 s and on from
+there on four threads in 27 min 53 s.
 
 ith_bpc_walk, at commit b6983f5, was stopped by the kernel's out-of-memory
 killer in its sixth routing iteration, with 4 violations left. Its router
