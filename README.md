@@ -200,7 +200,7 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | ith_payload_top synthesized whole, RTL of db9649c (`syn/README.md`) | 2,537,546 cells with 1,713 RAM macros, 1.204 mm2; worst setup slack -168.1 ps before and after sizing, 708 failing endpoints, 680 of them in ith_mem's quota and grant loop and 28 from the eight lanes' rate caps into their arithmetic coders | 0 at 1,739 ps | `make synth-top` (its `ith_payload_top` half) |
 | layout of every unit (`make pnr`, 42 runs) | not passed. 15 runs pass on this RTL: ith_vdwt_read, ith_vdwt_share, ith_bpc_emit, ith_bpc_dist and ith_bpc_rate ran to the end, and ten earlier results stand because their synthesized netlists, SDC and flow settings equal those of this RTL. 9 runs fail and 18 have not run to the end (Known issues) | every net routed, no router DRC violation, setup and hold met at WC and BC in every run | `make pnr PNR_RUNS=<run>` (`syn/README.md`, Results) |
 | gate-level check | reduced top of 1,242,933 cells synthesized in 25 minutes, both packet cases equal to the model's, reset X checks of ith_csr, ith_ingest and ith_mem pass; 57 minutes in all | pass | `make gate` |
-| CI time | 3,555 s wall for a local `.ci/run` on a clean clone, with a layout run beside it on the same machine | half an hour | local `.ci/run` on a clean clone |
+| CI time | 5,382 s wall for a local `.ci/run` on a clean clone, with two layout runs beside it on the same machine (3,555 s with one on the previous version) | half an hour | local `.ci/run` on a clean clone |
 
 We read target 4 as "at most 2% worse than the float64 model". The fixed-point
 path lands below the float64 MAD in most seeds, which a two-sided reading would
@@ -213,7 +213,7 @@ feature not built, or a weakness found by reading or by a probe.
 
 | issue | figure | reason | measured by |
 | --- | --- | --- | --- |
-| CI above the half hour it aims at | 3,555 s for a local `.ci/run` on a clean clone | the test step holds the long path: the top model's build with coverage (38 minutes in that run) and then its longest four-stream and archive runs, with the mutants beside it | local `.ci/run` on a clean clone |
+| CI above the half hour it aims at | 5,382 s for a local `.ci/run` on a clean clone beside two layout runs | the test step holds the long path: the top model's build with coverage (38 minutes in that run) and then its longest four-stream and archive runs, with the mutants beside it | local `.ci/run` on a clean clone |
 | four streams end to end at BIN_CAP 8.0 | 0.650 samples a clock from the first beat to the last packet (`streams_97_2bpppb`) | the lanes are bin-bound at that cap, as the specification allows | `make test` |
 | target 2 in the archive variant passes within one group of the limit | weight-1 queues at up to 2.9% | a weight-1 queue gets about 18 of 256 dispatches, so one group is about 5.4% of its share and another seed or cost mix can go over 5%. The sched bench prints a miss above 5% without failing | `make test` |
 | `top 1 +test=accuracy_seed7` (target 4 on MAD) | MAD ratio 1.671 (264 against 158) at W 64, NB 32, RRMSE ratio 0.9995 | the fill of the allocation, taken from the specification, moves one bitplane of one group when a slope bin differs by one, and MAD follows that group. At the rule's cap the model meets target 4 on the same cubes (MAD ratios 0.992 and 0.993, `top 1 +test=accuracy_seed7_rule_cap` and `accuracy_w64_seed7_rule_cap`) with MAD about three times larger | `make test` |
