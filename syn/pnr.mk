@@ -51,10 +51,11 @@ export HOLD_SLACK_MARGIN = 60
 endif
 
 # Placement buffers the reset net as a chain while its recovery is still cut,
-# and after global routing the reset recovery of ith_bpc_rate had 0.4 ps
-# left, less than extraction may take. Its setup repairs aim 50 ps above
-# zero, which rebuffers that chain.
-ifeq ($(DESIGN_NICKNAME),ith_bpc_rate)
+# and the worst path of these runs is a reset recovery through that chain:
+# ith_bpc_rate had 0.4 ps left after global routing, ith_csr -2.5 ps on the
+# extracted layout, ith_jobq_ctx2 and ith_rda_hull failed after global
+# routing. Their setup repairs aim 50 ps above zero, which rebuffers the chain.
+ifneq ($(filter $(DESIGN_NICKNAME),ith_bpc_rate ith_csr ith_jobq_ctx2 ith_rda_hull ith_bpc_walk ith_ingest_ctx1),)
 export SETUP_SLACK_MARGIN = 50
 endif
 
