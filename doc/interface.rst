@@ -591,7 +591,7 @@ offset size   field
 20     4      group table length in bytes
 24     4      saturated sample count
 28     2      stuck column count
-30     2      bin cap (8.4)
+30     2      BIN_CAP (rate cap, 8.4)
 ====== ====== ===================================================================
 
 The first 8 bytes alone form the stub.

@@ -208,6 +208,7 @@
 
 #define ITH_BUDGET_MIN 8u
 
+/* BIN_CAP holds the rate cap in bits a coefficient, 8.4 */
 #define ITH_CTX_BIN_CAP_BINS_SHIFT     0u
 #define ITH_CTX_BIN_CAP_BINS_MASK      0x00000FFFu
 #define ITH_CTX_ROI_COLS_FIRST_SHIFT   0u

@@ -156,9 +156,9 @@ The synthesis and layout figures are detailed in `syn/README.md`.
 | four streams, 9/7 at 2.0 bpppb, W/NB 64/1, 32/4, 16/32, 32/16, lending | 311,296 samples in 311,374 cycles (1.000 a clock), no beat dropped, every packet equal; 0.650 samples a clock end to end | one sample a clock, no drop (target 1) | `top 1 +test=streams_97_2bpppb`, `streams_97_2bpppb_nb3` |
 | four streams sent without end, 9/7 at 2.0 bpppb at the cap rule (BIN_CAP 0x020), W/NB 32/1, 16/4, 8/16, 8/32, strict share 11:17:32:64 | 1.001 samples a clock coded with 1.000 offered, no beat dropped, every packet equal, packets of ports 1 to 3 at 0.998 to 0.999 of the input's segment period, their latency of the last four segments 0.996 to 0.998 of segments 3 to 6; lending 0.994 a clock with those figures within 0.996 to 1.026 | one sample a clock sustained (target 1) | `top 1 +test=streams_sustained`, `streams_sustained_lending` |
 | the same shapes, 5/3 lossless at half a sample a clock | 0.500 samples a clock coded with 0.500 offered, every packet equal; latency of the last four segments 1.028, 0.998 and 1.013 of segments 3 to 6 on ports 1 to 3 | half a sample a clock sustained (target 1) | `top 1 +test=streams_sustained_lossless` |
-| four streams sent without end, 9/7 at 2.0 bpppb at the bin cap rule, W/NB 256/1, 128/4, 32/16, 16/64, strict share 24:36:33:64 | 1,769,472 samples at one sample a clock, no beat dropped, every packet equal; 1.015 samples a clock coded, packets at 0.982 to 0.987 of the input's segment period, latency 0.966 to 0.974; 0.862 end to end | one sample a clock sustained (target 1) | `make test-streams-large` |
+| four streams sent without end, 9/7 at 2.0 bpppb, W/NB 256/1, 128/4, 32/16, 16/64, on the RTL of commit 2224111, at the bin cap rule of that version with strict share 24:36:33:64 from the lane cost of that version; not run since the caps rule replaced it | 1,769,472 samples at one sample a clock, no beat dropped, every packet equal; 1.015 samples a clock coded, packets at 0.982 to 0.987 of the input's segment period, latency 0.966 to 0.974; 0.862 end to end | one sample a clock sustained (target 1) | `make test-streams-large` |
 | four streams, 5/3 lossless, the same shapes with NB 3 | 0.500 samples a clock taken, no beat dropped; 0.390 end to end | half a sample a clock (target 1) | `top 1 +test=streams_53_lossless` |
-| four streams, 9/7 at 2.0 bpppb, BIN_CAP 2.0 bins a coefficient, lending | 1.000 samples a clock taken, every packet equal; 0.796 end to end | one sample a clock, no drop (target 1) | `top 1 +test=streams_97_2bpppb_rate_cap_lending` |
+| four streams, 9/7 at 2.0 bpppb, BIN_CAP 0x020, lending | 1.000 samples a clock taken, every packet equal; 0.796 end to end | one sample a clock, no drop (target 1) | `top 1 +test=streams_97_2bpppb_rate_cap_lending` |
 | four streams at BIN_CAP 0x020 in strict share with weights 4:8:32:32, outside the weight rule | 1.000 samples a clock taken, no segment dropped on any port, every packet equal; 0.809 end to end | port 0 may drop segments whole from segment 2 on, the other ports nothing | `top 1 +test=streams_97_2bpppb_rate_cap` |
 | four streams, two of them BIL, 9/7 at 2.0 bpppb | 1.000 samples a clock taken, no beat dropped, every packet equal, 0.605 end to end; staging adds 2.0 B written and 2.0 B read per BIL sample | target 1; 4 B a sample (NB a multiple of 8) | `top 1 +test=streams_97_2bpppb_bil` |
 | one BIL stream against BIP | 8 of 8 packets equal to the model's BIP packets at one sample a clock | all | `top 1 +test=bil_53_nb8`, `bil_97_nb8`, `bil_53_nb13`, `bil_97_nb13`, `bil_53_w24_nb13`, `bil_dropout_mid_row`, `bil_short_lines`, `bil_w24_short_dropout` |
