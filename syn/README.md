@@ -202,13 +202,16 @@ count every instance in the netlist, RAM macros and tie cells included. The
 fakeram Liberty files have one characterization (0.7 V, 25 C), which is used
 at both corners. Every row is from one run of plain `make synth` on a clean
 copy of the repository at commit d5e0b5d, with ith_mem hierarchical and the
-rest flat. Every unit passed, and the run took 59 minutes beside layout runs.
+rest flat, except the ith_mem row. Every unit passed, and the run took 59
+minutes beside layout runs. ith_mem changed after that run (its read and
+write sides register the BIL flags), and its row is from `make synth-ith_mem`
+at commit 77459a2.
 
 | unit | cells | RAM macros | worst setup slack (ps) | after sizing (ps) | worst path |
 | --- | ---: | ---: | ---: | ---: | --- |
 | ith_csr | 34,564 | 0 | 541.7 | 541.7 | `packet_valid_i` -> `u_stats.packets_q[63]` |
 | ith_ingest | 93,101 | 184 | 215.4 | 215.4 | `geom_i[81]` -> `u_stage_rd.g_bank[1]` macro `ren_in` |
-| ith_mem | 119,156 | 0 | 176.3 | 176.3 | `u_wr/g_front[1].u_front/head_o[39]` -> `u_wr/issued_q[11]` |
+| ith_mem | 121,180 | 0 | 245.0 | 245.0 | `u_wr/g_front[6].u_front/head_o[39]` -> `u_wr/issued_q[17]` |
 | ith_mqc | 50,122 | 9 | 453.3 | 453.3 | `op_i[21]` -> `u_interval.fwd_wb_q` |
 | ith_specdwt | 163,595 | 16 | 597.3 | 597.3 | `geom_i[58]` -> `geo_q[240]` |
 | ith_treeprep | 79,828 | 25 | 377.2 | 377.2 | `u_beat_fifo.u_stage.rd_ptr_q` -> `u_map.band_buf_q[1153]` |
