@@ -97,8 +97,10 @@ fi
 
 # Peak memory in GB of detailed routing, the largest step, as measured on the
 # last run of each, or estimated from its violations after the first
-# iteration where the router was killed. Every step before it stays under
-# about 4 GB, and a run missing here is given 10.
+# iteration where the router was killed, or guessed from the cells and
+# macros of runs not yet routed (pack align, fetch and bpc classes, burst,
+# store, report). Every step before it stays under about 4 GB, and a run
+# missing here is given 10.
 declare -A route_gb=(
   [ith_csr]=13 [ith_ingest_ctx1]=21 [ith_jobq_ctx2]=8 [ith_mqc_cw12]=13
   [ith_sched_ctx1]=10 [ith_mem_rd_ctx2]=11 [ith_mem_window_ctx2]=4
@@ -108,7 +110,9 @@ declare -A route_gb=(
   [ith_specdwt_level]=5 [ith_specdwt_store_d128]=8 [ith_hdwt_lift_d512]=17
   [ith_hdwt_drain]=17 [ith_vdwt_share]=5 [ith_vdwt_read]=7
   [ith_vdwt_write_ctx2]=18 [ith_bpc_banks]=15 [ith_bpc_walk]=16
-  [ith_bpc_emit]=2 [ith_bpc_rate]=5 [ith_bpc_dist]=3
+  [ith_bpc_emit]=2 [ith_bpc_rate]=5 [ith_bpc_dist]=3 [ith_pack_bits]=3
+  [ith_pack_align]=4 [ith_pack_fetch]=6 [ith_bpc_classes]=4 [ith_bpc_burst]=6
+  [ith_bpc_store]=6 [ith_bpc_report]=10
 )
 before_route_gb=4
 
